@@ -1,0 +1,977 @@
+Chilwa-SPS interface specification
+==================================
+
+Chilwa-SPS searches the filterbank of one telescope beam for dispersed single
+pulses. Spectrum packets enter on an AXI4-Stream port, are put back in
+spectrum order, normalized per channel and corner-turned into time-major tiles
+in external memory. Two subband dedispersion stages form the DM trials, a
+boxcar search finds pulses 1 to 64 samples wide, and clustering reduces the
+hits to candidates. Each candidate is written as a 32-byte record into a host
+ring through the AXI4 master port and is sent as a trigger record on a second
+AXI4-Stream port. Software controls the block through APB4 and one level
+interrupt.
+
+This document gives everything that can be seen at the ports and registers.
+You can write a bit-exact model of the block from it. Where two requests can
+meet on one address or resource, the outcome is given, or the order is stated
+to be free.
+
+Configurations
+--------------
+
+The top module ``chl_top`` has two parameters. Everything else is fixed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Full size
+     - Reduced size
+   * - ``NUM_CHANNELS``
+     - 256 to 1,024, a multiple of 256
+     - 1,024
+     - 256
+   * - ``NUM_COARSE``
+     - 8 to 64, a multiple of 8
+     - 64
+     - 8
+
+Derived sizes are used throughout this document.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+   * - ``NUM_SUBBANDS``
+     - ``NUM_CHANNELS / 32``
+   * - ``NUM_DMS``
+     - ``16 * NUM_COARSE``
+   * - ``NUM_GROUPS``
+     - ``NUM_CHANNELS / 8``
+   * - Tile
+     - 32 spectra, starting at an index that is a multiple of 32
+   * - Block
+     - 256 spectra, starting at an index that is a multiple of 256
+
+Channel 0 is the lowest frequency. Times are spectrum indices. The time of a
+dedispersed sample is the time at which the pulse reaches the lowest frequency
+of the band.
+
+Ports
+-----
+
+There is one clock, ``clk`` (64 MHz), and one synchronous active-low reset,
+``rst_n``. Every input is sampled and every output changes on the rising edge
+of ``clk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_axis_tvalid``, ``s_axis_tready``, ``s_axis_tdata``, ``s_axis_tlast``
+     - in, out, in, in
+     - 1, 1, 64, 1
+     - Spectrum packets (no ``tkeep``, every byte valid)
+   * - ``m_axi_aw*``: ``valid``, ``ready``, ``id``, ``addr``, ``len``,
+       ``size``, ``burst``, ``cache``, ``prot``
+     - out, in, out ...
+     - 1, 1, 4, 40, 8, 3, 2, 4, 3
+     - Write address
+   * - ``m_axi_w*``: ``valid``, ``ready``, ``data``, ``strb``, ``last``
+     - out, in, out, out, out
+     - 1, 1, 256, 32, 1
+     - Write data
+   * - ``m_axi_b*``: ``valid``, ``ready``, ``id``, ``resp``
+     - in, out, in, in
+     - 1, 1, 4, 2
+     - Write response
+   * - ``m_axi_ar*``: ``valid``, ``ready``, ``id``, ``addr``, ``len``,
+       ``size``, ``burst``, ``cache``, ``prot``
+     - out, in, out ...
+     - 1, 1, 4, 40, 8, 3, 2, 4, 3
+     - Read address
+   * - ``m_axi_r*``: ``valid``, ``ready``, ``id``, ``data``, ``resp``,
+       ``last``
+     - in, out, in, in, in, in
+     - 1, 1, 4, 256, 2, 1
+     - Read data
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``,
+       ``pprot``
+     - in
+     - 1, 1, 1, 16, 32, 4, 3
+     - APB4 request
+   * - ``pready``, ``prdata``, ``pslverr``
+     - out
+     - 1, 32, 1
+     - APB4 response
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, active high
+   * - ``m_axis_trig_tvalid``, ``m_axis_trig_tready``, ``m_axis_trig_tdata``,
+       ``m_axis_trig_tlast``
+     - out, in, out, out
+     - 1, 1, 64, 1
+     - Trigger records
+
+Reset
+-----
+
+While ``rst_n`` is low, no port accepts or offers a transfer:
+``s_axis_tready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``,
+``m_axi_bready``, ``m_axi_rready``, ``pready``, ``m_axis_trig_tvalid`` and
+``irq`` are low. In the first cycle after reset ends, ``s_axis_tready``,
+``m_axi_bready`` and ``m_axi_rready`` are high and an APB access is served.
+
+Reset ends every activity at once. Registers take their reset values, every
+counter is zero, ``CTRL.ENABLE`` is 0, the active table bank is 0 and the
+table contents are undefined (they are RAMs). Because AXI transactions cannot
+be abandoned, the interconnect port must be reset with the block. A read or
+write response that arrives after reset anyway has no open burst, so it is
+discarded and counted as stray.
+
+Spectrum packets
+----------------
+
+A packet carries 8-bit power samples of one spectrum for a run of channels.
+It has two header beats and then eight channels per beat. Byte *k* of a beat
+is ``tdata[8k+7:8k]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 47:0
+     - Spectrum index (48 bits)
+   * - 0
+     - 63:48
+     - Beam ID
+   * - 1
+     - 15:0
+     - First channel
+   * - 1
+     - 31:16
+     - Channel count
+   * - 1
+     - 47:32
+     - Flags. Bit 0 (``INVALID``) marks every sample of the packet as
+       flagged. The other bits are ignored.
+   * - 1
+     - 63:48
+     - CRC-16 of the header
+   * - 2 + *k*
+     - 8\ *j* + 7 : 8\ *j*
+     - Channel first + 8\ *k* + *j*
+
+The CRC is CRC-16/CCITT-FALSE (polynomial 0x1021, initial value 0xFFFF, no
+reflection, no final XOR) over 14 bytes: bytes 0 to 7 of beat 0 and then
+bytes 0 to 5 of beat 1, each byte most significant bit first. The check value
+of the ASCII string ``123456789`` is 0x29B1.
+
+A packet has exactly ``2 + count / 8`` beats and ``tlast`` is set on its last
+beat only. ``s_axis_tready`` is high at all times outside reset, also while
+the block is disabled, so the source is never stalled.
+
+A packet is malformed, and is dropped whole, for the first of these reasons
+that applies. Each reason has its own counter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Reason
+     - Counter
+   * - 1
+     - CRC mismatch
+     - ``CRC_ERROR``
+   * - 2
+     - Beam ID differs from ``BEAM_ID``
+     - ``BEAM_ERROR``
+   * - 3
+     - First channel or count not a multiple of 8, count 0, or first + count
+       above ``NUM_CHANNELS``
+     - ``RANGE_ERROR``
+   * - 4
+     - ``tlast`` on a header beat, before the last payload beat, or missing
+       on the last payload beat
+     - ``LENGTH_ERROR``
+
+A packet with a length error ends at its ``tlast``. When ``tlast`` is missing
+on the expected last beat, every beat up to and including the next ``tlast``
+is discarded. While ``CTRL.ENABLE`` is 0 packets are accepted and discarded
+without being counted.
+
+Reorder window
+--------------
+
+Ingest releases spectra in index order. Every spectrum index leaves it once,
+either as data or as a fill, and within a block without gaps.
+
+The 48-bit header index is extended to 64 bits. Ingest keeps the 64-bit
+index of the head, the oldest spectrum not yet released. A packet's distance
+is ``diff = (index48 - head[47:0]) mod 2^48`` read as a signed 48-bit number,
+and its 64-bit index is ``head + diff``. At start the upper 16 bits are zero.
+
+The window holds the spectra head to head + 7. Their samples are kept in a
+RAM of 16 slots, slot = low four bits of the index, with a present bit per
+8-channel group. A packet that passes the header checks is handled by its
+distance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Distance
+     - Action
+   * - ``diff < 0``
+     - Stale. Dropped and counted (``STALE``).
+   * - ``0 <= diff <= 7``
+     - Admitted unless one of its groups is already present, in which case
+       it is dropped whole and counted (``DUPLICATE``).
+   * - ``8 <= diff < RESYNC_LIMIT``
+     - Spectra are released until the window reaches it. Admitted unless its
+       slot is still held (see below).
+   * - ``diff >= RESYNC_LIMIT``
+     - Restart (see below).
+
+The head is released when all its groups are present, or when the newest
+index seen has reached head + 8 or beyond. The newest index seen is the
+largest 64-bit index of any packet that passed the header checks and was not
+stale, or the pacing clock, whichever is larger. A released spectrum with
+every group present or only some groups present is sent to the normalizer,
+its missing groups flagged (``INCOMPLETE`` counts the latter). A released
+spectrum with no group present is sent as a one-cycle fill marker and counted
+(``MISSING``).
+
+A packet is dropped as overflow (``OVERFLOW``) when its slot is still held by
+another spectrum that has data and has not been sent on. This happens only
+when a packet jumps 15 or more spectra ahead of the head while older spectra
+still hold data, or when the normalizer is stalled by memory back-pressure.
+Packets are written to the window while the release runs, so a jump over
+empty spectra costs no packet.
+
+**Pacing clock.** When ``SPECTRUM_PERIOD`` is not 0, a cycle counter restarts
+whenever a packet raises the newest index seen, and each time it reaches
+``SPECTRUM_PERIOD`` the newest index seen is raised by one. During an input
+outage the head therefore keeps moving at the programmed spectrum rate,
+trailing by eight spectra, and the pipeline keeps releasing blocks and their
+candidates. Program it slightly longer than the true spectrum time. With 0,
+release waits for packets.
+
+**Start and restart.** The first admitted packet after ``CTRL.ENABLE`` rises
+starts the stream at the first spectrum of its block, so the spectra of that
+block before the packet are fills. A restart happens for a packet with
+``diff >= RESYNC_LIMIT`` and after more than ``STALE_LIMIT`` stale packets in
+a row. The block in progress is first completed: its spectra with data are
+sent, and the rest, up to the block's end, are fills. The stream then starts
+again at the first spectrum of the new packet's block, as at start, and
+``RESYNC`` counts the event. The first spectrum of a started or restarted
+block carries the restart mark, which sets the history start (see
+Sequencing).
+
+**Disable.** When ``CTRL.ENABLE`` is cleared, intake stops at the next packet
+boundary. The block in progress is completed as at a restart, the blocks in
+flight finish, and ``STATUS.IDLE`` is set once the pipeline is empty and no
+AXI transaction is outstanding.
+
+Normalization
+-------------
+
+Each sample *x* (unsigned 8 bits) of channel *c* becomes a signed 8-bit value
+*n*. The normalizer keeps per channel a mean *m* (unsigned Q8.8, 16 bits), a
+variance *v* (unsigned Q16.8, 24 bits), a gain *g* (unsigned, 20 bits), a
+warm-up count *w* (0 to 64) and a seeded bit. The seeded bits are cleared when
+``CTRL.ENABLE`` rises. State persists across restarts.
+
+A sample is flagged when its group is missing, its packet has ``INVALID`` set,
+the channel is set in the channel mask of the spectrum's table bank, or
+``x >= SAT_LEVEL`` (counted as ``SATURATED`` when the sample is otherwise
+usable). A flagged sample gives ``n = 0`` and changes no state.
+
+An unflagged sample of an unseeded channel seeds it: ``m = 256 x``,
+``v = SEED_VAR``, ``g = G(SEED_VAR)``, ``w = 1``. It gives ``n = 0``.
+
+For an unflagged sample of a seeded channel:
+
+1. ``d = 256 x - m`` (signed).
+2. The sample is clipped when ``w = 64`` and ``4 d^2 > CLIP_SQ * v * 256``.
+3. ``r = sat127((d * g + 2^19) >>> 20)``, where ``>>>`` is an arithmetic shift
+   (floor) and ``sat127`` limits to -127 ... 127.
+4. A clipped sample gives ``n = 0`` and is counted (``CLIPPED``). Otherwise
+   ``n = r``.
+5. An unclipped sample updates the state:
+   ``m' = m + (d >>> A)``,
+   ``v' = clamp(v + (((d^2 >> 8) - v) >>> A), 0, 2^24 - 1)``,
+   ``g' = G(v')``, ``w' = min(64, w + 1)``, with ``A = ALPHA_SHIFT``.
+
+The gain function targets 16 output units per standard deviation. Let
+``v^`` be *v* with every bit below its eight most significant bits cleared,
+counting from its leading one (``v^ = v`` for ``v < 256``). Then
+``G(v) = min(2^20 - 1, floor(2^20 / sqrt(v^)))`` and ``G(0) = 2^20 - 1``.
+
+**Reseeding.** When a seeded channel had at least 16 unflagged samples in a
+tile and every one of them was clipped, the channel becomes unseeded at the
+end of the tile, so its next unflagged sample seeds it again. Each such event
+is counted (``RESEED``).
+
+**Tile statistic.** Over the 32 spectra of a tile, the normalizer sums, per
+channel, the values *r* of its unflagged samples of seeded channels (before
+the clip sets *n* to 0): the count *k*, ``S2 = sum r^2`` and
+``S4 = sum r^4``. At the end of the tile the channel is masked for the whole
+tile when ``k < 16``, when ``KURT_HIGH != 0`` and
+``16 k S4 > KURT_HIGH * S2^2``, or when ``16 k S4 < KURT_LOW * S2^2``.
+``KURT_HIGH`` and ``KURT_LOW`` are unsigned Q4.4. Each masked channel-tile is
+counted (``KURTOSIS``).
+
+**Zero-DM test.** Per spectrum, ``Z`` is the sum of the output values *n* and
+*k* the number of unflagged samples of seeded channels. The spectrum is
+masked when ``ZERO_DM_SQ != 0``, ``Z > 0`` and
+``4 Z^2 > ZERO_DM_SQ * k * 256`` (``ZERO_DM_SQ`` is Q6.2). Each masked spectrum
+is counted (``ZERO_DM``).
+
+Corner turn and the time-major ring
+-----------------------------------
+
+Tiles are written to the time-major ring in spectrum order, one tile slot per
+tile. Tile slots are used in turn, from slot 0 after reset, and wrap after
+``TM_TILES`` slots. The beat for channel *c* of tile slot *p* is at byte
+address ``TM_BASE + 32 (p * NUM_CHANNELS + c)``. Its byte *s* is the sample of
+the tile's spectrum *s*. A sample reads as 0 when its spectrum is masked (a
+fill or a zero-DM spectrum) or its channel is masked for the tile by the tile
+statistic.
+
+Delay tables
+------------
+
+The delay of channel *c* in DM trial *D* is split into a stage-1 term with
+subband ``s = c / 32`` and coarse DM ``d = D / 16``, and a stage-2 term. All
+factors are unsigned 16-bit table entries and every product is rounded half
+up with 16 fraction bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Formula
+   * - Stage 1
+     - ``delta1(c, d) = min(511, (DMC[d] * K1[c] + 2^15) >> 16)``
+   * - Stage 2, raw
+     - ``u(s, D) = min(7680, (DMF[D] * K2[s] + 2^15) >> 16)``
+   * - Top of group
+     - ``top(s, d) = u(s, 16 d + 15)``
+   * - Stage 2
+     - ``delta2(s, D) = min(top(s, d), max(top(s, d) - 128, u(s, D)))``
+
+K1 of the lowest channel of each subband and K2 of subband 0 are normally 0,
+and DMF is normally ascending. Whenever a ``min`` or ``max`` above changes a
+value, the sticky fault ``TABLE`` is set and the block is counted once in
+``TABLE_CLAMP``.
+
+Stage 1
+-------
+
+For block *N* starting at index *I*, subband *s*, coarse DM *d* and
+``t = 0 ... 255``::
+
+  S1[d][s](I + t) = sum over the 32 channels c of s of TM(c, I + t - delta1(c, d))
+
+TM is the time-major sample, and ``TM(c, i) = 0`` for ``i < H``, the history
+start. The sum is exact in 16-bit two's complement.
+
+Stage-1 sums go to the stage-1 ring. It holds ``NUM_COARSE * NUM_SUBBANDS``
+streams, stream ``d * NUM_SUBBANDS + s``, each of ``S1_BLOCKS`` block slots of
+16 beats. Block slots are used in turn from slot 0 after reset. Stream *q*
+starts at ``S1_BASE + 512 q S1_BLOCKS``. Beat *b* of a block slot holds the
+sums for ``t = 16 b ... 16 b + 15``, sum *j* in bits ``16 j + 15 : 16 j``.
+
+Stage 2
+-------
+
+For block *N* at index *I*, DM trial *D* and ``t = 0 ... 255``::
+
+  DD[D](I + t) = sum over subbands s of S1[D / 16][s](I + t - delta2(s, D))
+
+The sum is exact in 18-bit two's complement. A dedispersed sample is flagged,
+and its value is 0, when:
+
+* ``I + t - max_s delta2(s, D) - 511 < H``, so that its whole sweep lies at or
+  after the history start;
+* a read of its coarse group's window for the block returned an error or
+  timed out;
+* more than ``MASK_FRAC / 256`` of the spectra ``I + t - S ... I + t`` are
+  masked spectra, with ``S = 511 + max_s delta2(s, D)``.
+
+Boxcar search
+-------------
+
+Samples arrive DM by DM and in time order. For each DM trial the last 63
+samples of the previous block, with their flags, continue the series, so
+boxcars cross block boundaries. At start and at every restart this history is
+all flagged. The boxcar of width ``w`` in {1, 2, 4, 8, 16, 32, 64} ending at
+sample *t* is ``B_w(t) = x(t) + ... + x(t - w + 1)``. It is valid when none of
+its samples is flagged.
+
+Each DM trial has statistics in use, taken from the previous block: mean
+``mu`` (signed Q.8), ``sigma`` (unsigned Q.8) and a valid bit. With
+``rt = {4096, 5793, 8192, 11585, 16384, 23170, 32768}`` (``round(4096 sqrt w)``)
+and ``irt = {65536, 46341, 32768, 23170, 16384, 11585, 8192}``
+(``round(65536 / sqrt w)``), a sample's hit is found as follows.
+
+1. ``Div_w = floor(sigma * rt_w / 4096)`` and
+   ``Th_w = w * mu + floor(T_w * Div_w / 256)``, where ``T_w`` is the
+   threshold table entry (unsigned Q8.8) of the block's table bank.
+2. Width *w* passes when ``B_w`` is valid and ``256 B_w > Th_w``.
+3. Of the widths that pass, the one with the largest
+   ``(256 B_w - w mu) * irt_w`` is the hit, the smallest width on a tie.
+4. ``S/N = min(65535, floor((256 B_w - w mu) * 256 / Div_w))``, unsigned Q8.8.
+
+A DM trial whose statistics are not valid raises no hit. Each hit is counted
+(``HITS``).
+
+**Statistics.** During a block each unflagged sample is accumulated into
+``n``, ``S1 = sum x`` and ``S2 = sum x^2`` when the clip is off, or when
+``16 |256 x - mu| <= BXS_CLIP * sigma`` (``BXS_CLIP`` is Q4.4). An unflagged
+sample outside the clip increments ``n_out`` instead. The clip is off for a
+block when the statistics in use are not valid, or when the previous block
+had ``256 n_out > OUT_FRAC * (n + n_out)``.
+
+At the end of the DM trial's block the next statistics are:
+
+* ``mu = sgn(S1) floor((256 |S1| + floor(n / 2)) / n)``;
+* ``var = floor(16 (n S2 - S1^2) / n^2)``;
+* ``sigma = floor(sqrt(4096 var))``;
+* valid when ``n >= BXS_MIN_COUNT`` and ``sigma > 0``. With a smaller count no
+  mean or sigma is formed.
+
+Clustering
+----------
+
+Hits arrive in DM order and in time order within a DM, each with its DM
+trial, absolute time ``i`` (index of the last sample of its boxcar), width
+and S/N. A cluster keeps its DM range, time range, hit count and peak hit
+(the hit with the largest S/N, the earlier on a tie). At most 32 clusters are
+open. ``DELTA_DM`` and ``DELTA_T`` widen the ranges when hits are compared.
+
+For each hit of block *N* at index *I*:
+
+1. It joins the lowest-numbered open cluster whose DM range widened by
+   ``DELTA_DM`` and time range widened by ``DELTA_T`` contain it.
+2. Otherwise, when it lies in the widened ranges of a cluster in the short
+   list, it is absorbed and counted (``ABSORBED``).
+3. Otherwise it opens a cluster in the lowest free slot. With none free the
+   block is vetoed for overflow.
+
+After the hits of each DM trial *D*, every open cluster with
+``D > dm_high + DELTA_DM`` closes, and at the end of the block's scan every
+open cluster closes. A closing cluster that has not been carried before and
+whose time range reaches within ``DELTA_T`` of the block end
+(``time_high + DELTA_T >= I + 256``) is carried: it is not queued, and it
+opens again at the start of the next block's scan. Every other closing
+cluster enters the candidate queue (32 entries; more vetoes the block for
+overflow). A cluster is carried at most once.
+
+After the block's last DM, the block is released: its queued candidates, in
+the order they closed, or one veto record when the block is vetoed. A block
+is vetoed when its hit count exceeds ``STORM_LIMIT`` or for overflow. Each
+veto is counted (``VETO``). The clusters queued in block *N* form the short
+list during block *N* + 1.
+
+Candidate and trigger records
+-----------------------------
+
+Every released candidate and veto record takes the next sequence number (0
+after reset) and becomes a 32-byte record in the host ring and a trigger
+record. Byte order is little-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0 to 7
+     - Peak index: the time of the peak hit (for a veto, the block's first
+       index)
+   * - 8 to 9
+     - DM trial of the peak hit
+   * - 10
+     - Width of the peak hit in samples (1 to 64)
+   * - 11
+     - Flags: bit 0 veto, bit 1 carried, bit 2 memory fault in the block,
+       bit 3 storm, bit 4 overflow
+   * - 12 to 13
+     - S/N of the peak hit, Q8.8
+   * - 14 to 15
+     - Hit count, saturating (for a veto, the block's hit count)
+   * - 16 to 17, 18 to 19
+     - Lowest and highest DM trial of the cluster
+   * - 20 to 21, 22 to 23
+     - Earliest and latest hit time, signed, relative to the peak index
+   * - 24 to 27
+     - Sequence number
+   * - 28 to 31
+     - Zero
+
+A veto record has zero DM, width, S/N and ranges.
+
+**Host ring.** Record slot *k* is at ``CAND_BASE + 32 k`` for
+``k = 0 ... CAND_RECORDS - 1``. The engine writes slots in order from
+``CAND_WRITE_INDEX`` and advances that register once a record's write response
+has returned, in record order, also after an error response (the host sees the
+missing sequence number). A record is dropped and counted (``RING_FULL``) when
+writing it would make the write index equal to ``CAND_READ_INDEX``, that is
+when the ring holds ``CAND_RECORDS - 1`` records. The host advances
+``CAND_READ_INDEX`` after reading.
+
+**Trigger records.** Each record is two beats on ``m_axis_trig``, ``tlast``
+on the second. Records wait in a 16-record FIFO. A record that finds the FIFO
+full is dropped and counted (``TRIGGER_DROP``), so the port never stalls the
+engine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 63:0
+     - Peak index
+   * - 1
+     - 15:0, 23:16, 31:24, 47:32, 63:48
+     - DM trial, width, flags, S/N, sequence number bits 15:0
+
+**Interrupt coalescing.** ``IRQ_STATUS.CAND`` is set when the number of records
+committed since it was last set reaches ``IRQ_COUNT`` (0 counts as 1), or when
+at least one record is pending and ``IRQ_TIME`` is not 0 and the oldest
+pending record has waited ``IRQ_TIME`` cycles.
+
+Memory port
+-----------
+
+The engine is the only AXI4 master of the block. Every burst is INCR
+(``AxBURST = 01``) of 32-byte beats (``AxSIZE = 5``), 1 to 8 beats long, at a
+beat-aligned address, and never crosses a 4 KB boundary. ``AxCACHE`` is 0011,
+``AxPROT`` is 000 and ``WSTRB`` is all ones.
+
+Read bursts use IDs 0 to 15 and write bursts IDs 0 to 7. An ID has at most one
+burst outstanding, so at most 16 reads and 8 writes are outstanding.
+Responses with different IDs may return in any order and read beats of
+different IDs may interleave. ``RREADY`` and ``BREADY`` are always high
+outside reset. Beats of a read burst are counted by ID; ``RLAST`` is not used.
+W beats follow the order of their AW transfers and a burst's AW is issued only
+once its data is staged.
+
+The engine serves three rings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ring
+     - Streams
+     - Stream size
+     - Writer
+     - Reader
+   * - Time-major
+     - 1, at ``TM_BASE``
+     - ``TM_TILES * NUM_CHANNELS`` beats
+     - Corner turn
+     - Stage 1
+   * - Stage-1 sums
+     - ``NUM_COARSE * NUM_SUBBANDS``, stream *q* at
+       ``S1_BASE + 512 q S1_BLOCKS``
+     - ``16 S1_BLOCKS`` beats
+     - Stage 1
+     - Stage 2
+   * - Candidates
+     - 1, at ``CAND_BASE``
+     - ``CAND_RECORDS`` beats
+     - Output
+     - Host
+
+A run of beats that reaches the end of its stream continues at the start of
+the same stream, never in the next stream.
+
+**Errors.** A read beat with ``RRESP`` other than OKAY is delivered as zero
+and flagged, and sets the sticky fault ``RRESP``, counted per beat
+(``RRESP_ERROR``). A write response other than OKAY sets ``BRESP``, counted
+per burst (``BRESP_ERROR``). A response whose ID has no open burst is
+discarded and counted (``STRAY``, fault ``STRAY``).
+
+**Timeout.** When ``MEM_TIMEOUT`` is not 0, a burst outstanding for more than
+``MEM_TIMEOUT`` cycles is completed to its client as an error: the beats of a
+read not yet returned are delivered as zero and flagged, and a write is
+acknowledged as failed. It is counted (``TIMEOUT``) and sets the fault
+``TIMEOUT``. Its ID is quarantined until the late response arrives, which is
+then discarded. With every ID of a direction quarantined, new requests of that
+direction fail at once and set the fault ``QUARANTINE``.
+
+**Consequences of errors.** A failed time-major write makes stage 1 treat that
+tile's channels as zero. A failed stage-1 write poisons its block slot, and
+stage 2 flags every sample whose window reads that slot until it is rewritten.
+A failed candidate write still advances the write index.
+
+Sequencing
+----------
+
+Blocks pass the stages in index order. A stage starts a block only when its
+input is complete and acknowledged by memory and its output space is free, so
+no ring slot is read while it is written. Stage 1 reads time-major tiles of
+blocks *N* - 2 to *N*. Stage 2's window for block *N* reaches back at most 31
+blocks, so ``S1_BLOCKS`` must be at least 36. ``TM_TILES`` must be a multiple
+of 8 and at least 24.
+
+**History start.** ``H`` is the first index of the block that started the
+stream after enable or a restart, and of the block at which a table swap
+takes effect when DMC or K1 entries were written since the previous swap.
+
+**Table swap.** Software writes the tables of the inactive bank and sets
+``CTRL.SWAP``. ``STATUS.SWAP_BUSY`` is then set. The next block that ingest
+starts is the switch block. Every stage uses, for each block, the bank that
+the block was started with, so a block is processed with one table set from
+end to end. ``SWAP_BUSY`` clears, and ``STATUS.ACTIVE_BANK`` changes, when the
+boxcar search starts the switch block, or at once when no block is in the
+pipeline. When DMF or K2 entries were written since the previous swap, the
+boxcar history is flagged at the switch block and no cluster is carried into
+it. After a swap the inactive bank holds the set that was active before.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. A read or write of an address
+not listed, and a table access out of range, complete with ``PSLVERR``. Writes
+to read-only registers are ignored. Ring and size registers can be written
+only while ``STATUS.IDLE`` is 1; otherwise the write completes with
+``PSLVERR`` and is ignored. ``PSTRB`` is honoured on RW registers. Register
+accesses complete in the access phase without wait states; ``TBL_DATA``
+accesses insert up to four.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x43484C31
+     - Block identifier
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - parameters
+     - 15:0 ``NUM_CHANNELS``, 23:16 ``NUM_COARSE``
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - 0 ``ENABLE``; 1 ``SWAP`` (write 1 to request, reads 0); 2
+       ``CLEAR_COUNTERS`` (write 1, reads 0)
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0x1
+     - 0 ``IDLE``; 1 ``SWAP_BUSY``; 2 ``ACTIVE_BANK``; 3 ``RUNNING`` (stream
+       started)
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - 0 ``CAND``; 1 ``FAULT`` (a sticky fault bit was set); 2 ``SWAP_DONE``;
+       3 ``VETO``
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bits; ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not 0
+   * - 0x018
+     - ``FAULTS``
+     - W1C
+     - 0
+     - 0 ``RRESP``, 1 ``BRESP``, 2 ``TIMEOUT``, 3 ``STRAY``, 4 ``TABLE``,
+       5 ``QUARANTINE``
+   * - 0x01C
+     - ``BEAM_ID``
+     - RW
+     - 0
+     - 15:0
+   * - 0x020
+     - ``RESYNC_LIMIT``
+     - RW
+     - 1024
+     - 15:0, spectra
+   * - 0x024
+     - ``STALE_LIMIT``
+     - RW
+     - 64
+     - 15:0, packets
+   * - 0x028
+     - ``SPECTRUM_PERIOD``
+     - RW
+     - 0
+     - 23:0, cycles
+   * - 0x02C
+     - ``NORM_CTRL``
+     - RW
+     - 0x00FF4006
+     - 3:0 ``ALPHA_SHIFT`` (1 to 12); 15:8 ``CLIP_SQ`` (Q6.2); 23:16
+       ``SAT_LEVEL``
+   * - 0x030
+     - ``SEED_VAR``
+     - RW
+     - 25600
+     - 23:0, Q16.8
+   * - 0x034
+     - ``RFI_CTRL``
+     - RW
+     - 0
+     - 7:0 ``KURT_LOW``, 15:8 ``KURT_HIGH`` (Q4.4); 23:16 ``ZERO_DM_SQ``
+       (Q6.2)
+   * - 0x038, 0x03C
+     - ``TM_BASE_LO``, ``TM_BASE_HI``
+     - RW
+     - 0
+     - Byte address bits 31:12 and 39:32; bits 11:0 read 0
+   * - 0x040
+     - ``TM_TILES``
+     - RW
+     - 64
+     - 15:0
+   * - 0x044, 0x048
+     - ``S1_BASE_LO``, ``S1_BASE_HI``
+     - RW
+     - 0
+     - As ``TM_BASE``
+   * - 0x04C
+     - ``S1_BLOCKS``
+     - RW
+     - 36
+     - 15:0
+   * - 0x050, 0x054
+     - ``CAND_BASE_LO``, ``CAND_BASE_HI``
+     - RW
+     - 0
+     - As ``TM_BASE``
+   * - 0x058
+     - ``CAND_RECORDS``
+     - RW
+     - 16
+     - 15:0, at least 2
+   * - 0x05C
+     - ``CAND_READ_INDEX``
+     - RW
+     - 0
+     - 15:0
+   * - 0x060
+     - ``CAND_WRITE_INDEX``
+     - RO
+     - 0
+     - 15:0
+   * - 0x064
+     - ``CAND_SEQUENCE``
+     - RO
+     - 0
+     - Next sequence number
+   * - 0x068
+     - ``STARVE_LIMIT``
+     - RW
+     - 64
+     - 15:0, cycles
+   * - 0x06C
+     - ``MEM_TIMEOUT``
+     - RW
+     - 65535
+     - 23:0, cycles, 0 disables
+   * - 0x070
+     - ``BXS_CTRL``
+     - RW
+     - 0x00300080
+     - 8:0 ``BXS_MIN_COUNT``; 23:16 ``BXS_CLIP`` (Q4.4)
+   * - 0x074
+     - ``BXS_CTRL2``
+     - RW
+     - 0x0000801A
+     - 7:0 ``OUT_FRAC``; 15:8 ``MASK_FRAC`` (both /256)
+   * - 0x078
+     - ``CLU_CTRL``
+     - RW
+     - 0x10001008
+     - 7:0 ``DELTA_DM``; 15:8 ``DELTA_T``; 31:16 ``STORM_LIMIT``
+   * - 0x07C
+     - ``IRQ_COAL``
+     - RW
+     - 0x00000001
+     - 7:0 ``IRQ_COUNT``; 31:8 ``IRQ_TIME`` (cycles)
+   * - 0x080
+     - ``TBL_SEL``
+     - RW
+     - 0
+     - 2:0 table
+   * - 0x084
+     - ``TBL_ADDR``
+     - RW
+     - 0
+     - 9:0 entry
+   * - 0x088
+     - ``TBL_DATA``
+     - RW
+     - undefined
+     - 15:0 entry of the inactive bank at ``TBL_ADDR``; every access then
+       increments ``TBL_ADDR``
+   * - 0x100 + 4 *k*
+     - ``COUNT[k]``
+     - RO
+     - 0
+     - Saturating 32-bit event counter *k*
+
+Tables
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``TBL_SEL``
+     - Table
+     - Entries
+     - Entry
+   * - 0
+     - Channel mask
+     - ``NUM_CHANNELS``
+     - Bit 0 set masks the channel
+   * - 1
+     - K1
+     - ``NUM_CHANNELS``
+     - 16-bit factor
+   * - 2
+     - K2
+     - ``NUM_SUBBANDS``
+     - 16-bit factor
+   * - 3
+     - DMC
+     - ``NUM_COARSE``
+     - 16-bit coarse DM
+   * - 4
+     - DMF
+     - ``NUM_DMS``
+     - 16-bit fine DM
+   * - 5
+     - Thresholds
+     - 7, by width code
+     - ``T_w``, unsigned Q8.8
+
+A ``TBL_DATA`` write while ``SWAP_BUSY`` is set completes with ``PSLVERR`` and
+writes nothing. After reset bank 0 is active, so you load bank 1 and swap
+before the first enable. The default tables for 131.072 µs and DM 0 to 1,000
+pc cm^-3 over 1.2 to 1.5 GHz are generated by ``sw/gen_tables.py``.
+
+Counters
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - *k*
+     - Name
+     - *k*
+     - Name
+   * - 0
+     - ``CRC_ERROR``
+     - 14
+     - ``KURTOSIS``
+   * - 1
+     - ``BEAM_ERROR``
+     - 15
+     - ``ZERO_DM``
+   * - 2
+     - ``RANGE_ERROR``
+     - 16
+     - ``RRESP_ERROR``
+   * - 3
+     - ``LENGTH_ERROR``
+     - 17
+     - ``BRESP_ERROR``
+   * - 4
+     - ``DUPLICATE``
+     - 18
+     - ``TIMEOUT``
+   * - 5
+     - ``STALE``
+     - 19
+     - ``STRAY``
+   * - 6
+     - ``OVERFLOW``
+     - 20
+     - ``HITS``
+   * - 7
+     - ``INCOMPLETE``
+     - 21
+     - ``ABSORBED``
+   * - 8
+     - ``MISSING``
+     - 22
+     - ``VETO``
+   * - 9
+     - ``RESYNC``
+     - 23
+     - ``CANDIDATES`` (records released)
+   * - 10
+     - ``PACKETS`` (admitted)
+     - 24
+     - ``RING_FULL``
+   * - 11
+     - ``SATURATED``
+     - 25
+     - ``TRIGGER_DROP``
+   * - 12
+     - ``CLIPPED``
+     - 26
+     - ``BLOCKS`` (blocks searched)
+   * - 13
+     - ``RESEED``
+     - 27
+     - ``TABLE_CLAMP``
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Counter read and its increment in one cycle
+     - The read returns the value before the increment; the increment is kept.
+   * - ``CLEAR_COUNTERS`` and an increment in one cycle
+     - The clear wins and that increment is lost.
+   * - ``CAND_READ_INDEX`` write and a record's ring-full check in one cycle
+     - The check uses the old read index, so a record may be dropped that the
+       new index would have admitted.
+   * - ``CTRL.SWAP`` while ``SWAP_BUSY``
+     - Ignored.
+   * - ``TBL_DATA`` write while ``SWAP_BUSY``
+     - ``PSLVERR``, nothing written.
+   * - W1C write to ``IRQ_STATUS`` or ``FAULTS`` and a new event on the same bit
+     - The bit stays set.
+   * - ``CTRL.ENABLE`` cleared and set again before ``STATUS.IDLE``
+     - The new start waits until the pipeline is idle; packets in between are
+       discarded.
+   * - Two clients on one ring slot
+     - Never happens with the ring sizes above. Rings that overlap in memory
+       give undefined results.

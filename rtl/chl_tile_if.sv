@@ -1,0 +1,52 @@
+// Tile slot accounting between the corner turn and the sequencer
+
+interface chl_tile_if;
+  import chl_pkg::*;
+
+  // Slot claim
+  logic space;
+  logic claim;
+
+  // Written and acknowledged tile
+  logic done;
+  logic [INDEX_W-1:0] index;
+  logic [RING_POS_W-1:0] tile_pos;
+  logic restart;
+  logic bank;
+  logic fault;
+  logic [TILE_W:0] masked;
+
+  modport ctt(
+      input space,
+      output claim,
+      output done,
+      output index,
+      output tile_pos,
+      output restart,
+      output bank,
+      output fault,
+      output masked
+  );
+  modport seq(
+      output space,
+      input claim,
+      input done,
+      input index,
+      input tile_pos,
+      input restart,
+      input bank,
+      input fault,
+      input masked
+  );
+  modport monitor(
+      input space,
+      input claim,
+      input done,
+      input index,
+      input tile_pos,
+      input restart,
+      input bank,
+      input fault,
+      input masked
+  );
+endinterface

@@ -1,0 +1,385 @@
+// Chilwa-SPS top level
+
+module chl_top
+  import chl_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 1024,
+    parameter int NUM_COARSE = 64
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Spectrum packets
+    input logic s_axis_tvalid,
+    output logic s_axis_tready,
+    input logic [AXIS_W-1:0] s_axis_tdata,
+    input logic s_axis_tlast,
+
+    // Memory write address
+    output logic m_axi_awvalid,
+    input logic m_axi_awready,
+    output logic [AXI_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [AXI_LEN_W-1:0] m_axi_awlen,
+    output logic [2:0] m_axi_awsize,
+    output logic [1:0] m_axi_awburst,
+    output logic [3:0] m_axi_awcache,
+    output logic [2:0] m_axi_awprot,
+
+    // Memory write data
+    output logic m_axi_wvalid,
+    input logic m_axi_wready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic m_axi_wlast,
+
+    // Memory write response
+    input logic m_axi_bvalid,
+    output logic m_axi_bready,
+    input logic [AXI_ID_W-1:0] m_axi_bid,
+    input logic [1:0] m_axi_bresp,
+
+    // Memory read address
+    output logic m_axi_arvalid,
+    input logic m_axi_arready,
+    output logic [AXI_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [AXI_LEN_W-1:0] m_axi_arlen,
+    output logic [2:0] m_axi_arsize,
+    output logic [1:0] m_axi_arburst,
+    output logic [3:0] m_axi_arcache,
+    output logic [2:0] m_axi_arprot,
+
+    // Memory read data
+    input logic m_axi_rvalid,
+    output logic m_axi_rready,
+    input logic [AXI_ID_W-1:0] m_axi_rid,
+    input logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input logic [1:0] m_axi_rresp,
+    input logic m_axi_rlast,
+
+    // Control
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [APB_DATA_W-1:0] pwdata,
+    input logic [APB_DATA_W/8-1:0] pstrb,
+    input logic [2:0] pprot,
+    output logic pready,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic pslverr,
+    output logic irq,
+
+    // Trigger records
+    output logic m_axis_trig_tvalid,
+    input logic m_axis_trig_tready,
+    output logic [AXIS_W-1:0] m_axis_trig_tdata,
+    output logic m_axis_trig_tlast
+);
+
+  cfg_t cfg;
+
+  // Unit streams
+  chl_spec_if spec ();
+  chl_norm_if norm ();
+  chl_dd_if dd ();
+  chl_hit_if hit ();
+  chl_cand_if cand ();
+
+  // Memory clients
+  chl_mem_wr_if ctt_wr ();
+  chl_mem_rd_if sb1_rd ();
+  chl_mem_wr_if sb1_wr ();
+  chl_mem_rd_if sb2_rd ();
+  chl_mem_wr_if out_wr ();
+
+  // Sequencing
+  chl_tile_if tile ();
+  chl_stage_if sb1_stage ();
+  chl_stage_if sb2_stage ();
+
+  // Table reads
+  chl_tbl_rd_if #(
+      .ADDR_W(GROUP_W),
+      .DATA_W(GROUP_CHANNELS)
+  ) chmask_rd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(CHAN_W),
+      .DATA_W(FACTOR_W)
+  ) k1_rd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(COARSE_W),
+      .DATA_W(FACTOR_W)
+  ) dmc_rd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(SUBBAND_W),
+      .DATA_W(FACTOR_W)
+  ) k2_rd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(DM_W),
+      .DATA_W(FACTOR_W)
+  ) dmf_rd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(WIDTH_CODE_W),
+      .DATA_W(THRESH_W)
+  ) thresh_rd ();
+
+  // Events and faults
+  logic [NUM_EVENTS-1:0] ingest_events;
+  logic [NUM_EVENTS-1:0] norm_events;
+  logic [NUM_EVENTS-1:0] ctt_events;
+  logic [NUM_EVENTS-1:0] mem_events;
+  logic [NUM_EVENTS-1:0] sb1_events;
+  logic [NUM_EVENTS-1:0] sb2_events;
+  logic [NUM_EVENTS-1:0] bxs_events;
+  logic [NUM_EVENTS-1:0] clu_events;
+  logic [NUM_EVENTS-1:0] out_events;
+  logic [NUM_EVENTS-1:0] events;
+  logic [FAULT_W-1:0] mem_faults;
+  logic [FAULT_W-1:0] sb1_faults;
+  logic [FAULT_W-1:0] sb2_faults;
+  logic [FAULT_W-1:0] faults;
+
+  // Status and hand-offs
+  logic ingest_idle;
+  logic ingest_block_start;
+  logic [INDEX_W-1:0] ingest_block_index;
+  logic next_bank;
+  logic swap_req;
+  logic swap_busy;
+  logic bxs_block_start;
+  logic bxs_bank;
+  logic clu_release;
+  logic mem_idle;
+  logic seq_idle;
+  logic [RING_POS_W-1:0] cand_write_index;
+  logic [31:0] cand_sequence;
+  logic cand_irq;
+
+  assign events = ingest_events | norm_events | ctt_events | mem_events | sb1_events |
+      sb2_events | bxs_events | clu_events | out_events;
+  assign faults = mem_faults | sb1_faults | sb2_faults;
+
+  chl_ingest #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_ingest (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tlast(s_axis_tlast),
+      .spec_out(spec),
+      .next_bank(next_bank),
+      .block_start(ingest_block_start),
+      .block_index(ingest_block_index),
+      .idle(ingest_idle),
+      .events(ingest_events)
+  );
+
+  chl_norm #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_norm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .spec_in(spec),
+      .norm_out(norm),
+      .chmask_rd(chmask_rd),
+      .events(norm_events)
+  );
+
+  chl_ctt #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_ctt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .norm_in(norm),
+      .tm_wr(ctt_wr),
+      .tile(tile),
+      .events(ctt_events)
+  );
+
+  chl_mem #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_COARSE(NUM_COARSE)
+  ) u_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .ctt_wr(ctt_wr),
+      .sb1_rd(sb1_rd),
+      .sb1_wr(sb1_wr),
+      .sb2_rd(sb2_rd),
+      .out_wr(out_wr),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .idle(mem_idle),
+      .events(mem_events),
+      .faults(mem_faults)
+  );
+
+  chl_sb1 #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_COARSE(NUM_COARSE)
+  ) u_sb1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .stage(sb1_stage),
+      .tm_rd(sb1_rd),
+      .s1_wr(sb1_wr),
+      .k1_rd(k1_rd),
+      .dmc_rd(dmc_rd),
+      .events(sb1_events),
+      .faults(sb1_faults)
+  );
+
+  chl_sb2 #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_COARSE(NUM_COARSE)
+  ) u_sb2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .stage(sb2_stage),
+      .s1_rd(sb2_rd),
+      .dd_out(dd),
+      .k2_rd(k2_rd),
+      .dmf_rd(dmf_rd),
+      .events(sb2_events),
+      .faults(sb2_faults)
+  );
+
+  chl_bxs #(
+      .NUM_COARSE(NUM_COARSE)
+  ) u_bxs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .dd_in(dd),
+      .hit_out(hit),
+      .thresh_rd(thresh_rd),
+      .block_start(bxs_block_start),
+      .block_bank(bxs_bank),
+      .events(bxs_events)
+  );
+
+  chl_clu u_clu (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .hit_in(hit),
+      .cand_out(cand),
+      .release_block(clu_release),
+      .events(clu_events)
+  );
+
+  chl_out u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .cand_in(cand),
+      .cand_wr(out_wr),
+      .m_axis_trig_tvalid(m_axis_trig_tvalid),
+      .m_axis_trig_tready(m_axis_trig_tready),
+      .m_axis_trig_tdata(m_axis_trig_tdata),
+      .m_axis_trig_tlast(m_axis_trig_tlast),
+      .write_index(cand_write_index),
+      .sequence_number(cand_sequence),
+      .cand_irq(cand_irq),
+      .events(out_events)
+  );
+
+  chl_seq #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_COARSE(NUM_COARSE)
+  ) u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .tile(tile),
+      .sb1_stage(sb1_stage),
+      .sb2_stage(sb2_stage),
+      .ingest_block_start(ingest_block_start),
+      .ingest_block_index(ingest_block_index),
+      .next_bank(next_bank),
+      .swap_req(swap_req),
+      .swap_busy(swap_busy),
+      .bxs_block_start(bxs_block_start),
+      .bxs_bank(bxs_bank),
+      .clu_release(clu_release),
+      .idle(seq_idle)
+  );
+
+  chl_csr #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_COARSE(NUM_COARSE)
+  ) u_csr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .pready(pready),
+      .prdata(prdata),
+      .pslverr(pslverr),
+      .irq(irq),
+      .cfg(cfg),
+      .events(events),
+      .faults(faults),
+      .ingest_idle(ingest_idle),
+      .mem_idle(mem_idle),
+      .seq_idle(seq_idle),
+      .cand_write_index(cand_write_index),
+      .cand_sequence(cand_sequence),
+      .cand_irq(cand_irq),
+      .swap_req(swap_req),
+      .swap_busy(swap_busy),
+      .chmask_rd(chmask_rd),
+      .k1_rd(k1_rd),
+      .dmc_rd(dmc_rd),
+      .k2_rd(k2_rd),
+      .dmf_rd(dmf_rd),
+      .thresh_rd(thresh_rd)
+  );
+
+endmodule
