@@ -975,3 +975,29 @@ Requests that meet
    * - Two clients on one ring slot
      - Never happens with the ring sizes above. Rings that overlap in memory
        give undefined results.
+
+Observation points
+------------------
+
+Two internal streams are part of this specification, so that a testbench can
+check dedispersed series and hits bit-exactly. ``chl_top`` instantiates the
+interface ``dd`` (``chl_dd_if``) between stage 2 and the boxcar search, and
+``hit`` (``chl_hit_if``) between the search and clustering. A transfer takes
+place in a cycle in which ``valid`` and ``ready`` are both high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Transfer
+   * - ``dd``
+     - One dedispersed sample: ``dm`` (*D*), ``time_offset`` (*t*), ``value``,
+       ``flag``, ``block_index`` (*I*), ``bank`` and ``fault``. The samples
+       of a block arrive for *D* = 0 to ``NUM_DMS - 1`` and, within each, for
+       *t* = 0 to 255. ``dm_first`` and ``dm_last`` mark *t* = 0 and 255,
+       and ``block_last`` marks the block's last sample.
+   * - ``hit``
+     - ``kind`` HIT: a hit with ``dm``, ``time_offset`` (its time is
+       ``block_index + time_offset``), ``width_code`` (log2 of the width) and
+       ``snr``. ``kind`` DM_END follows the hits of each DM trial, and
+       ``kind`` BLOCK_END follows the last DM_END of a block.
