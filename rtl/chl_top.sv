@@ -147,6 +147,7 @@ module chl_top
   logic [INDEX_W-1:0] ingest_block_index;
   logic next_bank;
   logic swap_req;
+  logic swap_history;
   logic swap_busy;
   logic bxs_block_start;
   logic bxs_bank;
@@ -339,6 +340,7 @@ module chl_top
       .ingest_block_index(ingest_block_index),
       .next_bank(next_bank),
       .swap_req(swap_req),
+      .swap_history(swap_history),
       .swap_busy(swap_busy),
       .bxs_block_start(bxs_block_start),
       .bxs_bank(bxs_bank),
@@ -373,6 +375,7 @@ module chl_top
       .cand_sequence(cand_sequence),
       .cand_irq(cand_irq),
       .swap_req(swap_req),
+      .swap_history(swap_history),
       .swap_busy(swap_busy),
       .chmask_rd(chmask_rd),
       .k1_rd(k1_rd),
