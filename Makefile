@@ -1,0 +1,144 @@
+# Chilwa-SPS build and test
+
+SHELL := /bin/bash
+BUILD ?= build
+SEED ?= 1
+JOBS ?= $(shell nproc)
+
+# Reduced size for CI, full size for the target runs
+REDUCED := NUM_CHANNELS=256 NUM_COARSE=8
+FULL := NUM_CHANNELS=1024 NUM_COARSE=64
+SIZE ?= $(REDUCED)
+
+RTL_LIST := rtl/chl_top.f
+SIM_LIST := rtl/chl_top_sim.f
+TOP_TB_LIST := dv/top/files.f
+
+include tools/flow.mk
+
+# Unit testbenches: dv/<unit>/files.f with top tb_chl_<unit>
+UNIT_DIRS := $(filter-out top model,$(notdir $(patsubst %/,%,$(dir $(wildcard dv/*/files.f)))))
+UNIT_TOP = tb_chl_$(1)
+MODEL_TOP := tb_model_selftest
+
+# Top-level tests
+TOP_TESTS ?= smoke impair gap reset errors regs
+
+VERILATOR := verilator
+VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -j 2
+HDL_SOURCES := $(wildcard rtl/*.sv rtl/chk/*.sv rtl/*.f dv/*/*.sv dv/*/*.svh dv/*/*.f)
+VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+.PHONY: all lint test elab formal synth clean help lint-verilator lint-slang \
+	test-units test-top test-model
+
+all: lint test elab
+
+help:
+	@echo "make lint     Verilator -Wall and slang on the design at both sizes"
+	@echo "make test     unit and top-level tests at the reduced size, in both simulators"
+	@echo "make elab     synthesis reads the design and refuses latches, loops, undriven nets"
+	@echo "make formal   SymbiYosys proofs"
+	@echo "make synth    full-size synthesis and timing"
+
+# ---------------------------------------------------------------- lint
+LINT_WAIVERS := rtl/lint_waivers.vlt
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@echo "lint: Verilator -Wall, reduced size"
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(RTL_LIST) --top-module chl_top \
+		$(foreach p,$(REDUCED),-G$(p))
+	@echo "lint: Verilator -Wall, full size"
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(RTL_LIST) --top-module chl_top \
+		$(foreach p,$(FULL),-G$(p))
+	@echo "lint: Verilator -Wall, checkers bound"
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL $(LINT_WAIVERS) -f $(SIM_LIST) \
+		--top-module chl_top $(foreach p,$(REDUCED),-G$(p))
+
+lint-slang:
+	@echo "lint: slang, reduced and full size"
+	slang --top chl_top -f $(RTL_LIST) $(foreach p,$(REDUCED),-G $(p)) -Weverything \
+		--suppress-warnings rtl/chl_pkg.sv -Wno-unused-but-set-net -q
+	slang --top chl_top -f $(RTL_LIST) $(foreach p,$(FULL),-G $(p)) -Weverything \
+		--suppress-warnings rtl/chl_pkg.sv -Wno-unused-but-set-net -q
+	slang --top chl_top -f $(SIM_LIST) $(foreach p,$(REDUCED),-G $(p)) -q
+
+# ---------------------------------------------------------------- elab
+elab:
+	@echo "elab: reduced size"
+	$(call elab_run,$(RTL_LIST),$(REDUCED))
+	@echo "elab: full size"
+	$(call elab_run,$(RTL_LIST),$(FULL))
+
+# ---------------------------------------------------------------- tests
+UNIT_JOBS := $(foreach u,$(UNIT_DIRS),sim-$(u)=run-sim-$(u) vl-$(u)=run-vl-$(u))
+MODEL_JOBS := sim-model=run-sim-model vl-model=run-vl-model
+TOP_JOBS := $(foreach t,$(TOP_TESTS),sim-top-$(t)=run-sim-top-$(t) vl-top-$(t)=run-vl-top-$(t))
+
+test:
+	@echo "test: $(words $(UNIT_DIRS)) unit testbenches, the model self-test and $(words $(TOP_TESTS)) top-level tests, seed $(SEED)"
+	@$(MAKE) --no-print-directory -s -j$(JOBS) vl-build-all
+	python3 dv/regress.py --parallel $(JOBS) --logs $(BUILD)/logs $(UNIT_JOBS) $(MODEL_JOBS) $(TOP_JOBS)
+
+test-units:
+	python3 dv/regress.py --parallel $(JOBS) --logs $(BUILD)/logs $(UNIT_JOBS)
+
+test-top:
+	python3 dv/regress.py --parallel $(JOBS) --logs $(BUILD)/logs $(TOP_JOBS)
+
+test-model:
+	python3 dv/regress.py --parallel $(JOBS) --logs $(BUILD)/logs $(MODEL_JOBS)
+
+# Build every Verilator model first, so that test runs do not race on one build
+vl-build-all: $(foreach u,$(UNIT_DIRS),$(BUILD)/vl/$(u)/sim) $(BUILD)/vl/model/sim $(BUILD)/vl/top/sim
+
+run-sim-%:
+	$(call sim_run,dv/$*/files.f,$(call UNIT_TOP,$*),$(SEED),,)
+
+run-vl-%: $(BUILD)/vl/%/sim
+	$(BUILD)/vl/$*/sim $(VL_RUN_FLAGS) +seed=$(SEED)
+
+$(BUILD)/vl/%/sim: dv/%/files.f $(HDL_SOURCES)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VL_FLAGS) -f dv/$*/files.f --top-module $(call UNIT_TOP,$*) \
+		-Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+run-sim-model:
+	$(call sim_run,dv/model/files.f,$(MODEL_TOP),$(SEED),,)
+
+run-vl-model: $(BUILD)/vl/model/sim
+	$(BUILD)/vl/model/sim $(VL_RUN_FLAGS)
+
+$(BUILD)/vl/model/sim: dv/model/files.f $(HDL_SOURCES)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VL_FLAGS) -f dv/model/files.f --top-module $(MODEL_TOP) \
+		-Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+run-sim-top-%:
+	$(call sim_run,$(SIM_LIST) -f $(TOP_TB_LIST),tb,$(SEED),$(SIZE),+test=$*)
+
+run-vl-top-%: $(BUILD)/vl/top/sim
+	$(BUILD)/vl/top/sim $(VL_RUN_FLAGS) +seed=$(SEED) +test=$*
+
+$(BUILD)/vl/top/sim: $(HDL_SOURCES)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VL_FLAGS) -f $(SIM_LIST) -f $(TOP_TB_LIST) --top-module tb \
+		$(foreach p,$(SIZE),-G$(p)) -Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 \
+		|| (tail -40 $(@D)/build.log; exit 1)
+
+
+# ---------------------------------------------------------------- formal
+FORMAL_JOBS := $(wildcard formal/*/*.sby)
+
+formal:
+	@test -n "$(FORMAL_JOBS)" || (echo "formal: no proof jobs found"; exit 1)
+	@for job in $(FORMAL_JOBS); do \
+		echo "formal: $$job"; \
+		sby -f -d $(BUILD)/formal/$$(basename $$job .sby) $$job || exit 1; \
+	done
+
+clean:
+	rm -rf $(BUILD)
