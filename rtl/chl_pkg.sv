@@ -51,7 +51,7 @@ package chl_pkg;
   localparam int DELAY_FRAC = 16;
   localparam int DELAY_W = 13;
   localparam int DELAY1_MAX = 511;
-  localparam int DELAY2_MAX = 7680;
+  localparam int DELAY2_MAX = 7936;
   localparam int SPREAD_MAX = 128;
   localparam int S2_REACH_BLOCKS = 32;
   localparam int S1_MIN_RING_BLOCKS = 36;
@@ -204,7 +204,7 @@ package chl_pkg;
   // Candidate record in the host ring, byte 0 in bits 7:0
   typedef struct packed {
     logic [31:0] reserved;
-    logic [31:0] sequence;
+    logic [31:0] sequence_number;
     logic [15:0] time_high;
     logic [15:0] time_low;
     logic [15:0] dm_high;
