@@ -371,7 +371,7 @@ up with 16 fraction bits.
    * - Stage 1
      - ``delta1(c, d) = min(511, (DMC[d] * K1[c] + 2^15) >> 16)``
    * - Stage 2, raw
-     - ``u(s, D) = min(7680, (DMF[D] * K2[s] + 2^15) >> 16)``
+     - ``u(s, D) = min(7936, (DMF[D] * K2[s] + 2^15) >> 16)``
    * - Top of group
      - ``top(s, d) = u(s, 16 d + 15)``
    * - Stage 2
