@@ -1,0 +1,8 @@
+rtl/chl_pkg.sv
+rtl/chl_tbl_rd_if.sv
+rtl/chl_ram_1w1r.sv
+rtl/chl_csr_counters.sv
+rtl/chl_csr_tables.sv
+rtl/chl_csr.sv
+rtl/chk/chl_csr_chk.sv
+dv/csr/tb_chl_csr.sv

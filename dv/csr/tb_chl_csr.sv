@@ -1,0 +1,915 @@
+// Register block testbench
+
+module tb_chl_csr;
+  import chl_pkg::*;
+
+  localparam int NUM_CHANNELS = 256;
+  localparam int NUM_COARSE = 8;
+  localparam int NUM_SUBBANDS = NUM_CHANNELS / SUBBAND_CHANNELS;
+  localparam int NUM_GROUPS = NUM_CHANNELS / GROUP_CHANNELS;
+  localparam int NUM_DMS = NUM_COARSE * FINE_PER_COARSE;
+  localparam int NUM_TABLES = 6;
+  localparam int WATCHDOG_CYCLES = 200_000;
+  localparam int MAX_WAITS = 4;
+
+  // Register map, written from the specification
+  localparam int A_ID = 'h000;
+  localparam int A_CONFIG = 'h004;
+  localparam int A_CTRL = 'h008;
+  localparam int A_STATUS = 'h00C;
+  localparam int A_IRQ_STATUS = 'h010;
+  localparam int A_IRQ_ENABLE = 'h014;
+  localparam int A_FAULTS = 'h018;
+  localparam int A_TM_BASE_LO = 'h038;
+  localparam int A_TM_BASE_HI = 'h03C;
+  localparam int A_TM_TILES = 'h040;
+  localparam int A_S1_BLOCKS = 'h04C;
+  localparam int A_CAND_RECORDS = 'h058;
+  localparam int A_CAND_READ_INDEX = 'h05C;
+  localparam int A_CAND_WRITE_INDEX = 'h060;
+  localparam int A_CAND_SEQUENCE = 'h064;
+  localparam int A_TBL_SEL = 'h080;
+  localparam int A_TBL_ADDR = 'h084;
+  localparam int A_TBL_DATA = 'h088;
+  localparam int A_COUNT = 'h100;
+
+  typedef enum {
+    ACC_RO,
+    ACC_RW,
+    ACC_W1C
+  } access_e;
+
+  typedef struct {
+    int addr;
+    string name;
+    access_e access;
+    logic [31:0] reset;
+    logic [31:0] mask;
+    bit ring;
+  } reg_t;
+
+  reg_t regs[$];
+
+  task automatic add_reg(input int addr, input string name, input access_e access,
+                         input logic [31:0] reset, input logic [31:0] mask, input bit ring = 0);
+    reg_t r;
+    r.addr   = addr;
+    r.name   = name;
+    r.access = access;
+    r.reset  = reset;
+    r.mask   = mask;
+    r.ring   = ring;
+    regs.push_back(r);
+  endtask
+
+  task automatic build_map();
+    add_reg('h000, "ID", ACC_RO, 32'h43484C31, '0);
+    add_reg('h004, "CONFIG", ACC_RO, {8'b0, 8'(NUM_COARSE), 16'(NUM_CHANNELS)}, '0);
+    add_reg('h008, "CTRL", ACC_RW, 0, 32'h1);
+    add_reg('h00C, "STATUS", ACC_RO, 32'h1, '0);
+    add_reg('h010, "IRQ_STATUS", ACC_W1C, 0, 32'hF);
+    add_reg('h014, "IRQ_ENABLE", ACC_RW, 0, 32'hF);
+    add_reg('h018, "FAULTS", ACC_W1C, 0, 32'h3F);
+    add_reg('h01C, "BEAM_ID", ACC_RW, 0, 32'hFFFF);
+    add_reg('h020, "RESYNC_LIMIT", ACC_RW, 1024, 32'hFFFF);
+    add_reg('h024, "STALE_LIMIT", ACC_RW, 64, 32'hFFFF);
+    add_reg('h028, "SPECTRUM_PERIOD", ACC_RW, 0, 32'hFF_FFFF);
+    add_reg('h02C, "NORM_CTRL", ACC_RW, 32'h00FF4006, 32'h00FF_FF0F);
+    add_reg('h030, "SEED_VAR", ACC_RW, 25600, 32'hFF_FFFF);
+    add_reg('h034, "RFI_CTRL", ACC_RW, 0, 32'hFF_FFFF);
+    add_reg('h038, "TM_BASE_LO", ACC_RW, 0, 32'hFFFF_F000, 1);
+    add_reg('h03C, "TM_BASE_HI", ACC_RW, 0, 32'hFF, 1);
+    add_reg('h040, "TM_TILES", ACC_RW, 64, 32'hFFFF, 1);
+    add_reg('h044, "S1_BASE_LO", ACC_RW, 0, 32'hFFFF_F000, 1);
+    add_reg('h048, "S1_BASE_HI", ACC_RW, 0, 32'hFF, 1);
+    add_reg('h04C, "S1_BLOCKS", ACC_RW, 36, 32'hFFFF, 1);
+    add_reg('h050, "CAND_BASE_LO", ACC_RW, 0, 32'hFFFF_F000, 1);
+    add_reg('h054, "CAND_BASE_HI", ACC_RW, 0, 32'hFF, 1);
+    add_reg('h058, "CAND_RECORDS", ACC_RW, 16, 32'hFFFF, 1);
+    add_reg('h05C, "CAND_READ_INDEX", ACC_RW, 0, 32'hFFFF);
+    add_reg('h060, "CAND_WRITE_INDEX", ACC_RO, 0, '0);
+    add_reg('h064, "CAND_SEQUENCE", ACC_RO, 0, '0);
+    add_reg('h068, "STARVE_LIMIT", ACC_RW, 64, 32'hFFFF);
+    add_reg('h06C, "MEM_TIMEOUT", ACC_RW, 65535, 32'hFF_FFFF);
+    add_reg('h070, "BXS_CTRL", ACC_RW, 32'h00300080, 32'h00FF_01FF);
+    add_reg('h074, "BXS_CTRL2", ACC_RW, 32'h0000801A, 32'hFFFF);
+    add_reg('h078, "CLU_CTRL", ACC_RW, 32'h10001008, 32'hFFFF_FFFF);
+    add_reg('h07C, "IRQ_COAL", ACC_RW, 32'h00000001, 32'hFFFF_FFFF);
+    add_reg('h080, "TBL_SEL", ACC_RW, 0, 32'h7);
+    add_reg('h084, "TBL_ADDR", ACC_RW, 0, 32'h3FF);
+    for (int k = 0; k < NUM_EVENTS; k++)
+      add_reg('h100 + 4 * k, $sformatf("COUNT[%0d]", k), ACC_RO, 0, '0);
+  endtask
+
+  function automatic bit is_defined(input int addr);
+    foreach (regs[i]) if (regs[i].addr == addr) return 1'b1;
+    return addr == A_TBL_DATA;
+  endfunction
+
+  // Clock, reset and watchdog
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  int passed = 0;
+  int failed = 0;
+
+  always #8 clk = !clk;
+
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 30) $display("FAIL at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > longint'(WATCHDOG_CYCLES)) begin
+      $display("FAIL: watchdog expired after %0d cycles", cycle);
+      failed++;
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Design under test
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [APB_ADDR_W-1:0] paddr = '0;
+  logic [APB_DATA_W-1:0] pwdata = '0;
+  logic [APB_DATA_W/8-1:0] pstrb = '0;
+  logic [2:0] pprot = '0;
+  logic pready;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pslverr;
+  logic irq;
+  cfg_t cfg;
+  logic [NUM_EVENTS-1:0] events = '0;
+  logic [FAULT_W-1:0] faults = '0;
+  logic ingest_idle = 1'b1;
+  logic mem_idle = 1'b1;
+  logic seq_idle = 1'b1;
+  logic [RING_POS_W-1:0] cand_write_index = '0;
+  logic [31:0] cand_sequence = '0;
+  logic cand_irq = 1'b0;
+  logic swap_req;
+  logic swap_history;
+  logic swap_busy = 1'b0;
+
+  chl_tbl_rd_if #(
+      .ADDR_W(GROUP_W),
+      .DATA_W(GROUP_CHANNELS)
+  ) chmask_rd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(CHAN_W),
+      .DATA_W(FACTOR_W)
+  ) k1_rd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(COARSE_W),
+      .DATA_W(FACTOR_W)
+  ) dmc_rd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(SUBBAND_W),
+      .DATA_W(FACTOR_W)
+  ) k2_rd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(DM_W),
+      .DATA_W(FACTOR_W)
+  ) dmf_rd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(WIDTH_CODE_W),
+      .DATA_W(THRESH_W)
+  ) thresh_rd ();
+
+  chl_csr #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_COARSE  (NUM_COARSE)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .pready(pready),
+      .prdata(prdata),
+      .pslverr(pslverr),
+      .irq(irq),
+      .cfg(cfg),
+      .events(events),
+      .faults(faults),
+      .ingest_idle(ingest_idle),
+      .mem_idle(mem_idle),
+      .seq_idle(seq_idle),
+      .cand_write_index(cand_write_index),
+      .cand_sequence(cand_sequence),
+      .cand_irq(cand_irq),
+      .swap_req(swap_req),
+      .swap_history(swap_history),
+      .swap_busy(swap_busy),
+      .chmask_rd(chmask_rd),
+      .k1_rd(k1_rd),
+      .dmc_rd(dmc_rd),
+      .k2_rd(k2_rd),
+      .dmf_rd(dmf_rd),
+      .thresh_rd(thresh_rd)
+  );
+
+  // Pulses driven in the access cycle of the next APB transfer
+  logic [NUM_EVENTS-1:0] access_events = '0;
+  logic [FAULT_W-1:0] access_faults = '0;
+  bit access_cand_irq = 1'b0;
+  int access_stage_cycles = 0;
+  logic access_stage_bank = 1'b0;
+
+  // APB requester
+  int last_waits;
+
+  task automatic apb(input bit write, input int addr, input logic [31:0] wdata,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    int stage_left;
+    // Start on the next edge, so that psel is never driven twice in one time step
+    @(posedge clk);
+    paddr <= APB_ADDR_W'(addr);
+    pwrite <= write;
+    pwdata <= wdata;
+    pstrb <= write ? strb : 4'b0;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    @(posedge clk);
+    penable  <= 1'b1;
+    events   <= access_events;
+    faults   <= access_faults;
+    cand_irq <= access_cand_irq;
+    stage_left = access_stage_cycles;
+    if (stage_left > 0) begin
+      k1_rd.en   <= 1'b1;
+      k1_rd.bank <= access_stage_bank;
+      k1_rd.addr <= '0;
+    end
+    last_waits = 0;
+    forever begin
+      @(posedge clk);
+      events   <= '0;
+      faults   <= '0;
+      cand_irq <= 1'b0;
+      if (stage_left > 0) begin
+        stage_left--;
+        if (stage_left == 0) k1_rd.en <= 1'b0;
+      end
+      if (pready) break;
+      last_waits++;
+      if (last_waits > 50) break;
+    end
+    rdata = prdata;
+    err   = pslverr;
+    psel <= 1'b0;
+    penable <= 1'b0;
+    access_events = '0;
+    access_faults = '0;
+    access_cand_irq = 1'b0;
+    access_stage_cycles = 0;
+    check(last_waits <= MAX_WAITS, $sformatf("%0d wait states at 0x%03h", last_waits, addr));
+  endtask
+
+  task automatic write_reg(input int addr, input logic [31:0] data, input bit expect_err = 0,
+                           input logic [3:0] strb = 4'hF);
+    logic [31:0] unused;
+    bit err;
+    apb(1'b1, addr, data, strb, unused, err);
+    check(err == expect_err, $sformatf(
+          "write 0x%03h: PSLVERR %0b, expected %0b", addr, err, expect_err));
+  endtask
+
+  task automatic read_reg(input int addr, output logic [31:0] data, input bit expect_err = 0);
+    bit err;
+    apb(1'b0, addr, '0, '0, data, err);
+    check(err == expect_err, $sformatf(
+          "read 0x%03h: PSLVERR %0b, expected %0b", addr, err, expect_err));
+  endtask
+
+  task automatic expect_reg(input int addr, input logic [31:0] value, input string what);
+    logic [31:0] data;
+    read_reg(addr, data);
+    check(data === value, $sformatf("%s: read 0x%08h, expected 0x%08h", what, data, value));
+  endtask
+
+  task automatic apply_reset();
+    psel <= 1'b0;
+    penable <= 1'b0;
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    check(!pready && !irq && !swap_req, "pready, irq and swap_req low in reset");
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  // Expected configuration from register values
+  logic [31:0] model[int];
+
+  function automatic logic [AXI_ADDR_W-1:0] base(input int lo_addr);
+    return {model[lo_addr+4][7:0], model[lo_addr][31:12], 12'b0};
+  endfunction
+
+  task automatic check_cfg(input string what);
+    cfg_t expected;
+    expected = '0;
+    expected.enable = model['h008][0];
+    expected.beam_id = model['h01C][15:0];
+    expected.resync_limit = model['h020][15:0];
+    expected.stale_limit = model['h024][15:0];
+    expected.spectrum_period = model['h028][23:0];
+    expected.norm_alpha_shift = model['h02C][3:0];
+    expected.norm_clip_sq = model['h02C][15:8];
+    expected.sat_level = model['h02C][23:16];
+    expected.norm_seed_var = model['h030][23:0];
+    expected.kurt_low = model['h034][7:0];
+    expected.kurt_high = model['h034][15:8];
+    expected.zero_dm_sq = model['h034][23:16];
+    expected.tm_base = base('h038);
+    expected.tm_tiles = model['h040][15:0];
+    expected.s1_base = base('h044);
+    expected.s1_blocks = model['h04C][15:0];
+    expected.cand_base = base('h050);
+    expected.cand_records = model['h058][15:0];
+    expected.cand_read_index = model['h05C][15:0];
+    expected.starve_limit = model['h068][15:0];
+    expected.mem_timeout = model['h06C][23:0];
+    expected.bxs_min_count = model['h070][8:0];
+    expected.bxs_clip = model['h070][23:16];
+    expected.bxs_out_frac = model['h074][7:0];
+    expected.mask_frac = model['h074][15:8];
+    expected.clu_delta_dm = model['h078][7:0];
+    expected.clu_delta_t = model['h078][15:8];
+    expected.storm_limit = model['h078][31:16];
+    expected.irq_count = model['h07C][7:0];
+    expected.irq_time = model['h07C][31:8];
+    check(cfg === expected, $sformatf("%s: cfg %h, expected %h", what, cfg, expected));
+  endtask
+
+  function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  // Reset values and access types
+  task automatic test_reset_values();
+    $display("test: reset values");
+    foreach (regs[i]) begin
+      expect_reg(regs[i].addr, regs[i].reset, {regs[i].name, " reset value"});
+      model[regs[i].addr] = regs[i].reset;
+    end
+    check_cfg("reset");
+    expect_reg(A_TBL_ADDR, 0, "TBL_ADDR reset value");
+  endtask
+
+  task automatic test_access();
+    logic [31:0] value;
+    logic [ 3:0] strb;
+    $display("test: register access and strobes");
+    foreach (regs[i]) begin
+      if (regs[i].access == ACC_RW && regs[i].addr != A_CTRL) begin
+        write_reg(regs[i].addr, '1);
+        expect_reg(regs[i].addr, regs[i].mask, {regs[i].name, " all ones"});
+        write_reg(regs[i].addr, '0);
+        expect_reg(regs[i].addr, '0, {regs[i].name, " all zeros"});
+        value = $urandom;
+        strb  = 4'($urandom_range(1, 15));
+        write_reg(regs[i].addr, value, 0, strb);
+        expect_reg(regs[i].addr, value & regs[i].mask & strobe_mask(strb), {
+                   regs[i].name, " strobed write"});
+        value = $urandom;
+        write_reg(regs[i].addr, value);
+        model[regs[i].addr] = value & regs[i].mask;
+        expect_reg(regs[i].addr, model[regs[i].addr], {regs[i].name, " random"});
+      end else if (regs[i].access == ACC_RO) begin
+        write_reg(regs[i].addr, $urandom);
+        expect_reg(regs[i].addr, regs[i].reset, {regs[i].name, " ignores writes"});
+      end
+    end
+    check_cfg("after random writes");
+    write_reg(A_TBL_SEL, 0);
+    write_reg(A_TBL_ADDR, 0);
+    model[A_TBL_SEL] = 0;
+    model['h084] = 0;
+
+    // ENABLE follows writes, SWAP and CLEAR_COUNTERS read 0
+    write_reg(A_CTRL, 32'h1);
+    expect_reg(A_CTRL, 32'h1, "CTRL.ENABLE set");
+    model[A_CTRL] = 1;
+    check_cfg("enabled");
+    write_reg(A_CTRL, 32'h0, 0, 4'b0010);
+    expect_reg(A_CTRL, 32'h1, "CTRL ignores a write without byte 0");
+    write_reg(A_CTRL, 32'h0);
+    model[A_CTRL] = 0;
+    expect_reg(A_CTRL, 32'h0, "CTRL.ENABLE cleared");
+
+    // Read-only status inputs
+    cand_write_index <= 16'h1234;
+    cand_sequence <= 32'hCAFE_0042;
+    @(posedge clk);
+    expect_reg(A_CAND_WRITE_INDEX, 32'h1234, "CAND_WRITE_INDEX follows the output unit");
+    expect_reg(A_CAND_SEQUENCE, 32'hCAFE_0042, "CAND_SEQUENCE follows the output unit");
+  endtask
+
+  task automatic test_slverr();
+    logic [31:0] data;
+    int addr;
+    $display("test: PSLVERR cases");
+    for (int n = 0; n < 200; n++) begin
+      addr = (n < 100) ? $urandom_range('h1FF) : $urandom_range('hFFFF);
+      if (!is_defined(addr)) begin
+        write_reg(addr, $urandom, 1);
+        read_reg(addr, data, 1);
+      end
+    end
+    write_reg('h08C, '1, 1);
+    write_reg(A_COUNT + 4 * NUM_EVENTS, '1, 1);
+    read_reg('h001, data, 1);
+    read_reg('h102, data, 1);
+
+    // Undefined writes change nothing
+    foreach (regs[i]) begin
+      if (regs[i].access == ACC_RW)
+        expect_reg(regs[i].addr, model[regs[i].addr], {regs[i].name, " unchanged by refused writes"
+                   });
+    end
+
+    // Ring and size registers only while idle
+    ingest_idle <= 1'b0;
+    @(posedge clk);
+    expect_reg(A_STATUS, 32'h8, "STATUS with ingest busy");
+    foreach (regs[i]) begin
+      if (regs[i].ring) begin
+        write_reg(regs[i].addr, ~model[regs[i].addr], 1);
+        expect_reg(regs[i].addr, model[regs[i].addr], {regs[i].name, " refused while busy"});
+      end
+    end
+    write_reg(A_CAND_READ_INDEX, 32'h5);
+    model[A_CAND_READ_INDEX] = 5;
+    expect_reg(A_CAND_READ_INDEX, 32'h5, "CAND_READ_INDEX writable while busy");
+    ingest_idle <= 1'b1;
+    mem_idle <= 1'b0;
+    @(posedge clk);
+    write_reg(A_TM_TILES, 32'h99, 1);
+    mem_idle <= 1'b1;
+    seq_idle <= 1'b0;
+    @(posedge clk);
+    write_reg(A_CAND_RECORDS, 32'h99, 1);
+    seq_idle <= 1'b1;
+    write_reg(A_CTRL, 32'h1);
+    expect_reg(A_STATUS, 32'h0, "STATUS not idle while enabled");
+    write_reg(A_S1_BLOCKS, 32'h77, 1);
+    write_reg(A_CTRL, 32'h0);
+    write_reg(A_TM_TILES, 32'h48);
+    model[A_TM_TILES] = 32'h48;
+    expect_reg(A_TM_TILES, 32'h48, "TM_TILES written while idle");
+    check_cfg("after refused ring writes");
+  endtask
+
+  // Interrupt status, faults and the interrupt line
+  task automatic test_interrupts();
+    logic [31:0] data;
+    $display("test: interrupt status and faults");
+    write_reg(A_IRQ_ENABLE, 32'h0);
+    model[A_IRQ_ENABLE] = 0;
+    for (int bit_index = 0; bit_index < 6; bit_index++) begin
+      faults <= FAULT_W'(1) << bit_index;
+      @(posedge clk);
+      faults <= '0;
+      @(posedge clk);
+    end
+    expect_reg(A_FAULTS, 32'h3F, "every fault bit sticky");
+    expect_reg(A_IRQ_STATUS, 32'h2, "IRQ_STATUS.FAULT set by faults");
+    check(!irq, "irq low with IRQ_ENABLE 0");
+    write_reg(A_IRQ_ENABLE, 32'h2);
+    @(posedge clk);
+    check(irq, "irq high with FAULT enabled");
+    write_reg(A_FAULTS, 32'h05);
+    expect_reg(A_FAULTS, 32'h3A, "FAULTS W1C clears only the written bits");
+    write_reg(A_IRQ_STATUS, 32'h2);
+    expect_reg(A_IRQ_STATUS, 32'h0, "IRQ_STATUS.FAULT cleared");
+    @(posedge clk);
+    check(!irq, "irq low after clear");
+
+    // New event wins over a clear in the same cycle
+    access_faults = FAULT_W'(1) << FAULT_TABLE;
+    write_reg(A_FAULTS, 32'h3F);
+    expect_reg(A_FAULTS, 32'h10, "FAULTS bit set in the clear cycle stays set");
+    access_cand_irq = 1'b1;
+    write_reg(A_IRQ_STATUS, 32'h1);
+    expect_reg(A_IRQ_STATUS, 32'h3, "IRQ_STATUS.CAND set in the clear cycle stays set");
+    write_reg(A_IRQ_STATUS, 32'hF);
+    write_reg(A_FAULTS, 32'h3F);
+
+    // Candidate and veto bits
+    cand_irq <= 1'b1;
+    @(posedge clk);
+    cand_irq <= 1'b0;
+    events[int'(EV_VETO)] <= 1'b1;
+    @(posedge clk);
+    events <= '0;
+    @(posedge clk);
+    expect_reg(A_IRQ_STATUS, 32'h9, "IRQ_STATUS.CAND and VETO");
+    write_reg(A_IRQ_ENABLE, 32'h8);
+    @(posedge clk);
+    check(irq, "irq from VETO");
+    write_reg(A_IRQ_ENABLE, 32'h4);
+    @(posedge clk);
+    check(!irq, "irq masked");
+    write_reg(A_IRQ_STATUS, 32'h9);
+    expect_reg(A_IRQ_STATUS, 32'h0, "IRQ_STATUS cleared");
+    write_reg(A_IRQ_ENABLE, 32'h0);
+    model[A_IRQ_ENABLE] = 0;
+    read_reg(A_IRQ_STATUS, data);
+  endtask
+
+  // Counters
+  int expected_count[NUM_EVENTS];
+
+  task automatic clear_counters();
+    write_reg(A_CTRL, 32'h4);
+    foreach (expected_count[k]) expected_count[k] = 0;
+  endtask
+
+  task automatic read_counters(input string what);
+    for (int k = 0; k < NUM_EVENTS; k++) begin
+      expect_reg(A_COUNT + 4 * k, expected_count[k], $sformatf("%s: COUNT[%0d]", what, k));
+    end
+  endtask
+
+  task automatic test_counters();
+    logic [31:0] data;
+    logic [NUM_EVENTS-1:0] pulse;
+    int k;
+    $display("test: counters");
+    clear_counters();
+    read_counters("cleared");
+    for (int n = 0; n < 500; n++) begin
+      pulse = NUM_EVENTS'({$urandom, $urandom}) & NUM_EVENTS'({$urandom, $urandom});
+      events <= pulse;
+      for (int j = 0; j < NUM_EVENTS; j++) expected_count[j] += int'(pulse[j]);
+      @(posedge clk);
+    end
+    events <= '0;
+    @(posedge clk);
+    read_counters("random events");
+
+    // Read and increment in one cycle
+    k = int'(EV_HITS);
+    access_events = NUM_EVENTS'(1) << k;
+    expect_reg(A_COUNT + 4 * k, expected_count[k],
+               "counter read returns the value before its increment");
+    expected_count[k]++;
+    expect_reg(A_COUNT + 4 * k, expected_count[k], "increment in the read cycle kept");
+
+    // Clear and increment in one cycle
+    access_events = NUM_EVENTS'(1) << int'(EV_CRC_ERROR);
+    write_reg(A_CTRL, 32'h4);
+    expect_reg(A_COUNT, 0, "clear wins over an increment in the same cycle");
+    foreach (expected_count[j]) expected_count[j] = 0;
+    read_counters("after clear");
+    expect_reg(A_CTRL, 32'h0, "CLEAR_COUNTERS reads 0");
+
+    // Force a counter near the limit to reach saturation
+    k = int'(EV_PACKETS);
+    force dut.u_counters.g_counter[10].value = 32'hFFFF_FFFD;
+    @(posedge clk);
+    release dut.u_counters.g_counter[10].value;
+    for (int n = 0; n < 5; n++) begin
+      events[k] <= 1'b1;
+      @(posedge clk);
+    end
+    events <= '0;
+    @(posedge clk);
+    expect_reg(A_COUNT + 4 * k, 32'hFFFF_FFFF, "counter saturates");
+    expect_reg(A_COUNT + 4 * (k + 1), 0, "neighbour counter untouched");
+    events[k] <= 1'b1;
+    @(posedge clk);
+    events <= '0;
+    expect_reg(A_COUNT + 4 * k, 32'hFFFF_FFFF, "saturated counter holds");
+    clear_counters();
+    read_counters("after clearing a saturated counter");
+    read_reg(A_COUNT, data);
+    write_reg(A_IRQ_STATUS, 32'hF);
+    expect_reg(A_IRQ_STATUS, 32'h0, "IRQ_STATUS clear after the counter test");
+  endtask
+
+  // Tables
+  logic [15:0] table_model[2][NUM_TABLES][1024];
+  bit loaded[2][NUM_TABLES];
+  bit history_expected;
+
+  function automatic int table_entries(input int sel);
+    case (sel)
+      0: return NUM_CHANNELS;
+      1: return NUM_CHANNELS;
+      2: return NUM_SUBBANDS;
+      3: return NUM_COARSE;
+      4: return NUM_DMS;
+      5: return NUM_WIDTHS;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic logic [15:0] entry_mask(input int sel);
+    return (sel == 0) ? 16'h1 : 16'hFFFF;
+  endfunction
+
+  task automatic load_table(input int bank, input int sel);
+    logic [15:0] value;
+    write_reg(A_TBL_SEL, sel);
+    write_reg(A_TBL_ADDR, 0);
+    for (int e = 0; e < table_entries(sel); e++) begin
+      value = 16'($urandom);
+      write_reg(A_TBL_DATA, {16'($urandom), value});
+      table_model[bank][sel][e] = value & entry_mask(sel);
+    end
+    expect_reg(A_TBL_ADDR, table_entries(sel), "TBL_ADDR after a full load");
+    loaded[bank][sel] = 1'b1;
+    if (sel == 1 || sel == 3) history_expected = 1'b1;
+  endtask
+
+  task automatic verify_table(input int bank, input int sel, input string what);
+    write_reg(A_TBL_SEL, sel);
+    write_reg(A_TBL_ADDR, 0);
+    for (int e = 0; e < table_entries(sel); e++) begin
+      expect_reg(A_TBL_DATA, 32'(table_model[bank][sel][e]), $sformatf(
+                 "%s: table %0d entry %0d", what, sel, e));
+    end
+  endtask
+
+  // Read a stage port, data two cycles after en
+  task automatic stage_read(input int sel, input int bank, input int addr,
+                            output logic [15:0] data);
+    case (sel)
+      0: begin
+        chmask_rd.en   <= 1'b1;
+        chmask_rd.bank <= 1'(bank);
+        chmask_rd.addr <= GROUP_W'(addr);
+      end
+      1: begin
+        k1_rd.en   <= 1'b1;
+        k1_rd.bank <= 1'(bank);
+        k1_rd.addr <= CHAN_W'(addr);
+      end
+      2: begin
+        k2_rd.en   <= 1'b1;
+        k2_rd.bank <= 1'(bank);
+        k2_rd.addr <= SUBBAND_W'(addr);
+      end
+      3: begin
+        dmc_rd.en   <= 1'b1;
+        dmc_rd.bank <= 1'(bank);
+        dmc_rd.addr <= COARSE_W'(addr);
+      end
+      4: begin
+        dmf_rd.en   <= 1'b1;
+        dmf_rd.bank <= 1'(bank);
+        dmf_rd.addr <= DM_W'(addr);
+      end
+      default: begin
+        thresh_rd.en   <= 1'b1;
+        thresh_rd.bank <= 1'(bank);
+        thresh_rd.addr <= WIDTH_CODE_W'(addr);
+      end
+    endcase
+    @(posedge clk);
+    chmask_rd.en <= 1'b0;
+    k1_rd.en <= 1'b0;
+    k2_rd.en <= 1'b0;
+    dmc_rd.en <= 1'b0;
+    dmf_rd.en <= 1'b0;
+    thresh_rd.en <= 1'b0;
+    repeat (2) @(posedge clk);
+    case (sel)
+      0: data = 16'(chmask_rd.data);
+      1: data = k1_rd.data;
+      2: data = k2_rd.data;
+      3: data = dmc_rd.data;
+      4: data = dmf_rd.data;
+      default: data = thresh_rd.data;
+    endcase
+  endtask
+
+  task automatic verify_stage_ports(input int bank, input string what);
+    logic [15:0] data;
+    logic [15:0] expected;
+    for (int sel = 0; sel < NUM_TABLES; sel++) begin
+      int entries;
+      if (!loaded[bank][sel]) continue;
+      entries = (sel == 0) ? NUM_GROUPS : table_entries(sel);
+      for (int e = 0; e < entries; e++) begin
+        stage_read(sel, bank, e, data);
+        if (sel == 0) begin
+          expected = '0;
+          for (int lane = 0; lane < GROUP_CHANNELS; lane++) begin
+            expected[lane] = table_model[bank][0][8*e+lane][0];
+          end
+        end else begin
+          expected = table_model[bank][sel][e];
+        end
+        check(data === expected, $sformatf(
+              "%s: stage port of table %0d, bank %0d, entry %0d: %h, expected %h",
+              what,
+              sel,
+              bank,
+              e,
+              data,
+              expected
+              ));
+      end
+    end
+  endtask
+
+  // Answer swap requests like the sequencer
+  int swap_busy_cycles;
+  int swap_requests;
+  bit swap_history_seen;
+
+  always @(posedge clk) begin
+    if (swap_req) begin
+      swap_requests++;
+      swap_history_seen = swap_history;
+      if (swap_busy_cycles > 0) begin
+        swap_busy <= 1'b1;
+        fork
+          begin
+            repeat (swap_busy_cycles) @(posedge clk);
+            swap_busy <= 1'b0;
+          end
+        join_none
+      end
+    end
+  end
+
+  task automatic test_tables();
+    logic [31:0] data;
+    bit err;
+    int requests_before;
+    $display("test: table load and read-back, bank 1");
+    history_expected = 1'b0;
+    for (int sel = 0; sel < NUM_TABLES; sel++) load_table(1, sel);
+    for (int sel = 0; sel < NUM_TABLES; sel++) verify_table(1, sel, "bank 1 read-back");
+    expect_reg(A_STATUS, 32'h1, "STATUS before the first swap");
+
+    // Stage reads of the host bank take the RAM port first
+    write_reg(A_TBL_SEL, 1);
+    write_reg(A_TBL_ADDR, 5);
+    access_stage_cycles = 2;
+    access_stage_bank   = 1'b1;
+    expect_reg(A_TBL_DATA, 32'(table_model[1][1][5]), "K1 read-back behind a stage read");
+    check(last_waits == MAX_WAITS, $sformatf(
+          "K1 read-back behind a stage read took %0d wait states", last_waits));
+
+    // Out of range and undefined tables
+    write_reg(A_TBL_SEL, 2);
+    write_reg(A_TBL_ADDR, NUM_SUBBANDS);
+    write_reg(A_TBL_DATA, 32'h1234, 1);
+    read_reg(A_TBL_DATA, data, 1);
+    expect_reg(A_TBL_ADDR, NUM_SUBBANDS, "TBL_ADDR holds after a refused access");
+    write_reg(A_TBL_SEL, 6);
+    write_reg(A_TBL_ADDR, 0);
+    write_reg(A_TBL_DATA, 32'h1234, 1);
+    read_reg(A_TBL_DATA, data, 1);
+    write_reg(A_TBL_SEL, 5);
+    write_reg(A_TBL_ADDR, NUM_WIDTHS);
+    read_reg(A_TBL_DATA, data, 1);
+
+    $display("test: swap with a busy sequencer");
+    swap_busy_cycles = 40;
+    requests_before  = swap_requests;
+    write_reg(A_CTRL, 32'h2);
+    repeat (2) @(posedge clk);
+    check(swap_requests == requests_before + 1, "one swap request per CTRL.SWAP write");
+    check(swap_history_seen == history_expected, "swap_history after K1 and DMC loads");
+    expect_reg(A_STATUS, 32'h3, "STATUS.SWAP_BUSY while the sequencer is busy");
+    write_reg(A_TBL_SEL, 4);
+    write_reg(A_TBL_ADDR, 3);
+    write_reg(A_TBL_DATA, 32'hBEEF, 1);
+    read_reg(A_TBL_DATA, data, 1);
+    expect_reg(A_TBL_ADDR, 3, "TBL_ADDR holds while busy");
+    write_reg(A_CTRL, 32'h2);
+    repeat (50) @(posedge clk);
+    check(swap_requests == requests_before + 1, "CTRL.SWAP ignored while busy");
+    expect_reg(A_STATUS, 32'h5, "ACTIVE_BANK 1 after the swap");
+    expect_reg(A_IRQ_STATUS, 32'h4, "IRQ_STATUS.SWAP_DONE");
+    write_reg(A_IRQ_STATUS, 32'h4);
+    verify_stage_ports(1, "active bank 1");
+
+    $display("test: table load and read-back, bank 0");
+    history_expected = 1'b0;
+    for (int sel = 0; sel < NUM_TABLES; sel++) if (sel != 1 && sel != 3) load_table(0, sel);
+    write_reg(A_TBL_SEL, 3);
+    write_reg(A_TBL_ADDR, 2);
+    read_reg(A_TBL_DATA, data);
+    expect_reg(A_TBL_ADDR, 3, "TBL_ADDR increments on reads");
+    for (int sel = 0; sel < NUM_TABLES; sel++)
+      if (sel != 1 && sel != 3) verify_table(0, sel, "bank 0 read-back");
+    verify_stage_ports(1, "bank 1 after bank 0 writes");
+
+    $display("test: swap answered at once");
+    swap_busy_cycles = 0;
+    requests_before  = swap_requests;
+    write_reg(A_CTRL, 32'h3);
+    model[A_CTRL] = 1;
+    repeat (2) @(posedge clk);
+    check(swap_requests == requests_before + 1, "swap request answered at once");
+    check(swap_history_seen == 1'b0, "no swap_history without K1 or DMC writes");
+    repeat (3) @(posedge clk);
+    expect_reg(A_STATUS, 32'h0, "ACTIVE_BANK 0 after the second swap, enabled");
+    expect_reg(A_IRQ_STATUS, 32'h4, "IRQ_STATUS.SWAP_DONE again");
+    write_reg(A_CTRL, 32'h0);
+    model[A_CTRL] = 0;
+    verify_stage_ports(0, "active bank 0");
+    verify_stage_ports(1, "inactive bank 1");
+    verify_table(1, 2, "bank 1 read-back after the second swap");
+
+    // K1 writes mark the history
+    history_expected = 1'b0;
+    write_reg(A_TBL_SEL, 1);
+    write_reg(A_TBL_ADDR, 7);
+    write_reg(A_TBL_DATA, 32'h0042);
+    table_model[1][1][7] = 16'h0042;
+    swap_busy_cycles = 5;
+    write_reg(A_CTRL, 32'h2);
+    repeat (2) @(posedge clk);
+    check(swap_history_seen == 1'b1, "swap_history after one K1 write");
+    repeat (10) @(posedge clk);
+    verify_stage_ports(1, "bank 1 after a single K1 write");
+    apb(1'b0, A_IRQ_STATUS, '0, '0, data, err);
+  endtask
+
+  // First access in the cycle after reset, and reset during a table read
+  task automatic test_reset_access();
+    logic [31:0] data;
+    $display("test: access in the first cycle after reset");
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    paddr <= APB_ADDR_W'(A_ID);
+    pwrite <= 1'b0;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(posedge clk);
+    check(pready && !pslverr && prdata == 32'h43484C31, "ID read in the first cycle after reset");
+    psel <= 1'b0;
+    penable <= 1'b0;
+
+    $display("test: reset during a table read");
+    write_reg(A_TBL_SEL, 4);
+    paddr  <= APB_ADDR_W'(A_TBL_DATA);
+    pwrite <= 1'b0;
+    psel   <= 1'b1;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    check(!pready, "pready low in reset during a table read");
+    psel <= 1'b0;
+    penable <= 1'b0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    expect_reg(A_TBL_SEL, 0, "TBL_SEL reset");
+    expect_reg(A_STATUS, 32'h1, "STATUS reset, bank 0 active");
+    read_reg(A_TBL_DATA, data);
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_chl_csr: seed %0d", seed);
+    chmask_rd.en = 1'b0;
+    k1_rd.en = 1'b0;
+    k2_rd.en = 1'b0;
+    dmc_rd.en = 1'b0;
+    dmf_rd.en = 1'b0;
+    thresh_rd.en = 1'b0;
+    swap_busy_cycles = 0;
+    swap_requests = 0;
+    build_map();
+
+    apply_reset();
+    test_reset_values();
+    test_access();
+    test_slverr();
+    test_interrupts();
+    test_counters();
+    test_tables();
+    test_reset_access();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "tb_chl_csr failed");
+    $finish;
+  end
+
+endmodule

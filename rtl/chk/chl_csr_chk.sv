@@ -1,0 +1,109 @@
+// Register block checker
+
+module chl_csr_chk
+  import chl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [APB_DATA_W-1:0] pwdata,
+    input logic pready,
+    input logic pslverr,
+    input logic irq,
+    input logic [3:0] irq_status,
+    input logic [3:0] irq_enable,
+    input logic swap_req,
+    input logic swap_busy_status,
+    input logic swap_done,
+    input logic active_bank,
+    input logic tbl_write,
+    input logic tbl_read_start,
+    input logic tbl_read_done,
+    input logic tbl_reading
+);
+
+  localparam int MAX_WAITS = 4;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // APB requester holds the access until pready
+  apb_held :
+  assert property (rst_n && psel && penable && !pready |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ));
+
+  // Wait states
+  int waits;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !(psel && penable) || pready) waits <= 0;
+    else waits <= waits + 1;
+  end
+
+  wait_bound :
+  assert property (waits <= MAX_WAITS);
+
+  slverr_in_access :
+  assert property (pslverr |-> psel && penable && pready);
+
+  // Table reads
+  read_start_once :
+  assert property (tbl_read_start |-> !tbl_reading);
+
+  read_done_in_access :
+  assert property (tbl_read_done |-> psel && penable && !pwrite);
+
+  // Swap handshake and bank
+  swap_pulse :
+  assert property (swap_req |=> !swap_req);
+
+  swap_not_busy :
+  assert property (swap_req |-> !$past(swap_busy_status));
+
+  bank_on_done :
+  assert property ($changed(active_bank) && $past(rst_n) |-> $past(swap_done));
+
+  no_table_write_busy :
+  assert property (tbl_write |-> !swap_busy_status);
+
+  // Interrupt output
+  irq_level :
+  assert property (irq == |(irq_status & irq_enable));
+
+  // No transfer accepted in reset
+  pready_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !pready);
+
+endmodule
+
+bind chl_csr chl_csr_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .pready(pready),
+    .pslverr(pslverr),
+    .irq(irq),
+    .irq_status(irq_status),
+    .irq_enable(rw_q[RW_IRQ_ENABLE][3:0]),
+    .swap_req(swap_req),
+    .swap_busy_status(swap_busy_status),
+    .swap_done(swap_done),
+    .active_bank(active_bank),
+    .tbl_write(tbl_write),
+    .tbl_read_start(tbl_read && !tbl_reading),
+    .tbl_read_done(tbl_read_done),
+    .tbl_reading(tbl_reading)
+);

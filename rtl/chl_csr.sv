@@ -1,0 +1,506 @@
+// Control and status registers
+
+module chl_csr
+  import chl_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 1024,
+    parameter int NUM_COARSE   = 64
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB4
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [APB_DATA_W-1:0] pwdata,
+    input logic [APB_DATA_W/8-1:0] pstrb,
+    input logic [2:0] pprot,
+    output logic pready,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic pslverr,
+    output logic irq,
+
+    // Configuration and status
+    output cfg_t cfg,
+    input logic [NUM_EVENTS-1:0] events,
+    input logic [FAULT_W-1:0] faults,
+    input logic ingest_idle,
+    input logic mem_idle,
+    input logic seq_idle,
+    input logic [RING_POS_W-1:0] cand_write_index,
+    input logic [31:0] cand_sequence,
+    input logic cand_irq,
+
+    // Table swap
+    output logic swap_req,
+    output logic swap_history,
+    input  logic swap_busy,
+
+    // Table reads
+    chl_tbl_rd_if.table_side chmask_rd,
+    chl_tbl_rd_if.table_side k1_rd,
+    chl_tbl_rd_if.table_side dmc_rd,
+    chl_tbl_rd_if.table_side k2_rd,
+    chl_tbl_rd_if.table_side dmf_rd,
+    chl_tbl_rd_if.table_side thresh_rd
+);
+
+  localparam int NUM_SUBBANDS = NUM_CHANNELS / SUBBAND_CHANNELS;
+  localparam int NUM_DMS = NUM_COARSE * FINE_PER_COARSE;
+  localparam int COUNT_W = $clog2(NUM_EVENTS);
+
+  // Fixed addresses
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 16'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CONFIG = 16'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 16'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 16'h00C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FAULTS = 16'h018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CAND_WRITE_INDEX = 16'h060;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CAND_SEQUENCE = 16'h064;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TBL_ADDR = 16'h084;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TBL_DATA = 16'h088;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COUNT = 16'h100;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COUNT_END = APB_ADDR_W'(16'h100 + 4 * NUM_EVENTS);
+
+  localparam logic [31:0] BLOCK_ID = 32'h43484C31;
+
+  // Field positions
+  localparam int CTRL_ENABLE = 0;
+  localparam int CTRL_SWAP = 1;
+  localparam int CTRL_CLEAR_COUNTERS = 2;
+  localparam int IRQ_CAND = 0;
+  localparam int IRQ_FAULT = 1;
+  localparam int IRQ_SWAP_DONE = 2;
+  localparam int IRQ_VETO = 3;
+  localparam int IRQ_W = 4;
+  localparam int FAULT_BITS = 6;
+  localparam int TBL_ADDR_W = 10;
+  localparam int BASE_LO_LSB = 12;
+  localparam int BASE_HI_W = AXI_ADDR_W - 32;
+
+  // Read-write registers
+  typedef enum int {
+    RW_CTRL,
+    RW_IRQ_ENABLE,
+    RW_BEAM_ID,
+    RW_RESYNC_LIMIT,
+    RW_STALE_LIMIT,
+    RW_SPECTRUM_PERIOD,
+    RW_NORM_CTRL,
+    RW_SEED_VAR,
+    RW_RFI_CTRL,
+    RW_TM_BASE_LO,
+    RW_TM_BASE_HI,
+    RW_TM_TILES,
+    RW_S1_BASE_LO,
+    RW_S1_BASE_HI,
+    RW_S1_BLOCKS,
+    RW_CAND_BASE_LO,
+    RW_CAND_BASE_HI,
+    RW_CAND_RECORDS,
+    RW_CAND_READ_INDEX,
+    RW_STARVE_LIMIT,
+    RW_MEM_TIMEOUT,
+    RW_BXS_CTRL,
+    RW_BXS_CTRL2,
+    RW_CLU_CTRL,
+    RW_IRQ_COAL,
+    RW_TBL_SEL,
+    RW_LAST
+  } rw_e;
+
+  localparam int NUM_RW = int'(RW_LAST);
+
+  localparam logic [APB_ADDR_W-1:0] RW_ADDR[NUM_RW] = '{
+      16'h008,
+      16'h014,
+      16'h01C,
+      16'h020,
+      16'h024,
+      16'h028,
+      16'h02C,
+      16'h030,
+      16'h034,
+      16'h038,
+      16'h03C,
+      16'h040,
+      16'h044,
+      16'h048,
+      16'h04C,
+      16'h050,
+      16'h054,
+      16'h058,
+      16'h05C,
+      16'h068,
+      16'h06C,
+      16'h070,
+      16'h074,
+      16'h078,
+      16'h07C,
+      16'h080
+  };
+
+  localparam logic [31:0] RW_MASK[NUM_RW] = '{
+      32'h0000_0001,
+      32'h0000_000F,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h00FF_FFFF,
+      32'h00FF_FF0F,
+      32'h00FF_FFFF,
+      32'h00FF_FFFF,
+      32'hFFFF_F000,
+      32'h0000_00FF,
+      32'h0000_FFFF,
+      32'hFFFF_F000,
+      32'h0000_00FF,
+      32'h0000_FFFF,
+      32'hFFFF_F000,
+      32'h0000_00FF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h00FF_FFFF,
+      32'h00FF_01FF,
+      32'h0000_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_0007
+  };
+
+  localparam logic [31:0] RW_RESET[NUM_RW] = '{
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'd1024,
+      32'd64,
+      32'h0000_0000,
+      32'h00FF_4006,
+      32'd25600,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'd64,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'd36,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'd16,
+      32'h0000_0000,
+      32'd64,
+      32'd65535,
+      32'h0030_0080,
+      32'h0000_801A,
+      32'h1000_1008,
+      32'h0000_0001,
+      32'h0000_0000
+  };
+
+  // Mark ring and size registers
+  localparam logic [NUM_RW-1:0] RW_RING = NUM_RW'(
+      (1 << RW_TM_BASE_LO) | (1 << RW_TM_BASE_HI) | (1 << RW_TM_TILES) |
+      (1 << RW_S1_BASE_LO) | (1 << RW_S1_BASE_HI) | (1 << RW_S1_BLOCKS) |
+      (1 << RW_CAND_BASE_LO) | (1 << RW_CAND_BASE_HI) | (1 << RW_CAND_RECORDS));
+
+  // Decode the access
+  logic ready_q;
+  logic access;
+  logic complete;
+  logic [31:0] strobe_mask;
+  logic [NUM_RW-1:0] rw_hit;
+  logic rw_any;
+  logic ro_any;
+  logic count_hit;
+  logic tbl_addr_hit;
+  logic tbl_data_hit;
+  logic defined;
+  logic ring_refused;
+  logic tbl_range_error;
+  logic tbl_busy_error;
+  logic error;
+  logic tbl_read;
+  logic tbl_read_done;
+  logic tbl_reading;
+  logic write_ok;
+
+  assign access = psel && penable;
+  assign strobe_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+
+  for (genvar i = 0; i < NUM_RW; i++) begin : g_hit
+    assign rw_hit[i] = paddr == RW_ADDR[i];
+  end
+
+  assign rw_any = |rw_hit;
+  assign ro_any = paddr inside {ADDR_ID, ADDR_CONFIG, ADDR_STATUS, ADDR_IRQ_STATUS, ADDR_FAULTS,
+                                ADDR_CAND_WRITE_INDEX, ADDR_CAND_SEQUENCE};
+  assign count_hit = paddr >= ADDR_COUNT && paddr < ADDR_COUNT_END;
+  assign tbl_addr_hit = paddr == ADDR_TBL_ADDR;
+  assign tbl_data_hit = paddr == ADDR_TBL_DATA;
+  assign defined = paddr[1:0] == 2'b00 && (rw_any || ro_any || count_hit || tbl_addr_hit ||
+      tbl_data_hit);
+
+  // Check the table range
+  table_e tbl_sel;
+  logic [TBL_ADDR_W-1:0] tbl_addr;
+  logic [TBL_ADDR_W:0] tbl_entries;
+  logic swap_busy_status;
+  logic status_idle;
+
+  always_comb begin
+    case (tbl_sel)
+      TBL_CHMASK: tbl_entries = (TBL_ADDR_W + 1)'(NUM_CHANNELS);
+      TBL_K1: tbl_entries = (TBL_ADDR_W + 1)'(NUM_CHANNELS);
+      TBL_K2: tbl_entries = (TBL_ADDR_W + 1)'(NUM_SUBBANDS);
+      TBL_DMC: tbl_entries = (TBL_ADDR_W + 1)'(NUM_COARSE);
+      TBL_DMF: tbl_entries = (TBL_ADDR_W + 1)'(NUM_DMS);
+      TBL_THRESH: tbl_entries = (TBL_ADDR_W + 1)'(NUM_WIDTHS);
+      default: tbl_entries = '0;
+    endcase
+  end
+
+  // Every table access is refused while a swap is pending, because the inactive bank may
+  // already be read by stages that have switched.
+  assign tbl_range_error = tbl_data_hit && {1'b0, tbl_addr} >= tbl_entries;
+  assign tbl_busy_error = tbl_data_hit && swap_busy_status;
+  assign ring_refused = pwrite && |(rw_hit & RW_RING) && !status_idle;
+  assign error = !defined || tbl_range_error || tbl_busy_error || ring_refused;
+
+  assign tbl_read = access && tbl_data_hit && !pwrite && !error;
+  assign pready = ready_q && !(tbl_read && !tbl_read_done);
+  assign pslverr = access && pready && error;
+  assign complete = access && pready;
+  assign write_ok = complete && pwrite && !error;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+      tbl_reading <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+      tbl_reading <= tbl_read && !tbl_read_done;
+    end
+  end
+
+  // Write the registers
+  logic [31:0] rw_q[NUM_RW];
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_RW; i++) begin
+      if (!rst_n) rw_q[i] <= RW_RESET[i];
+      else if (write_ok && rw_hit[i]) begin
+        rw_q[i] <= (rw_q[i] & ~(RW_MASK[i] & strobe_mask)) | (pwdata & RW_MASK[i] & strobe_mask);
+      end
+    end
+  end
+
+  // Step the table address
+  logic tbl_step;
+
+  assign tbl_sel  = table_e'(rw_q[RW_TBL_SEL][2:0]);
+  assign tbl_step = complete && tbl_data_hit && !error;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tbl_addr <= '0;
+    end else if (write_ok && tbl_addr_hit) begin
+      if (pstrb[0]) tbl_addr[7:0] <= pwdata[7:0];
+      if (pstrb[1]) tbl_addr[TBL_ADDR_W-1:8] <= pwdata[TBL_ADDR_W-1:8];
+    end else if (tbl_step) begin
+      tbl_addr <= tbl_addr + 1'b1;
+    end
+  end
+
+  // Decode control actions
+  logic ctrl_action;
+  logic swap_request;
+  logic clear_counters;
+
+  assign ctrl_action = write_ok && paddr == ADDR_CTRL && pstrb[0];
+  assign swap_request = ctrl_action && pwdata[CTRL_SWAP] && !swap_busy_status;
+  assign clear_counters = ctrl_action && pwdata[CTRL_CLEAR_COUNTERS];
+
+  // Track the table swap
+  logic swap_wait;
+  logic swap_done;
+  logic active_bank;
+  logic history_pending;
+  logic tbl_write;
+
+  assign tbl_write = write_ok && tbl_data_hit;
+  assign swap_done = swap_wait && !swap_busy;
+  assign swap_busy_status = swap_req || swap_wait || swap_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      swap_req <= 1'b0;
+      swap_history <= 1'b0;
+      swap_wait <= 1'b0;
+      active_bank <= 1'b0;
+      history_pending <= 1'b0;
+    end else begin
+      swap_req <= swap_request;
+      if (swap_request) begin
+        swap_history <= history_pending;
+        history_pending <= 1'b0;
+      end else if (tbl_write && tbl_sel inside {TBL_K1, TBL_DMC}) begin
+        history_pending <= 1'b1;
+      end
+      if (swap_req) swap_wait <= 1'b1;
+      else if (swap_done) swap_wait <= 1'b0;
+      if (swap_done) active_bank <= !active_bank;
+    end
+  end
+
+  // Collect interrupts and faults
+  logic [IRQ_W-1:0] irq_status;
+  logic [IRQ_W-1:0] irq_set;
+  logic [IRQ_W-1:0] irq_clear;
+  logic [FAULT_BITS-1:0] fault_status;
+  logic [FAULT_BITS-1:0] fault_clear;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_CAND] = cand_irq;
+    irq_set[IRQ_FAULT] = |faults[FAULT_BITS-1:0];
+    irq_set[IRQ_SWAP_DONE] = swap_done;
+    irq_set[IRQ_VETO] = events[int'(EV_VETO)];
+  end
+
+  assign irq_clear = (write_ok && paddr == ADDR_IRQ_STATUS && pstrb[0]) ? pwdata[IRQ_W-1:0] : '0;
+  assign fault_clear = (write_ok && paddr == ADDR_FAULTS && pstrb[0]) ? pwdata[FAULT_BITS-1:0] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status   <= '0;
+      fault_status <= '0;
+    end else begin
+      irq_status   <= (irq_status & ~irq_clear) | irq_set;
+      fault_status <= (fault_status & ~fault_clear) | faults[FAULT_BITS-1:0];
+    end
+  end
+
+  assign irq = |(irq_status & rw_q[RW_IRQ_ENABLE][IRQ_W-1:0]);
+
+  // Count events
+  logic [31:0] count_value;
+
+  chl_csr_counters u_counters (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear_counters),
+      .events(events),
+      .rd_index(paddr[2+:COUNT_W]),
+      .rd_value(count_value)
+  );
+
+  // Hold the tables
+  logic [FACTOR_W-1:0] tbl_rd_data;
+
+  chl_csr_tables #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_COARSE  (NUM_COARSE)
+  ) u_tables (
+      .clk(clk),
+      .rst_n(rst_n),
+      .host_bank(!active_bank),
+      .host_wr_en(tbl_write),
+      .host_rd_start(tbl_read && !tbl_reading),
+      .host_table(tbl_sel),
+      .host_addr(tbl_addr),
+      .host_wr_data(pwdata[FACTOR_W-1:0]),
+      .host_rd_valid(tbl_read_done),
+      .host_rd_data(tbl_rd_data),
+      .chmask_rd(chmask_rd),
+      .k1_rd(k1_rd),
+      .dmc_rd(dmc_rd),
+      .k2_rd(k2_rd),
+      .dmf_rd(dmf_rd),
+      .thresh_rd(thresh_rd)
+  );
+
+  // Form the status
+  logic [31:0] status_word;
+
+  assign status_idle = !rw_q[RW_CTRL][CTRL_ENABLE] && ingest_idle && mem_idle && seq_idle;
+  assign status_word = {28'b0, !ingest_idle, active_bank, swap_busy_status, status_idle};
+
+  // Select read data
+  logic [31:0] rw_read;
+
+  always_comb begin
+    rw_read = '0;
+    for (int i = 0; i < NUM_RW; i++) if (rw_hit[i]) rw_read = rw_read | rw_q[i];
+  end
+
+  always_comb begin
+    prdata = '0;
+    if (complete && !pwrite && !error) begin
+      if (rw_any) prdata = rw_read;
+      else if (count_hit) prdata = count_value;
+      else if (tbl_data_hit) prdata = 32'(tbl_rd_data);
+      else if (tbl_addr_hit) prdata = 32'(tbl_addr);
+      else begin
+        case (paddr)
+          ADDR_ID: prdata = BLOCK_ID;
+          ADDR_CONFIG: prdata = {8'b0, 8'(NUM_COARSE), 16'(NUM_CHANNELS)};
+          ADDR_STATUS: prdata = status_word;
+          ADDR_IRQ_STATUS: prdata = 32'(irq_status);
+          ADDR_FAULTS: prdata = 32'(fault_status);
+          ADDR_CAND_WRITE_INDEX: prdata = 32'(cand_write_index);
+          ADDR_CAND_SEQUENCE: prdata = cand_sequence;
+          default: prdata = '0;
+        endcase
+      end
+    end
+  end
+
+  // Drive the configuration
+  always_comb begin
+    cfg = '0;
+    cfg.enable = rw_q[RW_CTRL][CTRL_ENABLE];
+    cfg.beam_id = rw_q[RW_BEAM_ID][15:0];
+    cfg.resync_limit = rw_q[RW_RESYNC_LIMIT][15:0];
+    cfg.stale_limit = rw_q[RW_STALE_LIMIT][15:0];
+    cfg.spectrum_period = rw_q[RW_SPECTRUM_PERIOD][23:0];
+    cfg.norm_alpha_shift = rw_q[RW_NORM_CTRL][3:0];
+    cfg.norm_clip_sq = rw_q[RW_NORM_CTRL][15:8];
+    cfg.sat_level = rw_q[RW_NORM_CTRL][23:16];
+    cfg.norm_seed_var = rw_q[RW_SEED_VAR][VAR_W-1:0];
+    cfg.kurt_low = rw_q[RW_RFI_CTRL][7:0];
+    cfg.kurt_high = rw_q[RW_RFI_CTRL][15:8];
+    cfg.zero_dm_sq = rw_q[RW_RFI_CTRL][23:16];
+    cfg.tm_base = {
+      rw_q[RW_TM_BASE_HI][BASE_HI_W-1:0], rw_q[RW_TM_BASE_LO][31:BASE_LO_LSB], BASE_LO_LSB'(0)
+    };
+    cfg.tm_tiles = rw_q[RW_TM_TILES][RING_POS_W-1:0];
+    cfg.s1_base = {
+      rw_q[RW_S1_BASE_HI][BASE_HI_W-1:0], rw_q[RW_S1_BASE_LO][31:BASE_LO_LSB], BASE_LO_LSB'(0)
+    };
+    cfg.s1_blocks = rw_q[RW_S1_BLOCKS][RING_POS_W-1:0];
+    cfg.cand_base = {
+      rw_q[RW_CAND_BASE_HI][BASE_HI_W-1:0], rw_q[RW_CAND_BASE_LO][31:BASE_LO_LSB], BASE_LO_LSB'(0)
+    };
+    cfg.cand_records = rw_q[RW_CAND_RECORDS][RING_POS_W-1:0];
+    cfg.cand_read_index = rw_q[RW_CAND_READ_INDEX][RING_POS_W-1:0];
+    cfg.starve_limit = rw_q[RW_STARVE_LIMIT][15:0];
+    cfg.mem_timeout = rw_q[RW_MEM_TIMEOUT][23:0];
+    cfg.bxs_min_count = rw_q[RW_BXS_CTRL][8:0];
+    cfg.bxs_clip = rw_q[RW_BXS_CTRL][23:16];
+    cfg.bxs_out_frac = rw_q[RW_BXS_CTRL2][7:0];
+    cfg.mask_frac = rw_q[RW_BXS_CTRL2][15:8];
+    cfg.clu_delta_dm = rw_q[RW_CLU_CTRL][7:0];
+    cfg.clu_delta_t = rw_q[RW_CLU_CTRL][15:8];
+    cfg.storm_limit = rw_q[RW_CLU_CTRL][31:16];
+    cfg.irq_count = rw_q[RW_IRQ_COAL][7:0];
+    cfg.irq_time = rw_q[RW_IRQ_COAL][31:8];
+  end
+
+  (* maybe_unused *)
+  wire unused_inputs = ^{pprot, faults[FAULT_W-1:FAULT_BITS]};
+
+endmodule

@@ -1,0 +1,33 @@
+// Saturating event counters
+
+module chl_csr_counters
+  import chl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic [NUM_EVENTS-1:0] events,
+    input logic [$clog2(NUM_EVENTS)-1:0] rd_index,
+    output logic [31:0] rd_value
+);
+
+  localparam int SELECT_W = $clog2(NUM_EVENTS);
+  localparam logic [SELECT_W:0] SELECT_LIMIT = (SELECT_W + 1)'(NUM_EVENTS);
+
+  logic [31:0] values[NUM_EVENTS];
+
+  for (genvar k = 0; k < NUM_EVENTS; k++) begin : g_counter
+    logic [31:0] value;
+
+    // Clear wins over an increment in the same cycle
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear) value <= '0;
+      else if (events[k] && value != '1) value <= value + 1'b1;
+    end
+
+    assign values[k] = value;
+  end
+
+  assign rd_value = ({1'b0, rd_index} < SELECT_LIMIT) ? values[rd_index] : '0;
+
+endmodule

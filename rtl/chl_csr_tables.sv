@@ -1,0 +1,264 @@
+// Banked delay, mask and threshold tables
+
+module chl_csr_tables
+  import chl_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 1024,
+    parameter int NUM_COARSE   = 64
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Register side, always on the inactive bank
+    input logic host_bank,
+    input logic host_wr_en,
+    input logic host_rd_start,
+    input table_e host_table,
+    input logic [CHAN_W-1:0] host_addr,
+    input logic [FACTOR_W-1:0] host_wr_data,
+    output logic host_rd_valid,
+    output logic [FACTOR_W-1:0] host_rd_data,
+
+    // Stage read ports
+    chl_tbl_rd_if.table_side chmask_rd,
+    chl_tbl_rd_if.table_side k1_rd,
+    chl_tbl_rd_if.table_side dmc_rd,
+    chl_tbl_rd_if.table_side k2_rd,
+    chl_tbl_rd_if.table_side dmf_rd,
+    chl_tbl_rd_if.table_side thresh_rd
+);
+
+  localparam int NUM_BANKS = 2;
+  localparam int NUM_GROUPS = NUM_CHANNELS / GROUP_CHANNELS;
+  localparam int NUM_SUBBANDS = NUM_CHANNELS / SUBBAND_CHANNELS;
+  localparam int NUM_DMS = NUM_COARSE * FINE_PER_COARSE;
+  localparam int K1_ADDR_W = $clog2(NUM_CHANNELS);
+  localparam int DMF_ADDR_W = $clog2(NUM_DMS);
+  localparam int GROUP_SEL_W = $clog2(GROUP_CHANNELS);
+  localparam int GROUP_ADDR_W = $clog2(NUM_GROUPS);
+  localparam int K2_ADDR_W = $clog2(NUM_SUBBANDS);
+  localparam int DMC_ADDR_W = $clog2(NUM_COARSE);
+  localparam logic [GROUP_W:0] GROUP_LIMIT = (GROUP_W + 1)'(NUM_GROUPS);
+  localparam logic [SUBBAND_W:0] K2_LIMIT = (SUBBAND_W + 1)'(NUM_SUBBANDS);
+  localparam logic [COARSE_W:0] DMC_LIMIT = (COARSE_W + 1)'(NUM_COARSE);
+  localparam logic [WIDTH_CODE_W:0] THRESH_LIMIT = (WIDTH_CODE_W + 1)'(NUM_WIDTHS);
+
+  // Flop tables
+  logic [GROUP_CHANNELS-1:0] chmask[NUM_BANKS][NUM_GROUPS];
+  logic [FACTOR_W-1:0] k2[NUM_BANKS][NUM_SUBBANDS];
+  logic [FACTOR_W-1:0] dmc[NUM_BANKS][NUM_COARSE];
+  logic [THRESH_W-1:0] thresh[NUM_BANKS][NUM_WIDTHS];
+
+  // Write from the host
+  logic [GROUP_ADDR_W-1:0] host_group;
+  logic [GROUP_SEL_W-1:0] host_lane;
+  logic [K2_ADDR_W-1:0] host_k2_addr;
+  logic [DMC_ADDR_W-1:0] host_dmc_addr;
+  logic [WIDTH_CODE_W-1:0] host_thresh_addr;
+
+  assign host_group = host_addr[GROUP_SEL_W+:GROUP_ADDR_W];
+  assign host_lane = host_addr[GROUP_SEL_W-1:0];
+  assign host_k2_addr = host_addr[K2_ADDR_W-1:0];
+  assign host_dmc_addr = host_addr[DMC_ADDR_W-1:0];
+  assign host_thresh_addr = host_addr[WIDTH_CODE_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (host_wr_en) begin
+      case (host_table)
+        TBL_CHMASK: chmask[host_bank][host_group][host_lane] <= host_wr_data[0];
+        TBL_K2: k2[host_bank][host_k2_addr] <= host_wr_data;
+        TBL_DMC: dmc[host_bank][host_dmc_addr] <= host_wr_data;
+        TBL_THRESH: thresh[host_bank][host_thresh_addr] <= host_wr_data;
+        TBL_K1, TBL_DMF: ;
+        default: ;
+      endcase
+    end
+  end
+
+  // RAM tables, one macro per bank
+  logic host_k1_free;
+  logic host_dmf_free;
+  logic host_k1_issue;
+  logic host_dmf_issue;
+  logic host_pending;
+  logic host_want;
+  logic [FACTOR_W-1:0] k1_rd_data[NUM_BANKS];
+  logic [FACTOR_W-1:0] dmf_rd_data[NUM_BANKS];
+
+  // A stage read of the host bank wins the RAM port, and the host read retries next cycle.
+  // This only happens in the cycle in which a swap completes.
+  assign host_k1_free = !(k1_rd.en && k1_rd.bank == host_bank);
+  assign host_dmf_free = !(dmf_rd.en && dmf_rd.bank == host_bank);
+  assign host_want = host_rd_start || host_pending;
+  assign host_k1_issue = host_want && host_table == TBL_K1 && host_k1_free;
+  assign host_dmf_issue = host_want && host_table == TBL_DMF && host_dmf_free;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    localparam logic THIS_BANK = bank == 1;
+
+    logic k1_stage;
+    logic dmf_stage;
+    logic k1_host;
+    logic dmf_host;
+
+    assign k1_stage  = k1_rd.en && k1_rd.bank == THIS_BANK;
+    assign dmf_stage = dmf_rd.en && dmf_rd.bank == THIS_BANK;
+    assign k1_host   = host_k1_issue && host_bank == THIS_BANK;
+    assign dmf_host  = host_dmf_issue && host_bank == THIS_BANK;
+
+    chl_ram_1w1r #(
+        .DEPTH(NUM_CHANNELS),
+        .WIDTH(FACTOR_W)
+    ) u_k1 (
+        .clk(clk),
+        .wr_en(host_wr_en && host_table == TBL_K1 && host_bank == THIS_BANK),
+        .wr_addr(host_addr[K1_ADDR_W-1:0]),
+        .wr_data(host_wr_data),
+        .rd_en(k1_stage || k1_host),
+        .rd_addr(k1_stage ? k1_rd.addr[K1_ADDR_W-1:0] : host_addr[K1_ADDR_W-1:0]),
+        .rd_data(k1_rd_data[bank])
+    );
+
+    chl_ram_1w1r #(
+        .DEPTH(NUM_DMS),
+        .WIDTH(FACTOR_W)
+    ) u_dmf (
+        .clk(clk),
+        .wr_en(host_wr_en && host_table == TBL_DMF && host_bank == THIS_BANK),
+        .wr_addr(host_addr[DMF_ADDR_W-1:0]),
+        .wr_data(host_wr_data),
+        .rd_en(dmf_stage || dmf_host),
+        .rd_addr(dmf_stage ? dmf_rd.addr[DMF_ADDR_W-1:0] : host_addr[DMF_ADDR_W-1:0]),
+        .rd_data(dmf_rd_data[bank])
+    );
+  end
+
+  // Register stage requests
+  logic chmask_en_q;
+  logic k1_en_q;
+  logic dmc_en_q;
+  logic k2_en_q;
+  logic dmf_en_q;
+  logic thresh_en_q;
+  logic chmask_bank_q;
+  logic k1_bank_q;
+  logic dmc_bank_q;
+  logic k2_bank_q;
+  logic dmf_bank_q;
+  logic thresh_bank_q;
+  logic [GROUP_W-1:0] chmask_addr_q;
+  logic [COARSE_W-1:0] dmc_addr_q;
+  logic [SUBBAND_W-1:0] k2_addr_q;
+  logic [WIDTH_CODE_W-1:0] thresh_addr_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chmask_en_q <= 1'b0;
+      k1_en_q <= 1'b0;
+      dmc_en_q <= 1'b0;
+      k2_en_q <= 1'b0;
+      dmf_en_q <= 1'b0;
+      thresh_en_q <= 1'b0;
+    end else begin
+      chmask_en_q <= chmask_rd.en;
+      k1_en_q <= k1_rd.en;
+      dmc_en_q <= dmc_rd.en;
+      k2_en_q <= k2_rd.en;
+      dmf_en_q <= dmf_rd.en;
+      thresh_en_q <= thresh_rd.en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chmask_rd.en) begin
+      chmask_bank_q <= chmask_rd.bank;
+      chmask_addr_q <= chmask_rd.addr;
+    end
+    if (k1_rd.en) k1_bank_q <= k1_rd.bank;
+    if (dmc_rd.en) begin
+      dmc_bank_q <= dmc_rd.bank;
+      dmc_addr_q <= dmc_rd.addr;
+    end
+    if (k2_rd.en) begin
+      k2_bank_q <= k2_rd.bank;
+      k2_addr_q <= k2_rd.addr;
+    end
+    if (dmf_rd.en) dmf_bank_q <= dmf_rd.bank;
+    if (thresh_rd.en) begin
+      thresh_bank_q <= thresh_rd.bank;
+      thresh_addr_q <= thresh_rd.addr;
+    end
+  end
+
+  // Return stage data
+  always_ff @(posedge clk) begin
+    if (chmask_en_q) begin
+      chmask_rd.data <= ({1'b0, chmask_addr_q} < GROUP_LIMIT) ?
+          chmask[chmask_bank_q][chmask_addr_q[GROUP_ADDR_W-1:0]] : '0;
+    end
+    if (k1_en_q) k1_rd.data <= k1_rd_data[k1_bank_q];
+    if (dmc_en_q) begin
+      dmc_rd.data <= ({1'b0, dmc_addr_q} < DMC_LIMIT) ? dmc[dmc_bank_q][dmc_addr_q[DMC_ADDR_W-1:0]] : '0;
+    end
+    if (k2_en_q)
+      k2_rd.data <= ({1'b0, k2_addr_q} < K2_LIMIT) ? k2[k2_bank_q][k2_addr_q[K2_ADDR_W-1:0]] : '0;
+    if (dmf_en_q) dmf_rd.data <= dmf_rd_data[dmf_bank_q];
+    if (thresh_en_q) begin
+      thresh_rd.data <= ({1'b0, thresh_addr_q} < THRESH_LIMIT) ? thresh[thresh_bank_q][thresh_addr_q] : '0;
+    end
+  end
+
+  // Read for the host
+  logic host_issued;
+  logic host_free;
+  logic [FACTOR_W-1:0] host_flop_data;
+
+  always_comb begin
+    host_flop_data = '0;
+    case (host_table)
+      TBL_CHMASK: host_flop_data = FACTOR_W'(chmask[host_bank][host_group][host_lane]);
+      TBL_K2: host_flop_data = k2[host_bank][host_k2_addr];
+      TBL_DMC: host_flop_data = dmc[host_bank][host_dmc_addr];
+      TBL_THRESH: host_flop_data = thresh[host_bank][host_thresh_addr];
+      TBL_K1, TBL_DMF: ;
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    case (host_table)
+      TBL_K1: host_free = host_k1_free;
+      TBL_DMF: host_free = host_dmf_free;
+      TBL_CHMASK, TBL_K2, TBL_DMC, TBL_THRESH: host_free = 1'b1;
+      default: host_free = 1'b1;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host_pending  <= 1'b0;
+      host_issued   <= 1'b0;
+      host_rd_valid <= 1'b0;
+    end else begin
+      host_rd_valid <= host_issued;
+      host_pending  <= host_want && !host_free;
+      host_issued   <= host_want && host_free;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_issued) begin
+      case (host_table)
+        TBL_K1: host_rd_data <= k1_rd_data[host_bank];
+        TBL_DMF: host_rd_data <= dmf_rd_data[host_bank];
+        TBL_CHMASK, TBL_K2, TBL_DMC, TBL_THRESH: host_rd_data <= host_flop_data;
+        default: host_rd_data <= host_flop_data;
+      endcase
+    end
+  end
+
+  // Upper address bits are unused at the reduced size
+  (* maybe_unused *)
+  wire unused_addr = ^{host_addr, k1_rd.addr, dmf_rd.addr};
+
+endmodule
