@@ -636,19 +636,20 @@ input is complete and acknowledged by memory and its output space is free, so
 no ring slot is read while it is written. Stage 1 reads time-major tiles of
 blocks *N* - 2 to *N*. Stage 2's window for block *N* reaches back at most 31
 blocks, so ``S1_BLOCKS`` must be at least 36. ``TM_TILES`` must be a multiple
-of 8 and at least 24.
+of 8 and at least 24, and ``TM_TILES * NUM_CHANNELS`` must be below 2^24.
 
 **History start.** ``H`` is the first index of the block that started the
 stream after enable or a restart, and of the block at which a table swap
 takes effect when DMC or K1 entries were written since the previous swap.
 
 **Table swap.** Software writes the tables of the inactive bank and sets
-``CTRL.SWAP``. ``STATUS.SWAP_BUSY`` is then set. The next block that ingest
+``CTRL.SWAP``. ``STATUS.SWAP_BUSY`` is set in the cycle
+after that write. The next block that ingest
 starts is the switch block. Every stage uses, for each block, the bank that
 the block was started with, so a block is processed with one table set from
 end to end. ``SWAP_BUSY`` clears, and ``STATUS.ACTIVE_BANK`` changes, when the
-boxcar search starts the switch block, or at once when no block is in the
-pipeline. When DMF or K2 entries were written since the previous swap, the
+boxcar search starts the switch block, or in the following cycle when no block
+is in the pipeline. When DMF or K2 entries were written since the previous swap, the
 boxcar history is flagged at the switch block and no cluster is carried into
 it. After a swap the inactive bank holds the set that was active before.
 
