@@ -1,0 +1,9 @@
+rtl/chl_pkg.sv
+rtl/chl_norm_if.sv
+rtl/chl_mem_wr_if.sv
+rtl/chl_tile_if.sv
+rtl/chl_ram_1w1r.sv
+rtl/chl_ctt_map.sv
+rtl/chl_ctt.sv
+rtl/chk/chl_ctt_chk.sv
+dv/ctt/tb_chl_ctt.sv

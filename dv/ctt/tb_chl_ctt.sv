@@ -1,0 +1,429 @@
+// Corner turn testbench
+
+module tb_chl_ctt;
+  import chl_pkg::*;
+
+  localparam int NUM_CHANNELS = 256;
+  localparam int NUM_GROUPS = NUM_CHANNELS / GROUP_CHANNELS;
+  localparam int NUM_TILES = 48;
+  localparam int BURST_MAX = 8;
+  localparam int WATCHDOG_CYCLES = 400_000;
+
+  // Expected content of one tile, written from the interface specification
+  class tile_record;
+    logic [NORM_W-1:0] sample[TILE_SPECTRA][NUM_CHANNELS];
+    logic [TILE_SPECTRA-1:0] spectrum_mask;
+    logic [NUM_CHANNELS-1:0] tile_mask;
+    logic [INDEX_W-1:0] index;
+    logic restart;
+    logic bank;
+    int masked;
+    int tile_pos;
+    logic fault;
+    int acked;
+
+    function logic [AXI_DATA_W-1:0] beat(int channel);
+      logic [AXI_DATA_W-1:0] value;
+      value = '0;
+      for (int spectrum = 0; spectrum < TILE_SPECTRA; spectrum++) begin
+        if (!spectrum_mask[spectrum] && !tile_mask[channel]) begin
+          value[spectrum*NORM_W+:NORM_W] = sample[spectrum][channel];
+        end
+      end
+      return value;
+    endfunction
+  endclass
+
+  typedef struct {
+    int due;
+    logic [TAG_W-1:0] tag;
+    int beats;
+    logic error;
+    tile_record record;
+  } ack_entry_t;
+
+  logic clk;
+  logic rst_n;
+  cfg_t cfg;
+  logic [NUM_EVENTS-1:0] events;
+
+  chl_norm_if norm ();
+  chl_mem_wr_if wr ();
+  chl_tile_if tile ();
+
+  chl_ctt #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .norm_in(norm),
+      .tm_wr(wr),
+      .tile(tile),
+      .events(events)
+  );
+
+  int seed;
+  int cycle;
+  int passed;
+  int failed;
+  int phase;
+  int gap_percent;
+  int ready_percent;
+  int space_percent;
+  int tm_tiles;
+  int tiles_sent;
+  int tiles_done;
+  int stalled_cycles;
+  int idle_read_cycles;
+  int claims;
+
+  tile_record fill_queue[$];
+  tile_record read_queue[$];
+  tile_record done_queue[$];
+  tile_record current;
+  int beat_number;
+  int burst_left;
+  int burst_beats;
+  int data_errors;
+  ack_entry_t acks[$];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  task automatic check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Count cycles and stop a hung run
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL: watchdog after %0d cycles, %0d of %0d tiles done", cycle, tiles_done,
+               NUM_TILES);
+      failed++;
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Send one normalizer beat, holding it until it is taken
+  task automatic send(norm_beat_t beat);
+    if ($urandom_range(99) < gap_percent) begin
+      norm.valid <= 1'b0;
+      do @(posedge clk); while ($urandom_range(99) < gap_percent);
+    end
+    norm.valid <= 1'b1;
+    norm.beat  <= beat;
+    do @(posedge clk); while (!norm.ready);
+  endtask
+
+  // Drive one tile of spectra and record what it must read back as
+  task automatic send_tile(tile_record record);
+    norm_beat_t beat;
+    for (int spectrum = 0; spectrum < TILE_SPECTRA; spectrum++) begin
+      int kind;
+      beat = '0;
+      beat.index = record.index + INDEX_W'(spectrum);
+      beat.restart = record.restart && spectrum == 0;
+      beat.bank = record.bank;
+      kind = $urandom_range(15);
+
+      // Fill marker, at the last spectrum sometimes sent as flagged groups instead
+      if (kind == 0 && !(spectrum == TILE_SPECTRA - 1 && $urandom_range(1) == 0)) begin
+        beat.kind = NORM_FILL;
+        record.spectrum_mask[spectrum] = 1'b1;
+        send(beat);
+        continue;
+      end
+
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        beat.kind = NORM_GROUP;
+        beat.group = GROUP_W'(group);
+        beat.tile_mask = '0;
+        for (int lane = 0; lane < GROUP_CHANNELS; lane++) begin
+          int channel;
+          channel = group * GROUP_CHANNELS + lane;
+          beat.data[lane*NORM_W+:NORM_W] = kind == 0 ? '0 : NORM_W'($urandom);
+          record.sample[spectrum][channel] = beat.data[lane*NORM_W+:NORM_W];
+          if ((spectrum == TILE_SPECTRA - 1 && $urandom_range(
+                  9
+              ) == 0) || $urandom_range(
+                  199
+              ) == 0) begin
+            beat.tile_mask[lane] = 1'b1;
+            record.tile_mask[channel] = 1'b1;
+          end
+        end
+        send(beat);
+      end
+
+      beat.kind = NORM_END;
+      beat.group = '0;
+      beat.data = '0;
+      beat.tile_mask = '0;
+      beat.spectrum_mask = kind == 0 || $urandom_range(9) == 0;
+      record.spectrum_mask[spectrum] = beat.spectrum_mask;
+      send(beat);
+    end
+    for (int spectrum = 0; spectrum < TILE_SPECTRA; spectrum++) begin
+      if (record.spectrum_mask[spectrum]) record.masked++;
+    end
+  endtask
+
+  // Pick the pacing of producer, memory and tile space
+  task automatic set_phase(int tile_number);
+    phase = (tile_number / 6) % 4;
+    case (phase)
+      0: begin
+        gap_percent   = 0;
+        ready_percent = 15;
+        space_percent = 100;
+      end
+      1: begin
+        gap_percent   = 60;
+        ready_percent = 100;
+        space_percent = 100;
+      end
+      2: begin
+        gap_percent   = 5;
+        ready_percent = 60;
+        space_percent = 40;
+      end
+      default: begin
+        gap_percent   = 20;
+        ready_percent = 80;
+        space_percent = 90;
+      end
+    endcase
+  endtask
+
+  // Producer
+  initial begin
+    logic [INDEX_W-1:0] index;
+    logic restart;
+    logic bank;
+    norm.valid = 1'b0;
+    norm.beat  = '0;
+    @(posedge rst_n);
+    repeat (5) @(posedge clk);
+    index = INDEX_W'($urandom_range(1000)) * BLOCK_SPECTRA;
+    restart = 1'b1;
+    bank = 1'b0;
+    for (int tile_number = 0; tile_number < NUM_TILES; tile_number++) begin
+      tile_record record;
+      set_phase(tile_number);
+      if (tile_number % TILES_PER_BLOCK == 0 && tile_number > 0) begin
+        restart = $urandom_range(3) == 0;
+        if (restart) index = INDEX_W'($urandom) * BLOCK_SPECTRA;
+        if ($urandom_range(3) == 0) bank = !bank;
+      end
+      record = new();
+      record.index = index;
+      record.restart = restart && tile_number % TILES_PER_BLOCK == 0;
+      record.bank = bank;
+      record.spectrum_mask = '0;
+      record.tile_mask = '0;
+      record.masked = 0;
+      record.tile_pos = tile_number % tm_tiles;
+      record.fault = 1'b0;
+      record.acked = 0;
+      read_queue.push_back(record);
+      send_tile(record);
+      tiles_sent++;
+      if (tile_number % 8 == 7) begin
+        $display("cycle %0d: %0d tiles sent, %0d done, phase %0d", cycle, tiles_sent, tiles_done,
+                 phase);
+      end
+      index = index + TILE_SPECTRA;
+    end
+    norm.valid <= 1'b0;
+  end
+
+  // Tile space and claim accounting
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tile.space <= 1'b0;
+    end else begin
+      tile.space <= $urandom_range(99) < space_percent;
+      if (tile.claim) claims++;
+      if (norm.valid && !norm.ready) stalled_cycles++;
+      if (dut.read_state == 0 && !dut.half_full[dut.read_half]) idle_read_cycles++;
+    end
+  end
+
+  // Memory write responder
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr.req_ready <= 1'b0;
+      wr.data_ready <= 1'b0;
+      wr.ack_valid <= 1'b0;
+      wr.ack_tag <= '0;
+      wr.ack_beats <= '0;
+      wr.ack_error <= 1'b0;
+    end else begin
+      wr.req_ready  <= $urandom_range(3) != 0;
+      wr.data_ready <= $urandom_range(99) < ready_percent;
+
+      // Check the request against the next tile
+      if (wr.req_valid && wr.req_ready) begin
+        check(read_queue.size() != 0, "request without a finished tile");
+        if (read_queue.size() != 0) begin
+          current = read_queue.pop_front();
+          check(
+              wr.req.ring == RING_TM && wr.req.stream == '0 &&
+                    wr.req.offset == OFFSET_W'(current.tile_pos * NUM_CHANNELS) &&
+                    wr.req.beats == RUN_W'(NUM_CHANNELS) &&
+                    wr.req.tag == TAG_W'(current.tile_pos),
+              $sformatf(
+              "request for tile %0d: offset %0d tag %0d beats %0d",
+              current.tile_pos,
+              wr.req.offset,
+              wr.req.tag,
+              wr.req.beats
+              ));
+          done_queue.push_back(current);
+          beat_number = 0;
+          burst_left  = 0;
+          burst_beats = 0;
+          data_errors = 0;
+        end
+      end
+
+      // Compare data beats and close bursts of up to eight beats
+      if (wr.data_valid && wr.data_ready) begin
+        if (current == null || beat_number >= NUM_CHANNELS) begin
+          check(1'b0, "data beat outside a request");
+        end else begin
+          ack_entry_t entry;
+          if (wr.data != current.beat(beat_number)) begin
+            if (data_errors < 4) begin
+              $display("  tile %0d channel %0d: got %h expected %h", current.tile_pos, beat_number,
+                       wr.data, current.beat(beat_number));
+            end
+            data_errors++;
+          end
+          if (burst_left == 0) begin
+            burst_left = $urandom_range(BURST_MAX, 1);
+            if (burst_left > NUM_CHANNELS - beat_number) burst_left = NUM_CHANNELS - beat_number;
+            burst_beats = burst_left;
+          end
+          burst_left--;
+          beat_number++;
+          if (burst_left == 0) begin
+            entry.due = cycle + $urandom_range(80, 4);
+            entry.tag = TAG_W'(current.tile_pos);
+            entry.beats = burst_beats;
+            entry.error = $urandom_range(49) == 0;
+            entry.record = current;
+            acks.push_back(entry);
+          end
+          if (beat_number == NUM_CHANNELS) begin
+            check(
+                data_errors == 0, $sformatf(
+                "tile %0d data, %0d of %0d beats wrong", current.tile_pos, data_errors, NUM_CHANNELS
+                ));
+          end
+        end
+      end
+
+      // Return one acknowledgement a cycle, in random order
+      wr.ack_valid <= 1'b0;
+      if (acks.size() != 0 && $urandom_range(1) == 0) begin
+        int pick;
+        pick = $urandom_range(acks.size() - 1);
+        if (acks[pick].due <= cycle) begin
+          wr.ack_valid <= 1'b1;
+          wr.ack_tag   <= acks[pick].tag;
+          wr.ack_beats <= 4'(acks[pick].beats);
+          wr.ack_error <= acks[pick].error;
+          if (acks[pick].error) acks[pick].record.fault = 1'b1;
+          acks[pick].record.acked += acks[pick].beats;
+          acks.delete(pick);
+        end
+      end
+    end
+  end
+
+  // Check finished tiles in order
+  always @(posedge clk) begin
+    if (rst_n && tile.done) begin
+      tile_record record;
+      tiles_done++;
+      check(done_queue.size() != 0, "done without a tile");
+      if (done_queue.size() != 0) begin
+        record = done_queue.pop_front();
+        check(record.acked == NUM_CHANNELS, $sformatf(
+              "tile %0d done after %0d acknowledged beats", record.tile_pos, record.acked));
+        check(
+            tile.index == record.index && tile.tile_pos == RING_POS_W'(record.tile_pos) &&
+                  tile.restart == record.restart && tile.bank == record.bank &&
+                  tile.fault == record.fault && tile.masked == (TILE_W + 1)'(record.masked),
+            $sformatf(
+            "done fields: index %0d/%0d pos %0d/%0d restart %0b/%0b bank %0b/%0b fault %0b/%0b masked %0d/%0d",
+            tile.index,
+            record.index,
+            tile.tile_pos,
+            record.tile_pos,
+            tile.restart,
+            record.restart,
+            tile.bank,
+            record.bank,
+            tile.fault,
+            record.fault,
+            tile.masked,
+            record.masked
+            ));
+      end
+    end
+  end
+
+  // Reset, run and report
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    tiles_sent = 0;
+    tiles_done = 0;
+    stalled_cycles = 0;
+    idle_read_cycles = 0;
+    claims = 0;
+    current = null;
+    gap_percent = 0;
+    ready_percent = 100;
+    space_percent = 100;
+    tm_tiles = 24 + 8 * $urandom_range(2);
+    cfg = '0;
+    cfg.tm_tiles = RING_POS_W'(tm_tiles);
+    $display("corner turn test: seed %0d, %0d channels, %0d tiles, ring of %0d tiles", seed,
+             NUM_CHANNELS, NUM_TILES, tm_tiles);
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    wait (tiles_done == NUM_TILES);
+    repeat (20) @(posedge clk);
+
+    check(claims == NUM_TILES, $sformatf("%0d claims for %0d tiles", claims, NUM_TILES));
+    check(read_queue.size() == 0 && done_queue.size() == 0 && acks.size() == 0,
+          "tiles left over at the end");
+    check(stalled_cycles > 0, "input never stalled with both halves full");
+    check(idle_read_cycles > 0, "readout never waited for a tile");
+    check(events == '0, "events raised");
+    $display("stalled input cycles %0d, idle readout cycles %0d, %0d cycles in all",
+             stalled_cycles, idle_read_cycles, cycle);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "corner turn test failed");
+    $finish;
+  end
+
+endmodule

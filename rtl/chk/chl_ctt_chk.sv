@@ -1,0 +1,184 @@
+// Corner turn checker
+
+module chl_ctt_chk
+  import chl_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 1024,
+    localparam int CHANNEL_W = $clog2(NUM_CHANNELS),
+    localparam int ADDR_W = CHANNEL_W + 1,
+    localparam int BEAT_COUNT_W = CHANNEL_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input cfg_t cfg,
+
+    // Normalizer stream
+    input logic norm_valid,
+    input logic norm_ready,
+    input norm_beat_t norm_beat,
+
+    // Memory writes
+    input logic req_valid,
+    input logic req_ready,
+    input mem_req_t req,
+    input logic data_valid,
+    input logic data_ready,
+    input logic [AXI_DATA_W-1:0] data,
+    input logic ack_valid,
+    input logic [TAG_W-1:0] ack_tag,
+
+    // Tile slots
+    input logic space,
+    input logic claim,
+    input logic done,
+
+    // Internal state
+    input logic fill_half,
+    input logic read_half,
+    input logic [1:0] half_full,
+    input logic read_issue,
+    input logic in_group,
+    input logic [TILE_W-1:0] in_spectrum,
+    input logic [CHANNEL_W-1:0] lane_channel[GROUP_CHANNELS],
+    input logic [TILE_W-1:0] lane_bank[GROUP_CHANNELS],
+    input logic [CHANNEL_W:0] read_channel,
+    input logic [TILE_W-1:0] read_rotation,
+    input logic [TILE_SPECTRA-1:0] wr_en,
+    input logic [ADDR_W-1:0] wr_addr[TILE_SPECTRA],
+    input logic [2:0] out_count,
+    input logic out_pop,
+    input logic valid_b,
+    input logic [2:0] track_count,
+    input logic [3:0] track_valid,
+    input logic [RING_POS_W-1:0] track_tile_pos[4],
+    input logic [BEAT_COUNT_W-1:0] track_acked[4],
+    input logic [RING_POS_W-1:0] tile_pos
+);
+
+  localparam int OUT_DEPTH = 4;
+  localparam int TRACK_DEPTH = 4;
+
+  logic ack_matches;
+  logic [GROUP_CHANNELS*GROUP_CHANNELS-1:0] lane_clash;
+
+  always_comb begin
+    ack_matches = 1'b0;
+    for (int entry = 0; entry < TRACK_DEPTH; entry++) begin
+      if (track_valid[entry] && track_tile_pos[entry][TAG_W-1:0] == ack_tag) ack_matches = 1'b1;
+    end
+  end
+
+  always_comb begin
+    lane_clash = '0;
+    for (int first = 0; first < GROUP_CHANNELS; first++) begin
+      for (int second = first + 1; second < GROUP_CHANNELS; second++) begin
+        lane_clash[first*GROUP_CHANNELS+second] = lane_bank[first] == lane_bank[second];
+      end
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Handshakes
+  norm_hold :
+  assert property (norm_valid && !norm_ready |=> norm_valid && $stable(norm_beat));
+  req_hold :
+  assert property (req_valid && !req_ready |=> req_valid && $stable(req));
+  data_hold :
+  assert property (data_valid && !data_ready |=> data_valid && $stable(data));
+  data_after_request :
+  assert property (data_valid |-> !req_valid);
+
+  // Tile slots
+  claim_needs_space :
+  assert property (claim |-> space);
+  claim_is_pulse :
+  assert property (claim |=> !claim);
+  tile_pos_in_ring :
+  assert property (cfg.tm_tiles != '0 && $stable(cfg.tm_tiles) |-> tile_pos < cfg.tm_tiles);
+
+  // Buffer halves
+  fill_only_free_half :
+  assert property (norm_valid && norm_ready |-> !half_full[fill_half]);
+  read_only_full_half :
+  assert property (read_issue |-> half_full[read_half]);
+  for (genvar bank = 0; bank < TILE_SPECTRA; bank++) begin : g_bank
+    write_free_half :
+    assert property (wr_en[bank] |-> !half_full[wr_addr[bank]>=ADDR_W'(NUM_CHANNELS)]);
+  end
+  write_lanes_distinct :
+  assert property (in_group |-> lane_clash == '0);
+  for (genvar lane = 0; lane < GROUP_CHANNELS; lane++) begin : g_lane
+    write_bank_skew :
+    assert property (in_group |->
+        lane_bank[lane] == TILE_W'(lane_channel[lane][TILE_W-1:0] + in_spectrum));
+  end
+  read_rotation_skew :
+  assert property (read_issue |-> read_rotation == read_channel[TILE_W-1:0]);
+
+  // Output buffer
+  out_no_overflow :
+  assert property (out_count <= 3'(OUT_DEPTH));
+  out_push_with_room :
+  assert property (valid_b |-> out_count < 3'(OUT_DEPTH) || out_pop);
+  out_no_underflow :
+  assert property (out_pop |-> out_count != '0);
+
+  // Acknowledgement tracking
+  track_no_overflow :
+  assert property (track_count <= 3'(TRACK_DEPTH));
+  ack_known_tile :
+  assert property (ack_valid |-> ack_matches);
+  for (genvar entry = 0; entry < TRACK_DEPTH; entry++) begin : g_track
+    acked_bounded :
+    assert property (track_acked[entry] <= BEAT_COUNT_W'(NUM_CHANNELS));
+  end
+  done_is_pulse :
+  assert property (done |=> !done);
+
+endmodule
+
+bind chl_ctt chl_ctt_chk #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg(cfg),
+    .norm_valid(norm_in.valid),
+    .norm_ready(norm_in.ready),
+    .norm_beat(norm_in.beat),
+    .req_valid(tm_wr.req_valid),
+    .req_ready(tm_wr.req_ready),
+    .req(tm_wr.req),
+    .data_valid(tm_wr.data_valid),
+    .data_ready(tm_wr.data_ready),
+    .data(tm_wr.data),
+    .ack_valid(tm_wr.ack_valid),
+    .ack_tag(tm_wr.ack_tag),
+    .space(tile.space),
+    .claim(tile.claim),
+    .done(tile.done),
+    .fill_half(fill_half),
+    .read_half(read_half),
+    .half_full(half_full),
+    .read_issue(read_issue),
+    .in_group(in_group),
+    .in_spectrum(in_spectrum),
+    .lane_channel(lane_channel),
+    .lane_bank(lane_bank),
+    .read_channel(read_channel),
+    .read_rotation(read_rotation),
+    .wr_en(wr_en),
+    .wr_addr(wr_addr),
+    .out_count(out_count),
+    .out_pop(out_pop),
+    .valid_b(valid_b),
+    .track_count(track_count),
+    .track_valid(track_valid),
+    .track_tile_pos(track_tile_pos),
+    .track_acked(track_acked),
+    .tile_pos(tile_pos)
+);
