@@ -1,0 +1,142 @@
+// Block sequencer checker
+
+module chl_seq_chk
+  import chl_pkg::*;
+#(
+    localparam int COUNT_W = RING_POS_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input cfg_t cfg,
+
+    // Tile slots
+    input logic space,
+    input logic claim,
+    input logic tile_done,
+    input logic [INDEX_W-1:0] tile_index,
+
+    // Stages
+    input logic s1_avail,
+    input blk_desc_t s1_desc,
+    input logic s1_start,
+    input logic s1_done,
+    input logic s2_avail,
+    input blk_desc_t s2_desc,
+    input logic s2_start,
+    input logic s2_done,
+
+    // Swap and release
+    input logic swap_req,
+    input logic swap_busy,
+    input logic next_bank,
+    input logic clu_release,
+
+    // Internal state
+    input logic [2:0] tile_in_block,
+    input logic [COUNT_W-1:0] blocks_formed,
+    input logic [COUNT_W-1:0] s1_started,
+    input logic [COUNT_W-1:0] s1_finished,
+    input logic [COUNT_W-1:0] s2_started,
+    input logic [COUNT_W-1:0] s2_finished,
+    input logic [COUNT_W-1:0] slots_in_use,
+    input logic [COUNT_W-1:0] tiles_in_flight,
+    input logic [COUNT_W-1:0] blocks_in_pipeline,
+    input logic switch_take,
+    input logic [1:0] switch_valid
+);
+
+  localparam logic [COUNT_W-1:0] DESC_DEPTH = COUNT_W'(8);
+  localparam logic [COUNT_W-1:0] REACH = COUNT_W'(S2_REACH_BLOCKS);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Stage hand-off
+  s1_start_when_avail :
+  assert property (s1_start |-> s1_avail);
+  s2_start_when_avail :
+  assert property (s2_start |-> s2_avail);
+  s1_avail_held :
+  assert property (s1_avail && !s1_start |=> s1_avail && $stable(s1_desc));
+  s2_avail_held :
+  assert property (s2_avail && !s2_start |=> s2_avail && $stable(s2_desc));
+  s1_done_after_start :
+  assert property (s1_done |-> s1_finished != s1_started);
+  s2_done_after_start :
+  assert property (s2_done |-> s2_finished != s2_started);
+
+  // Ring ownership
+  s1_input_complete :
+  assert property (s1_start |-> s1_started != blocks_formed);
+  s1_slot_free :
+  assert property (s1_start && cfg.s1_blocks >= COUNT_W'(S1_MIN_RING_BLOCKS) |->
+      COUNT_W'(s1_started - s2_finished) <= COUNT_W'(cfg.s1_blocks - REACH));
+  s2_input_complete :
+  assert property (s2_start |-> s2_started != s1_finished);
+  s1_slot_in_ring :
+  assert property (s1_avail && cfg.s1_blocks != '0 |-> s1_desc.s1_block < cfg.s1_blocks);
+  claim_needs_space :
+  assert property (claim |-> space);
+  tm_slots_bounded :
+  assert property (slots_in_use <= cfg.tm_tiles || !$stable(cfg.tm_tiles));
+
+  // Descriptor queue
+  desc_no_overflow :
+  assert property (COUNT_W'(blocks_formed - s2_finished) <= DESC_DEPTH);
+  stages_in_order :
+  assert property (COUNT_W'(s2_started - s2_finished) <= COUNT_W'(s1_finished - s2_finished) &&
+      COUNT_W'(s1_finished - s2_finished) <= COUNT_W'(s1_started - s2_finished) &&
+      COUNT_W'(s1_started - s2_finished) <= COUNT_W'(blocks_formed - s2_finished));
+
+  // Tiles of a block arrive in order
+  tile_in_order :
+  assert property (tile_done |-> tile_index[BLOCK_W-1:TILE_W] == tile_in_block);
+  tiles_no_underflow :
+  assert property (tile_done |-> tiles_in_flight != '0);
+  release_no_underflow :
+  assert property (clu_release |-> blocks_in_pipeline != '0);
+
+  // Table swap
+  swap_ignored_while_busy :
+  assert property (swap_req && swap_busy |=> $stable(next_bank));
+  swap_sets_busy :
+  assert property (swap_req && !swap_busy |=> swap_busy && next_bank != $past(next_bank));
+  switch_no_overflow :
+  assert property (switch_take |-> !switch_valid[1]);
+
+endmodule
+
+bind chl_seq chl_seq_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg(cfg),
+    .space(tile.space),
+    .claim(tile.claim),
+    .tile_done(tile.done),
+    .tile_index(tile.index),
+    .s1_avail(sb1_stage.avail),
+    .s1_desc(sb1_stage.desc),
+    .s1_start(sb1_stage.start),
+    .s1_done(sb1_stage.done),
+    .s2_avail(sb2_stage.avail),
+    .s2_desc(sb2_stage.desc),
+    .s2_start(sb2_stage.start),
+    .s2_done(sb2_stage.done),
+    .swap_req(swap_req),
+    .swap_busy(swap_busy),
+    .next_bank(next_bank),
+    .clu_release(clu_release),
+    .tile_in_block(tile_in_block),
+    .blocks_formed(blocks_formed),
+    .s1_started(s1_started),
+    .s1_finished(s1_finished),
+    .s2_started(s2_started),
+    .s2_finished(s2_finished),
+    .slots_in_use(slots_in_use),
+    .tiles_in_flight(tiles_in_flight),
+    .blocks_in_pipeline(blocks_in_pipeline),
+    .switch_take(switch_take),
+    .switch_valid(switch_valid)
+);

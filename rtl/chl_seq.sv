@@ -1,0 +1,291 @@
+// Block sequencer
+
+// The size parameters are kept for a uniform instance in the top level
+// verilog_format: off
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-parameter"
+// verilog_format: on
+
+module chl_seq
+  import chl_pkg::*;
+#(
+    /* verilator lint_off UNUSEDPARAM */
+    // Sizes do not change the sequencing
+    parameter int NUM_CHANNELS = 1024,
+    parameter int NUM_COARSE   = 64
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input logic clk,
+    input logic rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the ring sizes are used here
+    input cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    chl_tile_if.seq tile,
+    chl_stage_if.seq sb1_stage,
+    chl_stage_if.seq sb2_stage,
+    input logic ingest_block_start,
+    input logic [INDEX_W-1:0] ingest_block_index,
+    output logic next_bank,
+    input logic swap_req,
+    input logic swap_history,
+    output logic swap_busy,
+    input logic bxs_block_start,
+    input logic bxs_bank,
+    input logic clu_release,
+    output logic idle
+);
+
+  // Tile claims stop once eight blocks hold descriptors, so the queue never wraps onto a live entry
+  localparam int DESC_DEPTH = 8;
+  localparam int DESC_PTR_W = $clog2(DESC_DEPTH);
+  localparam int COUNT_W = RING_POS_W;
+  localparam int TILE_IN_BLOCK_W = $clog2(TILES_PER_BLOCK);
+  // A second swap can be taken before the first switch block has formed
+  localparam int SWITCH_DEPTH = 2;
+  localparam logic [TILE_IN_BLOCK_W-1:0] LAST_TILE = TILE_IN_BLOCK_W'(TILES_PER_BLOCK - 1);
+  localparam logic [COUNT_W-1:0] BLOCK_TILES = COUNT_W'(TILES_PER_BLOCK);
+  localparam logic [COUNT_W-1:0] OWNED_TILES_MAX = COUNT_W'(DESC_DEPTH * TILES_PER_BLOCK);
+  localparam logic [COUNT_W-1:0] REACH = COUNT_W'(S2_REACH_BLOCKS);
+
+  // Block ordinals since reset
+  logic [COUNT_W-1:0] blocks_formed;
+  logic [COUNT_W-1:0] s1_started;
+  logic [COUNT_W-1:0] s1_finished;
+  logic [COUNT_W-1:0] s2_started;
+  logic [COUNT_W-1:0] s2_finished;
+  logic [1:0] s1_finished_early;
+
+  // Descriptors in flight
+  blk_desc_t desc_queue[DESC_DEPTH];
+  blk_desc_t new_desc;
+
+  // Block being formed
+  logic [TILE_IN_BLOCK_W-1:0] tile_in_block;
+  logic [INDEX_W-1:0] form_index;
+  logic [RING_POS_W-1:0] form_tm_tile;
+  logic form_restart;
+  logic form_bank;
+  logic form_gap;
+  logic form_fault;
+  logic form_block;
+  logic [INDEX_W-1:0] history_start;
+  logic [INDEX_W-1:0] next_history_start;
+  logic [RING_POS_W-1:0] s1_block;
+  logic s1_block_wrap;
+
+  // Tile slots
+  logic [COUNT_W-1:0] slots_in_use;
+  logic [COUNT_W-1:0] tiles_owned;
+  logic [COUNT_W-1:0] tiles_in_flight;
+  logic [COUNT_W-1:0] blocks_in_pipeline;
+  logic release_slots;
+
+  // Stage hand-off
+  logic [COUNT_W-1:0] s1_lead;
+  logic [COUNT_W-1:0] s1_lead_max;
+  logic s1_start;
+  logic s1_done;
+  logic s2_start;
+  logic s2_done;
+
+  // Table swap
+  logic swap_accept;
+  logic swap_target;
+  logic swap_armed;
+  logic swap_armed_history;
+  logic switch_take;
+  logic [SWITCH_DEPTH-1:0] switch_valid;
+  logic [INDEX_W-1:0] switch_index[SWITCH_DEPTH];
+  logic [SWITCH_DEPTH-1:0] switch_history;
+  logic switch_hit;
+  logic idle_now;
+
+  assign s1_start = sb1_stage.start;
+  assign s1_done = sb1_stage.done;
+  assign s2_start = sb2_stage.start;
+  assign s2_done = sb2_stage.done;
+
+  // Form blocks from finished tiles
+  assign form_block = tile.done && (tile_in_block == LAST_TILE);
+  assign switch_hit = switch_valid[0] && (switch_index[0] == form_index);
+  assign s1_block_wrap = (RING_POS_W + 1)'(s1_block) + 1'b1 >= (RING_POS_W + 1)'(cfg.s1_blocks);
+
+  always_comb begin
+    next_history_start = history_start;
+    if (form_restart || (switch_hit && switch_history[0])) next_history_start = form_index;
+  end
+
+  always_comb begin
+    new_desc = '0;
+    new_desc.index = form_index;
+    new_desc.history_start = next_history_start;
+    new_desc.bank = form_bank;
+    new_desc.restart = form_restart;
+    new_desc.gap = form_gap || (tile.masked != '0);
+    new_desc.fault = form_fault || tile.fault;
+    new_desc.tm_tile = form_tm_tile;
+    new_desc.s1_block = s1_block;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tile_in_block <= '0;
+      form_index <= '0;
+      form_tm_tile <= '0;
+      form_restart <= 1'b0;
+      form_bank <= 1'b0;
+      form_gap <= 1'b0;
+      form_fault <= 1'b0;
+      history_start <= '0;
+      s1_block <= '0;
+      blocks_formed <= '0;
+    end else if (tile.done) begin
+      tile_in_block <= tile_in_block + 1'b1;
+      if (tile_in_block == '0) begin
+        form_index <= tile.index;
+        form_tm_tile <= tile.tile_pos;
+        form_restart <= tile.restart;
+        form_bank <= tile.bank;
+        form_gap <= tile.masked != '0;
+        form_fault <= tile.fault;
+      end else begin
+        form_gap   <= form_gap || (tile.masked != '0);
+        form_fault <= form_fault || tile.fault;
+      end
+      if (form_block) begin
+        history_start <= next_history_start;
+        s1_block <= s1_block_wrap ? '0 : s1_block + 1'b1;
+        blocks_formed <= blocks_formed + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (form_block) desc_queue[blocks_formed[DESC_PTR_W-1:0]] <= new_desc;
+  end
+
+  // Stage 1 stays within the stage-1 ring that stage 2 still reads
+  assign s1_lead = s1_started - s2_finished;
+  assign s1_lead_max = cfg.s1_blocks > REACH ? cfg.s1_blocks - REACH : '0;
+
+  assign sb1_stage.avail = (s1_started != blocks_formed) && (s1_lead <= s1_lead_max);
+  assign sb1_stage.desc = desc_queue[s1_started[DESC_PTR_W-1:0]];
+  assign sb2_stage.avail = s2_started != s1_finished;
+  assign sb2_stage.desc = desc_queue[s2_started[DESC_PTR_W-1:0]];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_started <= '0;
+      s1_finished <= '0;
+      s2_started <= '0;
+      s2_finished <= '0;
+      s1_finished_early <= '0;
+    end else begin
+      if (s1_start) s1_started <= s1_started + 1'b1;
+      if (s1_done) s1_finished <= s1_finished + 1'b1;
+      if (s2_start) s2_started <= s2_started + 1'b1;
+      if (s2_done) s2_finished <= s2_finished + 1'b1;
+      if (s1_done && s1_finished_early != 2'd2) s1_finished_early <= s1_finished_early + 1'b1;
+    end
+  end
+
+  // Release the tiles of block N - 2 when stage 1 finishes block N
+  assign release_slots = s1_done && (s1_finished_early == 2'd2);
+  assign tile.space = (slots_in_use < cfg.tm_tiles) && (tiles_owned < OWNED_TILES_MAX);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slots_in_use <= '0;
+      tiles_owned <= '0;
+      tiles_in_flight <= '0;
+      blocks_in_pipeline <= '0;
+    end else begin
+      slots_in_use <= slots_in_use + COUNT_W'(tile.claim) - (release_slots ? BLOCK_TILES : '0);
+      tiles_owned <= tiles_owned + COUNT_W'(tile.claim) - (s2_done ? BLOCK_TILES : '0);
+      tiles_in_flight <= tiles_in_flight + COUNT_W'(tile.claim) - COUNT_W'(tile.done);
+      blocks_in_pipeline <= blocks_in_pipeline + COUNT_W'(ingest_block_start) -
+          COUNT_W'(clu_release);
+    end
+  end
+
+  assign idle = (blocks_in_pipeline == '0) && (tiles_in_flight == '0);
+  assign idle_now = idle && !ingest_block_start;
+
+  // Switch to the new bank at the next block that ingest starts
+  assign swap_accept = swap_req && !swap_busy;
+  assign switch_take = ingest_block_start && swap_armed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_bank <= 1'b0;
+      swap_busy <= 1'b0;
+      swap_target <= 1'b0;
+      swap_armed <= 1'b0;
+      swap_armed_history <= 1'b0;
+    end else begin
+      // Busy stays high for at least one cycle, also with an empty pipeline, so that the
+      // register file always sees it fall
+      if (swap_busy && ((bxs_block_start && bxs_bank == swap_target) || idle_now)) begin
+        swap_busy <= 1'b0;
+      end
+
+      if (switch_take) begin
+        swap_armed <= 1'b0;
+        swap_armed_history <= 1'b0;
+      end
+
+      // Merge with a swap that no block has taken yet
+      if (swap_accept) begin
+        next_bank <= !next_bank;
+        swap_target <= !next_bank;
+        swap_busy <= 1'b1;
+        swap_armed <= 1'b1;
+        swap_armed_history <= swap_history || (swap_armed_history && !switch_take);
+      end
+    end
+  end
+
+  // Switch blocks between ingest and block forming
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      switch_valid   <= '0;
+      switch_history <= '0;
+      for (int entry = 0; entry < SWITCH_DEPTH; entry++) switch_index[entry] <= '0;
+    end else begin
+      logic [SWITCH_DEPTH-1:0] valid_next;
+      logic [INDEX_W-1:0] index_next[SWITCH_DEPTH];
+      logic [SWITCH_DEPTH-1:0] history_next;
+      valid_next   = switch_valid;
+      index_next   = switch_index;
+      history_next = switch_history;
+
+      if (form_block && switch_hit) begin
+        valid_next = valid_next >> 1;
+        history_next = history_next >> 1;
+        index_next[0] = index_next[1];
+      end
+
+      if (switch_take) begin
+        if (!valid_next[0]) begin
+          valid_next[0]   = 1'b1;
+          index_next[0]   = ingest_block_index;
+          history_next[0] = swap_armed_history;
+        end else begin
+          valid_next[1]   = 1'b1;
+          index_next[1]   = ingest_block_index;
+          history_next[1] = swap_armed_history;
+        end
+      end
+
+      switch_valid   <= valid_next;
+      switch_index   <= index_next;
+      switch_history <= history_next;
+    end
+  end
+
+endmodule
+
+// verilog_format: off
+`pragma diagnostic pop
+// verilog_format: on
