@@ -265,6 +265,13 @@ still hold data, or when the normalizer is stalled by memory back-pressure.
 Packets are written to the window while the release runs, so a jump over
 empty spectra costs no packet.
 
+A packet's outcome (admitted, stale, duplicate, overflow or restart) and the
+raise of the newest index take effect when the packet ends correctly, so a
+packet with a length error counts only ``LENGTH_ERROR``. Distances are
+measured from ``max(head, newest - 7)``, because spectra that the newest index
+has passed count as released while their release runs. A packet whose
+spectrum is released while the packet arrives counts as stale.
+
 **Pacing clock.** When ``SPECTRUM_PERIOD`` is not 0, a cycle counter restarts
 whenever a packet raises the newest index seen, and each time it reaches
 ``SPECTRUM_PERIOD`` the newest index seen is raised by one. During an input
@@ -280,7 +287,12 @@ block before the packet are fills. A restart happens for a packet with
 a row. The block in progress is first completed: its spectra with data are
 sent, and the rest, up to the block's end, are fills. The stream then starts
 again at the first spectrum of the new packet's block, as at start, and
-``RESYNC`` counts the event. The first spectrum of a started or restarted
+``RESYNC`` counts the event. A packet that causes a restart by its distance is
+admitted as the first packet of the new stream when its slot holds no data,
+and counted as overflow otherwise. The stale packet that ends a stale run
+counts as stale and is not admitted, and the stream restarts at its block.
+When no spectrum of the head's block has been released yet, no block is in
+progress, so the window is emptied and the jump happens at once. The first spectrum of a started or restarted
 block carries the restart mark, which sets the history start (see
 Sequencing).
 
