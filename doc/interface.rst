@@ -391,8 +391,9 @@ up with 16 fraction bits.
 
 K1 of the lowest channel of each subband and K2 of subband 0 are normally 0,
 and DMF is normally ascending. Whenever a ``min`` or ``max`` above changes a
-value, the sticky fault ``TABLE`` is set and the block is counted once in
-``TABLE_CLAMP``.
+value, the sticky fault ``TABLE`` is set, and each stage that clamped one of
+its terms for a block counts the block once in ``TABLE_CLAMP`` (stage 1 for
+``delta1``, stage 2 for ``u``, ``top`` and ``delta2``).
 
 Stage 1
 -------
@@ -1014,7 +1015,9 @@ place in a cycle in which ``valid`` and ``ready`` are both high.
      - Transfer
    * - ``dd``
      - One dedispersed sample: ``dm`` (*D*), ``time_offset`` (*t*), ``value``,
-       ``flag``, ``block_index`` (*I*), ``bank`` and ``fault``. The samples
+       ``flag``, ``block_index`` (*I*), ``bank`` and ``fault``. ``fault`` is set
+       when the block's descriptor carries a memory fault, or when a read of
+       the DM trial's coarse-group window returned an error or timed out. The samples
        of a block arrive for *D* = 0 to ``NUM_DMS - 1`` and, within each, for
        *t* = 0 to 255. ``dm_first`` and ``dm_last`` mark *t* = 0 and 255,
        and ``block_last`` marks the block's last sample.
