@@ -1,0 +1,12 @@
+rtl/chl_pkg.sv
+rtl/chl_stage_if.sv
+rtl/chl_mem_rd_if.sv
+rtl/chl_mem_wr_if.sv
+rtl/chl_tbl_rd_if.sv
+rtl/chl_ram_1w1r.sv
+rtl/chl_sb_delay.sv
+rtl/chl_sb_funnel.sv
+rtl/chl_sb1.sv
+rtl/chk/chl_sb1_chk.sv
+dv/sb1/tb_chl_sb1.sv
+dv/sb1/tb_chl_sb1_full.sv

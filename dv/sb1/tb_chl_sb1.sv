@@ -1,0 +1,503 @@
+// Stage-1 dedispersion testbench
+
+module tb_chl_sb1
+  import chl_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 256,
+    parameter int NUM_COARSE = 8,
+    parameter bit FULL_RUN = 1'b0
+);
+
+  localparam int NUM_SUBBANDS = NUM_CHANNELS / SUBBAND_CHANNELS;
+  localparam int TM_TILES = 32;
+  localparam int TM_BEATS = TM_TILES * NUM_CHANNELS;
+  localparam int S1_BLOCKS = 36;
+  localparam int SERIES_BEATS = 16;
+  localparam int STREAM_BEATS = SERIES_BEATS * S1_BLOCKS;
+  localparam int COMPUTE_CYCLES = NUM_SUBBANDS * NUM_COARSE * 128;
+  localparam longint WATCHDOG_CYCLES = FULL_RUN ? 2_000_000 : 8_000 * NUM_SUBBANDS * NUM_COARSE;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  cfg_t cfg;
+  logic [NUM_EVENTS-1:0] events;
+  logic [FAULT_W-1:0] faults;
+
+  chl_stage_if stage ();
+  chl_mem_rd_if tm_rd ();
+  chl_mem_wr_if s1_wr ();
+  chl_tbl_rd_if #(
+      .ADDR_W(CHAN_W),
+      .DATA_W(FACTOR_W)
+  ) k1_rd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(COARSE_W),
+      .DATA_W(FACTOR_W)
+  ) dmc_rd ();
+
+  chl_sb1 #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_COARSE  (NUM_COARSE)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .stage(stage),
+      .tm_rd(tm_rd),
+      .s1_wr(s1_wr),
+      .k1_rd(k1_rd),
+      .dmc_rd(dmc_rd),
+      .events(events),
+      .faults(faults)
+  );
+
+  always #5 clk = ~clk;
+
+  // Random source, identical in every simulator
+  int unsigned rng_state = 32'h1234_5678;
+
+  function automatic int unsigned rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned rnd_range(int unsigned low, int unsigned high);
+    return low + rnd() % (high - low + 1);
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] rnd_beat();
+    logic [AXI_DATA_W-1:0] beat;
+    for (int i = 0; i < AXI_DATA_W / 32; i++) beat[32*i+:32] = rnd();
+    return beat;
+  endfunction
+
+  // Loop bounds held in variables so that the simulator does not unroll the model
+  int coarse_count = NUM_COARSE;
+  int channel_count = NUM_CHANNELS;
+  int subband_count = NUM_SUBBANDS;
+  int beat_count = SERIES_BEATS;
+
+  // Test state
+  int passed = 0;
+  int failed = 0;
+  longint cycle = 0;
+  int read_ready_pct = 80;
+  int data_ready_pct = 70;
+  int read_error_pct = 0;
+  int ack_error_pct = 0;
+
+  logic [FACTOR_W-1:0] k1_table[2][NUM_CHANNELS];
+  logic [FACTOR_W-1:0] dmc_table[2][NUM_COARSE];
+  logic [AXI_DATA_W-1:0] tm_mem[TM_BEATS];
+  bit read_error_beat[TM_BEATS];
+  logic [AXI_DATA_W-1:0] s1_mem[longint];
+  int s1_writes[longint];
+  int read_requests = 0;
+  int bad_requests = 0;
+  int clamp_events = 0;
+  int table_faults = 0;
+  longint issue_cycles = 0;
+
+  task automatic check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL: %s", what);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL: watchdog after %0d cycles", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+    if (events[EV_TABLE_CLAMP]) clamp_events++;
+    if (faults[FAULT_TABLE]) table_faults++;
+    if (k1_rd.en) issue_cycles++;
+  end
+
+  // Table reads with two cycles of latency
+  logic [FACTOR_W-1:0] k1_stage;
+  logic [FACTOR_W-1:0] dmc_stage;
+
+  always @(posedge clk) begin
+    if (k1_rd.en) k1_stage <= k1_table[k1_rd.bank][k1_rd.addr];
+    if (dmc_rd.en) dmc_stage <= dmc_table[dmc_rd.bank][dmc_rd.addr];
+    k1_rd.data  <= k1_stage;
+    dmc_rd.data <= dmc_stage;
+  end
+
+  // Read responder, beats returned out of order
+  typedef struct {
+    longint due;
+    logic [TAG_W-1:0] tag;
+    logic [RUN_W-1:0] beat;
+    int address;
+  } read_beat_t;
+
+  read_beat_t read_pending[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tm_rd.req_ready <= 1'b0;
+      tm_rd.rsp_valid <= 1'b0;
+      read_pending.delete();
+    end else begin
+      tm_rd.rsp_valid <= 1'b0;
+      if (tm_rd.req_valid && tm_rd.req_ready) begin
+        longint due;
+        read_requests++;
+        if (tm_rd.req.ring != RING_TM || tm_rd.req.stream != 0 ||
+            tm_rd.req.beats != SUBBAND_CHANNELS)
+          bad_requests++;
+        due = cycle + rnd_range(3, 60);
+        for (int k = 0; k < SUBBAND_CHANNELS; k++) begin
+          read_beat_t entry;
+          entry.due = due + rnd_range(0, 8);
+          entry.tag = tm_rd.req.tag;
+          entry.beat = RUN_W'(k);
+          entry.address = (int'(tm_rd.req.offset) + k) % TM_BEATS;
+          read_pending.push_back(entry);
+        end
+      end
+      tm_rd.req_ready <= rnd_range(1, 100) <= read_ready_pct;
+      if (read_pending.size() > 0) begin
+        int pick;
+        pick = rnd_range(0, read_pending.size() > 16 ? 15 : read_pending.size() - 1);
+        if (read_pending[pick].due <= cycle) begin
+          bit error;
+          error = rnd_range(1, 100) <= read_error_pct;
+          tm_rd.rsp_valid <= 1'b1;
+          tm_rd.rsp_tag   <= read_pending[pick].tag;
+          tm_rd.rsp_beat  <= read_pending[pick].beat;
+          tm_rd.rsp_error <= error;
+          tm_rd.rsp_data  <= error ? rnd_beat() : tm_mem[read_pending[pick].address];
+          if (error) read_error_beat[read_pending[pick].address] = 1'b1;
+          read_pending.delete(pick);
+        end
+      end
+    end
+  end
+
+  // Write responder, bursts acknowledged out of order
+  typedef struct {
+    logic [STREAM_W-1:0] stream;
+    logic [OFFSET_W-1:0] offset;
+    logic [TAG_W-1:0] tag;
+    int received;
+  } write_req_t;
+
+  typedef struct {
+    longint due;
+    logic [TAG_W-1:0] tag;
+    logic [3:0] beats;
+    bit error;
+  } ack_t;
+
+  write_req_t write_queue[$];
+  ack_t ack_pending[$];
+  int write_errors = 0;
+  int bad_writes = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_wr.req_ready  <= 1'b0;
+      s1_wr.data_ready <= 1'b0;
+      s1_wr.ack_valid  <= 1'b0;
+      write_queue.delete();
+      ack_pending.delete();
+    end else begin
+      s1_wr.ack_valid <= 1'b0;
+      if (s1_wr.req_valid && s1_wr.req_ready) begin
+        write_req_t entry;
+        if (s1_wr.req.ring != RING_S1 || s1_wr.req.beats != SERIES_BEATS) bad_writes++;
+        entry.stream = s1_wr.req.stream;
+        entry.offset = s1_wr.req.offset;
+        entry.tag = s1_wr.req.tag;
+        entry.received = 0;
+        write_queue.push_back(entry);
+      end
+      if (s1_wr.data_valid && s1_wr.data_ready) begin
+        longint key;
+        key = longint'(write_queue[0].stream) * STREAM_BEATS +
+            (longint'(write_queue[0].offset) + write_queue[0].received) % STREAM_BEATS;
+        s1_mem[key] = s1_wr.data;
+        s1_writes[key] = s1_writes.exists(key) ? s1_writes[key] + 1 : 1;
+        write_queue[0].received++;
+        if (write_queue[0].received % AXI_MAX_BURST == 0) begin
+          ack_t ack;
+          ack.due   = cycle + rnd_range(2, 80);
+          ack.tag   = write_queue[0].tag;
+          ack.beats = 4'(AXI_MAX_BURST);
+          ack.error = rnd_range(1, 100) <= ack_error_pct;
+          ack_pending.push_back(ack);
+        end
+        if (write_queue[0].received == SERIES_BEATS) void'(write_queue.pop_front());
+      end
+      s1_wr.req_ready  <= rnd_range(1, 100) <= 80;
+      s1_wr.data_ready <= write_queue.size() > 0 && rnd_range(1, 100) <= data_ready_pct;
+      if (ack_pending.size() > 0) begin
+        int pick;
+        pick = rnd_range(0, ack_pending.size() - 1);
+        if (ack_pending[pick].due <= cycle) begin
+          s1_wr.ack_valid <= 1'b1;
+          s1_wr.ack_tag   <= ack_pending[pick].tag;
+          s1_wr.ack_beats <= ack_pending[pick].beats;
+          s1_wr.ack_error <= ack_pending[pick].error;
+          if (ack_pending[pick].error) write_errors++;
+          ack_pending.delete(pick);
+        end
+      end
+    end
+  end
+
+
+  // Table generation
+  typedef enum {
+    TABLES_PLAIN,
+    TABLES_LIMIT,
+    TABLES_CLAMP
+  } table_mode_e;
+
+  function automatic bit fill_tables(bit bank, table_mode_e mode);
+    bit clamp;
+    for (int d = 0; d < coarse_count; d++) begin
+      dmc_table[bank][d] = mode == TABLES_PLAIN ? FACTOR_W'(rnd_range(0, 65535)) : 16'hffff;
+    end
+    for (int c = 0; c < channel_count; c++) begin
+      case (mode)
+        TABLES_PLAIN: k1_table[bank][c] = FACTOR_W'(rnd_range(0, 500));
+        TABLES_LIMIT: k1_table[bank][c] = FACTOR_W'(rnd_range(400, 511));
+        default: k1_table[bank][c] = FACTOR_W'(rnd_range(0, 1200));
+      endcase
+      if (c % SUBBAND_CHANNELS == 0 && mode == TABLES_PLAIN) k1_table[bank][c] = '0;
+    end
+    if (mode == TABLES_LIMIT) k1_table[bank][NUM_CHANNELS-1] = 16'd511;
+    clamp = 1'b0;
+    for (int d = 0; d < coarse_count; d++) begin
+      for (int c = 0; c < channel_count; c++) begin
+        if (raw_delay(k1_table[bank][c], dmc_table[bank][d]) > DELAY1_MAX) clamp = 1'b1;
+      end
+    end
+    return clamp;
+  endfunction
+
+  function automatic int raw_delay(logic [FACTOR_W-1:0] factor, logic [FACTOR_W-1:0] dm);
+    longint product;
+    product = longint'(factor) * longint'(dm) + 32768;
+    return int'(product >> DELAY_FRAC);
+  endfunction
+
+  // Reference sample, zero before the history start or from a failed beat
+  function automatic logic signed [7:0] tm_sample(blk_desc_t desc, int channel, longint index);
+    longint rel;
+    int tile;
+    int pos;
+    int address;
+    if (index < longint'(desc.history_start)) return 8'sd0;
+    rel  = index - (longint'(desc.index) - 512);
+    tile = int'(rel / TILE_SPECTRA);
+    pos  = int'(desc.tm_tile) - 16 + tile;
+    if (pos < 0) pos += TM_TILES;
+    if (pos >= TM_TILES) pos -= TM_TILES;
+    address = pos * NUM_CHANNELS + channel;
+    if (read_error_beat[address]) return 8'sd0;
+    return tm_mem[address][8*(rel%TILE_SPECTRA)+:8];
+  endfunction
+
+  // Compare every stage-1 sum of the block with the reference
+  task automatic check_block(blk_desc_t desc, bit expect_clamp, logic [FAULT_W-1:0] fault);
+    int mismatches = 0;
+    int missing = 0;
+    int rewrites = 0;
+    for (int d = 0; d < coarse_count; d++) begin
+      for (int s = 0; s < subband_count; s++) begin
+        logic signed [15:0] sums[BLOCK_SPECTRA];
+        longint base;
+        for (int t = 0; t < BLOCK_SPECTRA; t++) sums[t] = '0;
+        for (int k = 0; k < SUBBAND_CHANNELS; k++) begin
+          int c;
+          int delta;
+          c = s * SUBBAND_CHANNELS + k;
+          delta = raw_delay(k1_table[desc.bank][c], dmc_table[desc.bank][d]);
+          if (delta > DELAY1_MAX) delta = DELAY1_MAX;
+          for (int t = 0; t < BLOCK_SPECTRA; t++) begin
+            sums[t] += 16'(tm_sample(desc, c, longint'(desc.index) + t - delta));
+          end
+        end
+        base = longint'(d * NUM_SUBBANDS + s) * STREAM_BEATS + longint'(desc.s1_block) * 16;
+        for (int b = 0; b < beat_count; b++) begin
+          if (!s1_mem.exists(base + b)) begin
+            missing++;
+          end else begin
+            if (s1_writes[base+b] != 1) rewrites++;
+            for (int j = 0; j < beat_count; j++) begin
+              if (s1_mem[base+b][16*j+:16] !== sums[16*b+j]) begin
+                if (mismatches < 5) begin
+                  $display("  d=%0d s=%0d t=%0d got %0d expected %0d", d, s, 16 * b + j,
+                           $signed(s1_mem[base+b][16*j+:16]), sums[16*b+j]);
+                end
+                mismatches++;
+              end
+            end
+          end
+        end
+      end
+    end
+    check(missing == 0, $sformatf("%0d stage-1 beats never written", missing));
+    check(rewrites == 0, $sformatf("%0d stage-1 beats written more than once", rewrites));
+    check(mismatches == 0, $sformatf("%0d stage-1 sums differ", mismatches));
+    check(fault[FAULT_TABLE] == expect_clamp, $sformatf(
+          "table fault %0b, expected %0b", fault[FAULT_TABLE], expect_clamp));
+  endtask
+
+  // Run one block through the stage
+  task automatic run_block(string name, longint index, longint history, bit bank, int tm_tile,
+                           int s1_block, table_mode_e mode);
+    blk_desc_t desc;
+    bit expect_clamp;
+    int zero_tiles;
+    int expected_requests;
+    int clamp_before;
+    int faults_before;
+    int errors_before;
+    longint start_cycle;
+    longint issue_before;
+    logic [FAULT_W-1:0] fault;
+    int error_beats;
+
+    expect_clamp = fill_tables(bank, mode);
+    foreach (read_error_beat[i]) read_error_beat[i] = 1'b0;
+    s1_mem.delete();
+    s1_writes.delete();
+    desc = '0;
+    desc.index = INDEX_W'(index);
+    desc.history_start = INDEX_W'(history);
+    desc.bank = bank;
+    desc.tm_tile = RING_POS_W'(tm_tile);
+    desc.s1_block = RING_POS_W'(s1_block);
+    zero_tiles = 0;
+    for (int t = 0; t < 24; t++) begin
+      if (index - 512 + 32 * t < history) zero_tiles++;
+    end
+    expected_requests = NUM_SUBBANDS * (24 - zero_tiles);
+    $display("block %s: index %0d, history %0d, bank %0d, tile %0d, slot %0d", name, index,
+             history, bank, tm_tile, s1_block);
+
+    read_requests = 0;
+    bad_requests = 0;
+    bad_writes = 0;
+    clamp_before = clamp_events;
+    faults_before = table_faults;
+    errors_before = write_errors;
+    issue_before = issue_cycles;
+
+    @(posedge clk);
+    stage.desc  <= desc;
+    stage.avail <= 1'b1;
+    @(posedge clk iff stage.start);
+    stage.avail <= 1'b0;
+    start_cycle = cycle;
+    @(posedge clk iff stage.done);
+    fault = stage.fault;
+    $display("  done after %0d cycles, %0d compute cycles (%0d nominal)", cycle - start_cycle,
+             issue_cycles - issue_before, COMPUTE_CYCLES);
+    repeat (2) @(posedge clk);
+    error_beats = 0;
+    foreach (read_error_beat[i]) error_beats += int'(read_error_beat[i]);
+    if (error_beats > 0) $display("  %0d tile beats returned with errors", error_beats);
+
+    check(read_requests == expected_requests, $sformatf(
+          "%0d tile requests, expected %0d", read_requests, expected_requests));
+    check(bad_requests == 0, "tile request fields");
+    check(bad_writes == 0, "write request fields");
+    check(issue_cycles - issue_before == COMPUTE_CYCLES, "compute cycle count");
+    check(fault[FAULT_BRESP] == (write_errors != errors_before), "write error fault");
+    check(clamp_events - clamp_before == int'(expect_clamp), "clamp event count");
+    check(table_faults - faults_before == int'(expect_clamp), "table fault pulse count");
+    if (!FULL_RUN || $test$plusargs("check")) check_block(desc, expect_clamp, fault);
+    $display("  %0d passed, %0d failed so far", passed, failed);
+  endtask
+
+  // Reset in the middle of a block, then check that every port is quiet
+  task automatic reset_mid_block(int delay);
+    blk_desc_t desc;
+    int busy_ports;
+    void'(fill_tables(1'b0, TABLES_PLAIN));
+    desc = '0;
+    desc.index = INDEX_W'(256 * 50);
+    desc.tm_tile = RING_POS_W'(5);
+    $display("reset %0d cycles into a block", delay);
+    @(posedge clk);
+    stage.desc  <= desc;
+    stage.avail <= 1'b1;
+    @(posedge clk iff stage.start);
+    stage.avail <= 1'b0;
+    repeat (delay) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    busy_ports = 0;
+    repeat (4) begin
+      @(posedge clk);
+      busy_ports += int'(tm_rd.req_valid) + int'(s1_wr.req_valid) + int'(s1_wr.data_valid) +
+          int'(stage.start) + int'(stage.done) + int'(events != '0) + int'(faults != '0);
+    end
+    check(busy_ports == 0, $sformatf("%0d port cycles active in reset", busy_ports));
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 32'h9e37_79b9 ^ seed;
+    void'(rnd());
+    $display("tb_chl_sb1: %0d channels, %0d coarse DMs, seed %0d", NUM_CHANNELS, NUM_COARSE, seed);
+
+    cfg = '0;
+    cfg.tm_tiles = RING_POS_W'(TM_TILES);
+    cfg.s1_blocks = RING_POS_W'(S1_BLOCKS);
+    stage.avail = 1'b0;
+    stage.desc = '0;
+    k1_rd.data = '0;
+    dmc_rd.data = '0;
+    foreach (tm_mem[i]) tm_mem[i] = rnd_beat();
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    if (FULL_RUN) begin
+      run_block("full size", 256 * 1000, 0, 1'b1, 9, 3, TABLES_PLAIN);
+    end else begin
+      run_block("plain", 256 * 40, 0, 1'b0, int'(rnd_range(0, TM_TILES - 1)), int'(rnd_range(
+                0, S1_BLOCKS - 1)), TABLES_PLAIN);
+
+      read_error_pct = 2;
+      ack_error_pct  = 5;
+      run_block("history at block, errors", 256 * 41, 256 * 41, 1'b1, 3, 35, TABLES_LIMIT);
+
+      read_error_pct = 0;
+      ack_error_pct  = 0;
+      data_ready_pct = 5;
+      read_ready_pct = 30;
+      run_block("stalled writes, clamps", 256 * 42, 256 * 41, 1'b0, 30, 17, TABLES_CLAMP);
+
+      data_ready_pct = 90;
+      read_ready_pct = 100;
+      reset_mid_block(int'(rnd_range(100, 700)));
+      reset_mid_block(int'(rnd_range(1500, 7000)));
+      run_block("stream start", 0, 0, 1'b1, 16, 1, TABLES_PLAIN);
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "tb_chl_sb1 failed");
+    $finish;
+  end
+
+endmodule

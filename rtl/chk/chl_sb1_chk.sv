@@ -1,0 +1,167 @@
+// Stage-1 dedispersion checker
+
+module chl_sb1_chk
+  import chl_pkg::*;
+#(
+    parameter int RAM_ADDR_W = 9,
+    parameter int BUFFER_ENTRIES = 192,
+    parameter int OUT_DEPTH = 16,
+    parameter int REQ_DEPTH = 4,
+    parameter int LOAD_PENDING_W = 11,
+    parameter int ACK_CNT_W = 20,
+    localparam int OUT_CNT_W = $clog2(OUT_DEPTH) + 1,
+    localparam int REQ_CNT_W = $clog2(REQ_DEPTH) + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Block hand-off
+    input logic avail,
+    input logic start,
+    input logic done,
+
+    // Tile reads
+    input logic rd_req_valid,
+    input logic rd_req_ready,
+    input mem_req_t rd_req,
+    input logic rsp_valid,
+    input logic [TAG_W-1:0] rsp_tag,
+
+    // Sum writes
+    input logic wr_req_valid,
+    input logic wr_req_ready,
+    input mem_req_t wr_req,
+    input logic data_valid,
+    input logic data_ready,
+    input logic [AXI_DATA_W-1:0] data,
+    input logic ack_valid,
+    input logic [3:0] ack_beats,
+
+    // Internal state
+    input logic [1:0] buffer_full,
+    input logic load_active,
+    input logic load_buffer,
+    input logic [LOAD_PENDING_W-1:0] load_pending,
+    input logic ram_write,
+    input logic [RAM_ADDR_W-1:0] ram_write_addr,
+    input logic ram_read,
+    input logic ram_read_buffer,
+    input logic push_active,
+    input logic out_pop,
+    input logic [OUT_CNT_W-1:0] out_count,
+    input logic [OUT_CNT_W-1:0] out_reserved,
+    input logic [REQ_CNT_W-1:0] req_count,
+    input logic [ACK_CNT_W-1:0] ack_pending
+);
+
+  logic busy;
+  logic write_buffer;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) busy <= 1'b0;
+    else if (start) busy <= 1'b1;
+    else if (done) busy <= 1'b0;
+  end
+
+  assign write_buffer = ram_write_addr >= RAM_ADDR_W'(BUFFER_ENTRIES);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Block hand-off
+  start_after_avail :
+  assert property (start |-> $past(avail));
+  start_when_idle :
+  assert property (start |-> !busy);
+  done_when_busy :
+  assert property (done |-> busy && !start);
+  start_is_pulse :
+  assert property (start |=> !start);
+  done_is_pulse :
+  assert property (done |=> !done);
+  done_with_queues_empty :
+  assert property (done |-> out_count == '0 && req_count == '0 && ack_pending == '0);
+
+  // Memory client handshakes
+  rd_req_hold :
+  assert property (rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(rd_req));
+  wr_req_hold :
+  assert property (wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(wr_req));
+  data_hold :
+  assert property (data_valid && !data_ready |=> data_valid && $stable(data));
+  rd_req_ring :
+  assert property (rd_req_valid |-> rd_req.ring == RING_TM);
+  wr_req_ring :
+  assert property (wr_req_valid |-> wr_req.ring == RING_S1);
+  rsp_expected :
+  assert property (rsp_valid |-> load_pending != '0);
+  ack_expected :
+  assert property (ack_valid |-> ack_pending >= ACK_CNT_W'(ack_beats));
+
+  // Tile buffer ownership
+  request_for_loading_buffer :
+  assert property (rd_req_valid |-> load_active && rd_req.tag[5] == load_buffer);
+  response_for_loading_buffer :
+  assert property (rsp_valid |-> load_active && rsp_tag[5] == load_buffer);
+  write_free_buffer :
+  assert property (ram_write |-> !buffer_full[write_buffer]);
+  read_full_buffer :
+  assert property (ram_read |-> buffer_full[ram_read_buffer]);
+  load_into_free_buffer :
+  assert property (load_active |-> !buffer_full[load_buffer]);
+
+  // Write queues
+  out_no_overflow :
+  assert property (push_active |-> out_count < OUT_CNT_W'(OUT_DEPTH) || out_pop);
+  out_no_underflow :
+  assert property (out_pop |-> out_count != '0);
+  out_within_reservation :
+  assert property (out_count <= out_reserved && out_reserved <= OUT_CNT_W'(OUT_DEPTH));
+  req_no_overflow :
+  assert property (req_count <= REQ_CNT_W'(REQ_DEPTH));
+
+endmodule
+
+bind chl_sb1 chl_sb1_chk #(
+    .RAM_ADDR_W(RAM_ADDR_W),
+    .BUFFER_ENTRIES(BUFFER_ENTRIES),
+    .OUT_DEPTH(OUT_DEPTH),
+    .REQ_DEPTH(REQ_DEPTH),
+    .LOAD_PENDING_W(LOAD_PENDING_W),
+    .ACK_CNT_W(ACK_CNT_W)
+) u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .avail(stage.avail),
+    .start(stage.start),
+    .done(stage.done),
+    .rd_req_valid(tm_rd.req_valid),
+    .rd_req_ready(tm_rd.req_ready),
+    .rd_req(tm_rd.req),
+    .rsp_valid(tm_rd.rsp_valid),
+    .rsp_tag(tm_rd.rsp_tag),
+    .wr_req_valid(s1_wr.req_valid),
+    .wr_req_ready(s1_wr.req_ready),
+    .wr_req(s1_wr.req),
+    .data_valid(s1_wr.data_valid),
+    .data_ready(s1_wr.data_ready),
+    .data(s1_wr.data),
+    .ack_valid(s1_wr.ack_valid),
+    .ack_beats(s1_wr.ack_beats),
+    .buffer_full(buffer_full),
+    .load_active(load_active),
+    .load_buffer(load_buffer),
+    .load_pending(load_pending),
+    .ram_write(rsp_valid_q),
+    .ram_write_addr(rsp_addr_q),
+    .ram_read(ctrl[READ_STAGE].valid),
+    .ram_read_buffer(ctrl[READ_STAGE].buffer),
+    .push_active(push_active),
+    .out_pop(out_pop),
+    .out_count(out_count),
+    .out_reserved(out_reserved),
+    .req_count(req_count),
+    .ack_pending(ack_pending)
+);

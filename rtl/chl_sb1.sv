@@ -1,0 +1,592 @@
+// Stage-1 subband dedispersion
+
+module chl_sb1
+  import chl_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 1024,
+    parameter int NUM_COARSE   = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the time-major ring size is used here.
+    input cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    chl_stage_if.stage stage,
+    chl_mem_rd_if.client tm_rd,
+    chl_mem_wr_if.client s1_wr,
+    chl_tbl_rd_if.reader k1_rd,
+    chl_tbl_rd_if.reader dmc_rd,
+    output logic [NUM_EVENTS-1:0] events,
+    output logic [FAULT_W-1:0] faults
+);
+
+  localparam int NUM_SUBBANDS = NUM_CHANNELS / SUBBAND_CHANNELS;
+  localparam int SUBBAND_CNT_W = SUBBAND_W + 1;
+  localparam int COARSE_CNT_W = COARSE_W + 1;
+  localparam int CHANNEL_W = $clog2(SUBBAND_CHANNELS);
+
+  // Tile buffer geometry
+  localparam int TILES = S1_TILE_SAMPLES / TILE_SPECTRA;
+  localparam int TILE_IDX_W = $clog2(TILES);
+  localparam int TILE_CNT_W = TILE_IDX_W + 1;
+  localparam int HISTORY_TILES = S1_HISTORY_BLOCKS * TILES_PER_BLOCK;
+  localparam int HISTORY_SPAN = S1_HISTORY_BLOCKS * BLOCK_SPECTRA;
+  localparam int ROW_WORDS = S1_TILE_SAMPLES / S1_LANES;
+  localparam int BANK_WORDS = ROW_WORDS / 2;
+  localparam int BUFFER_ENTRIES = SUBBAND_CHANNELS * BANK_WORDS;
+  localparam int RAM_DEPTH = 2 * BUFFER_ENTRIES;
+  localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int WORD_IDX_W = $clog2(ROW_WORDS);
+  localparam int BANK_IDX_W = $clog2(BANK_WORDS);
+  localparam int HALF_W = TILE_SPECTRA * NORM_W;
+  localparam int WORD_W = S1_LANES * NORM_W;
+  localparam int POS_W = $clog2(S1_TILE_SAMPLES);
+  localparam int SHIFT_W = $clog2(S1_LANES);
+  localparam int LOAD_PENDING_W = $clog2(TILES * SUBBAND_CHANNELS) + 1;
+  localparam int GAP_W = POS_W + 2;
+
+  // Compute loop
+  localparam int CHUNKS = BLOCK_SPECTRA / S1_LANES;
+  localparam int CHUNK_W = $clog2(CHUNKS);
+  localparam int SUMS_PER_BEAT = AXI_DATA_W / S1_SUM_W;
+  localparam int CHUNK_BEATS = S1_LANES / SUMS_PER_BEAT;
+  localparam int SERIES_BEATS = BLOCK_SPECTRA / SUMS_PER_BEAT;
+  localparam int BEAT_IDX_W = $clog2(CHUNK_BEATS);
+  localparam int PIPE_STAGES = 11;
+  localparam int DELAY_STAGE = 4;
+  localparam int READ_STAGE = 6;
+  localparam int ADD_STAGE = 10;
+
+  // Write queues
+  localparam int OUT_DEPTH = 16;
+  localparam int OUT_PTR_W = $clog2(OUT_DEPTH);
+  localparam int OUT_CNT_W = OUT_PTR_W + 1;
+  localparam int REQ_DEPTH = 4;
+  localparam int REQ_PTR_W = $clog2(REQ_DEPTH);
+  localparam int REQ_CNT_W = REQ_PTR_W + 1;
+  localparam int ACK_CNT_W = 20;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_GAP,
+    ST_MASK,
+    ST_RUN,
+    ST_DONE
+  } state_e;
+
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    logic release_buffer;
+    logic buffer;
+    logic [CHUNK_W-1:0] chunk;
+    logic [CHANNEL_W-1:0] channel;
+  } ctrl_t;
+
+  typedef struct packed {
+    logic [STREAM_W-1:0]  stream;
+    logic [SUBBAND_W-1:0] subband;
+  } series_t;
+
+  state_e state;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The restart, gap and fault flags of the descriptor are for later stages.
+  blk_desc_t desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [GAP_W-1:0] history_gap;
+  logic [TILES-1:0] zero_tiles;
+  logic [RING_POS_W-1:0] first_pos;
+  logic clamp_seen;
+  logic read_error_seen;
+  logic write_error_seen;
+
+  // Loader state
+  logic [1:0] buffer_full;
+  logic [SUBBAND_CNT_W-1:0] load_subband;
+  logic load_active;
+  logic [TILE_CNT_W-1:0] load_tile;
+  logic [RING_POS_W-1:0] load_pos;
+  logic [LOAD_PENDING_W-1:0] load_pending;
+  logic load_buffer;
+  logic load_step;
+  logic load_finish;
+  logic rd_req_valid;
+  mem_req_t rd_req;
+
+  // Registered response
+  logic rsp_valid_q;
+  logic rsp_error_q;
+  logic [RAM_ADDR_W-1:0] rsp_addr_q;
+  logic [1:0] rsp_part_q;
+  logic [HALF_W-1:0] rsp_data_q;
+
+  // Compute state
+  logic [SUBBAND_CNT_W-1:0] cp_subband;
+  logic [COARSE_CNT_W-1:0] cp_coarse;
+  logic [CHUNK_W-1:0] cp_chunk;
+  logic [CHANNEL_W-1:0] cp_channel;
+  logic cp_buffer;
+  logic series_start;
+  logic chunk_start;
+  logic issue;
+  logic subband_end;
+  ctrl_t ctrl[1:PIPE_STAGES];
+  logic pipe_busy;
+
+  // Delay and address stages
+  localparam int DELAY_BITS = $clog2(DELAY1_MAX + 1);
+  logic [FACTOR_W-1:0] delay_raw;
+  logic [DELAY_BITS-1:0] delta1;
+  logic [POS_W-1:0] position;
+  logic [RAM_ADDR_W-1:0] channel_base;
+  logic [WORD_IDX_W-1:0] word;
+  logic [BANK_IDX_W:0] even_idx;
+  logic [BANK_IDX_W-1:0] odd_idx;
+  logic [RAM_ADDR_W-1:0] even_addr;
+  logic [RAM_ADDR_W-1:0] odd_addr;
+  logic [TILES+3:0] zero_padded;
+  logic word_odd[7:8];
+  logic [SHIFT_W-1:0] word_shift[7:8];
+  logic [3:0] word_zero[7:8];
+
+  // Tile buffer banks, index {bank, half}
+  logic [HALF_W-1:0] ram_rdata[4];
+  logic [HALF_W-1:0] ram_q[4];
+  logic [2*WORD_W-1:0] funnel_in;
+  logic [WORD_W-1:0] window;
+
+  // Lanes and output
+  logic [S1_LANES*S1_SUM_W-1:0] lanes;
+  logic [S1_LANES*S1_SUM_W-1:0] chunk_sums;
+  logic push_active;
+  logic [BEAT_IDX_W-1:0] push_beat;
+  logic [AXI_DATA_W-1:0] out_fifo[OUT_DEPTH];
+  logic [OUT_PTR_W-1:0] out_wr_ptr;
+  logic [OUT_PTR_W-1:0] out_rd_ptr;
+  logic [OUT_CNT_W-1:0] out_count;
+  logic [OUT_CNT_W-1:0] out_reserved;
+  logic out_pop;
+  series_t req_fifo[REQ_DEPTH];
+  logic [REQ_PTR_W-1:0] req_wr_ptr;
+  logic [REQ_PTR_W-1:0] req_rd_ptr;
+  logic [REQ_CNT_W-1:0] req_count;
+  logic req_pop;
+  logic [ACK_CNT_W-1:0] ack_pending;
+  logic block_finished;
+
+  // Block hand-off
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      stage.start <= 1'b0;
+      stage.done <= 1'b0;
+      stage.fault <= '0;
+      events <= '0;
+      faults <= '0;
+    end else begin
+      stage.start <= 1'b0;
+      stage.done <= 1'b0;
+      stage.fault <= '0;
+      events <= '0;
+      faults <= '0;
+      case (state)
+        ST_IDLE: begin
+          if (stage.avail) begin
+            stage.start <= 1'b1;
+            state <= ST_GAP;
+          end
+        end
+        ST_GAP:  state <= ST_MASK;
+        ST_MASK: state <= ST_RUN;
+        ST_RUN: begin
+          if (block_finished) state <= ST_DONE;
+        end
+        default: begin
+          stage.done <= 1'b1;
+          stage.fault[FAULT_TABLE] <= clamp_seen;
+          stage.fault[FAULT_RRESP] <= read_error_seen;
+          stage.fault[FAULT_BRESP] <= write_error_seen;
+          events[int'(EV_TABLE_CLAMP)] <= clamp_seen;
+          faults[FAULT_TABLE] <= clamp_seen;
+          state <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_IDLE && stage.avail) desc <= stage.desc;
+  end
+
+  // Clamp the history gap to the reach of the tile buffer
+  always_ff @(posedge clk) begin
+    logic signed [INDEX_W:0] gap;
+    logic signed [RING_POS_W+1:0] pos;
+    if (state == ST_GAP) begin
+      gap = $signed({1'b0, desc.index}) - $signed({1'b0, desc.history_start});
+      if (gap > (INDEX_W + 1)'(HISTORY_SPAN)) history_gap <= GAP_W'(HISTORY_SPAN);
+      else if (gap < -(INDEX_W + 1)'(BLOCK_SPECTRA)) history_gap <= -GAP_W'(BLOCK_SPECTRA);
+      else history_gap <= GAP_W'(gap);
+      pos = $signed({2'b0, desc.tm_tile}) - (RING_POS_W + 2)'(HISTORY_TILES);
+      if (pos < 0) pos = pos + $signed({2'b0, cfg.tm_tiles});
+      first_pos <= RING_POS_W'(pos);
+    end
+  end
+
+  // Mark the tiles before the history start
+  always_ff @(posedge clk) begin
+    if (state == ST_MASK) begin
+      for (int t = 0; t < TILES; t++) begin
+        zero_tiles[t] <= history_gap < $signed(GAP_W'(HISTORY_SPAN - t * TILE_SPECTRA));
+      end
+    end
+  end
+
+  // Sticky block flags
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == ST_GAP) begin
+      clamp_seen <= 1'b0;
+      read_error_seen <= 1'b0;
+      write_error_seen <= 1'b0;
+    end else begin
+      if (ctrl[DELAY_STAGE].valid && delay_raw > FACTOR_W'(DELAY1_MAX)) clamp_seen <= 1'b1;
+      if (rsp_valid_q && rsp_error_q) read_error_seen <= 1'b1;
+      if (s1_wr.ack_valid && s1_wr.ack_error) write_error_seen <= 1'b1;
+    end
+  end
+
+  // Loader sequencing
+  assign load_buffer = load_subband[0];
+  assign load_step = load_active && load_tile < TILE_CNT_W'(TILES) &&
+      (!rd_req_valid || tm_rd.req_ready);
+  assign load_finish = load_active && load_tile == TILE_CNT_W'(TILES) && !rd_req_valid &&
+      load_pending == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_subband <= '0;
+      load_active <= 1'b0;
+      load_tile <= '0;
+      rd_req_valid <= 1'b0;
+      buffer_full <= '0;
+    end else begin
+      if (rd_req_valid && tm_rd.req_ready) rd_req_valid <= 1'b0;
+      if (state == ST_GAP) begin
+        load_subband <= '0;
+        buffer_full  <= '0;
+      end else if (state == ST_RUN && !load_active && load_subband < SUBBAND_CNT_W'(NUM_SUBBANDS)
+                   && !buffer_full[load_buffer]) begin
+        load_active <= 1'b1;
+        load_tile <= '0;
+        load_pos <= first_pos;
+      end
+      if (load_step) begin
+        rd_req_valid <= !zero_tiles[load_tile[TILE_IDX_W-1:0]];
+        rd_req.ring <= RING_TM;
+        rd_req.stream <= '0;
+        rd_req.offset <= OFFSET_W'(load_pos * NUM_CHANNELS) +
+            OFFSET_W'(load_subband * SUBBAND_CHANNELS);
+        rd_req.beats <= RUN_W'(SUBBAND_CHANNELS);
+        rd_req.tag <= TAG_W'({load_buffer, load_tile[TILE_IDX_W-1:0]});
+        load_tile <= load_tile + 1'b1;
+        if (load_pos == cfg.tm_tiles - 1'b1) load_pos <= '0;
+        else load_pos <= load_pos + 1'b1;
+      end
+      if (load_finish) begin
+        load_active <= 1'b0;
+        load_subband <= load_subband + 1'b1;
+        buffer_full[load_buffer] <= 1'b1;
+      end
+      if (ctrl[READ_STAGE].valid && ctrl[READ_STAGE].release_buffer) begin
+        buffer_full[ctrl[READ_STAGE].buffer] <= 1'b0;
+      end
+    end
+  end
+
+  assign tm_rd.req_valid = rd_req_valid;
+  assign tm_rd.req = rd_req;
+
+  // Count beats still to come
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_pending <= '0;
+    end else begin
+      load_pending <= load_pending +
+          ((rd_req_valid && tm_rd.req_ready) ? LOAD_PENDING_W'(SUBBAND_CHANNELS) : '0) -
+          LOAD_PENDING_W'(rsp_valid_q);
+    end
+  end
+
+  // Register the returned beats
+  always_ff @(posedge clk) begin
+    logic [TILE_IDX_W-1:0] tile;
+    logic [ CHANNEL_W-1:0] channel;
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= tm_rd.rsp_valid;
+    end
+    tile = tm_rd.rsp_tag[TILE_IDX_W-1:0];
+    channel = tm_rd.rsp_beat[CHANNEL_W-1:0];
+    rsp_error_q <= tm_rd.rsp_error;
+    rsp_data_q <= tm_rd.rsp_error ? '0 : tm_rd.rsp_data;
+    rsp_part_q <= tile[1:0];
+    rsp_addr_q <= RAM_ADDR_W'(tm_rd.rsp_tag[TILE_IDX_W] * BUFFER_ENTRIES) +
+        RAM_ADDR_W'(channel * BANK_WORDS) + RAM_ADDR_W'(tile[TILE_IDX_W-1:2]);
+  end
+
+  // Compute sequencing
+  assign cp_buffer = cp_subband[0];
+  assign chunk_start = cp_channel == '0;
+  assign series_start = chunk_start && cp_chunk == '0;
+  assign subband_end = cp_channel == CHANNEL_W'(SUBBAND_CHANNELS - 1) &&
+      cp_chunk == CHUNK_W'(CHUNKS - 1) && cp_coarse == COARSE_CNT_W'(NUM_COARSE - 1);
+  // Reserve queue space for a whole chunk before its first channel issues. The pipeline
+  // never stalls, so a chunk must always find room when its sums come out.
+  assign issue = state == ST_RUN && cp_subband < SUBBAND_CNT_W'(NUM_SUBBANDS) &&
+      buffer_full[cp_buffer] &&
+      (!chunk_start || out_reserved <= OUT_CNT_W'(OUT_DEPTH - CHUNK_BEATS)) &&
+      (!series_start || req_count < REQ_CNT_W'(REQ_DEPTH));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == ST_GAP) begin
+      cp_subband <= '0;
+      cp_coarse  <= '0;
+      cp_chunk   <= '0;
+      cp_channel <= '0;
+    end else if (issue) begin
+      cp_channel <= cp_channel + 1'b1;
+      if (cp_channel == CHANNEL_W'(SUBBAND_CHANNELS - 1)) begin
+        cp_chunk <= cp_chunk + 1'b1;
+        if (cp_chunk == CHUNK_W'(CHUNKS - 1)) begin
+          if (cp_coarse == COARSE_CNT_W'(NUM_COARSE - 1)) begin
+            cp_coarse  <= '0;
+            cp_subband <= cp_subband + 1'b1;
+          end else begin
+            cp_coarse <= cp_coarse + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Read the delay factors
+  assign k1_rd.en = issue;
+  assign k1_rd.bank = desc.bank;
+  assign k1_rd.addr = CHAN_W'(cp_subband * SUBBAND_CHANNELS) + CHAN_W'(cp_channel);
+  assign dmc_rd.en = issue;
+  assign dmc_rd.bank = desc.bank;
+  assign dmc_rd.addr = cp_coarse[COARSE_W-1:0];
+
+  // Advance the control pipeline
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 1; i <= PIPE_STAGES; i++) ctrl[i] <= '0;
+    end else begin
+      ctrl[1].valid <= issue;
+      ctrl[1].first <= cp_channel == '0;
+      ctrl[1].last <= cp_channel == CHANNEL_W'(SUBBAND_CHANNELS - 1);
+      ctrl[1].release_buffer <= subband_end;
+      ctrl[1].buffer <= cp_buffer;
+      ctrl[1].chunk <= cp_chunk;
+      ctrl[1].channel <= cp_channel;
+      for (int i = 2; i <= PIPE_STAGES; i++) ctrl[i] <= ctrl[i-1];
+    end
+  end
+
+  always_comb begin
+    pipe_busy = 1'b0;
+    for (int i = 1; i <= PIPE_STAGES; i++) pipe_busy = pipe_busy | ctrl[i].valid;
+  end
+
+  chl_sb_delay u_delay (
+      .clk(clk),
+      .factor(k1_rd.data),
+      .dm(dmc_rd.data),
+      .delay(delay_raw)
+  );
+
+  // Clamp the delay
+  always_ff @(posedge clk) begin
+    delta1 <= delay_raw > FACTOR_W'(DELAY1_MAX) ? DELAY_BITS'(DELAY1_MAX) :
+        delay_raw[DELAY_BITS-1:0];
+  end
+
+  // Form the window start
+  always_ff @(posedge clk) begin
+    channel_base <= RAM_ADDR_W'(ctrl[DELAY_STAGE+1].buffer * BUFFER_ENTRIES) +
+        RAM_ADDR_W'(ctrl[DELAY_STAGE+1].channel * BANK_WORDS);
+    position <= POS_W'(HISTORY_SPAN) + POS_W'(ctrl[DELAY_STAGE+1].chunk * S1_LANES) -
+        POS_W'(delta1);
+  end
+
+  // Address one word in each bank
+  assign word = position[POS_W-1:SHIFT_W];
+  assign even_idx = (BANK_IDX_W + 1)'((word + 1'b1) >> 1);
+  assign odd_idx = BANK_IDX_W'(word >> 1);
+  // A window that starts on the last word needs no even word, so its index is held in range.
+  assign even_addr = channel_base +
+      RAM_ADDR_W'(even_idx > (BANK_IDX_W + 1)'(BANK_WORDS - 1) ? BANK_WORDS - 1 : even_idx);
+  assign odd_addr = channel_base + RAM_ADDR_W'(odd_idx);
+  assign zero_padded = {4'b0, zero_tiles};
+
+  always_ff @(posedge clk) begin
+    word_odd[7]   <= word[0];
+    word_shift[7] <= position[SHIFT_W-1:0];
+    word_zero[7]  <= zero_padded[2*word+:4];
+    word_odd[8]   <= word_odd[7];
+    word_shift[8] <= word_shift[7];
+    word_zero[8]  <= word_zero[7];
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      chl_ram_1w1r #(
+          .DEPTH(RAM_DEPTH),
+          .WIDTH(HALF_W)
+      ) u_ram (
+          .clk(clk),
+          .wr_en(rsp_valid_q && rsp_part_q == 2'(2 * bank + half)),
+          .wr_addr(rsp_addr_q),
+          .wr_data(rsp_data_q),
+          .rd_en(ctrl[READ_STAGE].valid),
+          .rd_addr(bank == 0 ? even_addr : odd_addr),
+          .rd_data(ram_rdata[2*bank+half])
+      );
+    end
+  end
+
+  // Register the bank outputs
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 4; i++) ram_q[i] <= ram_rdata[i];
+  end
+
+  // Order the two words and clear tiles before the history start
+  always_comb begin
+    logic [HALF_W-1:0] quarter[4];
+    if (word_odd[8]) begin
+      quarter[0] = ram_q[2];
+      quarter[1] = ram_q[3];
+      quarter[2] = ram_q[0];
+      quarter[3] = ram_q[1];
+    end else begin
+      quarter[0] = ram_q[0];
+      quarter[1] = ram_q[1];
+      quarter[2] = ram_q[2];
+      quarter[3] = ram_q[3];
+    end
+    for (int i = 0; i < 4; i++) begin
+      funnel_in[i*HALF_W+:HALF_W] = word_zero[8][i] ? '0 : quarter[i];
+    end
+  end
+
+  chl_sb_funnel #(
+      .LANES(S1_LANES),
+      .SAMPLE_W(NORM_W)
+  ) u_funnel (
+      .clk(clk),
+      .words(funnel_in),
+      .shift(word_shift[8]),
+      .window(window)
+  );
+
+  // Add one channel to every lane
+  always_ff @(posedge clk) begin
+    if (ctrl[ADD_STAGE].valid) begin
+      for (int lane = 0; lane < S1_LANES; lane++) begin
+        logic signed [S1_SUM_W-1:0] sample;
+        sample = S1_SUM_W'($signed(window[lane*NORM_W+:NORM_W]));
+        if (ctrl[ADD_STAGE].first) lanes[lane*S1_SUM_W+:S1_SUM_W] <= sample;
+        else lanes[lane*S1_SUM_W+:S1_SUM_W] <= lanes[lane*S1_SUM_W+:S1_SUM_W] + sample;
+      end
+    end
+  end
+
+  // Hand a finished chunk to the output queue
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_active <= 1'b0;
+      push_beat   <= '0;
+    end else if (ctrl[ADD_STAGE+1].valid && ctrl[ADD_STAGE+1].last) begin
+      push_active <= 1'b1;
+      push_beat   <= '0;
+    end else if (push_active) begin
+      push_beat <= push_beat + 1'b1;
+      if (push_beat == BEAT_IDX_W'(CHUNK_BEATS - 1)) push_active <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctrl[ADD_STAGE+1].valid && ctrl[ADD_STAGE+1].last) chunk_sums <= lanes;
+  end
+
+  // Output beat queue
+  assign out_pop = s1_wr.data_valid && s1_wr.data_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_wr_ptr <= '0;
+      out_rd_ptr <= '0;
+      out_count <= '0;
+      out_reserved <= '0;
+    end else begin
+      if (push_active) out_wr_ptr <= out_wr_ptr + 1'b1;
+      if (out_pop) out_rd_ptr <= out_rd_ptr + 1'b1;
+      out_count <= out_count + OUT_CNT_W'(push_active) - OUT_CNT_W'(out_pop);
+      out_reserved <= out_reserved + ((issue && chunk_start) ? OUT_CNT_W'(CHUNK_BEATS) : '0) -
+          OUT_CNT_W'(out_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_active) out_fifo[out_wr_ptr] <= chunk_sums[push_beat*AXI_DATA_W+:AXI_DATA_W];
+  end
+
+  assign s1_wr.data_valid = out_count != '0;
+  assign s1_wr.data = out_fifo[out_rd_ptr];
+
+  // Series request queue
+  assign req_pop = s1_wr.req_valid && s1_wr.req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_wr_ptr <= '0;
+      req_rd_ptr <= '0;
+      req_count  <= '0;
+    end else begin
+      if (issue && series_start) req_wr_ptr <= req_wr_ptr + 1'b1;
+      if (req_pop) req_rd_ptr <= req_rd_ptr + 1'b1;
+      req_count <= req_count + REQ_CNT_W'(issue && series_start) - REQ_CNT_W'(req_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue && series_start) begin
+      req_fifo[req_wr_ptr].stream  <= STREAM_W'(cp_coarse * NUM_SUBBANDS) + STREAM_W'(cp_subband);
+      req_fifo[req_wr_ptr].subband <= cp_subband[SUBBAND_W-1:0];
+    end
+  end
+
+  assign s1_wr.req_valid = req_count != '0;
+  assign s1_wr.req.ring = RING_S1;
+  assign s1_wr.req.stream = req_fifo[req_rd_ptr].stream;
+  assign s1_wr.req.offset = OFFSET_W'(desc.s1_block * SERIES_BEATS);
+  assign s1_wr.req.beats = RUN_W'(SERIES_BEATS);
+  assign s1_wr.req.tag = TAG_W'(req_fifo[req_rd_ptr].subband);
+
+  // Count beats awaiting acknowledgement
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_pending <= '0;
+    end else begin
+      ack_pending <= ack_pending + (req_pop ? ACK_CNT_W'(SERIES_BEATS) : '0) -
+          (s1_wr.ack_valid ? ACK_CNT_W'(s1_wr.ack_beats) : '0);
+    end
+  end
+
+  assign block_finished = cp_subband == SUBBAND_CNT_W'(NUM_SUBBANDS) && !pipe_busy &&
+      !push_active && out_count == '0 && req_count == '0 && ack_pending == '0;
+
+endmodule
