@@ -1,0 +1,501 @@
+// Stage-2 dedispersion testbench
+
+module tb_chl_sb2
+  import chl_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 256,
+    parameter int NUM_COARSE = 8,
+    parameter bit FULL_RUN = 1'b0
+);
+
+  localparam int NUM_SUBBANDS = NUM_CHANNELS / SUBBAND_CHANNELS;
+  localparam int NUM_DMS = NUM_COARSE * FINE_PER_COARSE;
+  localparam int S1_BLOCKS = 36;
+  localparam int STREAM_BEATS = 16 * S1_BLOCKS;
+  localparam int COMPUTE_CYCLES = NUM_DMS * 8 * NUM_SUBBANDS;
+  localparam longint WATCHDOG_CYCLES = FULL_RUN ? 2_000_000 : 5_000 * NUM_DMS;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  cfg_t cfg;
+  logic [NUM_EVENTS-1:0] events;
+  logic [FAULT_W-1:0] faults;
+
+  chl_stage_if stage ();
+  chl_mem_rd_if s1_rd ();
+  chl_dd_if dd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(SUBBAND_W),
+      .DATA_W(FACTOR_W)
+  ) k2_rd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(DM_W),
+      .DATA_W(FACTOR_W)
+  ) dmf_rd ();
+
+  chl_sb2 #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_COARSE  (NUM_COARSE)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .stage(stage),
+      .s1_rd(s1_rd),
+      .dd_out(dd),
+      .k2_rd(k2_rd),
+      .dmf_rd(dmf_rd),
+      .events(events),
+      .faults(faults)
+  );
+
+  always #5 clk = ~clk;
+
+  // Random source, identical in every simulator
+  int unsigned rng_state = 32'h1234_5678;
+  int unsigned data_seed = 32'h5bd1_e995;
+
+  function automatic int unsigned rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned rnd_range(int unsigned low, int unsigned high);
+    return low + rnd() % (high - low + 1);
+  endfunction
+
+  // Stage-1 ring contents, a hash of stream, beat and lane
+  function automatic logic signed [S1_SUM_W-1:0] s1_sum(int stream, int beat, int lane);
+    int unsigned x;
+    x = data_seed ^ (stream * 32'h9e37_79b1) ^ (beat * 32'h85eb_ca6b) ^ (lane * 32'hc2b2_ae35);
+    x ^= x >> 16;
+    x *= 32'h7feb_352d;
+    x ^= x >> 15;
+    x *= 32'h846c_a68b;
+    x ^= x >> 16;
+    return S1_SUM_W'(int'(x % 8192) - 4096);
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] s1_beat(int stream, int beat);
+    logic [AXI_DATA_W-1:0] data;
+    for (int j = 0; j < 16; j++) data[16*j+:16] = s1_sum(stream, beat, j);
+    return data;
+  endfunction
+
+  // Loop bounds held in variables so that the simulator does not unroll the model
+  int subband_count = NUM_SUBBANDS;
+  int dm_count = NUM_DMS;
+
+  // Test state
+  int passed = 0;
+  int failed = 0;
+  longint cycle = 0;
+  int read_ready_pct = 80;
+  int out_ready_pct = 70;
+  int read_error_pct = 0;
+  bit ready_burst = 1'b0;
+  bit burst_enable = 1'b1;
+
+  logic [FACTOR_W-1:0] k2_table[2][NUM_SUBBANDS];
+  logic [FACTOR_W-1:0] dmf_table[2][NUM_DMS];
+  bit group_error[NUM_COARSE];
+  int read_requests = 0;
+  int bad_requests = 0;
+  int clamp_events = 0;
+  int table_faults = 0;
+  longint issue_cycles = 0;
+
+  task automatic check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL: %s", what);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL: watchdog after %0d cycles", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+    if (events[EV_TABLE_CLAMP]) clamp_events++;
+    if (faults[FAULT_TABLE]) table_faults++;
+    if (dut.issue) issue_cycles++;
+  end
+
+  // Table reads with two cycles of latency
+  logic [FACTOR_W-1:0] k2_stage;
+  logic [FACTOR_W-1:0] dmf_stage;
+
+  always @(posedge clk) begin
+    if (k2_rd.en) k2_stage <= k2_table[k2_rd.bank][k2_rd.addr];
+    if (dmf_rd.en) dmf_stage <= dmf_table[dmf_rd.bank][dmf_rd.addr];
+    k2_rd.data  <= k2_stage;
+    dmf_rd.data <= dmf_stage;
+  end
+
+  // Read responder, beats returned out of order
+  typedef struct {
+    longint due;
+    logic [TAG_W-1:0] tag;
+    logic [RUN_W-1:0] beat;
+    int stream;
+    int address;
+  } read_beat_t;
+
+  read_beat_t read_pending[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_rd.req_ready <= 1'b0;
+      s1_rd.rsp_valid <= 1'b0;
+      read_pending.delete();
+    end else begin
+      s1_rd.rsp_valid <= 1'b0;
+      if (s1_rd.req_valid && s1_rd.req_ready) begin
+        longint due;
+        read_requests++;
+        if (s1_rd.req.ring != RING_S1 || s1_rd.req.beats != S2_WINDOW_BEATS ||
+            s1_rd.req.offset >= STREAM_BEATS || s1_rd.req.stream >= NUM_COARSE * NUM_SUBBANDS)
+          bad_requests++;
+        due = cycle + rnd_range(3, 60);
+        for (int k = 0; k < S2_WINDOW_BEATS; k++) begin
+          read_beat_t entry;
+          entry.due = due + rnd_range(0, 8);
+          entry.tag = s1_rd.req.tag;
+          entry.beat = RUN_W'(k);
+          entry.stream = int'(s1_rd.req.stream);
+          entry.address = (int'(s1_rd.req.offset) + k) % STREAM_BEATS;
+          read_pending.push_back(entry);
+        end
+      end
+      s1_rd.req_ready <= rnd_range(1, 100) <= read_ready_pct;
+      if (read_pending.size() > 0) begin
+        int pick;
+        pick = rnd_range(0, read_pending.size() > 16 ? 15 : read_pending.size() - 1);
+        if (read_pending[pick].due <= cycle) begin
+          bit error;
+          error = rnd_range(1, 1000) <= read_error_pct;
+          s1_rd.rsp_valid <= 1'b1;
+          s1_rd.rsp_tag <= read_pending[pick].tag;
+          s1_rd.rsp_beat <= read_pending[pick].beat;
+          s1_rd.rsp_error <= error;
+          s1_rd.rsp_data <= error ? ~s1_beat(
+              read_pending[pick].stream, read_pending[pick].address
+          ) : s1_beat(
+              read_pending[pick].stream, read_pending[pick].address
+          );
+          if (error) group_error[read_pending[pick].stream/NUM_SUBBANDS] = 1'b1;
+          read_pending.delete(pick);
+        end
+      end
+    end
+  end
+
+  // Output sink with bursts of back-pressure
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dd.ready <= 1'b0;
+    end else begin
+      if (rnd_range(1, 200) == 1) ready_burst = burst_enable && !ready_burst;
+      dd.ready <= !ready_burst && rnd_range(1, 100) <= out_ready_pct;
+    end
+  end
+
+  // Table generation
+  typedef enum {
+    TABLES_PLAIN,
+    TABLES_LIMIT,
+    TABLES_CLAMP
+  } table_mode_e;
+
+  function automatic int raw_delay(logic [FACTOR_W-1:0] factor, logic [FACTOR_W-1:0] dm);
+    longint product;
+    product = longint'(factor) * longint'(dm) + 32768;
+    return int'(product >> DELAY_FRAC);
+  endfunction
+
+  function automatic void fill_tables(bit bank, table_mode_e mode, int base);
+    int step;
+    step = 7500 / NUM_DMS > 7 ? 7 : 7500 / NUM_DMS;
+    for (int s = 0; s < subband_count; s++) begin
+      k2_table[bank][s] = FACTOR_W'(rnd_range(0, 65535));
+      if (mode == TABLES_LIMIT && s % 2 == 1) k2_table[bank][s] = 16'hffff;
+    end
+    if (mode != TABLES_CLAMP) k2_table[bank][0] = '0;
+    for (int dm = 0; dm < dm_count; dm++) begin
+      if (mode == TABLES_CLAMP) dmf_table[bank][dm] = FACTOR_W'(rnd_range(0, 12000));
+      else dmf_table[bank][dm] = FACTOR_W'(base + step * dm + int'(rnd_range(0, step - 1)));
+    end
+    if (mode == TABLES_LIMIT) begin
+      for (int f = 0; f < FINE_PER_COARSE; f++) begin
+        dmf_table[bank][NUM_DMS-FINE_PER_COARSE+f] = FACTOR_W'(7552 + (128 * f) / 15);
+      end
+    end
+  endfunction
+
+  // Reference delays of one DM trial
+  function automatic bit trial_delays(bit bank, int dm, output int delays[NUM_SUBBANDS]);
+    bit clamp;
+    int group;
+    clamp = 1'b0;
+    group = dm / FINE_PER_COARSE;
+    for (int s = 0; s < subband_count; s++) begin
+      int raw;
+      int top;
+      int u;
+      top = raw_delay(k2_table[bank][s], dmf_table[bank][FINE_PER_COARSE*group+FINE_PER_COARSE-1]);
+      if (top > DELAY2_MAX) top = DELAY2_MAX;
+      raw = raw_delay(k2_table[bank][s], dmf_table[bank][dm]);
+      u   = raw > DELAY2_MAX ? DELAY2_MAX : raw;
+      if (raw > DELAY2_MAX) clamp = 1'b1;
+      if (u < top - SPREAD_MAX) begin
+        u = top - SPREAD_MAX;
+        clamp = 1'b1;
+      end
+      if (u > top) begin
+        u = top;
+        clamp = 1'b1;
+      end
+      delays[s] = u;
+    end
+    return clamp;
+  endfunction
+
+  // Stage-1 sum at an absolute time, read through the ring layout
+  function automatic logic signed [S1_SUM_W-1:0] s1_at(blk_desc_t desc, int stream, longint index);
+    longint rel;
+    longint beat;
+    rel  = index - longint'(desc.index);
+    beat = longint'(desc.s1_block) * 16 + ((rel + 65536) / 16 - 4096);
+    beat = beat % STREAM_BEATS;
+    if (beat < 0) beat += STREAM_BEATS;
+    return s1_sum(stream, int'(beat), int'((rel + 65536) % 16));
+  endfunction
+
+  // Expected series of the DM trial in flight
+  logic signed [S2_SUM_W-1:0] expect_value[BLOCK_SPECTRA];
+  bit expect_flag[BLOCK_SPECTRA];
+  blk_desc_t current;
+  int expect_dm;
+  int expect_time;
+  int mismatches;
+  int order_errors;
+  int samples;
+  bit block_clamp;
+
+  task automatic build_trial(int dm);
+    int delays  [NUM_SUBBANDS];
+    int largest;
+    int group;
+    if (trial_delays(current.bank, dm, delays)) block_clamp = 1'b1;
+    group   = dm / FINE_PER_COARSE;
+    largest = 0;
+    for (int s = 0; s < subband_count; s++) if (delays[s] > largest) largest = delays[s];
+    for (int t = 0; t < BLOCK_SPECTRA; t++) begin
+      logic signed [S2_SUM_W-1:0] sum;
+      sum = '0;
+      for (int s = 0; s < subband_count; s++) begin
+        sum += S2_SUM_W
+            '(s1_at(current, group * NUM_SUBBANDS + s, longint'(current.index) + t - delays[s]));
+      end
+      expect_flag[t] = group_error[group] ||
+          longint'(current.index) + t - largest - DELAY1_MAX < longint'(current.history_start);
+      expect_value[t] = expect_flag[t] ? '0 : sum;
+    end
+  endtask
+
+  // Check every transfer against the reference
+  always @(posedge clk) begin
+    if (rst_n && dd.valid && dd.ready) begin
+      dd_sample_t sample;
+      bit ok;
+      sample = dd.sample;
+      if (expect_time == 0) build_trial(expect_dm);
+      ok = sample.dm == DM_W'(expect_dm) && sample.time_offset == BLOCK_W'(expect_time) &&
+          sample.dm_first == (expect_time == 0) && sample.dm_last == (expect_time == 255) &&
+          sample.block_last == (expect_time == 255 && expect_dm == NUM_DMS - 1) &&
+          sample.block_index == current.index && sample.bank == current.bank &&
+          sample.fault == (current.fault || group_error[expect_dm/FINE_PER_COARSE]);
+      if (!ok) begin
+        if (order_errors < 5) begin
+          $display("  order: got dm %0d t %0d, expected dm %0d t %0d", sample.dm,
+                   sample.time_offset, expect_dm, expect_time);
+        end
+        order_errors++;
+      end
+      if (sample.value !== expect_value[expect_time] || sample.flag !== expect_flag[expect_time])
+      begin
+        if (mismatches < 5) begin
+          $display("  dm %0d t %0d: got %0d flag %0b, expected %0d flag %0b", expect_dm,
+                   expect_time, sample.value, sample.flag, expect_value[expect_time],
+                   expect_flag[expect_time]);
+        end
+        mismatches++;
+      end
+      samples++;
+      expect_time++;
+      if (expect_time == BLOCK_SPECTRA) begin
+        expect_time = 0;
+        expect_dm++;
+      end
+    end
+  end
+
+  // Run one block through the stage
+  task automatic run_block(string name, longint index, longint history, bit bank, int s1_block,
+                           bit fault, table_mode_e mode, int base);
+    blk_desc_t desc;
+    int clamp_before;
+    int faults_before;
+    longint start_cycle;
+    longint issue_before;
+    logic [FAULT_W-1:0] fault_bits;
+    bit any_error;
+    int error_groups;
+
+    fill_tables(bank, mode, base);
+    foreach (group_error[i]) group_error[i] = 1'b0;
+    desc = '0;
+    desc.index = INDEX_W'(index);
+    desc.history_start = INDEX_W'(history);
+    desc.bank = bank;
+    desc.fault = fault;
+    desc.s1_block = RING_POS_W'(s1_block);
+    current = desc;
+    expect_dm = 0;
+    expect_time = 0;
+    mismatches = 0;
+    order_errors = 0;
+    samples = 0;
+    block_clamp = 1'b0;
+    $display("block %s: index %0d, history %0d, bank %0d, slot %0d", name, index, history, bank,
+             s1_block);
+
+    read_requests = 0;
+    bad_requests  = 0;
+    clamp_before  = clamp_events;
+    faults_before = table_faults;
+    issue_before  = issue_cycles;
+
+    @(posedge clk);
+    stage.desc  <= desc;
+    stage.avail <= 1'b1;
+    @(posedge clk iff stage.start);
+    stage.avail <= 1'b0;
+    start_cycle = cycle;
+    @(posedge clk iff stage.done);
+    fault_bits = stage.fault;
+    $display("  done after %0d cycles, %0d compute cycles (%0d nominal)", cycle - start_cycle,
+             issue_cycles - issue_before, COMPUTE_CYCLES);
+    repeat (2) @(posedge clk);
+
+    any_error = 1'b0;
+    error_groups = 0;
+    foreach (group_error[i]) begin
+      any_error |= group_error[i];
+      error_groups += int'(group_error[i]);
+    end
+    if (error_groups > 0) $display("  %0d groups flagged by read errors", error_groups);
+    check(read_requests == NUM_COARSE * NUM_SUBBANDS, $sformatf(
+          "%0d window requests, expected %0d", read_requests, NUM_COARSE * NUM_SUBBANDS));
+    check(bad_requests == 0, "window request fields");
+    check(samples == NUM_DMS * BLOCK_SPECTRA, $sformatf("%0d samples", samples));
+    check(order_errors == 0, $sformatf("%0d samples out of order or with wrong fields", order_errors
+          ));
+    check(mismatches == 0, $sformatf("%0d dedispersed samples differ", mismatches));
+    check(issue_cycles - issue_before == COMPUTE_CYCLES, "compute cycle count");
+    check(fault_bits[FAULT_TABLE] == block_clamp, $sformatf(
+          "table fault %0b, expected %0b", fault_bits[FAULT_TABLE], block_clamp));
+    check(fault_bits[FAULT_RRESP] == any_error, "read error fault");
+    check(clamp_events - clamp_before == int'(block_clamp), "clamp event count");
+    check(table_faults - faults_before == int'(block_clamp), "table fault pulse count");
+    $display("  %0d passed, %0d failed so far", passed, failed);
+  endtask
+
+  // Reset in the middle of a block, then check that every port is quiet
+  task automatic reset_mid_block(int delay);
+    blk_desc_t desc;
+    int busy_ports;
+    fill_tables(1'b0, TABLES_PLAIN, 100);
+    foreach (group_error[i]) group_error[i] = 1'b0;
+    desc = '0;
+    desc.index = INDEX_W'(256 * 50);
+    desc.s1_block = RING_POS_W'(9);
+    current = desc;
+    expect_dm = 0;
+    expect_time = 0;
+    $display("reset %0d cycles into a block", delay);
+    @(posedge clk);
+    stage.desc  <= desc;
+    stage.avail <= 1'b1;
+    @(posedge clk iff stage.start);
+    stage.avail <= 1'b0;
+    repeat (delay) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    busy_ports = 0;
+    repeat (4) begin
+      @(posedge clk);
+      busy_ports += int'(s1_rd.req_valid) + int'(dd.valid) + int'(stage.start) +
+          int'(stage.done) + int'(events != '0) + int'(faults != '0);
+    end
+    check(busy_ports == 0, $sformatf("%0d port cycles active in reset", busy_ports));
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 32'h9e37_79b9 ^ seed;
+    void'(rnd());
+    data_seed = rnd();
+    $display("tb_chl_sb2: %0d channels, %0d coarse DMs, seed %0d", NUM_CHANNELS, NUM_COARSE, seed);
+
+    cfg = '0;
+    cfg.s1_blocks = RING_POS_W'(S1_BLOCKS);
+    stage.avail = 1'b0;
+    stage.desc = '0;
+    k2_rd.data = '0;
+    dmf_rd.data = '0;
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    if (FULL_RUN) begin
+      out_ready_pct  = 100;
+      read_ready_pct = 100;
+      burst_enable   = 1'b0;
+      run_block("full size", 256 * 1000, 0, 1'b1, 7, 1'b0, TABLES_PLAIN, 100);
+    end else begin
+      run_block("plain", 256 * 40, 0, 1'b0, int'(rnd_range(0, S1_BLOCKS - 1)), 1'b0, TABLES_PLAIN,
+                int'(rnd_range(0, 5000)));
+
+      run_block("limits", 256 * 41, 0, 1'b1, 2, 1'b1, TABLES_LIMIT, 0);
+
+      read_error_pct = 2;
+      run_block("clamps, read errors", 256 * 42, 256 * 10, 1'b0, 35, 1'b0, TABLES_CLAMP, 0);
+
+      read_error_pct = 0;
+      reset_mid_block(int'(rnd_range(100, 900)));
+      reset_mid_block(int'(rnd_range(2000, 20000)));
+      out_ready_pct = 100;
+      run_block("history, full rate", 256 * 43, 256 * 40, 1'b1, 0, 1'b0, TABLES_PLAIN, 200);
+
+      out_ready_pct = 30;
+      run_block("history at block", 256 * 44, 256 * 44, 1'b0, 30, 1'b0, TABLES_PLAIN, 0);
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "tb_chl_sb2 failed");
+    $finish;
+  end
+
+endmodule

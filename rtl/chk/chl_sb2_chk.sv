@@ -1,0 +1,171 @@
+// Stage-2 dedispersion checker
+
+module chl_sb2_chk
+  import chl_pkg::*;
+#(
+    parameter int NUM_DMS = 1024,
+    parameter int RAM_ADDR_W = 9,
+    parameter int BUFFER_ENTRIES = 224,
+    parameter int OUT_SLOTS = 4,
+    parameter int SUBBAND_BIT = 5,
+    localparam int SLOT_CNT_W = $clog2(OUT_SLOTS) + 1,
+    localparam int LOAD_PENDING_W = $clog2(S2_WINDOW_BEATS * MAX_SUBBANDS) + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Block hand-off
+    input logic avail,
+    input logic start,
+    input logic done,
+
+    // Window reads
+    input logic rd_req_valid,
+    input logic rd_req_ready,
+    input mem_req_t rd_req,
+    input logic rsp_valid,
+    input logic [TAG_W-1:0] rsp_tag,
+
+    // Dedispersed samples
+    input logic out_valid,
+    input logic out_ready,
+    input dd_sample_t out_sample,
+
+    // Internal state
+    input logic [1:0] buffer_full,
+    input logic load_busy,
+    input logic load_buffer,
+    input logic [LOAD_PENDING_W-1:0] load_pending,
+    input logic ram_write,
+    input logic [RAM_ADDR_W-1:0] ram_write_addr,
+    input logic ram_read,
+    input logic ram_read_buffer,
+    input logic slot_push,
+    input logic slot_pop,
+    input logic [SLOT_CNT_W-1:0] slot_count,
+    input logic [SLOT_CNT_W-1:0] slot_reserved
+);
+
+  logic busy;
+  logic write_buffer;
+  logic [DM_W-1:0] next_dm;
+  logic [BLOCK_W-1:0] next_time;
+  logic transfer;
+
+  assign transfer = out_valid && out_ready;
+  assign write_buffer = ram_write_addr >= RAM_ADDR_W'(BUFFER_ENTRIES);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) busy <= 1'b0;
+    else if (start) busy <= 1'b1;
+    else if (done) busy <= 1'b0;
+  end
+
+  // Track the expected position in the output stream
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      next_dm   <= '0;
+      next_time <= '0;
+    end else if (transfer) begin
+      next_time <= next_time + 1'b1;
+      if (next_time == '1) next_dm <= next_dm + 1'b1;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Block hand-off
+  start_after_avail :
+  assert property (start |-> $past(avail));
+  start_when_idle :
+  assert property (start |-> !busy);
+  done_when_busy :
+  assert property (done |-> busy && !start);
+  start_is_pulse :
+  assert property (start |=> !start);
+  done_is_pulse :
+  assert property (done |=> !done);
+  done_after_last_sample :
+  assert property (done |-> slot_count == '0 && !out_valid);
+
+  // Memory client handshakes
+  rd_req_hold :
+  assert property (rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(rd_req));
+  rd_req_fields :
+  assert property (rd_req_valid |-> rd_req.ring == RING_S1 &&
+                   rd_req.beats == RUN_W'(S2_WINDOW_BEATS));
+  rsp_expected :
+  assert property (rsp_valid |-> load_pending != '0);
+
+  // Window buffer ownership
+  request_for_loading_buffer :
+  assert property (rd_req_valid |-> load_busy && rd_req.tag[SUBBAND_BIT] == load_buffer);
+  response_for_loading_buffer :
+  assert property (rsp_valid |-> rsp_tag[SUBBAND_BIT] == load_buffer);
+  write_free_buffer :
+  assert property (ram_write |-> !buffer_full[write_buffer]);
+  read_full_buffer :
+  assert property (ram_read |-> buffer_full[ram_read_buffer]);
+  load_into_free_buffer :
+  assert property (load_busy |-> !buffer_full[load_buffer]);
+
+  // Output slots
+  slot_no_overflow :
+  assert property (slot_push |-> slot_count < SLOT_CNT_W'(OUT_SLOTS) || slot_pop);
+  slot_no_underflow :
+  assert property (slot_pop |-> slot_count != '0);
+  slot_within_reservation :
+  assert property (slot_count <= slot_reserved && slot_reserved <= SLOT_CNT_W'(OUT_SLOTS));
+
+  // Output stream
+  out_hold :
+  assert property (out_valid && !out_ready |=> out_valid && $stable(out_sample));
+  out_only_when_busy :
+  assert property (out_valid |-> busy);
+  out_in_order :
+  assert property (transfer |-> out_sample.dm == next_dm && out_sample.time_offset == next_time);
+  out_markers :
+  assert property (transfer |-> out_sample.dm_first == (next_time == '0) &&
+                   out_sample.dm_last == (next_time == '1) &&
+                   out_sample.block_last == (next_time == '1 && next_dm == DM_W'(NUM_DMS - 1)));
+  flagged_is_zero :
+  assert property (out_valid && out_sample.flag |-> out_sample.value == '0);
+
+endmodule
+
+bind chl_sb2 chl_sb2_chk #(
+    .NUM_DMS(NUM_DMS),
+    .RAM_ADDR_W(RAM_ADDR_W),
+    .BUFFER_ENTRIES(BUFFER_ENTRIES),
+    .OUT_SLOTS(OUT_SLOTS),
+    .SUBBAND_BIT(SUBBAND_W)
+) u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .avail(stage.avail),
+    .start(stage.start),
+    .done(stage.done),
+    .rd_req_valid(s1_rd.req_valid),
+    .rd_req_ready(s1_rd.req_ready),
+    .rd_req(s1_rd.req),
+    .rsp_valid(s1_rd.rsp_valid),
+    .rsp_tag(s1_rd.rsp_tag),
+    .out_valid(dd_out.valid),
+    .out_ready(dd_out.ready),
+    .out_sample(dd_out.sample),
+    .buffer_full(buffer_full),
+    .load_busy(u_load.busy),
+    .load_buffer(u_load.load_buffer),
+    .load_pending(u_load.load_pending),
+    .ram_write(write_valid),
+    .ram_write_addr(write_addr),
+    .ram_read(ctrl[READ_STAGE].valid),
+    .ram_read_buffer(ctrl[READ_STAGE].buffer),
+    .slot_push(slot_push),
+    .slot_pop(drain_slot_end),
+    .slot_count(slot_count),
+    .slot_reserved(slot_reserved)
+);

@@ -1,0 +1,244 @@
+// Stage-2 window loader
+
+module chl_sb2_load
+  import chl_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 1024,
+    parameter int NUM_COARSE = 64,
+    localparam int NUM_SUBBANDS = NUM_CHANNELS / SUBBAND_CHANNELS,
+    localparam int DELAY_BITS = $clog2(DELAY2_MAX + 1),
+    localparam int ROW_WORDS = (S2_WINDOW_BEATS * AXI_DATA_W / S1_SUM_W + S2_LANES - 1) / S2_LANES,
+    localparam int BANK_WORDS = (ROW_WORDS + 1) / 2,
+    localparam int RAM_ADDR_W = $clog2(2 * NUM_SUBBANDS * BANK_WORDS)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic block_start,
+    input logic run,
+    input logic bank,
+    input logic [RING_POS_W-1:0] s1_block,
+    input logic [RING_POS_W-1:0] s1_blocks,
+    input logic [FACTOR_W-1:0] k2_cache[NUM_SUBBANDS],
+    input logic release_valid,
+    input logic release_buffer,
+    chl_mem_rd_if.client s1_rd,
+    chl_tbl_rd_if.reader dmf_rd,
+    output logic [1:0] buffer_full,
+    output logic [1:0] buffer_error,
+    output logic [FACTOR_W-1:0] fine_dm[2][FINE_PER_COARSE],
+    output logic [DELAY_BITS-1:0] top[2][NUM_SUBBANDS],
+    output logic write_valid,
+    output logic write_error,
+    output logic [RAM_ADDR_W-1:0] write_addr,
+    output logic [1:0] write_part,
+    output logic [AXI_DATA_W-1:0] write_data
+);
+
+  localparam int SUBBAND_CNT_W = SUBBAND_W + 1;
+  localparam int SUBBAND_IDX_W = $clog2(NUM_SUBBANDS);
+  localparam int COARSE_CNT_W = COARSE_W + 1;
+  localparam int SUMS_PER_BEAT = AXI_DATA_W / S1_SUM_W;
+  localparam int ROUND_W = $clog2(SUMS_PER_BEAT);
+  localparam int RING_BEATS_W = RING_POS_W + ROUND_W;
+  localparam int BUFFER_ENTRIES = NUM_SUBBANDS * BANK_WORDS;
+  localparam int BEAT_IDX_W = $clog2(S2_WINDOW_BEATS);
+  localparam int LOAD_PENDING_W = $clog2(S2_WINDOW_BEATS * MAX_SUBBANDS) + 1;
+
+  typedef enum logic [2:0] {
+    LD_IDLE,
+    LD_FINE,
+    LD_SETTLE,
+    LD_TOP,
+    LD_REQUEST,
+    LD_WAIT
+  } load_state_e;
+
+  // Loader state
+  load_state_e load_state;
+  logic [COARSE_CNT_W-1:0] load_group;
+  logic load_buffer;
+  logic [SUBBAND_CNT_W-1:0] load_index;
+  logic [1:0] fine_valid;
+  logic [FINE_W-1:0] fine_slot[2];
+  logic [2:0] top_valid;
+  logic [SUBBAND_W-1:0] top_slot[3];
+  logic [FACTOR_W-1:0] top_factor;
+  logic [FACTOR_W-1:0] top_dm;
+  logic [FACTOR_W-1:0] top_raw;
+  logic [LOAD_PENDING_W-1:0] load_pending;
+  logic rd_req_valid;
+  mem_req_t rd_req;
+  logic rsp_buffer_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Observed by the bound checker only.
+  logic busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Loader sequencing
+  assign load_buffer = load_group[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_state   <= LD_IDLE;
+      load_group   <= '0;
+      load_index   <= '0;
+      rd_req_valid <= 1'b0;
+      buffer_full  <= '0;
+    end else begin
+      if (rd_req_valid && s1_rd.req_ready) rd_req_valid <= 1'b0;
+      if (block_start) begin
+        load_group  <= '0;
+        buffer_full <= '0;
+      end
+      case (load_state)
+        LD_IDLE: begin
+          if (run && load_group < COARSE_CNT_W'(NUM_COARSE) && !buffer_full[load_buffer]) begin
+            load_state <= LD_FINE;
+            load_index <= '0;
+          end
+        end
+        LD_FINE: begin
+          load_index <= load_index + 1'b1;
+          if (load_index == SUBBAND_CNT_W'(FINE_PER_COARSE - 1)) begin
+            load_state <= LD_SETTLE;
+            load_index <= '0;
+          end
+        end
+        LD_SETTLE: begin
+          if (fine_valid == '0) load_state <= LD_TOP;
+        end
+        LD_TOP: begin
+          if (load_index < SUBBAND_CNT_W'(NUM_SUBBANDS)) begin
+            load_index <= load_index + 1'b1;
+          end else if (top_valid == '0) begin
+            load_state <= LD_REQUEST;
+            load_index <= '0;
+          end
+        end
+        LD_REQUEST: begin
+          if (!rd_req_valid || s1_rd.req_ready) begin
+            rd_req_valid <= 1'b1;
+            rd_req.ring <= RING_S1;
+            rd_req.stream <= STREAM_W'(load_group * NUM_SUBBANDS) + STREAM_W'(load_index);
+            rd_req.offset <= request_offset(top[load_buffer][load_index[SUBBAND_IDX_W-1:0]]);
+            rd_req.beats <= RUN_W'(S2_WINDOW_BEATS);
+            rd_req.tag <= TAG_W'({load_buffer, load_index[SUBBAND_W-1:0]});
+            load_index <= load_index + 1'b1;
+            if (load_index == SUBBAND_CNT_W'(NUM_SUBBANDS - 1)) load_state <= LD_WAIT;
+          end
+        end
+        default: begin
+          if (!rd_req_valid && load_pending == '0) begin
+            load_state <= LD_IDLE;
+            load_group <= load_group + 1'b1;
+            buffer_full[load_buffer] <= 1'b1;
+          end
+        end
+      endcase
+      if (release_valid) begin
+        buffer_full[release_buffer] <= 1'b0;
+      end
+    end
+  end
+
+  // First beat of a window, wrapped into the stream with one add
+  function automatic logic [OFFSET_W-1:0] request_offset(logic [DELAY_BITS-1:0] top_delay);
+    logic [DELAY_BITS-ROUND_W:0] beats_back;
+    logic signed [RING_BEATS_W+1:0] beat;
+    beats_back = (DELAY_BITS - ROUND_W + 1)'(top_delay[DELAY_BITS-1:ROUND_W]) +
+        (DELAY_BITS - ROUND_W + 1)'(top_delay[ROUND_W-1:0] != '0);
+    beat = $signed({2'b0, s1_block, ROUND_W'(0)}) - $signed((RING_BEATS_W + 2)'(beats_back));
+    if (beat < 0) beat = beat + $signed({2'b0, s1_blocks, ROUND_W'(0)});
+    return OFFSET_W'(beat);
+  endfunction
+
+  assign s1_rd.req_valid = rd_req_valid;
+  assign s1_rd.req = rd_req;
+
+  // Read the fine DMs of the group
+  assign dmf_rd.en = load_state == LD_FINE;
+  assign dmf_rd.bank = bank;
+  assign dmf_rd.addr = {load_group[COARSE_W-1:0], load_index[FINE_W-1:0]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fine_valid <= '0;
+    end else begin
+      fine_valid <= {fine_valid[0], dmf_rd.en};
+    end
+    fine_slot[0] <= load_index[FINE_W-1:0];
+    fine_slot[1] <= fine_slot[0];
+    if (fine_valid[1]) fine_dm[load_buffer][fine_slot[1]] <= dmf_rd.data;
+  end
+
+  // Compute the top delay of every subband
+  always_ff @(posedge clk) begin
+    logic top_issue;
+    top_issue = load_state == LD_TOP && load_index < SUBBAND_CNT_W'(NUM_SUBBANDS);
+    if (!rst_n) begin
+      top_valid <= '0;
+    end else begin
+      top_valid <= {top_valid[1:0], top_issue};
+    end
+    top_factor <= k2_cache[load_index[SUBBAND_IDX_W-1:0]];
+    top_dm <= fine_dm[load_buffer][FINE_PER_COARSE-1];
+    top_slot[0] <= SUBBAND_W'(load_index);
+    top_slot[1] <= top_slot[0];
+    top_slot[2] <= top_slot[1];
+    if (top_valid[2]) begin
+      top[load_buffer][top_slot[2][SUBBAND_IDX_W-1:0]] <= top_raw > FACTOR_W'(DELAY2_MAX) ? DELAY_BITS'(DELAY2_MAX) :
+          top_raw[DELAY_BITS-1:0];
+    end
+  end
+
+  chl_sb_delay u_top_delay (
+      .clk(clk),
+      .factor(top_factor),
+      .dm(top_dm),
+      .delay(top_raw)
+  );
+
+  // Count beats still to come
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_pending <= '0;
+    end else begin
+      load_pending <= load_pending +
+          ((rd_req_valid && s1_rd.req_ready) ? LOAD_PENDING_W'(S2_WINDOW_BEATS) : '0) -
+          LOAD_PENDING_W'(write_valid);
+    end
+  end
+
+  // Register the returned beats
+  always_ff @(posedge clk) begin
+    logic [ SUBBAND_W-1:0] subband;
+    logic [BEAT_IDX_W-1:0] beat;
+    if (!rst_n) begin
+      write_valid <= 1'b0;
+    end else begin
+      write_valid <= s1_rd.rsp_valid;
+    end
+    subband = s1_rd.rsp_tag[SUBBAND_W-1:0];
+    beat = s1_rd.rsp_beat[BEAT_IDX_W-1:0];
+    write_error <= s1_rd.rsp_error;
+    rsp_buffer_q <= s1_rd.rsp_tag[SUBBAND_W];
+    write_data <= s1_rd.rsp_error ? '0 : s1_rd.rsp_data;
+    write_part <= beat[1:0];
+    write_addr <= RAM_ADDR_W'(s1_rd.rsp_tag[SUBBAND_W] * BUFFER_ENTRIES) +
+        RAM_ADDR_W'(subband * BANK_WORDS) + RAM_ADDR_W'(beat[BEAT_IDX_W-1:2]);
+  end
+
+  // Mark a window with a failed beat
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      buffer_error <= '0;
+    end else begin
+      if (load_state == LD_FINE && load_index == '0) buffer_error[load_buffer] <= 1'b0;
+      if (write_valid && write_error) buffer_error[rsp_buffer_q] <= 1'b1;
+    end
+  end
+
+  assign busy = load_state != LD_IDLE;
+
+endmodule
