@@ -1,0 +1,195 @@
+// Boxcar search reference model
+
+class bxs_model;
+  localparam int TAIL = 63;
+  localparam int WIDTHS = 7;
+
+  int num_dms;
+
+  // Per-DM history and statistics in use
+  int tail_value[][TAIL];
+  bit tail_flag[][TAIL];
+  longint mu[];
+  longint sigma[];
+  bit stats_valid[];
+  bit clip_off[];
+  bit have_previous;
+  longint previous_index;
+
+  // Settings
+  int min_count;
+  int clip;
+  int out_frac;
+
+  // Expected output
+  hit_t records[$];
+  longint state_dm[$];
+  longint state_word[$];
+  int hits;
+  int saturated;
+  int outliers;
+  int valid_blocks;
+
+  function new(int dms);
+    num_dms = dms;
+    tail_value = new[dms];
+    tail_flag = new[dms];
+    mu = new[dms];
+    sigma = new[dms];
+    stats_valid = new[dms];
+    clip_off = new[dms];
+    for (int d = 0; d < dms; d++) forget(d);
+    have_previous = 0;
+  endfunction
+
+  function void forget(int d);
+    for (int i = 0; i < TAIL; i++) begin
+      tail_value[d][i] = 0;
+      tail_flag[d][i]  = 1;
+    end
+    mu[d] = 0;
+    sigma[d] = 0;
+    stats_valid[d] = 0;
+    clip_off[d] = 1;
+  endfunction
+
+  static function longint isqrt(longint v);
+    longint r;
+    if (v <= 0) return 0;
+    r = longint'($floor($sqrt(real'(v))));
+    while (r * r > v) r--;
+    while ((r + 1) * (r + 1) <= v) r++;
+    return r;
+  endfunction
+
+  static function longint rt(int k);
+    longint table_rt[WIDTHS] = '{4096, 5793, 8192, 11585, 16384, 23170, 32768};
+    return table_rt[k];
+  endfunction
+
+  static function longint irt(int k);
+    longint table_irt[WIDTHS] = '{65536, 46341, 32768, 23170, 16384, 11585, 8192};
+    return table_irt[k];
+  endfunction
+
+  // Search one block; value and flag hold [dm][t]
+  function void run_block(longint index, bit fault, int threshold[WIDTHS], ref int value[][],
+                          ref bit flag[][]);
+    if (!have_previous || index != previous_index + 256) begin
+      for (int d = 0; d < num_dms; d++) forget(d);
+    end
+    have_previous  = 1;
+    previous_index = index;
+    for (int d = 0; d < num_dms; d++) run_dm(d, index, fault, threshold, value[d], flag[d]);
+    records.push_back('{kind: HIT_BLOCK_END, dm: DM_W'(num_dms - 1), time_offset: 0,
+                      width_code: 0, snr: 0, block_index: index, fault: fault});
+  endfunction
+
+  function void run_dm(int d, longint index, bit fault, int threshold[WIDTHS], int value[],
+                       bit flag[]);
+    int series[TAIL+256];
+    bit series_flag[TAIL+256];
+    longint div[WIDTHS];
+    longint th[WIDTHS];
+    longint n = 0, n_out = 0, s1 = 0, s2 = 0;
+    for (int i = 0; i < TAIL; i++) begin
+      series[i] = tail_value[d][i];
+      series_flag[i] = tail_flag[d][i];
+    end
+    for (int t = 0; t < 256; t++) begin
+      series[TAIL+t] = value[t];
+      series_flag[TAIL+t] = flag[t];
+    end
+    if (stats_valid[d]) valid_blocks++;
+
+    // Thresholds from the statistics in use
+    for (int k = 0; k < WIDTHS; k++) begin
+      div[k] = (sigma[d] * rt(k)) / 4096;
+      th[k]  = (longint'(1) << k) * mu[d] + (longint'(threshold[k]) * div[k]) / 256;
+    end
+
+    for (int t = 0; t < 256; t++) begin
+      longint best_metric = -1;
+      int best_k = -1;
+      longint best_excess = 0;
+      // Test every width
+      for (int k = 0; k < WIDTHS; k++) begin
+        int w = 1 << k;
+        longint box = 0;
+        bit ok = 1;
+        for (int j = 0; j < w; j++) begin
+          box += series[TAIL+t-j];
+          if (series_flag[TAIL+t-j]) ok = 0;
+        end
+        if (ok && stats_valid[d] && 256 * box > th[k]) begin
+          longint excess = 256 * box - longint'(w) * mu[d];
+          longint metric = excess * irt(k);
+          if (metric > best_metric) begin
+            best_metric = metric;
+            best_k = k;
+            best_excess = excess;
+          end
+        end
+      end
+      if (best_k >= 0) begin
+        longint snr = (best_excess * 256) / div[best_k];
+        if (snr > 65535) begin
+          snr = 65535;
+          saturated++;
+        end
+        hits++;
+        records.push_back('{kind: HIT_HIT, dm: DM_W'(d), time_offset: BLOCK_W'(t),
+                          width_code: WIDTH_CODE_W'(best_k), snr: SNR_W'(snr),
+                          block_index: index, fault: fault});
+      end
+
+      // Accumulate the next statistics
+      if (!flag[t]) begin
+        longint deviation = 256 * longint'(value[t]) - mu[d];
+        if (deviation < 0) deviation = -deviation;
+        if (clip_off[d] || 16 * deviation <= longint'(clip) * sigma[d]) begin
+          n++;
+          s1 += value[t];
+          s2 += longint'(value[t]) * value[t];
+        end else begin
+          n_out++;
+        end
+      end
+    end
+    records.push_back('{kind: HIT_DM_END, dm: DM_W'(d), time_offset: 0, width_code: 0, snr: 0,
+                      block_index: index, fault: fault});
+    outliers += int'(n_out);
+
+    // Form the statistics for the next block
+    begin
+      longint next_mu = 0, next_sigma = 0, variance, magnitude;
+      bit next_valid = 0;
+      if (n > 0 && n >= min_count) begin
+        magnitude = s1 < 0 ? -s1 : s1;
+        next_mu   = (256 * magnitude + n / 2) / n;
+        if (s1 < 0) next_mu = -next_mu;
+        variance   = (16 * (n * s2 - s1 * s1)) / (n * n);
+        next_sigma = isqrt(4096 * variance);
+        next_valid = next_sigma > 0;
+      end
+      if (!next_valid) begin
+        next_mu = 0;
+        next_sigma = 0;
+      end
+      mu[d] = next_mu;
+      sigma[d] = next_sigma;
+      stats_valid[d] = next_valid;
+      clip_off[d] = !next_valid || 256 * n_out > longint'(out_frac) * (n + n_out);
+      state_dm.push_back(d);
+      state_word.push_back(
+          (longint'(clip_off[d]) << 54) | (longint'(next_valid) << 53) |
+                           (next_sigma << 27) | (next_mu & ((longint'(1) << 27) - 1)));
+    end
+
+    // Keep the last 63 samples
+    for (int i = 0; i < TAIL; i++) begin
+      tail_value[d][i] = value[256-TAIL+i];
+      tail_flag[d][i]  = flag[256-TAIL+i];
+    end
+  endfunction
+endclass

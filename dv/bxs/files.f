@@ -1,0 +1,14 @@
+rtl/chl_pkg.sv
+rtl/chl_dd_if.sv
+rtl/chl_hit_if.sv
+rtl/chl_tbl_rd_if.sv
+rtl/chl_ram_1w1r.sv
+rtl/chl_bxs_mul.sv
+rtl/chl_bxs_div.sv
+rtl/chl_bxs_sqrt.sv
+rtl/chl_bxs_fin.sv
+rtl/chl_bxs_prep.sv
+rtl/chl_bxs.sv
+rtl/chk/chl_bxs_chk.sv
++incdir+dv/bxs
+dv/bxs/tb_chl_bxs.sv

@@ -1,0 +1,447 @@
+// Boxcar search testbench
+
+module tb_chl_bxs;
+  import chl_pkg::*;
+
+  localparam int NUM_COARSE = 8;
+  localparam int NUM_DMS = FINE_PER_COARSE * NUM_COARSE;
+  localparam int NUM_BLOCKS = 7;
+  localparam int SAMPLES = NUM_BLOCKS * BLOCK_SPECTRA;
+  localparam longint WATCHDOG_CYCLES = 3_000_000;
+  localparam int MAX_X = (1 << (S2_SUM_W - 1)) - 1;
+
+  `include "bxs_model.svh"
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  cfg_t cfg;
+
+  chl_dd_if dd ();
+  chl_hit_if hit ();
+  chl_tbl_rd_if #(
+      .ADDR_W(WIDTH_CODE_W),
+      .DATA_W(THRESH_W)
+  ) thresh_rd ();
+
+  logic block_start;
+  logic block_bank;
+  logic [NUM_EVENTS-1:0] events;
+
+  chl_bxs #(
+      .NUM_COARSE(NUM_COARSE)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .dd_in(dd),
+      .hit_out(hit),
+      .thresh_rd(thresh_rd),
+      .block_start(block_start),
+      .block_bank(block_bank),
+      .events(events)
+  );
+
+  always #8 clk = !clk;
+
+  // Seeded generator
+  longint unsigned rng_state;
+
+  function automatic longint unsigned next_random();
+    rng_state = rng_state ^ (rng_state >> 12);
+    rng_state = rng_state ^ (rng_state << 25);
+    rng_state = rng_state ^ (rng_state >> 27);
+    return rng_state * 64'h2545_F491_4F6C_DD1D;
+  endfunction
+
+  function automatic int draw(int low, int high);
+    longint unsigned value = next_random();
+    return low + int'(value[63:32] % longint'(high - low + 1));
+  endfunction
+
+  // Approximately normal deviate with unit sigma in 1/65536
+  function automatic longint gaussian();
+    longint sum = 0;
+    for (int i = 0; i < 12; i++) sum += longint'(draw(0, 65535));
+    return sum - 12 * 32768;
+  endfunction
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+  longint cycle = 0;
+
+  task automatic check(input bit condition, input string what);
+    if (condition) passed++;
+    else begin
+      failed++;
+      if (failed <= 20) $display("FAIL at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  task automatic finish();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "boxcar search test failed");
+    $finish;
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL: watchdog expired after %0d cycles", cycle);
+      failed++;
+      finish();
+    end
+  end
+
+  // Stimulus
+  int value[NUM_BLOCKS][][];
+  bit flag[NUM_BLOCKS][][];
+  int series[NUM_DMS][SAMPLES];
+  bit series_flag[NUM_DMS][SAMPLES];
+  longint block_index[NUM_BLOCKS];
+  bit block_bank_of[NUM_BLOCKS];
+  bit block_fault[NUM_BLOCKS];
+  logic [THRESH_W-1:0] threshold_table[2][NUM_WIDTHS];
+  int gap_pct;
+  int ready_pct;
+
+  function automatic int clamp_x(longint v);
+    if (v > MAX_X) return MAX_X;
+    if (v < -MAX_X - 1) return -MAX_X - 1;
+    return int'(v);
+  endfunction
+
+  task automatic build_stimulus();
+    for (int d = 0; d < NUM_DMS; d++) begin
+      longint mean = draw(-300, 300);
+      longint sigma = draw(20, 800);
+      for (int i = 0; i < SAMPLES; i++) begin
+        longint level = sigma;
+        // Step the noise up in a group of trials
+        if (d >= 20 && d < 30 && i >= 3 * BLOCK_SPECTRA) level = 5 * sigma;
+        series[d][i] = clamp_x(mean + (gaussian() * level) / 65536);
+        series_flag[d][i] = 0;
+      end
+
+      // Pulses of every width, some across block boundaries
+      for (int p = 0; p < 4; p++) begin
+        int width = draw(1, 64);
+        int start = draw(0, SAMPLES - width);
+        longint snr = draw(5, 40);
+        if (p == 0) start = draw(1, NUM_BLOCKS - 1) * BLOCK_SPECTRA - draw(1, width);
+        if (start < 0) start = 0;
+        for (int i = start; i < start + width && i < SAMPLES; i++) begin
+          series[d][i] =
+              clamp_x(series[d][i] + (snr * sigma * 4) / (4 * longint'($sqrt(real'(width)) + 0.5)));
+        end
+      end
+
+      // Bright pulses that the clip must take out
+      if (d % 3 == 0) begin
+        for (int p = 0; p < 3; p++) begin
+          int start = draw(0, SAMPLES - 8);
+          int width = draw(1, 8);
+          for (int i = start; i < start + width; i++)
+          series[d][i] = clamp_x(series[d][i] + 60 * sigma);
+        end
+      end
+
+      // Short runs of flagged samples
+      if (d % 4 == 1) begin
+        for (int r = 0; r < 12; r++) begin
+          int start = draw(0, SAMPLES - 16);
+          int length = draw(1, 12);
+          for (int i = start; i < start + length; i++) begin
+            series_flag[d][i] = 1;
+            series[d][i] = 0;
+          end
+        end
+      end
+    end
+
+    // Special trials
+    for (int i = 0; i < SAMPLES; i++) begin
+      series[5][i] = 0;
+      if (i < 2 * BLOCK_SPECTRA) begin
+        series_flag[6][i] = 1;
+        series[6][i] = 0;
+      end
+      if (i % BLOCK_SPECTRA >= 40) begin
+        series_flag[7][i] = 1;
+        series[7][i] = 0;
+      end
+      if (i % 97 == 0) series[8][i] = MAX_X;
+      if (i % 89 == 0) series[9][i] = -MAX_X - 1;
+    end
+    for (int i = 2 * BLOCK_SPECTRA; i < 2 * BLOCK_SPECTRA + 4; i++) series[10][i] = MAX_X;
+
+    // Zero-mean trial with width ties and samples on the clip edge in blocks 2 and 4
+    for (int i = 0; i < SAMPLES; i++) begin
+      series[11][i] = i % 2 == 0 ? 50 : -50;
+      series_flag[11][i] = 0;
+    end
+    for (int b = 2; b <= 4; b += 2) begin
+      for (int p = 0; p < 6; p++) begin
+        int t0 = b * BLOCK_SPECTRA + 20 + 36 * p;
+        series[11][t0-3] = 0;
+        series[11][t0-2] = 1000 + 2 * p;
+        series[11][t0-1] = 0;
+        series[11][t0] = 1000 + 2 * p;
+        series[11][t0+10] = 150;
+        series[11][t0+11] = -150;
+      end
+    end
+
+    // Exactly the minimum count of unflagged samples in the first block
+    for (int i = 0; i < SAMPLES; i++) begin
+      series_flag[13][i] = i % BLOCK_SPECTRA >= 128;
+      if (series_flag[13][i]) series[13][i] = 0;
+    end
+
+    // Blocks, banks and a restart before the last block
+    for (int b = 0; b < NUM_BLOCKS; b++) begin
+      block_index[b] = 64'h0000_0123_4567_0000 + longint'(b) * BLOCK_SPECTRA;
+      if (b == NUM_BLOCKS - 1) block_index[b] += 40 * BLOCK_SPECTRA;
+      block_bank_of[b] = b % 3 == 2;
+      block_fault[b] = b == 4;
+      value[b] = new[NUM_DMS];
+      flag[b] = new[NUM_DMS];
+      for (int d = 0; d < NUM_DMS; d++) begin
+        value[b][d] = new[BLOCK_SPECTRA];
+        flag[b][d]  = new[BLOCK_SPECTRA];
+        for (int t = 0; t < BLOCK_SPECTRA; t++) begin
+          value[b][d][t] = series[d][b*BLOCK_SPECTRA+t];
+          flag[b][d][t]  = series_flag[d][b*BLOCK_SPECTRA+t];
+        end
+      end
+    end
+    for (int k = 0; k < NUM_WIDTHS; k++) begin
+      threshold_table[0][k] = 16'h0600;
+      threshold_table[1][k] = THRESH_W'(draw(16'h0500, 16'h0800));
+    end
+  endtask
+
+  // Threshold table, data two cycles after the request
+  logic [THRESH_W-1:0] table_stage;
+
+  always @(posedge clk) begin
+    if (thresh_rd.en) table_stage <= threshold_table[thresh_rd.bank][thresh_rd.addr];
+    thresh_rd.data <= table_stage;
+  end
+
+  // Drive the samples
+  bit abort_drive = 0;
+  bit driving = 0;
+
+  task automatic drive(input int blocks);
+    driving = 1;
+    for (int b = 0; b < blocks; b++) begin
+      $display("[%0d] block %0d at index 0x%0h, bank %0d", cycle, b, block_index[b],
+               block_bank_of[b]);
+      for (int d = 0; d < NUM_DMS; d++) begin
+        for (int t = 0; t < BLOCK_SPECTRA; t++) begin
+          while (draw(
+              0, 99
+          ) < gap_pct) begin
+            dd.valid <= 1'b0;
+            @(posedge clk);
+          end
+          dd.valid <= 1'b1;
+          dd.sample.dm <= DM_W'(d);
+          dd.sample.time_offset <= BLOCK_W'(t);
+          dd.sample.value <= S2_SUM_W'(value[b][d][t]);
+          dd.sample.flag <= flag[b][d][t];
+          dd.sample.dm_first <= t == 0;
+          dd.sample.dm_last <= t == BLOCK_SPECTRA - 1;
+          dd.sample.block_last <= t == BLOCK_SPECTRA - 1 && d == NUM_DMS - 1;
+          dd.sample.block_index <= block_index[b];
+          dd.sample.bank <= block_bank_of[b];
+          dd.sample.fault <= block_fault[b];
+          @(negedge clk);
+          while (!dd.ready && !abort_drive) @(negedge clk);
+          if (abort_drive) begin
+            dd.valid <= 1'b0;
+            driving = 0;
+            return;
+          end
+          @(posedge clk);
+        end
+      end
+    end
+    dd.valid <= 1'b0;
+    driving = 0;
+  endtask
+
+  // Compare the hit stream
+  bxs_model model = new(NUM_DMS);
+  int expected_records = 0;
+  int expected_states = 0;
+  int record_index = 0;
+  int state_index = 0;
+  int block_starts = 0;
+  int hit_events = 0;
+  int block_events = 0;
+  bit checking = 1;
+
+  always @(posedge clk) begin
+    if (rst_n) hit.ready <= draw(0, 99) < ready_pct;
+  end
+
+  always @(posedge clk) begin
+    hit_t expected;
+    if (rst_n && checking && hit.valid && hit.ready) begin
+      if (record_index < model.records.size()) begin
+        expected = model.records[record_index];
+        check(hit.hit == expected, $sformatf(
+              "record %0d: got kind %0d dm %0d t %0d code %0d snr %0d index 0x%0h fault %0d, expected kind %0d dm %0d t %0d code %0d snr %0d index 0x%0h fault %0d",
+              record_index,
+              hit.hit.kind,
+              hit.hit.dm,
+              hit.hit.time_offset,
+              hit.hit.width_code,
+              hit.hit.snr,
+              hit.hit.block_index,
+              hit.hit.fault,
+              expected.kind,
+              expected.dm,
+              expected.time_offset,
+              expected.width_code,
+              expected.snr,
+              expected.block_index,
+              expected.fault
+              ));
+        if (expected.kind == HIT_BLOCK_END)
+          $display("[%0d] block end %0d seen", cycle, block_events);
+      end else begin
+        check(0, "record beyond the expected stream");
+      end
+      record_index++;
+    end
+    if (rst_n && checking && u_dut.state_wr_en) begin
+      if (state_index < model.state_dm.size()) begin
+        check(
+            longint'(u_dut.state_wr_addr) == model.state_dm[state_index] &&
+              longint'(u_dut.state_wr_data) == model.state_word[state_index],
+            $sformatf(
+            "statistics %0d: got dm %0d word 0x%0h, expected dm %0d word 0x%0h",
+            state_index,
+            u_dut.state_wr_addr,
+            u_dut.state_wr_data,
+            model.state_dm[state_index],
+            model.state_word[state_index]
+            ));
+      end else begin
+        check(0, "statistics write beyond the expected stream");
+      end
+      state_index++;
+    end
+    if (rst_n && checking && block_start) begin
+      check(block_bank == block_bank_of[block_starts], $sformatf("bank of block %0d", block_starts
+            ));
+      block_starts++;
+    end
+    if (rst_n && checking && events[EV_HITS]) hit_events++;
+    if (rst_n && checking && events[EV_BLOCKS]) block_events++;
+  end
+
+  // Expected output for the first blocks
+  task automatic run_model(input int blocks);
+    int threshold[NUM_WIDTHS];
+    model = new(NUM_DMS);
+    model.min_count = cfg.bxs_min_count;
+    model.clip = cfg.bxs_clip;
+    model.out_frac = cfg.bxs_out_frac;
+    for (int b = 0; b < blocks; b++) begin
+      for (int k = 0; k < NUM_WIDTHS; k++) threshold[k] = threshold_table[block_bank_of[b]][k];
+      model.run_block(block_index[b], block_fault[b], threshold, value[b], flag[b]);
+    end
+    expected_records = model.records.size();
+    expected_states  = model.state_dm.size();
+    $display("Model: %0d records, %0d hits, %0d saturated, %0d outliers, %0d valid DM blocks",
+             model.records.size(), model.hits, model.saturated, model.outliers, model.valid_blocks);
+  endtask
+
+  task automatic clear_counts();
+    record_index = 0;
+    state_index  = 0;
+    block_starts = 0;
+    hit_events   = 0;
+    block_events = 0;
+  endtask
+
+  // Wait for the last record, then check the totals
+  task automatic settle(input int blocks);
+    wait (record_index >= expected_records && state_index >= expected_states);
+    repeat (100) @(posedge clk);
+    check(record_index == expected_records, $sformatf(
+          "record count %0d, expected %0d", record_index, expected_records));
+    check(state_index == expected_states, "statistics count");
+    check(hit_events == model.hits, $sformatf("hit events %0d, expected %0d", hit_events, model.hits
+          ));
+    check(block_events == blocks, "block events");
+    check(block_starts == blocks, "block starts");
+  endtask
+
+  initial begin
+    int seed;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
+    repeat (4) void'(next_random());
+
+    cfg = '0;
+    cfg.bxs_min_count = 9'd128;
+    cfg.bxs_clip = 8'h30;
+    cfg.bxs_out_frac = 8'h1A;
+    dd.valid = 1'b0;
+    dd.sample = '0;
+    hit.ready = 1'b0;
+    gap_pct = draw(0, 30);
+    ready_pct = draw(20, 100);
+
+    $display(
+        "Boxcar search test, seed %0d, %0d DM trials, %0d blocks, %0d%% input gaps, %0d%% output ready",
+        seed, NUM_DMS, NUM_BLOCKS, gap_pct, ready_pct);
+    build_stimulus();
+
+    run_model(NUM_BLOCKS);
+
+    // Check the stimulus reaches the cases it is meant to
+    check(model.hits > 200, "stimulus raises hits");
+    check(model.saturated > 0, "stimulus saturates an S/N");
+    check(model.outliers > 0, "stimulus clips samples");
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    drive(NUM_BLOCKS);
+    $display("[%0d] all samples sent", cycle);
+    settle(NUM_BLOCKS);
+
+    // Reset in the middle of traffic, then start again
+    checking = 0;
+    fork
+      drive(3);
+    join_none
+    repeat (draw(5000, 60000)) @(posedge clk);
+    $display("[%0d] reset during traffic", cycle);
+    abort_drive = 1;
+    rst_n <= 1'b0;
+    wait (!driving);
+    @(posedge clk);
+    repeat (4) begin
+      @(posedge clk);
+      check(!hit.valid && !dd.ready, "quiet in reset");
+    end
+    abort_drive = 0;
+    run_model(2);
+    clear_counts();
+    checking = 1;
+    rst_n <= 1'b1;
+    drive(2);
+    $display("[%0d] all samples sent after reset", cycle);
+    settle(2);
+    finish();
+  end
+
+endmodule

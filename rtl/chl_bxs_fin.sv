@@ -1,0 +1,244 @@
+// Boxcar statistics finalization
+
+module chl_bxs_fin
+  import chl_pkg::*;
+#(
+    parameter int DM_AW = 10,
+    parameter int COUNT_W = 9,
+    parameter int SUM1_W = 27,
+    parameter int SUM2_W = 43,
+    parameter int MU_W = 27,
+    parameter int SIGMA_W = 26,
+    parameter int NUM_W = 55,
+    parameter int DEN_W = 29,
+    parameter int QUO_W = 39,
+    parameter int DEPTH = 4,
+    localparam int STATE_W = MU_W + SIGMA_W + 2,
+    localparam int LEVEL_W = $clog2(DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the statistics fields of the configuration are read here
+    input cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Accumulators of a finished DM trial
+    input logic push,
+    input logic [DM_AW-1:0] push_dm,
+    input logic [COUNT_W-1:0] push_count,
+    input logic [COUNT_W-1:0] push_outliers,
+    input logic signed [SUM1_W-1:0] push_sum1,
+    input logic [SUM2_W-1:0] push_sum2,
+    output logic [LEVEL_W-1:0] level,
+
+    // Shared divider
+    output logic request,
+    output logic request_var,
+    output logic [NUM_W-1:0] numerator,
+    output logic [DEN_W-1:0] denominator,
+    input logic grant,
+    input logic mean_valid,
+    input logic var_valid,
+    input logic [QUO_W-1:0] quotient,
+
+    // State write-back
+    output logic state_wr_en,
+    output logic [DM_AW-1:0] state_wr_addr,
+    output logic [STATE_W-1:0] state_wr_data
+);
+
+  localparam int PTR_W = $clog2(DEPTH);
+  localparam int ABS1_W = SUM1_W - 1;
+  localparam int SQUARE_W = 2 * ABS1_W;
+  localparam int MOMENT_W = COUNT_W + SUM2_W;
+  localparam int RAD_W = 2 * SIGMA_W;
+  localparam int SQRT_SHIFT = 12;
+
+  typedef enum logic [2:0] {
+    FIN_IDLE,
+    FIN_MUL,
+    FIN_FORM,
+    FIN_MEAN,
+    FIN_VAR,
+    FIN_WAIT
+  } fin_state_e;
+
+  typedef struct packed {
+    logic [DM_AW-1:0] dm;
+    logic [COUNT_W-1:0] count;
+    logic [COUNT_W-1:0] outliers;
+    logic [COUNT_W-1:0] total;
+    logic negative;
+    logic [ABS1_W-1:0] sum1_abs;
+    logic [SUM2_W-1:0] sum2;
+  } record_t;
+
+  record_t records[DEPTH];
+  record_t head;
+  logic [PTR_W-1:0] wr_ptr;
+  logic [PTR_W-1:0] rd_ptr;
+  logic pop;
+
+  fin_state_e state;
+  logic [NUM_W-1:0] mean_num;
+  logic [NUM_W-1:0] var_num;
+  logic [MU_W-2:0] mean_abs;
+  logic [MOMENT_W-1:0] moment;
+  logic [SQUARE_W-1:0] square;
+  logic [2*COUNT_W-1:0] count_sq;
+  logic root_valid;
+  logic [SIGMA_W-1:0] root;
+  logic [RAD_W-1:0] radicand;
+  logic stats_ok;
+  logic [COUNT_W+7:0] outlier_scaled;
+  logic [COUNT_W+7:0] outlier_limit;
+  logic heavy_tail;
+
+  // Queue finished DM trials
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr <= '0;
+      rd_ptr <= '0;
+      level  <= '0;
+    end else begin
+      if (push) wr_ptr <= (wr_ptr == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr + 1'b1;
+      if (pop) rd_ptr <= (rd_ptr == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr + 1'b1;
+      level <= level + LEVEL_W'(push) - LEVEL_W'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      records[wr_ptr].dm <= push_dm;
+      records[wr_ptr].count <= push_count;
+      records[wr_ptr].outliers <= push_outliers;
+      records[wr_ptr].total <= push_count + push_outliers;
+      records[wr_ptr].negative <= push_sum1[SUM1_W-1];
+      records[wr_ptr].sum1_abs <= push_sum1[SUM1_W-1] ? ABS1_W'(-push_sum1) : ABS1_W'(push_sum1);
+      records[wr_ptr].sum2 <= push_sum2;
+    end
+  end
+
+  assign head = records[rd_ptr];
+
+  // Form n S2, S1 squared and n squared
+  chl_bxs_mul #(
+      .A_W(SUM2_W),
+      .B_W(COUNT_W)
+  ) u_moment (
+      .clk(clk),
+      .enable(1'b1),
+      .a(head.sum2),
+      .b(head.count),
+      .product(moment)
+  );
+
+  chl_bxs_mul #(
+      .A_W(ABS1_W),
+      .B_W(ABS1_W)
+  ) u_square (
+      .clk(clk),
+      .enable(1'b1),
+      .a(head.sum1_abs),
+      .b(head.sum1_abs),
+      .product(square)
+  );
+
+  chl_bxs_mul #(
+      .A_W(COUNT_W),
+      .B_W(COUNT_W)
+  ) u_count_sq (
+      .clk(clk),
+      .enable(1'b1),
+      .a(head.count),
+      .b(head.count),
+      .product(count_sq)
+  );
+
+  // Step through one DM trial at a time
+  always_ff @(posedge clk) begin
+    if (!rst_n) state <= FIN_IDLE;
+    else begin
+      unique case (state)
+        FIN_IDLE: if (level != '0) state <= FIN_MUL;
+        FIN_MUL:  state <= FIN_FORM;
+        FIN_FORM: state <= FIN_MEAN;
+        FIN_MEAN: if (grant) state <= FIN_VAR;
+        FIN_VAR:  if (grant) state <= FIN_WAIT;
+        FIN_WAIT: if (root_valid) state <= FIN_IDLE;
+        default:  state <= FIN_IDLE;
+      endcase
+    end
+  end
+
+  assign pop = state == FIN_WAIT && root_valid;
+
+  // Build both numerators once the products have settled
+  always_ff @(posedge clk) begin
+    if (state == FIN_FORM) begin
+      mean_num <= NUM_W'({head.sum1_abs, 8'd0}) + NUM_W'(head.count[COUNT_W-1:1]);
+      var_num  <= NUM_W'({MOMENT_W'(moment - MOMENT_W'(square)), 4'd0});
+    end
+  end
+
+  assign request = state == FIN_MEAN || state == FIN_VAR;
+  assign request_var = state == FIN_VAR;
+  assign numerator = state == FIN_VAR ? var_num : mean_num;
+  assign denominator = state == FIN_VAR ? DEN_W'(count_sq) : DEN_W'(head.count);
+
+  // Hold the mean until sigma is known
+  always_ff @(posedge clk) begin
+    if (mean_valid) mean_abs <= quotient[MU_W-2:0];
+  end
+
+  // Take sigma from 4096 var
+  assign radicand = RAD_W'({quotient, SQRT_SHIFT'(0)});
+
+  chl_bxs_sqrt #(
+      .ROOT_W(SIGMA_W)
+  ) u_sqrt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(var_valid),
+      .radicand(radicand),
+      .out_valid(root_valid),
+      .root(root)
+  );
+
+  // Write the statistics for the next block
+  assign stats_ok = head.count != '0 && head.count >= cfg.bxs_min_count && root != '0;
+  assign outlier_scaled = {head.outliers, 8'd0};
+
+  chl_bxs_mul #(
+      .A_W(COUNT_W),
+      .B_W(8)
+  ) u_outlier_limit (
+      .clk(clk),
+      .enable(1'b1),
+      .a(head.total),
+      .b(cfg.bxs_out_frac),
+      .product(outlier_limit)
+  );
+
+  always_ff @(posedge clk) begin
+    if (state == FIN_FORM) heavy_tail <= outlier_scaled > outlier_limit;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) state_wr_en <= 1'b0;
+    else state_wr_en <= pop;
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      state_wr_addr <= head.dm;
+      state_wr_data[STATE_W-1] <= !stats_ok || heavy_tail;
+      state_wr_data[STATE_W-2] <= stats_ok;
+      state_wr_data[MU_W+:SIGMA_W] <= stats_ok ? root : '0;
+      state_wr_data[MU_W-1:0] <= !stats_ok ? '0 :
+          head.negative ? MU_W'(-MU_W'(mean_abs)) : MU_W'(mean_abs);
+    end
+  end
+
+endmodule

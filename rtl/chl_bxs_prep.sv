@@ -1,0 +1,372 @@
+// Boxcar search prefetch and thresholds
+
+module chl_bxs_prep
+  import chl_pkg::*;
+#(
+    parameter int NUM_DMS = 1024,
+    parameter int BOX_W = 24,
+    parameter int MU_W = 27,
+    parameter int SIGMA_W = 26,
+    parameter int DIVISOR_W = 29,
+    parameter int TH_W = 40,
+    parameter int CLIP_W = 34,
+    localparam int DM_AW = $clog2(NUM_DMS),
+    localparam int STATE_W = MU_W + SIGMA_W + 2
+) (
+    input logic clk,
+    input logic rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the clip factor of the configuration is read here
+    input cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Stream position
+    input logic sample_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The sample's flags other than its position are not needed here
+    input dd_sample_t sample,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic accept,
+    input logic expect_dm_first,
+    input logic expect_block_first,
+    input logic active_sel,
+    input logic old_in_flight,
+    output logic ready,
+    output logic block_bank,
+
+    // Statistics write-back
+    input logic state_wr_en,
+    input logic [DM_AW-1:0] state_wr_addr,
+    input logic [STATE_W-1:0] state_wr_data,
+
+    // Threshold table
+    chl_tbl_rd_if.reader thresh_rd,
+
+    // History of the next trial
+    output logic [BOX_W-1:0] shadow_sum[MAX_WIDTH],
+    output logic [MAX_WIDTH-2:0] shadow_flag,
+
+    // Thresholds, one bank per trial in turn
+    output logic signed [MU_W-1:0] bank_mu[2],
+    output logic [1:0] bank_valid,
+    output logic [1:0] bank_clip_off,
+    output logic [CLIP_W-1:0] bank_clip[2],
+    output logic [DIVISOR_W-1:0] bank_divisor[2][NUM_WIDTHS],
+    output logic signed [TH_W-1:0] bank_threshold[2][NUM_WIDTHS]
+);
+
+  localparam int TAIL_OFFSET_W = $clog2(MAX_WIDTH);
+  localparam int TAIL_AW = DM_AW + TAIL_OFFSET_W;
+  localparam int X_W = S2_SUM_W;
+  localparam int TAIL_W = X_W + 1;
+  localparam int RT_W = 16;
+  localparam int RT_SHIFT = 12;
+  localparam int TABLE_LATENCY = 2;
+
+  typedef enum logic [2:0] {
+    PREP_FETCH,
+    PREP_DRAIN,
+    PREP_TABLE,
+    PREP_THRESH,
+    PREP_READY
+  } prep_e;
+
+  function automatic logic [RT_W-1:0] root_width(input int code);
+    case (code)
+      0: return 16'd4096;
+      1: return 16'd5793;
+      2: return 16'd8192;
+      3: return 16'd11585;
+      4: return 16'd16384;
+      5: return 16'd23170;
+      default: return 16'd32768;
+    endcase
+  endfunction
+
+  prep_e prep_state;
+  logic [NUM_DMS-1:0] dm_seen;
+  logic have_previous;
+  logic [INDEX_W-1:0] previous_index;
+  logic [DM_AW-1:0] next_dm;
+  logic [TAIL_OFFSET_W:0] fetch_count;
+  logic fetch_seen;
+  logic fetch_valid_1;
+  logic fetch_valid_2;
+  logic [TAIL_OFFSET_W-1:0] fetch_index_1;
+  logic [TAIL_OFFSET_W-1:0] fetch_index_2;
+  logic tail_rd_en;
+  logic [TAIL_AW-1:0] tail_rd_addr;
+  logic [TAIL_W-1:0] tail_rd_data;
+  logic [TAIL_W-1:0] tail_q;
+  logic [STATE_W-1:0] state_rd_data;
+  logic [BOX_W-1:0] shadow_next;
+  logic signed [MU_W-1:0] shadow_mu;
+  logic [SIGMA_W-1:0] shadow_sigma;
+  logic shadow_valid;
+  logic shadow_clip_off;
+  logic [3:0] table_issue;
+  logic [TABLE_LATENCY:1] table_valid;
+  logic [WIDTH_CODE_W-1:0] table_code[1:TABLE_LATENCY];
+  logic [THRESH_W-1:0] threshold_entry[NUM_WIDTHS];
+  logic restart;
+  logic table_start;
+  logic [3:0] thresh_issue;
+  logic [4:1] thresh_valid;
+  logic [WIDTH_CODE_W-1:0] thresh_code[1:4];
+  logic [SIGMA_W+RT_W-1:0] scaled_sigma;
+  logic [DIVISOR_W-1:0] divisor_now;
+  logic [THRESH_W+DIVISOR_W-1:0] spread;
+  logic [CLIP_W-1:0] clip_product;
+  logic [THRESH_W-1:0] entry_now;
+
+  assign ready = prep_state == PREP_READY;
+
+  // Mark DM trials whose tail and statistics belong to the current stream
+  always_ff @(posedge clk) begin
+    if (!rst_n) dm_seen <= '0;
+    else if (table_start && restart) dm_seen <= '0;
+    else if (accept && sample.dm_last) dm_seen[sample.dm[DM_AW-1:0]] <= 1'b1;
+  end
+
+  // Write the newest 63 samples as the tail for the next block
+  chl_ram_1w1r #(
+      .DEPTH(NUM_DMS * MAX_WIDTH),
+      .WIDTH(TAIL_W)
+  ) u_tail (
+      .clk(clk),
+      .wr_en(accept && sample.time_offset >= BLOCK_W'(BLOCK_SPECTRA - MAX_WIDTH + 1)),
+      .wr_addr({sample.dm[DM_AW-1:0], sample.time_offset[TAIL_OFFSET_W-1:0]}),
+      .wr_data({sample.flag, sample.value}),
+      .rd_en(tail_rd_en),
+      .rd_addr(tail_rd_addr),
+      .rd_data(tail_rd_data)
+  );
+
+  chl_ram_1w1r #(
+      .DEPTH(NUM_DMS),
+      .WIDTH(STATE_W)
+  ) u_state (
+      .clk(clk),
+      .wr_en(state_wr_en),
+      .wr_addr(state_wr_addr),
+      .wr_data(state_wr_data),
+      .rd_en(tail_rd_en && fetch_count == '0),
+      .rd_addr(next_dm),
+      .rd_data(state_rd_data)
+  );
+
+  // Prefetch the next DM trial
+  assign tail_rd_en = prep_state == PREP_FETCH;
+  assign tail_rd_addr = {next_dm, fetch_count[TAIL_OFFSET_W-1:0]};
+  assign table_start = prep_state == PREP_TABLE && table_issue == '0 && sample_valid && expect_block_first;
+  assign restart = !have_previous || sample.block_index != previous_index + INDEX_W'(BLOCK_SPECTRA);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prep_state <= PREP_FETCH;
+      next_dm <= '0;
+      fetch_count <= '0;
+      table_issue <= '0;
+      thresh_issue <= '0;
+      have_previous <= 1'b0;
+    end else begin
+      unique case (prep_state)
+        PREP_FETCH: begin
+          fetch_count <= fetch_count + 1'b1;
+          if (fetch_count == (TAIL_OFFSET_W + 1)'(MAX_WIDTH - 1)) prep_state <= PREP_DRAIN;
+        end
+        PREP_DRAIN: begin
+          if (!fetch_valid_1 && !fetch_valid_2) begin
+            prep_state <= next_dm == '0 ? PREP_TABLE : PREP_THRESH;
+          end
+        end
+        PREP_TABLE: begin
+          if (table_issue != '0 || table_start) table_issue <= table_issue + 1'b1;
+          if (table_start) have_previous <= 1'b1;
+          if (table_issue == 4'(NUM_WIDTHS + TABLE_LATENCY)) begin
+            table_issue <= '0;
+            prep_state  <= PREP_THRESH;
+          end
+        end
+        PREP_THRESH: begin
+          if (thresh_issue != '0 || !old_in_flight) thresh_issue <= thresh_issue + 1'b1;
+          if (thresh_issue == 4'(NUM_WIDTHS + 4)) begin
+            thresh_issue <= '0;
+            prep_state   <= PREP_READY;
+          end
+        end
+        PREP_READY: begin
+          if (accept && expect_dm_first) begin
+            fetch_count <= '0;
+            next_dm <= (next_dm == DM_AW'(NUM_DMS - 1)) ? '0 : next_dm + 1'b1;
+            prep_state <= PREP_FETCH;
+          end
+        end
+        default: prep_state <= PREP_FETCH;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_start) begin
+      previous_index <= sample.block_index;
+      block_bank <= sample.bank;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_valid_1 <= 1'b0;
+      fetch_valid_2 <= 1'b0;
+    end else begin
+      fetch_valid_1 <= tail_rd_en;
+      fetch_valid_2 <= fetch_valid_1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tail_rd_en && fetch_count == '0) fetch_seen <= dm_seen[next_dm];
+    fetch_index_1 <= fetch_count[TAIL_OFFSET_W-1:0];
+    fetch_index_2 <= fetch_index_1;
+    tail_q <= tail_rd_data;
+  end
+
+  // Rebuild the prefix sums of the tail in the shadow history
+  assign shadow_next = fetch_index_2 == '0 ? '0 : shadow_sum[0] + BOX_W'(signed'(tail_q[X_W-1:0]));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) shadow_flag <= '1;
+    else if (table_start && restart) shadow_flag <= '1;
+    else if (fetch_valid_2) begin
+      shadow_flag <= {
+        shadow_flag[MAX_WIDTH-3:0], fetch_index_2 == '0 || tail_q[X_W] || !fetch_seen
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_valid_2) begin
+      shadow_sum[0] <= shadow_next;
+      for (int i = 1; i < MAX_WIDTH; i++) shadow_sum[i] <= shadow_sum[i-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_valid <= 1'b0;
+      shadow_clip_off <= 1'b1;
+    end else if (table_start && restart) begin
+      shadow_valid <= 1'b0;
+      shadow_clip_off <= 1'b1;
+    end else if (fetch_valid_1 && fetch_index_1 == '0) begin
+      shadow_valid <= fetch_seen && state_rd_data[STATE_W-2];
+      shadow_clip_off <= !fetch_seen || state_rd_data[STATE_W-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_valid_1 && fetch_index_1 == '0) begin
+      shadow_sigma <= state_rd_data[MU_W+:SIGMA_W];
+      shadow_mu <= state_rd_data[MU_W-1:0];
+    end
+  end
+
+  // Read the block's seven thresholds
+  assign thresh_rd.en = prep_state == PREP_TABLE &&
+      (table_start || (table_issue != '0 && table_issue < 4'(NUM_WIDTHS)));
+  assign thresh_rd.bank = sample.bank;
+  assign thresh_rd.addr = table_issue[WIDTH_CODE_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) table_valid <= '0;
+    else table_valid <= {table_valid[TABLE_LATENCY-1:1], thresh_rd.en};
+  end
+
+  always_ff @(posedge clk) begin
+    table_code[1] <= table_issue[WIDTH_CODE_W-1:0];
+    table_code[2] <= table_code[1];
+    if (table_valid[TABLE_LATENCY]) threshold_entry[table_code[TABLE_LATENCY]] <= thresh_rd.data;
+  end
+
+  // Form Div_w, then Th_w, one width per cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) thresh_valid <= '0;
+    else begin
+      thresh_valid <= {
+        thresh_valid[3:1],
+        prep_state == PREP_THRESH && (thresh_issue != '0 || !old_in_flight) &&
+            thresh_issue < 4'(NUM_WIDTHS)
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    thresh_code[1] <= thresh_issue[WIDTH_CODE_W-1:0];
+    for (int i = 2; i <= 4; i++) thresh_code[i] <= thresh_code[i-1];
+  end
+
+  chl_bxs_mul #(
+      .A_W(SIGMA_W),
+      .B_W(RT_W)
+  ) u_rt (
+      .clk(clk),
+      .enable(1'b1),
+      .a(shadow_sigma),
+      .b(root_width(int'(thresh_issue))),
+      .product(scaled_sigma)
+  );
+
+  assign divisor_now = DIVISOR_W'(scaled_sigma >> RT_SHIFT);
+
+  always_comb begin
+    entry_now = '0;
+    for (int k = 0; k < NUM_WIDTHS; k++) begin
+      if (thresh_code[2] == WIDTH_CODE_W'(k)) entry_now = threshold_entry[k];
+    end
+  end
+
+  chl_bxs_mul #(
+      .A_W(DIVISOR_W),
+      .B_W(THRESH_W)
+  ) u_threshold (
+      .clk(clk),
+      .enable(1'b1),
+      .a(divisor_now),
+      .b(entry_now),
+      .product(spread)
+  );
+
+  chl_bxs_mul #(
+      .A_W(SIGMA_W),
+      .B_W(8)
+  ) u_clip (
+      .clk(clk),
+      .enable(1'b1),
+      .a(shadow_sigma),
+      .b(cfg.bxs_clip),
+      .product(clip_product)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_valid <= '0;
+      bank_clip_off <= '1;
+    end else if (thresh_valid[4] && thresh_code[4] == '0) begin
+      bank_valid[!active_sel] <= shadow_valid;
+      bank_clip_off[!active_sel] <= shadow_clip_off;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (thresh_valid[2]) bank_divisor[!active_sel][thresh_code[2]] <= divisor_now;
+    if (thresh_valid[4]) begin
+      bank_threshold[!active_sel][thresh_code[4]] <=
+          (TH_W'(shadow_mu) <<< thresh_code[4]) + TH_W'(spread >> 8);
+    end
+    if (thresh_valid[4] && thresh_code[4] == '0) begin
+      bank_mu[!active_sel]   <= shadow_mu;
+      bank_clip[!active_sel] <= clip_product;
+    end
+  end
+
+endmodule
