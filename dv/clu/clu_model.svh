@@ -1,0 +1,253 @@
+// Clustering reference model
+
+class clu_model;
+  localparam int SLOTS = 32;
+  localparam int QUEUE = 32;
+
+  typedef struct {
+    bit open;
+    bit parked;
+    bit carried;
+    bit fault;
+    longint dm_low;
+    longint dm_high;
+    longint time_low;
+    longint time_high;
+    longint hits;
+    longint peak_dm;
+    longint peak_time;
+    longint peak_code;
+    longint peak_snr;
+  } cluster_t;
+
+  typedef struct {
+    longint dm_low;
+    longint dm_high;
+    longint time_low;
+    longint time_high;
+  } range_t;
+
+  int delta_dm;
+  int delta_t;
+  int storm_limit;
+
+  cluster_t slot[SLOTS];
+  range_t short_list[$];
+  range_t next_short[$];
+  cand_t queue[$];
+  bit scan_open;
+  bit have_previous;
+  longint previous_index;
+  longint index;
+  longint block_hits;
+  bit overflow;
+  bit block_fault;
+
+  // Expected output
+  cand_t released[$];
+  int absorbed;
+  int vetoes;
+  int blocks;
+  int carried;
+
+  function new();
+    foreach (slot[k]) begin
+      slot[k].open   = 0;
+      slot[k].parked = 0;
+    end
+    scan_open = 0;
+    have_previous = 0;
+  endfunction
+
+  static function logic signed [15:0] relative(longint value, longint peak);
+    longint d = value - peak;
+    if (d > 32767) d = 32767;
+    if (d < -32768) d = -32768;
+    return 16'(d);
+  endfunction
+
+  function void close(int k, bit restart);
+    cand_t c;
+    if (!restart && !slot[k].carried && slot[k].time_high + delta_t >= index + 256) begin
+      slot[k].open   = 0;
+      slot[k].parked = 1;
+      return;
+    end
+    slot[k].open   = 0;
+    slot[k].parked = 0;
+    if (queue.size() >= QUEUE) begin
+      overflow = 1;
+      return;
+    end
+    c = '0;
+    c.peak_index = slot[k].peak_time;
+    c.dm = DM_W'(slot[k].peak_dm);
+    c.width_code = WIDTH_CODE_W'(slot[k].peak_code);
+    c.snr = SNR_W'(slot[k].peak_snr);
+    c.flags[CAND_FLAG_CARRIED] = slot[k].carried || restart;
+    c.flags[CAND_FLAG_FAULT] = slot[k].fault;
+    c.hits = slot[k].hits > 65535 ? 16'hFFFF : 16'(slot[k].hits);
+    c.dm_low = DM_W'(slot[k].dm_low);
+    c.dm_high = DM_W'(slot[k].dm_high);
+    c.time_low = relative(slot[k].time_low, slot[k].peak_time);
+    c.time_high = relative(slot[k].time_high, slot[k].peak_time);
+    if (c.flags[CAND_FLAG_CARRIED]) carried++;
+    queue.push_back(c);
+    if (!restart) begin
+      next_short.push_back('{slot[k].dm_low, slot[k].dm_high, slot[k].time_low, slot[k].time_high});
+    end
+  endfunction
+
+  function void start(longint block_index);
+    bit contiguous = have_previous && block_index == previous_index + 256;
+    index = block_index;
+    block_hits = 0;
+    overflow = 0;
+    block_fault = 0;
+    queue.delete();
+    if (contiguous) short_list = next_short;
+    else short_list.delete();
+    next_short.delete();
+    for (int k = 0; k < SLOTS; k++) begin
+      if (slot[k].parked) begin
+        if (contiguous) begin
+          slot[k].parked = 0;
+          slot[k].open = 1;
+          slot[k].carried = 1;
+        end else begin
+          close(k, 1);
+        end
+      end
+    end
+    scan_open = 1;
+  endfunction
+
+  static function bit inside_range(longint dm, longint time_abs, longint dm_low, longint dm_high,
+                                   longint time_low, longint time_high, int ddm, int dt);
+    return dm >= dm_low - ddm && dm <= dm_high + ddm && time_abs >= time_low - dt &&
+        time_abs <= time_high + dt;
+  endfunction
+
+  function void hit(hit_t h);
+    longint dm = h.dm;
+    longint time_abs = h.block_index + h.time_offset;
+    block_hits++;
+    if (h.fault) block_fault = 1;
+
+    // Join the lowest open cluster
+    for (int k = 0; k < SLOTS; k++) begin
+      if (slot[k].open && inside_range(
+              dm,
+              time_abs,
+              slot[k].dm_low,
+              slot[k].dm_high,
+              slot[k].time_low,
+              slot[k].time_high,
+              delta_dm,
+              delta_t
+          )) begin
+        if (dm < slot[k].dm_low) slot[k].dm_low = dm;
+        if (dm > slot[k].dm_high) slot[k].dm_high = dm;
+        if (time_abs < slot[k].time_low) slot[k].time_low = time_abs;
+        if (time_abs > slot[k].time_high) slot[k].time_high = time_abs;
+        slot[k].hits++;
+        if (h.fault) slot[k].fault = 1;
+        if (h.snr > slot[k].peak_snr) begin
+          slot[k].peak_dm   = dm;
+          slot[k].peak_time = time_abs;
+          slot[k].peak_code = h.width_code;
+          slot[k].peak_snr  = h.snr;
+        end
+        return;
+      end
+    end
+
+    // Absorb into the short list
+    foreach (short_list[j]) begin
+      if (inside_range(
+              dm,
+              time_abs,
+              short_list[j].dm_low,
+              short_list[j].dm_high,
+              short_list[j].time_low,
+              short_list[j].time_high,
+              delta_dm,
+              delta_t
+          )) begin
+        absorbed++;
+        return;
+      end
+    end
+
+    // Open a cluster in the lowest free slot
+    for (int k = 0; k < SLOTS; k++) begin
+      if (!slot[k].open && !slot[k].parked) begin
+        slot[k] = '{
+            1,
+            0,
+            0,
+            h.fault,
+            dm,
+            dm,
+            time_abs,
+            time_abs,
+            1,
+            dm,
+            time_abs,
+            h.width_code,
+            h.snr
+        };
+        return;
+      end
+    end
+    overflow = 1;
+  endfunction
+
+  function void record(hit_t h);
+    if (!scan_open) start(h.block_index);
+    unique case (h.kind)
+      HIT_HIT: hit(h);
+      HIT_DM_END: begin
+        if (h.fault) block_fault = 1;
+        for (int k = 0; k < SLOTS; k++) begin
+          if (slot[k].open && longint'(h.dm) > slot[k].dm_high + delta_dm) close(k, 0);
+        end
+      end
+      default: begin
+        if (h.fault) block_fault = 1;
+        for (int k = 0; k < SLOTS; k++) if (slot[k].open) close(k, 0);
+        finish_block();
+      end
+    endcase
+  endfunction
+
+  function void finish_block();
+    bit storm = block_hits > storm_limit;
+    string note = "";
+    if (storm) note = {note, ", storm"};
+    if (overflow) note = {note, ", overflow"};
+    $display("Model: block 0x%0h with %0d hits, %0d queued%s", index, block_hits, queue.size(),
+             note);
+    if (storm || overflow) begin
+      cand_t v = '0;
+      v.peak_index = index;
+      v.flags[CAND_FLAG_VETO] = 1;
+      v.flags[CAND_FLAG_FAULT] = block_fault;
+      v.flags[CAND_FLAG_STORM] = storm;
+      v.flags[CAND_FLAG_OVERFLOW] = overflow;
+      v.hits = block_hits > 65535 ? 16'hFFFF : 16'(block_hits);
+      released.push_back(v);
+      vetoes++;
+    end else begin
+      foreach (queue[i]) begin
+        cand_t c = queue[i];
+        if (block_fault) c.flags[CAND_FLAG_FAULT] = 1;
+        released.push_back(c);
+      end
+    end
+    blocks++;
+    previous_index = index;
+    have_previous = 1;
+    scan_open = 0;
+  endfunction
+endclass

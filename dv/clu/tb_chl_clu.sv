@@ -1,0 +1,374 @@
+// Clustering testbench
+
+module tb_chl_clu;
+  import chl_pkg::*;
+
+  localparam int NUM_DMS = 128;
+  localparam int NUM_BLOCKS = 13;
+  localparam longint WATCHDOG_CYCLES = 2_000_000;
+  localparam int STORM_LIMIT = 1500;
+
+  `include "clu_model.svh"
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  cfg_t cfg;
+
+  chl_hit_if hit ();
+  chl_cand_if cand ();
+
+  logic release_block;
+  logic [NUM_EVENTS-1:0] events;
+
+  chl_clu u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .hit_in(hit),
+      .cand_out(cand),
+      .release_block(release_block),
+      .events(events)
+  );
+
+  always #8 clk = !clk;
+
+  // Seeded generator
+  longint unsigned rng_state;
+
+  function automatic longint unsigned next_random();
+    rng_state = rng_state ^ (rng_state >> 12);
+    rng_state = rng_state ^ (rng_state << 25);
+    rng_state = rng_state ^ (rng_state >> 27);
+    return rng_state * 64'h2545_F491_4F6C_DD1D;
+  endfunction
+
+  function automatic int draw(int low, int high);
+    longint unsigned value = next_random();
+    return low + int'(value[63:32] % longint'(high - low + 1));
+  endfunction
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+  longint cycle = 0;
+
+  task automatic check(input bit condition, input string what);
+    if (condition) passed++;
+    else begin
+      failed++;
+      if (failed <= 20) $display("FAIL at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  task automatic finish();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "clustering test failed");
+    $finish;
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL: watchdog expired after %0d cycles", cycle);
+      failed++;
+      finish();
+    end
+  end
+
+  // Hits per block, kept in DM and time order by a grid
+  bit grid[NUM_BLOCKS][NUM_DMS][BLOCK_SPECTRA];
+  logic [SNR_W-1:0] grid_snr[NUM_BLOCKS][NUM_DMS][BLOCK_SPECTRA];
+  logic [WIDTH_CODE_W-1:0] grid_code[NUM_BLOCKS][NUM_DMS][BLOCK_SPECTRA];
+  longint block_index[NUM_BLOCKS];
+  bit block_fault[NUM_BLOCKS];
+  string block_name[NUM_BLOCKS];
+  hit_t stream[$];
+  int gap_pct;
+  int ready_pct;
+
+  function automatic void put(int b, int dm, longint time_abs, int snr);
+    longint t = time_abs - longint'(b) * BLOCK_SPECTRA;
+    if (b >= NUM_BLOCKS || dm < 0 || dm >= NUM_DMS) return;
+    if (t < 0 || t >= BLOCK_SPECTRA) begin
+      if (t >= BLOCK_SPECTRA) put(b + 1, dm, time_abs, snr);
+      return;
+    end
+    grid[b][dm][t] = 1;
+    grid_snr[b][dm][t] = SNR_W'(snr);
+    grid_code[b][dm][t] = WIDTH_CODE_W'(draw(0, 6));
+  endfunction
+
+  // Lay a dispersed pulse: its time drifts by slope/16 per DM trial
+  function automatic void pulse(int b, int dm_low, int dm_high, longint time_abs, int slope,
+                                int spread, int peak_snr);
+    for (int dm = dm_low; dm <= dm_high; dm++) begin
+      longint centre = time_abs + ((dm - dm_low) * slope) / 16;
+      for (int j = -spread; j <= spread; j++) begin
+        if (draw(0, 99) < 70)
+          put(b, dm, centre + j, peak_snr - 40 * (j < 0 ? -j : j) - draw(0, 300));
+      end
+    end
+  endfunction
+
+  task automatic build_stimulus();
+    foreach (grid[b, d, t]) grid[b][d][t] = 0;
+    for (int b = 0; b < NUM_BLOCKS; b++) begin
+      block_index[b] = 64'h0000_00AB_0000_0000 + longint'(b) * BLOCK_SPECTRA;
+      if (b >= 11) block_index[b] += 64 * BLOCK_SPECTRA;
+      block_fault[b] = b == 3;
+      block_name[b]  = "random hits and pulses";
+    end
+
+    // Background hits and ordinary pulses
+    for (int b = 0; b < NUM_BLOCKS; b++) begin
+      if (b >= 7 && b <= 9 || b == 12) continue;
+      for (int i = 0; i < 12; i++) begin
+        int dm = draw(0, NUM_DMS - 1);
+        if (b >= 4 && b <= 6 && dm > 45 && dm < 80) dm -= 40;
+        put(b, dm, b * BLOCK_SPECTRA + draw(0, 255), draw(1500, 2500));
+      end
+      for (int p = 0; p < 4; p++) begin
+        int dm_low = draw(0, NUM_DMS - 10);
+        if (b >= 4 && b <= 6 && dm_low > 45 && dm_low < 80) dm_low -= 40;
+        pulse(b, dm_low, dm_low + draw(0, 9), b * BLOCK_SPECTRA + draw(0, 230), draw(-8, 8), draw(
+              0, 3), draw(2000, 9000));
+      end
+    end
+
+    // Pulses across block boundaries and at the top DM trials
+    pulse(1, 40, 50, 2 * BLOCK_SPECTRA - 6, 4, 2, 8000);
+    pulse(2, 100, 110, 3 * BLOCK_SPECTRA - 3, 2, 1, 7000);
+    pulse(2, NUM_DMS - 8, NUM_DMS - 1, 2 * BLOCK_SPECTRA + 120, 3, 2, 9000);
+    pulse(4, NUM_DMS - 4, NUM_DMS - 1, 5 * BLOCK_SPECTRA - 4, 2, 2, 9000);
+    block_name[1] = "pulse into the next block";
+    block_name[2] = "top trials";
+
+    // A bright wide pulse over three blocks is carried once, then absorbed
+    for (int dm = 60; dm <= 70; dm++) begin
+      for (longint t = 4 * BLOCK_SPECTRA + 200; t < 6 * BLOCK_SPECTRA; t += 3) begin
+        put(4, dm, t, 20000 + draw(0, 5000));
+      end
+      for (longint t = 6 * BLOCK_SPECTRA; t < 6 * BLOCK_SPECTRA + 3; t++) put(6, dm, t, 9000);
+    end
+    block_name[4] = "bright wide pulse";
+
+    // Storm
+    for (int i = 0; i <= STORM_LIMIT; i++) begin
+      put(7, i % NUM_DMS, 7 * BLOCK_SPECTRA + 3 * (i / NUM_DMS), draw(1000, 3000));
+    end
+    block_name[7] = "storm";
+    for (int i = 0; i < STORM_LIMIT; i++) begin
+      put(12, i % NUM_DMS, 12 * BLOCK_SPECTRA + 20 + i / NUM_DMS, draw(1000, 3000));
+    end
+    block_name[12] = "hits at the storm limit";
+
+    // Clusters that end on the edge of the carry window and one short of it
+    for (int dm = 100; dm <= 102; dm++) put(3, dm, 4 * BLOCK_SPECTRA - 5, 5000 + dm);
+    for (int dm = 110; dm <= 112; dm++) put(3, dm, 4 * BLOCK_SPECTRA - 6, 5000 + dm);
+    for (int dm = 30; dm <= 32; dm++) put(10, dm, 11 * BLOCK_SPECTRA - 2, 5000 + dm);
+
+    // Too many clusters at once, then too many queued
+    for (int i = 0; i < 36; i++) put(8, 20, 8 * BLOCK_SPECTRA + 7 * i, 1000 + i);
+    block_name[8] = "cluster overflow";
+    for (int g = 0; g < 3; g++) begin
+      for (int i = 0; i < 12; i++) put(9, 30 * g, 9 * BLOCK_SPECTRA + 20 * i + 3, 1200 + i);
+    end
+    block_name[9]  = "queue overflow";
+    block_name[11] = "restart";
+
+    // Build the record stream
+    for (int b = 0; b < NUM_BLOCKS; b++) begin
+      for (int d = 0; d < NUM_DMS; d++) begin
+        for (int t = 0; t < BLOCK_SPECTRA; t++) begin
+          if (grid[b][d][t]) begin
+            stream.push_back('{kind: HIT_HIT, dm: DM_W'(d), time_offset: BLOCK_W'(t),
+                             width_code: grid_code[b][d][t], snr: grid_snr[b][d][t],
+                             block_index: block_index[b], fault: block_fault[b]});
+          end
+        end
+        stream.push_back('{kind: HIT_DM_END, dm: DM_W'(d), time_offset: 0, width_code: 0,
+                         snr: 0, block_index: block_index[b], fault: block_fault[b]});
+      end
+      stream.push_back('{kind: HIT_BLOCK_END, dm: DM_W'(NUM_DMS - 1), time_offset: 0,
+                       width_code: 0, snr: 0, block_index: block_index[b], fault: block_fault[b]
+                       });
+    end
+  endtask
+
+  // Expected candidates
+  clu_model model = new();
+  int cand_index = 0;
+  int expected_cands = 0;
+  int releases = 0;
+  int absorbed_events = 0;
+  int veto_events = 0;
+  bit checking = 1;
+
+  // Drive the records of the first blocks
+  bit abort_drive = 0;
+  bit driving = 0;
+
+  task automatic drive(input int blocks);
+    int b = 0;
+    driving = 1;
+    foreach (stream[i]) begin
+      if (i == 0 || stream[i].block_index != stream[i-1].block_index) begin
+        if (b == blocks) break;
+        $display("[%0d] block %0d at index 0x%0h: %s", cycle, b, block_index[b], block_name[b]);
+        b++;
+      end
+      while (draw(
+          0, 99
+      ) < gap_pct) begin
+        hit.valid <= 1'b0;
+        @(posedge clk);
+      end
+      hit.valid <= 1'b1;
+      hit.hit   <= stream[i];
+      @(negedge clk);
+      while (!hit.ready && !abort_drive) @(negedge clk);
+      if (abort_drive) break;
+      @(posedge clk);
+    end
+    hit.valid <= 1'b0;
+    driving = 0;
+  endtask
+
+  // Expected output for the first blocks
+  task automatic run_model(input int blocks);
+    int b = 0;
+    model = new();
+    model.delta_dm = cfg.clu_delta_dm;
+    model.delta_t = cfg.clu_delta_t;
+    model.storm_limit = cfg.storm_limit;
+    foreach (stream[i]) begin
+      if (i > 0 && stream[i].block_index != stream[i-1].block_index) b++;
+      if (b == blocks) break;
+      model.record(stream[i]);
+    end
+    expected_cands = model.released.size();
+    $display("Model: %0d blocks, %0d candidates, %0d carried, %0d absorbed, %0d vetoes", blocks,
+             expected_cands, model.carried, model.absorbed, model.vetoes);
+  endtask
+
+  // Wait for the last release, then check the totals
+  task automatic settle(input int blocks);
+    wait (cand_index >= expected_cands && releases >= blocks);
+    repeat (200) @(posedge clk);
+    check(cand_index == expected_cands, $sformatf(
+          "candidate count %0d, expected %0d", cand_index, expected_cands));
+    check(releases == blocks, $sformatf("released blocks %0d", releases));
+    check(absorbed_events == model.absorbed, $sformatf(
+          "absorbed events %0d, expected %0d", absorbed_events, model.absorbed));
+    check(veto_events == model.vetoes, $sformatf(
+          "veto events %0d, expected %0d", veto_events, model.vetoes));
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) cand.ready <= draw(0, 99) < ready_pct;
+  end
+
+  // Compare the candidates
+  always @(posedge clk) begin
+    cand_t expected;
+    if (rst_n && checking && cand.valid && cand.ready) begin
+      if (cand_index < model.released.size()) begin
+        expected = model.released[cand_index];
+        check(cand.cand == expected, $sformatf(
+              "candidate %0d: got index 0x%0h dm %0d code %0d snr %0d flags 0x%0h hits %0d dm %0d..%0d t %0d..%0d, expected index 0x%0h dm %0d code %0d snr %0d flags 0x%0h hits %0d dm %0d..%0d t %0d..%0d",
+              cand_index,
+              cand.cand.peak_index,
+              cand.cand.dm,
+              cand.cand.width_code,
+              cand.cand.snr,
+              cand.cand.flags,
+              cand.cand.hits,
+              cand.cand.dm_low,
+              cand.cand.dm_high,
+              cand.cand.time_low,
+              cand.cand.time_high,
+              expected.peak_index,
+              expected.dm,
+              expected.width_code,
+              expected.snr,
+              expected.flags,
+              expected.hits,
+              expected.dm_low,
+              expected.dm_high,
+              expected.time_low,
+              expected.time_high
+              ));
+      end else begin
+        check(0, "candidate beyond the expected stream");
+      end
+      cand_index++;
+    end
+    if (rst_n && checking && release_block) releases++;
+    if (rst_n && checking && events[EV_ABSORBED]) absorbed_events++;
+    if (rst_n && checking && events[EV_VETO]) veto_events++;
+  end
+
+  initial begin
+    int seed;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
+    repeat (4) void'(next_random());
+    gap_pct   = draw(0, 40);
+    ready_pct = draw(20, 100);
+    $display("Clustering test, seed %0d, %0d blocks, %0d%% input gaps, %0d%% output ready", seed,
+             NUM_BLOCKS, gap_pct, ready_pct);
+
+    cfg = '0;
+    cfg.clu_delta_dm = 8'd4;
+    cfg.clu_delta_t = 8'd5;
+    cfg.storm_limit = 16'(STORM_LIMIT);
+    hit.valid = 1'b0;
+    hit.hit = '0;
+    cand.ready = 1'b0;
+
+    build_stimulus();
+    run_model(NUM_BLOCKS);
+
+    // Check the stimulus reaches the cases it is meant to
+    check(model.carried > 2, "stimulus carries clusters");
+    check(model.absorbed > 0, "stimulus absorbs hits in the short list");
+    check(model.vetoes >= 3, "stimulus vetoes blocks");
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    drive(NUM_BLOCKS);
+    $display("[%0d] all records sent", cycle);
+    settle(NUM_BLOCKS);
+
+    // Reset in the middle of traffic, then start again
+    checking = 0;
+    fork
+      drive(NUM_BLOCKS);
+    join_none
+    repeat (draw(200, 3000)) @(posedge clk);
+    $display("[%0d] reset during traffic", cycle);
+    abort_drive = 1;
+    rst_n <= 1'b0;
+    wait (!driving);
+    @(posedge clk);
+    repeat (4) begin
+      @(posedge clk);
+      check(!cand.valid && !hit.ready && !release_block, "quiet in reset");
+    end
+    abort_drive = 0;
+    run_model(6);
+    cand_index = 0;
+    releases = 0;
+    absorbed_events = 0;
+    veto_events = 0;
+    checking = 1;
+    rst_n <= 1'b1;
+    drive(6);
+    $display("[%0d] all records sent after reset", cycle);
+    settle(6);
+    finish();
+  end
+
+endmodule

@@ -1,0 +1,100 @@
+// Clustering checker
+
+module chl_clu_chk
+  import chl_pkg::*;
+#(
+    localparam int QUEUE_W = $clog2(CAND_QUEUE_DEPTH)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic hit_valid,
+    input logic hit_ready,
+    input hit_t hit,
+    input logic cand_valid,
+    input logic cand_ready,
+    input cand_t cand,
+    input logic [2:0] state,
+    input logic [MAX_CLUSTERS-1:0] open_mask,
+    input logic [MAX_CLUSTERS-1:0] parked_mask,
+    input logic [MAX_CLUSTERS-1:0] carried_mask,
+    input logic [QUEUE_W:0] queue_level,
+    input logic [QUEUE_W:0] block_queued,
+    input logic push,
+    input logic pop,
+    input logic skip,
+    input logic [QUEUE_W:0] skip_count,
+    input logic release_block
+);
+
+  localparam logic [2:0] ST_RELEASE = 3'd3;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Hit stream from the search
+  hit_held :
+  assert property (hit_valid && !hit_ready |=> hit_valid && $stable(hit));
+
+  // Candidate stream
+  cand_held :
+  assert property (cand_valid && !cand_ready |=> cand_valid && $stable(cand));
+
+  cand_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !cand_valid);
+
+  // Candidate queue
+  queue_no_overflow :
+  assert property (push |-> queue_level < (QUEUE_W + 1)'(CAND_QUEUE_DEPTH));
+
+  queue_no_underflow :
+  assert property (pop |-> queue_level != '0);
+
+  skip_no_underflow :
+  assert property (skip |-> queue_level >= skip_count);
+
+  queue_bound :
+  assert property (queue_level <= (QUEUE_W + 1)'(CAND_QUEUE_DEPTH));
+
+  block_queue_bound :
+  assert property (block_queued <= (QUEUE_W + 1)'(CAND_QUEUE_DEPTH));
+
+  // Cluster slots
+  open_or_parked :
+  assert property ((open_mask & parked_mask) == '0);
+
+  // A parked cluster was never carried, and nothing is open once a scan has ended, so no cluster
+  // outlives two block scans
+  carried_once :
+  assert property ((parked_mask & carried_mask) == '0);
+
+  scan_end_empty :
+  assert property (state == ST_RELEASE |-> open_mask == '0);
+
+  release_pulse :
+  assert property (release_block |=> !release_block);
+
+endmodule
+
+bind chl_clu chl_clu_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .hit_valid(hit_in.valid),
+    .hit_ready(hit_in.ready),
+    .hit(hit_in.hit),
+    .cand_valid(cand_out.valid),
+    .cand_ready(cand_out.ready),
+    .cand(cand_out.cand),
+    .state(state),
+    .open_mask(open_mask),
+    .parked_mask(parked_mask),
+    .carried_mask(carried_mask),
+    .queue_level(queue_level),
+    .block_queued(block_queued),
+    .push(push),
+    .pop(pop),
+    .skip(skip),
+    .skip_count(active_count),
+    .release_block(release_block)
+);

@@ -1,0 +1,546 @@
+// Hit clustering
+
+module chl_clu
+  import chl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the clustering fields of the configuration are read here
+    input cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    chl_hit_if.sink hit_in,
+    chl_cand_if.source cand_out,
+    output logic release_block,
+    output logic [NUM_EVENTS-1:0] events
+);
+
+  localparam int CLUSTER_W = $clog2(MAX_CLUSTERS);
+  localparam int QUEUE_W = $clog2(CAND_QUEUE_DEPTH);
+  localparam int REL_W = 12;
+  localparam int WIDE_DM_W = DM_W + 2;
+  localparam int WIDE_REL_W = REL_W + 1;
+  localparam int HITS_W = 16;
+  localparam int BLOCK_HITS_W = 20;
+  localparam int CAND_W = $bits(cand_t);
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_START,
+    ST_CLOSE,
+    ST_RELEASE
+  } state_e;
+
+  typedef enum logic [1:0] {
+    CLOSE_DM_END,
+    CLOSE_BLOCK_END,
+    CLOSE_RESTART
+  } close_e;
+
+  typedef enum logic [1:0] {
+    OUT_IDLE,
+    OUT_READ,
+    OUT_SEND,
+    OUT_VETO
+  } out_state_e;
+
+  typedef struct packed {
+    logic [DM_W-1:0] dm_low;
+    logic [DM_W-1:0] dm_high;
+    logic signed [REL_W-1:0] time_low;
+    logic signed [REL_W-1:0] time_high;
+  } range_t;
+
+  typedef struct packed {
+    logic signed [WIDE_DM_W-1:0]  dm_down;
+    logic signed [WIDE_DM_W-1:0]  dm_up;
+    logic signed [WIDE_REL_W-1:0] time_down;
+    logic signed [WIDE_REL_W-1:0] time_up;
+  } reach_t;
+
+  typedef struct packed {
+    range_t range;
+    logic carried;
+    logic fault;
+    logic [HITS_W-1:0] hits;
+    logic [DM_W-1:0] peak_dm;
+    logic signed [REL_W-1:0] peak_time;
+    logic [WIDTH_CODE_W-1:0] peak_code;
+    logic [SNR_W-1:0] peak_snr;
+  } cluster_t;
+
+  typedef struct packed {
+    logic [QUEUE_W:0] count;
+    logic storm;
+    logic overflow;
+    logic fault;
+    logic [INDEX_W-1:0] index;
+    logic [BLOCK_HITS_W-1:0] hits;
+  } release_t;
+
+  function automatic logic [CLUSTER_W-1:0] lowest(input logic [MAX_CLUSTERS-1:0] mask);
+    for (int k = 0; k < MAX_CLUSTERS; k++) begin
+      if (mask[k]) return CLUSTER_W'(k);
+    end
+    return '0;
+  endfunction
+
+  // The hit side carries the widening, so each cluster needs compares only
+  function automatic logic covers(input range_t range, input reach_t reach);
+    logic signed [ WIDE_DM_W-1:0] dm_low;
+    logic signed [ WIDE_DM_W-1:0] dm_high;
+    logic signed [WIDE_REL_W-1:0] time_low;
+    logic signed [WIDE_REL_W-1:0] time_high;
+    dm_low = WIDE_DM_W'({1'b0, range.dm_low});
+    dm_high = WIDE_DM_W'({1'b0, range.dm_high});
+    time_low = WIDE_REL_W'(range.time_low);
+    time_high = WIDE_REL_W'(range.time_high);
+    return dm_low <= reach.dm_up && dm_high >= reach.dm_down && time_low <= reach.time_up &&
+        time_high >= reach.time_down;
+  endfunction
+
+  function automatic logic signed [15:0] offset(input logic signed [REL_W-1:0] time_rel,
+                                                input logic signed [REL_W-1:0] peak);
+    return 16'(WIDE_REL_W'(time_rel) - WIDE_REL_W'(peak));
+  endfunction
+
+  // Scan state
+  state_e state;
+  close_e close_mode;
+  logic in_valid;
+  hit_t in_hit;
+  reach_t in_reach;
+  logic consume;
+  logic scan_open;
+  logic have_previous;
+  logic [INDEX_W-1:0] current_index;
+  logic [INDEX_W-1:0] previous_index;
+  logic contiguous;
+  logic [BLOCK_HITS_W-1:0] block_hits;
+  logic block_overflow;
+  logic block_fault;
+  logic [QUEUE_W:0] block_queued;
+
+  // Clusters and short lists, times relative to the block being scanned
+  logic [MAX_CLUSTERS-1:0] open_mask;
+  logic [MAX_CLUSTERS-1:0] parked_mask;
+  cluster_t cluster[MAX_CLUSTERS];
+  range_t short_list[MAX_CLUSTERS];
+  logic [MAX_CLUSTERS-1:0] short_valid;
+  range_t next_short[MAX_CLUSTERS];
+  logic [MAX_CLUSTERS-1:0] next_valid;
+  logic [MAX_CLUSTERS-1:0] close_mask;
+  logic [MAX_CLUSTERS-1:0] carried_mask;
+
+  // Hit matching
+  logic [WIDE_DM_W-1:0] hit_dm;
+  logic signed [WIDE_REL_W-1:0] hit_time;
+  logic [MAX_CLUSTERS-1:0] match;
+  logic [MAX_CLUSTERS-1:0] short_match;
+  logic [MAX_CLUSTERS-1:0] free_mask;
+  logic [CLUSTER_W-1:0] join_slot;
+  logic [CLUSTER_W-1:0] open_slot;
+  logic take_hit;
+  logic absorbed;
+
+  // Closing
+  logic [CLUSTER_W-1:0] close_slot;
+  cluster_t closing;
+  logic close_step;
+  logic park;
+  logic signed [WIDE_REL_W-1:0] carry_edge;
+  logic queue_room;
+  logic queue_full;
+  cand_t closing_cand;
+  logic [INDEX_W-1:0] close_base;
+  logic push;
+  logic [MAX_CLUSTERS-1:0] dm_passed;
+
+  // Candidate queue and release
+  logic [QUEUE_W-1:0] wr_ptr;
+  logic [QUEUE_W-1:0] rd_ptr;
+  logic [QUEUE_W:0] queue_level;
+  logic rd_en;
+  logic [CAND_W-1:0] rd_data;
+  cand_t queued;
+  release_t pending;
+  logic pending_valid;
+  logic hand_over;
+  out_state_e out_state;
+  logic [QUEUE_W:0] active_count;
+  logic active_fault;
+  logic [QUEUE_W:0] sent;
+  logic pop;
+  logic skip;
+  logic out_valid;
+  cand_t out_cand;
+  logic storm;
+
+  // Hold one record
+  assign hit_in.ready = rst_n && (!in_valid || consume);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) in_valid <= 1'b0;
+    else if (hit_in.ready) in_valid <= hit_in.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (hit_in.valid && hit_in.ready) begin
+      in_hit <= hit_in.hit;
+      in_reach.dm_down <= WIDE_DM_W'(hit_in.hit.dm) - WIDE_DM_W'(cfg.clu_delta_dm);
+      in_reach.dm_up <= WIDE_DM_W'(hit_in.hit.dm) + WIDE_DM_W'(cfg.clu_delta_dm);
+      in_reach.time_down <= WIDE_REL_W'(hit_in.hit.time_offset) - WIDE_REL_W'(cfg.clu_delta_t);
+      in_reach.time_up <= WIDE_REL_W'(hit_in.hit.time_offset) + WIDE_REL_W'(cfg.clu_delta_t);
+    end
+    carry_edge <= WIDE_REL_W'(BLOCK_SPECTRA) - WIDE_REL_W'(cfg.clu_delta_t);
+  end
+
+  // Compare the hit with every open cluster and the short list
+  assign hit_dm = WIDE_DM_W'(in_hit.dm);
+  assign hit_time = WIDE_REL_W'(in_hit.time_offset);
+  assign free_mask = ~open_mask & ~parked_mask;
+
+  always_comb begin
+    for (int k = 0; k < MAX_CLUSTERS; k++) begin
+      match[k] = open_mask[k] && covers(cluster[k].range, in_reach);
+      short_match[k] = short_valid[k] && covers(short_list[k], in_reach);
+      dm_passed[k] = in_reach.dm_down > signed'(WIDE_DM_W'({1'b0, cluster[k].range.dm_high}));
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < MAX_CLUSTERS; k++) carried_mask[k] = cluster[k].carried;
+  end
+
+  assign join_slot = lowest(match);
+  assign open_slot = lowest(free_mask);
+  assign take_hit = state == ST_IDLE && in_valid && scan_open && in_hit.kind == HIT_HIT;
+  assign absorbed = take_hit && match == '0 && short_match != '0;
+  assign consume = take_hit || (state == ST_CLOSE && close_mask == '0 && close_mode == CLOSE_DM_END) ||
+      state == ST_RELEASE;
+
+  // Pick the next cluster to close
+  assign close_slot = lowest(close_mask);
+  assign closing = cluster[close_slot];
+  assign park = close_mode != CLOSE_RESTART && !closing.carried &&
+      WIDE_REL_W'(closing.range.time_high) >= carry_edge;
+  assign queue_full = queue_level == (QUEUE_W + 1)'(CAND_QUEUE_DEPTH);
+  assign queue_room = !queue_full || block_queued == (QUEUE_W + 1)'(CAND_QUEUE_DEPTH);
+  assign close_step = state == ST_CLOSE && close_mask != '0 && (park || queue_room);
+  assign push = close_step && !park && block_queued != (QUEUE_W + 1)'(CAND_QUEUE_DEPTH);
+  assign close_base = close_mode == CLOSE_RESTART ? previous_index : current_index;
+
+  always_comb begin
+    closing_cand = '0;
+    closing_cand.peak_index = close_base + INDEX_W'(closing.peak_time);
+    closing_cand.dm = closing.peak_dm;
+    closing_cand.width_code = closing.peak_code;
+    closing_cand.snr = closing.peak_snr;
+    closing_cand.flags[CAND_FLAG_CARRIED] = closing.carried || close_mode == CLOSE_RESTART;
+    closing_cand.flags[CAND_FLAG_FAULT] = closing.fault;
+    closing_cand.hits = closing.hits;
+    closing_cand.dm_low = closing.range.dm_low;
+    closing_cand.dm_high = closing.range.dm_high;
+    closing_cand.time_low = offset(closing.range.time_low, closing.peak_time);
+    closing_cand.time_high = offset(closing.range.time_high, closing.peak_time);
+  end
+
+  // Step through records
+  assign contiguous = have_previous && in_hit.block_index == previous_index + INDEX_W'(BLOCK_SPECTRA);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      close_mode <= CLOSE_DM_END;
+      close_mask <= '0;
+      scan_open <= 1'b0;
+      have_previous <= 1'b0;
+      pending_valid <= 1'b0;
+    end else begin
+      if (hand_over) pending_valid <= 1'b0;
+      unique case (state)
+        ST_IDLE: begin
+          if (in_valid && !scan_open) begin
+            state <= ST_START;
+          end else if (in_valid && in_hit.kind == HIT_DM_END) begin
+            close_mask <= open_mask & dm_passed;
+            close_mode <= CLOSE_DM_END;
+            state <= ST_CLOSE;
+          end else if (in_valid && in_hit.kind == HIT_BLOCK_END) begin
+            close_mask <= open_mask;
+            close_mode <= CLOSE_BLOCK_END;
+            state <= ST_CLOSE;
+          end
+        end
+        ST_START: begin
+          scan_open <= 1'b1;
+          if (contiguous) begin
+            state <= ST_IDLE;
+          end else begin
+            close_mask <= parked_mask;
+            close_mode <= CLOSE_RESTART;
+            state <= ST_CLOSE;
+          end
+        end
+        ST_CLOSE: begin
+          if (close_step) close_mask[close_slot] <= 1'b0;
+          if (close_mask == '0) begin
+            if (close_mode == CLOSE_BLOCK_END && !pending_valid) begin
+              pending_valid <= 1'b1;
+              state <= ST_RELEASE;
+            end else if (close_mode != CLOSE_BLOCK_END) begin
+              state <= ST_IDLE;
+            end
+          end
+        end
+        ST_RELEASE: begin
+          scan_open <= 1'b0;
+          have_previous <= 1'b1;
+          state <= ST_IDLE;
+        end
+        default: state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_START) current_index <= in_hit.block_index;
+    if (state == ST_RELEASE) previous_index <= current_index;
+  end
+
+  // Count the block's hits and queued candidates
+  assign storm = block_hits > BLOCK_HITS_W'(cfg.storm_limit);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_hits <= '0;
+      block_overflow <= 1'b0;
+      block_fault <= 1'b0;
+      block_queued <= '0;
+    end else if (state == ST_START) begin
+      block_hits <= '0;
+      block_overflow <= 1'b0;
+      block_fault <= 1'b0;
+      block_queued <= '0;
+    end else begin
+      if (take_hit && block_hits != '1) block_hits <= block_hits + 1'b1;
+      if (take_hit && match == '0 && short_match == '0 && free_mask == '0) block_overflow <= 1'b1;
+      if (close_step && !park && block_queued == (QUEUE_W + 1)'(CAND_QUEUE_DEPTH)) begin
+        block_overflow <= 1'b1;
+      end
+      if (push) block_queued <= block_queued + 1'b1;
+      if (state == ST_IDLE && in_valid && scan_open) block_fault <= block_fault || in_hit.fault;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_CLOSE && close_mask == '0 && close_mode == CLOSE_BLOCK_END && !pending_valid) begin
+      pending.count <= block_queued;
+      pending.storm <= storm;
+      pending.overflow <= block_overflow;
+      pending.fault <= block_fault;
+      pending.index <= current_index;
+      pending.hits <= block_hits;
+    end
+  end
+
+  // Update the clusters
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_mask   <= '0;
+      parked_mask <= '0;
+    end else if (state == ST_START && contiguous) begin
+      open_mask   <= open_mask | parked_mask;
+      parked_mask <= '0;
+    end else if (close_step) begin
+      open_mask[close_slot]   <= 1'b0;
+      parked_mask[close_slot] <= park;
+    end else if (take_hit && match == '0 && short_match == '0 && free_mask != '0) begin
+      open_mask[open_slot] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_START && contiguous) begin
+      for (int k = 0; k < MAX_CLUSTERS; k++) begin
+        if (parked_mask[k]) begin
+          cluster[k].carried <= 1'b1;
+          cluster[k].range.time_low <= cluster[k].range.time_low - REL_W'(BLOCK_SPECTRA);
+          cluster[k].range.time_high <= cluster[k].range.time_high - REL_W'(BLOCK_SPECTRA);
+          cluster[k].peak_time <= cluster[k].peak_time - REL_W'(BLOCK_SPECTRA);
+        end
+      end
+    end else if (take_hit && match != '0) begin
+      if (hit_dm < WIDE_DM_W'(cluster[join_slot].range.dm_low)) begin
+        cluster[join_slot].range.dm_low <= in_hit.dm;
+      end
+      if (hit_dm > WIDE_DM_W'(cluster[join_slot].range.dm_high)) begin
+        cluster[join_slot].range.dm_high <= in_hit.dm;
+      end
+      if (hit_time < WIDE_REL_W'(cluster[join_slot].range.time_low)) begin
+        cluster[join_slot].range.time_low <= REL_W'(hit_time);
+      end
+      if (hit_time > WIDE_REL_W'(cluster[join_slot].range.time_high)) begin
+        cluster[join_slot].range.time_high <= REL_W'(hit_time);
+      end
+      if (cluster[join_slot].hits != '1) cluster[join_slot].hits <= cluster[join_slot].hits + 1'b1;
+      if (in_hit.fault) cluster[join_slot].fault <= 1'b1;
+      if (in_hit.snr > cluster[join_slot].peak_snr) begin
+        cluster[join_slot].peak_dm   <= in_hit.dm;
+        cluster[join_slot].peak_time <= REL_W'(hit_time);
+        cluster[join_slot].peak_code <= in_hit.width_code;
+        cluster[join_slot].peak_snr  <= in_hit.snr;
+      end
+    end else if (take_hit && match == '0 && short_match == '0 && free_mask != '0) begin
+      cluster[open_slot].range.dm_low <= in_hit.dm;
+      cluster[open_slot].range.dm_high <= in_hit.dm;
+      cluster[open_slot].range.time_low <= REL_W'(hit_time);
+      cluster[open_slot].range.time_high <= REL_W'(hit_time);
+      cluster[open_slot].carried <= 1'b0;
+      cluster[open_slot].fault <= in_hit.fault;
+      cluster[open_slot].hits <= HITS_W'(1);
+      cluster[open_slot].peak_dm <= in_hit.dm;
+      cluster[open_slot].peak_time <= REL_W'(hit_time);
+      cluster[open_slot].peak_code <= in_hit.width_code;
+      cluster[open_slot].peak_snr <= in_hit.snr;
+    end
+  end
+
+  // Rotate the short lists at the start of a scan, one block earlier in time
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      short_valid <= '0;
+      next_valid  <= '0;
+    end else if (state == ST_START) begin
+      short_valid <= contiguous ? next_valid : '0;
+      next_valid  <= '0;
+    end else if (push && close_mode != CLOSE_RESTART) begin
+      next_valid[block_queued[QUEUE_W-1:0]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_START) begin
+      for (int k = 0; k < MAX_CLUSTERS; k++) begin
+        short_list[k].dm_low <= next_short[k].dm_low;
+        short_list[k].dm_high <= next_short[k].dm_high;
+        short_list[k].time_low <= next_short[k].time_low - REL_W'(BLOCK_SPECTRA);
+        short_list[k].time_high <= next_short[k].time_high - REL_W'(BLOCK_SPECTRA);
+      end
+    end
+    if (push) next_short[block_queued[QUEUE_W-1:0]] <= closing.range;
+  end
+
+  // Candidate queue
+  chl_ram_1w1r #(
+      .DEPTH(CAND_QUEUE_DEPTH),
+      .WIDTH(CAND_W)
+  ) u_queue (
+      .clk(clk),
+      .wr_en(push),
+      .wr_addr(wr_ptr),
+      .wr_data(closing_cand),
+      .rd_en(rd_en),
+      .rd_addr(rd_ptr),
+      .rd_data(rd_data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr <= '0;
+      rd_ptr <= '0;
+      queue_level <= '0;
+    end else begin
+      if (push) wr_ptr <= wr_ptr + 1'b1;
+      if (pop) rd_ptr <= rd_ptr + 1'b1;
+      else if (skip) rd_ptr <= rd_ptr + QUEUE_W'(active_count);
+      queue_level <= queue_level + (QUEUE_W + 1)'(push) - (pop ? (QUEUE_W + 1)'(1) : '0) -
+          (skip ? active_count : '0);
+    end
+  end
+
+  // Release blocks in order
+  assign hand_over = pending_valid && out_state == OUT_IDLE;
+  assign rd_en = out_state == OUT_READ;
+  assign pop = out_state == OUT_SEND && out_valid && cand_out.ready;
+  assign skip = out_state == OUT_VETO && out_valid && cand_out.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_state <= OUT_IDLE;
+      out_valid <= 1'b0;
+      release_block <= 1'b0;
+      sent <= '0;
+    end else begin
+      release_block <= 1'b0;
+      unique case (out_state)
+        OUT_IDLE: begin
+          sent <= '0;
+          if (hand_over) begin
+            if (pending.storm || pending.overflow) begin
+              out_valid <= 1'b1;
+              out_state <= OUT_VETO;
+            end else if (pending.count != '0) begin
+              out_state <= OUT_READ;
+            end else begin
+              release_block <= 1'b1;
+            end
+          end
+        end
+        OUT_READ: out_state <= OUT_SEND;
+        OUT_SEND: begin
+          if (!out_valid) out_valid <= 1'b1;
+          else if (cand_out.ready) begin
+            out_valid <= 1'b0;
+            sent <= sent + 1'b1;
+            if (sent + 1'b1 == active_count) begin
+              release_block <= 1'b1;
+              out_state <= OUT_IDLE;
+            end else begin
+              out_state <= OUT_READ;
+            end
+          end
+        end
+        OUT_VETO: begin
+          if (cand_out.ready) begin
+            out_valid <= 1'b0;
+            release_block <= 1'b1;
+            out_state <= OUT_IDLE;
+          end
+        end
+        default:  out_state <= OUT_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hand_over) begin
+      active_count <= pending.count;
+      active_fault <= pending.fault;
+    end
+    if (out_state == OUT_SEND && !out_valid) begin
+      out_cand <= queued;
+      out_cand.flags[CAND_FLAG_FAULT] <= queued.flags[CAND_FLAG_FAULT] || active_fault;
+    end else if (hand_over) begin
+      out_cand <= '0;
+      out_cand.peak_index <= pending.index;
+      out_cand.flags[CAND_FLAG_VETO] <= 1'b1;
+      out_cand.flags[CAND_FLAG_FAULT] <= pending.fault;
+      out_cand.flags[CAND_FLAG_STORM] <= pending.storm;
+      out_cand.flags[CAND_FLAG_OVERFLOW] <= pending.overflow;
+      out_cand.hits <= pending.hits > BLOCK_HITS_W'(16'hFFFF) ? 16'hFFFF : HITS_W'(pending.hits);
+    end
+  end
+
+  assign queued = rd_data;
+  assign cand_out.valid = out_valid;
+  assign cand_out.cand = out_cand;
+
+  // Count absorbed hits and vetoes
+  always_comb begin
+    events = '0;
+    events[int'(EV_ABSORBED)] = absorbed;
+    events[int'(EV_VETO)] = skip;
+  end
+
+endmodule
