@@ -434,8 +434,10 @@ Boxcar search
 
 Samples arrive DM by DM and in time order. For each DM trial the last 63
 samples of the previous block, with their flags, continue the series, so
-boxcars cross block boundaries. At start and at every restart this history is
-all flagged. The boxcar of width ``w`` in {1, 2, 4, 8, 16, 32, 64} ending at
+boxcars cross block boundaries. A block starts the stream when it is the first
+after reset or its first index is not 256 above the previous block's. At such
+a block every DM trial's history is flagged and its statistics in use are not
+valid. The boxcar of width ``w`` in {1, 2, 4, 8, 16, 32, 64} ending at
 sample *t* is ``B_w(t) = x(t) + ... + x(t - w + 1)``. It is valid when none of
 its samples is flagged.
 
@@ -468,7 +470,7 @@ At the end of the DM trial's block the next statistics are:
 * ``mu = sgn(S1) floor((256 |S1| + floor(n / 2)) / n)``;
 * ``var = floor(16 (n S2 - S1^2) / n^2)``;
 * ``sigma = floor(sqrt(4096 var))``;
-* valid when ``n >= BXS_MIN_COUNT`` and ``sigma > 0``. With a smaller count no
+* valid when ``n > 0``, ``n >= BXS_MIN_COUNT`` and ``sigma > 0``. With a smaller count no
   mean or sigma is formed.
 
 Clustering
@@ -477,7 +479,7 @@ Clustering
 Hits arrive in DM order and in time order within a DM, each with its DM
 trial, absolute time ``i`` (index of the last sample of its boxcar), width
 and S/N. A cluster keeps its DM range, time range, hit count and peak hit
-(the hit with the largest S/N, the earlier on a tie). At most 32 clusters are
+(the hit with the largest S/N, the first to arrive on a tie). At most 32 clusters are
 open. ``DELTA_DM`` and ``DELTA_T`` widen the ranges when hits are compared.
 
 For each hit of block *N* at index *I*:
@@ -496,11 +498,18 @@ whose time range reaches within ``DELTA_T`` of the block end
 (``time_high + DELTA_T >= I + 256``) is carried: it is not queued, and it
 opens again at the start of the next block's scan. Every other closing
 cluster enters the candidate queue (32 entries; more vetoes the block for
-overflow). A cluster is carried at most once.
+overflow). Clusters that close on the same record close in slot order. A
+cluster is carried at most once. When a block starts the stream, clusters
+carried into it are queued at the start of its scan with the carried flag and
+are not opened again, and its short list is empty.
 
 After the block's last DM, the block is released: its queued candidates, in
 the order they closed, or one veto record when the block is vetoed. A block
-is vetoed when its hit count exceeds ``STORM_LIMIT`` or for overflow. Each
+is vetoed when its hit count, absorbed hits included, exceeds ``STORM_LIMIT``
+or for overflow. The candidate fault flag is set when one of its hits, or any
+record of the releasing block, had ``fault`` set, and a veto record carries the
+block's fault. While the previous block is still releasing, clustering stalls
+rather than vetoes. Each
 veto is counted (``VETO``). The clusters queued in block *N* form the short
 list during block *N* + 1.
 
@@ -1024,5 +1033,9 @@ place in a cycle in which ``valid`` and ``ready`` are both high.
    * - ``hit``
      - ``kind`` HIT: a hit with ``dm``, ``time_offset`` (its time is
        ``block_index + time_offset``), ``width_code`` (log2 of the width) and
-       ``snr``. ``kind`` DM_END follows the hits of each DM trial, and
-       ``kind`` BLOCK_END follows the last DM_END of a block.
+       ``snr``. ``kind`` DM_END follows the hits of each DM trial and carries its
+       trial, and ``kind`` BLOCK_END follows the last DM_END of a block and
+       carries ``NUM_DMS - 1``. In both markers ``time_offset``,
+       ``width_code`` and ``snr`` are 0. Every record carries the
+       ``block_index`` of its block, and ``fault`` is its sample's fault bit
+       (for a marker, that of the trial's last sample).
