@@ -58,13 +58,15 @@ lint-verilator:
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL $(LINT_WAIVERS) -f $(SIM_LIST) \
 		--top-module chl_top $(foreach p,$(REDUCED),-G$(p))
 
+# Waived: a default arm under unique case keeps X out of simulation, and
+# casts that restate a width mark port and function boundaries
+SLANG_FLAGS := -Wextra -Wno-case-redundant-default -Wno-useless-cast -Werror -q
+
 lint-slang:
-	@echo "lint: slang, reduced and full size"
-	slang --top chl_top -f $(RTL_LIST) $(foreach p,$(REDUCED),-G $(p)) -Weverything \
-		--suppress-warnings rtl/chl_pkg.sv -Wno-unused-but-set-net -q
-	slang --top chl_top -f $(RTL_LIST) $(foreach p,$(FULL),-G $(p)) -Weverything \
-		--suppress-warnings rtl/chl_pkg.sv -Wno-unused-but-set-net -q
-	slang --top chl_top -f $(SIM_LIST) $(foreach p,$(REDUCED),-G $(p)) -q
+	@echo "lint: slang, reduced and full size, checkers bound"
+	slang --top chl_top -f $(RTL_LIST) $(foreach p,$(REDUCED),-G $(p)) $(SLANG_FLAGS)
+	slang --top chl_top -f $(RTL_LIST) $(foreach p,$(FULL),-G $(p)) $(SLANG_FLAGS)
+	slang --top chl_top -f $(SIM_LIST) $(foreach p,$(REDUCED),-G $(p)) $(SLANG_FLAGS)
 
 # ---------------------------------------------------------------- elab
 elab:
