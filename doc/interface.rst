@@ -643,7 +643,13 @@ read not yet returned are delivered as zero and flagged, and a write is
 acknowledged as failed. It is counted (``TIMEOUT``) and sets the fault
 ``TIMEOUT``. Its ID is quarantined until the late response arrives, which is
 then discarded. With every ID of a direction quarantined, new requests of that
-direction fail at once and set the fault ``QUARANTINE``.
+direction fail at once and set the fault ``QUARANTINE``. The time of a burst
+is counted from its address handshake, against the value ``MEM_TIMEOUT`` had
+at that handshake. A request that fails at once still completes burst by
+burst: each burst of a read is delivered as zero flagged beats, and each burst
+of a write takes its data beats from the client and is acknowledged as failed.
+No AXI transaction is issued for it. ``TIMEOUT`` and ``STRAY`` events raised by
+both directions in one cycle are counted over the following cycles.
 
 **Consequences of errors.** A failed time-major write makes stage 1 treat that
 tile's channels as zero. A failed stage-1 write poisons its block slot, and
