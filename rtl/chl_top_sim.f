@@ -1,0 +1,12 @@
+-f rtl/chl_top.f
+rtl/chk/chl_bxs_chk.sv
+rtl/chk/chl_clu_chk.sv
+rtl/chk/chl_csr_chk.sv
+rtl/chk/chl_ctt_chk.sv
+rtl/chk/chl_ingest_chk.sv
+rtl/chk/chl_mem_chk.sv
+rtl/chk/chl_norm_chk.sv
+rtl/chk/chl_out_chk.sv
+rtl/chk/chl_sb1_chk.sv
+rtl/chk/chl_sb2_chk.sv
+rtl/chk/chl_seq_chk.sv

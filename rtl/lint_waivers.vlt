@@ -1,0 +1,11 @@
+`verilator_config
+
+// Name observation interfaces as the specification does
+lint_off -rule VARHIDDEN -file "*rtl/chl_hit_if.sv" -match "*'hit'*"
+lint_off -rule VARHIDDEN -file "*rtl/chl_cand_if.sv" -match "*'cand'*"
+
+// Keep package constants that only the testbench or one size uses
+lint_off -rule UNUSEDPARAM -file "*rtl/chl_pkg.sv"
+
+// Use only the beat bits of the longest run a client asks for
+lint_off -rule UNUSEDSIGNAL -file "*rtl/chl_mem_rd_if.sv" -match "*'rsp_beat'*"
