@@ -1,0 +1,1897 @@
+// Chilwa-SPS reference model
+
+package chl_model_pkg;
+  import chl_pkg::*;
+
+  localparam longint unsigned BLOCK_MASK = 64'hFFFF_FFFF_FFFF_FF00;
+  localparam int GAIN_MAX = (1 << GAIN_W) - 1;
+  localparam int VAR_MAX = (1 << VAR_W) - 1;
+  localparam int WARM_FULL = 64;
+  localparam int RESEED_MIN = 16;
+  localparam int KURT_MIN_COUNT = 16;
+  localparam int MESSAGE_LIMIT = 20;
+
+  // Blocks back from a block that its masked-spectrum window can reach
+  localparam int MASK_REACH_BLOCKS = (DELAY1_MAX + DELAY2_MAX + 2 * BLOCK_SPECTRA - 1) / BLOCK_SPECTRA;
+
+  // Boxcar constants by width code
+  localparam int BOX_RT[NUM_WIDTHS] = '{4096, 5793, 8192, 11585, 16384, 23170, 32768};
+  localparam int BOX_IRT[NUM_WIDTHS] = '{65536, 46341, 32768, 23170, 16384, 11585, 8192};
+
+  // Arithmetic helpers
+
+  function automatic logic [15:0] crc16_byte(logic [15:0] crc, logic [7:0] value);
+    logic [15:0] next;
+    next = crc ^ {value, 8'h00};
+    for (int i = 0; i < 8; i++) begin
+      if (next[15]) next = (next << 1) ^ 16'h1021;
+      else next = next << 1;
+    end
+    return next;
+  endfunction
+
+  function automatic logic [15:0] header_crc(logic [63:0] beat0, logic [63:0] beat1);
+    logic [15:0] crc;
+    crc = 16'hFFFF;
+    for (int k = 0; k < 8; k++) crc = crc16_byte(crc, beat0[8*k+:8]);
+    for (int k = 0; k < 6; k++) crc = crc16_byte(crc, beat1[8*k+:8]);
+    return crc;
+  endfunction
+
+  function automatic longint unsigned isqrt(longint unsigned value);
+    longint unsigned result;
+    longint unsigned probe;
+    longint unsigned remainder;
+    result = 0;
+    remainder = value;
+    probe = 64'd1 << 62;
+    while (probe > remainder) probe = probe >> 2;
+    while (probe != 0) begin
+      if (remainder >= result + probe) begin
+        remainder = remainder - (result + probe);
+        result = (result >> 1) + probe;
+      end else begin
+        result = result >> 1;
+      end
+      probe = probe >> 2;
+    end
+    return result;
+  endfunction
+
+  // Keep the eight leading bits of v before the root, as the gain table does
+  function automatic int gain(longint unsigned variance);
+    longint unsigned top;
+    longint unsigned root;
+    int msb;
+    if (variance == 0) return GAIN_MAX;
+    msb = 63;
+    while (!variance[msb]) msb--;
+    top = variance;
+    if (msb >= 8) top = variance & ~((64'd1 << (msb - 7)) - 1);
+    root = isqrt((64'd1 << 40) / top);
+    if (root > GAIN_MAX) return GAIN_MAX;
+    return int'(root);
+  endfunction
+
+  function automatic int sat127(longint value);
+    if (value > 127) return 127;
+    if (value < -127) return -127;
+    return int'(value);
+  endfunction
+
+  function automatic longint floor_div(longint numerator, longint denominator);
+    longint quotient;
+    quotient = numerator / denominator;
+    if ((numerator % denominator != 0) && ((numerator < 0) != (denominator < 0)))
+      quotient = quotient - 1;
+    return quotient;
+  endfunction
+
+  function automatic longint asr(longint value, int shift);
+    return value >>> shift;
+  endfunction
+
+  function automatic longint wrap_signed(longint value, int width);
+    longint modulus;
+    longint result;
+    modulus = longint'(1) << width;
+    result  = value % modulus;
+    if (result < 0) result = result + modulus;
+    if (result >= (modulus >> 1)) result = result - modulus;
+    return result;
+  endfunction
+
+  // Configuration and tables
+
+  class chl_model_cfg;
+    int num_channels, num_coarse;
+    int beam_id, resync_limit, stale_limit, spectrum_period;
+    int alpha_shift, clip_sq, sat_level, seed_var, kurt_low, kurt_high, zero_dm_sq;
+    longint unsigned tm_base, s1_base, cand_base;
+    int tm_tiles, s1_blocks, cand_records;
+    int bxs_min_count, bxs_clip, out_frac, mask_frac, delta_dm, delta_t, storm_limit;
+    bit chmask[];
+    int k1[];
+    int k2[];
+    int dmc[];
+    int dmf[];
+    int thresh[7];
+    int table_errors;
+
+    function new(int num_channels, int num_coarse);
+      this.num_channels = num_channels;
+      this.num_coarse = num_coarse;
+
+      // Register reset values
+      beam_id = 0;
+      resync_limit = 1024;
+      stale_limit = 64;
+      spectrum_period = 0;
+      alpha_shift = 6;
+      clip_sq = 8'h40;
+      sat_level = 8'hFF;
+      seed_var = 25600;
+      kurt_low = 0;
+      kurt_high = 0;
+      zero_dm_sq = 0;
+      tm_base = 0;
+      s1_base = 0;
+      cand_base = 0;
+      tm_tiles = 64;
+      s1_blocks = 36;
+      cand_records = 16;
+      bxs_min_count = 8'h80;
+      bxs_clip = 8'h30;
+      out_frac = 8'h1A;
+      mask_frac = 8'h80;
+      delta_dm = 8;
+      delta_t = 8'h10;
+      storm_limit = 16'h1000;
+
+      chmask = new[num_channels];
+      k1 = new[num_channels];
+      k2 = new[num_channels / SUBBAND_CHANNELS];
+      dmc = new[num_coarse];
+      dmf = new[FINE_PER_COARSE * num_coarse];
+      foreach (thresh[w]) thresh[w] = 0;
+    endfunction
+
+    function int num_subbands();
+      return num_channels / SUBBAND_CHANNELS;
+    endfunction
+
+    function int num_dms();
+      return FINE_PER_COARSE * num_coarse;
+    endfunction
+
+    function int num_groups();
+      return num_channels / GROUP_CHANNELS;
+    endfunction
+
+    function void set_entry(int table_id, int entry, int value);
+      case (table_id)
+        TBL_CHMASK: if (entry < num_channels) chmask[entry] = value[0];
+        TBL_K1: if (entry < num_channels) k1[entry] = value & 16'hFFFF;
+        TBL_K2: if (entry < num_subbands()) k2[entry] = value & 16'hFFFF;
+        TBL_DMC: if (entry < num_coarse) dmc[entry] = value & 16'hFFFF;
+        TBL_DMF: if (entry < num_dms()) dmf[entry] = value & 16'hFFFF;
+        TBL_THRESH: if (entry < NUM_WIDTHS) thresh[entry] = value & 16'hFFFF;
+        default: begin
+          $display("model: ERROR table id %0d unknown", table_id);
+          table_errors++;
+        end
+      endcase
+    endfunction
+
+    function void load_tables(string path);
+      int fd;
+      int table_id;
+      int entry;
+      int value;
+      int lines;
+      string line;
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        $display("model: ERROR cannot open table file %s", path);
+        table_errors++;
+        return;
+      end
+      lines = 0;
+      while (!$feof(
+          fd
+      )) begin
+        line = "";
+        if ($fgets(line, fd) == 0) break;
+        if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+        if ($sscanf(line, "%d %d %h", table_id, entry, value) == 3) begin
+          set_entry(table_id, entry, value);
+          lines++;
+        end else begin
+          $display("model: ERROR table line not understood: %s", line);
+          table_errors++;
+        end
+      end
+      $fclose(fd);
+      $display("model: %0d table entries loaded from %s", lines, path);
+    endfunction
+
+    // Delays
+    function int delta1(int channel, int coarse);
+      longint unsigned product;
+      product = (longint'(dmc[coarse]) * longint'(k1[channel]) + 32768) >> 16;
+      if (product > DELAY1_MAX) return DELAY1_MAX;
+      return int'(product);
+    endfunction
+
+    function int raw_delta2(int subband, int dm);
+      longint unsigned product;
+      product = (longint'(dmf[dm]) * longint'(k2[subband]) + 32768) >> 16;
+      if (product > DELAY2_MAX) return DELAY2_MAX;
+      return int'(product);
+    endfunction
+
+    function int delta2(int subband, int dm);
+      int top;
+      int low;
+      int value;
+      top   = raw_delta2(subband, (dm / FINE_PER_COARSE) * FINE_PER_COARSE + FINE_PER_COARSE - 1);
+      low   = top - SPREAD_MAX;
+      value = raw_delta2(subband, dm);
+      if (value < low) value = low;
+      if (value > top) value = top;
+      return value;
+    endfunction
+  endclass
+
+  // Internal records
+
+  class chl_spectrum;
+    longint unsigned index;
+    bit fill;
+    bit restart;
+    byte unsigned samples[];
+    bit group_present[];
+    bit group_invalid[];
+
+    function new(longint unsigned index, int num_channels);
+      this.index = index;
+      samples = new[num_channels];
+      group_present = new[num_channels / GROUP_CHANNELS];
+      group_invalid = new[num_channels / GROUP_CHANNELS];
+    endfunction
+
+    function bit any_present();
+      foreach (group_present[g]) if (group_present[g]) return 1;
+      return 0;
+    endfunction
+
+    function bit all_present();
+      foreach (group_present[g]) if (!group_present[g]) return 0;
+      return 1;
+    endfunction
+  endclass
+
+  class chl_tile;
+    longint unsigned number;
+    longint unsigned index;
+    byte unsigned data[];  // channel * 32 + spectrum
+    bit seen[];
+    int unseen;
+    bit failed;
+    bit spectrum_mask[TILE_SPECTRA];
+
+    function new(longint unsigned number, longint unsigned index, int num_channels);
+      this.number = number;
+      this.index = index;
+      data = new[num_channels * TILE_SPECTRA];
+      seen = new[num_channels];
+      unseen = num_channels;
+      failed = 0;
+    endfunction
+  endclass
+
+  class chl_block;
+    longint unsigned number;
+    longint unsigned index;
+    longint unsigned history_start;
+    bit restart;
+    chl_tile tiles[TILES_PER_BLOCK];
+    bit spectrum_mask[BLOCK_SPECTRA];
+
+    // Stage 1
+    bit s1_done;
+    shortint s1[MAX_COARSE * MAX_SUBBANDS * BLOCK_SPECTRA];  // (d * subbands + s) * 256 + t
+    bit s1_seen[];  // per stream beat
+    int s1_unseen;
+    bit s1_failed[];  // per stream
+
+    // Stage 2 and search
+    bit dd_done;
+    int dd_value[];  // dm * 256 + t
+    bit dd_flag[];
+    int dd_received;
+    bit fault;
+    bit searched;
+    hit_t hits[$];
+    int hit_count;
+
+    function new(longint unsigned number, longint unsigned index);
+      this.number = number;
+      this.index  = index;
+    endfunction
+  endclass
+
+  class chl_cluster;
+    int dm_low, dm_high;
+    longint time_low, time_high;
+    int count;
+    bit carried;
+    int peak_dm;
+    longint peak_time;
+    int peak_code;
+    int peak_snr;
+
+    function new(int dm, longint hit_time, int code, int snr);
+      dm_low = dm;
+      dm_high = dm;
+      time_low = hit_time;
+      time_high = hit_time;
+      count = 1;
+      carried = 0;
+      peak_dm = dm;
+      peak_time = hit_time;
+      peak_code = code;
+      peak_snr = snr;
+    endfunction
+
+    function bit contains(int dm, longint hit_time, int delta_dm, int delta_t);
+      return (dm >= dm_low - delta_dm) && (dm <= dm_high + delta_dm) &&
+             (hit_time >= time_low - delta_t) && (hit_time <= time_high + delta_t);
+    endfunction
+
+    // Keep the earlier peak on a tie in S/N
+    function void add(int dm, longint hit_time, int code, int snr);
+      if (dm < dm_low) dm_low = dm;
+      if (dm > dm_high) dm_high = dm;
+      if (hit_time < time_low) time_low = hit_time;
+      if (hit_time > time_high) time_high = hit_time;
+      if (count < 16'hFFFF) count++;
+      if (snr > peak_snr || (snr == peak_snr && hit_time < peak_time)) begin
+        peak_dm   = dm;
+        peak_time = hit_time;
+        peak_code = code;
+        peak_snr  = snr;
+      end
+    endfunction
+  endclass
+
+  // Build a 32-byte record
+  function automatic logic [255:0] make_record(
+      longint unsigned peak_index, int dm, int width, int flags, int snr, int hits, int dm_low,
+      int dm_high, int time_low, int time_high, longint unsigned seq_number);
+    cand_record_t record;
+    record = '0;
+    record.peak_index = peak_index;
+    record.dm = 16'(dm);
+    record.width = 8'(width);
+    record.flags = 8'(flags);
+    record.snr = 16'(snr);
+    record.hits = 16'(hits);
+    record.dm_low = 16'(dm_low);
+    record.dm_high = 16'(dm_high);
+    record.time_low = 16'(time_low);
+    record.time_high = 16'(time_high);
+    record.sequence_number = 32'(seq_number);
+    return record;
+  endfunction
+
+  // Boxcar search
+
+  class chl_bxs_model;
+    int num_dms;
+    longint mu[];
+    longint sigma[];
+    bit valid[];
+    bit clip_off_next[];
+    int tail_value[][];
+    bit tail_flag[][];
+
+    function new(int num_dms);
+      this.num_dms = num_dms;
+      mu = new[num_dms];
+      sigma = new[num_dms];
+      valid = new[num_dms];
+      clip_off_next = new[num_dms];
+      tail_value = new[num_dms];
+      tail_flag = new[num_dms];
+      foreach (tail_value[d]) begin
+        tail_value[d] = new[MAX_WIDTH - 1];
+        tail_flag[d]  = new[MAX_WIDTH - 1];
+      end
+      restart();
+    endfunction
+
+    // Flag the whole history, as at start and restart
+    function void restart();
+      for (int d = 0; d < num_dms; d++) begin
+        for (int k = 0; k < MAX_WIDTH - 1; k++) begin
+          tail_flag[d][k]  = 1;
+          tail_value[d][k] = 0;
+        end
+      end
+    endfunction
+
+    // Search one DM trial of one block and form the next statistics
+    function void search_dm(int dm, ref int value[], ref bit flag[], input int offset,
+                            int thresh[7], int min_count, int bxs_clip, int out_frac,
+                            longint unsigned block_index, bit fault, ref hit_t hits[$]);
+      int series_value[MAX_WIDTH - 1 + BLOCK_SPECTRA];
+      bit series_flag[MAX_WIDTH - 1 + BLOCK_SPECTRA];
+      longint prefix[MAX_WIDTH + BLOCK_SPECTRA];
+      int flagged_prefix[MAX_WIDTH + BLOCK_SPECTRA];
+      longint n, n_out, sum1, sum2;
+      bit clip_off;
+      longint div_w[NUM_WIDTHS];
+      longint th_w[NUM_WIDTHS];
+      int history;
+      history = MAX_WIDTH - 1;
+
+      // Join the history and the block
+      for (int k = 0; k < history; k++) begin
+        series_value[k] = tail_value[dm][k];
+        series_flag[k]  = tail_flag[dm][k];
+      end
+      for (int t = 0; t < BLOCK_SPECTRA; t++) begin
+        series_value[history+t] = value[offset+t];
+        series_flag[history+t]  = flag[offset+t];
+      end
+      prefix[0] = 0;
+      flagged_prefix[0] = 0;
+      for (int k = 0; k < history + BLOCK_SPECTRA; k++) begin
+        prefix[k+1] = prefix[k] + series_value[k];
+        flagged_prefix[k+1] = flagged_prefix[k] + series_flag[k];
+      end
+
+      // Thresholds from the statistics in use
+      for (int w = 0; w < NUM_WIDTHS; w++) begin
+        div_w[w] = (sigma[dm] * BOX_RT[w]) / 4096;
+        th_w[w]  = (longint'(1) << w) * mu[dm] + (longint'(thresh[w]) * div_w[w]) / 256;
+      end
+
+      clip_off = !valid[dm] || clip_off_next[dm];
+      n = 0;
+      n_out = 0;
+      sum1 = 0;
+      sum2 = 0;
+
+      for (int t = 0; t < BLOCK_SPECTRA; t++) begin
+        int position;
+        int best;
+        longint best_score;
+        position = history + t;
+
+        // Find the hit of this sample
+        best = -1;
+        best_score = 0;
+        if (valid[dm]) begin
+          for (int w = 0; w < NUM_WIDTHS; w++) begin
+            int width;
+            longint box;
+            longint score;
+            width = 1 << w;
+            if (flagged_prefix[position+1] - flagged_prefix[position+1-width] != 0) continue;
+            box = prefix[position+1] - prefix[position+1-width];
+            if (256 * box <= th_w[w]) continue;
+            score = (256 * box - width * mu[dm]) * BOX_IRT[w];
+            if (best < 0 || score > best_score) begin
+              best = w;
+              best_score = score;
+            end
+          end
+        end
+        if (best >= 0) begin
+          hit_t   hit;
+          longint box;
+          longint snr;
+          box = prefix[position+1] - prefix[position+1-(1<<best)];
+          snr = ((256 * box - (longint'(1) << best) * mu[dm]) * 256) / div_w[best];
+          if (snr > 65535) snr = 65535;
+          hit = '0;
+          hit.kind = HIT_HIT;
+          hit.dm = DM_W'(dm);
+          hit.time_offset = BLOCK_W'(t);
+          hit.width_code = WIDTH_CODE_W'(best);
+          hit.snr = SNR_W'(snr);
+          hit.block_index = block_index;
+          hit.fault = fault;
+          hits.push_back(hit);
+        end
+
+        // Accumulate the next statistics
+        if (!series_flag[position]) begin
+          longint x;
+          longint distance;
+          x = series_value[position];
+          distance = 256 * x - mu[dm];
+          if (distance < 0) distance = -distance;
+          if (clip_off || 16 * distance <= longint'(bxs_clip) * sigma[dm]) begin
+            n++;
+            sum1 += x;
+            sum2 += x * x;
+          end else begin
+            n_out++;
+          end
+        end
+      end
+
+      // Form the statistics for the next block
+      clip_off_next[dm] = (256 * n_out > longint'(out_frac) * (n + n_out));
+      if (n > 0 && n >= min_count) begin
+        longint magnitude;
+        longint variance;
+        magnitude = sum1 < 0 ? -sum1 : sum1;
+        mu[dm] = (256 * magnitude + n / 2) / n;
+        if (sum1 < 0) mu[dm] = -mu[dm];
+        variance  = (16 * (n * sum2 - sum1 * sum1)) / (n * n);
+        sigma[dm] = longint'(isqrt(longint'(4096) * variance));
+        valid[dm] = sigma[dm] > 0;
+      end else begin
+        valid[dm] = 0;
+      end
+
+      // Keep the tail for the next block
+      for (int k = 0; k < history; k++) begin
+        tail_value[dm][k] = series_value[BLOCK_SPECTRA+k];
+        tail_flag[dm][k]  = series_flag[BLOCK_SPECTRA+k];
+      end
+    endfunction
+  endclass
+
+  // Clustering
+
+  class chl_clu_model;
+    int delta_dm, delta_t, storm_limit;
+    chl_cluster open_slot[MAX_CLUSTERS];
+    chl_cluster carried[$];
+    chl_cluster short_list[$];
+    chl_cluster queue[$];
+    chl_cluster queued_now[$];
+    longint unsigned block_index;
+    int block_hits;
+    int absorbed;
+    bit overflow;
+    bit in_block;
+
+    function new(int delta_dm, int delta_t, int storm_limit);
+      this.delta_dm = delta_dm;
+      this.delta_t = delta_t;
+      this.storm_limit = storm_limit;
+      in_block = 0;
+      absorbed = 0;
+    endfunction
+
+    function void start_block(longint unsigned index);
+      int slot;
+      block_index = index;
+      block_hits = 0;
+      overflow = 0;
+      queue.delete();
+      queued_now.delete();
+      foreach (open_slot[k]) open_slot[k] = null;
+      slot = 0;
+      foreach (carried[k]) begin
+        open_slot[slot] = carried[k];
+        slot++;
+      end
+      carried.delete();
+      in_block = 1;
+    endfunction
+
+    function void close(int slot);
+      chl_cluster cluster;
+      cluster = open_slot[slot];
+      open_slot[slot] = null;
+      if (!cluster.carried && cluster.time_high + delta_t >= longint'(block_index) + BLOCK_SPECTRA)
+      begin
+        cluster.carried = 1;
+        carried.push_back(cluster);
+        return;
+      end
+      queued_now.push_back(cluster);
+      if (queue.size() < CAND_QUEUE_DEPTH) queue.push_back(cluster);
+      else overflow = 1;
+    endfunction
+
+    function void hit(int dm, longint hit_time, int code, int snr);
+      int free_slot;
+      block_hits++;
+      foreach (open_slot[k]) begin
+        if (open_slot[k] != null && open_slot[k].contains(dm, hit_time, delta_dm, delta_t)) begin
+          open_slot[k].add(dm, hit_time, code, snr);
+          return;
+        end
+      end
+      foreach (short_list[k]) begin
+        if (short_list[k].contains(dm, hit_time, delta_dm, delta_t)) begin
+          absorbed++;
+          return;
+        end
+      end
+      free_slot = -1;
+      foreach (open_slot[k]) begin
+        if (open_slot[k] == null) begin
+          free_slot = k;
+          break;
+        end
+      end
+      if (free_slot < 0) overflow = 1;
+      else open_slot[free_slot] = new(dm, hit_time, code, snr);
+    endfunction
+
+    function void dm_end(int dm);
+      foreach (open_slot[k]) begin
+        if (open_slot[k] != null && dm > open_slot[k].dm_high + delta_dm) close(k);
+      end
+    endfunction
+
+    // Close the scan and return the block's records in release order
+    function void block_end(bit fault, ref longint unsigned seq_number,
+                            ref logic [255:0] records[$]);
+      bit storm;
+      int flags;
+      foreach (open_slot[k]) if (open_slot[k] != null) close(k);
+      storm = block_hits > storm_limit;
+      if (storm || overflow) begin
+        flags = (1 << CAND_FLAG_VETO) | (int'(fault) << CAND_FLAG_FAULT) |
+                (int'(storm) << CAND_FLAG_STORM) | (int'(overflow) << CAND_FLAG_OVERFLOW);
+        records.push_back(make_record(
+                          block_index,
+                          0,
+                          0,
+                          flags,
+                          0,
+                          block_hits > 16'hFFFF ? 16'hFFFF : block_hits,
+                          0,
+                          0,
+                          0,
+                          0,
+                          seq_number
+                          ));
+        seq_number++;
+      end else begin
+        foreach (queue[k]) begin
+          chl_cluster c;
+          c = queue[k];
+          flags = (int'(c.carried) << CAND_FLAG_CARRIED) | (int'(fault) << CAND_FLAG_FAULT);
+          records.push_back(make_record(
+                            c.peak_time,
+                            c.peak_dm,
+                            1 << c.peak_code,
+                            flags,
+                            c.peak_snr,
+                            c.count,
+                            c.dm_low,
+                            c.dm_high,
+                            int'(c.time_low - c.peak_time),
+                            int'(c.time_high - c.peak_time),
+                            seq_number
+                            ));
+          seq_number++;
+        end
+      end
+      short_list = queued_now;
+      queued_now.delete();
+      in_block = 0;
+    endfunction
+  endclass
+
+  // Reference model
+
+  class chl_ref_model;
+    int checks, errors;
+    chl_model_cfg cfg;
+
+    // Event counts, by counter name
+    longint unsigned count[string];
+
+    // Ingest
+    bit enabled;
+    bit started;
+    bit restart_pending;
+    bit flushed;
+    longint unsigned head;
+    longint unsigned newest;
+    longint unsigned history_start;
+    int stale_run;
+    chl_spectrum window[longint unsigned];
+
+    // Normalizer
+    int mean[];
+    int variance[];
+    int gain_now[];
+    int warm[];
+    bit seeded[];
+    int tile_k[];
+    longint tile_s2[];
+    longint tile_s4[];
+    int tile_clipped[];
+    byte tile_value[];  // spectrum * channels + channel
+    bit tile_spectrum_mask[TILE_SPECTRA];
+    bit tile_restart;
+    longint unsigned tile_index;
+    int tile_fill;
+    longint unsigned tiles_made;
+    longint unsigned released;
+    longint unsigned last_released;
+    bit any_released;
+
+    // Stage-1 input, kept fixed in size for simulation speed
+    int series[MAX_CHANNELS * (S1_HISTORY_BLOCKS + 1) * BLOCK_SPECTRA];
+
+    // Blocks and checks
+    chl_block blocks[longint unsigned];
+    longint unsigned blocks_made;
+    chl_block open_block;
+    chl_tile tm_pending[$];
+    chl_block s1_pending[$];
+    longint unsigned dd_block_number;
+    int dd_position;
+    bit dd_started;
+    longint unsigned search_number;
+    hit_t hw_hits[$];
+    hit_t model_hits[$];
+
+    // Search, clustering and records
+    chl_bxs_model bxs;
+    chl_clu_model clu;
+    longint unsigned next_sequence;
+    logic [255:0] expected_record[longint unsigned];
+    longint unsigned records_expected;
+    longint unsigned next_written;
+    longint unsigned written_count;
+    longint unsigned ring_full_drops;
+    bit written_error[longint unsigned];
+    int cand_slot[longint unsigned];
+    longint unsigned host_reads;
+    longint unsigned next_trigger;
+    longint unsigned trigger_drops;
+    longint unsigned next_host;
+    int messages[string];
+    int bad_tiles[longint unsigned];
+
+    function new(chl_model_cfg cfg);
+      int channels;
+      this.cfg = cfg;
+      channels = cfg.num_channels;
+      checks = 1;
+      errors = cfg.table_errors > 0;
+      enabled = 0;
+      started = 0;
+      flushed = 0;
+      mean = new[channels];
+      variance = new[channels];
+      gain_now = new[channels];
+      warm = new[channels];
+      seeded = new[channels];
+      tile_k = new[channels];
+      tile_s2 = new[channels];
+      tile_s4 = new[channels];
+      tile_clipped = new[channels];
+      tile_value = new[channels * TILE_SPECTRA];
+      tile_fill = 0;
+      tiles_made = 0;
+      released = 0;
+      any_released = 0;
+      blocks_made = 0;
+      open_block = null;
+      dd_block_number = 0;
+      dd_position = 0;
+      dd_started = 0;
+      search_number = 0;
+      bxs = new(cfg.num_dms());
+      clu = new(cfg.delta_dm, cfg.delta_t, cfg.storm_limit);
+      next_sequence = 0;
+      records_expected = 0;
+      next_written = 0;
+      written_count = 0;
+      ring_full_drops = 0;
+      host_reads = 0;
+      next_trigger = 0;
+      trigger_drops = 0;
+      next_host = 0;
+    endfunction
+
+    function void bump(string name, longint unsigned amount = 1);
+      if (!count.exists(name)) count[name] = 0;
+      count[name] += amount;
+    endfunction
+
+    function longint unsigned counter(string name);
+      if (!count.exists(name)) return 0;
+      return count[name];
+    endfunction
+
+    function bit pass(bit ok);
+      checks++;
+      return ok;
+    endfunction
+
+    function void reject(string what, string detail);
+      checks++;
+      fail(what, detail);
+    endfunction
+
+    function void fail(string what, string detail);
+      errors++;
+      if (!messages.exists(what)) messages[what] = 0;
+      messages[what]++;
+      if (messages[what] <= MESSAGE_LIMIT) $display("model: MISMATCH %s %s", what, detail);
+      if (messages[what] == MESSAGE_LIMIT)
+        $display("model: further %s mismatches are counted only", what);
+    endfunction
+
+    // Control
+
+    function void enable();
+      foreach (seeded[c]) seeded[c] = 0;
+      enabled   = 1;
+      started   = 0;
+      stale_run = 0;
+      window.delete();
+    endfunction
+
+    function void disable_stream();
+      if (started) complete_block();
+      enabled = 0;
+      started = 0;
+      flushed = 1;
+    endfunction
+
+    // Ingest
+
+    function void packet(logic [63:0] beats[$]);
+      logic [47:0] index48;
+      logic [47:0] distance48;
+      longint diff;
+      longint unsigned index;
+      int first;
+      int channels;
+      int groups;
+      bit invalid;
+      bit duplicate;
+      chl_spectrum spectrum;
+
+      if (!enabled) return;
+
+      // Check the header
+      if (beats.size() < 2) begin
+        bump("LENGTH_ERROR");
+        return;
+      end
+      if (header_crc(beats[0], beats[1]) != beats[1][63:48]) begin
+        bump("CRC_ERROR");
+        return;
+      end
+      if (beats[0][63:48] != 16'(cfg.beam_id)) begin
+        bump("BEAM_ERROR");
+        return;
+      end
+      first = beats[1][15:0];
+      channels = beats[1][31:16];
+      invalid = beats[1][32];
+      if (first % GROUP_CHANNELS != 0 || channels % GROUP_CHANNELS != 0 || channels == 0 ||
+          first + channels > cfg.num_channels) begin
+        bump("RANGE_ERROR");
+        return;
+      end
+      if (beats.size() != 2 + channels / GROUP_CHANNELS) begin
+        bump("LENGTH_ERROR");
+        return;
+      end
+      index48 = beats[0][47:0];
+
+      // Start the stream at the packet's block
+      if (!started) begin
+        start_stream({16'h0, index48});
+      end
+
+      distance48 = index48 - head[47:0];
+      diff = {{16{distance48[47]}}, distance48};
+      index = head + diff;
+
+      // Stale packets, and a restart after too many in a row
+      if (diff < 0) begin
+        bump("STALE");
+        stale_run++;
+        if (stale_run > cfg.stale_limit) begin
+          restart_stream(index);
+          diff = index - head;
+        end else begin
+          return;
+        end
+      end else if (diff >= cfg.resync_limit) begin
+        restart_stream(index);
+        diff = index - head;
+      end
+      stale_run = 0;
+
+      // Move the window up to the packet
+      if (index > newest) newest = index;
+      release_ready();
+
+      // Admit unless a group is already present
+      if (!window.exists(index)) window[index] = new(index, cfg.num_channels);
+      spectrum = window[index];
+      groups = channels / GROUP_CHANNELS;
+      duplicate = 0;
+      for (int g = 0; g < groups; g++) begin
+        if (spectrum.group_present[first/GROUP_CHANNELS+g]) duplicate = 1;
+      end
+      if (duplicate) begin
+        bump("DUPLICATE");
+        if (!spectrum.any_present()) window.delete(index);
+        return;
+      end
+      bump("PACKETS");
+      for (int g = 0; g < groups; g++) begin
+        int group;
+        group = first / GROUP_CHANNELS + g;
+        spectrum.group_present[group] = 1;
+        spectrum.group_invalid[group] = invalid;
+        for (int j = 0; j < GROUP_CHANNELS; j++) begin
+          spectrum.samples[group*GROUP_CHANNELS+j] = beats[2+g][8*j+:8];
+        end
+      end
+      release_ready();
+    endfunction
+
+    function void start_stream(longint unsigned index);
+      started = 1;
+      head = index & BLOCK_MASK;
+      newest = head;
+      history_start = head;
+      restart_pending = 1;
+      stale_run = 0;
+      window.delete();
+    endfunction
+
+    function void restart_stream(longint unsigned index);
+      bump("RESYNC");
+      complete_block();
+      start_stream(index);
+    endfunction
+
+    // Finish the block in progress with its data and fills
+    function void complete_block();
+      bit pending;
+      pending = (head % BLOCK_SPECTRA != 0);
+      foreach (window[i]) if ((i & BLOCK_MASK) == (head & BLOCK_MASK)) pending = 1;
+      if (pending) begin
+        do release_head(); while (head % BLOCK_SPECTRA != 0);
+      end
+      window.delete();
+    endfunction
+
+    function void release_ready();
+      forever begin
+        if (window.exists(head) && window[head].all_present()) release_head();
+        else if (newest >= head + REORDER_DEPTH) release_head();
+        else break;
+      end
+    endfunction
+
+    // Raise the newest index by one, as the pacing clock does
+    function bit pace();
+      if (!started || cfg.spectrum_period == 0) return 0;
+      if (newest < head + REORDER_DEPTH) newest = head + REORDER_DEPTH;
+      else newest++;
+      release_ready();
+      return 1;
+    endfunction
+
+    function void release_head();
+      chl_spectrum spectrum;
+      if (window.exists(head)) begin
+        spectrum = window[head];
+        window.delete(head);
+      end else begin
+        spectrum = new(head, cfg.num_channels);
+      end
+      spectrum.fill = !spectrum.any_present();
+      if (spectrum.fill) bump("MISSING");
+      else if (!spectrum.all_present()) bump("INCOMPLETE");
+      spectrum.restart = restart_pending;
+      restart_pending  = 0;
+
+      // Every index once and in order, except across a restart
+      if (any_released && !spectrum.restart && spectrum.index != last_released + 1)
+        $display("model: ERROR release order %0d after %0d", spectrum.index, last_released);
+      last_released = spectrum.index;
+      any_released  = 1;
+      released++;
+      head++;
+      normalize(spectrum);
+    endfunction
+
+    // Normalizer
+
+    function void normalize(chl_spectrum spectrum);
+      int position;
+      longint zero_dm_sum;
+      int zero_dm_count;
+      bit spectrum_masked;
+      int channels;
+      channels = cfg.num_channels;
+      position = spectrum.index % TILE_SPECTRA;
+      if (position == 0) begin
+        tile_index   = spectrum.index;
+        tile_restart = spectrum.restart;
+        foreach (tile_k[c]) begin
+          tile_k[c] = 0;
+          tile_s2[c] = 0;
+          tile_s4[c] = 0;
+          tile_clipped[c] = 0;
+        end
+      end
+      zero_dm_sum   = 0;
+      zero_dm_count = 0;
+
+      for (int c = 0; c < channels; c++) begin
+        int x;
+        int group;
+        bit flagged;
+        int n;
+        group = c / GROUP_CHANNELS;
+        x = spectrum.samples[c];
+        n = 0;
+        flagged = !spectrum.group_present[group] || spectrum.group_invalid[group] || cfg.chmask[c];
+        if (!flagged && x >= cfg.sat_level) begin
+          flagged = 1;
+          bump("SATURATED");
+        end
+        if (!flagged) begin
+          if (!seeded[c]) begin
+            mean[c] = 256 * x;
+            variance[c] = cfg.seed_var;
+            gain_now[c] = gain(cfg.seed_var);
+            warm[c] = 1;
+            seeded[c] = 1;
+          end else begin
+            longint d;
+            longint r;
+            longint v_next;
+            bit clipped;
+            d = 256 * x - mean[c];
+            clipped = (warm[c] == WARM_FULL) &&
+                      (4 * d * d > longint'(cfg.clip_sq) * variance[c] * 256);
+            r = sat127(asr(d * gain_now[c] + (1 << 19), 20));
+            tile_k[c]++;
+            tile_s2[c] += r * r;
+            tile_s4[c] += r * r * r * r;
+            zero_dm_count++;
+            if (clipped) begin
+              bump("CLIPPED");
+              tile_clipped[c]++;
+            end else begin
+              n = int'(r);
+              mean[c] = int'(mean[c] + asr(d, cfg.alpha_shift));
+              v_next = variance[c] + asr(((d * d) >> 8) - variance[c], cfg.alpha_shift);
+              if (v_next < 0) v_next = 0;
+              if (v_next > VAR_MAX) v_next = VAR_MAX;
+              variance[c] = int'(v_next);
+              gain_now[c] = gain(v_next);
+              if (warm[c] < WARM_FULL) warm[c]++;
+            end
+          end
+        end
+        zero_dm_sum += n;
+        tile_value[position*channels+c] = byte'(n);
+      end
+
+      // Zero-DM test
+      spectrum_masked = spectrum.fill;
+      if (cfg.zero_dm_sq != 0 && zero_dm_sum > 0 &&
+          4 * zero_dm_sum * zero_dm_sum > longint'(cfg.zero_dm_sq) * zero_dm_count * 256) begin
+        spectrum_masked = 1;
+        bump("ZERO_DM");
+      end
+      tile_spectrum_mask[position] = spectrum_masked;
+
+      if (position == TILE_SPECTRA - 1) finish_tile();
+    endfunction
+
+    function void finish_tile();
+      chl_tile tile;
+      int channels;
+      channels = cfg.num_channels;
+      tile = new(tiles_made, tile_index, channels);
+      tiles_made++;
+      tile.spectrum_mask = tile_spectrum_mask;
+
+      for (int c = 0; c < channels; c++) begin
+        bit channel_masked;
+        longint moment;
+        longint spread;
+        moment = 16 * longint'(tile_k[c]) * tile_s4[c];
+        spread = tile_s2[c] * tile_s2[c];
+        channel_masked = (tile_k[c] < KURT_MIN_COUNT) ||
+                         (cfg.kurt_high != 0 && moment > cfg.kurt_high * spread) ||
+                         (moment < cfg.kurt_low * spread);
+        if (channel_masked) bump("KURTOSIS");
+        for (int s = 0; s < TILE_SPECTRA; s++) begin
+          byte unsigned sample;
+          sample = byte'(tile_value[s*channels+c]);
+          if (channel_masked || tile_spectrum_mask[s]) sample = 0;
+          tile.data[c*TILE_SPECTRA+s] = sample;
+        end
+
+        // Reseed a channel whose every sample of the tile was clipped
+        if (seeded[c] && tile_k[c] >= RESEED_MIN && tile_clipped[c] == tile_k[c]) begin
+          seeded[c] = 0;
+          bump("RESEED");
+        end
+      end
+      tm_pending.push_back(tile);
+
+      // Collect tiles into blocks
+      if (tile_index % BLOCK_SPECTRA == 0) begin
+        open_block = new(blocks_made, tile_index);
+        open_block.restart = tile_restart;
+        open_block.history_start = history_start;
+      end
+      if (open_block == null) begin
+        $display("model: ERROR tile %0d outside a block", tile_index);
+        return;
+      end
+      open_block.tiles[(tile_index%BLOCK_SPECTRA)/TILE_SPECTRA] = tile;
+      for (int s = 0; s < TILE_SPECTRA; s++) begin
+        open_block.spectrum_mask[tile_index%BLOCK_SPECTRA+s] = tile_spectrum_mask[s];
+      end
+      if ((tile_index % BLOCK_SPECTRA) / TILE_SPECTRA == TILES_PER_BLOCK - 1) begin
+        blocks[open_block.number] = open_block;
+        blocks_made++;
+        s1_pending.push_back(open_block);
+        open_block = null;
+        prune();
+      end
+    endfunction
+
+    // Drop data that no stage reads again
+    function void prune();
+      longint unsigned old[$];
+      foreach (blocks[n]) if (n + MASK_REACH_BLOCKS + 2 < dd_block_number) old.push_back(n);
+      foreach (old[k]) blocks.delete(old[k]);
+    endfunction
+
+    // Stage 1
+    // Block of the stream that starts at an index, or null
+    function chl_block block_at(chl_block block, longint unsigned index);
+      longint unsigned back;
+      if (index > block.index) return null;
+      back = (block.index - index) / BLOCK_SPECTRA;
+      if (back > block.number) return null;
+      if (!blocks.exists(block.number - back)) return null;
+      if (blocks[block.number-back].index != index) return null;
+      return blocks[block.number-back];
+    endfunction
+
+    function void stage1(chl_block block);
+      int subbands;
+      int coarse;
+      int channels;
+      int series_length;
+      int sums[BLOCK_SPECTRA];
+      if (block.s1_done) return;
+      subbands = cfg.num_subbands();
+      coarse = cfg.num_coarse;
+      channels = cfg.num_channels;
+      series_length = (S1_HISTORY_BLOCKS + 1) * BLOCK_SPECTRA;
+
+      // Gather each channel's series of blocks N-2 to N
+      for (int k = 0; k < channels * series_length; k++) series[k] = 0;
+      for (int b = 0; b <= S1_HISTORY_BLOCKS; b++) begin
+        chl_block source;
+        longint unsigned start;
+        start = block.index - (S1_HISTORY_BLOCKS - b) * BLOCK_SPECTRA;
+        if (block.index < (S1_HISTORY_BLOCKS - b) * BLOCK_SPECTRA) continue;
+        if (start + BLOCK_SPECTRA <= block.history_start) continue;
+        source = block_at(block, start);
+        if (source == null) continue;
+        for (int k = 0; k < TILES_PER_BLOCK; k++) begin
+          chl_tile tile;
+          tile = source.tiles[k];
+          if (tile.failed) continue;
+          for (int c = 0; c < channels; c++) begin
+            for (int s = 0; s < TILE_SPECTRA; s++) begin
+              longint unsigned sample_index;
+              sample_index = start + k * TILE_SPECTRA + s;
+              if (sample_index < block.history_start) continue;
+              series[c*series_length+b*BLOCK_SPECTRA+k*TILE_SPECTRA+s] =
+                  int'($signed(tile.data[c*TILE_SPECTRA+s]));
+            end
+          end
+        end
+      end
+
+      // Sum each subband at each coarse delay
+      for (int d = 0; d < coarse; d++) begin
+        for (int s = 0; s < subbands; s++) begin
+          foreach (sums[t]) sums[t] = 0;
+          for (int j = 0; j < SUBBAND_CHANNELS; j++) begin
+            int c;
+            int base;
+            c = s * SUBBAND_CHANNELS + j;
+            base = c * series_length + S1_HISTORY_BLOCKS * BLOCK_SPECTRA - cfg.delta1(c, d);
+            for (int t = 0; t < BLOCK_SPECTRA; t++) sums[t] += series[base+t];
+          end
+          for (int t = 0; t < BLOCK_SPECTRA; t++) begin
+            block.s1[(d*subbands+s)*BLOCK_SPECTRA+t] = shortint'(sums[t]);
+          end
+        end
+      end
+      block.s1_seen   = new[coarse * subbands * (BLOCK_SPECTRA / 16)];
+      block.s1_unseen = coarse * subbands * (BLOCK_SPECTRA / 16);
+      block.s1_failed = new[coarse * subbands];
+      block.s1_done   = 1;
+    endfunction
+
+    // Stage 2
+
+    function void stage2(chl_block block);
+      int subbands;
+      int dms;
+      int delays[];
+      bit group_poisoned[];
+      chl_block source[MASK_REACH_BLOCKS + 1];
+      longint unsigned history;
+      int mask_prefix[];
+      int mask_length;
+      longint mask_origin;
+      if (block.dd_done) return;
+      subbands = cfg.num_subbands();
+      dms = cfg.num_dms();
+      history = block.history_start;
+
+      // Stage-1 blocks within reach
+      for (int b = 0; b <= MASK_REACH_BLOCKS; b++) begin
+        source[b] = null;
+        if (block.index >= longint'(b) * BLOCK_SPECTRA)
+          source[b] = block_at(block, block.index - b * BLOCK_SPECTRA);
+        if (source[b] != null && b <= S2_REACH_BLOCKS) stage1(source[b]);
+      end
+
+      // Masked spectra, as a running count
+      mask_length = (MASK_REACH_BLOCKS + 1) * BLOCK_SPECTRA;
+      mask_origin = longint'(block.index) + BLOCK_SPECTRA - mask_length;
+      mask_prefix = new[mask_length + 1];
+      mask_prefix[0] = 0;
+      for (int k = 0; k < mask_length; k++) begin
+        int b;
+        bit masked;
+        b = MASK_REACH_BLOCKS - k / BLOCK_SPECTRA;
+        masked = 0;
+        if (source[b] != null) masked = source[b].spectrum_mask[k%BLOCK_SPECTRA];
+        mask_prefix[k+1] = mask_prefix[k] + masked;
+      end
+
+      // Poisoned stage-1 slots in each group's window
+      group_poisoned = new[cfg.num_coarse];
+      for (int d = 0; d < cfg.num_coarse; d++) begin
+        for (int s = 0; s < subbands; s++) begin
+          int top;
+          longint first;
+          longint last;
+          top   = cfg.delta2(s, d * FINE_PER_COARSE + FINE_PER_COARSE - 1);
+          first = longint'(block.index) - top;
+          last  = first + S2_WINDOW_SAMPLES - 1;
+          for (
+              longint tau = first & ~longint'(BLOCK_SPECTRA - 1); tau <= last; tau += BLOCK_SPECTRA
+          ) begin
+            int b;
+            b = int'((longint'(block.index) - tau) / BLOCK_SPECTRA);
+            if (b < 0 || b > MASK_REACH_BLOCKS || source[b] == null) continue;
+            if (source[b].s1_failed[d*subbands+s]) group_poisoned[d] = 1;
+          end
+        end
+      end
+
+      block.dd_value = new[dms * BLOCK_SPECTRA];
+      block.dd_flag = new[dms * BLOCK_SPECTRA];
+      delays = new[subbands];
+      for (int dm = 0; dm < dms; dm++) begin
+        int d;
+        int span;
+        int reach;
+        d = dm / FINE_PER_COARSE;
+        reach = 0;
+        for (int s = 0; s < subbands; s++) begin
+          delays[s] = cfg.delta2(s, dm);
+          if (delays[s] > reach) reach = delays[s];
+        end
+        span = DELAY1_MAX + reach;
+        for (int t = 0; t < BLOCK_SPECTRA; t++) begin
+          longint sum;
+          longint now;
+          bit flag;
+          int masked;
+          int mask_end;
+          now = longint'(block.index) + t;
+          flag = (now - reach - DELAY1_MAX < longint'(history)) || group_poisoned[d];
+          mask_end = int'(now - mask_origin) + 1;
+          if (mask_end - span - 1 >= 0)
+            masked = mask_prefix[mask_end] - mask_prefix[mask_end-span-1];
+          else masked = mask_prefix[mask_end];
+          if (256 * masked > cfg.mask_frac * (span + 1)) flag = 1;
+          sum = 0;
+          if (!flag) begin
+            for (int s = 0; s < subbands; s++) begin
+              longint tau;
+              int b;
+              int position;
+              chl_block held;
+              tau = now - delays[s];
+              b = int'((longint'(block.index) + BLOCK_SPECTRA - 1 - tau) / BLOCK_SPECTRA);
+              position = (d * subbands + s) * BLOCK_SPECTRA + int'(tau % BLOCK_SPECTRA);
+              held = source[b];
+              if (held != null) sum += held.s1[position];
+            end
+          end
+          block.dd_value[dm*BLOCK_SPECTRA+t] = int'(wrap_signed(sum, S2_SUM_W));
+          block.dd_flag[dm*BLOCK_SPECTRA+t]  = flag;
+        end
+      end
+      block.dd_received = 0;
+      block.dd_done = 1;
+    endfunction
+
+    // Search, clustering and records
+
+    function void search(chl_block block);
+      if (block.searched) return;
+      if (block.restart) bxs.restart();
+      block.hits.delete();
+      for (int dm = 0; dm < cfg.num_dms(); dm++) begin
+        hit_t marker;
+        bxs.search_dm(dm, block.dd_value, block.dd_flag, dm * BLOCK_SPECTRA, cfg.thresh,
+                      cfg.bxs_min_count, cfg.bxs_clip, cfg.out_frac, block.index, block.fault,
+                      block.hits);
+        marker = '0;
+        marker.kind = HIT_DM_END;
+        marker.dm = DM_W'(dm);
+        marker.block_index = block.index;
+        marker.fault = block.fault;
+        block.hits.push_back(marker);
+      end
+      begin
+        hit_t marker;
+        marker = '0;
+        marker.kind = HIT_BLOCK_END;
+        marker.block_index = block.index;
+        marker.fault = block.fault;
+        block.hits.push_back(marker);
+      end
+      block.searched = 1;
+      block.dd_value.delete();
+      block.dd_flag.delete();
+
+      // Cluster the block's hits
+      begin
+        logic [255:0] records[$];
+        clu.start_block(block.index);
+        foreach (block.hits[k]) begin
+          hit_t h;
+          h = block.hits[k];
+          if (h.kind == HIT_HIT) begin
+            bump("HITS");
+            clu.hit(h.dm, longint'(block.index) + h.time_offset, h.width_code, h.snr);
+          end else if (h.kind == HIT_DM_END) begin
+            clu.dm_end(h.dm);
+          end
+        end
+        clu.block_end(block.fault, next_sequence, records);
+        foreach (records[k]) begin
+          cand_record_t record;
+          record = records[k];
+          expected_record[record.sequence_number] = records[k];
+          records_expected++;
+          if (record.flags[CAND_FLAG_VETO]) bump("VETO");
+        end
+      end
+      foreach (block.hits[k]) model_hits.push_back(block.hits[k]);
+      compare_hits();
+      bump("BLOCKS");
+    endfunction
+
+    function string hit_text(hit_t h);
+      return $sformatf(
+          "kind %0d dm %0d t %0d code %0d snr %0d block %0d",
+          h.kind,
+          h.dm,
+          h.time_offset,
+          h.width_code,
+          h.snr,
+          h.block_index
+      );
+    endfunction
+
+    function void compare_hits();
+      while (hw_hits.size() > 0 && model_hits.size() > 0) begin
+        hit_t seen;
+        hit_t expected;
+        bit   same;
+        seen = hw_hits.pop_front();
+        expected = model_hits.pop_front();
+        // Markers carry only their kind for certain
+        same = (seen.kind == expected.kind);
+        if (expected.kind == HIT_HIT)
+          same = same && (seen.block_index == expected.block_index) && (seen.dm == expected.dm) &&
+                 (seen.time_offset == expected.time_offset) &&
+                 (seen.width_code == expected.width_code) && (seen.snr == expected.snr);
+        if (!pass(same))
+          fail("hit", $sformatf("expected %s seen %s", hit_text(expected), hit_text(seen)));
+      end
+    endfunction
+
+    // Observations
+
+    function void axi_write(longint unsigned addr, logic [255:0] data, bit error);
+      longint unsigned tm_size;
+      longint unsigned s1_size;
+      longint unsigned cand_size;
+      tm_size   = longint'(cfg.tm_tiles) * cfg.num_channels * BEAT_BYTES;
+      s1_size   = longint'(cfg.num_coarse) * cfg.num_subbands() * cfg.s1_blocks * 512;
+      cand_size = longint'(cfg.cand_records) * BEAT_BYTES;
+      if (addr >= cfg.tm_base && addr < cfg.tm_base + tm_size)
+        tm_write(addr - cfg.tm_base, data, error);
+      else if (addr >= cfg.s1_base && addr < cfg.s1_base + s1_size)
+        s1_write(addr - cfg.s1_base, data, error);
+      else if (addr >= cfg.cand_base && addr < cfg.cand_base + cand_size)
+        cand_write(addr - cfg.cand_base, data, error);
+      else reject("write address", $sformatf("0x%0h outside every ring", addr));
+    endfunction
+
+    function void tm_write(longint unsigned offset, logic [255:0] data, bit error);
+      longint unsigned beat;
+      int slot;
+      int channel;
+      chl_tile tile;
+      logic [255:0] expected;
+      int paced;
+      beat = offset / BEAT_BYTES;
+      slot = int'(beat / cfg.num_channels);
+      channel = int'(beat % cfg.num_channels);
+
+      // Find the oldest tile of this slot still missing the channel
+      tile = null;
+      paced = 0;
+      forever begin
+        foreach (tm_pending[k]) begin
+          if (tm_pending[k].number % cfg.tm_tiles == slot && !tm_pending[k].seen[channel]) begin
+            tile = tm_pending[k];
+            break;
+          end
+        end
+        if (tile != null || paced > cfg.tm_tiles * TILE_SPECTRA || !pace()) break;
+        paced++;
+      end
+      if (tile == null) begin
+        reject("tm write", $sformatf("slot %0d channel %0d not expected", slot, channel));
+        return;
+      end
+
+      for (int s = 0; s < TILE_SPECTRA; s++) expected[8*s+:8] = tile.data[channel*TILE_SPECTRA+s];
+      if (data != expected) begin
+        if (!bad_tiles.exists(tile.index)) bad_tiles[tile.index] = 0;
+        bad_tiles[tile.index]++;
+      end
+      if (!pass(data == expected))
+        fail("tm beat", $sformatf(
+             "tile %0d (index %0d) channel %0d expected %h seen %h",
+             tile.number,
+             tile.index,
+             channel,
+             expected,
+             data
+             ));
+      tile.seen[channel] = 1;
+      tile.unseen--;
+      if (error) tile.failed = 1;
+      if (tile.unseen == 0) begin
+        foreach (tm_pending[k]) begin
+          if (tm_pending[k] == tile) begin
+            tm_pending.delete(k);
+            break;
+          end
+        end
+      end
+    endfunction
+
+    function bit pace_to_blocks(longint unsigned needed);
+      while (blocks_made < needed) if (!pace()) return 0;
+      return 1;
+    endfunction
+
+    function void s1_write(longint unsigned offset, logic [255:0] data, bit error);
+      longint unsigned stream_size;
+      int stream;
+      int slot;
+      int beat;
+      chl_block block;
+      logic [255:0] expected;
+      int paced;
+      stream_size = longint'(cfg.s1_blocks) * 512;
+      stream = int'(offset / stream_size);
+      slot = int'((offset % stream_size) / 512);
+      beat = int'((offset % 512) / BEAT_BYTES);
+
+      block = null;
+      paced = 0;
+      forever begin
+        foreach (s1_pending[k]) begin
+          if (s1_pending[k].number % cfg.s1_blocks == slot &&
+              (!s1_pending[k].s1_done || !s1_pending[k].s1_seen[stream*16+beat])) begin
+            block = s1_pending[k];
+            break;
+          end
+        end
+        if (block != null || paced > cfg.s1_blocks * BLOCK_SPECTRA || !pace()) break;
+        paced++;
+      end
+      if (block == null) begin
+        reject("s1 write", $sformatf("stream %0d slot %0d beat %0d not expected", stream, slot, beat
+               ));
+        return;
+      end
+      stage1(block);
+
+      for (int j = 0; j < 16; j++) expected[16*j+:16] = block.s1[stream*BLOCK_SPECTRA+16*beat+j];
+      if (!pass(data == expected))
+        fail("s1 beat", $sformatf(
+             "block %0d stream %0d (d %0d s %0d) beat %0d expected %h seen %h",
+             block.index,
+             stream,
+             stream / cfg.num_subbands(),
+             stream % cfg.num_subbands(),
+             beat,
+             expected,
+             data
+             ));
+      block.s1_seen[stream*16+beat] = 1;
+      block.s1_unseen--;
+      if (error) block.s1_failed[stream] = 1;
+      if (block.s1_unseen == 0) begin
+        foreach (s1_pending[k]) begin
+          if (s1_pending[k] == block) begin
+            s1_pending.delete(k);
+            break;
+          end
+        end
+      end
+    endfunction
+
+    function string dd_text(int dm, int t, int value, bit flag);
+      return $sformatf("dm %0d t %0d value %0d flag %0d", dm, t, value, flag);
+    endfunction
+
+    function void dd_sample(dd_sample_t s);
+      chl_block block;
+      int dm;
+      int t;
+      int expected_value;
+      bit expected_flag;
+      int seen_value;
+
+      // Find the block, pacing the window when the model lags
+      if (!blocks.exists(dd_block_number) || dd_block_number >= blocks_made)
+        void'(pace_to_blocks(dd_block_number + 1));
+      if (!blocks.exists(dd_block_number)) begin
+        reject("dd block", $sformatf("block %0d unknown to the model", s.block_index));
+        return;
+      end
+      block = blocks[dd_block_number];
+      if (dd_position == 0) begin
+        if (!pass(block.index == s.block_index))
+          fail("dd block", $sformatf("expected index %0d seen %0d", block.index, s.block_index));
+        stage2(block);
+        block.fault = s.fault;
+      end
+      dm = dd_position / BLOCK_SPECTRA;
+      t = dd_position % BLOCK_SPECTRA;
+      seen_value = int'(s.value);
+
+      if (!pass(
+              s.dm == dm && s.time_offset == t && s.block_index == block.index &&
+            s.dm_first == (t == 0) && s.dm_last == (t == BLOCK_SPECTRA - 1) &&
+            s.block_last == (dd_position == cfg.num_dms() * BLOCK_SPECTRA - 1)
+          ))
+        fail("dd order", $sformatf(
+             "expected dm %0d t %0d block %0d seen dm %0d t %0d block %0d marks %b%b%b",
+             dm,
+             t,
+             block.index,
+             s.dm,
+             s.time_offset,
+             s.block_index,
+             s.dm_first,
+             s.dm_last,
+             s.block_last
+             ));
+
+      // A memory fault can flag samples that the model does not see fail
+      expected_value = block.dd_value[dd_position];
+      expected_flag  = block.dd_flag[dd_position];
+      if (s.fault && s.flag && !expected_flag) begin
+        bump("DD_FAULT_FLAGGED");
+        expected_flag = 1;
+        expected_value = 0;
+        block.dd_flag[dd_position] = 1;
+        block.dd_value[dd_position] = 0;
+      end else if (expected_flag) begin
+        expected_value = 0;
+      end
+      if (!pass(seen_value == expected_value && s.flag == expected_flag))
+        fail("dd sample", $sformatf(
+             "block %0d expected %s seen %s",
+             block.index,
+             dd_text(
+                 dm, t, expected_value, expected_flag
+             ),
+             dd_text(
+                 s.dm, s.time_offset, seen_value, s.flag
+             )
+             ));
+
+      dd_position++;
+      if (dd_position == cfg.num_dms() * BLOCK_SPECTRA) begin
+        search(block);
+        dd_position = 0;
+        dd_block_number++;
+        prune();
+      end
+    endfunction
+
+    function void hit(hit_t h);
+      hw_hits.push_back(h);
+      compare_hits();
+    endfunction
+
+    // Records
+
+    function string record_text(logic [255:0] data);
+      cand_record_t r;
+      r = data;
+      return $sformatf(
+          "seq %0d peak %0d dm %0d width %0d flags %02h snr %0d hits %0d dm %0d..%0d time %0d..%0d",
+          r.sequence_number,
+          r.peak_index,
+          r.dm,
+          r.width,
+          r.flags,
+          r.snr,
+          r.hits,
+          r.dm_low,
+          r.dm_high,
+          $signed(
+              r.time_low
+          ),
+          $signed(
+              r.time_high
+          )
+      );
+    endfunction
+
+    function void cand_write(longint unsigned offset, logic [255:0] data, bit error);
+      cand_record_t seen;
+      longint unsigned number;
+      seen   = data;
+      number = seen.sequence_number;
+      if (!expected_record.exists(number) || cand_slot.exists(number)) begin
+        reject("record", $sformatf("unexpected or repeated %s", record_text(data)));
+        return;
+      end
+      if (!pass(data == expected_record[number]))
+        fail("record", $sformatf(
+             "expected %s seen %s", record_text(expected_record[number]), record_text(data)));
+      cand_slot[number] = int'(offset / BEAT_BYTES);
+      if (error) written_error[number] = 1;
+      settle_records(0);
+    endfunction
+
+    // Follow the write index in record order, because write responses may return out of order
+    function void settle_records(bit at_end);
+      longint unsigned last_written;
+      bit any_written;
+      any_written = cand_slot.last(last_written);
+      while (next_written < next_sequence) begin
+        if (cand_slot.exists(next_written)) begin
+          if (!pass(cand_slot[next_written] == written_count % cfg.cand_records))
+            fail("record slot", $sformatf(
+                 "seq %0d expected slot %0d seen %0d",
+                 next_written,
+                 written_count % cfg.cand_records,
+                 cand_slot[next_written]
+                 ));
+          written_count++;
+        end else if (at_end && ((any_written && next_written < last_written) || flushed)) begin
+          ring_full_drops++;
+          if (!pass(written_count >= cfg.cand_records - 1))
+            fail("ring full", $sformatf(
+                 "record %0d dropped after only %0d writes", next_written, written_count));
+        end else begin
+          break;
+        end
+        next_written++;
+      end
+    endfunction
+
+    function void record(logic [255:0] rec);
+      cand_record_t seen;
+      seen = rec;
+      host_reads++;
+      if (written_error.exists(seen.sequence_number)) return;
+      if (!pass(
+              expected_record.exists(
+                  seen.sequence_number) && rec == expected_record[seen.sequence_number]
+          ))
+        fail("host record", $sformatf("read %s", record_text(rec)));
+      if (!pass(seen.sequence_number >= next_host))
+        fail("host record order", $sformatf("seq %0d after %0d", seen.sequence_number, next_host));
+      next_host = seen.sequence_number + 1;
+    endfunction
+
+    function void trigger(logic [63:0] beat0, logic [63:0] beat1);
+      cand_record_t expected;
+      logic [63:0] expected_beat1;
+      longint unsigned match;
+
+      // Records skipped here found the trigger FIFO full
+      match = next_trigger;
+      while (match < next_sequence && expected_record[match][207:192] != beat1[63:48]) match++;
+      if (match == next_sequence) begin
+        reject("trigger", $sformatf("unexpected peak %0d beat1 %h", beat0, beat1));
+        return;
+      end
+      trigger_drops += match - next_trigger;
+      next_trigger = match;
+      expected = expected_record[next_trigger];
+      expected_beat1 = {
+        expected.sequence_number[15:0], expected.snr, expected.flags, expected.width, expected.dm
+      };
+      if (!pass(beat0 == expected.peak_index && beat1 == expected_beat1))
+        fail("trigger", $sformatf(
+             "seq %0d expected %h %h seen %h %h",
+             next_trigger,
+             expected.peak_index,
+             expected_beat1,
+             beat0,
+             beat1
+             ));
+      next_trigger++;
+    endfunction
+
+    // End of test
+
+    function void final_check();
+      int tm_left;
+      int s1_left;
+      longint unsigned records_left;
+      tm_left = 0;
+      foreach (tm_pending[k]) tm_left += tm_pending[k].unseen;
+      s1_left = 0;
+      foreach (s1_pending[k]) begin
+        s1_left += s1_pending[k].s1_done ? s1_pending[k].s1_unseen :
+            cfg.num_coarse * cfg.num_subbands() * 16;
+      end
+      settle_records(1);
+      records_left = next_sequence - next_written;
+
+      // Everything of the stream must have left once it was disabled and drained
+      if (flushed) begin
+        if (!pass(tm_left == 0))
+          fail("final tm", $sformatf("%0d time-major beats never written", tm_left));
+        if (!pass(s1_left == 0))
+          fail("final s1", $sformatf("%0d stage-1 beats never written", s1_left));
+        if (!pass(dd_block_number == blocks_made && dd_position == 0))
+          fail("final dd", $sformatf("%0d of %0d blocks dedispersed", dd_block_number, blocks_made
+               ));
+        if (!pass(model_hits.size() == 0))
+          fail("final hits", $sformatf("%0d hits never seen", model_hits.size()));
+        if (!pass(records_left == 0))
+          fail("final records", $sformatf("%0d records never written", records_left));
+      end else begin
+        $display("model: stream not drained, %0d tm beats, %0d s1 beats, %0d records pending",
+                 tm_left, s1_left, records_left);
+      end
+      if (!pass(hw_hits.size() == 0))
+        fail("final hits", $sformatf("%0d hits not expected", hw_hits.size()));
+
+      $display("model: %0d spectra released, %0d tiles, %0d blocks, %0d searched", released,
+               tiles_made, blocks_made, dd_block_number);
+      $display("model: %0d records expected, %0d written, %0d ring-full drops, %0d host reads",
+               next_sequence, written_count, ring_full_drops, host_reads);
+      $display("model: %0d triggers checked, %0d trigger drops", next_trigger - trigger_drops,
+               trigger_drops);
+      foreach (count[name]) $display("model: count %s = %0d", name, count[name]);
+      foreach (messages[what]) $display("model: %0d %s mismatches", messages[what], what);
+      foreach (bad_tiles[index])
+      $display("model: tile at index %0d has %0d channels that differ", index, bad_tiles[index]);
+      $display("model: %0d checks, %0d errors", checks, errors);
+    endfunction
+  endclass
+
+  // Data dump for the floating-point model
+
+  class chl_dump;
+    int spectra_fd;
+    int pulse_fd;
+    int cand_fd;
+    int lost_fd;
+    string dir;
+
+    function new(string dir);
+      this.dir = dir;
+      spectra_fd = $fopen({dir, "/spectra.txt"}, "w");
+      pulse_fd = $fopen({dir, "/pulses.txt"}, "w");
+      cand_fd = $fopen({dir, "/candidates.txt"}, "w");
+      lost_fd = $fopen({dir, "/lost.txt"}, "w");
+      if (spectra_fd == 0 || pulse_fd == 0 || cand_fd == 0)
+        $display("dump: ERROR cannot write to %s", dir);
+    endfunction
+
+    // Write the settings and tables that the float model needs
+    function void settings(chl_model_cfg cfg);
+      int fd;
+      fd = $fopen({dir, "/settings.txt"}, "w");
+      if (fd == 0) return;
+      $fwrite(fd, "num_channels %0d\nnum_coarse %0d\n", cfg.num_channels, cfg.num_coarse);
+      $fwrite(fd, "alpha_shift %0d\nclip_sq %0d\nsat_level %0d\nseed_var %0d\n", cfg.alpha_shift,
+              cfg.clip_sq, cfg.sat_level, cfg.seed_var);
+      $fwrite(fd, "kurt_low %0d\nkurt_high %0d\nzero_dm_sq %0d\n", cfg.kurt_low, cfg.kurt_high,
+              cfg.zero_dm_sq);
+      $fwrite(fd, "bxs_min_count %0d\nbxs_clip %0d\nout_frac %0d\nmask_frac %0d\n",
+              cfg.bxs_min_count, cfg.bxs_clip, cfg.out_frac, cfg.mask_frac);
+      foreach (cfg.chmask[c]) $fwrite(fd, "table 0 %0d %0h\n", c, cfg.chmask[c]);
+      foreach (cfg.k1[c]) $fwrite(fd, "table 1 %0d %0h\n", c, cfg.k1[c]);
+      foreach (cfg.k2[s]) $fwrite(fd, "table 2 %0d %0h\n", s, cfg.k2[s]);
+      foreach (cfg.dmc[d]) $fwrite(fd, "table 3 %0d %0h\n", d, cfg.dmc[d]);
+      foreach (cfg.dmf[d]) $fwrite(fd, "table 4 %0d %0h\n", d, cfg.dmf[d]);
+      foreach (cfg.thresh[w]) $fwrite(fd, "table 5 %0d %0h\n", w, cfg.thresh[w]);
+      $fclose(fd);
+    endfunction
+
+    function void spectrum(longint unsigned index, byte unsigned samples[]);
+      if (spectra_fd == 0) return;
+      $fwrite(spectra_fd, "%0d ", index);
+      foreach (samples[c]) $fwrite(spectra_fd, "%02h", samples[c]);
+      $fwrite(spectra_fd, "\n");
+    endfunction
+
+    function void pulse(longint unsigned index_lowest, int dm_trial, int width, real amplitude);
+      if (pulse_fd == 0) return;
+      $fwrite(pulse_fd, "%0d %0d %0d %0.6f\n", index_lowest, dm_trial, width, amplitude);
+    endfunction
+
+    // A run of channels that never reached the block, such as a lost packet
+    function void lost(longint unsigned index, int first_channel, int count);
+      if (lost_fd == 0) return;
+      $fwrite(lost_fd, "%0d %0d %0d\n", index, first_channel, count);
+    endfunction
+
+    function void candidate(logic [255:0] rec);
+      if (cand_fd == 0) return;
+      $fwrite(cand_fd, "%064h\n", rec);
+    endfunction
+
+    function void close();
+      if (spectra_fd != 0) $fclose(spectra_fd);
+      if (pulse_fd != 0) $fclose(pulse_fd);
+      if (cand_fd != 0) $fclose(cand_fd);
+      if (lost_fd != 0) $fclose(lost_fd);
+      spectra_fd = 0;
+      pulse_fd = 0;
+      cand_fd = 0;
+      lost_fd = 0;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,444 @@
+#!/usr/bin/env python3
+"""Floating-point model of the Chilwa-SPS search."""
+
+import argparse
+import math
+import os
+import sys
+
+import numpy as np
+
+BLOCK = 256
+TILE = 32
+SUBBAND = 32
+FINE = 16
+DELAY1_MAX = 511
+DELAY2_MAX = 7936
+SPREAD_MAX = 128
+WARM_FULL = 64
+WIDTHS = [1, 2, 4, 8, 16, 32, 64]
+
+DEFAULTS = {
+    "num_channels": 256,
+    "num_coarse": 8,
+    "alpha_shift": 6,
+    "clip_sq": 0x40,
+    "sat_level": 0xFF,
+    "seed_var": 25600,
+    "kurt_low": 0,
+    "kurt_high": 0,
+    "zero_dm_sq": 0,
+    "bxs_min_count": 0x80,
+    "bxs_clip": 0x30,
+    "out_frac": 0x1A,
+    "mask_frac": 0x80,
+    "delta_dm": 8,
+    "delta_t": 16,
+}
+
+
+def log(text):
+    print(f"float_model: {text}", flush=True)
+
+
+class Settings:
+    def __init__(self, values, tables):
+        self.__dict__.update(values)
+        channels = self.num_channels
+        coarse = self.num_coarse
+        self.chmask = np.zeros(channels, dtype=bool)
+        self.k1 = np.zeros(channels, dtype=np.int64)
+        self.k2 = np.zeros(channels // SUBBAND, dtype=np.int64)
+        self.dmc = np.zeros(coarse, dtype=np.int64)
+        self.dmf = np.zeros(FINE * coarse, dtype=np.int64)
+        for table, entry, value in tables:
+            target = [self.chmask, self.k1, self.k2, self.dmc, self.dmf, None][table] \
+                if table < 6 else None
+            if target is not None and entry < len(target):
+                target[entry] = (value & 1) if table == 0 else (value & 0xFFFF)
+
+    @property
+    def num_dms(self):
+        return FINE * self.num_coarse
+
+    def delays(self, dm):
+        """Total delay of every channel for one DM trial, as the tables give it."""
+        coarse = dm // FINE
+        delta1 = np.minimum(DELAY1_MAX, (self.dmc[coarse] * self.k1 + 32768) >> 16)
+        raw = np.minimum(DELAY2_MAX, (self.dmf[dm] * self.k2 + 32768) >> 16)
+        top = np.minimum(DELAY2_MAX,
+                         (self.dmf[coarse * FINE + FINE - 1] * self.k2 + 32768) >> 16)
+        delta2 = np.minimum(top, np.maximum(top - SPREAD_MAX, raw))
+        return delta1 + np.repeat(delta2, SUBBAND), int(delta2.max())
+
+
+def read_table_file(path):
+    tables = []
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if not words or words[0].startswith("#"):
+                continue
+            tables.append((int(words[0]), int(words[1]), int(words[2], 16)))
+    return tables
+
+
+def read_settings(directory, args):
+    values = dict(DEFAULTS)
+    tables = []
+    path = os.path.join(directory, "settings.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                words = line.split()
+                if not words:
+                    continue
+                if words[0] == "table":
+                    tables.append((int(words[1]), int(words[2]), int(words[3], 16)))
+                else:
+                    values[words[0]] = int(words[1])
+    if args.channels:
+        values["num_channels"] = args.channels
+    if args.coarse:
+        values["num_coarse"] = args.coarse
+    if args.tables:
+        tables = read_table_file(args.tables)
+    if not tables:
+        raise SystemExit("float_model: no delay tables (settings.txt or --tables)")
+    return Settings(values, tables)
+
+
+def read_spectra(path, channels):
+    indices = []
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) != 2:
+                continue
+            indices.append(int(words[0]))
+            rows.append(np.frombuffer(bytes.fromhex(words[1]), dtype=np.uint8))
+    if not rows:
+        raise SystemExit("float_model: no spectra in the dump")
+    first = min(indices)
+    length = max(indices) - first + 1
+    data = np.zeros((length, channels), dtype=np.float64)
+    present = np.zeros(length, dtype=bool)
+    for index, row in zip(indices, rows):
+        data[index - first, :len(row)] = row[:channels]
+        present[index - first] = True
+    return first, data, present
+
+
+def read_lost(path, first, data_shape):
+    """Samples that never reached the block, as a mask over the spectra."""
+    lost = np.zeros(data_shape, dtype=bool)
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                words = line.split()
+                if len(words) != 3:
+                    continue
+                row = int(words[0]) - first
+                if 0 <= row < data_shape[0]:
+                    lost[row, int(words[1]):int(words[1]) + int(words[2])] = True
+    return lost
+
+
+def read_pulses(path):
+    pulses = []
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                words = line.split()
+                if len(words) == 4:
+                    pulses.append({"index": int(words[0]), "dm": int(words[1]),
+                                   "width": int(words[2]), "amplitude": float(words[3])})
+    return pulses
+
+
+def read_candidates(path):
+    candidates = []
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                word = line.strip()
+                if not word:
+                    continue
+                raw = int(word, 16).to_bytes(32, "big")[::-1]
+                candidates.append({
+                    "peak": int.from_bytes(raw[0:8], "little"),
+                    "dm": int.from_bytes(raw[8:10], "little"),
+                    "width": raw[10],
+                    "flags": raw[11],
+                    "snr": int.from_bytes(raw[12:14], "little") / 256.0,
+                    "hits": int.from_bytes(raw[14:16], "little"),
+                    "dm_low": int.from_bytes(raw[16:18], "little"),
+                    "dm_high": int.from_bytes(raw[18:20], "little"),
+                    "time_low": int.from_bytes(raw[20:22], "little", signed=True),
+                    "time_high": int.from_bytes(raw[22:24], "little", signed=True),
+                    "sequence": int.from_bytes(raw[24:28], "little"),
+                })
+    return candidates
+
+
+def normalize(settings, data, present, lost):
+    """Running mean and variance per channel, in units of 16 per standard deviation."""
+    length, channels = data.shape
+    alpha = 1.0 / (1 << settings.alpha_shift)
+    clip = settings.clip_sq / 4.0
+    mean = np.zeros(channels)
+    variance = np.zeros(channels)
+    warm = np.zeros(channels, dtype=np.int64)
+    seeded = np.zeros(channels, dtype=bool)
+    output = np.zeros((length, channels))
+    spectrum_mask = ~present | lost.all(axis=1)
+    tile_r = np.zeros((TILE, channels))
+    tile_used = np.zeros((TILE, channels), dtype=bool)
+    tile_clipped = np.zeros((TILE, channels), dtype=bool)
+
+    for i in range(length):
+        x = data[i]
+        usable = present[i] & ~lost[i] & ~settings.chmask & (x < settings.sat_level)
+        seeding = usable & ~seeded
+        active = usable & seeded
+        mean[seeding] = x[seeding]
+        variance[seeding] = settings.seed_var / 256.0
+        warm[seeding] = 1
+        seeded |= seeding
+
+        deviation = x - mean
+        sigma = np.sqrt(np.maximum(variance, 1e-12))
+        r = np.where(active, 16.0 * deviation / sigma, 0.0)
+        clipped = active & (warm >= WARM_FULL) & (deviation ** 2 > clip * variance)
+        update = active & ~clipped
+        mean = np.where(update, mean + alpha * deviation, mean)
+        variance = np.where(update, variance + alpha * (deviation ** 2 - variance), variance)
+        warm = np.where(update, np.minimum(WARM_FULL, warm + 1), warm)
+        n = np.where(update, r, 0.0)
+        output[i] = n
+
+        # Zero-DM test
+        count = np.count_nonzero(active)
+        total = n.sum()
+        if settings.zero_dm_sq and total > 0 and 4 * total * total > settings.zero_dm_sq * count * 256:
+            spectrum_mask[i] = True
+
+        # Tile statistic and reseeding
+        position = i % TILE
+        tile_r[position] = r
+        tile_used[position] = active
+        tile_clipped[position] = clipped
+        if position == TILE - 1:
+            start = i - TILE + 1
+            k = tile_used.sum(axis=0)
+            s2 = (tile_r ** 2 * tile_used).sum(axis=0)
+            s4 = (tile_r ** 4 * tile_used).sum(axis=0)
+            masked = k < 16
+            if settings.kurt_high:
+                masked |= 16 * k * s4 > settings.kurt_high * s2 * s2
+            masked |= 16 * k * s4 < settings.kurt_low * s2 * s2
+            output[start:i + 1, masked] = 0.0
+            reseed = seeded & (k >= 16) & (tile_clipped.sum(axis=0) == k)
+            seeded &= ~reseed
+            tile_used[:] = False
+            tile_clipped[:] = False
+
+    output[spectrum_mask] = 0.0
+    return output, spectrum_mask
+
+
+class Search:
+    def __init__(self, settings, first, normalized, spectrum_mask):
+        self.settings = settings
+        self.first = first
+        self.history_start = first - first % BLOCK
+        self.offset = first - self.history_start
+        self.normalized = normalized
+        self.spectrum_mask = spectrum_mask
+        self.length = normalized.shape[0] + self.offset
+        self.padded = np.zeros((normalized.shape[1], self.length))
+        self.padded[:, self.offset:] = normalized.T
+        self.cache = {}
+
+    def series(self, dm):
+        """Dedispersed series, its flags and the statistics in use for every block."""
+        if dm in self.cache:
+            return self.cache[dm]
+        settings = self.settings
+        delays, reach = settings.delays(dm)
+        length = self.length
+        series = np.zeros(length)
+        for channel, delay in enumerate(delays):
+            if delay < length:
+                series[delay:] += self.padded[channel, :length - delay]
+
+        # Flag samples whose sweep reaches before the stream or into masked spectra
+        times = np.arange(length)
+        flags = times - reach - DELAY1_MAX < 0
+        span = DELAY1_MAX + reach
+        mask = np.zeros(length)
+        mask[self.offset:] = self.spectrum_mask
+        running = np.concatenate(([0.0], np.cumsum(mask)))
+        low = np.maximum(0, times - span)
+        masked = running[times + 1] - running[low]
+        flags |= 256 * masked > settings.mask_frac * (span + 1)
+        series[flags] = 0.0
+
+        # Statistics per block, each from the previous one
+        blocks = length // BLOCK
+        stats = [(0.0, 0.0, False)]
+        clip_off_next = False
+        for block in range(blocks):
+            mu, sigma, valid = stats[-1]
+            chunk = series[block * BLOCK:(block + 1) * BLOCK]
+            usable = ~flags[block * BLOCK:(block + 1) * BLOCK]
+            values = chunk[usable]
+            if valid and not clip_off_next:
+                inside = np.abs(values - mu) <= settings.bxs_clip / 16.0 * sigma
+            else:
+                inside = np.ones(values.shape, dtype=bool)
+            kept = values[inside]
+            outside = len(values) - len(kept)
+            clip_off_next = 256 * outside > settings.out_frac * len(values)
+            if len(kept) > 0 and len(kept) >= settings.bxs_min_count:
+                next_mu = kept.mean()
+                next_sigma = kept.std()
+                stats.append((next_mu, next_sigma, next_sigma > 0))
+            else:
+                stats.append((0.0, 0.0, False))
+        result = (series, flags, stats)
+        self.cache[dm] = result
+        return result
+
+    def best(self, dm, start, end):
+        """Largest boxcar S/N whose boxcar overlaps spectra start to end."""
+        series, flags, stats = self.series(dm)
+        start -= self.history_start
+        end -= self.history_start
+        best = None
+        prefix = np.concatenate(([0.0], np.cumsum(series)))
+        flagged = np.concatenate(([0], np.cumsum(flags)))
+        for width in WIDTHS:
+            for last in range(max(width - 1, start), min(len(series), end + width)):
+                first = last - width + 1
+                if flagged[last + 1] - flagged[first] != 0:
+                    continue
+                mu, sigma, valid = stats[last // BLOCK]
+                if not valid:
+                    continue
+                box = prefix[last + 1] - prefix[first]
+                snr = (box - width * mu) / (sigma * math.sqrt(width))
+                if best is None or snr > best[0]:
+                    best = (snr, last + self.history_start, width)
+        return best
+
+
+def matches(candidate, pulse, tolerance):
+    reference = pulse["index"] + pulse["width"] - 1
+    return (abs(candidate["dm"] - pulse["dm"]) <= 1
+            and abs(candidate["peak"] - reference) <= pulse["width"]
+            and abs(candidate["snr"] - pulse["snr"]) <= tolerance * pulse["snr"])
+
+
+def associated(candidate, pulse, settings):
+    reference = pulse["index"] + pulse["width"] - 1
+    low = candidate["peak"] + candidate["time_low"] - settings.delta_t - pulse["width"]
+    high = candidate["peak"] + candidate["time_high"] + settings.delta_t + pulse["width"]
+    return (candidate["dm_low"] - settings.delta_dm <= pulse["dm"]
+            <= candidate["dm_high"] + settings.delta_dm and low <= reference <= high)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("dump", help="folder written by the testbench's dump")
+    parser.add_argument("--tables", help="table file, when the dump has no settings.txt")
+    parser.add_argument("--channels", type=int)
+    parser.add_argument("--coarse", type=int)
+    parser.add_argument("--min-snr", type=float, default=10.0)
+    parser.add_argument("--detect-fraction", type=float, default=0.95)
+    parser.add_argument("--snr-tolerance", type=float, default=0.05)
+    parser.add_argument("--false-snr", type=float, default=8.0)
+    parser.add_argument("--max-false", type=int, default=2)
+    parser.add_argument("--require-strong", action="store_true",
+                        help="fail when a pulse is below the minimum float S/N")
+    args = parser.parse_args()
+
+    settings = read_settings(args.dump, args)
+    log(f"{settings.num_channels} channels, {settings.num_dms} DM trials")
+    first, data, present = read_spectra(os.path.join(args.dump, "spectra.txt"),
+                                        settings.num_channels)
+    lost = read_lost(os.path.join(args.dump, "lost.txt"), first, data.shape)
+    pulses = read_pulses(os.path.join(args.dump, "pulses.txt"))
+    candidates = read_candidates(os.path.join(args.dump, "candidates.txt"))
+    log(f"{data.shape[0]} spectra from index {first}, {len(pulses)} pulses, "
+        f"{len(candidates)} records, {int(lost.sum())} samples lost")
+
+    log("normalizing")
+    normalized, spectrum_mask = normalize(settings, data, present, lost)
+    search = Search(settings, first, normalized, spectrum_mask)
+
+    # Float S/N of every injected pulse, over its DM trial and the two beside it
+    log("measuring injected pulses")
+    for pulse in pulses:
+        best = None
+        for dm in range(max(0, pulse["dm"] - 1), min(settings.num_dms, pulse["dm"] + 2)):
+            found = search.best(dm, pulse["index"], pulse["index"] + pulse["width"] - 1)
+            if found is not None and (best is None or found[0] > best[0]):
+                best = found
+        pulse["snr"] = best[0] if best else float("nan")
+
+    real = [c for c in candidates if not c["flags"] & 1]
+    vetoes = len(candidates) - len(real)
+    eligible = [p for p in pulses if p["snr"] >= args.min_snr]
+    weak = [p for p in pulses if not p["snr"] >= args.min_snr]
+    found = 0
+    for pulse in pulses:
+        hits = [c for c in real if matches(c, pulse, args.snr_tolerance)]
+        near = [c for c in real if associated(c, pulse, settings)]
+        pulse["found"] = bool(hits)
+        log(f"pulse at {pulse['index']} dm {pulse['dm']} width {pulse['width']}: "
+            f"float snr {pulse['snr']:.2f}, "
+            + (f"found at snr {hits[0]['snr']:.2f}" if hits else "not found"))
+        if hits and pulse in eligible:
+            found += 1
+        if not hits:
+            seen = ", ".join(f"dm {c['dm']} peak {c['peak']} snr {c['snr']:.2f}" for c in near)
+            log(f"miss: pulse at {pulse['index']} dm {pulse['dm']} width {pulse['width']} "
+                f"float snr {pulse['snr']:.2f}; nearby: {seen or 'none'}")
+    false = [c for c in real if c["snr"] > args.false_snr
+             and not any(associated(c, p, settings) for p in pulses)]
+    for candidate in false:
+        log(f"unmatched: seq {candidate['sequence']} dm {candidate['dm']} "
+            f"peak {candidate['peak']} snr {candidate['snr']:.2f}")
+
+    # Results
+    passed = 0
+    failed = 0
+
+    def report(ok, text):
+        nonlocal passed, failed
+        if ok:
+            passed += 1
+        else:
+            failed += 1
+        log(f"{'pass' if ok else 'FAIL'}: {text}")
+
+    report(len(pulses) > 0, f"{len(pulses)} injected pulses in the dump")
+    for pulse in weak:
+        log(f"weak: pulse at {pulse['index']} dm {pulse['dm']} has float snr {pulse['snr']:.2f} "
+            f"and is left out of the detection count")
+    if args.require_strong:
+        report(not weak, f"{len(weak)} pulses below float S/N {args.min_snr}")
+    needed = math.ceil(args.detect_fraction * len(eligible))
+    report(len(eligible) > 0 and found >= needed,
+           f"{found} of {len(eligible)} pulses found, {needed} needed")
+    report(len(false) <= args.max_false,
+           f"{len(false)} unmatched candidates above S/N {args.false_snr}, "
+           f"{args.max_false} allowed ({vetoes} veto records)")
+    print(f"{passed} passed, {failed} failed", flush=True)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

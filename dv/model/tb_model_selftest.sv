@@ -1,0 +1,623 @@
+// Reference model self-test
+
+module tb_model_selftest;
+  import chl_pkg::*;
+  import chl_model_pkg::*;
+
+  parameter int CHANNELS = 256;
+  parameter int COARSE = 8;
+  localparam longint unsigned TM_BASE = 64'h10_0000_0000;
+  localparam longint unsigned S1_BASE = 64'h20_0000_0000;
+  localparam longint unsigned CAND_BASE = 64'h30_0000_0000;
+
+  int passed = 0;
+  int failed = 0;
+  int seed = 1;
+  string table_path = "build/model/model_selftest_tables.txt";
+  string dump_dir = "";
+
+  function automatic void expect_equal(string what, longint seen, longint expected);
+    if (seen == expected) begin
+      passed++;
+      $display("selftest: pass %s = %0d", what, seen);
+    end else begin
+      failed++;
+      $display("selftest: FAIL %s = %0d, expected %0d", what, seen, expected);
+    end
+  endfunction
+
+  function automatic void expect_true(string what, bit condition);
+    expect_equal(what, condition, 1);
+  endfunction
+
+  // Build a packet with a correct header CRC unless told otherwise
+  function automatic void make_packet(output logic [63:0] beats[$], input longint unsigned index,
+                                      input int first, input int count, input int spectrum,
+                                      input bit bad_crc = 0);
+    logic [63:0] beat0;
+    logic [63:0] beat1;
+    beats.delete();
+    beat0 = {16'h0000, index[47:0]};
+    beat1 = {16'h0000, 16'h0000, 16'(count), 16'(first)};
+    beat1[63:48] = header_crc(beat0, beat1) ^ (bad_crc ? 16'h0001 : 16'h0000);
+    beats.push_back(beat0);
+    beats.push_back(beat1);
+    for (int k = 0; k < count / GROUP_CHANNELS; k++) begin
+      logic [63:0] payload;
+      for (int j = 0; j < GROUP_CHANNELS; j++) payload[8*j+:8] = 8'(sample_of(spectrum));
+      beats.push_back(payload);
+    end
+  endfunction
+
+  function automatic int sample_of(int spectrum);
+    return 100 + ((spectrum * 7) % 23);
+  endfunction
+
+  function automatic void send(chl_ref_model model, longint unsigned index, int half,
+                               bit bad_crc = 0);
+    logic [63:0] beats[$];
+    make_packet(beats, index, half * (CHANNELS / 2), CHANNELS / 2, int'(index % 32), bad_crc);
+    model.packet(beats);
+  endfunction
+
+  // CRC-16/CCITT-FALSE check value
+  task automatic test_crc();
+    string text;
+    logic [15:0] crc;
+    text = "123456789";
+    crc  = 16'hFFFF;
+    for (int k = 0; k < text.len(); k++) crc = crc16_byte(crc, text[k]);
+    expect_equal("crc of 123456789", crc, 16'h29B1);
+  endtask
+
+  task automatic test_gain();
+    expect_equal("G(0)", gain(0), 1048575);
+    expect_equal("G(1)", gain(1), 1048575);
+    expect_equal("G(4)", gain(4), 524288);
+    expect_equal("G(256)", gain(256), 65536);
+    expect_equal("G(257)", gain(257), 65536);
+    expect_equal("G(1000)", gain(1000), 33158);
+    expect_equal("G(25600)", gain(25600), 6553);
+    expect_equal("G(2^24-1)", gain(24'hFFFFFF), 256);
+    expect_equal("isqrt(2^50)", isqrt(64'd1 << 50), 64'd1 << 25);
+    expect_equal("isqrt(1044480)", isqrt(1044480), 1021);
+  endtask
+
+  task automatic test_delays();
+    chl_model_cfg cfg;
+    cfg = new(CHANNELS, COARSE);
+    cfg.dmc[1] = 65535;
+    cfg.k1[3] = 65535;
+    cfg.dmc[2] = 1000;
+    cfg.k1[4] = 3000;
+    expect_equal("delta1 clamped", cfg.delta1(3, 1), 511);
+    expect_equal("delta1 rounded", cfg.delta1(4, 2), 46);
+    cfg.dmf[31] = 65535;
+    cfg.k2[2]   = 65535;
+    expect_equal("u clamped", cfg.raw_delta2(2, 31), DELAY2_MAX);
+    cfg.dmf[15] = 20000;
+    cfg.dmf[0]  = 0;
+    cfg.k2[1]   = 6553;
+    expect_equal("delta2 top", cfg.delta2(1, 15), 2000);
+    expect_equal("delta2 spread clamp", cfg.delta2(1, 0), 1872);
+    cfg.dmf[5] = 30000;
+    expect_equal("delta2 top clamp", cfg.delta2(1, 5), 2000);
+  endtask
+
+  // Alternating +-4 for one block, then a spike of 40 at t = 100
+  task automatic test_boxcar();
+    chl_bxs_model bxs;
+    int value[];
+    bit flag[];
+    int thresh[7];
+    hit_t hits[$];
+    bxs   = new(1);
+    value = new[BLOCK_SPECTRA];
+    flag  = new[BLOCK_SPECTRA];
+    foreach (thresh[w]) thresh[w] = 1536;
+    foreach (value[t]) value[t] = (t % 2 == 0) ? 4 : -4;
+
+    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 0, 0, hits);
+    expect_equal("first block hits", hits.size(), 0);
+    expect_equal("first block mu", bxs.mu[0], 0);
+    expect_equal("first block sigma", bxs.sigma[0], 1024);
+    expect_true("first block valid", bxs.valid[0]);
+
+    value[100] = 40;
+    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 256, 0, hits);
+    expect_equal("spike hits", hits.size(), 2);
+    if (hits.size() == 2) begin
+      expect_equal("spike hit 0 t", hits[0].time_offset, 100);
+      expect_equal("spike hit 0 width code", hits[0].width_code, 0);
+      expect_equal("spike hit 0 snr", hits[0].snr, 2560);
+      expect_equal("spike hit 1 t", hits[1].time_offset, 101);
+      expect_equal("spike hit 1 width code", hits[1].width_code, 1);
+      expect_equal("spike hit 1 snr", hits[1].snr, 1629);
+    end
+    expect_equal("clipped block mu", bxs.mu[0], -4);
+    expect_equal("clipped block sigma", bxs.sigma[0], 1021);
+    expect_true("clip stays on", !bxs.clip_off_next[0]);
+
+    // Flag one sample and no boxcar over it may pass
+    hits.delete();
+    flag[100] = 1;
+    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 512, 0, hits);
+    expect_equal("flagged spike hits", hits.size(), 0);
+  endtask
+
+  // A cluster carried into the next block, a long chain and an absorbed hit
+  task automatic test_clustering();
+    chl_clu_model clu;
+    longint unsigned next_sequence;
+    logic [255:0] records[$];
+    cand_record_t record;
+    clu = new(8, 16, 4096);
+    next_sequence = 0;
+
+    clu.start_block(0);
+    for (int dm = 0; dm < 16; dm++) begin
+      if (dm == 5) clu.hit(5, 250, 0, 2000);
+      if (dm == 6) clu.hit(6, 252, 1, 2500);
+      clu.dm_end(dm);
+    end
+    clu.block_end(0, next_sequence, records);
+    expect_equal("carried block records", records.size(), 0);
+    expect_equal("carried clusters", clu.carried.size(), 1);
+
+    clu.start_block(256);
+    for (int dm = 0; dm < 16; dm++) begin
+      if (dm == 7) begin
+        clu.hit(7, 258, 0, 3000);
+        for (int k = 1; k <= 16; k++) clu.hit(7, 258 + 15 * k, 0, 1000);
+        clu.hit(7, 510, 0, 1000);
+      end
+      clu.dm_end(dm);
+    end
+    clu.block_end(0, next_sequence, records);
+    expect_equal("second block records", records.size(), 1);
+    expect_equal("no second carry", clu.carried.size(), 0);
+    if (records.size() == 1) begin
+      record = records[0];
+      expect_equal("record peak", record.peak_index, 258);
+      expect_equal("record dm", record.dm, 7);
+      expect_equal("record width", record.width, 1);
+      expect_equal("record flags", record.flags, 8'h02);
+      expect_equal("record snr", record.snr, 3000);
+      expect_equal("record hits", record.hits, 20);
+      expect_equal("record dm low", record.dm_low, 5);
+      expect_equal("record dm high", record.dm_high, 7);
+      expect_equal("record time low", $signed(record.time_low), -8);
+      expect_equal("record time high", $signed(record.time_high), 252);
+      expect_equal("record sequence", record.sequence_number, 0);
+    end
+
+    records.delete();
+    clu.start_block(512);
+    for (int dm = 0; dm < 32; dm++) begin
+      if (dm == 7) clu.hit(7, 515, 0, 5000);
+      if (dm == 30) clu.hit(30, 515, 2, 1800);
+      clu.dm_end(dm);
+    end
+    clu.block_end(0, next_sequence, records);
+    expect_equal("absorbed hits", clu.absorbed, 1);
+    expect_equal("third block records", records.size(), 1);
+    if (records.size() == 1) begin
+      record = records[0];
+      expect_equal("new cluster peak", record.peak_index, 515);
+      expect_equal("new cluster width", record.width, 4);
+      expect_equal("new cluster sequence", record.sequence_number, 1);
+    end
+
+    // Storm veto
+    clu = new(8, 16, 2);
+    records.delete();
+    clu.start_block(768);
+    clu.hit(1, 770, 0, 900);
+    clu.hit(40, 780, 0, 900);
+    clu.hit(80, 790, 0, 900);
+    clu.block_end(1, next_sequence, records);
+    expect_equal("storm records", records.size(), 1);
+    if (records.size() == 1) begin
+      record = records[0];
+      expect_equal("veto flags", record.flags, 8'h0D);
+      expect_equal("veto peak", record.peak_index, 768);
+      expect_equal("veto hits", record.hits, 3);
+      expect_equal("veto dm", record.dm, 0);
+    end
+  endtask
+
+  // Reorder window, normalization and a time-major beat
+  task automatic test_ingest();
+    chl_model_cfg cfg;
+    chl_ref_model model;
+    logic [63:0] beats[$];
+    logic [255:0] beat;
+    int errors_before;
+    cfg = new(CHANNELS, COARSE);
+    cfg.tm_base = TM_BASE;
+    cfg.s1_base = S1_BASE;
+    cfg.cand_base = CAND_BASE;
+    cfg.chmask[5] = 1;
+    model = new(cfg);
+    model.enable();
+
+    // Send spectra 0 to 31 with reordering, a duplicate, a stale packet and a bad CRC
+    for (int s = 0; s < 32; s++) begin
+      if (s == 2) continue;
+      send(model, s, 1);
+      if (s == 4) send(model, 4, 1);
+      send(model, s, 0);
+      if (s == 3) begin
+        send(model, 2, 0);
+        send(model, 2, 1);
+      end
+      if (s == 9) send(model, 0, 0);
+      if (s == 10) send(model, 11, 0, 1);
+    end
+    expect_equal("packets admitted", model.counter("PACKETS"), 64);
+    expect_equal("duplicates", model.counter("DUPLICATE"), 1);
+    expect_equal("stale", model.counter("STALE"), 1);
+    expect_equal("crc errors", model.counter("CRC_ERROR"), 1);
+    expect_equal("spectra released", model.released, 32);
+    expect_equal("tiles made", model.tiles_made, 1);
+
+    // Hand-computed channel series, channel 5 masked
+    beat = 256'h09fe170d021b1006fb1409fe170d021b10061f150aff180e031c120721160b00;
+    errors_before = model.errors;
+    model.axi_write(TM_BASE, beat, 0);
+    model.axi_write(TM_BASE + 5 * BEAT_BYTES, '0, 0);
+    expect_equal("time-major beats match", model.errors, errors_before);
+    $display("selftest: a corrupt beat follows and must be reported");
+    model.axi_write(TM_BASE + 7 * BEAT_BYTES, beat ^ 256'h1, 0);
+    expect_equal("corrupt beat caught", model.errors, errors_before + 1);
+    $display("selftest: a stray address follows and must be reported");
+    model.axi_write(TM_BASE + 64'h100000 * BEAT_BYTES, beat, 0);
+    expect_equal("stray address caught", model.errors, errors_before + 2);
+
+    // A gap releases fills once the newest index is eight ahead
+    for (int s = 32; s < 40; s++) begin
+      send(model, s, 0);
+      send(model, s, 1);
+    end
+    send(model, 50, 0);
+    expect_equal("fills after gap", model.counter("MISSING"), 3);
+    expect_equal("head after gap", model.head, 43);
+
+    // A far packet restarts at its block after the block in progress
+    send(model, 5000, 0);
+    expect_equal("resync", model.counter("RESYNC"), 1);
+    expect_equal("blocks completed", model.blocks_made, 1);
+    expect_equal("restart head", model.head, 4993);
+    expect_equal("history start", model.history_start, 4864);
+  endtask
+
+  // Near-Gaussian noise from the sum of four uniform draws
+  function automatic real noise();
+    real total;
+    total = 0.0;
+    for (int k = 0; k < 4; k++) total += real'($urandom() % 65536) / 65536.0;
+    return (total - 2.0) * 1.7320508;
+  endfunction
+
+  // Write a small table set for 1.2 to 1.5 GHz
+  function automatic void write_tables(string path);
+    int  fd;
+    real inverse[CHANNELS];
+    fd = $fopen(path, "w");
+    if (fd == 0) begin
+      $display("selftest: cannot write %s", path);
+      return;
+    end
+    $fwrite(fd, "# selftest tables\n");
+    for (int c = 0; c < CHANNELS; c++) begin
+      real frequency;
+      frequency  = 1.2 + 0.3 * c / (CHANNELS - 1);
+      inverse[c] = 1.0 / (frequency * frequency);
+    end
+    for (int c = 0; c < CHANNELS; c++) begin
+      $fwrite(fd, "1 %0d %h\n", c, 16'($rtoi((inverse[c/32*32] - inverse[c]) * 20000.0 + 0.5)));
+    end
+    for (int s = 0; s < CHANNELS / 32; s++) begin
+      $fwrite(fd, "2 %0d %h\n", s, 16'($rtoi((inverse[0] - inverse[32*s]) * 20000.0 + 0.5)));
+    end
+    for (int d = 0; d < COARSE; d++) $fwrite(fd, "3 %0d %h\n", d, 16'(640 * d));
+    for (int dm = 0; dm < 16 * COARSE; dm++) $fwrite(fd, "4 %0d %h\n", dm, 16'(40 * dm));
+    for (int w = 0; w < NUM_WIDTHS; w++) $fwrite(fd, "5 %0d %h\n", w, 16'(6 * 256));
+    $fclose(fd);
+  endfunction
+
+  // Direct sum over channels at the full delay, without the two-stage split
+  function automatic longint direct_sum(chl_ref_model model, chl_block block, int delays[], int t);
+    longint total;
+    total = 0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      longint index;
+      chl_block source;
+      int back;
+      index = longint'(block.index) + t - delays[c];
+      if (index < longint'(block.history_start)) continue;
+      back   = int'((longint'(block.index) + 255 - index) / 256);
+      source = model.blocks[block.number-back];
+      total += $signed(source.tiles[(index%256)/32].data[c*32+index%32]);
+    end
+    return total;
+  endfunction
+
+  // Twelve blocks with one pulse, fed back through every observation point
+  task automatic test_end_to_end();
+    localparam int BLOCKS = 12;
+    localparam int PULSE_DM = 60;
+    localparam int PULSE_WIDTH = 4;
+    localparam longint unsigned PULSE_INDEX = 8 * 256 + 40;
+    chl_model_cfg cfg;
+    chl_ref_model model;
+    chl_dump dump;
+    byte unsigned spectrum[];
+    chl_tile tiles[$];
+    chl_block pending[$];
+    int delays[CHANNELS];
+    int compared;
+    int differ;
+    bit found;
+    int errors_before;
+
+    write_tables(table_path);
+    cfg = new(CHANNELS, COARSE);
+    cfg.load_tables(table_path);
+    expect_equal("table errors", cfg.table_errors, 0);
+    expect_equal("DMF entry loaded", cfg.dmf[1], 40);
+    cfg.tm_base = TM_BASE;
+    cfg.s1_base = S1_BASE;
+    cfg.cand_base = CAND_BASE;
+    cfg.cand_records = 64;
+    model = new(cfg);
+    model.enable();
+    if (dump_dir != "") begin
+      dump = new(dump_dir);
+      dump.settings(cfg);
+      dump.pulse(PULSE_INDEX, PULSE_DM, PULSE_WIDTH, 3.0);
+    end
+    for (int c = 0; c < CHANNELS; c++)
+      delays[c] = cfg.delta1(c, PULSE_DM / 16) + cfg.delta2(c / 32, PULSE_DM);
+    $display("selftest: end to end, %0d blocks, pulse at %0d dm %0d sweep %0d", BLOCKS,
+             PULSE_INDEX, PULSE_DM, delays[CHANNELS-1] - delays[0]);
+
+    // Stream noise with a dispersed pulse
+    spectrum = new[CHANNELS];
+    for (longint unsigned index = 0; index < BLOCKS * 256; index++) begin
+      for (int half = 0; half < 2; half++) begin
+        logic [63:0] beats [$];
+        logic [63:0] beat0;
+        logic [63:0] beat1;
+        beat0 = {16'h0000, index[47:0]};
+        beat1 = {16'h0000, 16'h0000, 16'(CHANNELS / 2), 16'(half * CHANNELS / 2)};
+        beat1[63:48] = header_crc(beat0, beat1);
+        beats.push_back(beat0);
+        beats.push_back(beat1);
+        for (int k = 0; k < CHANNELS / 2 / 8; k++) begin
+          logic [63:0] payload;
+          for (int j = 0; j < 8; j++) begin
+            int  c;
+            real value;
+            c = half * CHANNELS / 2 + 8 * k + j;
+            value = 64.0 + 8.0 * noise();
+            if (longint'(index) >= longint'(PULSE_INDEX) - delays[c] &&
+                longint'(index) < longint'(PULSE_INDEX) - delays[c] + PULSE_WIDTH)
+              value += 3.0;
+            if (value < 0.0) value = 0.0;
+            if (value > 255.0) value = 255.0;
+            payload[8*j+:8] = 8'($rtoi(value + 0.5));
+            spectrum[c] = payload[8*j+:8];
+          end
+          beats.push_back(payload);
+        end
+        model.packet(beats);
+      end
+      if (dump != null) dump.spectrum(index, spectrum);
+      if (index % 512 == 511) $display("selftest: %0d spectra sent", index + 1);
+    end
+    model.disable_stream();
+    expect_equal("end to end blocks", model.blocks_made, BLOCKS);
+
+    // Write back every time-major beat and stage-1 beat
+    tiles = model.tm_pending;
+    foreach (tiles[k])
+      for (int c = 0; c < CHANNELS; c++) begin
+        logic [255:0] beat;
+        for (int s = 0; s < 32; s++) beat[8*s+:8] = tiles[k].data[c*32+s];
+        model.axi_write(TM_BASE + ((tiles[k].number % cfg.tm_tiles) * CHANNELS + c) * 32, beat, 0);
+      end
+    pending = model.s1_pending;
+    foreach (pending[k]) begin
+      model.stage1(pending[k]);
+      for (int q = 0; q < COARSE * CHANNELS / 32; q++) begin
+        for (int b = 0; b < 16; b++) begin
+          logic [255:0] beat;
+          for (int j = 0; j < 16; j++) beat[16*j+:16] = pending[k].s1[q*256+16*b+j];
+          model.axi_write(
+              S1_BASE + (longint'(q) * cfg.s1_blocks + pending[k].number %
+                            cfg.s1_blocks) * 512 + b * 32,
+              beat, 0);
+        end
+      end
+    end
+    expect_equal("write-back errors", model.errors, 0);
+
+    // Dedispersed samples against the direct sum, then fed back
+    compared = 0;
+    differ   = 0;
+    for (int n = 0; n < BLOCKS; n++) begin
+      chl_block block;
+      block = model.blocks[n];
+      model.stage2(block);
+      for (int dm = 0; dm < 16 * COARSE; dm++) begin
+        int sweep[];
+        sweep = new[CHANNELS];
+        foreach (sweep[c]) sweep[c] = cfg.delta1(c, dm / 16) + cfg.delta2(c / 32, dm);
+        for (int t = 0; t < 256; t++) begin
+          dd_sample_t sample;
+          if (!block.dd_flag[dm*256+t] && (dm % 13 == 0 || dm == PULSE_DM) && t % 3 == 0) begin
+            compared++;
+            if (block.dd_value[dm*256+t] != direct_sum(model, block, sweep, t)) differ++;
+          end
+          sample = '0;
+          sample.dm = DM_W'(dm);
+          sample.time_offset = BLOCK_W'(t);
+          sample.value = S2_SUM_W'(block.dd_value[dm*256+t]);
+          sample.flag = block.dd_flag[dm*256+t];
+          sample.dm_first = (t == 0);
+          sample.dm_last = (t == 255);
+          sample.block_last = (dm == 16 * COARSE - 1) && (t == 255);
+          sample.block_index = block.index;
+          model.dd_sample(sample);
+        end
+      end
+    end
+    $display("selftest: %0d unflagged samples compared with the direct sum", compared);
+    expect_true("direct sums compared", compared > 3000);
+    expect_equal("direct sum mismatches", differ, 0);
+
+    // Hits, records and triggers fed back
+    begin
+      hit_t expected[$];
+      for (int n = 0; n < BLOCKS; n++) begin
+        foreach (model.blocks[n].hits[k]) expected.push_back(model.blocks[n].hits[k]);
+      end
+      foreach (expected[k]) model.hit(expected[k]);
+      $display("selftest: %0d hit stream items", expected.size());
+    end
+    found = 0;
+    for (longint unsigned seq = 0; seq < model.next_sequence; seq++) begin
+      cand_record_t record;
+      record = model.expected_record[seq];
+      $display("selftest: record %0d peak %0d dm %0d width %0d snr %0d hits %0d flags %0h", seq,
+               record.peak_index, record.dm, record.width, record.snr, record.hits, record.flags);
+      if (record.dm >= PULSE_DM - 1 && record.dm <= PULSE_DM + 1 &&
+          record.peak_index + PULSE_WIDTH >= PULSE_INDEX + PULSE_WIDTH - 1 &&
+          record.peak_index <= PULSE_INDEX + 2 * PULSE_WIDTH - 1 && record.snr > 8 * 256)
+        found = 1;
+      if (dump != null) dump.candidate(record);
+      model.axi_write(CAND_BASE + (seq % cfg.cand_records) * 32, record, 0);
+      model.record(record);
+      model.trigger(record.peak_index, {
+                    record.sequence_number[15:0], record.snr, record.flags, record.width, record.dm
+                    });
+    end
+    expect_true("pulse found by the model", found);
+    if (dump != null) dump.close();
+
+    // A stray hit after the end must be caught
+    model.final_check();
+    expect_equal("end to end errors", model.errors, 0);
+    errors_before = model.errors;
+    $display("selftest: a stray hit follows and must be reported");
+    model.hit('0);
+    model.final_check();
+    expect_equal("stray hit caught", model.errors, errors_before + 1);
+  endtask
+
+  // Generated reduced tables load cleanly and need no clamp
+  task automatic test_generated_tables();
+    chl_model_cfg cfg;
+    int clamps;
+    string path;
+    path = "dv/tests/cases/tables_reduced.txt";
+    void'($value$plusargs("tables=%s", path));
+    cfg = new(CHANNELS, COARSE);
+    cfg.load_tables(path);
+    expect_equal("generated table errors", cfg.table_errors, 0);
+    clamps = 0;
+    for (int dm = 0; dm < 16 * COARSE; dm++)
+      for (int s = 0; s < CHANNELS / 32; s++)
+        if (cfg.delta2(s, dm) != cfg.raw_delta2(s, dm)) clamps++;
+    for (int d = 0; d < COARSE; d++)
+      for (int c = 0; c < CHANNELS; c++) if (cfg.delta1(c, d) == DELAY1_MAX) clamps++;
+    expect_equal("generated table clamps", clamps, 0);
+    expect_true("generated DMF ascending", cfg.dmf[16*COARSE-1] > cfg.dmf[0]);
+  endtask
+
+  // Pacing releases during an outage, ring-full and trigger drops
+  task automatic test_pacing_and_rings();
+    chl_model_cfg cfg;
+    chl_ref_model model;
+    int errors_before;
+    cfg = new(CHANNELS, COARSE);
+    cfg.tm_base = TM_BASE;
+    cfg.s1_base = S1_BASE;
+    cfg.cand_base = CAND_BASE;
+    cfg.cand_records = 4;
+    cfg.spectrum_period = 2100;
+    model = new(cfg);
+    model.enable();
+    for (int s = 0; s < 20; s++) begin
+      send(model, s, 0);
+      send(model, s, 1);
+    end
+    expect_equal("released before outage", model.released, 20);
+    model.axi_write(TM_BASE + (CHANNELS + 3) * BEAT_BYTES, '0, 0);
+    expect_equal("paced tile checked", model.errors, 0);
+    expect_equal("paced release", model.released, 64);
+    expect_equal("paced fills", model.counter("MISSING"), 44);
+
+    // Six records, a ring of four and a host that has read nothing
+    for (int k = 0; k < 6; k++)
+      model.expected_record[k] = make_record(1000 + k, k, 1, 0, 2560, 1, k, k, 0, 0, k);
+    model.next_sequence = 6;
+    model.axi_write(CAND_BASE + BEAT_BYTES, model.expected_record[1], 0);
+    model.axi_write(CAND_BASE, model.expected_record[0], 0);
+    model.axi_write(CAND_BASE + 2 * BEAT_BYTES, model.expected_record[2], 0);
+    expect_equal("responses out of order accepted", model.errors, 0);
+    model.axi_write(CAND_BASE + 3 * BEAT_BYTES, model.expected_record[4], 0);
+    model.settle_records(1);
+    expect_equal("ring-full drop accepted", model.errors, 0);
+    expect_equal("ring-full drops", model.ring_full_drops, 1);
+    model.record(model.expected_record[0]);
+    model.record(model.expected_record[1]);
+    expect_equal("host reads checked", model.errors, 0);
+    model.trigger(1000, {16'd0, 16'd2560, 8'd0, 8'd1, 16'd0});
+    model.trigger(1002, {16'd2, 16'd2560, 8'd0, 8'd1, 16'd2});
+    expect_equal("trigger drops", model.trigger_drops, 1);
+    expect_equal("triggers checked", model.errors, 0);
+    errors_before = model.errors;
+    $display("selftest: a wrong trigger follows and must be reported");
+    model.trigger(1003, {16'd3, 16'd2560, 8'd0, 8'd1, 16'd4});
+    expect_equal("wrong trigger caught", model.errors, errors_before + 1);
+
+    // A drop before the ring can be full is an error
+    model = new(cfg);
+    for (int k = 0; k < 3; k++)
+      model.expected_record[k] = make_record(2000 + k, k, 1, 0, 2560, 1, k, k, 0, 0, k);
+    model.next_sequence = 3;
+    model.axi_write(CAND_BASE, model.expected_record[0], 0);
+    $display("selftest: an early ring-full drop follows and must be reported");
+    model.axi_write(CAND_BASE + BEAT_BYTES, model.expected_record[2], 0);
+    model.settle_records(1);
+    expect_equal("early drop caught", model.errors, 1);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("tables_out=%s", table_path));
+    void'($value$plusargs("dump=%s", dump_dir));
+    $display("selftest: seed %0d", seed);
+    void'($urandom(seed));
+    test_crc();
+    test_gain();
+    test_delays();
+    test_boxcar();
+    test_clustering();
+    test_ingest();
+    if (CHANNELS == 256 && COARSE == 8) test_generated_tables();
+    test_pacing_and_rings();
+    test_end_to_end();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "model self-test failed");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #1ms;
+    $fatal(1, "selftest: watchdog expired");
+  end
+endmodule
