@@ -78,9 +78,10 @@ module chl_ingest_chk
 
   default disable iff (!rst_n);
 
-  // Packet port
+  // Packet port, checked from the second sampled cycle out of reset because the
+  // disable condition sees a release that the sampled ready does not yet show
   ready_outside_reset :
-  assert property (s_axis_tready);
+  assert property ($past(rst_n) |-> s_axis_tready);
 
   // Spectrum stream handshake
   spec_hold :
