@@ -5,7 +5,7 @@ SYNTH_VERSION_CMD := gatesyn --version
 
 # Run a testbench in the simulator: file list, top, seed, parameters, plusargs
 define sim_run
-poppy sim -f $(1) --top $(2) --seed $(3) $(foreach p,$(4),-G $(p)) +seed=$(3) $(5)
+poppy sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3) $(foreach p,$(4),-G $(p)) +seed=$(3) $(5)
 endef
 
 # Read the whole design and refuse latches, loops, undriven and multiply driven nets
