@@ -25,7 +25,7 @@ MODEL_TOP := tb_model_selftest
 TOP_TESTS ?= smoke impair gap reset errors regs
 
 VERILATOR := verilator
-VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+VL_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -j 2
 HDL_SOURCES := $(wildcard rtl/*.sv rtl/chk/*.sv rtl/*.f dv/*/*.sv dv/*/*.svh dv/*/*.f)
 VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
