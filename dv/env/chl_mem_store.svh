@@ -1,0 +1,54 @@
+// Sparse memory of 32-byte beats
+
+class chl_write_report;
+  int id;
+  longint unsigned addr;
+  logic [255:0] data[$];
+  int resp;
+endclass
+
+class chl_mem_store;
+  logic [255:0] beats[longint unsigned];
+  chl_rng rng = new(7);
+  mailbox #(chl_write_report) reports = new();
+  int random_fills;
+
+  // Fill a never-written beat with random data on first read
+  function logic [255:0] read(longint unsigned addr);
+    longint unsigned key = addr >> 5;
+    if (!beats.exists(key)) begin
+      beats[key] = rng.beat();
+      random_fills++;
+    end
+    return beats[key];
+  endfunction
+
+  function void write(longint unsigned addr, logic [255:0] data);
+    beats[addr>>5] = data;
+  endfunction
+
+  function bit written(longint unsigned addr);
+    return beats.exists(addr >> 5);
+  endfunction
+endclass
+
+class chl_axi_burst;
+  int id;
+  longint unsigned addr;
+  int beats;
+  int done;
+  longint unsigned due;
+  bit never;
+  bit dropped;
+  bit error[$];
+  logic [255:0] data[$];
+endclass
+
+class chl_error_range;
+  longint unsigned low;
+  longint unsigned high;
+  bit reads;
+  bit writes;
+  int remaining;
+  longint unsigned after;
+endclass
