@@ -677,9 +677,17 @@ starts is the switch block. Every stage uses, for each block, the bank that
 the block was started with, so a block is processed with one table set from
 end to end. ``SWAP_BUSY`` clears, and ``STATUS.ACTIVE_BANK`` changes, when the
 boxcar search starts the switch block, or in the following cycle when no block
-is in the pipeline. When DMF or K2 entries were written since the previous swap, the
-boxcar history is flagged at the switch block and no cluster is carried into
-it. After a swap the inactive bank holds the set that was active before.
+is in the pipeline. After a swap the inactive bank holds the set that was
+active before.
+
+When DMF or K2 entries were written since the previous swap, the switch block
+is flushed. The boxcar search flags every DM trial's history at that block, as
+at a stream start, but keeps the statistics in use. Clustering queues the
+clusters carried into the block at the start of its scan with the carried
+flag and does not open them again, as at a stream start, but keeps the short
+list. When a second swap is accepted before ingest has started the switch
+block of the first, both take effect at that block, and the history start and
+the flush apply when either swap calls for them.
 
 Registers
 ---------
@@ -1008,8 +1016,11 @@ Requests that meet
    * - W1C write to ``IRQ_STATUS`` or ``FAULTS`` and a new event on the same bit
      - The bit stays set.
    * - ``CTRL.ENABLE`` cleared and set again before ``STATUS.IDLE``
-     - The new start waits until the pipeline is idle; packets in between are
-       discarded.
+     - The pipeline stays disabled from the clearing write until ingest, the
+       memory port and the sequencer are idle, as for ``STATUS.IDLE``, which
+       itself reads 0 while ``CTRL.ENABLE`` is 1. Packets in between are
+       discarded without being counted. The new start then acts as the rise of
+       ``CTRL.ENABLE`` for ingest and the normalizer.
    * - Two clients on one ring slot
      - Never happens with the ring sizes above. Rings that overlap in memory
        give undefined results.

@@ -109,6 +109,7 @@ module chl_bxs
   logic active_sel;
   logic block_slot;
   logic [INDEX_W-1:0] slot_index[2];
+  logic [1:0] slot_flush;
   logic marker_dm_end;
   logic marker_block_end;
   logic [DM_W-1:0] marker_dm;
@@ -248,7 +249,10 @@ module chl_bxs
   end
 
   always_ff @(posedge clk) begin
-    if (accept && expect_block_first) slot_index[!block_slot] <= dd_in.sample.block_index;
+    if (accept && expect_block_first) begin
+      slot_index[!block_slot] <= dd_in.sample.block_index;
+      slot_flush[!block_slot] <= dd_in.sample.flush;
+    end
   end
 
   assign block_start = accept && expect_block_first;
@@ -623,6 +627,7 @@ module chl_bxs
     out_record = '0;
     out_record.dm = div_out_tag.dm;
     out_record.block_index = slot_index[div_out_tag.slot];
+    out_record.flush = slot_flush[div_out_tag.slot];
     out_record.fault = div_out_tag.fault;
     unique case (div_out_tag.op)
       OP_DM_END: out_record.kind = HIT_DM_END;

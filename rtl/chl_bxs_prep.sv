@@ -23,7 +23,7 @@ module chl_bxs_prep
     // Stream position
     input logic sample_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The sample's flags other than its position are not needed here
+    // The dm_first and block_last markers and the fault bit are not needed here
     input dd_sample_t sample,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic accept,
@@ -90,6 +90,8 @@ module chl_bxs_prep
   logic [DM_AW-1:0] next_dm;
   logic [TAIL_OFFSET_W:0] fetch_count;
   logic fetch_seen;
+  logic flush_block;
+  logic fetch_flush;
   logic fetch_valid_1;
   logic fetch_valid_2;
   logic [TAIL_OFFSET_W-1:0] fetch_index_1;
@@ -214,6 +216,13 @@ module chl_bxs_prep
     end
   end
 
+  // Flag every tail of a flushed block but keep its statistics. The tail of trial 0 is fetched
+  // before the block is known, so it is flagged at the block start instead.
+  always_ff @(posedge clk) begin
+    if (!rst_n) flush_block <= 1'b0;
+    else if (table_start) flush_block <= sample.flush;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fetch_valid_1 <= 1'b0;
@@ -225,7 +234,10 @@ module chl_bxs_prep
   end
 
   always_ff @(posedge clk) begin
-    if (tail_rd_en && fetch_count == '0) fetch_seen <= dm_seen[next_dm];
+    if (tail_rd_en && fetch_count == '0) begin
+      fetch_seen  <= dm_seen[next_dm];
+      fetch_flush <= flush_block && next_dm != '0;
+    end
     fetch_index_1 <= fetch_count[TAIL_OFFSET_W-1:0];
     fetch_index_2 <= fetch_index_1;
     tail_q <= tail_rd_data;
@@ -236,10 +248,10 @@ module chl_bxs_prep
 
   always_ff @(posedge clk) begin
     if (!rst_n) shadow_flag <= '1;
-    else if (table_start && restart) shadow_flag <= '1;
+    else if (table_start && (restart || sample.flush)) shadow_flag <= '1;
     else if (fetch_valid_2) begin
       shadow_flag <= {
-        shadow_flag[MAX_WIDTH-3:0], fetch_index_2 == '0 || tail_q[X_W] || !fetch_seen
+        shadow_flag[MAX_WIDTH-3:0], fetch_index_2 == '0 || tail_q[X_W] || !fetch_seen || fetch_flush
       };
     end
   end

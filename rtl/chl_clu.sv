@@ -116,6 +116,7 @@ module chl_clu
   logic [INDEX_W-1:0] current_index;
   logic [INDEX_W-1:0] previous_index;
   logic contiguous;
+  logic reopen;
   logic [BLOCK_HITS_W-1:0] block_hits;
   logic block_overflow;
   logic block_fault;
@@ -130,7 +131,6 @@ module chl_clu
   range_t next_short[MAX_CLUSTERS];
   logic [MAX_CLUSTERS-1:0] next_valid;
   logic [MAX_CLUSTERS-1:0] close_mask;
-  logic [MAX_CLUSTERS-1:0] carried_mask;
 
   // Hit matching
   logic [WIDE_DM_W-1:0] hit_dm;
@@ -208,10 +208,6 @@ module chl_clu
     end
   end
 
-  always_comb begin
-    for (int k = 0; k < MAX_CLUSTERS; k++) carried_mask[k] = cluster[k].carried;
-  end
-
   assign join_slot = lowest(match);
   assign open_slot = lowest(free_mask);
   assign take_hit = state == ST_IDLE && in_valid && scan_open && in_hit.kind == HIT_HIT;
@@ -248,6 +244,9 @@ module chl_clu
   // Step through records
   assign contiguous = have_previous && in_hit.block_index == previous_index + INDEX_W'(BLOCK_SPECTRA);
 
+  // Queue the carried clusters instead of opening them again after a stream start or a flush
+  assign reopen = contiguous && !in_hit.flush;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= ST_IDLE;
@@ -274,7 +273,7 @@ module chl_clu
         end
         ST_START: begin
           scan_open <= 1'b1;
-          if (contiguous) begin
+          if (reopen) begin
             state <= ST_IDLE;
           end else begin
             close_mask <= parked_mask;
@@ -349,7 +348,7 @@ module chl_clu
     if (!rst_n) begin
       open_mask   <= '0;
       parked_mask <= '0;
-    end else if (state == ST_START && contiguous) begin
+    end else if (state == ST_START && reopen) begin
       open_mask   <= open_mask | parked_mask;
       parked_mask <= '0;
     end else if (close_step) begin
@@ -361,7 +360,7 @@ module chl_clu
   end
 
   always_ff @(posedge clk) begin
-    if (state == ST_START && contiguous) begin
+    if (state == ST_START && reopen) begin
       for (int k = 0; k < MAX_CLUSTERS; k++) begin
         if (parked_mask[k]) begin
           cluster[k].carried <= 1'b1;

@@ -36,6 +36,7 @@ module chl_csr
     // Table swap
     output logic swap_req,
     output logic swap_history,
+    output logic swap_flush,
     input  logic swap_busy,
 
     // Table reads
@@ -329,6 +330,7 @@ module chl_csr
   logic swap_done;
   logic active_bank;
   logic history_pending;
+  logic flush_pending;
   logic tbl_write;
 
   assign tbl_write = write_ok && tbl_data_hit;
@@ -339,16 +341,22 @@ module chl_csr
     if (!rst_n) begin
       swap_req <= 1'b0;
       swap_history <= 1'b0;
+      swap_flush <= 1'b0;
       swap_wait <= 1'b0;
       active_bank <= 1'b0;
       history_pending <= 1'b0;
+      flush_pending <= 1'b0;
     end else begin
       swap_req <= swap_request;
       if (swap_request) begin
         swap_history <= history_pending;
+        swap_flush <= flush_pending;
         history_pending <= 1'b0;
+        flush_pending <= 1'b0;
       end else if (tbl_write && tbl_sel inside {TBL_K1, TBL_DMC}) begin
         history_pending <= 1'b1;
+      end else if (tbl_write && tbl_sel inside {TBL_K2, TBL_DMF}) begin
+        flush_pending <= 1'b1;
       end
       if (swap_req) swap_wait <= 1'b1;
       else if (swap_done) swap_wait <= 1'b0;
@@ -425,9 +433,24 @@ module chl_csr
 
   // Form the status
   logic [31:0] status_word;
+  logic pipeline_idle;
 
-  assign status_idle = !rw_q[RW_CTRL][CTRL_ENABLE] && ingest_idle && mem_idle && seq_idle;
-  assign status_word = {28'b0, !ingest_idle, active_bank, swap_busy_status, status_idle};
+  assign pipeline_idle = ingest_idle && mem_idle && seq_idle;
+  assign status_idle   = !rw_q[RW_CTRL][CTRL_ENABLE] && pipeline_idle;
+  assign status_word   = {28'b0, !ingest_idle, active_bank, swap_busy_status, status_idle};
+
+  // Hold the enable low after a disable until the pipeline has drained, also when software sets
+  // CTRL.ENABLE again in between, because ingest alone cannot tell when the last block has left.
+  logic enable_clearing;
+  logic restart_hold;
+
+  assign enable_clearing = ctrl_action && rw_q[RW_CTRL][CTRL_ENABLE] && !pwdata[CTRL_ENABLE];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) restart_hold <= 1'b0;
+    else if (enable_clearing) restart_hold <= 1'b1;
+    else if (pipeline_idle) restart_hold <= 1'b0;
+  end
 
   // Select read data
   logic [31:0] rw_read;
@@ -462,7 +485,7 @@ module chl_csr
   // Drive the configuration
   always_comb begin
     cfg = '0;
-    cfg.enable = rw_q[RW_CTRL][CTRL_ENABLE];
+    cfg.enable = rw_q[RW_CTRL][CTRL_ENABLE] && !restart_hold;
     cfg.beam_id = rw_q[RW_BEAM_ID][15:0];
     cfg.resync_limit = rw_q[RW_RESYNC_LIMIT][15:0];
     cfg.stale_limit = rw_q[RW_STALE_LIMIT][15:0];

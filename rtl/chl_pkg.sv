@@ -145,6 +145,7 @@ package chl_pkg;
     logic restart;
     logic gap;
     logic fault;
+    logic flush;
     logic [RING_POS_W-1:0] tm_tile;
     logic [RING_POS_W-1:0] s1_block;
   } blk_desc_t;
@@ -161,6 +162,7 @@ package chl_pkg;
     logic [INDEX_W-1:0] block_index;
     logic bank;
     logic fault;
+    logic flush;
   } dd_sample_t;
 
   // Boxcar search to clustering
@@ -178,6 +180,7 @@ package chl_pkg;
     logic [SNR_W-1:0] snr;
     logic [INDEX_W-1:0] block_index;
     logic fault;
+    logic flush;
   } hit_t;
 
   // Candidate flags

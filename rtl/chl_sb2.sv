@@ -534,6 +534,7 @@ module chl_sb2
       out_sample.block_index <= desc.index;
       out_sample.bank <= desc.bank;
       out_sample.fault <= desc.fault || info.error;
+      out_sample.flush <= desc.flush;
     end
   end
 

@@ -29,6 +29,7 @@ module chl_seq
     output logic next_bank,
     input logic swap_req,
     input logic swap_history,
+    input logic swap_flush,
     output logic swap_busy,
     input logic bxs_block_start,
     input logic bxs_bank,
@@ -47,6 +48,7 @@ module chl_seq
   localparam logic [COUNT_W-1:0] BLOCK_TILES = COUNT_W'(TILES_PER_BLOCK);
   localparam logic [COUNT_W-1:0] OWNED_TILES_MAX = COUNT_W'(DESC_DEPTH * TILES_PER_BLOCK);
   localparam logic [COUNT_W-1:0] REACH = COUNT_W'(S2_REACH_BLOCKS);
+  localparam logic [FAULT_W-1:0] MEMORY_FAULTS = ~(FAULT_W'(1) << FAULT_TABLE);
 
   // Block ordinals since reset
   logic [COUNT_W-1:0] blocks_formed;
@@ -88,16 +90,19 @@ module chl_seq
   logic s1_done;
   logic s2_start;
   logic s2_done;
+  logic s1_memory_fault;
 
   // Table swap
   logic swap_accept;
   logic swap_target;
   logic swap_armed;
   logic swap_armed_history;
+  logic swap_armed_flush;
   logic switch_take;
   logic [SWITCH_DEPTH-1:0] switch_valid;
   logic [INDEX_W-1:0] switch_index[SWITCH_DEPTH];
   logic [SWITCH_DEPTH-1:0] switch_history;
+  logic [SWITCH_DEPTH-1:0] switch_flush;
   logic switch_hit;
   logic idle_now;
 
@@ -124,6 +129,7 @@ module chl_seq
     new_desc.restart = form_restart;
     new_desc.gap = form_gap || (tile.masked != '0);
     new_desc.fault = form_fault || tile.fault;
+    new_desc.flush = switch_hit && switch_flush[0];
     new_desc.tm_tile = form_tm_tile;
     new_desc.s1_block = s1_block;
   end
@@ -161,8 +167,12 @@ module chl_seq
     end
   end
 
+  // Mark the block for stage 2 when stage 1 saw a memory error in it
+  assign s1_memory_fault = s1_done && (sb1_stage.fault & MEMORY_FAULTS) != '0;
+
   always_ff @(posedge clk) begin
     if (form_block) desc_queue[blocks_formed[DESC_PTR_W-1:0]] <= new_desc;
+    if (s1_memory_fault) desc_queue[s1_finished[DESC_PTR_W-1:0]].fault <= 1'b1;
   end
 
   // Stage 1 stays within the stage-1 ring that stage 2 still reads
@@ -223,6 +233,7 @@ module chl_seq
       swap_target <= 1'b0;
       swap_armed <= 1'b0;
       swap_armed_history <= 1'b0;
+      swap_armed_flush <= 1'b0;
     end else begin
       // Busy stays high for at least one cycle, also with an empty pipeline, so that the
       // register file always sees it fall
@@ -233,6 +244,7 @@ module chl_seq
       if (switch_take) begin
         swap_armed <= 1'b0;
         swap_armed_history <= 1'b0;
+        swap_armed_flush <= 1'b0;
       end
 
       // Merge with a swap that no block has taken yet
@@ -242,6 +254,7 @@ module chl_seq
         swap_busy <= 1'b1;
         swap_armed <= 1'b1;
         swap_armed_history <= swap_history || (swap_armed_history && !switch_take);
+        swap_armed_flush <= swap_flush || (swap_armed_flush && !switch_take);
       end
     end
   end
@@ -251,18 +264,22 @@ module chl_seq
     if (!rst_n) begin
       switch_valid   <= '0;
       switch_history <= '0;
+      switch_flush   <= '0;
       for (int entry = 0; entry < SWITCH_DEPTH; entry++) switch_index[entry] <= '0;
     end else begin
       logic [SWITCH_DEPTH-1:0] valid_next;
       logic [INDEX_W-1:0] index_next[SWITCH_DEPTH];
       logic [SWITCH_DEPTH-1:0] history_next;
+      logic [SWITCH_DEPTH-1:0] flush_next;
       valid_next   = switch_valid;
       index_next   = switch_index;
       history_next = switch_history;
+      flush_next   = switch_flush;
 
       if (form_block && switch_hit) begin
         valid_next = valid_next >> 1;
         history_next = history_next >> 1;
+        flush_next = flush_next >> 1;
         index_next[0] = index_next[1];
       end
 
@@ -271,16 +288,19 @@ module chl_seq
           valid_next[0]   = 1'b1;
           index_next[0]   = ingest_block_index;
           history_next[0] = swap_armed_history;
+          flush_next[0]   = swap_armed_flush;
         end else begin
           valid_next[1]   = 1'b1;
           index_next[1]   = ingest_block_index;
           history_next[1] = swap_armed_history;
+          flush_next[1]   = swap_armed_flush;
         end
       end
 
       switch_valid   <= valid_next;
       switch_index   <= index_next;
       switch_history <= history_next;
+      switch_flush   <= flush_next;
     end
   end
 

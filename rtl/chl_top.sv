@@ -148,6 +148,7 @@ module chl_top
   logic next_bank;
   logic swap_req;
   logic swap_history;
+  logic swap_flush;
   logic swap_busy;
   logic bxs_block_start;
   logic bxs_bank;
@@ -341,6 +342,7 @@ module chl_top
       .next_bank(next_bank),
       .swap_req(swap_req),
       .swap_history(swap_history),
+      .swap_flush(swap_flush),
       .swap_busy(swap_busy),
       .bxs_block_start(bxs_block_start),
       .bxs_bank(bxs_bank),
@@ -376,6 +378,7 @@ module chl_top
       .cand_irq(cand_irq),
       .swap_req(swap_req),
       .swap_history(swap_history),
+      .swap_flush(swap_flush),
       .swap_busy(swap_busy),
       .chmask_rd(chmask_rd),
       .k1_rd(k1_rd),

@@ -29,6 +29,7 @@ class bxs_model;
   int saturated;
   int outliers;
   int valid_blocks;
+  int flush_hits;
 
   function new(int dms);
     num_dms = dms;
@@ -72,21 +73,28 @@ class bxs_model;
     return table_irt[k];
   endfunction
 
-  // Search one block; value and flag hold [dm][t]
-  function void run_block(longint index, bit fault, int threshold[WIDTHS], ref int value[][],
-                          ref bit flag[][]);
+  // Search one block; value and flag hold [dm][t]. A flushed block flags the tails and keeps the
+  // statistics.
+  function void run_block(longint index, bit fault, bit flush, int threshold[WIDTHS],
+                          ref int value[][], ref bit flag[][]);
     if (!have_previous || index != previous_index + 256) begin
       for (int d = 0; d < num_dms; d++) forget(d);
+    end else if (flush) begin
+      for (int d = 0; d < num_dms; d++) begin
+        for (int i = 0; i < TAIL; i++) tail_flag[d][i] = 1;
+      end
     end
     have_previous  = 1;
     previous_index = index;
-    for (int d = 0; d < num_dms; d++) run_dm(d, index, fault, threshold, value[d], flag[d]);
+    for (int d = 0; d < num_dms; d++) begin
+      run_dm(d, index, fault, flush, threshold, value[d], flag[d]);
+    end
     records.push_back('{kind: HIT_BLOCK_END, dm: DM_W'(num_dms - 1), time_offset: 0,
-                      width_code: 0, snr: 0, block_index: index, fault: fault});
+                      width_code: 0, snr: 0, block_index: index, fault: fault, flush: flush});
   endfunction
 
-  function void run_dm(int d, longint index, bit fault, int threshold[WIDTHS], int value[],
-                       bit flag[]);
+  function void run_dm(int d, longint index, bit fault, bit flush, int threshold[WIDTHS],
+                       int value[], bit flag[]);
     int series[TAIL+256];
     bit series_flag[TAIL+256];
     longint div[WIDTHS];
@@ -138,9 +146,10 @@ class bxs_model;
           saturated++;
         end
         hits++;
+        if (flush) flush_hits++;
         records.push_back('{kind: HIT_HIT, dm: DM_W'(d), time_offset: BLOCK_W'(t),
                           width_code: WIDTH_CODE_W'(best_k), snr: SNR_W'(snr),
-                          block_index: index, fault: fault});
+                          block_index: index, fault: fault, flush: flush});
       end
 
       // Accumulate the next statistics
@@ -157,7 +166,7 @@ class bxs_model;
       end
     end
     records.push_back('{kind: HIT_DM_END, dm: DM_W'(d), time_offset: 0, width_code: 0, snr: 0,
-                      block_index: index, fault: fault});
+                      block_index: index, fault: fault, flush: flush});
     outliers += int'(n_out);
 
     // Form the statistics for the next block

@@ -101,6 +101,7 @@ module tb_chl_bxs;
   longint block_index[NUM_BLOCKS];
   bit block_bank_of[NUM_BLOCKS];
   bit block_fault[NUM_BLOCKS];
+  bit block_flush[NUM_BLOCKS];
   logic [THRESH_W-1:0] threshold_table[2][NUM_WIDTHS];
   int gap_pct;
   int ready_pct;
@@ -198,12 +199,13 @@ module tb_chl_bxs;
       if (series_flag[13][i]) series[13][i] = 0;
     end
 
-    // Blocks, banks and a restart before the last block
+    // Blocks, banks, a flushed switch block and a restart before the last block
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       block_index[b] = 64'h0000_0123_4567_0000 + longint'(b) * BLOCK_SPECTRA;
       if (b == NUM_BLOCKS - 1) block_index[b] += 40 * BLOCK_SPECTRA;
       block_bank_of[b] = b % 3 == 2;
       block_fault[b] = b == 4;
+      block_flush[b] = b == 3;
       value[b] = new[NUM_DMS];
       flag[b] = new[NUM_DMS];
       for (int d = 0; d < NUM_DMS; d++) begin
@@ -236,8 +238,8 @@ module tb_chl_bxs;
   task automatic drive(input int blocks);
     driving = 1;
     for (int b = 0; b < blocks; b++) begin
-      $display("[%0d] block %0d at index 0x%0h, bank %0d", cycle, b, block_index[b],
-               block_bank_of[b]);
+      $display("[%0d] block %0d at index 0x%0h, bank %0d, flush %0d", cycle, b, block_index[b],
+               block_bank_of[b], block_flush[b]);
       for (int d = 0; d < NUM_DMS; d++) begin
         for (int t = 0; t < BLOCK_SPECTRA; t++) begin
           while (draw(
@@ -257,6 +259,7 @@ module tb_chl_bxs;
           dd.sample.block_index <= block_index[b];
           dd.sample.bank <= block_bank_of[b];
           dd.sample.fault <= block_fault[b];
+          dd.sample.flush <= block_flush[b];
           @(negedge clk);
           while (!dd.ready && !abort_drive) @(negedge clk);
           if (abort_drive) begin
@@ -293,7 +296,7 @@ module tb_chl_bxs;
       if (record_index < model.records.size()) begin
         expected = model.records[record_index];
         check(hit.hit == expected, $sformatf(
-              "record %0d: got kind %0d dm %0d t %0d code %0d snr %0d index 0x%0h fault %0d, expected kind %0d dm %0d t %0d code %0d snr %0d index 0x%0h fault %0d",
+              "record %0d: got kind %0d dm %0d t %0d code %0d snr %0d index 0x%0h fault %0d flush %0d, expected kind %0d dm %0d t %0d code %0d snr %0d index 0x%0h fault %0d flush %0d",
               record_index,
               hit.hit.kind,
               hit.hit.dm,
@@ -302,13 +305,15 @@ module tb_chl_bxs;
               hit.hit.snr,
               hit.hit.block_index,
               hit.hit.fault,
+              hit.hit.flush,
               expected.kind,
               expected.dm,
               expected.time_offset,
               expected.width_code,
               expected.snr,
               expected.block_index,
-              expected.fault
+              expected.fault,
+              expected.flush
               ));
         if (expected.kind == HIT_BLOCK_END)
           $display("[%0d] block end %0d seen", cycle, block_events);
@@ -353,13 +358,38 @@ module tb_chl_bxs;
     model.out_frac = cfg.bxs_out_frac;
     for (int b = 0; b < blocks; b++) begin
       for (int k = 0; k < NUM_WIDTHS; k++) threshold[k] = threshold_table[block_bank_of[b]][k];
-      model.run_block(block_index[b], block_fault[b], threshold, value[b], flag[b]);
+      model.run_block(block_index[b], block_fault[b], block_flush[b], threshold, value[b], flag[b]);
     end
     expected_records = model.records.size();
     expected_states  = model.state_dm.size();
-    $display("Model: %0d records, %0d hits, %0d saturated, %0d outliers, %0d valid DM blocks",
-             model.records.size(), model.hits, model.saturated, model.outliers, model.valid_blocks);
+    $display(
+        "Model: %0d records, %0d hits, %0d saturated, %0d outliers, %0d valid DM blocks, %0d hits in the flushed block",
+        model.records.size(), model.hits, model.saturated, model.outliers, model.valid_blocks,
+        model.flush_hits);
   endtask
+
+  // Hits of the flushed block when it is searched without the flush
+  function automatic int unflushed_hits();
+    bxs_model plain = new(NUM_DMS);
+    int threshold[NUM_WIDTHS];
+    int count = 0;
+    plain.min_count = cfg.bxs_min_count;
+    plain.clip = cfg.bxs_clip;
+    plain.out_frac = cfg.bxs_out_frac;
+    for (int b = 0; b < NUM_BLOCKS; b++) begin
+      for (int k = 0; k < NUM_WIDTHS; k++) threshold[k] = threshold_table[block_bank_of[b]][k];
+      plain.run_block(block_index[b], block_fault[b], 1'b0, threshold, value[b], flag[b]);
+    end
+    foreach (plain.records[i]) begin
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        if (block_flush[b] && plain.records[i].kind == HIT_HIT &&
+            plain.records[i].block_index == block_index[b])
+          count++;
+      end
+    end
+    $display("Model: %0d hits in the flushed block without the flush", count);
+    return count;
+  endfunction
 
   task automatic clear_counts();
     record_index = 0;
@@ -410,6 +440,8 @@ module tb_chl_bxs;
     check(model.hits > 200, "stimulus raises hits");
     check(model.saturated > 0, "stimulus saturates an S/N");
     check(model.outliers > 0, "stimulus clips samples");
+    check(model.flush_hits > 0, "statistics stay in use at the flushed block");
+    check(unflushed_hits() > model.flush_hits, "the flush removes hits across the block start");
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;

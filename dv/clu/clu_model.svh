@@ -42,6 +42,7 @@ class clu_model;
   longint block_hits;
   bit overflow;
   bit block_fault;
+  bit block_flush;
 
   // Expected output
   cand_t released[$];
@@ -49,6 +50,8 @@ class clu_model;
   int vetoes;
   int blocks;
   int carried;
+  int flush_queued;
+  int flush_absorbed;
 
   function new();
     foreach (slot[k]) begin
@@ -98,23 +101,26 @@ class clu_model;
     end
   endfunction
 
-  function void start(longint block_index);
+  // A flushed block queues the carried clusters as a stream start does, but keeps its short list
+  function void start(longint block_index, bit flush);
     bit contiguous = have_previous && block_index == previous_index + 256;
     index = block_index;
     block_hits = 0;
     overflow = 0;
     block_fault = 0;
+    block_flush = flush;
     queue.delete();
     if (contiguous) short_list = next_short;
     else short_list.delete();
     next_short.delete();
     for (int k = 0; k < SLOTS; k++) begin
       if (slot[k].parked) begin
-        if (contiguous) begin
+        if (contiguous && !flush) begin
           slot[k].parked = 0;
           slot[k].open = 1;
           slot[k].carried = 1;
         end else begin
+          if (contiguous) flush_queued++;
           close(k, 1);
         end
       end
@@ -175,6 +181,7 @@ class clu_model;
               delta_t
           )) begin
         absorbed++;
+        if (block_flush) flush_absorbed++;
         return;
       end
     end
@@ -204,7 +211,7 @@ class clu_model;
   endfunction
 
   function void record(hit_t h);
-    if (!scan_open) start(h.block_index);
+    if (!scan_open) start(h.block_index, h.flush);
     unique case (h.kind)
       HIT_HIT: hit(h);
       HIT_DM_END: begin

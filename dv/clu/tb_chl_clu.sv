@@ -81,6 +81,7 @@ module tb_chl_clu;
   logic [WIDTH_CODE_W-1:0] grid_code[NUM_BLOCKS][NUM_DMS][BLOCK_SPECTRA];
   longint block_index[NUM_BLOCKS];
   bit block_fault[NUM_BLOCKS];
+  bit block_flush[NUM_BLOCKS];
   string block_name[NUM_BLOCKS];
   hit_t stream[$];
   int gap_pct;
@@ -116,6 +117,7 @@ module tb_chl_clu;
       block_index[b] = 64'h0000_00AB_0000_0000 + longint'(b) * BLOCK_SPECTRA;
       if (b >= 11) block_index[b] += 64 * BLOCK_SPECTRA;
       block_fault[b] = b == 3;
+      block_flush[b] = b == 2 || b == 6;
       block_name[b]  = "random hits and pulses";
     end
 
@@ -141,7 +143,7 @@ module tb_chl_clu;
     pulse(2, NUM_DMS - 8, NUM_DMS - 1, 2 * BLOCK_SPECTRA + 120, 3, 2, 9000);
     pulse(4, NUM_DMS - 4, NUM_DMS - 1, 5 * BLOCK_SPECTRA - 4, 2, 2, 9000);
     block_name[1] = "pulse into the next block";
-    block_name[2] = "top trials";
+    block_name[2] = "top trials, flushed";
 
     // A bright wide pulse over three blocks is carried once, then absorbed
     for (int dm = 60; dm <= 70; dm++) begin
@@ -151,6 +153,7 @@ module tb_chl_clu;
       for (longint t = 6 * BLOCK_SPECTRA; t < 6 * BLOCK_SPECTRA + 3; t++) put(6, dm, t, 9000);
     end
     block_name[4] = "bright wide pulse";
+    block_name[6] = "absorbed after the wide pulse, flushed";
 
     // Storm
     for (int i = 0; i <= STORM_LIMIT; i++) begin
@@ -183,15 +186,17 @@ module tb_chl_clu;
           if (grid[b][d][t]) begin
             stream.push_back('{kind: HIT_HIT, dm: DM_W'(d), time_offset: BLOCK_W'(t),
                              width_code: grid_code[b][d][t], snr: grid_snr[b][d][t],
-                             block_index: block_index[b], fault: block_fault[b]});
+                             block_index: block_index[b], fault: block_fault[b],
+                             flush: block_flush[b]});
           end
         end
         stream.push_back('{kind: HIT_DM_END, dm: DM_W'(d), time_offset: 0, width_code: 0,
-                         snr: 0, block_index: block_index[b], fault: block_fault[b]});
+                         snr: 0, block_index: block_index[b], fault: block_fault[b],
+                         flush: block_flush[b]});
       end
       stream.push_back('{kind: HIT_BLOCK_END, dm: DM_W'(NUM_DMS - 1), time_offset: 0,
-                       width_code: 0, snr: 0, block_index: block_index[b], fault: block_fault[b]
-                       });
+                       width_code: 0, snr: 0, block_index: block_index[b],
+                       fault: block_fault[b], flush: block_flush[b]});
     end
   endtask
 
@@ -249,6 +254,8 @@ module tb_chl_clu;
     expected_cands = model.released.size();
     $display("Model: %0d blocks, %0d candidates, %0d carried, %0d absorbed, %0d vetoes", blocks,
              expected_cands, model.carried, model.absorbed, model.vetoes);
+    $display("Model: %0d carried clusters queued and %0d hits absorbed at flushed blocks",
+             model.flush_queued, model.flush_absorbed);
   endtask
 
   // Wait for the last release, then check the totals
@@ -334,6 +341,8 @@ module tb_chl_clu;
     check(model.carried > 2, "stimulus carries clusters");
     check(model.absorbed > 0, "stimulus absorbs hits in the short list");
     check(model.vetoes >= 3, "stimulus vetoes blocks");
+    check(model.flush_queued > 0, "stimulus carries a cluster into a flushed block");
+    check(model.flush_absorbed > 0, "stimulus absorbs hits in the short list of a flushed block");
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;

@@ -157,6 +157,7 @@ module tb_chl_csr;
   logic cand_irq = 1'b0;
   logic swap_req;
   logic swap_history;
+  logic swap_flush;
   logic swap_busy = 1'b0;
 
   chl_tbl_rd_if #(
@@ -212,6 +213,7 @@ module tb_chl_csr;
       .cand_irq(cand_irq),
       .swap_req(swap_req),
       .swap_history(swap_history),
+      .swap_flush(swap_flush),
       .swap_busy(swap_busy),
       .chmask_rd(chmask_rd),
       .k1_rd(k1_rd),
@@ -604,6 +606,7 @@ module tb_chl_csr;
   logic [15:0] table_model[2][NUM_TABLES][1024];
   bit loaded[2][NUM_TABLES];
   bit history_expected;
+  bit flush_expected;
 
   function automatic int table_entries(input int sel);
     case (sel)
@@ -633,6 +636,7 @@ module tb_chl_csr;
     expect_reg(A_TBL_ADDR, table_entries(sel), "TBL_ADDR after a full load");
     loaded[bank][sel] = 1'b1;
     if (sel == 1 || sel == 3) history_expected = 1'b1;
+    if (sel == 2 || sel == 4) flush_expected = 1'b1;
   endtask
 
   task automatic verify_table(input int bank, input int sel, input string what);
@@ -731,11 +735,13 @@ module tb_chl_csr;
   int swap_busy_cycles;
   int swap_requests;
   bit swap_history_seen;
+  bit swap_flush_seen;
 
   always @(posedge clk) begin
     if (swap_req) begin
       swap_requests++;
       swap_history_seen = swap_history;
+      swap_flush_seen   = swap_flush;
       if (swap_busy_cycles > 0) begin
         swap_busy <= 1'b1;
         fork
@@ -754,6 +760,7 @@ module tb_chl_csr;
     int requests_before;
     $display("test: table load and read-back, bank 1");
     history_expected = 1'b0;
+    flush_expected   = 1'b0;
     for (int sel = 0; sel < NUM_TABLES; sel++) load_table(1, sel);
     for (int sel = 0; sel < NUM_TABLES; sel++) verify_table(1, sel, "bank 1 read-back");
     expect_reg(A_STATUS, 32'h1, "STATUS before the first swap");
@@ -788,6 +795,7 @@ module tb_chl_csr;
     repeat (2) @(posedge clk);
     check(swap_requests == requests_before + 1, "one swap request per CTRL.SWAP write");
     check(swap_history_seen == history_expected, "swap_history after K1 and DMC loads");
+    check(swap_flush_seen == flush_expected, "swap_flush after K2 and DMF loads");
     expect_reg(A_STATUS, 32'h3, "STATUS.SWAP_BUSY while the sequencer is busy");
     write_reg(A_TBL_SEL, 4);
     write_reg(A_TBL_ADDR, 3);
@@ -804,6 +812,7 @@ module tb_chl_csr;
 
     $display("test: table load and read-back, bank 0");
     history_expected = 1'b0;
+    flush_expected   = 1'b0;
     for (int sel = 0; sel < NUM_TABLES; sel++) if (sel != 1 && sel != 3) load_table(0, sel);
     write_reg(A_TBL_SEL, 3);
     write_reg(A_TBL_ADDR, 2);
@@ -821,6 +830,7 @@ module tb_chl_csr;
     repeat (2) @(posedge clk);
     check(swap_requests == requests_before + 1, "swap request answered at once");
     check(swap_history_seen == 1'b0, "no swap_history without K1 or DMC writes");
+    check(swap_flush_seen == flush_expected, "swap_flush after K2 and DMF loads of bank 0");
     repeat (3) @(posedge clk);
     expect_reg(A_STATUS, 32'h0, "ACTIVE_BANK 0 after the second swap, enabled");
     expect_reg(A_IRQ_STATUS, 32'h4, "IRQ_STATUS.SWAP_DONE again");
@@ -840,9 +850,122 @@ module tb_chl_csr;
     write_reg(A_CTRL, 32'h2);
     repeat (2) @(posedge clk);
     check(swap_history_seen == 1'b1, "swap_history after one K1 write");
+    check(swap_flush_seen == 1'b0, "no swap_flush after a K1 write alone");
     repeat (10) @(posedge clk);
     verify_stage_ports(1, "bank 1 after a single K1 write");
     apb(1'b0, A_IRQ_STATUS, '0, '0, data, err);
+  endtask
+
+  // Swap with single DMF, K2 and threshold writes
+  task automatic swap_after_write(input int sel, input bit flush, input string what);
+    logic [15:0] value;
+    int bank;
+    logic [31:0] data;
+    bit err;
+    read_reg(A_STATUS, data);
+    bank  = data[2] ? 0 : 1;
+    value = 16'($urandom);
+    write_reg(A_TBL_SEL, sel);
+    write_reg(A_TBL_ADDR, 1);
+    write_reg(A_TBL_DATA, 32'(value));
+    table_model[bank][sel][1] = value & entry_mask(sel);
+    loaded[bank][sel] = 1'b1;
+    swap_busy_cycles = 3;
+    write_reg(A_CTRL, 32'h2);
+    repeat (2) @(posedge clk);
+    check(swap_flush_seen == flush, $sformatf("swap_flush %0b after %s", swap_flush_seen, what));
+    check(swap_history_seen == 1'b0, $sformatf("no swap_history after %s", what));
+    repeat (10) @(posedge clk);
+    apb(1'b0, A_IRQ_STATUS, '0, '0, data, err);
+    write_reg(A_IRQ_STATUS, 32'h4);
+  endtask
+
+  task automatic test_swap_flush();
+    $display("test: swap flush after DMF and K2 writes");
+    swap_after_write(4, 1'b1, "one DMF write");
+    swap_after_write(2, 1'b1, "one K2 write");
+    swap_after_write(5, 1'b0, "one threshold write");
+    swap_after_write(0, 1'b0, "one channel mask write");
+  endtask
+
+  // Watch the enable seen by the pipeline for some cycles
+  task automatic watch_enable(input int cycles, input bit expected, input string what);
+    int wrong = 0;
+    repeat (cycles) begin
+      @(posedge clk);
+      if (cfg.enable !== expected) wrong++;
+    end
+    check(wrong == 0, $sformatf(
+          "%s: cfg.enable not %0b in %0d of %0d cycles", what, expected, wrong, cycles));
+  endtask
+
+  task automatic test_enable_hold();
+    logic [31:0] status;
+    $display("test: enable cleared and set again before idle");
+    write_reg(A_CTRL, 32'h1);
+    model[A_CTRL] = 1;
+    ingest_idle <= 1'b0;
+    watch_enable(5, 1'b1, "enabled and running");
+
+    // Clear, then set again while the pipeline drains
+    write_reg(A_CTRL, 32'h0);
+    model[A_CTRL] = 0;
+    @(posedge clk);
+    watch_enable(5, 1'b0, "cleared while running");
+    write_reg(A_CTRL, 32'h1);
+    model[A_CTRL] = 1;
+    expect_reg(A_CTRL, 32'h1, "CTRL.ENABLE reads back 1 during the drain");
+    read_reg(A_STATUS, status);
+    check(status[0] == 1'b0 && status[3] == 1'b1, $sformatf(
+          "STATUS 0x%0h while draining with CTRL.ENABLE set, expected running and not idle", status
+          ));
+    watch_enable(20, 1'b0, "set again while ingest busy");
+    ingest_idle <= 1'b1;
+    mem_idle <= 1'b0;
+    watch_enable(20, 1'b0, "set again while memory busy");
+    mem_idle <= 1'b1;
+    seq_idle <= 1'b0;
+    watch_enable(20, 1'b0, "set again while blocks are in flight");
+
+    // Follow CTRL.ENABLE once the pipeline is idle
+    seq_idle <= 1'b1;
+    repeat (2) @(posedge clk);
+    watch_enable(5, 1'b1, "after the pipeline went idle");
+    ingest_idle <= 1'b0;
+    watch_enable(5, 1'b1, "running again");
+
+    // A disable while idle releases the hold at once
+    ingest_idle <= 1'b1;
+    write_reg(A_CTRL, 32'h0);
+    model[A_CTRL] = 0;
+    @(posedge clk);
+    watch_enable(3, 1'b0, "cleared while idle");
+    write_reg(A_CTRL, 32'h1);
+    model[A_CTRL] = 1;
+    @(posedge clk);
+    watch_enable(3, 1'b1, "set again after idle");
+
+    // A clearing write without PSTRB[0] changes nothing
+    ingest_idle <= 1'b0;
+    write_reg(A_CTRL, 32'h0, 0, 4'hE);
+    @(posedge clk);
+    watch_enable(5, 1'b1, "write without PSTRB[0]");
+
+    // The hold ends with a reset
+    write_reg(A_CTRL, 32'h0);
+    write_reg(A_CTRL, 32'h1);
+    @(posedge clk);
+    watch_enable(3, 1'b0, "set again before a reset");
+    apply_reset();
+    ingest_idle <= 1'b1;
+    foreach (regs[i]) model[regs[i].addr] = regs[i].reset;
+    write_reg(A_CTRL, 32'h1);
+    @(posedge clk);
+    watch_enable(3, 1'b1, "set after a reset");
+    write_reg(A_CTRL, 32'h0);
+    model[A_CTRL] = 0;
+    repeat (3) @(posedge clk);
+    check_cfg("after the enable hold test");
   endtask
 
   // First access in the cycle after reset, and reset during a table read
@@ -905,6 +1028,8 @@ module tb_chl_csr;
     test_interrupts();
     test_counters();
     test_tables();
+    test_swap_flush();
+    test_enable_hold();
     test_reset_access();
 
     $display("%0d passed, %0d failed", passed, failed);

@@ -13,7 +13,7 @@ module tb_chl_sb2
   localparam int S1_BLOCKS = 36;
   localparam int STREAM_BEATS = 16 * S1_BLOCKS;
   localparam int COMPUTE_CYCLES = NUM_DMS * 8 * NUM_SUBBANDS;
-  localparam longint WATCHDOG_CYCLES = FULL_RUN ? 2_000_000 : 5_000 * NUM_DMS;
+  localparam longint WATCHDOG_CYCLES = FULL_RUN ? 2_000_000 : 6_000 * NUM_DMS;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -321,11 +321,13 @@ module tb_chl_sb2
           sample.dm_first == (expect_time == 0) && sample.dm_last == (expect_time == 255) &&
           sample.block_last == (expect_time == 255 && expect_dm == NUM_DMS - 1) &&
           sample.block_index == current.index && sample.bank == current.bank &&
-          sample.fault == (current.fault || group_error[expect_dm/FINE_PER_COARSE]);
+          sample.fault == (current.fault || group_error[expect_dm/FINE_PER_COARSE]) &&
+          sample.flush == current.flush;
       if (!ok) begin
         if (order_errors < 5) begin
-          $display("  order: got dm %0d t %0d, expected dm %0d t %0d", sample.dm,
-                   sample.time_offset, expect_dm, expect_time);
+          $display("  order: got dm %0d t %0d flush %0b, expected dm %0d t %0d flush %0b",
+                   sample.dm, sample.time_offset, sample.flush, expect_dm, expect_time,
+                   current.flush);
         end
         order_errors++;
       end
@@ -349,7 +351,7 @@ module tb_chl_sb2
 
   // Run one block through the stage
   task automatic run_block(string name, longint index, longint history, bit bank, int s1_block,
-                           bit fault, table_mode_e mode, int base);
+                           bit fault, table_mode_e mode, int base, bit flush = 1'b0);
     blk_desc_t desc;
     int clamp_before;
     int faults_before;
@@ -366,6 +368,7 @@ module tb_chl_sb2
     desc.history_start = INDEX_W'(history);
     desc.bank = bank;
     desc.fault = fault;
+    desc.flush = flush;
     desc.s1_block = RING_POS_W'(s1_block);
     current = desc;
     expect_dm = 0;
@@ -374,8 +377,8 @@ module tb_chl_sb2
     order_errors = 0;
     samples = 0;
     block_clamp = 1'b0;
-    $display("block %s: index %0d, history %0d, bank %0d, slot %0d", name, index, history, bank,
-             s1_block);
+    $display("block %s: index %0d, history %0d, bank %0d, slot %0d, flush %0b", name, index,
+             history, bank, s1_block, flush);
 
     read_requests = 0;
     bad_requests  = 0;
@@ -491,6 +494,10 @@ module tb_chl_sb2
 
       out_ready_pct = 30;
       run_block("history at block", 256 * 44, 256 * 44, 1'b0, 30, 1'b0, TABLES_PLAIN, 0);
+
+      out_ready_pct = 100;
+      run_block("flush at a switch block", 256 * 45, 256 * 40, 1'b1, 31, 1'b1, TABLES_PLAIN, 300,
+                1'b1);
     end
 
     $display("%0d passed, %0d failed", passed, failed);

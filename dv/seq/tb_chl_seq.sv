@@ -20,6 +20,8 @@ module tb_chl_seq;
     logic [INDEX_W-1:0] history_start;
     logic swap_switch;
     logic swap_history;
+    logic swap_flush;
+    logic s1_memory_fault;
   } block_t;
 
   typedef struct {
@@ -44,6 +46,7 @@ module tb_chl_seq;
   logic next_bank;
   logic swap_req;
   logic swap_history;
+  logic swap_flush;
   logic swap_busy;
   logic bxs_block_start;
   logic bxs_bank;
@@ -65,6 +68,7 @@ module tb_chl_seq;
       .next_bank(next_bank),
       .swap_req(swap_req),
       .swap_history(swap_history),
+      .swap_flush(swap_flush),
       .swap_busy(swap_busy),
       .bxs_block_start(bxs_block_start),
       .bxs_bank(bxs_bank),
@@ -97,6 +101,7 @@ module tb_chl_seq;
   // Swap model
   logic model_armed;
   logic model_armed_history;
+  logic model_armed_flush;
   logic model_busy_target;
   int switch_blocks;
   int idle_swaps;
@@ -105,6 +110,9 @@ module tb_chl_seq;
   int slow_stage2;
   int s1_waits;
   int pause_percent;
+  int flush_blocks_seen;
+  int fault_blocks_seen;
+  int table_only_blocks_seen;
   logic [INDEX_W-1:0] model_history_start;
 
   initial begin
@@ -159,6 +167,7 @@ module tb_chl_seq;
       blocks[block].restart = restart;
       blocks[block].gap = 1'b0;
       blocks[block].fault = 1'b0;
+      blocks[block].s1_memory_fault = 1'b0;
       blocks[block].tiles_done = 0;
       ingest_block_start <= 1'b1;
       ingest_block_index <= index;
@@ -174,7 +183,7 @@ module tb_chl_seq;
         entry.block = block;
         entry.tile = tile_number;
         entry.tile_pos = claims % tm_tiles;
-        entry.fault = $urandom_range(29) == 0;
+        entry.fault = !(block inside {[5 : 7]}) && $urandom_range(29) == 0;
         entry.masked = $urandom_range(9) == 0 ? $urandom_range(TILE_SPECTRA) : 0;
         if (tile_number == 0) blocks[block].tm_tile = entry.tile_pos;
         if (entry.fault) blocks[block].fault = 1'b1;
@@ -223,22 +232,27 @@ module tb_chl_seq;
 
   function automatic string desc_text(blk_desc_t desc);
     return $sformatf(
-        "index %0d H %0d bank %0b restart %0b gap %0b fault %0b tm_tile %0d s1_block %0d",
+        "index %0d H %0d bank %0b restart %0b gap %0b fault %0b flush %0b tm_tile %0d s1_block %0d",
         desc.index,
         desc.history_start,
         desc.bank,
         desc.restart,
         desc.gap,
         desc.fault,
+        desc.flush,
         desc.tm_tile,
         desc.s1_block
     );
   endfunction
 
-  function automatic bit desc_matches(blk_desc_t desc, int block);
+  // Stage 2 also sees the memory errors that stage 1 reported for the block
+  function automatic bit desc_matches(blk_desc_t desc, int block, bit stage2);
+    logic fault;
+    fault = blocks[block].fault || (stage2 && blocks[block].s1_memory_fault);
     return desc.index == blocks[block].index && desc.history_start == blocks[block].history_start &&
         desc.bank == blocks[block].bank && desc.restart == blocks[block].restart &&
-        desc.gap == blocks[block].gap && desc.fault == blocks[block].fault &&
+        desc.gap == blocks[block].gap && desc.fault == fault &&
+        desc.flush == blocks[block].swap_flush &&
         desc.tm_tile == RING_POS_W'(blocks[block].tm_tile) &&
         desc.s1_block == RING_POS_W'(block % S1_BLOCKS);
   endfunction
@@ -279,7 +293,7 @@ module tb_chl_seq;
             previous,
             s2_finished
             ));
-      check(desc_matches(sb1.desc, block), $sformatf(
+      check(desc_matches(sb1.desc, block, 1'b0), $sformatf(
             "stage 1 block %0d descriptor: %s", block, desc_text(sb1.desc)));
       sb1.start <= 1'b1;
       s1_started++;
@@ -287,10 +301,29 @@ module tb_chl_seq;
       @(posedge clk);
       sb1.start <= 1'b0;
       repeat ($urandom_range(300, 5)) @(posedge clk);
+
+      // Report faults with done: fixed ones on blocks without tile faults, then random ones
+      begin
+        logic [FAULT_W-1:0] fault;
+        fault = '0;
+        case (block)
+          5: fault[FAULT_RRESP] = 1'b1;
+          6: fault[FAULT_TABLE] = 1'b1;
+          7: fault[FAULT_BRESP] = 1'b1;
+          default: begin
+            if ($urandom_range(7) == 0) fault[FAULT_RRESP] = 1'b1;
+            if ($urandom_range(7) == 0) fault[FAULT_BRESP] = 1'b1;
+            if ($urandom_range(5) == 0) fault[FAULT_TABLE] = 1'b1;
+          end
+        endcase
+        blocks[block].s1_memory_fault = fault[FAULT_RRESP] || fault[FAULT_BRESP];
+        sb1.fault <= fault;
+      end
       sb1.done <= 1'b1;
       s1_finished++;
       @(posedge clk);
-      sb1.done <= 1'b0;
+      sb1.done  <= 1'b0;
+      sb1.fault <= '0;
     end
   end
 
@@ -315,8 +348,11 @@ module tb_chl_seq;
       end while (!sb2.avail);
       check(block < s1_finished, $sformatf(
             "stage 2 offered block %0d before stage 1 finished it", block));
-      check(desc_matches(sb2.desc, block), $sformatf(
+      check(desc_matches(sb2.desc, block, 1'b1), $sformatf(
             "stage 2 block %0d descriptor: %s", block, desc_text(sb2.desc)));
+      if (sb2.desc.flush) flush_blocks_seen++;
+      if (blocks[block].s1_memory_fault && !blocks[block].fault) fault_blocks_seen++;
+      if (block == 6 && !blocks[block].fault) table_only_blocks_seen++;
 
       // Every stage-1 slot in the window must still hold its block
       window_ok = 1'b1;
@@ -377,18 +413,25 @@ module tb_chl_seq;
     end
   end
 
-  // Register file: swap requests, some of them while busy
+  // Register file: swap requests, some of them while busy. The first one flushes without a new
+  // history start.
   initial begin
+    int request;
     swap_req = 1'b0;
     swap_history = 1'b0;
+    swap_flush = 1'b0;
+    request = 0;
     @(posedge rst_n);
     forever begin
       repeat ($urandom_range(5000, 200)) @(posedge clk);
       swap_req <= 1'b1;
-      swap_history <= $urandom_range(1) == 0;
+      swap_history <= request != 0 && $urandom_range(1) == 0;
+      swap_flush <= request == 0 || $urandom_range(2) == 0;
+      request++;
       @(posedge clk);
       swap_req <= 1'b0;
       swap_history <= 1'b0;
+      swap_flush <= 1'b0;
     end
   end
 
@@ -439,9 +482,11 @@ module tb_chl_seq;
         blocks[seen_blocks].bank = next_bank;
         blocks[seen_blocks].swap_switch = model_armed;
         blocks[seen_blocks].swap_history = model_armed && model_armed_history;
+        blocks[seen_blocks].swap_flush = model_armed && model_armed_flush;
         if (model_armed) switch_blocks++;
         model_armed = 1'b0;
         model_armed_history = 1'b0;
+        model_armed_flush = 1'b0;
         seen_blocks++;
       end
 
@@ -451,6 +496,7 @@ module tb_chl_seq;
         if (pipeline_empty && !ingest_block_start) idle_swaps++;
         model_busy_target = !next_bank;
         model_armed_history = model_armed_history || swap_history;
+        model_armed_flush = model_armed_flush || swap_flush;
         model_armed = 1'b1;
       end
 
@@ -507,7 +553,11 @@ module tb_chl_seq;
     pause_percent = 15;
     model_armed = 1'b0;
     model_armed_history = 1'b0;
+    model_armed_flush = 1'b0;
     model_busy_target = 1'b0;
+    flush_blocks_seen = 0;
+    fault_blocks_seen = 0;
+    table_only_blocks_seen = 0;
     model_history_start = '0;
     tm_tiles = 24 + 8 * $urandom_range(2);
     slot_owner = new[tm_tiles];
@@ -536,6 +586,11 @@ module tb_chl_seq;
     check(switch_blocks > 0, "no swap took effect at a block");
     check(idle_swaps > 0, "no swap while idle");
     check(s1_waits > 0, "stage 1 never waited for stage 2");
+    check(flush_blocks_seen > 0, "no switch block carried the flush to stage 2");
+    check(fault_blocks_seen > 0, "no stage-1 memory fault reached stage 2");
+    check(table_only_blocks_seen > 0, "block 6 with only a table fault was not checked");
+    $display("%0d flushed switch blocks, %0d blocks faulted by stage 1", flush_blocks_seen,
+             fault_blocks_seen);
     $display("%0d swaps while idle, %0d ignored while busy, %0d slow stage-2 blocks", idle_swaps,
              ignored_swaps, slow_stage2);
     $display("%0d passed, %0d failed", passed, failed);

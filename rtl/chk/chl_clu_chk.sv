@@ -16,7 +16,9 @@ module chl_clu_chk
     input logic [2:0] state,
     input logic [MAX_CLUSTERS-1:0] open_mask,
     input logic [MAX_CLUSTERS-1:0] parked_mask,
-    input logic [MAX_CLUSTERS-1:0] carried_mask,
+    input logic close_step,
+    input logic park,
+    input logic closing_carried,
     input logic [QUEUE_W:0] queue_level,
     input logic [QUEUE_W:0] block_queued,
     input logic push,
@@ -67,7 +69,7 @@ module chl_clu_chk
   // A parked cluster was never carried, and nothing is open once a scan has ended, so no cluster
   // outlives two block scans
   carried_once :
-  assert property ((parked_mask & carried_mask) == '0);
+  assert property (close_step && park |-> !closing_carried);
 
   scan_end_empty :
   assert property (state == ST_RELEASE |-> open_mask == '0);
@@ -89,7 +91,9 @@ bind chl_clu chl_clu_chk u_chk (
     .state(state),
     .open_mask(open_mask),
     .parked_mask(parked_mask),
-    .carried_mask(carried_mask),
+    .close_step(close_step),
+    .park(park),
+    .closing_carried(closing.carried),
     .queue_level(queue_level),
     .block_queued(block_queued),
     .push(push),

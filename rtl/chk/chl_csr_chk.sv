@@ -22,7 +22,11 @@ module chl_csr_chk
     input logic tbl_write,
     input logic tbl_read_start,
     input logic tbl_read_done,
-    input logic tbl_reading
+    input logic tbl_reading,
+    input logic ctrl_enable,
+    input logic cfg_enable,
+    input logic enable_clearing,
+    input logic pipeline_idle
 );
 
   localparam int MAX_WAITS = 4;
@@ -75,6 +79,16 @@ module chl_csr_chk
   no_table_write_busy :
   assert property (tbl_write |-> !swap_busy_status);
 
+  // Pipeline enable
+  enable_needs_register :
+  assert property (cfg_enable |-> ctrl_enable);
+
+  enable_low_after_clear :
+  assert property (enable_clearing |=> !cfg_enable);
+
+  enable_held_until_idle :
+  assert property (ctrl_enable && !cfg_enable && !pipeline_idle |=> !cfg_enable);
+
   // Interrupt output
   irq_level :
   assert property (irq == |(irq_status & irq_enable));
@@ -105,5 +119,9 @@ bind chl_csr chl_csr_chk u_chk (
     .tbl_write(tbl_write),
     .tbl_read_start(tbl_read && !tbl_reading),
     .tbl_read_done(tbl_read_done),
-    .tbl_reading(tbl_reading)
+    .tbl_reading(tbl_reading),
+    .ctrl_enable(rw_q[RW_CTRL][CTRL_ENABLE]),
+    .cfg_enable(cfg.enable),
+    .enable_clearing(enable_clearing),
+    .pipeline_idle(pipeline_idle)
 );

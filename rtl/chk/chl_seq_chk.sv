@@ -20,6 +20,7 @@ module chl_seq_chk
     input blk_desc_t s1_desc,
     input logic s1_start,
     input logic s1_done,
+    input logic [FAULT_W-1:0] s1_fault,
     input logic s2_avail,
     input blk_desc_t s2_desc,
     input logic s2_start,
@@ -66,6 +67,10 @@ module chl_seq_chk
   assert property (s1_done |-> s1_finished != s1_started);
   s2_done_after_start :
   assert property (s2_done |-> s2_finished != s2_started);
+
+  // Stage-1 faults are taken with done only
+  s1_fault_with_done :
+  assert property (s1_fault != '0 |-> s1_done);
 
   // Ring ownership
   s1_input_complete :
@@ -120,6 +125,7 @@ bind chl_seq chl_seq_chk u_chk (
     .s1_desc(sb1_stage.desc),
     .s1_start(sb1_stage.start),
     .s1_done(sb1_stage.done),
+    .s1_fault(sb1_stage.fault),
     .s2_avail(sb2_stage.avail),
     .s2_desc(sb2_stage.desc),
     .s2_start(sb2_stage.start),
