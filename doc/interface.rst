@@ -1041,7 +1041,9 @@ place in a cycle in which ``valid`` and ``ready`` are both high.
      - Transfer
    * - ``dd``
      - One dedispersed sample: ``dm`` (*D*), ``time_offset`` (*t*), ``value``,
-       ``flag``, ``block_index`` (*I*), ``bank`` and ``fault``. ``fault`` is set
+       ``flag``, ``block_index`` (*I*), ``bank``, ``fault`` and ``flush``.
+       ``flush`` is set on every sample of a flushed switch block (see
+       Sequencing). ``fault`` is set
        when the block's descriptor carries a memory fault, or when a read of
        the DM trial's coarse-group window returned an error or timed out. The samples
        of a block arrive for *D* = 0 to ``NUM_DMS - 1`` and, within each, for
@@ -1054,5 +1056,5 @@ place in a cycle in which ``valid`` and ``ready`` are both high.
        trial, and ``kind`` BLOCK_END follows the last DM_END of a block and
        carries ``NUM_DMS - 1``. In both markers ``time_offset``,
        ``width_code`` and ``snr`` are 0. Every record carries the
-       ``block_index`` of its block, and ``fault`` is its sample's fault bit
+       ``block_index`` and ``flush`` of its block, and ``fault`` is its sample's fault bit
        (for a marker, that of the trial's last sample).
