@@ -133,8 +133,10 @@ Reset
 While ``rst_n`` is low, no port accepts or offers a transfer:
 ``s_axis_tready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``,
 ``m_axi_bready``, ``m_axi_rready``, ``pready``, ``m_axis_trig_tvalid`` and
-``irq`` are low. In the first cycle after reset ends, ``s_axis_tready``,
-``m_axi_bready`` and ``m_axi_rready`` are high and an APB access is served.
+``irq`` are low. The first cycle after reset is the first cycle in which
+``rst_n`` is high. In that cycle ``s_axis_tready``, ``m_axi_bready`` and
+``m_axi_rready`` are high, and an APB access whose access phase falls in it
+completes without a wait state.
 
 Reset ends every activity at once. Registers take their reset values, every
 counter is zero, ``CTRL.ENABLE`` is 0, the active table bank is 0 and the

@@ -209,7 +209,6 @@ module chl_csr
       (1 << RW_CAND_BASE_LO) | (1 << RW_CAND_BASE_HI) | (1 << RW_CAND_RECORDS));
 
   // Decode the access
-  logic ready_q;
   logic access;
   logic complete;
   logic [31:0] strobe_mask;
@@ -272,19 +271,15 @@ module chl_csr
   assign error = !defined || tbl_range_error || tbl_busy_error || ring_refused;
 
   assign tbl_read = access && tbl_data_hit && !pwrite && !error;
-  assign pready = ready_q && !(tbl_read && !tbl_read_done);
+  // Serve an access from the first cycle in which reset is released
+  assign pready = rst_n && !(tbl_read && !tbl_read_done);
   assign pslverr = access && pready && error;
   assign complete = access && pready;
   assign write_ok = complete && pwrite && !error;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ready_q <= 1'b0;
-      tbl_reading <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-      tbl_reading <= tbl_read && !tbl_read_done;
-    end
+    if (!rst_n) tbl_reading <= 1'b0;
+    else tbl_reading <= tbl_read && !tbl_read_done;
   end
 
   // Write the registers

@@ -95,7 +95,7 @@ module chl_csr_chk
 
   // No transfer accepted in reset
   pready_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !pready);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !pready);
 
 endmodule
 
