@@ -5,6 +5,7 @@ module chl_mem_chk
 (
     input logic clk,
     input logic rst_n,
+    input logic idle,
 
     // Read address and data
     input logic arvalid,
@@ -227,6 +228,11 @@ module chl_mem_chk
   a_wr_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) int'(wr_open_count) <= WR_SLOTS);
 
+  // Idle only with no burst open on either side
+  a_idle_nothing_open :
+  assert property (@(posedge clk) disable iff (!rst_n) idle && $past(rst_n) |->
+                   $past(rd_open == '0 && wr_open == '0));
+
   // W beats follow AW order and length
   a_w_after_aw :
   assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> aw_pending != '0);
@@ -291,6 +297,7 @@ endmodule
 bind chl_mem chl_mem_chk u_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .idle(idle),
     .arvalid(m_axi_arvalid),
     .arready(m_axi_arready),
     .arid(m_axi_arid),
