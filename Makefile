@@ -30,16 +30,21 @@ VL_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint 
 HDL_SOURCES := $(wildcard rtl/*.sv rtl/chk/*.sv rtl/*.f dv/*/*.sv dv/*/*.svh dv/*/*.f)
 VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint test elab formal synth clean help lint-verilator lint-slang \
+.PHONY: all ci lint test elab formal synth clean help lint-verilator lint-slang \
 	test-units test-top test-model
 
 all: lint test elab
+
+# Everything that CI runs
+ci: lint test elab coverage formal mutants
 
 help:
 	@echo "make lint     Verilator -Wall and slang on the design at both sizes"
 	@echo "make test     unit and top-level tests at the reduced size, in both simulators"
 	@echo "make elab     synthesis reads the design and refuses latches, loops, undriven nets"
 	@echo "make formal   SymbiYosys proofs"
+	@echo "make coverage line and branch coverage per RTL file in Verilator"
+	@echo "make mutants  the mutation table against each unit test"
 	@echo "make synth    full-size synthesis and timing"
 
 # ---------------------------------------------------------------- lint
@@ -100,7 +105,7 @@ vl-build-all: $(foreach u,$(UNIT_DIRS),$(BUILD)/vl/$(u)/sim) $(BUILD)/vl/model/s
 run-sim-%:
 	$(call sim_run,dv/$*/files.f,$(call UNIT_TOP,$*),$(SEED),,)
 
-run-vl-%: $(BUILD)/vl/%/sim
+run-vl-%: | $(BUILD)/vl/%/sim
 	$(BUILD)/vl/$*/sim $(VL_RUN_FLAGS) +seed=$(SEED)
 
 $(BUILD)/vl/%/sim: dv/%/files.f $(HDL_SOURCES)
@@ -111,7 +116,7 @@ $(BUILD)/vl/%/sim: dv/%/files.f $(HDL_SOURCES)
 run-sim-model:
 	$(call sim_run,dv/model/files.f,$(MODEL_TOP),$(SEED),,)
 
-run-vl-model: $(BUILD)/vl/model/sim
+run-vl-model: | $(BUILD)/vl/model/sim
 	$(BUILD)/vl/model/sim $(VL_RUN_FLAGS)
 
 $(BUILD)/vl/model/sim: dv/model/files.f $(HDL_SOURCES)
@@ -122,7 +127,7 @@ $(BUILD)/vl/model/sim: dv/model/files.f $(HDL_SOURCES)
 run-sim-top-%:
 	$(call sim_run,$(SIM_LIST) -f $(TOP_TB_LIST),tb,$(SEED),$(SIZE),+test=$*)
 
-run-vl-top-%: $(BUILD)/vl/top/sim
+run-vl-top-%: | $(BUILD)/vl/top/sim
 	$(BUILD)/vl/top/sim $(VL_RUN_FLAGS) +seed=$(SEED) +test=$*
 
 $(BUILD)/vl/top/sim: $(HDL_SOURCES)
@@ -144,3 +149,6 @@ formal:
 
 clean:
 	rm -rf $(BUILD)
+
+include dv/coverage/coverage.mk
+include dv/mutants/mutants.mk
