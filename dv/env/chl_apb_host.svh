@@ -156,18 +156,20 @@ class chl_apb_host;
 
   // Load every table into the inactive bank and read it back
   task load_tables(chl_tables tables);
+    for (int table_id = TBL_CHMASK; table_id <= TBL_THRESH; table_id++) load_table(tables, table_id);
+  endtask
+
+  task load_table(chl_tables tables, int table_id);
     bit [31:0] data;
 
-    for (int table_id = TBL_CHMASK; table_id <= TBL_THRESH; table_id++) begin
-      write_ok(REG_TBL_SEL, table_id);
-      write_ok(REG_TBL_ADDR, 0);
-      for (int i = 0; i < tables.entries(table_id); i++) write_ok(REG_TBL_DATA, tables.get(table_id, i));
-      write_ok(REG_TBL_ADDR, 0);
-      for (int i = 0; i < tables.entries(table_id); i++) begin
-        read_ok(REG_TBL_DATA, data);
-        check(data[15:0] == 16'(tables.get(table_id, i)), $sformatf(
-              "table %0d entry %0d: expected 0x%04h, seen 0x%04h", table_id, i, tables.get(table_id, i), data[15:0]));
-      end
+    write_ok(REG_TBL_SEL, table_id);
+    write_ok(REG_TBL_ADDR, 0);
+    for (int i = 0; i < tables.entries(table_id); i++) write_ok(REG_TBL_DATA, tables.get(table_id, i));
+    write_ok(REG_TBL_ADDR, 0);
+    for (int i = 0; i < tables.entries(table_id); i++) begin
+      read_ok(REG_TBL_DATA, data);
+      check(data[15:0] == 16'(tables.get(table_id, i)), $sformatf(
+            "table %0d entry %0d: expected 0x%04h, seen 0x%04h", table_id, i, tables.get(table_id, i), data[15:0]));
     end
   endtask
 

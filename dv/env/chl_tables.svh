@@ -60,6 +60,18 @@ class chl_tables;
     endcase
   endfunction
 
+  function chl_tables copy();
+    chl_tables twin = new(num_channels, num_coarse);
+    for (int table_id = TBL_CHMASK; table_id <= TBL_THRESH; table_id++)
+      for (int i = 0; i < entries(table_id); i++) twin.set(table_id, i, get(table_id, i));
+    return twin;
+  endfunction
+
+  function bit same_table(chl_tables other, int table_id);
+    for (int i = 0; i < entries(table_id); i++) if (get(table_id, i) != other.get(table_id, i)) return 0;
+    return 1;
+  endfunction
+
   // Build a dispersion set over 1.2 to 1.5 GHz whose largest sweep is max_sweep samples
   function void make_default(int max_sweep, int threshold = 1536);
     real f_low = 1.2;

@@ -116,6 +116,7 @@ package chl_model_pkg;
     int dmc[];
     int dmf[];
     int thresh[7];
+    int bank;
     int table_errors;
 
     function new(int num_channels, int num_coarse);
@@ -147,6 +148,7 @@ package chl_model_pkg;
       delta_dm = 8;
       delta_t = 8'h10;
       storm_limit = 16'h1000;
+      bank = 1;
 
       chmask = new[num_channels];
       k1 = new[num_channels];
@@ -154,6 +156,47 @@ package chl_model_pkg;
       dmc = new[num_coarse];
       dmf = new[FINE_PER_COARSE * num_coarse];
       foreach (thresh[w]) thresh[w] = 0;
+    endfunction
+
+    function chl_model_cfg copy();
+      chl_model_cfg twin;
+      twin = new(num_channels, num_coarse);
+      twin.beam_id = beam_id;
+      twin.resync_limit = resync_limit;
+      twin.stale_limit = stale_limit;
+      twin.spectrum_period = spectrum_period;
+      twin.alpha_shift = alpha_shift;
+      twin.clip_sq = clip_sq;
+      twin.sat_level = sat_level;
+      twin.seed_var = seed_var;
+      twin.kurt_low = kurt_low;
+      twin.kurt_high = kurt_high;
+      twin.zero_dm_sq = zero_dm_sq;
+      twin.tm_base = tm_base;
+      twin.s1_base = s1_base;
+      twin.cand_base = cand_base;
+      twin.tm_tiles = tm_tiles;
+      twin.s1_blocks = s1_blocks;
+      twin.cand_records = cand_records;
+      twin.bxs_min_count = bxs_min_count;
+      twin.bxs_clip = bxs_clip;
+      twin.out_frac = out_frac;
+      twin.mask_frac = mask_frac;
+      twin.delta_dm = delta_dm;
+      twin.delta_t = delta_t;
+      twin.storm_limit = storm_limit;
+      twin.bank = bank;
+      twin.copy_tables(this);
+      return twin;
+    endfunction
+
+    function void copy_tables(chl_model_cfg from);
+      foreach (chmask[c]) chmask[c] = from.chmask[c];
+      foreach (k1[c]) k1[c] = from.k1[c];
+      foreach (k2[s]) k2[s] = from.k2[s];
+      foreach (dmc[d]) dmc[d] = from.dmc[d];
+      foreach (dmf[d]) dmf[d] = from.dmf[d];
+      foreach (thresh[w]) thresh[w] = from.thresh[w];
     endfunction
 
     function int num_subbands();
@@ -243,6 +286,77 @@ package chl_model_pkg;
     endfunction
   endclass
 
+  // Both table banks as the host wrote them through TBL_SEL, TBL_ADDR and TBL_DATA
+  class chl_table_mirror;
+    chl_model_cfg bank[2];
+    int active;
+    int select;
+    int address;
+    bit busy;
+    bit delay1_written;
+    bit delay2_written;
+    bit switch_pending;
+    bit pending_history;
+    bit pending_flush;
+
+    function new(int num_channels, int num_coarse);
+      bank[0] = new(num_channels, num_coarse);
+      bank[1] = new(num_channels, num_coarse);
+      bank[0].bank = 0;
+      bank[1].bank = 1;
+      reset();
+    endfunction
+
+    // Keep the contents, because the tables are RAMs
+    function void reset();
+      active = 0;
+      select = 0;
+      address = 0;
+      busy = 0;
+      delay1_written = 0;
+      delay2_written = 0;
+      switch_pending = 0;
+      pending_history = 0;
+      pending_flush = 0;
+    endfunction
+
+    function void write_select(logic [31:0] value, logic [3:0] strobe);
+      if (strobe[0]) select = value[2:0];
+    endfunction
+
+    function void write_address(logic [31:0] value, logic [3:0] strobe);
+      logic [9:0] field;
+      field = 10'(address);
+      if (strobe[0]) field[7:0] = value[7:0];
+      if (strobe[1]) field[9:8] = value[9:8];
+      address = field;
+    endfunction
+
+    function void write_data(logic [31:0] value);
+      bank[1-active].set_entry(select, address, value[15:0]);
+      if (select == TBL_K1 || select == TBL_DMC) delay1_written = 1;
+      if (select == TBL_DMF || select == TBL_K2) delay2_written = 1;
+      step();
+    endfunction
+
+    function void step();
+      address = (address + 1) % 1024;
+    endfunction
+
+    // Accept a swap unless one is busy. It applies to the next block that ingest starts.
+    function bit swap();
+      if (busy) return 0;
+      active = 1 - active;
+      busy = 1;
+      switch_pending = 1;
+      pending_history = pending_history | delay1_written;
+      pending_flush = pending_flush | delay2_written;
+      delay1_written = 0;
+      delay2_written = 0;
+      return 1;
+    endfunction
+  endclass
+
   // Internal records
 
   class chl_spectrum;
@@ -295,6 +409,9 @@ package chl_model_pkg;
     longint unsigned index;
     longint unsigned history_start;
     bit restart;
+    chl_model_cfg tables;
+    bit flush;
+    bit switch_block;
     chl_tile tiles[TILES_PER_BLOCK];
     bit spectrum_mask[BLOCK_SPECTRA];
 
@@ -570,7 +687,8 @@ package chl_model_pkg;
       absorbed = 0;
     endfunction
 
-    function void start_block(longint unsigned index);
+    // Reopen the carried clusters, or queue them when the block starts the stream or is flushed
+    function void start_block(longint unsigned index, bit stream_start = 0, bit flush = 0);
       int slot;
       block_index = index;
       block_hits = 0;
@@ -578,13 +696,24 @@ package chl_model_pkg;
       queue.delete();
       queued_now.delete();
       foreach (open_slot[k]) open_slot[k] = null;
+      if (stream_start) short_list.delete();
       slot = 0;
       foreach (carried[k]) begin
-        open_slot[slot] = carried[k];
-        slot++;
+        if (stream_start || flush) begin
+          enqueue(carried[k]);
+        end else begin
+          open_slot[slot] = carried[k];
+          slot++;
+        end
       end
       carried.delete();
       in_block = 1;
+    endfunction
+
+    function void enqueue(chl_cluster cluster);
+      queued_now.push_back(cluster);
+      if (queue.size() < CAND_QUEUE_DEPTH) queue.push_back(cluster);
+      else overflow = 1;
     endfunction
 
     function void close(int slot);
@@ -597,9 +726,7 @@ package chl_model_pkg;
         carried.push_back(cluster);
         return;
       end
-      queued_now.push_back(cluster);
-      if (queue.size() < CAND_QUEUE_DEPTH) queue.push_back(cluster);
-      else overflow = 1;
+      enqueue(cluster);
     endfunction
 
     function void hit(int dm, longint hit_time, int code, int snr);
@@ -741,6 +868,18 @@ package chl_model_pkg;
     hit_t hw_hits[$];
     hit_t model_hits[$];
 
+    // Table banks
+    chl_table_mirror mirror;
+    chl_model_cfg tables_now;
+    chl_model_cfg tables_next;
+    bit block_flush_now;
+    bit block_switch_now;
+    longint unsigned swaps_accepted;
+    longint unsigned switch_blocks;
+    longint unsigned switch_indices[$];
+    bit any_searched;
+    longint unsigned last_searched_index;
+
     // Search, clustering and records
     chl_bxs_model bxs;
     chl_clu_model clu;
@@ -759,9 +898,17 @@ package chl_model_pkg;
     int messages[string];
     int bad_tiles[longint unsigned];
 
-    function new(chl_model_cfg cfg);
+    function new(chl_model_cfg cfg, chl_table_mirror mirror = null);
       int channels;
       this.cfg = cfg;
+      this.mirror = mirror;
+      tables_now = cfg;
+      tables_next = cfg;
+      block_flush_now = 0;
+      block_switch_now = 0;
+      swaps_accepted = 0;
+      switch_blocks = 0;
+      any_searched = 0;
       channels = cfg.num_channels;
       checks = 1;
       errors = cfg.table_errors > 0;
@@ -845,6 +992,42 @@ package chl_model_pkg;
       enabled = 0;
       started = 0;
       flushed = 1;
+    endfunction
+
+    // Take the bank that an accepted CTRL.SWAP made active, for the next block that ingest starts
+    function void swap_request();
+      if (mirror == null) begin
+        reject("swap", "no table mirror attached to the model");
+        return;
+      end
+      tables_next = cfg.copy();
+      tables_next.copy_tables(mirror.bank[mirror.active]);
+      tables_next.bank = mirror.active;
+      swaps_accepted++;
+      if (!pipeline_busy()) mirror.busy = 0;
+    endfunction
+
+    function bit pipeline_busy();
+      if (started && (head % BLOCK_SPECTRA != 0 || open_block != null)) return 1;
+      return dd_block_number < blocks_made || dd_position != 0;
+    endfunction
+
+    // Apply a pending swap at the first spectrum of a block, also one made before the model was attached
+    function void begin_block(longint unsigned index);
+      block_flush_now  = 0;
+      block_switch_now = 0;
+      if (mirror == null || !mirror.switch_pending) return;
+      tables_now = tables_next;
+      if (mirror.pending_history) history_start = index;
+      block_flush_now = mirror.pending_flush;
+      block_switch_now = 1;
+      $display("model: switch block at %0d, bank %0d, history start %0d, flush %0d", index, tables_now.bank,
+               mirror.pending_history, mirror.pending_flush);
+      mirror.switch_pending = 0;
+      mirror.pending_history = 0;
+      mirror.pending_flush = 0;
+      switch_blocks++;
+      switch_indices.push_back(index);
     endfunction
 
     // Ingest
@@ -1002,6 +1185,7 @@ package chl_model_pkg;
       else if (!spectrum.all_present()) bump("INCOMPLETE");
       spectrum.restart = restart_pending;
       restart_pending  = 0;
+      if (head % BLOCK_SPECTRA == 0) begin_block(head);
 
       // Every index once and in order, except across a restart
       if (any_released && !spectrum.restart && spectrum.index != last_released + 1)
@@ -1044,7 +1228,8 @@ package chl_model_pkg;
         group = c / GROUP_CHANNELS;
         x = spectrum.samples[c];
         n = 0;
-        flagged = !spectrum.group_present[group] || spectrum.group_invalid[group] || cfg.chmask[c];
+        flagged = !spectrum.group_present[group] || spectrum.group_invalid[group] ||
+                  tables_now.chmask[c];
         if (!flagged && x >= cfg.sat_level) begin
           flagged = 1;
           bump("SATURATED");
@@ -1138,6 +1323,9 @@ package chl_model_pkg;
         open_block = new(blocks_made, tile_index);
         open_block.restart = tile_restart;
         open_block.history_start = history_start;
+        open_block.tables = tables_now;
+        open_block.flush = block_flush_now;
+        open_block.switch_block = block_switch_now;
       end
       if (open_block == null) begin
         $display("model: ERROR tile %0d outside a block", tile_index);
@@ -1221,7 +1409,7 @@ package chl_model_pkg;
             int c;
             int base;
             c = s * SUBBAND_CHANNELS + j;
-            base = c * series_length + S1_HISTORY_BLOCKS * BLOCK_SPECTRA - cfg.delta1(c, d);
+            base = c * series_length + S1_HISTORY_BLOCKS * BLOCK_SPECTRA - block.tables.delta1(c, d);
             for (int t = 0; t < BLOCK_SPECTRA; t++) sums[t] += series[base+t];
           end
           for (int t = 0; t < BLOCK_SPECTRA; t++) begin
@@ -1281,7 +1469,7 @@ package chl_model_pkg;
           int top;
           longint first;
           longint last;
-          top   = cfg.delta2(s, d * FINE_PER_COARSE + FINE_PER_COARSE - 1);
+          top   = block.tables.delta2(s, d * FINE_PER_COARSE + FINE_PER_COARSE - 1);
           first = longint'(block.index) - top;
           last  = first + S2_WINDOW_SAMPLES - 1;
           for (
@@ -1305,7 +1493,7 @@ package chl_model_pkg;
         d = dm / FINE_PER_COARSE;
         reach = 0;
         for (int s = 0; s < subbands; s++) begin
-          delays[s] = cfg.delta2(s, dm);
+          delays[s] = block.tables.delta2(s, dm);
           if (delays[s] > reach) reach = delays[s];
         end
         span = DELAY1_MAX + reach;
@@ -1346,13 +1534,17 @@ package chl_model_pkg;
 
     // Search, clustering and records
 
+    // A stream start and a flushed switch block both flag the boxcar history
     function void search(chl_block block);
+      bit stream_start;
       if (block.searched) return;
-      if (block.restart) bxs.restart();
+      stream_start = block.restart || !any_searched ||
+                     block.index != last_searched_index + BLOCK_SPECTRA;
+      if (stream_start || block.flush) bxs.restart();
       block.hits.delete();
       for (int dm = 0; dm < cfg.num_dms(); dm++) begin
         hit_t marker;
-        bxs.search_dm(dm, block.dd_value, block.dd_flag, dm * BLOCK_SPECTRA, cfg.thresh,
+        bxs.search_dm(dm, block.dd_value, block.dd_flag, dm * BLOCK_SPECTRA, block.tables.thresh,
                       cfg.bxs_min_count, cfg.bxs_clip, cfg.out_frac, block.index, block.fault,
                       block.hits);
         marker = '0;
@@ -1366,18 +1558,22 @@ package chl_model_pkg;
         hit_t marker;
         marker = '0;
         marker.kind = HIT_BLOCK_END;
+        marker.dm = DM_W'(cfg.num_dms() - 1);
         marker.block_index = block.index;
         marker.fault = block.fault;
         block.hits.push_back(marker);
       end
+      foreach (block.hits[k]) block.hits[k].flush = block.flush;
       block.searched = 1;
+      any_searched = 1;
+      last_searched_index = block.index;
       block.dd_value.delete();
       block.dd_flag.delete();
 
       // Cluster the block's hits
       begin
         logic [255:0] records[$];
-        clu.start_block(block.index);
+        clu.start_block(block.index, stream_start, block.flush);
         foreach (block.hits[k]) begin
           hit_t h;
           h = block.hits[k];
@@ -1400,17 +1596,19 @@ package chl_model_pkg;
       foreach (block.hits[k]) model_hits.push_back(block.hits[k]);
       compare_hits();
       bump("BLOCKS");
+      if (mirror != null && !started && !pipeline_busy()) mirror.busy = 0;
     endfunction
 
     function string hit_text(hit_t h);
       return $sformatf(
-          "kind %0d dm %0d t %0d code %0d snr %0d block %0d",
+          "kind %0d dm %0d t %0d code %0d snr %0d block %0d flush %0d",
           h.kind,
           h.dm,
           h.time_offset,
           h.width_code,
           h.snr,
-          h.block_index
+          h.block_index,
+          h.flush
       );
     endfunction
 
@@ -1421,11 +1619,11 @@ package chl_model_pkg;
         bit   same;
         seen = hw_hits.pop_front();
         expected = model_hits.pop_front();
-        // Markers carry only their kind for certain
-        same = (seen.kind == expected.kind);
+        // Markers carry no time, width or S/N
+        same = (seen.kind == expected.kind) && (seen.block_index == expected.block_index) &&
+               (seen.dm == expected.dm) && (seen.flush == expected.flush);
         if (expected.kind == HIT_HIT)
-          same = same && (seen.block_index == expected.block_index) && (seen.dm == expected.dm) &&
-                 (seen.time_offset == expected.time_offset) &&
+          same = same && (seen.time_offset == expected.time_offset) &&
                  (seen.width_code == expected.width_code) && (seen.snr == expected.snr);
         if (!pass(same))
           fail("hit", $sformatf("expected %s seen %s", hit_text(expected), hit_text(seen)));
@@ -1594,6 +1792,7 @@ package chl_model_pkg;
           fail("dd block", $sformatf("expected index %0d seen %0d", block.index, s.block_index));
         stage2(block);
         block.fault = s.fault;
+        if (block.switch_block && mirror != null) mirror.busy = 0;
       end
       dm = dd_position / BLOCK_SPECTRA;
       t = dd_position % BLOCK_SPECTRA;
@@ -1615,6 +1814,19 @@ package chl_model_pkg;
              s.dm_first,
              s.dm_last,
              s.block_last
+             ));
+
+      // Bank and flush of the block
+      if (!pass(s.bank == 1'(block.tables.bank) && s.flush == block.flush))
+        fail("dd bank", $sformatf(
+             "block %0d dm %0d t %0d expected bank %0d flush %0d seen bank %0d flush %0d",
+             block.index,
+             dm,
+             t,
+             block.tables.bank,
+             block.flush,
+             s.bank,
+             s.flush
              ));
 
       // A memory fault can flag samples that the model does not see fail
@@ -1811,6 +2023,7 @@ package chl_model_pkg;
                next_sequence, written_count, ring_full_drops, host_reads);
       $display("model: %0d triggers checked, %0d trigger drops", next_trigger - trigger_drops,
                trigger_drops);
+      $display("model: %0d table swaps accepted, %0d switch blocks", swaps_accepted, switch_blocks);
       foreach (count[name]) $display("model: count %s = %0d", name, count[name]);
       foreach (messages[what]) $display("model: %0d %s mismatches", messages[what], what);
       foreach (bad_tiles[index])
@@ -1827,6 +2040,7 @@ package chl_model_pkg;
     int cand_fd;
     int lost_fd;
     string dir;
+    longint unsigned indices[$];
 
     function new(string dir);
       this.dir = dir;
@@ -1861,6 +2075,7 @@ package chl_model_pkg;
 
     function void spectrum(longint unsigned index, byte unsigned samples[]);
       if (spectra_fd == 0) return;
+      indices.push_back(index);
       $fwrite(spectra_fd, "%0d ", index);
       foreach (samples[c]) $fwrite(spectra_fd, "%02h", samples[c]);
       $fwrite(spectra_fd, "\n");

@@ -469,6 +469,7 @@ module tb_model_selftest;
           sample.dm_last = (t == 255);
           sample.block_last = (dm == 16 * COARSE - 1) && (t == 255);
           sample.block_index = block.index;
+          sample.bank = 1'(cfg.bank);
           model.dd_sample(sample);
         end
       end

@@ -10,7 +10,8 @@ int expected_width[$];
 task automatic prepare(int max_sweep);
   string table_path;
 
-  settings.tm_tiles = 24;
+  // Use the smallest time-major ring that sustains the full rate, so it wraps often
+  settings.tm_tiles = 32;
   settings.s1_blocks = S1_MIN_RING_BLOCKS;
   settings.cand_records = 16;
   settings.place_rings(NUM_CHANNELS, NUM_COARSE);
@@ -582,4 +583,287 @@ task automatic test_regs();
   check(reached, "STATUS.IDLE not set after disable");
   host.expect_read(REG_STATUS, 32'h5, 32'hF);
   $display("[%0d] tb: register sweep done without the reference model, which this test does not use", cycle);
+endtask
+
+// Swap requests fall between these spectra of a block
+localparam int SWAP_EARLIEST = 100;
+localparam int SWAP_LATEST = 200;
+
+chl_tables bank_tables[2];
+int active_bank;
+int swap_target_bank;
+
+// Hold the same set in both banks, so later swaps write only the tables that change
+task automatic configure_both_banks();
+  bit [31:0] status;
+
+  configure();
+  host.load_tables(tables);
+  host.swap_tables();
+  host.read_ok(REG_STATUS, status);
+  active_bank = status[STATUS_ACTIVE_BANK];
+  bank_tables[0] = tables;
+  bank_tables[1] = tables;
+  $display("[%0d] tb: both banks hold the first table set, bank %0d active", cycle, active_bank);
+endtask
+
+// Load what differs into the inactive bank and request a swap in the middle of a block
+task automatic request_swap(chl_tables next, longint unsigned block_index, string what);
+  bit [31:0] status;
+  bit [31:0] irq_status;
+  bit [31:0] address;
+  bit reached;
+  int inactive = 1 - active_bank;
+  longint unsigned position;
+
+  // Wait for the previous swap and for the middle of the block
+  host.wait_status(STATUS_SWAP_BUSY, 1'b0, 100_000, reached);
+  check(reached, "SWAP_BUSY still set before a new swap");
+  while (source.next_index < block_index + SWAP_EARLIEST) @(posedge clk);
+
+  // Write only the tables that differ, to avoid a flush or history start the test did not ask for
+  for (int table_id = TBL_CHMASK; table_id <= TBL_THRESH; table_id++) begin
+    if (!next.same_table(bank_tables[inactive], table_id)) begin
+      host.load_table(next, table_id);
+      $display("[%0d] tb: table %0d written to bank %0d", cycle, table_id, inactive);
+    end
+  end
+  bank_tables[inactive] = next;
+
+  // Request the swap with SWAP_DONE cleared
+  host.write_ok(REG_IRQ_STATUS, 1 << IRQ_SWAP_DONE);
+  host.irq_seen[IRQ_SWAP_DONE] = 0;
+  position = source.next_index;
+  host.write_ok(REG_CTRL, CTRL_ENABLE | CTRL_SWAP);
+  swap_target_bank = inactive;
+  $display("[%0d] tb: swap to %s requested at spectrum %0d, switch block %0d expected", cycle, what, position,
+           block_index + BLOCK_SPECTRA);
+  check(position < block_index + SWAP_LATEST, $sformatf(
+        "swap to %s requested at spectrum %0d, too late in the block at %0d", what, position, block_index));
+
+  // Check the status right after the request
+  host.read_ok(REG_STATUS, status);
+  check(status[STATUS_SWAP_BUSY], $sformatf("SWAP_BUSY not set after the swap request (STATUS 0x%08h)", status));
+  check(status[STATUS_ACTIVE_BANK] == active_bank, $sformatf(
+        "ACTIVE_BANK changed before the switch block was searched (STATUS 0x%08h)", status));
+  host.read_ok(REG_IRQ_STATUS, irq_status);
+  check(!irq_status[IRQ_SWAP_DONE], "SWAP_DONE set while the swap is busy");
+
+  // Try a table access and a second swap while busy
+  host.read_ok(REG_TBL_ADDR, address);
+  host.expect_write_error(REG_TBL_DATA, 32'h1);
+  host.expect_read_error(REG_TBL_DATA);
+  host.expect_read(REG_TBL_ADDR, address, 32'h3FF);
+  host.write_ok(REG_CTRL, CTRL_ENABLE | CTRL_SWAP);
+endtask
+
+// Wait for the switch block to reach the search
+task automatic finish_swap(string what);
+  bit [31:0] status;
+  bit [31:0] irq_status;
+  bit reached;
+
+  host.wait_status(STATUS_SWAP_BUSY, 1'b0, 100_000, reached);
+  check(reached, $sformatf("SWAP_BUSY did not clear after the swap to %s", what));
+  host.read_ok(REG_STATUS, status);
+  host.read_ok(REG_IRQ_STATUS, irq_status);
+  check(status[STATUS_ACTIVE_BANK] == swap_target_bank, $sformatf(
+        "ACTIVE_BANK %0d after the swap to %s, expected %0d", status[STATUS_ACTIVE_BANK], what, swap_target_bank));
+  check(irq_status[IRQ_SWAP_DONE] || host.irq_seen[IRQ_SWAP_DONE], $sformatf(
+        "SWAP_DONE not set after the swap to %s", what));
+  active_bank = swap_target_bank;
+  $display("[%0d] tb: swap to %s done at spectrum %0d, bank %0d active", cycle, what, source.next_index, active_bank);
+endtask
+
+// Compare the switch blocks that the model found with the intended ones
+task automatic expect_switch_blocks(longint unsigned expected[$]);
+`ifndef CHL_NO_MODEL
+  bit same = model.switch_indices.size() == expected.size();
+  foreach (expected[i]) if (same && model.switch_indices[i] != expected[i]) same = 0;
+  foreach (model.switch_indices[i]) $display("tb: switch block %0d at spectrum %0d", i, model.switch_indices[i]);
+  check(same, $sformatf("the model found %0d switch blocks, %0d intended at %0d and on", model.switch_indices.size(),
+                        expected.size(), expected[0]));
+`endif
+endtask
+
+task automatic test_swap();
+  chl_tables mask_set;
+  chl_tables fine_set;
+  chl_tables k1_set;
+  longint unsigned base;
+  int spectra;
+
+  prepare(254);
+  apply_reset(8);
+  configure_both_banks();
+  base = search_start;
+  spectra = int'(base) + 9 * BLOCK_SPECTRA;
+
+  // Lower the thresholds and mask a few channels
+  mask_set = tables.copy();
+  foreach (mask_set.thresh[w]) mask_set.thresh[w] = 1440;
+  for (int c = 40; c < 48; c++) mask_set.chmask[c] = 1;
+  for (int c = NUM_CHANNELS - 20; c < NUM_CHANNELS - 16; c++) mask_set.chmask[c] = 1;
+
+  // Shorten the fine DM sweep, which flushes the switch block
+  fine_set = mask_set.copy();
+  foreach (fine_set.dmf[dm]) fine_set.dmf[dm] = mask_set.dmf[dm] * 15 / 16;
+
+  // Scale K1 down for a history start. The bank still holds the older fine DMs, so this switch block is
+  // flushed as well.
+  k1_set = fine_set.copy();
+  foreach (k1_set.k1[c]) k1_set.k1[c] = fine_set.k1[c] * 3 / 4;
+
+  // Place pulses before and after each switch block, each at the delays of its own set
+  add_pulse(base + 100, 30, 4, 12.0, 1);
+  source.tables = mask_set;
+  add_pulse(base + BLOCK_SPECTRA + 140, 80, 8, 12.0, 1);
+  add_pulse(base + 2 * BLOCK_SPECTRA + 120, 50, 2, 12.0, 1);
+
+  // End a pulse at the last spectra before the flushed block, so its cluster is carried into it and queued
+  add_pulse(base + 3 * BLOCK_SPECTRA - 6, 40, 2, 12.0, 1);
+  source.tables = fine_set;
+  add_pulse(base + 3 * BLOCK_SPECTRA + 130, 100, 4, 12.0, 1);
+  add_pulse(base + 4 * BLOCK_SPECTRA + 110, 60, 16, 12.0, 1);
+  source.tables = k1_set;
+  add_pulse(base + 8 * BLOCK_SPECTRA + 100, 20, 4, 12.0, 1);
+
+  start_stream();
+  fork
+    source.run(0, spectra);
+    begin
+      request_swap(mask_set, base, "thresholds and channel mask");
+      finish_swap("thresholds and channel mask");
+      request_swap(fine_set, base + 2 * BLOCK_SPECTRA, "fine DMs");
+      finish_swap("fine DMs");
+      request_swap(k1_set, base + 4 * BLOCK_SPECTRA, "K1");
+      finish_swap("K1");
+    end
+  join
+  stop_stream();
+
+  expect_switch_blocks('{0, base + BLOCK_SPECTRA, base + 3 * BLOCK_SPECTRA, base + 5 * BLOCK_SPECTRA});
+  check_delivery(0);
+  expect_counter(EV_VETO, 0);
+  check_detections();
+  detach_model(1);
+endtask
+
+task automatic test_masked();
+  chl_tables masked_set;
+  longint unsigned base;
+  longint unsigned quiet_first;
+  longint unsigned quiet_end;
+  int spectra;
+  int quiet_hits;
+  cand_record_t record;
+
+  prepare(254);
+  apply_reset(8);
+  configure_both_banks();
+  base = search_start;
+  spectra = int'(base) + 7 * BLOCK_SPECTRA;
+  masked_set = tables.copy();
+  foreach (masked_set.chmask[c]) masked_set.chmask[c] = 1;
+
+  // Mask blocks 1 to 3 after the base, so blocks 3 and 4 are searched without valid statistics
+  quiet_first = base + 3 * BLOCK_SPECTRA;
+  quiet_end = base + 5 * BLOCK_SPECTRA;
+  add_pulse(base + 100, 40, 8, 12.0, 1);
+  add_pulse(base + 6 * BLOCK_SPECTRA + 100, 40, 8, 12.0, 1);
+
+  start_stream();
+  fork
+    source.run(0, spectra);
+    begin
+      request_swap(masked_set, base, "every channel masked");
+      finish_swap("every channel masked");
+      request_swap(tables, base + 3 * BLOCK_SPECTRA, "no channel masked");
+
+      // Require invalid statistics in the model once the last masked block is searched
+`ifndef CHL_NO_MODEL
+      while (!model.any_searched || model.last_searched_index < base + 3 * BLOCK_SPECTRA) @(posedge clk);
+      begin
+        int valid_dms = 0;
+        foreach (model.bxs.valid[dm]) valid_dms += model.bxs.valid[dm];
+        $display("[%0d] tb: %0d DM trials with valid statistics after block %0d", cycle, valid_dms,
+                 model.last_searched_index);
+        check(valid_dms == 0, $sformatf("%0d DM trials keep valid statistics after the masked blocks", valid_dms));
+      end
+`endif
+      finish_swap("no channel masked");
+    end
+  join
+  stop_stream();
+
+  // Check for hits, records and vetoes while masked
+  quiet_hits = 0;
+  foreach (hits_by_block[index]) if (index >= quiet_first && index < quiet_end) quiet_hits += hits_by_block[index];
+  check(quiet_hits == 0, $sformatf("%0d hits in the blocks searched without valid statistics", quiet_hits));
+  foreach (records_seen[r]) begin
+    record = cand_record_t'(records_seen[r]);
+    check(record.peak_index < quiet_first || record.peak_index >= quiet_end, $sformatf(
+          "record %0d at %0d while every channel was masked", record.sequence_number, record.peak_index));
+  end
+  expect_counter(EV_VETO, 0);
+  expect_switch_blocks('{0, base + BLOCK_SPECTRA, base + 4 * BLOCK_SPECTRA});
+  check_delivery(0);
+  check_detections();
+  detach_model(1);
+endtask
+
+// Resync and restart points
+localparam int FIRST_SPECTRA = BLOCK_SPECTRA + BLOCK_SPECTRA / 2;
+localparam int JUMP_OFFSET = 100;
+localparam int RESTART_OFFSET = 50;
+
+task automatic test_resync();
+  longint unsigned jump;
+  longint unsigned restart_block;
+  longint unsigned stop_index;
+  longint unsigned second_block;
+  longint unsigned second_first;
+  int fills;
+
+  prepare(254);
+  apply_reset(8);
+  configure();
+
+  // Jump well past RESYNC_LIMIT into the middle of a block
+  jump = 16 * BLOCK_SPECTRA + JUMP_OFFSET;
+  restart_block = jump - JUMP_OFFSET;
+  stop_index = restart_block + search_start + BLOCK_SPECTRA + BLOCK_SPECTRA / 2;
+  second_block = restart_block + 8 * BLOCK_SPECTRA;
+  second_first = second_block + RESTART_OFFSET;
+  add_pulse(restart_block + search_start + 100, 70, 8, 12.0, 1);
+  add_pulse(second_block + search_start + 100, 110, 4, 12.0, 1);
+
+  // Count the fills of the cut block, the restart block, the disabled block and the block after the new enable
+  fills = (BLOCK_SPECTRA - FIRST_SPECTRA % BLOCK_SPECTRA) + JUMP_OFFSET + (BLOCK_SPECTRA / 2) + RESTART_OFFSET;
+
+  start_stream();
+  source.run(0, FIRST_SPECTRA);
+  $display("[%0d] tb: jump from spectrum %0d to %0d", cycle, FIRST_SPECTRA, jump);
+  source.run(jump, int'(stop_index - jump));
+  $display("[%0d] tb: disable at spectrum %0d, in the middle of a block", cycle, stop_index);
+  stop_stream();
+
+  host.set_enable(1);
+  $display("[%0d] tb: stream enabled again from spectrum %0d", cycle, second_first);
+  source.run(second_first, int'(second_block + search_start + BLOCK_SPECTRA - second_first));
+  stop_stream();
+
+  expect_counter(EV_RESYNC, 1);
+  expect_counter(EV_MISSING, fills);
+  expect_counter(EV_OVERFLOW, 0);
+  expect_counter(EV_STALE, 0);
+  expect_counter(EV_DUPLICATE, 0);
+  expect_counter(EV_INCOMPLETE, 0);
+  compare_ingest_counters();
+`ifndef CHL_NO_MODEL
+  check(model.counter("MISSING") == fills, $sformatf("model counts %0d fills, expected %0d",
+                                                     model.counter("MISSING"), fills));
+`endif
+  check_detections();
+  detach_model(1);
 endtask

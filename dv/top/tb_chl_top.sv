@@ -192,6 +192,8 @@ module tb;
   chl_model_cfg model_cfg;
   chl_ref_model model;
   chl_dump dump;
+  chl_table_mirror table_mirror;
+  bit [MAX_GROUPS-1:0] received_groups[longint unsigned];
 `endif
 
   // Activity counts for progress lines
@@ -200,6 +202,7 @@ module tb;
   longint unsigned hits_seen;
   longint unsigned triggers_seen;
   longint unsigned writes_seen;
+  int hits_by_block[longint unsigned];
 
   function automatic void check(bit ok, string what);
     checks++;
@@ -222,13 +225,14 @@ module tb;
         packets_seen++;
 `ifndef CHL_NO_MODEL
         if (packet_enabled && model_on) model.packet(packet_beats);
+        if (packet_enabled && dump != null) note_received(packet_beats);
 `endif
         packet_beats.delete();
       end
     end
   end
 
-  // CTRL.ENABLE as written
+  // CTRL.ENABLE and CTRL.SWAP as written
   always @(posedge clk) begin
     if (!rst_n) stream_enabled = 0;
     else if (apb_bus.psel && apb_bus.penable && apb_bus.pready && apb_bus.pwrite && !apb_bus.pslverr &&
@@ -236,10 +240,67 @@ module tb;
 `ifndef CHL_NO_MODEL
       if (model_on && apb_bus.pwdata[0] && !stream_enabled) model.enable();
       if (model_on && !apb_bus.pwdata[0] && stream_enabled) model.disable_stream();
+      if (apb_bus.pwdata[1] && table_mirror.swap()) begin
+        $display("[%0d] tb: table swap accepted, bank %0d follows", cycle, table_mirror.active);
+        if (model_on) model.swap_request();
+        else table_mirror.busy = 0;
+      end
 `endif
       stream_enabled = apb_bus.pwdata[0];
     end
   end
+
+`ifndef CHL_NO_MODEL
+  // Follow table writes into both banks
+  always @(posedge clk) begin
+    if (!rst_n) table_mirror.reset();
+    else if (apb_bus.psel && apb_bus.penable && apb_bus.pready && !apb_bus.pslverr) begin
+      if (apb_bus.pwrite && apb_bus.paddr == REG_TBL_SEL) table_mirror.write_select(apb_bus.pwdata, apb_bus.pstrb);
+      if (apb_bus.pwrite && apb_bus.paddr == REG_TBL_ADDR) table_mirror.write_address(apb_bus.pwdata, apb_bus.pstrb);
+      if (apb_bus.paddr == REG_TBL_DATA) begin
+        if (apb_bus.pwrite) table_mirror.write_data(apb_bus.pwdata);
+        else table_mirror.step();
+      end
+    end
+  end
+
+  // Groups of every packet that passed the header checks, for the lost samples of the dump
+  function automatic void note_received(logic [63:0] beats[$]);
+    longint unsigned index;
+    int first;
+    int count;
+    if (beats.size() < 2) return;
+    first = beats[1][15:0];
+    count = beats[1][31:16];
+    if (header_crc(beats[0], beats[1]) != beats[1][63:48] || beats[0][63:48] != 16'(settings.beam_id)) return;
+    if (first % GROUP_CHANNELS != 0 || count % GROUP_CHANNELS != 0 || count == 0 || first + count > NUM_CHANNELS)
+      return;
+    if (beats.size() != 2 + count / GROUP_CHANNELS) return;
+    index = beats[0][47:0];
+    if (!received_groups.exists(index)) received_groups[index] = '0;
+    for (int g = first / GROUP_CHANNELS; g < (first + count) / GROUP_CHANNELS; g++) received_groups[index][g] = 1'b1;
+  endfunction
+
+  // Write each run of groups that never reached the block, lost packets and gaps alike
+  function automatic void dump_lost_samples();
+    int runs = 0;
+    foreach (dump.indices[i]) begin
+      longint unsigned index = dump.indices[i];
+      bit [MAX_GROUPS-1:0] present = received_groups.exists(index) ? received_groups[index] : '0;
+      int run_first = -1;
+      for (int g = 0; g <= NUM_CHANNELS / GROUP_CHANNELS; g++) begin
+        bit missing = (g < NUM_CHANNELS / GROUP_CHANNELS) && !present[g];
+        if (missing && run_first < 0) run_first = g;
+        if (!missing && run_first >= 0) begin
+          dump.lost(index, run_first * GROUP_CHANNELS, (g - run_first) * GROUP_CHANNELS);
+          runs++;
+          run_first = -1;
+        end
+      end
+    end
+    $display("[%0d] tb: %0d runs of lost samples written to the dump", cycle, runs);
+  endfunction
+`endif
 
   // Observation streams
   always @(posedge clk) begin
@@ -250,7 +311,11 @@ module tb;
 `endif
     end
     if (rst_n && u_dut.hit.valid && u_dut.hit.ready) begin
-      if (u_dut.hit.hit.kind == HIT_HIT) hits_seen++;
+      if (u_dut.hit.hit.kind == HIT_HIT) begin
+        hits_seen++;
+        if (!hits_by_block.exists(u_dut.hit.hit.block_index)) hits_by_block[u_dut.hit.hit.block_index] = 0;
+        hits_by_block[u_dut.hit.hit.block_index]++;
+      end
 `ifndef CHL_NO_MODEL
       if (model_on) model.hit(u_dut.hit.hit);
 `endif
@@ -356,7 +421,8 @@ module tb;
     foreach (model_cfg.dmc[d]) model_cfg.dmc[d] = tables.dmc[d];
     foreach (model_cfg.dmf[d]) model_cfg.dmf[d] = tables.dmf[d];
     foreach (model_cfg.thresh[w]) model_cfg.thresh[w] = tables.thresh[w];
-    model = new(model_cfg);
+    model_cfg.bank = table_mirror.active;
+    model = new(model_cfg, table_mirror);
     if (dump != null) dump.settings(model_cfg);
     model_on = 1;
 `else
@@ -385,6 +451,8 @@ module tb;
   endtask
 
   `include "chl_top_tests.svh"
+  `include "chl_target_tests.svh"
+  `include "chl_corner_tests.svh"
 
   // Summary
   task automatic report_and_finish();
@@ -424,6 +492,7 @@ module tb;
     vbc = new(trigger_bus, longint'(seed) * 11 + 4);
     host.idle_bus();
 `ifndef CHL_NO_MODEL
+    table_mirror = new(NUM_CHANNELS, NUM_COARSE);
     if (dump_dir != "") begin
       dump = new(dump_dir);
       source.dump = dump;
@@ -444,11 +513,22 @@ module tb;
       "reset": test_reset();
       "errors": test_errors();
       "regs": test_regs();
-      default: check(0, $sformatf("unknown test %s", test_name));
+      "swap": test_swap();
+      "masked": test_masked();
+      "resync": test_resync();
+      default: begin
+        bit known;
+        run_target_test(test_name, known);
+        if (!known) run_corner_test(test_name, known);
+        if (!known) check(0, $sformatf("unknown test %s", test_name));
+      end
     endcase
 
 `ifndef CHL_NO_MODEL
-    if (dump != null) dump.close();
+    if (dump != null) begin
+      dump_lost_samples();
+      dump.close();
+    end
 `endif
     report_and_finish();
   end
