@@ -22,7 +22,7 @@ UNIT_TOP = tb_chl_$(1)
 MODEL_TOP := tb_model_selftest
 
 # Top-level tests
-TOP_TESTS ?= smoke impair gap reset errors regs
+TOP_TESTS ?= smoke impair gap reset errors regs swap masked resync
 
 VERILATOR := verilator
 VL_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
@@ -87,7 +87,7 @@ TOP_JOBS := $(foreach t,$(TOP_TESTS),sim-top-$(t)=run-sim-top-$(t) vl-top-$(t)=r
 
 test:
 	@echo "test: $(words $(UNIT_DIRS)) unit testbenches, the model self-test and $(words $(TOP_TESTS)) top-level tests, seed $(SEED)"
-	@$(MAKE) --no-print-directory -s -j$(JOBS) vl-build-all
+	-@$(MAKE) --no-print-directory -s -k -j$(JOBS) vl-build-all
 	python3 dv/regress.py --parallel $(JOBS) --logs $(BUILD)/logs $(UNIT_JOBS) $(MODEL_JOBS) $(TOP_JOBS)
 
 test-units:
