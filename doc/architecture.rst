@@ -1,0 +1,268 @@
+Chilwa-SPS microarchitecture
+============================
+
+This document describes how the units of Chilwa-SPS are built. What is seen at
+the ports and registers is specified in the interface specification, which
+takes precedence where the two differ.
+
+Organization
+------------
+
+The block has one clock and one synchronous reset. Eleven units talk through
+SystemVerilog interfaces with modports, declared beside the package
+``chl_pkg``. The top module ``chl_top`` has flat ports and only wires the units
+together. Every unit has a bound checker module in ``rtl/chk`` that carries its
+concurrent assertions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - From
+     - To
+     - Transfer
+   * - ``chl_spec_if``
+     - ``chl_ingest``
+     - ``chl_norm``
+     - One 8-channel group of a released spectrum, or a fill marker
+   * - ``chl_norm_if``
+     - ``chl_norm``
+     - ``chl_ctt``
+     - One group of normalized samples, an end-of-spectrum beat with the
+       zero-DM mask, or a fill
+   * - ``chl_mem_wr_if``
+     - ``chl_ctt``, ``chl_sb1``, ``chl_out``
+     - ``chl_mem``
+     - A run of beats at a ring, stream and offset, then its data, and one
+       acknowledgement per burst
+   * - ``chl_mem_rd_if``
+     - ``chl_sb1``, ``chl_sb2``
+     - ``chl_mem``
+     - A run request, and every returned beat with its tag and position
+   * - ``chl_tile_if``
+     - ``chl_ctt``
+     - ``chl_seq``
+     - Tile slot claims and acknowledged tiles
+   * - ``chl_stage_if``
+     - ``chl_seq``
+     - ``chl_sb1``, ``chl_sb2``
+     - Block descriptor offered, taken and finished
+   * - ``chl_dd_if``
+     - ``chl_sb2``
+     - ``chl_bxs``
+     - One dedispersed sample
+   * - ``chl_hit_if``
+     - ``chl_bxs``
+     - ``chl_clu``
+     - A hit, or an end-of-DM or end-of-block marker
+   * - ``chl_cand_if``
+     - ``chl_clu``
+     - ``chl_out``
+     - A released candidate or veto
+   * - ``chl_tbl_rd_if``
+     - stages
+     - ``chl_csr``
+     - A table read in a given bank, data two cycles later
+
+Every array of more than 4,096 bits sits behind the RAM wrappers
+``chl_ram_1w1r`` and ``chl_ram_1p``. In synthesis (with ``CHL_SRAM_MACROS``
+defined) the wrappers tile the PDK's two-port and single-port SRAM macros in
+depth and width. Smaller arrays are flops.
+
+Ingest
+------
+
+The parser checks the CRC-16 of the 14 header bytes at the second header beat
+and classifies the packet one cycle later against the window base,
+``max(head, newest - 7)``. Payload beats are written one cycle after they
+arrive into a 16-slot window RAM of ``16 * NUM_GROUPS`` words of 64 bits, with
+the slot taken from the low four bits of the spectrum index. Present and
+INVALID bits per group, and an index tag per slot, are held in flops and set
+only when a packet ends correctly, so a malformed packet leaves no trace.
+
+Sixteen slots replace the nine of the original plan. With a power-of-two
+count, a jump of any length needs no modulo, and a packet far ahead of the
+head can be written while the skipped spectra are still being released.
+
+The head is released when it is complete, when the newest index has reached
+head + 8, or one spectrum per cycle while a block is completed before a jump or
+a stop. A spectrum with data drains one group per cycle through a registered
+RAM read into a four-entry output FIFO, and a missing spectrum is a one-cycle
+fill. The pacing clock raises the newest index during an outage, so blocks and
+their candidates keep flowing without packets.
+
+Normalizer
+----------
+
+Each group is split into four two-channel tokens issued on consecutive cycles.
+A token reads the even-bank and odd-bank state words (mean, variance, gain,
+warm-up count, clip count and the tile sums S2 and S4, 131 bits) and the
+channel-mask byte, then passes a fixed 13-stage pipeline in which every
+multiply takes two stages. The new state is written back at stage 13, well
+before the same channel returns at least 128 cycles later, and the checker
+asserts that distance.
+
+The gain ``G(v)`` comes from generated constant tables (``rtl/gen``): a
+256-entry table for small variances and two 128-entry mantissa tables for even
+and odd exponents. An end token per spectrum carries the zero-DM sum. A fill at
+the last spectrum of a tile runs through all channels as flagged, so the tile
+decisions still reach the corner turn. Events from both lanes pass through
+pending counters that emit one pulse per cycle, so no count is lost.
+
+Corner turn
+-----------
+
+Each group beat is written into 8 of 32 byte-wide banks through
+``chl_ctt_map``, which places sample (spectrum s, channel c) in bank
+``(c + s) mod 32`` at address ``c + half * NUM_CHANNELS``. The tile mask (one
+flop per channel) and the spectrum mask (32 flops) of each half sit beside the
+banks. A full half is read one channel per cycle from all 32 banks. The
+registered word is rotated by ``c mod 32``, masked and placed in a four-beat
+buffer that feeds the memory engine under back-pressure, while the other half
+fills. Up to four written tiles wait for their acknowledgements in a table
+matched by tag, and tiles are reported done in order.
+
+Sequencer
+---------
+
+The sequencer counts blocks formed, started and finished by each stage and
+keeps up to eight descriptors in a flop queue indexed by those counts. Tile
+claims stop when eight blocks hold descriptors or the time-major ring is full.
+Stage 1 waits while it leads stage 2 by more than ``S1_BLOCKS - 32`` blocks,
+and stage 2 waits for stage 1. A table swap toggles ``next_bank`` at once and
+marks the next block that ingest starts as the switch block. ``swap_busy`` is
+held until the boxcar search starts a block of the new bank or the pipeline is
+empty. The register file passes two sticky bits with each swap request, one
+set by K1 or DMC writes (history start) and one by K2 or DMF writes (flush),
+and the sequencer marks the switch block's descriptor with them. Stage 2 copies
+the flush onto every dedispersed sample, the boxcar search flags every trial's
+history at a flushed block while keeping its statistics, and clustering queues
+the clusters carried into it. Stage-1 memory errors reported with ``done`` set
+the fault bit of the block's descriptor before stage 2 takes it.
+
+Stage 1
+-------
+
+Stage 1 double-buffers one subband of time-major samples (32 channels by 768
+samples, times ``I - 512`` to ``I + 255``). Each buffer is stored as 64-sample
+words in even and odd banks, and each bank is split in halves so that every
+32-byte read beat writes one RAM. Tiles before the history start are never
+fetched and read as zero.
+
+Each cycle one channel's delay comes from a table read and a two-stage
+16 x 16 multiply (``chl_sb_delay``), a pair of words is read, and a two-stage
+funnel shifter (``chl_sb_funnel``) adds 64 samples into 64 lanes of 16 bits.
+A chunk of 64 sums reserves four slots in a 16-beat write queue before its
+first channel is issued, so the pipeline never stalls mid-chunk, and each
+(d, s) series is written as one 16-beat run. A block takes
+``NUM_SUBBANDS * NUM_COARSE * 128`` compute cycles, 262,144 at full size.
+
+Stage 2
+-------
+
+Stage 2 caches K2 once per block. For each coarse group its loader
+(``chl_sb2_load``) reads the 16 fine DMs, computes every subband's top delay
+with a second multiplier, and issues 25-beat window requests into one of two
+window buffers of 32 subbands by 400 sums. The compute side adds one subband
+per cycle into 32 lanes of 18 bits through the same bank and funnel scheme.
+Finished chunks go into four output slots, reserved when a chunk starts and
+drained one sample per transfer, which keeps one sample per cycle at full size.
+At the reduced size the boxcar search sets the pace and stage 2 stalls on
+``ready``.
+
+Boxcar search
+-------------
+
+``chl_bxs`` keeps a 65-entry running prefix sum, 24 bits wide and allowed to
+wrap, and 64 flag bits, so every boxcar is one subtraction per width. The next
+trial's 63-sample tail (a RAM of ``NUM_DMS * 64`` words of 19 bits) and its
+statistics row are fetched into a shadow history while the current trial runs.
+A per-trial seen bit in flops stands in for a RAM reset at a stream start.
+``Div_w`` and ``Th_w`` are formed one width per cycle into one of two threshold
+banks. A seven-stage sample pipeline tests all widths, applies the clip,
+accumulates ``n``, ``n_out``, S1 and S2, and picks the best width with
+constant-multiplier scores.
+
+Hits and markers go in order through an eight-entry queue into one shared
+40-stage restoring divider (``chl_bxs_div``), which also serves the mean and
+variance divisions of the finalization unit (``chl_bxs_fin``, with a 26-stage
+square root). The output therefore stays in order, and back-pressure from
+clustering stalls the input.
+
+Clustering
+----------
+
+``chl_clu`` holds 32 clusters in flops with block-relative 12-bit times and
+compares each hit against all clusters and the 32-entry short list in one
+cycle. Closing clusters are parked when they are carried, or written one per
+cycle into a 32-entry candidate queue, which a release engine drains in closing
+order or replaces with one veto record.
+
+Output
+------
+
+``chl_out`` turns each released candidate into its record and its trigger
+record in the cycle it is accepted. It checks the ring against a write slot
+that counts records still in flight and issues one-beat ring writes tagged 0
+to 7. An acknowledge bit per tag lets acknowledgements return in any order,
+while ``CAND_WRITE_INDEX`` advances in record order. Trigger records wait in a
+16-entry FIFO and leave as two beats. Interrupt coalescing counts committed
+records and ages the oldest one not yet reported.
+
+Registers
+---------
+
+``chl_csr`` decodes APB in the access phase without wait states and keeps the
+read-write registers in one table of address, mask and reset value. The 28
+saturating counters are in ``chl_csr_counters``. After a disable the
+register file holds the pipeline enable low until ingest, the memory engine
+and the sequencer are idle, so a quick re-enable waits for the drain. The
+tables are in ``chl_csr_tables``: K1 and DMF use one RAM per bank, so that a host read-back
+never waits for a stage, and the small tables are flops.
+
+Memory engine
+-------------
+
+Read and write runs each pass a fixed-priority arbiter with a starvation
+counter per client, then a run splitter of their own (``chl_mem_addr``). The
+splitter multiplies the stream number by ``S1_BLOCKS`` in two stages, adds the
+stream base, and issues one INCR burst per cycle, limited by the run, the
+stream end and the 4 KB page.
+
+The read tracker (``chl_mem_rd``) holds 16 slots whose number is the ARID. It
+registers the R channel and counts beats per slot to route them to their
+client, so ``RREADY`` is always high. A separate drain delivers zero flagged
+beats for timed-out slots and for bursts refused while every slot is
+quarantined. A quarantined slot is freed only after its drain has finished and
+all its late beats have arrived.
+
+The write tracker (``chl_mem_wr``) stages each burst of the active run into an
+8-beat region of a 64 x 256 two-port RAM, queues the slot for AW once staged,
+and reads W beats ahead in AW order through a four-entry output FIFO. Each B
+response, timeout or refusal becomes one acknowledgement. Per-slot
+down-counters, loaded at the address handshake, detect timeouts one slot per
+direction per cycle, and events pass a pending counter that counts coincident
+events exactly.
+
+Verification
+------------
+
+Each unit except the top has a testbench of its own in ``dv/<unit>``, with a
+model written from the interface specification. The top-level testbench in
+``dv/top`` drives ``chl_top`` through four device models in ``dv/env``: a
+packet source with impairments, an AXI4 slave with latency, ID reordering,
+interleaving, back-pressure, SLVERR and held-back responses, an APB host, and
+a trigger sink. Monitors pass accepted packets, write bursts, the ``dd`` and
+``hit`` streams, host records and triggers to the transaction-level reference
+model in ``dv/model``, which checks every normalized sample, stage-1 sum,
+dedispersed sample, hit, record and trigger bit for bit. The reference model
+follows both table banks through a mirror of the host's table accesses and
+computes each block with the bank it was started with. A floating-point model
+(``dv/model/float_model.py``) repeats the search on the raw spectra and sets
+the S/N and detection expectations.
+
+Formal proofs in ``formal/`` cover the corner-turn map at full size (a
+bijection with no bank conflict on either side) and the read tracker of the
+memory engine at four slots, bounded to depth 18 (no beat lost or delivered
+twice, none beyond its burst). The same properties run as concurrent
+assertions in the bound checkers.
