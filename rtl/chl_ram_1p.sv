@@ -1,8 +1,8 @@
 // Single-port RAM wrapper
 
 module chl_ram_1p #(
-    parameter int DEPTH = 1024,
-    parameter int WIDTH = 8,
+    parameter  int DEPTH  = 1024,
+    parameter  int WIDTH  = 8,
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input logic clk,
@@ -13,12 +13,34 @@ module chl_ram_1p #(
     output logic [WIDTH-1:0] rdata
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  // Map to SRAM macros only where the macro models or cells are present
+`ifdef CHL_SRAM_MACROS
+  localparam int MAX_FLOP_BITS = 4096;
+  localparam bit USE_MACROS = DEPTH * WIDTH > MAX_FLOP_BITS;
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
 
-  // Read data holds across write cycles
-  always_ff @(posedge clk) begin
-    if (en && we) mem[addr] <= wdata;
-    if (en && !we) rdata <= mem[addr];
+  if (USE_MACROS) begin : g_macros
+    chl_sram_1p_array #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_array (
+        .clk(clk),
+        .en(en),
+        .we(we),
+        .addr(addr),
+        .wdata(wdata),
+        .rdata(rdata)
+    );
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    // Read data holds across write cycles
+    always_ff @(posedge clk) begin
+      if (en && we) mem[addr] <= wdata;
+      if (en && !we) rdata <= mem[addr];
+    end
   end
 
 endmodule

@@ -1,8 +1,8 @@
 // One-write one-read RAM wrapper
 
 module chl_ram_1w1r #(
-    parameter int DEPTH = 1024,
-    parameter int WIDTH = 8,
+    parameter  int DEPTH  = 1024,
+    parameter  int WIDTH  = 8,
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input logic clk,
@@ -14,12 +14,35 @@ module chl_ram_1w1r #(
     output logic [WIDTH-1:0] rd_data
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  // Map to SRAM macros only where the macro models or cells are present
+`ifdef CHL_SRAM_MACROS
+  localparam int MAX_FLOP_BITS = 4096;
+  localparam bit USE_MACROS = DEPTH * WIDTH > MAX_FLOP_BITS;
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
 
-  // Read before write on the same address
-  always_ff @(posedge clk) begin
-    if (rd_en) rd_data <= mem[rd_addr];
-    if (wr_en) mem[wr_addr] <= wr_data;
+  if (USE_MACROS) begin : g_macros
+    chl_sram_2p_array #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_array (
+        .clk(clk),
+        .wr_en(wr_en),
+        .wr_addr(wr_addr),
+        .wr_data(wr_data),
+        .rd_en(rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(rd_data)
+    );
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    // Read before write on the same address
+    always_ff @(posedge clk) begin
+      if (rd_en) rd_data <= mem[rd_addr];
+      if (wr_en) mem[wr_addr] <= wr_data;
+    end
   end
 
 endmodule
