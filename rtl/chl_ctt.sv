@@ -53,6 +53,7 @@ module chl_ctt
     logic restart;
     logic bank;
     logic [MASK_COUNT_W-1:0] masked;
+    logic [TILE_SPECTRA-1:0] spectrum_mask;
   } tile_info_t;
 
   // Fill side
@@ -402,6 +403,7 @@ module chl_ctt
         track_info[track_tail].restart <= half_restart[read_half];
         track_info[track_tail].bank <= half_bank[read_half];
         track_info[track_tail].masked <= masked_count[read_half];
+        track_info[track_tail].spectrum_mask <= spectrum_mask[read_half];
         track_tail <= track_tail + 1'b1;
       end
 
@@ -424,6 +426,7 @@ module chl_ctt
       tile.bank <= 1'b0;
       tile.fault <= 1'b0;
       tile.masked <= '0;
+      tile.spectrum_mask <= '0;
     end else begin
       tile.done <= track_pop;
       if (track_pop) begin
@@ -433,6 +436,7 @@ module chl_ctt
         tile.bank <= track_info[track_head].bank;
         tile.fault <= track_fault[track_head];
         tile.masked <= track_info[track_head].masked;
+        tile.spectrum_mask <= track_info[track_head].spectrum_mask;
       end
     end
   end

@@ -148,6 +148,7 @@ package chl_pkg;
     logic flush;
     logic [RING_POS_W-1:0] tm_tile;
     logic [RING_POS_W-1:0] s1_block;
+    logic [BLOCK_SPECTRA-1:0] spectrum_mask;
   } blk_desc_t;
 
   // Stage 2 to boxcar search

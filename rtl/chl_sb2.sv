@@ -62,6 +62,7 @@ module chl_sb2
   localparam int OUT_SLOTS = 4;
   localparam int OUT_SLOT_W = $clog2(OUT_SLOTS);
   localparam int SLOT_CNT_W = OUT_SLOT_W + 1;
+  localparam int OUT_STAGE = 3;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -173,8 +174,15 @@ module chl_sb2
   logic [LANE_W-1:0] drain_lane;
   logic drain_load;
   logic drain_slot_end;
-  logic out_valid;
+  logic advance;
+  logic [OUT_STAGE:1] pipe_valid;
+  dd_sample_t drained;
+  dd_sample_t counted;
   dd_sample_t out_sample;
+
+  // Masked-spectra fraction
+  logic trial_start;
+  logic window_masked;
 
   // Block hand-off
   always_ff @(posedge clk) begin
@@ -501,18 +509,17 @@ module chl_sb2
   end
 
   // Drain the slots one sample per transfer
-  assign drain_load = slot_count != '0 && (!out_valid || dd_out.ready);
+  assign advance = !pipe_valid[OUT_STAGE] || dd_out.ready;
+  assign drain_load = slot_count != '0 && advance;
   assign drain_slot_end = drain_load && drain_lane == LANE_W'(S2_LANES - 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_valid  <= 1'b0;
+      pipe_valid <= '0;
       drain_lane <= '0;
-    end else if (drain_load) begin
-      out_valid  <= 1'b1;
-      drain_lane <= drain_lane + 1'b1;
-    end else if (dd_out.ready) begin
-      out_valid <= 1'b0;
+    end else if (advance) begin
+      pipe_valid <= {pipe_valid[OUT_STAGE-1:1], drain_load};
+      if (drain_load) drain_lane <= drain_lane + 1'b1;
     end
   end
 
@@ -524,21 +531,56 @@ module chl_sb2
       info = slot_info[slot_rd_ptr];
       time_offset = {info.chunk, drain_lane};
       flagged = info.error || $signed(LIMIT_W'(time_offset)) < info.limit;
-      out_sample.dm <= {info.group, info.fine};
-      out_sample.time_offset <= time_offset;
-      out_sample.value <= flagged ? '0 : slot_sums[slot_rd_ptr][drain_lane*S2_SUM_W+:S2_SUM_W];
-      out_sample.flag <= flagged;
-      out_sample.dm_first <= time_offset == '0;
-      out_sample.dm_last <= time_offset == '1;
-      out_sample.block_last <= time_offset == '1 && {info.group, info.fine} == DM_W'(NUM_DMS - 1);
-      out_sample.block_index <= desc.index;
-      out_sample.bank <= desc.bank;
-      out_sample.fault <= desc.fault || info.error;
-      out_sample.flush <= desc.flush;
+      drained.dm <= {info.group, info.fine};
+      drained.time_offset <= time_offset;
+      drained.value <= flagged ? '0 : slot_sums[slot_rd_ptr][drain_lane*S2_SUM_W+:S2_SUM_W];
+      drained.flag <= flagged;
+      drained.dm_first <= time_offset == '0;
+      drained.dm_last <= time_offset == '1;
+      drained.block_last <= time_offset == '1 && {info.group, info.fine} == DM_W'(NUM_DMS - 1);
+      drained.block_index <= desc.index;
+      drained.bank <= desc.bank;
+      drained.fault <= desc.fault || info.error;
+      drained.flush <= desc.flush;
     end
   end
 
-  assign dd_out.valid  = out_valid;
+  // Count the masked spectra in each sample's window
+  chl_sb2_mask u_mask (
+      .clk(clk),
+      .rst_n(rst_n),
+      .block_start(state == ST_GAP),
+      .block_index(desc.index),
+      .history_blocks(history_gap[GAP_W-1:BLOCK_W]),
+      .spectrum_mask(desc.spectrum_mask),
+      .mask_frac(cfg.mask_frac),
+      .trial_start(trial_start),
+      .trial_delay(delta2_max),
+      .sample_valid(pipe_valid[1]),
+      .sample_advance(advance),
+      .sample_time(drained.time_offset),
+      .sample_masked(window_masked)
+  );
+
+  // Start each trial's window count as soon as chunk 0 has its largest delay. The count is
+  // ready six cycles later, one cycle before the trial's first sample can be drained, so it
+  // cannot wait for the output slot.
+  assign trial_start = ctrl[CLAMP_STAGE+1].valid && ctrl[CLAMP_STAGE+1].last &&
+      ctrl[CLAMP_STAGE+1].chunk == '0;
+
+  // Flag the samples whose window holds too many masked spectra
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      counted <= drained;
+      out_sample <= counted;
+      if (window_masked) begin
+        out_sample.flag  <= 1'b1;
+        out_sample.value <= '0;
+      end
+    end
+  end
+
+  assign dd_out.valid  = pipe_valid[OUT_STAGE];
   assign dd_out.sample = out_sample;
 
 endmodule

@@ -70,6 +70,8 @@ module chl_seq
   logic form_bank;
   logic form_gap;
   logic form_fault;
+  logic [BLOCK_SPECTRA-1:0] form_mask;
+  logic [BLOCK_SPECTRA-1:0] next_mask;
   logic form_block;
   logic [INDEX_W-1:0] history_start;
   logic [INDEX_W-1:0] next_history_start;
@@ -122,6 +124,11 @@ module chl_seq
   end
 
   always_comb begin
+    next_mask = form_mask;
+    next_mask[tile_in_block*TILE_SPECTRA+:TILE_SPECTRA] = tile.spectrum_mask;
+  end
+
+  always_comb begin
     new_desc = '0;
     new_desc.index = form_index;
     new_desc.history_start = next_history_start;
@@ -132,6 +139,7 @@ module chl_seq
     new_desc.flush = switch_hit && switch_flush[0];
     new_desc.tm_tile = form_tm_tile;
     new_desc.s1_block = s1_block;
+    new_desc.spectrum_mask = next_mask;
   end
 
   always_ff @(posedge clk) begin
@@ -143,11 +151,13 @@ module chl_seq
       form_bank <= 1'b0;
       form_gap <= 1'b0;
       form_fault <= 1'b0;
+      form_mask <= '0;
       history_start <= '0;
       s1_block <= '0;
       blocks_formed <= '0;
     end else if (tile.done) begin
       tile_in_block <= tile_in_block + 1'b1;
+      form_mask <= next_mask;
       if (tile_in_block == '0) begin
         form_index <= tile.index;
         form_tm_tile <= tile.tile_pos;

@@ -15,6 +15,7 @@ interface chl_tile_if;
   logic bank;
   logic fault;
   logic [TILE_W:0] masked;
+  logic [TILE_SPECTRA-1:0] spectrum_mask;
 
   modport ctt(
       input space,
@@ -25,7 +26,8 @@ interface chl_tile_if;
       output restart,
       output bank,
       output fault,
-      output masked
+      output masked,
+      output spectrum_mask
   );
   modport seq(
       output space,
@@ -36,7 +38,8 @@ interface chl_tile_if;
       input restart,
       input bank,
       input fault,
-      input masked
+      input masked,
+      input spectrum_mask
   );
   modport monitor(
       input space,
@@ -47,6 +50,7 @@ interface chl_tile_if;
       input restart,
       input bank,
       input fault,
-      input masked
+      input masked,
+      input spectrum_mask
   );
 endinterface

@@ -381,6 +381,12 @@ module tb_chl_ctt;
             tile.masked,
             record.masked
             ));
+        check(tile.spectrum_mask == record.spectrum_mask, $sformatf(
+              "tile %0d spectrum mask %h, expected %h",
+              record.tile_pos,
+              tile.spectrum_mask,
+              record.spectrum_mask
+              ));
       end
     end
   end

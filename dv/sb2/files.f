@@ -4,9 +4,11 @@ rtl/chl_mem_rd_if.sv
 rtl/chl_dd_if.sv
 rtl/chl_tbl_rd_if.sv
 rtl/chl_ram_1w1r.sv
+rtl/chl_ram_1p.sv
 rtl/chl_sb_delay.sv
 rtl/chl_sb_funnel.sv
 rtl/chl_sb2_load.sv
+rtl/chl_sb2_mask.sv
 rtl/chl_sb2.sv
 rtl/chk/chl_sb2_chk.sv
 dv/sb2/tb_chl_sb2.sv

@@ -92,6 +92,7 @@ module tb_chl_sb2
   int passed = 0;
   int failed = 0;
   longint cycle = 0;
+  longint watchdog_mark = 0;
   int read_ready_pct = 80;
   int out_ready_pct = 70;
   int read_error_pct = 0;
@@ -118,7 +119,7 @@ module tb_chl_sb2
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
+    if (cycle - watchdog_mark > WATCHDOG_CYCLES) begin
       $display("FAIL: watchdog after %0d cycles", cycle);
       $display("%0d passed, %0d failed", passed, failed + 1);
       $fatal(1, "watchdog");
@@ -281,6 +282,7 @@ module tb_chl_sb2
   // Expected series of the DM trial in flight
   logic signed [S2_SUM_W-1:0] expect_value[BLOCK_SPECTRA];
   bit expect_flag[BLOCK_SPECTRA];
+  bit expect_masked[BLOCK_SPECTRA];
   blk_desc_t current;
   int expect_dm;
   int expect_time;
@@ -288,6 +290,58 @@ module tb_chl_sb2
   int order_errors;
   int samples;
   bit block_clamp;
+  int mask_flags;
+  int low_dm_mask_flags;
+  int probe_dm = -1;
+  logic probe_flag;
+
+  // Spectrum masks of the blocks presented since reset. Blocks outside the current run of
+  // consecutive blocks were never seen by the stage, so their spectra count as not masked.
+  logic [BLOCK_SPECTRA-1:0] presented[longint];
+  longint run_first = -1;
+  longint run_last = -1;
+  localparam int MASK_REACH = DELAY1_MAX + DELAY2_MAX + 1;
+  int mask_prefix[MASK_REACH+BLOCK_SPECTRA+1];
+  longint mask_base;
+  int mask_frac = 128;
+
+  function automatic bit spectrum_masked(longint index);
+    longint block;
+    if (index < 0 || index < longint'(current.history_start)) return 1'b0;
+    block = index / BLOCK_SPECTRA;
+    if (block < run_first || block > run_last) return 1'b0;
+    return presented[block][index%BLOCK_SPECTRA];
+  endfunction
+
+  // Prefix counts of masked spectra over every window of the block
+  function automatic void build_mask_prefix();
+    mask_base = longint'(current.index) - MASK_REACH;
+    mask_prefix[0] = 0;
+    for (int k = 0; k < MASK_REACH + BLOCK_SPECTRA; k++) begin
+      mask_prefix[k+1] = mask_prefix[k] + int'(spectrum_masked(mask_base + k));
+    end
+  endfunction
+
+  function automatic int masked_in(longint first, longint last);
+    return mask_prefix[last-mask_base+1] - mask_prefix[first-mask_base];
+  endfunction
+
+  function automatic void present_block(longint index, logic [BLOCK_SPECTRA-1:0] mask);
+    longint block;
+    block = index / BLOCK_SPECTRA;
+    if (run_last < 0 || block != run_last + 1) begin
+      presented.delete();
+      run_first = block;
+    end
+    presented[block] = mask;
+    run_last = block;
+  endfunction
+
+  function automatic void forget_blocks();
+    presented.delete();
+    run_first = -1;
+    run_last  = -1;
+  endfunction
 
   task automatic build_trial(int dm);
     int delays  [NUM_SUBBANDS];
@@ -299,12 +353,16 @@ module tb_chl_sb2
     for (int s = 0; s < subband_count; s++) if (delays[s] > largest) largest = delays[s];
     for (int t = 0; t < BLOCK_SPECTRA; t++) begin
       logic signed [S2_SUM_W-1:0] sum;
+      int masked;
       sum = '0;
       for (int s = 0; s < subband_count; s++) begin
         sum += S2_SUM_W
             '(s1_at(current, group * NUM_SUBBANDS + s, longint'(current.index) + t - delays[s]));
       end
-      expect_flag[t] = group_error[group] ||
+      masked = masked_in(longint'(current.index) + t - largest - DELAY1_MAX,
+                         longint'(current.index) + t);
+      expect_masked[t] = 256 * masked > mask_frac * (largest + DELAY1_MAX + 1);
+      expect_flag[t] = group_error[group] || expect_masked[t] ||
           longint'(current.index) + t - largest - DELAY1_MAX < longint'(current.history_start);
       expect_value[t] = expect_flag[t] ? '0 : sum;
     end
@@ -340,6 +398,11 @@ module tb_chl_sb2
         end
         mismatches++;
       end
+      if (expect_masked[expect_time]) begin
+        mask_flags++;
+        if (expect_dm < FINE_PER_COARSE) low_dm_mask_flags++;
+      end
+      if (expect_dm == probe_dm && expect_time == 0) probe_flag = sample.flag;
       samples++;
       expect_time++;
       if (expect_time == BLOCK_SPECTRA) begin
@@ -351,7 +414,8 @@ module tb_chl_sb2
 
   // Run one block through the stage
   task automatic run_block(string name, longint index, longint history, bit bank, int s1_block,
-                           bit fault, table_mode_e mode, int base, bit flush = 1'b0);
+                           bit fault, table_mode_e mode, int base, bit flush = 1'b0,
+                           logic [BLOCK_SPECTRA-1:0] mask = '0, bit keep_tables = 1'b0);
     blk_desc_t desc;
     int clamp_before;
     int faults_before;
@@ -361,7 +425,7 @@ module tb_chl_sb2
     bit any_error;
     int error_groups;
 
-    fill_tables(bank, mode, base);
+    if (!keep_tables) fill_tables(bank, mode, base);
     foreach (group_error[i]) group_error[i] = 1'b0;
     desc = '0;
     desc.index = INDEX_W'(index);
@@ -370,16 +434,24 @@ module tb_chl_sb2
     desc.fault = fault;
     desc.flush = flush;
     desc.s1_block = RING_POS_W'(s1_block);
+    desc.spectrum_mask = mask;
     current = desc;
+    cfg.mask_frac = 8'(mask_frac);
+    present_block(index, mask);
+    build_mask_prefix();
+    mask_flags = 0;
+    low_dm_mask_flags = 0;
+    probe_flag = 1'bx;
     expect_dm = 0;
     expect_time = 0;
     mismatches = 0;
     order_errors = 0;
     samples = 0;
     block_clamp = 1'b0;
-    $display("block %s: index %0d, history %0d, bank %0d, slot %0d, flush %0b", name, index,
-             history, bank, s1_block, flush);
+    $display("block %s: index %0d, history %0d, bank %0d, slot %0d, flush %0b, %0d masked spectra",
+             name, index, history, bank, s1_block, flush, $countones(mask));
 
+    watchdog_mark = cycle;
     read_requests = 0;
     bad_requests  = 0;
     clamp_before  = clamp_events;
@@ -405,6 +477,10 @@ module tb_chl_sb2
       error_groups += int'(group_error[i]);
     end
     if (error_groups > 0) $display("  %0d groups flagged by read errors", error_groups);
+    if (mask_flags > 0) begin
+      $display("  %0d samples flagged by the masked fraction, %0d in coarse group 0", mask_flags,
+               low_dm_mask_flags);
+    end
     check(read_requests == NUM_COARSE * NUM_SUBBANDS, $sformatf(
           "%0d window requests, expected %0d", read_requests, NUM_COARSE * NUM_SUBBANDS));
     check(bad_requests == 0, "window request fields");
@@ -421,6 +497,45 @@ module tb_chl_sb2
     $display("  %0d passed, %0d failed so far", passed, failed);
   endtask
 
+  // Mask the oldest spectra of the first window of one trial, up to the fraction or one past it
+  task automatic run_edge(string name, longint last_block, int dm, bit over);
+    int delays[NUM_SUBBANDS];
+    int largest;
+    int span;
+    int limit;
+    longint index;
+    longint first;
+    logic [BLOCK_SPECTRA-1:0] masks[longint];
+
+    fill_tables(1'b0, TABLES_PLAIN, 300);
+    void'(trial_delays(1'b0, dm, delays));
+    largest = 0;
+    for (int s = 0; s < subband_count; s++) if (delays[s] > largest) largest = delays[s];
+    span  = largest + DELAY1_MAX + 1;
+    limit = mask_frac * span / 256 + int'(over);
+    index = last_block * BLOCK_SPECTRA;
+    first = index - span + 1;
+    $display("edge %s: dm %0d, window of %0d spectra, %0d masked, fraction %0d/256", name, dm,
+             span, limit, mask_frac);
+
+    for (longint block = first / BLOCK_SPECTRA; block <= last_block; block++) masks[block] = '0;
+    for (longint i = first; i < first + limit; i++) begin
+      masks[i/BLOCK_SPECTRA][i%BLOCK_SPECTRA] = 1'b1;
+    end
+
+    probe_dm = -1;
+    for (longint block = first / BLOCK_SPECTRA; block < last_block; block++) begin
+      run_block($sformatf("%s, lead-in", name), block * BLOCK_SPECTRA, 0, 1'b0,
+                int'(block % S1_BLOCKS), 1'b0, TABLES_PLAIN, 300, 1'b0, masks[block], 1'b1);
+    end
+    probe_dm = dm;
+    run_block(name, index, 0, 1'b0, int'(last_block % S1_BLOCKS), 1'b0, TABLES_PLAIN, 300, 1'b0,
+              masks[last_block], 1'b1);
+    check(probe_flag === over, $sformatf("dm %0d t 0 flag %0b, expected %0b", dm, probe_flag, over
+          ));
+    probe_dm = -1;
+  endtask
+
   // Reset in the middle of a block, then check that every port is quiet
   task automatic reset_mid_block(int delay);
     blk_desc_t desc;
@@ -431,9 +546,11 @@ module tb_chl_sb2
     desc.index = INDEX_W'(256 * 50);
     desc.s1_block = RING_POS_W'(9);
     current = desc;
-    expect_dm = 0;
+    present_block(longint'(desc.index), '0);
+    expect_dm   = 0;
     expect_time = 0;
     $display("reset %0d cycles into a block", delay);
+    watchdog_mark = cycle;
     @(posedge clk);
     stage.desc  <= desc;
     stage.avail <= 1'b1;
@@ -441,6 +558,7 @@ module tb_chl_sb2
     stage.avail <= 1'b0;
     repeat (delay) @(posedge clk);
     rst_n <= 1'b0;
+    forget_blocks();
     @(posedge clk);
     busy_ports = 0;
     repeat (4) begin
@@ -498,6 +616,37 @@ module tb_chl_sb2
       out_ready_pct = 100;
       run_block("flush at a switch block", 256 * 45, 256 * 40, 1'b1, 31, 1'b1, TABLES_PLAIN, 300,
                 1'b1);
+
+      // Lost spectra 0 to 239 of a block
+      mask_frac = 64;
+      run_block("gap of 240 spectra", 256 * 300, 0, 1'b0, 3, 1'b0, TABLES_PLAIN, 0, 1'b0, {
+                16'h0, {240{1'b1}}});
+      check(low_dm_mask_flags > 0, "gap of 240 spectra flags the low DM trials");
+      mask_frac = 128;
+      run_block("after the gap, default fraction", 256 * 301, 0, 1'b1, 4, 1'b0, TABLES_PLAIN, 0);
+      check(mask_flags == 0, "no window after the gap is more than half masked");
+
+      // Masks spread over several blocks
+      out_ready_pct = 70;
+      run_block("several blocks, all masked", 256 * 302, 0, 1'b0, 5, 1'b0, TABLES_PLAIN, 600, 1'b0,
+                '1);
+      run_block("several blocks, all masked again", 256 * 303, 0, 1'b1, 6, 1'b0, TABLES_PLAIN, 600,
+                1'b0, '1);
+      run_block("several blocks, sparse", 256 * 304, 0, 1'b0, 7, 1'b0, TABLES_PLAIN, 600, 1'b0,
+                {8{32'h1111_1111}});
+      check(mask_flags > 0, "windows reaching the masked blocks are flagged");
+      run_block("several blocks, alternate tiles", 256 * 305, 0, 1'b1, 8, 1'b0, TABLES_PLAIN, 600,
+                1'b0, {4{32'h0, 32'hffff_ffff}});
+      mask_frac = 0;
+      run_block("several blocks, zero fraction", 256 * 306, 256 * 301, 1'b0, 9, 1'b0, TABLES_PLAIN,
+                1500);
+      check(mask_flags > 0, "a zero fraction flags every window with a masked spectrum");
+      mask_frac = 128;
+
+      // One trial at the edge of the fraction
+      out_ready_pct = 100;
+      run_edge("just under", 400, 5, 1'b0);
+      run_edge("just over", 420, 5, 1'b1);
     end
 
     $display("%0d passed, %0d failed", passed, failed);

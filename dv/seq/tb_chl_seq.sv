@@ -14,6 +14,7 @@ module tb_chl_seq;
     logic bank;
     logic restart;
     logic gap;
+    logic [BLOCK_SPECTRA-1:0] spectrum_mask;
     logic fault;
     int tm_tile;
     int tiles_done;
@@ -25,12 +26,13 @@ module tb_chl_seq;
   } block_t;
 
   typedef struct {
-    int   due;
-    int   block;
-    int   tile;
-    int   tile_pos;
+    int due;
+    int block;
+    int tile;
+    int tile_pos;
     logic fault;
-    int   masked;
+    int masked;
+    logic [TILE_SPECTRA-1:0] spectrum_mask;
   } tile_t;
 
   logic clk;
@@ -184,7 +186,15 @@ module tb_chl_seq;
         entry.tile = tile_number;
         entry.tile_pos = claims % tm_tiles;
         entry.fault = !(block inside {[5 : 7]}) && $urandom_range(29) == 0;
-        entry.masked = $urandom_range(9) == 0 ? $urandom_range(TILE_SPECTRA) : 0;
+        case ($urandom_range(
+            19
+        ))
+          0: entry.spectrum_mask = '1;
+          1, 2: entry.spectrum_mask = TILE_SPECTRA'($urandom);
+          default: entry.spectrum_mask = '0;
+        endcase
+        entry.masked = $countones(entry.spectrum_mask);
+        blocks[block].spectrum_mask[tile_number*TILE_SPECTRA+:TILE_SPECTRA] = entry.spectrum_mask;
         if (tile_number == 0) blocks[block].tm_tile = entry.tile_pos;
         if (entry.fault) blocks[block].fault = 1'b1;
         if (entry.masked != 0) blocks[block].gap = 1'b1;
@@ -217,6 +227,7 @@ module tb_chl_seq;
         tile.bank <= blocks[entry.block].bank;
         tile.fault <= entry.fault;
         tile.masked <= (TILE_W + 1)'(entry.masked);
+        tile.spectrum_mask <= entry.spectrum_mask;
         blocks[entry.block].tiles_done++;
         tiles_done++;
         if (entry.tile == TILES_PER_BLOCK - 1) begin
@@ -232,7 +243,7 @@ module tb_chl_seq;
 
   function automatic string desc_text(blk_desc_t desc);
     return $sformatf(
-        "index %0d H %0d bank %0b restart %0b gap %0b fault %0b flush %0b tm_tile %0d s1_block %0d",
+        "index %0d H %0d bank %0b restart %0b gap %0b fault %0b flush %0b tm_tile %0d s1_block %0d mask %h",
         desc.index,
         desc.history_start,
         desc.bank,
@@ -241,7 +252,8 @@ module tb_chl_seq;
         desc.fault,
         desc.flush,
         desc.tm_tile,
-        desc.s1_block
+        desc.s1_block,
+        desc.spectrum_mask
     );
   endfunction
 
@@ -254,7 +266,8 @@ module tb_chl_seq;
         desc.gap == blocks[block].gap && desc.fault == fault &&
         desc.flush == blocks[block].swap_flush &&
         desc.tm_tile == RING_POS_W'(blocks[block].tm_tile) &&
-        desc.s1_block == RING_POS_W'(block % S1_BLOCKS);
+        desc.s1_block == RING_POS_W'(block % S1_BLOCKS) &&
+        desc.spectrum_mask == blocks[block].spectrum_mask;
   endfunction
 
   // Stage 1 model

@@ -43,8 +43,24 @@ module chl_sb2_chk
     input logic slot_push,
     input logic slot_pop,
     input logic [SLOT_CNT_W-1:0] slot_count,
-    input logic [SLOT_CNT_W-1:0] slot_reserved
+    input logic [SLOT_CNT_W-1:0] slot_reserved,
+
+    // Masked-spectra fraction
+    input logic trial_start,
+    input logic [4:1] setup_valid,
+    input logic next_valid,
+    input logic mask_sample,
+    input logic [BLOCK_W-1:0] mask_time,
+    input logic mask_counting,
+    input logic block_write,
+    input logic [5:0] ring_pos,
+    input logic [5:0] cumulative_pos,
+    input logic [5:0] first_pos,
+    input logic [5:0] second_pos
 );
+
+  // Ring of block masks
+  localparam int MASK_RING = 34;
 
   logic busy;
   logic write_buffer;
@@ -134,6 +150,23 @@ module chl_sb2_chk
   flagged_is_zero :
   assert property (out_valid && out_sample.flag |-> out_sample.value == '0);
 
+  // Masked-spectra fraction
+  trial_setup_apart :
+  assert property (trial_start |-> setup_valid == '0);
+  trial_ready_before_use :
+  assert property (mask_sample && mask_time == '0 |-> next_valid && !setup_valid[4]);
+  trial_not_overwritten :
+  assert property (setup_valid[4] |-> !next_valid);
+  block_count_finished :
+  assert property (block_write |-> !mask_counting);
+  ring_write_alone :
+  assert property (block_write |-> setup_valid[2:1] == '0);
+  ring_in_range :
+  assert property (ring_pos < 6'(MASK_RING));
+  ring_read_in_range :
+  assert property (setup_valid[1] |-> cumulative_pos < 6'(MASK_RING) &&
+                   first_pos < 6'(MASK_RING) && second_pos < 6'(MASK_RING));
+
 endmodule
 
 bind chl_sb2 chl_sb2_chk #(
@@ -167,5 +200,16 @@ bind chl_sb2 chl_sb2_chk #(
     .slot_push(slot_push),
     .slot_pop(drain_slot_end),
     .slot_count(slot_count),
-    .slot_reserved(slot_reserved)
+    .slot_reserved(slot_reserved),
+    .trial_start(trial_start),
+    .setup_valid(u_mask.setup_valid),
+    .next_valid(u_mask.next_valid),
+    .mask_sample(pipe_valid[1] && advance),
+    .mask_time(drained.time_offset),
+    .mask_counting(u_mask.counting),
+    .block_write(u_mask.block_write),
+    .ring_pos(u_mask.ring_pos),
+    .cumulative_pos(u_mask.cumulative_pos),
+    .first_pos(u_mask.first_pos),
+    .second_pos(u_mask.second_pos)
 );
