@@ -666,7 +666,10 @@ input is complete and acknowledged by memory and its output space is free, so
 no ring slot is read while it is written. Stage 1 reads time-major tiles of
 blocks *N* - 2 to *N*. Stage 2's window for block *N* reaches back at most 31
 blocks, so ``S1_BLOCKS`` must be at least 36. ``TM_TILES`` must be a multiple
-of 8 and at least 24, and ``TM_TILES * NUM_CHANNELS`` must be below 2^24.
+of 8 and at least 24, and ``TM_TILES * NUM_CHANNELS`` must be below 2^24. With
+24 tile slots the corner turn waits while stage 1 computes, so at least 32 are
+needed to sustain the full rate at full size (stage 1 holds three blocks while
+the fourth is written).
 
 **History start.** ``H`` is the first index of the block that started the
 stream after enable or a restart, and of the block at which a table swap
