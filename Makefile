@@ -22,7 +22,7 @@ UNIT_TOP = tb_chl_$(1)
 MODEL_TOP := tb_model_selftest
 
 # Top-level tests
-TOP_TESTS ?= smoke impair gap reset errors regs swap masked resync
+TOP_TESTS ?= smoke impair gap reset errors regs swap masked resync topdm straddle wrap bright noise_step outage
 
 VERILATOR := verilator
 VL_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
