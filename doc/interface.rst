@@ -429,7 +429,10 @@ and its value is 0, when:
 * a read of its coarse group's window for the block returned an error or
   timed out;
 * more than ``MASK_FRAC / 256`` of the spectra ``I + t - S ... I + t`` are
-  masked spectra, with ``S = 511 + max_s delta2(s, D)``.
+  masked spectra, with ``S = max_s delta2(s, D)``, that is
+  ``256 M > MASK_FRAC (S + 1)`` with *M* the number of masked spectra among
+  them. A masked spectrum is a fill or a zero-DM spectrum, and spectra before
+  the history start count as not masked.
 
 Boxcar search
 -------------

@@ -22,7 +22,7 @@ module chl_sb2_mask
 );
 
   // Blocks reached by the longest window, and the ring that holds them
-  localparam int REACH_BLOCKS = (DELAY1_MAX + DELAY2_MAX + BLOCK_SPECTRA) / BLOCK_SPECTRA;
+  localparam int REACH_BLOCKS = (DELAY2_MAX + BLOCK_SPECTRA) / BLOCK_SPECTRA;
   localparam int RING_BLOCKS = REACH_BLOCKS + 1;
   localparam int POS_W = DEPTH_W;
   localparam int SPAN_W = DELAY_BITS + 1;
@@ -39,8 +39,7 @@ module chl_sb2_mask
   localparam int ABOVE_W = $clog2(BLOCK_SPECTRA + 1);
   localparam logic [DEPTH_W-1:0] REACH = DEPTH_W'(REACH_BLOCKS);
   localparam logic [POS_W-1:0] LAST_POS = POS_W'(RING_BLOCKS - 1);
-  localparam logic [SPAN_W-1:0] SPAN_BASE = SPAN_W'(DELAY1_MAX + 1);
-  localparam logic [SPAN_W-1:0] BACK_ROUND = SPAN_W'(DELAY1_MAX + BLOCK_SPECTRA);
+  localparam logic [SPAN_W-1:0] BACK_ROUND = SPAN_W'(BLOCK_SPECTRA);
 
   // Stream continuity
   logic [INDEX_W-1:0] last_index;
@@ -177,13 +176,15 @@ module chl_sb2_mask
       setup_valid <= {setup_valid[3:1], trial_start};
     end
 
+    // A delay under 256 makes the current block the second one read. It was written to the
+    // ring at the block start, before any trial of the block is set up.
     rounded = SPAN_W'(trial_delay) + BACK_ROUND;
     back = DEPTH_W'(rounded >> BLOCK_W);
     kept = back - 1'b1 < depth ? back - 1'b1 : depth;
     if (trial_start) begin
-      span_1 <= SPAN_W'(trial_delay) + SPAN_BASE;
+      span_1 <= SPAN_W'(trial_delay) + 1'b1;
       frac_1 <= mask_frac;
-      offset[1] <= BLOCK_W'(-trial_delay);
+      offset[1] <= ~BLOCK_W'(trial_delay);
       first_live[1] <= back <= depth;
       second_live[1] <= back - 1'b1 <= depth;
       first_pos <= ring_back(ring_pos, back);

@@ -1496,7 +1496,7 @@ package chl_model_pkg;
           delays[s] = block.tables.delta2(s, dm);
           if (delays[s] > reach) reach = delays[s];
         end
-        span = DELAY1_MAX + reach;
+        span = reach;
         for (int t = 0; t < BLOCK_SPECTRA; t++) begin
           longint sum;
           longint now;

@@ -268,6 +268,16 @@ module tb_chl_sb2
     return clamp;
   endfunction
 
+  // Largest stage-2 delay of one DM trial
+  function automatic int trial_sweep(bit bank, int dm);
+    int delays  [NUM_SUBBANDS];
+    int largest;
+    void'(trial_delays(bank, dm, delays));
+    largest = 0;
+    for (int s = 0; s < subband_count; s++) if (delays[s] > largest) largest = delays[s];
+    return largest;
+  endfunction
+
   // Stage-1 sum at an absolute time, read through the ring layout
   function automatic logic signed [S1_SUM_W-1:0] s1_at(blk_desc_t desc, int stream, longint index);
     longint rel;
@@ -294,13 +304,14 @@ module tb_chl_sb2
   int low_dm_mask_flags;
   int probe_dm = -1;
   logic probe_flag;
+  bit got_flag[NUM_DMS][BLOCK_SPECTRA];
 
   // Spectrum masks of the blocks presented since reset. Blocks outside the current run of
   // consecutive blocks were never seen by the stage, so their spectra count as not masked.
   logic [BLOCK_SPECTRA-1:0] presented[longint];
   longint run_first = -1;
   longint run_last = -1;
-  localparam int MASK_REACH = DELAY1_MAX + DELAY2_MAX + 1;
+  localparam int MASK_REACH = DELAY2_MAX + 1;
   int mask_prefix[MASK_REACH+BLOCK_SPECTRA+1];
   longint mask_base;
   int mask_frac = 128;
@@ -359,9 +370,8 @@ module tb_chl_sb2
         sum += S2_SUM_W
             '(s1_at(current, group * NUM_SUBBANDS + s, longint'(current.index) + t - delays[s]));
       end
-      masked = masked_in(longint'(current.index) + t - largest - DELAY1_MAX,
-                         longint'(current.index) + t);
-      expect_masked[t] = 256 * masked > mask_frac * (largest + DELAY1_MAX + 1);
+      masked = masked_in(longint'(current.index) + t - largest, longint'(current.index) + t);
+      expect_masked[t] = 256 * masked > mask_frac * (largest + 1);
       expect_flag[t] = group_error[group] || expect_masked[t] ||
           longint'(current.index) + t - largest - DELAY1_MAX < longint'(current.history_start);
       expect_value[t] = expect_flag[t] ? '0 : sum;
@@ -403,6 +413,7 @@ module tb_chl_sb2
         if (expect_dm < FINE_PER_COARSE) low_dm_mask_flags++;
       end
       if (expect_dm == probe_dm && expect_time == 0) probe_flag = sample.flag;
+      if (expect_dm < NUM_DMS) got_flag[expect_dm][expect_time] = sample.flag;
       samples++;
       expect_time++;
       if (expect_time == BLOCK_SPECTRA) begin
@@ -441,6 +452,7 @@ module tb_chl_sb2
     build_mask_prefix();
     mask_flags = 0;
     low_dm_mask_flags = 0;
+    foreach (got_flag[dm, t]) got_flag[dm][t] = 1'b0;
     probe_flag = 1'bx;
     expect_dm = 0;
     expect_time = 0;
@@ -499,8 +511,6 @@ module tb_chl_sb2
 
   // Mask the oldest spectra of the first window of one trial, up to the fraction or one past it
   task automatic run_edge(string name, longint last_block, int dm, bit over);
-    int delays[NUM_SUBBANDS];
-    int largest;
     int span;
     int limit;
     longint index;
@@ -508,10 +518,7 @@ module tb_chl_sb2
     logic [BLOCK_SPECTRA-1:0] masks[longint];
 
     fill_tables(1'b0, TABLES_PLAIN, 300);
-    void'(trial_delays(1'b0, dm, delays));
-    largest = 0;
-    for (int s = 0; s < subband_count; s++) if (delays[s] > largest) largest = delays[s];
-    span  = largest + DELAY1_MAX + 1;
+    span  = trial_sweep(1'b0, dm) + 1;
     limit = mask_frac * span / 256 + int'(over);
     index = last_block * BLOCK_SPECTRA;
     first = index - span + 1;
@@ -534,6 +541,52 @@ module tb_chl_sb2
     check(probe_flag === over, $sformatf("dm %0d t 0 flag %0b, expected %0b", dm, probe_flag, over
           ));
     probe_dm = -1;
+  endtask
+
+  // Lose the first spectra of a block at the default fraction. Trial 0 is given no sweep, and
+  // each of its samples made from a fill must be flagged. The last trial sweeps over twice the
+  // gap and must not be flagged at all.
+  task automatic run_gap(longint block, int gap);
+    int zero_flags;
+    int zero_clear;
+    int wide_flags;
+    int zero_sweep;
+    int wide_sweep;
+    logic [BLOCK_SPECTRA-1:0] mask;
+
+    mask = '0;
+    for (int k = 0; k < gap; k++) mask[k] = 1'b1;
+    fill_tables(1'b0, TABLES_PLAIN, 0);
+    dmf_table[0][0] = '0;
+    k2_table[0][NUM_SUBBANDS-1] = '1;
+    zero_sweep = trial_sweep(1'b0, 0);
+    wide_sweep = trial_sweep(1'b0, NUM_DMS - 1);
+    $display("gap of %0d spectra: trial 0 sweep %0d, trial %0d sweep %0d", gap, zero_sweep,
+             NUM_DMS - 1, wide_sweep);
+    check(zero_sweep == 0, "trial 0 has no sweep");
+    check(wide_sweep + 1 > 2 * gap, $sformatf(
+          "trial %0d sweep %0d is over twice the gap", NUM_DMS - 1, wide_sweep));
+
+    run_block("gap", block * BLOCK_SPECTRA, 0, 1'b0, int'(block % S1_BLOCKS), 1'b0, TABLES_PLAIN, 0,
+              1'b0, mask, 1'b1);
+    zero_flags = 0;
+    zero_clear = 0;
+    wide_flags = 0;
+    for (int t = 0; t < BLOCK_SPECTRA; t++) begin
+      if (t < gap) zero_flags += int'(got_flag[0][t]);
+      else zero_clear += int'(!got_flag[0][t]);
+      wide_flags += int'(got_flag[NUM_DMS-1][t]);
+    end
+    check(zero_flags == gap, $sformatf(
+          "%0d of %0d trial-0 samples in the gap flagged", zero_flags, gap));
+    check(zero_clear == BLOCK_SPECTRA - gap, "trial-0 samples after the gap not flagged");
+    check(wide_flags == 0, $sformatf("%0d samples of trial %0d flagged", wide_flags, NUM_DMS - 1));
+
+    run_block("after the gap", (block + 1) * BLOCK_SPECTRA, 0, 1'b1, int'((block + 1) % S1_BLOCKS),
+              1'b0, TABLES_PLAIN, 0);
+    zero_flags = 0;
+    for (int t = 0; t < BLOCK_SPECTRA; t++) zero_flags += int'(got_flag[0][t]);
+    check(zero_flags == 0, "no trial-0 sample flagged after the gap");
   endtask
 
   // Reset in the middle of a block, then check that every port is quiet
@@ -618,13 +671,7 @@ module tb_chl_sb2
                 1'b1);
 
       // Lost spectra 0 to 239 of a block
-      mask_frac = 64;
-      run_block("gap of 240 spectra", 256 * 300, 0, 1'b0, 3, 1'b0, TABLES_PLAIN, 0, 1'b0, {
-                16'h0, {240{1'b1}}});
-      check(low_dm_mask_flags > 0, "gap of 240 spectra flags the low DM trials");
-      mask_frac = 128;
-      run_block("after the gap, default fraction", 256 * 301, 0, 1'b1, 4, 1'b0, TABLES_PLAIN, 0);
-      check(mask_flags == 0, "no window after the gap is more than half masked");
+      run_gap(300, 240);
 
       // Masks spread over several blocks
       out_ready_pct = 70;
@@ -647,6 +694,7 @@ module tb_chl_sb2
       out_ready_pct = 100;
       run_edge("just under", 400, 5, 1'b0);
       run_edge("just over", 420, 5, 1'b1);
+      run_edge("wide, just over", 440, NUM_DMS - 1, 1'b1);
     end
 
     $display("%0d passed, %0d failed", passed, failed);

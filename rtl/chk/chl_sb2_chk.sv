@@ -60,7 +60,7 @@ module chl_sb2_chk
 );
 
   // Ring of block masks
-  localparam int MASK_RING = 34;
+  localparam int MASK_RING = 33;
 
   logic busy;
   logic write_buffer;
