@@ -10,7 +10,6 @@ rtl/chl_spec_if.sv
 rtl/chl_stage_if.sv
 rtl/chl_tbl_rd_if.sv
 rtl/chl_tile_if.sv
--f rtl/sram/models.f
 rtl/chl_bxs.sv
 rtl/chl_bxs_div.sv
 rtl/chl_bxs_fin.sv

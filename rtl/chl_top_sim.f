@@ -1,3 +1,5 @@
++define+CHL_SRAM_MACROS
+-f rtl/sram/models.f
 -f rtl/chl_top.f
 rtl/chk/chl_bxs_chk.sv
 rtl/chk/chl_clu_chk.sv
