@@ -1,0 +1,31 @@
+# Power grid with SRAM macros
+
+# Connect cell and macro supplies
+add_global_connection -net {VDD} -pin_pattern {^VDD$} -power
+add_global_connection -net {VDD} -pin_pattern {^VDD!$} -power
+add_global_connection -net {VDD} -pin_pattern {^VDDARRAY!$} -power
+add_global_connection -net {VSS} -pin_pattern {^VSS$} -ground
+add_global_connection -net {VSS} -pin_pattern {^VSS!$} -ground
+global_connect
+
+set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
+
+# Build the core ring, rails and top stripes
+define_pdn_grid -name {grid} -voltage_domains {CORE}
+add_pdn_ring -grid {grid} -layers {TopMetal1 TopMetal2} -widths {5.0} -spacings {2.0} \
+  -core_offsets {4.5}
+add_pdn_stripe -grid {grid} -layer {Metal1} -width {0.44} -pitch {7.56} -offset {0} -followpins \
+  -extend_to_core_ring
+add_pdn_stripe -grid {grid} -layer {TopMetal1} -width {2.2} -pitch {75.6} -offset {13.6} \
+  -extend_to_core_ring
+add_pdn_stripe -grid {grid} -layer {TopMetal2} -width {2.2} -pitch {75.6} -offset {13.6} \
+  -extend_to_core_ring
+add_pdn_connect -grid {grid} -layers {Metal1 TopMetal1}
+add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
+
+# Strap each macro from its Metal4 pins with Metal5 stripes up to TopMetal1
+define_pdn_grid -macro -name {sram} -voltage_domains {CORE} -cells {RM_IHPSG13_.*} \
+  -halo {2.0 2.0 2.0 2.0} -grid_over_boundary
+add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.8} -pitch {20.0} -offset {5.0}
+add_pdn_connect -grid {sram} -layers {Metal4 Metal5}
+add_pdn_connect -grid {sram} -layers {Metal5 TopMetal1}
