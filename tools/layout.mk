@@ -1,0 +1,114 @@
+# Synthesis, layout and equivalence targets
+
+SYN_BUILD := $(BUILD)/syn
+SYN_SRAM_SOURCES := rtl/chl_sram_2p_tile.sv rtl/chl_sram_1p_tile.sv \
+	rtl/chl_sram_2p_array.sv rtl/chl_sram_1p_array.sv
+SYN_SCRIPT := tools/synth.tcl
+SYN_THREADS ?= $(shell nproc)
+SYN_FULL_PARAMS := NUM_CHANNELS=1024 NUM_COARSE=64
+SYN_REDUCED_PARAMS := NUM_CHANNELS=256 NUM_COARSE=8
+UNIT ?= out
+EQCHECK_BUDGET_S ?= 1800
+
+# Keep the design sources of a list, drop the testbench and checkers, and add the macro tiling.
+# $(1) source list, $(2) output list
+define syn_file_list
+	@mkdir -p $(dir $(2))
+	@grep -v -e '^dv/' -e '^rtl/chk/' -e '^rtl/sram/' -e '^-f rtl/sram/' -e '^ *$$' -e '^//' $(1) \
+		| awk '!seen[$$0]++' > $(2).tmp
+	@for source in $(SYN_SRAM_SOURCES); do \
+		grep -qx "$$source" $(2).tmp || echo "$$source" >> $(2).tmp; done
+	@awk '/_pkg\.sv$$/ {print; next} {rest[++count] = $$0} END {for (line = 1; line <= count; line++) print rest[line]}' \
+		$(2).tmp > $(2)
+	@rm -f $(2).tmp
+endef
+
+# Synthesize: $(1) top, $(2) source list, $(3) run name, $(4) parameters
+define syn_run
+	$(call syn_file_list,$(2),$(SYN_BUILD)/$(3)/files.f)
+	@echo "synth: $(1) into $(SYN_BUILD)/$(3)"
+	SYNTH_THREADS=$(SYN_THREADS) gatesyn --run-record $(SYN_BUILD)/$(3)/run.json $(SYN_SCRIPT) \
+		$(1) $(SYN_BUILD)/$(3)/files.f $(SYN_BUILD)/$(3) $(4) > $(SYN_BUILD)/$(3)/synth.log 2>&1 \
+		|| (tail -30 $(SYN_BUILD)/$(3)/synth.log; exit 1)
+	@grep -h -e 'FLOW-040' -e 'FLOW-042' -e 'FLOW-046' $(SYN_BUILD)/$(3)/synth.log || true
+	@cat $(SYN_BUILD)/$(3)/wns.rpt
+endef
+
+.PHONY: synth synth-reduced synth-unit pnr eqcheck
+
+synth:
+	$(call syn_run,chl_top,$(RTL_LIST),full,$(SYN_FULL_PARAMS))
+
+synth-reduced:
+	$(call syn_run,chl_top,$(RTL_LIST),reduced,$(SYN_REDUCED_PARAMS))
+
+synth-unit:
+	$(call syn_run,chl_$(UNIT),dv/$(UNIT)/files.f,unit_$(UNIT),)
+
+# ---------------------------------------------------------------- layout
+# The stock flow scripts run with the router executable, and the synthesized netlist stands in
+# for the flow's own synthesis. Each unit is laid out at full size from one configuration.
+PNR_UNITS ?= ingest norm ctt mem sb1 sb2 bxs clu out csr seq
+PNR_CORES ?= $(shell nproc)
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+pnr-%:
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-unit UNIT=$*
+	@mkdir -p $(abspath $(SYN_BUILD)/pnr_$*)
+	@echo "pnr: chl_$*, slow and fast corners, in $(SYN_BUILD)/pnr_$*"
+	$(MAKE) --no-print-directory -C $(abspath $(SYN_BUILD)/pnr_$*) -f $(FLOW_HOME)/Makefile \
+		DESIGN_CONFIG=$(abspath syn/config.mk) CHL_ROOT=$(CURDIR) \
+		WORK_HOME=$(abspath $(SYN_BUILD)/pnr_$*) FLOW_VARIANT=base \
+		DESIGN_NAME=chl_$* SYNTH_NETLIST_FILES=$(abspath $(SYN_BUILD)/unit_$*/chl_$*.v) \
+		OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_CORES) finish \
+		> $(SYN_BUILD)/pnr_$*/flow.log 2>&1 || (tail -40 $(SYN_BUILD)/pnr_$*/flow.log; exit 1)
+	python3 syn/check_layout.py $(SYN_BUILD)/pnr_$* chl_$*
+
+# ---------------------------------------------------------------- equivalence
+# Prove a netlist equal to its RTL: EQ_RUN names the synthesis run (full, reduced, unit_out ..),
+# EQ_NETLIST is synth for the synthesized netlist or routed for the one from layout. EQ_UNSET can
+# be set to chosen_after_reset for a unit whose table arrays have no reset.
+EQ_RUN ?= unit_$(firstword $(PNR_UNITS))
+EQ_NETLIST ?= routed
+EQ_UNSET ?= fixed
+comma := ,
+empty :=
+space := $(empty) $(empty)
+EQ_TOP = $(if $(filter unit_%,$(EQ_RUN)),chl_$(patsubst unit_%,%,$(EQ_RUN)),chl_top)
+EQ_DIR = $(SYN_BUILD)/$(EQ_RUN)/eq
+EQ_ROUTED = $(SYN_BUILD)/pnr_$(patsubst unit_%,%,$(EQ_RUN))/results/ihp-sg13g2/$(EQ_TOP)/base/6_final.v
+EQ_KIT := $(PDK_ROOT)/ihp-sg13g2/libs.ref
+EQ_MACROS = $(sort $(shell grep -ho 'RM_IHPSG13_[0-9A-Za-z_]*' $(EQ_DIR)/in/$(EQ_TOP).v 2>/dev/null))
+EQ_LIBS = $(EQ_KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+	$(foreach macro,$(EQ_MACROS),$(EQ_KIT)/sg13g2_sram/lib/$(macro)_slow_1p08V_125C.lib)
+
+eqcheck:
+	@test -f $(EQ_DIR)/in/$(EQ_TOP).ref.v || (echo "eqcheck: no synthesis run $(EQ_RUN)"; exit 1)
+	@if [ "$(EQ_NETLIST)" = routed ]; then \
+		test -f $(EQ_ROUTED) || (echo "eqcheck: no routed netlist $(EQ_ROUTED)"; exit 1); \
+		cp $(EQ_ROUTED) $(EQ_DIR)/in/candidate.v; \
+	else \
+		cp $(EQ_DIR)/in/$(EQ_TOP).v $(EQ_DIR)/in/candidate.v; \
+	fi
+	@printf '%s\n' \
+		"input_paths:" \
+		"  - ['in/$(EQ_TOP).ref.v', 'in/$(EQ_TOP).ref.v.boxes']" \
+		"  - ['in/candidate.v', 'in/$(EQ_TOP).ref.v.boxes']" \
+		"verilog_design1_top: $(EQ_TOP)" \
+		"verilog_design2_top: $(EQ_TOP)" \
+		"liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(EQ_LIBS),'$(lib)'))]" \
+		"mode: replace" \
+		"golden_x: free" \
+		"coarse_cells: true" \
+		"clock: [clk]" \
+		"reset: {rst_n: 0}" \
+		"reset_cycles: 2" \
+		"unset_registers: $(EQ_UNSET)" \
+		"hints: ['in/stages']" \
+		"budget_wall_s: $(EQCHECK_BUDGET_S)" \
+		"report_json: report.json" \
+		"log_file: eqcheck.log" > $(EQ_DIR)/job.yaml
+	@echo "eqcheck: $(EQ_NETLIST) netlist of $(EQ_TOP) against its RTL in $(EQ_DIR)"
+	cd $(EQ_DIR) && eqcheck --config job.yaml > run.log 2>&1; status=$$?; \
+		grep -h "Verdict" run.log; exit $$status
