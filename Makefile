@@ -15,6 +15,7 @@ SIM_LIST := rtl/chl_top_sim.f
 TOP_TB_LIST := dv/top/files.f
 
 include tools/flow.mk
+include tools/layout.mk
 
 # Unit testbenches: dv/<unit>/files.f with top tb_chl_<unit>
 UNIT_DIRS := $(filter-out top model,$(notdir $(patsubst %/,%,$(dir $(wildcard dv/*/files.f)))))
@@ -30,7 +31,7 @@ VL_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint 
 HDL_SOURCES := $(wildcard rtl/*.sv rtl/chk/*.sv rtl/*.f dv/*/*.sv dv/*/*.svh dv/*/*.f)
 VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all ci lint test elab formal synth clean help lint-verilator lint-slang \
+.PHONY: all ci lint test elab formal synth cycles clean help lint-verilator lint-slang \
 	test-units test-top test-model
 
 all: lint test elab
@@ -46,6 +47,10 @@ help:
 	@echo "make coverage line and branch coverage per RTL file in Verilator"
 	@echo "make mutants  the mutation table against each unit test"
 	@echo "make synth    full-size synthesis and timing"
+	@echo "make synth-reduced  synthesis at the reduced size"
+	@echo "make pnr      unit-by-unit layout at full size, slow and fast corners"
+	@echo "make eqcheck  routed netlists proved equal to their RTL"
+	@echo "make cycles   compute cycles per block of both dedispersion stages at full size"
 
 # ---------------------------------------------------------------- lint
 LINT_WAIVERS := rtl/lint_waivers.vlt
@@ -136,6 +141,14 @@ $(BUILD)/vl/top/sim: $(HDL_SOURCES)
 		$(foreach p,$(SIZE),-G$(p)) -Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 \
 		|| (tail -40 $(@D)/build.log; exit 1)
 
+
+# ---------------------------------------------------------------- measurements
+# Compute cycles per block of both dedispersion stages at full size
+cycles:
+	@echo "cycles: stage 1 at full size"
+	$(call sim_run,dv/sb1/files.f,tb_chl_sb1_full,$(SEED),,+check)
+	@echo "cycles: stage 2 at full size"
+	$(call sim_run,dv/sb2/files.f,tb_chl_sb2_full,$(SEED),,)
 
 # ---------------------------------------------------------------- formal
 FORMAL_JOBS := $(wildcard formal/*/*.sby)
