@@ -219,7 +219,8 @@ module chl_csr_tables
       TBL_CHMASK: host_flop_data = FACTOR_W'(chmask[host_bank][host_group][host_lane]);
       TBL_K2: host_flop_data = k2[host_bank][host_k2_addr];
       TBL_DMC: host_flop_data = dmc[host_bank][host_dmc_addr];
-      TBL_THRESH: host_flop_data = thresh[host_bank][host_thresh_addr];
+      TBL_THRESH:
+      if (int'(host_thresh_addr) < NUM_WIDTHS) host_flop_data = thresh[host_bank][host_thresh_addr];
       TBL_K1, TBL_DMF: ;
       default: ;
     endcase

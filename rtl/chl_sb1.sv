@@ -146,7 +146,8 @@ module chl_sb1
   logic [BANK_IDX_W-1:0] odd_idx;
   logic [RAM_ADDR_W-1:0] even_addr;
   logic [RAM_ADDR_W-1:0] odd_addr;
-  logic [TILES+3:0] zero_padded;
+  logic [2**(WORD_IDX_W+1)+3:0] zero_padded;
+  logic [2**TILE_IDX_W-1:0] zero_tiles_padded;
   logic word_odd[7:8];
   logic [SHIFT_W-1:0] word_shift[7:8];
   logic [3:0] word_zero[7:8];
@@ -283,7 +284,7 @@ module chl_sb1
         load_pos <= first_pos;
       end
       if (load_step) begin
-        rd_req_valid <= !zero_tiles[load_tile[TILE_IDX_W-1:0]];
+        rd_req_valid <= !zero_tiles_padded[load_tile[TILE_IDX_W-1:0]];
         rd_req.ring <= RING_TM;
         rd_req.stream <= '0;
         rd_req.offset <= OFFSET_W'(load_pos * NUM_CHANNELS) +
@@ -430,7 +431,9 @@ module chl_sb1
   assign even_addr = channel_base +
       RAM_ADDR_W'(even_idx > (BANK_IDX_W + 1)'(BANK_WORDS - 1) ? BANK_WORDS - 1 : even_idx);
   assign odd_addr = channel_base + RAM_ADDR_W'(odd_idx);
-  assign zero_padded = {4'b0, zero_tiles};
+  // Pad the tile flags to every index value, so no read passes an end
+  assign zero_tiles_padded = {(2 ** TILE_IDX_W - TILES)'(0), zero_tiles};
+  assign zero_padded = {(2 ** (WORD_IDX_W + 1) + 4 - TILES)'(0), zero_tiles};
 
   always_ff @(posedge clk) begin
     word_odd[7]   <= word[0];
