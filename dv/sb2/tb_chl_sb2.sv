@@ -235,7 +235,7 @@ module tb_chl_sb2
     end
     if (mode == TABLES_LIMIT) begin
       for (int f = 0; f < FINE_PER_COARSE; f++) begin
-        dmf_table[bank][NUM_DMS-FINE_PER_COARSE+f] = FACTOR_W'(7552 + (128 * f) / 15);
+        dmf_table[bank][NUM_DMS-FINE_PER_COARSE+f] = FACTOR_W'(DELAY2_MAX - SPREAD_MAX + (SPREAD_MAX * f) / 15);
       end
     end
   endfunction
