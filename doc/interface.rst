@@ -272,7 +272,10 @@ raise of the newest index take effect when the packet ends correctly, so a
 packet with a length error counts only ``LENGTH_ERROR``. Distances are
 measured from ``max(head, newest - 7)``, because spectra that the newest index
 has passed count as released while their release runs. A packet whose
-spectrum is released while the packet arrives counts as stale.
+spectrum is released while the packet arrives counts as stale. A repeated
+packet of a complete spectrum that arrives while that spectrum is being
+released may count as duplicate or as stale, so only the sum of the two
+counters is exact for it.
 
 **Pacing clock.** When ``SPECTRUM_PERIOD`` is not 0, a cycle counter restarts
 whenever a packet raises the newest index seen, and each time it reaches
