@@ -92,6 +92,7 @@ TOP_JOBS := $(foreach t,$(TOP_TESTS),sim-top-$(t)=run-sim-top-$(t) vl-top-$(t)=r
 
 test:
 	@echo "test: $(words $(UNIT_DIRS)) unit testbenches, the model self-test and $(words $(TOP_TESTS)) top-level tests, seed $(SEED)"
+	@echo "test: building the Verilator models"
 	-@$(MAKE) --no-print-directory -s -k -j$(JOBS) vl-build-all
 	python3 dv/regress.py --parallel $(JOBS) --logs $(BUILD)/logs $(UNIT_JOBS) $(MODEL_JOBS) $(TOP_JOBS)
 
