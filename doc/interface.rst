@@ -503,13 +503,14 @@ After the hits of each DM trial *D*, every open cluster with
 ``D > dm_high + DELTA_DM`` closes, and at the end of the block's scan every
 open cluster closes. A closing cluster that has not been carried before and
 whose time range reaches within ``DELTA_T`` of the block end
-(``time_high + DELTA_T >= I + 256``) is carried: it is not queued, and it
-opens again at the start of the next block's scan. Every other closing
+(``time_high + DELTA_T >= I + 256``) is carried: it is not queued, it keeps
+its slot, which no new cluster may take for the rest of the scan, and it opens
+again in that slot at the start of the next block's scan. Every other closing
 cluster enters the candidate queue (32 entries; more vetoes the block for
 overflow). Clusters that close on the same record close in slot order. A
 cluster is carried at most once. When a block starts the stream, clusters
-carried into it are queued at the start of its scan with the carried flag and
-are not opened again, and its short list is empty.
+carried into it are queued at the start of its scan, in slot order, with the
+carried flag, and are not opened again, and its short list is empty.
 
 After the block's last DM, the block is released: its queued candidates, in
 the order they closed, or one veto record when the block is vetoed. A block

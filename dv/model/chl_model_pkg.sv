@@ -669,7 +669,7 @@ package chl_model_pkg;
   class chl_clu_model;
     int delta_dm, delta_t, storm_limit;
     chl_cluster open_slot[MAX_CLUSTERS];
-    chl_cluster carried[$];
+    chl_cluster parked[MAX_CLUSTERS];
     chl_cluster short_list[$];
     chl_cluster queue[$];
     chl_cluster queued_now[$];
@@ -687,9 +687,9 @@ package chl_model_pkg;
       absorbed = 0;
     endfunction
 
-    // Reopen the carried clusters, or queue them when the block starts the stream or is flushed
+    // Reopen the carried clusters in their own slots, or queue them in slot order when the
+    // block starts the stream or is flushed
     function void start_block(longint unsigned index, bit stream_start = 0, bit flush = 0);
-      int slot;
       block_index = index;
       block_hits = 0;
       overflow = 0;
@@ -697,17 +697,20 @@ package chl_model_pkg;
       queued_now.delete();
       foreach (open_slot[k]) open_slot[k] = null;
       if (stream_start) short_list.delete();
-      slot = 0;
-      foreach (carried[k]) begin
-        if (stream_start || flush) begin
-          enqueue(carried[k]);
-        end else begin
-          open_slot[slot] = carried[k];
-          slot++;
+      foreach (parked[k]) begin
+        if (parked[k] != null) begin
+          if (stream_start || flush) enqueue(parked[k]);
+          else open_slot[k] = parked[k];
+          parked[k] = null;
         end
       end
-      carried.delete();
       in_block = 1;
+    endfunction
+
+    // Count the clusters waiting for the next block's scan
+    function int parked_count();
+      parked_count = 0;
+      foreach (parked[k]) if (parked[k] != null) parked_count++;
     endfunction
 
     function void enqueue(chl_cluster cluster);
@@ -723,7 +726,7 @@ package chl_model_pkg;
       if (!cluster.carried && cluster.time_high + delta_t >= longint'(block_index) + BLOCK_SPECTRA)
       begin
         cluster.carried = 1;
-        carried.push_back(cluster);
+        parked[slot] = cluster;
         return;
       end
       enqueue(cluster);
@@ -746,7 +749,7 @@ package chl_model_pkg;
       end
       free_slot = -1;
       foreach (open_slot[k]) begin
-        if (open_slot[k] == null) begin
+        if (open_slot[k] == null && parked[k] == null) begin
           free_slot = k;
           break;
         end

@@ -162,7 +162,7 @@ module tb_model_selftest;
     end
     clu.block_end(0, next_sequence, records);
     expect_equal("carried block records", records.size(), 0);
-    expect_equal("carried clusters", clu.carried.size(), 1);
+    expect_equal("carried clusters", clu.parked_count(), 1);
 
     clu.start_block(256);
     for (int dm = 0; dm < 16; dm++) begin
@@ -175,7 +175,7 @@ module tb_model_selftest;
     end
     clu.block_end(0, next_sequence, records);
     expect_equal("second block records", records.size(), 1);
-    expect_equal("no second carry", clu.carried.size(), 0);
+    expect_equal("no second carry", clu.parked_count(), 0);
     if (records.size() == 1) begin
       record = records[0];
       expect_equal("record peak", record.peak_index, 258);
