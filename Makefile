@@ -166,3 +166,4 @@ clean:
 
 include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
+include dv/top/targets.mk

@@ -1,0 +1,39 @@
+# Target measurements at full size
+
+TARGET_BUILD ?= build/targets
+TARGET_SIM := $(TARGET_BUILD)/vl/top/sim
+TARGET_TABLES := dv/tests/cases/tables_full.txt
+TARGET_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) +tables=$(TARGET_TABLES)
+
+.PHONY: targets target-rate target-detect target-latency
+
+targets: target-rate target-detect target-latency
+
+$(TARGET_SIM): $(HDL_SOURCES)
+	@mkdir -p $(@D)
+	@echo "targets: building the testbench at full size in $(@D)"
+	$(VERILATOR) $(VL_FLAGS) -f $(SIM_LIST) -f $(TOP_TB_LIST) --top-module tb \
+		$(foreach p,$(FULL),-G$(p)) -Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 \
+		|| (tail -40 $(@D)/build.log; exit 1)
+
+# 2,048 spectra at 2,097 cycles each, with drain
+target-rate: $(TARGET_SIM)
+	set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=target_rate +max_cycles=6000000 | tee $(TARGET_BUILD)/rate.log
+
+# 64 blocks at 1,100 cycles per spectrum, then the float model on the dump
+#
+# The float model runs even when the simulation fails, so that a reference
+# model mismatch does not hide the detection figures. Either failure fails the target.
+target-detect: $(TARGET_SIM)
+	@rm -rf $(TARGET_BUILD)/detect && mkdir -p $(TARGET_BUILD)/detect
+	set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=target_detect +max_cycles=24000000 \
+		+dump=$(TARGET_BUILD)/detect | tee $(TARGET_BUILD)/detect.log; sim_status=$$?; \
+	python3 dv/model/float_model.py $(TARGET_BUILD)/detect --require-strong \
+		| tee $(TARGET_BUILD)/detect_float.log; float_status=$$?; \
+	echo "targets: detection simulation status $$sim_status, float model status $$float_status"; \
+	test $$sim_status -eq 0 && test $$float_status -eq 0
+
+# 26 blocks, the last 22 at 2,097 cycles per spectrum
+target-latency: $(TARGET_SIM)
+	set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=target_latency +max_cycles=16000000 \
+		| tee $(TARGET_BUILD)/latency.log
