@@ -866,7 +866,7 @@ accesses insert up to four.
    * - 0x078
      - ``CLU_CTRL``
      - RW
-     - 0x10001008
+     - 0x40001008
      - 7:0 ``DELTA_DM``; 15:8 ``DELTA_T``; 31:16 ``STORM_LIMIT``
    * - 0x07C
      - ``IRQ_COAL``

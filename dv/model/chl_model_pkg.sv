@@ -147,7 +147,7 @@ package chl_model_pkg;
       mask_frac = 8'h80;
       delta_dm = 8;
       delta_t = 8'h10;
-      storm_limit = 16'h1000;
+      storm_limit = 16'h4000;
       bank = 1;
 
       chmask = new[num_channels];
