@@ -119,11 +119,15 @@ $(BUILD)/vl/%/sim: dv/%/files.f $(HDL_SOURCES)
 	$(VERILATOR) $(VL_FLAGS) -f dv/$*/files.f --top-module $(call UNIT_TOP,$*) \
 		-Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
+MODEL_TABLES = +tables_out=$(BUILD)/model/selftest_tables.txt
+
 run-sim-model:
-	$(call sim_run,dv/model/files.f,$(MODEL_TOP),$(SEED),,)
+	@mkdir -p $(BUILD)/model
+	$(call sim_run,dv/model/files.f,$(MODEL_TOP),$(SEED),,$(MODEL_TABLES))
 
 run-vl-model: | $(BUILD)/vl/model/sim
-	$(BUILD)/vl/model/sim $(VL_RUN_FLAGS)
+	@mkdir -p $(BUILD)/model
+	$(BUILD)/vl/model/sim $(VL_RUN_FLAGS) $(MODEL_TABLES)
 
 $(BUILD)/vl/model/sim: dv/model/files.f $(HDL_SOURCES)
 	@mkdir -p $(@D)
