@@ -2,7 +2,9 @@
 
 COV_DIR := $(BUILD)/coverage
 COV_UNITS ?= $(UNIT_DIRS)
-COV_TOP_TESTS ?= $(TOP_TESTS)
+# Leave out the top-level tests listed as known failures, whose runs end in an error
+KNOWN_TOP_TESTS := $(patsubst sim-top-%,%,$(filter sim-top-%,$(shell grep -v '^\#' dv/known_failures.txt | cut -d' ' -f1)))
+COV_TOP_TESTS ?= $(filter-out $(KNOWN_TOP_TESTS),$(TOP_TESTS))
 COV_FLAGS := --coverage-line --coverage-user
 COV_SIMS := $(foreach u,$(COV_UNITS),$(COV_DIR)/vl/$(u)/sim) \
 	$(if $(strip $(COV_TOP_TESTS)),$(COV_DIR)/vl/top/sim)
