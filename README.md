@@ -1,0 +1,116 @@
+# Chilwa-SPS
+
+Chilwa-SPS is a real-time single-pulse search engine for one telescope beam.
+It takes 1,024 channels of 8-bit filterbank power, excises RFI, dedisperses
+in two subband stages into 1,024 DM trials with sweeps up to 8,192 samples,
+searches boxcar widths of 1 to 64 samples and writes clustered candidates to a
+host ring in memory and to a low-latency trigger stream. It is written in
+SystemVerilog for one 64 MHz clock, with IHP SG13G2 as the reference flow.
+
+```
+ s_axis --> chl_ingest --> chl_norm --> chl_ctt ----------+
+                                                           | time-major tiles
+                                                           v
+ APB, irq <--> chl_csr              m_axi <--> chl_mem <---+---- candidate records
+                                              |  ^    ^  ^                  ^
+                         time-major samples   v  |    |  | stage-1 sums     |
+                                          chl_sb1 ----+  |                  |
+                                                         v                  |
+                                          chl_sb2 --> chl_bxs --> chl_clu --> chl_out --> m_axis_trig
+ chl_seq: block descriptors, ring positions and buffer hand-offs for every stage
+```
+
+## Features
+
+- AXI4-Stream spectrum input with CRC-16 header check, a 16-slot reorder
+  window of eight spectra, duplicate and stale drop, fill markers for missing
+  spectra, a pacing clock for input outages, and restart after a long gap or a
+  run of stale packets, with one counter per reason.
+- Per-channel exponentially weighted mean and variance, clip, saturation flag,
+  static channel mask, a kurtosis-type tile statistic, a zero-DM impulse test
+  and reseeding, with signed 8-bit output.
+- A corner turn through 32 skewed banks, double-buffered 1,024 x 32 tiles, with
+  tile and spectrum masks applied at readout.
+- An AXI4 master (256 bits, 40-bit addresses, 16 reads and 8 writes
+  outstanding, bursts of up to 8 beats) serving three rings, with priority
+  arbitration and a starvation bound, ID tracking and reordering, error
+  responses turned into flagged data, timeout and ID quarantine.
+- Two-stage subband dedispersion: 64 coarse DMs over 32 subbands on 64 lanes,
+  then 16 fine DMs per coarse DM on 32 lanes, 1,024 DM trials with sweeps up to
+  8,447 samples, a history start after every restart, and a flag for samples
+  whose sweep is mostly masked spectra.
+- Boxcars of 1 to 64 samples with robust per-DM statistics from the previous
+  block (3-sigma clip, recovery from invalid statistics and noise steps), and a
+  shared pipelined divider for S/N.
+- Clustering over DM, time and width, with a cluster carried at most once
+  across a block boundary, a short list of just-closed clusters, and storm and
+  overflow vetoes.
+- 32-byte candidate records in a host ring, trigger records on AXI4-Stream,
+  and interrupt coalescing by count and time.
+- APB4 registers with A/B table banks that switch at a block boundary,
+  saturating counters and sticky faults.
+- RAM wrappers that map arrays over 4,096 bits to the IHP SG13G2 SRAM macros.
+
+## Documents
+
+| Document | Contents |
+| --- | --- |
+| `doc/interface.rst` | Ports, packet and record formats, registers, tables and the algorithm to the bit |
+| `doc/architecture.rst` | Microarchitecture of the eleven units |
+| `doc/design_review.rst` | Design review findings, the tests that cover them, and the known issues |
+| `sw/chl_regs.h` | Register header for software |
+| `tools/README.rst` | The simulator, synthesis, equivalence and layout tools, and which step each runs |
+
+## Build and test
+
+The test command, which CI runs, is:
+
+```
+make ci
+```
+
+It runs `make lint test elab coverage formal mutants`.
+
+| Target | What it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the design at the reduced and full sizes |
+| `make test` | Unit and top-level tests at the reduced size (256 channels, 8 coarse DMs), in the simulator and in Verilator |
+| `make elab` | Synthesis reads the whole design and refuses latches, combinational loops, undriven and multiply driven nets |
+| `make formal` | SymbiYosys proofs of the corner-turn map and the memory read tracker |
+| `make coverage` | Line and branch coverage per RTL file in Verilator against 90%, report in `build/coverage/` |
+| `make mutants` | The mutation table (`dv/mutants/mutants.txt`) against each unit test |
+| `make cycles` | Compute cycles per block of both dedispersion stages at full size |
+| `make target-rate`, `make target-detect`, `make target-latency` | The customer's targets at full size (long runs, outside CI) |
+| `make synth`, `make pnr`, `make eqcheck` | Synthesis, unit-by-unit layout and equivalence (outside CI) |
+
+Tests run with a fixed seed (`SEED=1`), and you can pass another. Logs are
+written to `build/logs/`. The top-level testbench is described in
+`dv/top/README.rst` and the reference models in `dv/model/README.rst`. The
+simulator, synthesis, layout and equivalence tools, and which step each runs,
+are listed in `tools/README.rst`. Test runs that fail on the design as it
+stands are listed in `dv/known_failures.txt`, with the known issues in
+`doc/design_review.rst`.
+
+## Measured results
+
+Each figure names the make target that measured it. The targets are the
+customer's, at full size (1,024 channels, 64 coarse DMs) unless stated.
+
+| Figure | Requirement | Measured | Target |
+| --- | --- | --- | --- |
+| Full rate at 32.768 µs over 2,048 spectra, read latency 0.5 to 2 µs, half the AXI ready cycles withheld | no overflow, no dropped spectrum | `OVERFLOW` 0, `MISSING` 0, every tile bit-exact | `make target-rate` |
+| Detection of 100 dispersed pulses of float S/N 10 or more over 64 blocks, with RFI, impulses, loss, duplication and reordering | at least 95 found | 97 of 100 found within one DM trial, one width and 5% of the float S/N | `make target-detect` |
+| Candidates above 8 sigma matching no pulse, same run | at most 2 | 0, and no veto | `make target-detect` |
+| Candidate and trigger latency from the pulse's lowest-frequency end | within 1,280 spectra | worst 544 spectra over eight pulses, 416 for a 64-sample pulse at S/N 100 (one candidate) | `make target-latency` |
+| Stage 1 compute cycles per block | 262,144 | 262,144 (262,968 from start to done) | `make cycles` |
+| Stage 2 compute cycles per block | 262,144 | 262,144 (263,154 from start to done) | `make cycles` |
+| Synthesis, slow corner | 64 MHz | 428,129 cells, 45.5 mm² with 292 SRAM macros (38.3 mm²), clock met by 0.05 ns on the layout estimate | `make synth` |
+| Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack | all eleven units met, worst setup slack 1.55 ns (`chl_bxs`), worst hold slack 0.01 ns (`chl_sb2`) | `make pnr` |
+| Equivalence of each routed unit | proved | nine of eleven proved, `chl_csr` and `chl_sb1` without an answer | `make eqcheck` |
+| Line and branch coverage per RTL file | 90% | every RTL file passes: lines 93.7% to 100%, branches 91.2% to 100%, with interfaces, packages and assignment-only files excluded for stated reasons | `make coverage` |
+| Mutants caught | 30, at most two waived | 28 of 30 killed by their unit tests, 2 waived with their reasons (`dv/mutants/mutants.txt`) | `make mutants` |
+
+The synthesis, layout and equivalence figures were measured before the last
+changes to stage 2 and have not been measured again. Per-unit figures are in
+`tools/README.rst`. Misses and open faults are listed under Known issues in
+`doc/design_review.rst`.
