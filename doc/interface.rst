@@ -427,8 +427,8 @@ For block *N* at index *I*, DM trial *D* and ``t = 0 ... 255``::
 The sum is exact in 18-bit two's complement. A dedispersed sample is flagged,
 and its value is 0, when:
 
-* ``I + t - max_s delta2(s, D) - 511 < H``, so that its whole sweep lies at or
-  after the history start;
+* ``I + t - max_s delta2(s, D) - 511 < H``, because part of its sweep may lie
+  before the history start;
 * a read of its coarse group's window for the block returned an error or
   timed out;
 * more than ``MASK_FRAC / 256`` of the spectra ``I + t - S ... I + t`` are
