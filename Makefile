@@ -19,8 +19,8 @@ include tools/layout.mk
 
 # Unit testbenches: dv/<unit>/files.f with top tb_chl_<unit>
 UNIT_DIRS := $(filter-out top model,$(notdir $(patsubst %/,%,$(dir $(wildcard dv/*/files.f)))))
-UNIT_TOP = tb_chl_$(1)
 MODEL_TOP := tb_model_selftest
+UNIT_TOP = $(if $(filter model,$(1)),$(MODEL_TOP),tb_chl_$(1))
 
 # Top-level tests
 TOP_TESTS ?= smoke impair gap reset errors regs swap masked resync topdm straddle wrap bright noise_step outage
@@ -123,16 +123,11 @@ MODEL_TABLES = +tables_out=$(BUILD)/model/selftest_tables.txt
 
 run-sim-model:
 	@mkdir -p $(BUILD)/model
-	$(call sim_run,dv/model/files.f,$(MODEL_TOP),$(SEED),,$(MODEL_TABLES))
+	$(call sim_run,dv/model/files.f,$(call UNIT_TOP,model),$(SEED),,$(MODEL_TABLES))
 
 run-vl-model: | $(BUILD)/vl/model/sim
 	@mkdir -p $(BUILD)/model
 	$(BUILD)/vl/model/sim $(VL_RUN_FLAGS) $(MODEL_TABLES)
-
-$(BUILD)/vl/model/sim: dv/model/files.f $(HDL_SOURCES)
-	@mkdir -p $(@D)
-	$(VERILATOR) $(VL_FLAGS) -f dv/model/files.f --top-module $(MODEL_TOP) \
-		-Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 run-sim-top-%:
 	$(call sim_run,$(SIM_LIST) -f $(TOP_TB_LIST),tb,$(SEED),$(SIZE),+test=$*)
