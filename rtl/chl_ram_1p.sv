@@ -34,12 +34,18 @@ module chl_ram_1p #(
         .rdata(rdata)
     );
   end else begin : g_flops
-    logic [WIDTH-1:0] mem[DEPTH];
+    localparam int SLOTS = 2 ** ADDR_W;
+
+    logic [WIDTH-1:0] mem[SLOTS];
+    logic in_range;
+
+    // Ignore words past the last entry, which read as zero
+    assign in_range = {1'b0, addr} < (ADDR_W + 1)'(DEPTH);
 
     // Read data holds across write cycles
     always_ff @(posedge clk) begin
-      if (en && we) mem[addr] <= wdata;
-      if (en && !we) rdata <= mem[addr];
+      if (en && we && in_range) mem[addr] <= wdata;
+      if (en && !we) rdata <= in_range ? mem[addr] : '0;
     end
   end
 

@@ -36,12 +36,20 @@ module chl_ram_1w1r #(
         .rd_data(rd_data)
     );
   end else begin : g_flops
-    logic [WIDTH-1:0] mem[DEPTH];
+    localparam int SLOTS = 2 ** ADDR_W;
+
+    logic [WIDTH-1:0] mem[SLOTS];
+    logic wr_in_range;
+    logic rd_in_range;
+
+    // Ignore words past the last entry, which read as zero
+    assign wr_in_range = {1'b0, wr_addr} < (ADDR_W + 1)'(DEPTH);
+    assign rd_in_range = {1'b0, rd_addr} < (ADDR_W + 1)'(DEPTH);
 
     // Read before write on the same address
     always_ff @(posedge clk) begin
-      if (rd_en) rd_data <= mem[rd_addr];
-      if (wr_en) mem[wr_addr] <= wr_data;
+      if (rd_en) rd_data <= rd_in_range ? mem[rd_addr] : '0;
+      if (wr_en && wr_in_range) mem[wr_addr] <= wr_data;
     end
   end
 

@@ -1,6 +1,8 @@
 // Two-port SRAM macro array
 
-module chl_sram_2p_array #(
+module chl_sram_2p_array
+  import chl_sram_pkg::*;
+#(
     parameter  int DEPTH  = 1024,
     parameter  int WIDTH  = 8,
     localparam int ADDR_W = $clog2(DEPTH)
@@ -14,81 +16,10 @@ module chl_sram_2p_array #(
     output logic [WIDTH-1:0] rd_data
 );
 
-  localparam int NUM_MACROS = 10;
-
-  // Macro shapes, with the footprint in square microns from the macro LEF
-  function automatic int macro_depth(int macro);
-    case (macro)
-      0: return 64;
-      1: return 64;
-      2: return 256;
-      3: return 256;
-      4: return 256;
-      5: return 512;
-      6: return 512;
-      7: return 512;
-      8: return 1024;
-      9: return 1024;
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic int macro_width(int macro);
-    case (macro)
-      0: return 22;
-      1: return 32;
-      2: return 8;
-      3: return 16;
-      4: return 32;
-      5: return 8;
-      6: return 16;
-      7: return 32;
-      8: return 16;
-      9: return 32;
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic int macro_area(int macro);
-    case (macro)
-      0: return 39383;  // RM_IHPSG13_2P_64x22_c2
-      1: return 52620;  // RM_IHPSG13_2P_64x32_c2
-      2: return 38147;  // RM_IHPSG13_2P_256x8_c2_bm_bist
-      3: return 57520;  // RM_IHPSG13_2P_256x16_c2_bm_bist
-      4: return 96266;  // RM_IHPSG13_2P_256x32_c2_bm_bist
-      5: return 57397;  // RM_IHPSG13_2P_512x8_c2_bm_bist
-      6: return 88481;  // RM_IHPSG13_2P_512x16_c2_bm_bist
-      7: return 150650;  // RM_IHPSG13_2P_512x32_c2_bm_bist
-      8: return 155153;  // RM_IHPSG13_2P_1024x16_c2_bm_bist
-      9: return 264167;  // RM_IHPSG13_2P_1024x32_c2_bm_bist
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic int tiles(int size, int tile);
-    return (size + tile - 1) / tile;
-  endfunction
-
-  // Pick the macro that covers the array in the least area, fewer macros on a tie
-  function automatic int best_macro();
-    int best = 0;
-    int best_area = 0;
-    int best_count = 0;
-    for (int macro = 0; macro < NUM_MACROS; macro++) begin
-      int count = tiles(DEPTH, macro_depth(macro)) * tiles(WIDTH, macro_width(macro));
-      int area = count * macro_area(macro);
-      if (macro == 0 || area < best_area || (area == best_area && count < best_count)) begin
-        best = macro;
-        best_area = area;
-        best_count = count;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int MACRO = best_macro();
-  localparam int MACRO_DEPTH = macro_depth(MACRO);
-  localparam int MACRO_WIDTH = macro_width(MACRO);
+  localparam int MACRO = best_macro(PORTS_2P, DEPTH, WIDTH);
+  localparam macro_t SHAPE = macro_shape(PORTS_2P, MACRO);
+  localparam int MACRO_DEPTH = SHAPE.depth;
+  localparam int MACRO_WIDTH = SHAPE.width;
   localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int ROWS = tiles(DEPTH, MACRO_DEPTH);
   localparam int COLUMNS = tiles(WIDTH, MACRO_WIDTH);

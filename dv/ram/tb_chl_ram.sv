@@ -4,7 +4,7 @@ module tb_chl_ram;
 
   localparam int CYCLES = 6000;
   localparam int WATCHDOG_CYCLES = 20 * CYCLES;
-  localparam int NUM_CASES = 14;
+  localparam int NUM_CASES = 18;
 
   logic clk = 1'b0;
   logic start = 1'b0;
@@ -223,6 +223,64 @@ module tb_chl_ram;
       .passed(passed[13]),
       .failed(failed[13]),
       .done(done[13])
+  );
+
+  // Flops of a depth that is not a power of two, addressed past the last entry
+  tb_chl_ram_1w1r_case #(
+      .DEPTH (100),
+      .WIDTH (12),
+      .CYCLES(CYCLES)
+  ) u_1w1r_100x12 (
+      .clk(clk),
+      .start(start),
+      .seed(seed),
+      .passed(passed[14]),
+      .failed(failed[14]),
+      .done(done[14])
+  );
+
+  tb_chl_ram_1p_case #(
+      .DEPTH (100),
+      .WIDTH (12),
+      .CYCLES(CYCLES)
+  ) u_1p_100x12 (
+      .clk(clk),
+      .start(start),
+      .seed(seed),
+      .passed(passed[15]),
+      .failed(failed[15]),
+      .done(done[15])
+  );
+
+  // Corner-turn halves and table banks at full size
+  tb_chl_ram_1p_case #(
+      .DEPTH(1024),
+      .WIDTH(8),
+      .ROWS(1),
+      .COLUMNS(1),
+      .CYCLES(CYCLES)
+  ) u_1p_1024x8 (
+      .clk(clk),
+      .start(start),
+      .seed(seed),
+      .passed(passed[16]),
+      .failed(failed[16]),
+      .done(done[16])
+  );
+
+  tb_chl_ram_1p_case #(
+      .DEPTH(1024),
+      .WIDTH(16),
+      .ROWS(1),
+      .COLUMNS(1),
+      .CYCLES(CYCLES)
+  ) u_1p_1024x16 (
+      .clk(clk),
+      .start(start),
+      .seed(seed),
+      .passed(passed[17]),
+      .failed(failed[17]),
+      .done(done[17])
   );
 
   // Fail if any case stalls

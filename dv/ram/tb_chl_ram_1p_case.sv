@@ -18,6 +18,8 @@ module tb_chl_ram_1p_case #(
 
   localparam int HOT_ADDRESSES = 16;
   localparam string KIND = "1p";
+  localparam int MAX_FLOP_BITS = 4096;
+  localparam bit PAST_END = DEPTH * WIDTH <= MAX_FLOP_BITS && DEPTH < 2 ** ADDR_W;
 
   logic en;
   logic we;
@@ -62,11 +64,17 @@ module tb_chl_ram_1p_case #(
     return ADDR_W'(next_random() % DEPTH);
   endfunction
 
+  // Flop arrays of odd depth also see words past the last entry
+  function automatic logic [ADDR_W-1:0] past_end_address();
+    return ADDR_W'(DEPTH + next_random() % (2 ** ADDR_W - DEPTH));
+  endfunction
+
   // Revisit the last write and a small set of addresses around macro boundaries
   function automatic logic [ADDR_W-1:0] next_address();
     case (next_random() % 8)
       0, 1: return last_write;
       2, 3, 4, 5: return hot[next_random()%HOT_ADDRESSES];
+      6: return PAST_END ? past_end_address() : random_address();
       default: return random_address();
     endcase
   endfunction
@@ -128,12 +136,16 @@ module tb_chl_ram_1p_case #(
       addr = next_address();
       wdata = random_data();
 
+      // Expect a write past the end to be dropped and a read there to give zero
       if (en && we) begin
-        model[int'(addr)] = wdata;
-        last_write = addr;
+        if (int'(addr) < DEPTH) begin
+          model[int'(addr)] = wdata;
+          last_write = addr;
+        end
       end else if (en) begin
-        expected_known = model.exists(int'(addr));
-        if (expected_known) expected = model[int'(addr)];
+        expected_known = int'(addr) >= DEPTH || model.exists(int'(addr));
+        if (int'(addr) >= DEPTH) expected = '0;
+        else if (expected_known) expected = model[int'(addr)];
       end
     end
 

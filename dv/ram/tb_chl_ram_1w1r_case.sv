@@ -18,6 +18,8 @@ module tb_chl_ram_1w1r_case #(
 
   localparam int HOT_ADDRESSES = 16;
   localparam string KIND = "1w1r";
+  localparam int MAX_FLOP_BITS = 4096;
+  localparam bit PAST_END = DEPTH * WIDTH <= MAX_FLOP_BITS && DEPTH < 2 ** ADDR_W;
 
   logic wr_en;
   logic [ADDR_W-1:0] wr_addr;
@@ -64,9 +66,15 @@ module tb_chl_ram_1w1r_case #(
     return ADDR_W'(next_random() % DEPTH);
   endfunction
 
+  // Flop arrays of odd depth also see words past the last entry
+  function automatic logic [ADDR_W-1:0] past_end_address();
+    return ADDR_W'(DEPTH + next_random() % (2 ** ADDR_W - DEPTH));
+  endfunction
+
   // Mix a small set of addresses around macro boundaries with the whole range
   function automatic logic [ADDR_W-1:0] write_address();
     if (next_random() % 8 < 5) return hot[next_random()%HOT_ADDRESSES];
+    if (PAST_END && next_random() % 4 == 0) return past_end_address();
     return random_address();
   endfunction
 
@@ -75,6 +83,7 @@ module tb_chl_ram_1w1r_case #(
       0, 1: return wr_addr;
       2: return last_write;
       3, 4, 5: return hot[next_random()%HOT_ADDRESSES];
+      6: return PAST_END ? past_end_address() : random_address();
       default: return random_address();
     endcase
   endfunction
@@ -138,11 +147,13 @@ module tb_chl_ram_1w1r_case #(
       rd_en   = next_random() % 8 < 5;
       rd_addr = read_address();
 
+      // Expect a read past the end to give zero and a write there to be dropped
       if (rd_en) begin
-        expected_known = model.exists(int'(rd_addr));
-        if (expected_known) expected = model[int'(rd_addr)];
+        expected_known = int'(rd_addr) >= DEPTH || model.exists(int'(rd_addr));
+        if (int'(rd_addr) >= DEPTH) expected = '0;
+        else if (expected_known) expected = model[int'(rd_addr)];
       end
-      if (wr_en) begin
+      if (wr_en && int'(wr_addr) < DEPTH) begin
         model[int'(wr_addr)] = wr_data;
         last_write = wr_addr;
       end
