@@ -1,7 +1,7 @@
 # Synthesis, layout and equivalence targets
 
 SYN_BUILD := $(BUILD)/syn
-SYN_SRAM_SOURCES := rtl/chl_sram_2p_tile.sv rtl/chl_sram_1p_tile.sv \
+SYN_SRAM_SOURCES := rtl/chl_sram_pkg.sv rtl/chl_sram_2p_tile.sv rtl/chl_sram_1p_tile.sv \
 	rtl/chl_sram_2p_array.sv rtl/chl_sram_1p_array.sv
 SYN_SCRIPT := tools/synth.tcl
 SYN_THREADS ?= $(shell nproc)
