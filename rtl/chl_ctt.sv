@@ -20,8 +20,7 @@ module chl_ctt
   localparam int NUM_BANKS = TILE_SPECTRA;
   localparam int BANK_W = TILE_W;
   localparam int CHANNEL_W = $clog2(NUM_CHANNELS);
-  localparam int ADDR_W = CHANNEL_W + 1;
-  localparam int BANK_DEPTH = 2 * NUM_CHANNELS;
+  localparam int HALVES = 2;
   localparam int BEAT_COUNT_W = CHANNEL_W + 1;
   // Four buffered beats cover the three cycles from bank read to buffer at full rate
   localparam int OUT_DEPTH = 4;
@@ -76,13 +75,17 @@ module chl_ctt
   // Bank ports
   logic [CHANNEL_W-1:0] lane_channel[GROUP_CHANNELS];
   logic [BANK_W-1:0] lane_bank[GROUP_CHANNELS];
-  logic [ADDR_W-1:0] lane_address[GROUP_CHANNELS];
+  logic [CHANNEL_W-1:0] lane_address[GROUP_CHANNELS];
   logic [NUM_BANKS-1:0] wr_en_next;
-  logic [ADDR_W-1:0] wr_addr_next[NUM_BANKS];
+  logic [CHANNEL_W-1:0] wr_addr_next[NUM_BANKS];
   logic [NORM_W-1:0] wr_data_next[NUM_BANKS];
   logic [NUM_BANKS-1:0] wr_en;
-  logic [ADDR_W-1:0] wr_addr[NUM_BANKS];
+  logic wr_half;
+  logic [HALVES-1:0] half_write;
+  logic [HALVES-1:0] half_read;
+  logic [CHANNEL_W-1:0] wr_addr[NUM_BANKS];
   logic [NORM_W-1:0] wr_data[NUM_BANKS];
+  logic [NORM_W-1:0] half_rd_data[NUM_BANKS][HALVES];
   logic [NORM_W-1:0] rd_data[NUM_BANKS];
 
   // Readout
@@ -93,10 +96,11 @@ module chl_ctt
   logic [BEAT_COUNT_W-1:0] read_channel;
   logic [BEAT_COUNT_W-1:0] beats_sent;
   logic [BANK_W-1:0] read_rotation;
-  logic [ADDR_W-1:0] read_address;
+  logic [CHANNEL_W-1:0] read_address;
   logic read_issue;
   logic [OUT_COUNT_W-1:0] beats_pending;
   logic valid_a;
+  logic read_half_a;
   logic [BANK_W-1:0] rotation_a;
   logic tile_mask_a;
   logic valid_b;
@@ -145,7 +149,6 @@ module chl_ctt
         .NUM_CHANNELS(NUM_CHANNELS),
         .NUM_BANKS(NUM_BANKS)
     ) u_map (
-        .half(fill_half),
         .spectrum(in_spectrum),
         .channel(lane_channel[lane]),
         .bank(lane_bank[lane]),
@@ -179,6 +182,7 @@ module chl_ctt
   end
 
   always_ff @(posedge clk) begin
+    wr_half <= fill_half;
     wr_addr <= wr_addr_next;
     wr_data <= wr_data_next;
   end
@@ -229,20 +233,33 @@ module chl_ctt
     end
   end
 
-  // Bank RAMs
+  // Bank RAMs, one single-port RAM per tile half. A half is written only while it is not full
+  // and read only while it is, so the two never meet on one RAM.
+  for (genvar half = 0; half < HALVES; half++) begin : g_port
+    assign half_write[half] = wr_en != '0 && wr_half == (half == 1);
+    assign half_read[half]  = read_issue && read_half == (half == 1);
+  end
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    chl_ram_1w1r #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(NORM_W)
-    ) u_ram (
-        .clk(clk),
-        .wr_en(wr_en[bank]),
-        .wr_addr(wr_addr[bank]),
-        .wr_data(wr_data[bank]),
-        .rd_en(read_issue),
-        .rd_addr(read_address),
-        .rd_data(rd_data[bank])
-    );
+    for (genvar half = 0; half < HALVES; half++) begin : g_half
+      logic write;
+
+      assign write = wr_en[bank] && half_write[half];
+
+      chl_ram_1p #(
+          .DEPTH(NUM_CHANNELS),
+          .WIDTH(NORM_W)
+      ) u_ram (
+          .clk(clk),
+          .en(write || half_read[half]),
+          .we(write),
+          .addr(write ? wr_addr[bank] : read_address),
+          .wdata(wr_data[bank]),
+          .rdata(half_rd_data[bank][half])
+      );
+    end
+
+    assign rd_data[bank] = half_rd_data[bank][read_half_a];
   end
 
   // Read one channel of all 32 spectra
@@ -250,7 +267,6 @@ module chl_ctt
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_BANKS(NUM_BANKS)
   ) u_read_map (
-      .half(read_half),
       .spectrum('0),
       .channel(read_channel[CHANNEL_W-1:0]),
       .bank(read_rotation),
@@ -329,6 +345,7 @@ module chl_ctt
   end
 
   always_ff @(posedge clk) begin
+    read_half_a <= read_half;
     rotation_a  <= read_rotation;
     tile_mask_a <= tile_mask[read_half][read_channel[CHANNEL_W-1:0]];
     rotation_b  <= rotation_a;

@@ -1,13 +1,22 @@
 // Corner turn testbench
 
-module tb_chl_ctt;
+module tb_chl_ctt #(
+    parameter int NUM_CHANNELS = 256,
+    parameter int NUM_TILES = 48
+);
   import chl_pkg::*;
 
-  localparam int NUM_CHANNELS = 256;
   localparam int NUM_GROUPS = NUM_CHANNELS / GROUP_CHANNELS;
-  localparam int NUM_TILES = 48;
   localparam int BURST_MAX = 8;
-  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int WATCHDOG_CYCLES = 600_000 * (NUM_CHANNELS / 256);
+  localparam int BEAT_COUNT_W = $clog2(NUM_CHANNELS) + 1;
+  localparam logic [BEAT_COUNT_W-1:0] LAST_CHANNEL = BEAT_COUNT_W'(NUM_CHANNELS - 1);
+  localparam logic [BEAT_COUNT_W-1:0] ALIGN_CHANNEL = BEAT_COUNT_W'(NUM_CHANNELS - 2);
+  // Before the reset: a block cut short by fill tiles, a restart, then aligned hand-offs
+  localparam int FILL_FIRST = 10;
+  localparam int RESTART_TILE = 16;
+  localparam int MEET_TILE = 17;
+  localparam int RESET_TILE = 20;
 
   // Expected content of one tile, written from the interface specification
   class tile_record;
@@ -77,6 +86,12 @@ module tb_chl_ctt;
   int stalled_cycles;
   int idle_read_cycles;
   int claims;
+  int tiles_done_before_reset;
+  int write_meets;
+  int first_write_meets;
+  int reset_meets;
+  bit first_write_q;
+  bit reset_armed;
 
   tile_record fill_queue[$];
   tile_record read_queue[$];
@@ -114,8 +129,19 @@ module tb_chl_ctt;
     end
   end
 
-  // Send one normalizer beat, holding it until it is taken
-  task automatic send(norm_beat_t beat);
+  // Send one normalizer beat, holding it until it is taken. An aligned beat is offered in the
+  // cycle in which the readout issues its last-but-one read, so it is written to the free half
+  // in the cycle of the last read of the full one.
+  task automatic send(norm_beat_t beat, bit aligned = 1'b0);
+    if (aligned) begin
+      norm.valid <= 1'b0;
+      do @(negedge clk); while (!(dut.read_issue && dut.read_channel == ALIGN_CHANNEL));
+      check(norm.ready, "aligned beat meets a full half");
+      norm.valid <= 1'b1;
+      norm.beat  <= beat;
+      @(posedge clk);
+      return;
+    end
     if ($urandom_range(99) < gap_percent) begin
       norm.valid <= 1'b0;
       do @(posedge clk); while ($urandom_range(99) < gap_percent);
@@ -125,8 +151,9 @@ module tb_chl_ctt;
     do @(posedge clk); while (!norm.ready);
   endtask
 
-  // Drive one tile of spectra and record what it must read back as
-  task automatic send_tile(tile_record record);
+  // Drive one tile of spectra and record what it must read back as. A fill tile, as sent to
+  // complete a block before a restart, has fill markers and flagged groups at the last spectrum.
+  task automatic send_tile(tile_record record, bit fill_only, bit aligned);
     norm_beat_t beat;
     for (int spectrum = 0; spectrum < TILE_SPECTRA; spectrum++) begin
       int kind;
@@ -134,13 +161,15 @@ module tb_chl_ctt;
       beat.index = record.index + INDEX_W'(spectrum);
       beat.restart = record.restart && spectrum == 0;
       beat.bank = record.bank;
-      kind = $urandom_range(15);
+      kind = fill_only ? 0 : $urandom_range(15);
 
       // Fill marker, at the last spectrum sometimes sent as flagged groups instead
-      if (kind == 0 && !(spectrum == TILE_SPECTRA - 1 && $urandom_range(1) == 0)) begin
+      if (kind == 0 && !(spectrum == TILE_SPECTRA - 1 && (fill_only || $urandom_range(
+              1
+          ) == 0))) begin
         beat.kind = NORM_FILL;
         record.spectrum_mask[spectrum] = 1'b1;
-        send(beat);
+        send(beat, aligned && spectrum == 0);
         continue;
       end
 
@@ -162,7 +191,8 @@ module tb_chl_ctt;
             record.tile_mask[channel] = 1'b1;
           end
         end
-        send(beat);
+        send(beat, aligned && spectrum == 0 && group == 0);
+        if (aligned && reset_armed) return;
       end
 
       beat.kind = NORM_END;
@@ -205,25 +235,32 @@ module tb_chl_ctt;
     endcase
   endtask
 
-  // Producer
-  initial begin
+  // Send tiles, numbered from the last reset. With reset_at set, the first beat of that tile
+  // is aligned and reset is asserted in the cycle in which it is written.
+  task automatic produce(int count, int reset_at);
     logic [INDEX_W-1:0] index;
     logic restart;
     logic bank;
-    norm.valid = 1'b0;
-    norm.beat  = '0;
-    @(posedge rst_n);
-    repeat (5) @(posedge clk);
     index = INDEX_W'($urandom_range(1000)) * BLOCK_SPECTRA;
     restart = 1'b1;
     bank = 1'b0;
-    for (int tile_number = 0; tile_number < NUM_TILES; tile_number++) begin
+    for (int tile_number = 0; tile_number < count; tile_number++) begin
       tile_record record;
+      bit fill_only;
+      bit aligned;
       set_phase(tile_number);
       if (tile_number % TILES_PER_BLOCK == 0 && tile_number > 0) begin
-        restart = $urandom_range(3) == 0;
+        restart = $urandom_range(3) == 0 || (reset_at >= 0 && tile_number == RESTART_TILE);
         if (restart) index = INDEX_W'($urandom) * BLOCK_SPECTRA;
         if ($urandom_range(3) == 0) bank = !bank;
+      end
+      fill_only = reset_at >= 0 && tile_number >= FILL_FIRST && tile_number < RESTART_TILE;
+      aligned = reset_at >= 0 && (tile_number == MEET_TILE || tile_number == reset_at);
+      reset_armed = tile_number == reset_at;
+      if (aligned) begin
+        gap_percent   = 0;
+        ready_percent = 100;
+        space_percent = 100;
       end
       record = new();
       record.index = index;
@@ -236,7 +273,14 @@ module tb_chl_ctt;
       record.fault = 1'b0;
       record.acked = 0;
       read_queue.push_back(record);
-      send_tile(record);
+      send_tile(record, fill_only, aligned);
+      if (reset_armed) begin
+        rst_n <= 1'b0;
+        norm.valid <= 1'b0;
+        $display("cycle %0d: reset with tile %0d in flight, %0d tiles done", cycle, tile_number,
+                 tiles_done);
+        return;
+      end
       tiles_sent++;
       if (tile_number % 8 == 7) begin
         $display("cycle %0d: %0d tiles sent, %0d done, phase %0d", cycle, tiles_sent, tiles_done,
@@ -245,6 +289,18 @@ module tb_chl_ctt;
       index = index + TILE_SPECTRA;
     end
     norm.valid <= 1'b0;
+  endtask
+
+  // Count writes of one half in the cycle of the last read of the other
+  always @(posedge clk) begin
+    first_write_q <= dut.in_group && dut.in_spectrum == '0 && norm.beat.group == '0;
+    if (dut.wr_en != '0 && dut.read_issue && dut.read_channel == LAST_CHANNEL) begin
+      write_meets++;
+      if (first_write_q) begin
+        first_write_meets++;
+        if (!rst_n) reset_meets++;
+      end
+    end
   end
 
   // Tile space and claim accounting
@@ -391,6 +447,23 @@ module tb_chl_ctt;
     end
   end
 
+  // Check the macro tiling of a tile half at full size
+`ifdef CHL_SRAM_MACROS
+  if (NUM_CHANNELS * NORM_W > 4096) begin : g_macro_check
+    initial begin
+      @(posedge rst_n);
+      check(
+          dut.g_bank[0].g_half[1].u_ram.g_macros.u_array.ROWS == 1 &&
+                dut.g_bank[0].g_half[1].u_ram.g_macros.u_array.COLUMNS == 1 &&
+                dut.g_bank[0].g_half[1].u_ram.g_macros.u_array.MACRO_DEPTH == NUM_CHANNELS,
+          "tile half in one single-port macro");
+      $display("tile halves in single-port macros of %0d x %0d",
+               dut.g_bank[0].g_half[1].u_ram.g_macros.u_array.MACRO_DEPTH,
+               dut.g_bank[0].g_half[1].u_ram.g_macros.u_array.MACRO_WIDTH);
+    end
+  end
+`endif
+
   // Reset, run and report
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -403,6 +476,10 @@ module tb_chl_ctt;
     stalled_cycles = 0;
     idle_read_cycles = 0;
     claims = 0;
+    write_meets = 0;
+    first_write_meets = 0;
+    reset_meets = 0;
+    reset_armed = 0;
     current = null;
     gap_percent = 0;
     ready_percent = 100;
@@ -410,23 +487,53 @@ module tb_chl_ctt;
     tm_tiles = 24 + 8 * $urandom_range(2);
     cfg = '0;
     cfg.tm_tiles = RING_POS_W'(tm_tiles);
+    norm.valid = 1'b0;
+    norm.beat = '0;
     $display("corner turn test: seed %0d, %0d channels, %0d tiles, ring of %0d tiles", seed,
              NUM_CHANNELS, NUM_TILES, tm_tiles);
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
-    wait (tiles_done == NUM_TILES);
+    // Run into a reset in mid-block, with a tile half written and the other half read out
+    repeat (5) @(posedge clk);
+    produce(RESET_TILE + 1, RESET_TILE);
+
+    // Drop what was in flight once reset is seen
+    @(posedge clk);
+    tiles_done_before_reset = tiles_done;
+    read_queue.delete();
+    done_queue.delete();
+    acks.delete();
+    current = null;
+    repeat (4) @(posedge clk);
+    claims = 0;
+    tiles_sent = 0;
+    rst_n <= 1'b1;
+
+    // Run the checked tiles from a clean start
+    repeat (5) @(posedge clk);
+    produce(NUM_TILES, -1);
+    wait (tiles_done == tiles_done_before_reset + NUM_TILES);
     repeat (20) @(posedge clk);
 
+    check(tiles_done_before_reset >= RESET_TILE - 4, $sformatf(
+          "only %0d tiles done before the reset", tiles_done_before_reset));
     check(claims == NUM_TILES, $sformatf("%0d claims for %0d tiles", claims, NUM_TILES));
     check(read_queue.size() == 0 && done_queue.size() == 0 && acks.size() == 0,
           "tiles left over at the end");
     check(stalled_cycles > 0, "input never stalled with both halves full");
     check(idle_read_cycles > 0, "readout never waited for a tile");
+    check(first_write_meets >= 2, $sformatf(
+          "first write of a tile met the last read of the other half %0d times, expected 2",
+          first_write_meets
+          ));
+    check(reset_meets == 1, $sformatf("%0d such meets in reset, expected 1", reset_meets));
     check(events == '0, "events raised");
     $display("stalled input cycles %0d, idle readout cycles %0d, %0d cycles in all",
              stalled_cycles, idle_read_cycles, cycle);
+    $display("writes during the last read of the other half %0d, of a first write %0d",
+             write_meets, first_write_meets);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "corner turn test failed");
     $finish;

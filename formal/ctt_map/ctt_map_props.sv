@@ -5,12 +5,10 @@ module ctt_map_props #(
     parameter int NUM_BANKS = 32,
     localparam int BANK_W = $clog2(NUM_BANKS),
     localparam int CHANNEL_W = $clog2(NUM_CHANNELS),
-    localparam int ADDR_W = CHANNEL_W + 1,
     localparam int LANES = 8,
     localparam int LANE_W = $clog2(LANES)
 ) (
     input logic clk,
-    input logic [1:0] half,
     input logic [BANK_W-1:0] spectrum_a,
     input logic [BANK_W-1:0] spectrum_b,
     input logic [CHANNEL_W-1:0] channel_a,
@@ -22,25 +20,24 @@ module ctt_map_props #(
 
   logic [BANK_W-1:0] bank_a;
   logic [BANK_W-1:0] bank_b;
-  logic [ADDR_W-1:0] address_a;
-  logic [ADDR_W-1:0] address_b;
+  logic [CHANNEL_W-1:0] address_a;
+  logic [CHANNEL_W-1:0] address_b;
   logic [BANK_W-1:0] write_bank_a;
   logic [BANK_W-1:0] write_bank_b;
-  logic [ADDR_W-1:0] write_address_a;
-  logic [ADDR_W-1:0] write_address_b;
+  logic [CHANNEL_W-1:0] write_address_a;
+  logic [CHANNEL_W-1:0] write_address_b;
   logic [BANK_W-1:0] read_bank_a;
   logic [BANK_W-1:0] read_bank_b;
-  logic [ADDR_W-1:0] read_address_a;
-  logic [ADDR_W-1:0] read_address_b;
+  logic [CHANNEL_W-1:0] read_address_a;
+  logic [CHANNEL_W-1:0] read_address_b;
   logic [BANK_W-1:0] rotation;
-  logic [ADDR_W-1:0] rotation_address;
+  logic [CHANNEL_W-1:0] rotation_address;
 
   // Two arbitrary samples
   chl_ctt_map #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_BANKS(NUM_BANKS)
   ) u_sample_a (
-      .half(half[0]),
       .spectrum(spectrum_a),
       .channel(channel_a),
       .bank(bank_a),
@@ -51,7 +48,6 @@ module ctt_map_props #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_BANKS(NUM_BANKS)
   ) u_sample_b (
-      .half(half[1]),
       .spectrum(spectrum_b),
       .channel(channel_b),
       .bank(bank_b),
@@ -63,7 +59,6 @@ module ctt_map_props #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_BANKS(NUM_BANKS)
   ) u_write_a (
-      .half(half[0]),
       .spectrum(spectrum_a),
       .channel({group, lane_a}),
       .bank(write_bank_a),
@@ -74,7 +69,6 @@ module ctt_map_props #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_BANKS(NUM_BANKS)
   ) u_write_b (
-      .half(half[0]),
       .spectrum(spectrum_a),
       .channel({group, lane_b}),
       .bank(write_bank_b),
@@ -86,7 +80,6 @@ module ctt_map_props #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_BANKS(NUM_BANKS)
   ) u_read_a (
-      .half(half[0]),
       .spectrum(spectrum_a),
       .channel(channel_a),
       .bank(read_bank_a),
@@ -97,7 +90,6 @@ module ctt_map_props #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_BANKS(NUM_BANKS)
   ) u_read_b (
-      .half(half[0]),
       .spectrum(spectrum_b),
       .channel(channel_a),
       .bank(read_bank_b),
@@ -109,7 +101,6 @@ module ctt_map_props #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_BANKS(NUM_BANKS)
   ) u_rotation (
-      .half(half[0]),
       .spectrum('0),
       .channel(channel_a),
       .bank(rotation),
@@ -122,11 +113,11 @@ module ctt_map_props #(
     channel_b_in_range : assume ((CHANNEL_W + 1)'(channel_b) < (CHANNEL_W + 1)'(NUM_CHANNELS));
     group_in_range : assume ((CHANNEL_W + 1)'({group, lane_a}) < (CHANNEL_W + 1)'(NUM_CHANNELS));
 
-    if (half[0] != half[1] || spectrum_a != spectrum_b || channel_a != channel_b) begin
+    if (spectrum_a != spectrum_b || channel_a != channel_b) begin
       bijection : assert ({bank_a, address_a} != {bank_b, address_b});
     end
 
-    address_in_range : assert ((ADDR_W + 1)'(address_a) < (ADDR_W + 1)'(2 * NUM_CHANNELS));
+    address_in_range : assert ((CHANNEL_W + 1)'(address_a) < (CHANNEL_W + 1)'(NUM_CHANNELS));
 
     if (lane_a != lane_b) begin
       write_banks_distinct : assert (write_bank_a != write_bank_b);

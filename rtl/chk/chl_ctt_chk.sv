@@ -5,7 +5,6 @@ module chl_ctt_chk
 #(
     parameter int NUM_CHANNELS = 1024,
     localparam int CHANNEL_W = $clog2(NUM_CHANNELS),
-    localparam int ADDR_W = CHANNEL_W + 1,
     localparam int BEAT_COUNT_W = CHANNEL_W + 1
 ) (
     input logic clk,
@@ -44,7 +43,9 @@ module chl_ctt_chk
     input logic [CHANNEL_W:0] read_channel,
     input logic [TILE_W-1:0] read_rotation,
     input logic [TILE_SPECTRA-1:0] wr_en,
-    input logic [ADDR_W-1:0] wr_addr[TILE_SPECTRA],
+    input logic wr_half,
+    input logic [1:0] half_write,
+    input logic [1:0] half_read,
     input logic [2:0] out_count,
     input logic out_pop,
     input logic valid_b,
@@ -105,10 +106,12 @@ module chl_ctt_chk
   assert property (norm_valid && norm_ready |-> !half_full[fill_half]);
   read_only_full_half :
   assert property (read_issue |-> half_full[read_half]);
-  for (genvar bank = 0; bank < TILE_SPECTRA; bank++) begin : g_bank
-    write_free_half :
-    assert property (wr_en[bank] |-> !half_full[wr_addr[bank]>=ADDR_W'(NUM_CHANNELS)]);
-  end
+  write_free_half :
+  assert property (wr_en != '0 |-> !half_full[wr_half]);
+
+  // Every bank keeps each half in a single-port RAM, which takes a write or a read per cycle
+  half_single_port :
+  assert property ((half_write & half_read) == '0);
   write_lanes_distinct :
   assert property (in_group |-> lane_clash == '0);
   for (genvar lane = 0; lane < GROUP_CHANNELS; lane++) begin : g_lane
@@ -172,7 +175,9 @@ bind chl_ctt chl_ctt_chk #(
     .read_channel(read_channel),
     .read_rotation(read_rotation),
     .wr_en(wr_en),
-    .wr_addr(wr_addr),
+    .wr_half(wr_half),
+    .half_write(half_write),
+    .half_read(half_read),
     .out_count(out_count),
     .out_pop(out_pop),
     .valid_b(valid_b),
