@@ -41,7 +41,6 @@ module chl_csr_tables
   localparam logic [GROUP_W:0] GROUP_LIMIT = (GROUP_W + 1)'(NUM_GROUPS);
   localparam logic [SUBBAND_W:0] K2_LIMIT = (SUBBAND_W + 1)'(NUM_SUBBANDS);
   localparam logic [COARSE_W:0] DMC_LIMIT = (COARSE_W + 1)'(NUM_COARSE);
-  localparam logic [WIDTH_CODE_W:0] THRESH_LIMIT = (WIDTH_CODE_W + 1)'(NUM_WIDTHS);
 
   // Flop tables
   logic [GROUP_CHANNELS-1:0] chmask[NUM_BANKS][NUM_GROUPS];
@@ -75,7 +74,7 @@ module chl_csr_tables
     end
   end
 
-  // RAM tables, one macro per bank
+  // RAM tables, one single-port RAM per table and bank
   logic host_k1_free;
   logic host_dmf_free;
   logic host_k1_issue;
@@ -84,9 +83,15 @@ module chl_csr_tables
   logic host_want;
   logic [FACTOR_W-1:0] k1_rd_data[NUM_BANKS];
   logic [FACTOR_W-1:0] dmf_rd_data[NUM_BANKS];
+  logic [NUM_BANKS-1:0] k1_stage;
+  logic [NUM_BANKS-1:0] dmf_stage;
+  logic [NUM_BANKS-1:0] k1_host_read;
+  logic [NUM_BANKS-1:0] dmf_host_read;
+  logic [NUM_BANKS-1:0] k1_host_write;
+  logic [NUM_BANKS-1:0] dmf_host_write;
 
   // A stage read of the host bank wins the RAM port, and the host read retries next cycle.
-  // This only happens in the cycle in which a swap completes.
+  // Stages read the host bank only while a swap is pending, when table accesses are refused.
   assign host_k1_free = !(k1_rd.en && k1_rd.bank == host_bank);
   assign host_dmf_free = !(dmf_rd.en && dmf_rd.bank == host_bank);
   assign host_want = host_rd_start || host_pending;
@@ -96,40 +101,36 @@ module chl_csr_tables
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     localparam logic THIS_BANK = bank == 1;
 
-    logic k1_stage;
-    logic dmf_stage;
-    logic k1_host;
-    logic dmf_host;
+    assign k1_stage[bank] = k1_rd.en && k1_rd.bank == THIS_BANK;
+    assign dmf_stage[bank] = dmf_rd.en && dmf_rd.bank == THIS_BANK;
+    assign k1_host_read[bank] = host_k1_issue && host_bank == THIS_BANK;
+    assign dmf_host_read[bank] = host_dmf_issue && host_bank == THIS_BANK;
+    assign k1_host_write[bank] = host_wr_en && host_table == TBL_K1 && host_bank == THIS_BANK;
+    assign dmf_host_write[bank] = host_wr_en && host_table == TBL_DMF && host_bank == THIS_BANK;
 
-    assign k1_stage  = k1_rd.en && k1_rd.bank == THIS_BANK;
-    assign dmf_stage = dmf_rd.en && dmf_rd.bank == THIS_BANK;
-    assign k1_host   = host_k1_issue && host_bank == THIS_BANK;
-    assign dmf_host  = host_dmf_issue && host_bank == THIS_BANK;
-
-    chl_ram_1w1r #(
+    // A host write gives way to a stage read too, which the checker rules out
+    chl_ram_1p #(
         .DEPTH(NUM_CHANNELS),
         .WIDTH(FACTOR_W)
     ) u_k1 (
         .clk(clk),
-        .wr_en(host_wr_en && host_table == TBL_K1 && host_bank == THIS_BANK),
-        .wr_addr(host_addr[K1_ADDR_W-1:0]),
-        .wr_data(host_wr_data),
-        .rd_en(k1_stage || k1_host),
-        .rd_addr(k1_stage ? k1_rd.addr[K1_ADDR_W-1:0] : host_addr[K1_ADDR_W-1:0]),
-        .rd_data(k1_rd_data[bank])
+        .en(k1_stage[bank] || k1_host_read[bank] || k1_host_write[bank]),
+        .we(k1_host_write[bank] && !k1_stage[bank]),
+        .addr(k1_stage[bank] ? k1_rd.addr[K1_ADDR_W-1:0] : host_addr[K1_ADDR_W-1:0]),
+        .wdata(host_wr_data),
+        .rdata(k1_rd_data[bank])
     );
 
-    chl_ram_1w1r #(
+    chl_ram_1p #(
         .DEPTH(NUM_DMS),
         .WIDTH(FACTOR_W)
     ) u_dmf (
         .clk(clk),
-        .wr_en(host_wr_en && host_table == TBL_DMF && host_bank == THIS_BANK),
-        .wr_addr(host_addr[DMF_ADDR_W-1:0]),
-        .wr_data(host_wr_data),
-        .rd_en(dmf_stage || dmf_host),
-        .rd_addr(dmf_stage ? dmf_rd.addr[DMF_ADDR_W-1:0] : host_addr[DMF_ADDR_W-1:0]),
-        .rd_data(dmf_rd_data[bank])
+        .en(dmf_stage[bank] || dmf_host_read[bank] || dmf_host_write[bank]),
+        .we(dmf_host_write[bank] && !dmf_stage[bank]),
+        .addr(dmf_stage[bank] ? dmf_rd.addr[DMF_ADDR_W-1:0] : host_addr[DMF_ADDR_W-1:0]),
+        .wdata(host_wr_data),
+        .rdata(dmf_rd_data[bank])
     );
   end
 
@@ -190,6 +191,19 @@ module chl_csr_tables
     end
   end
 
+  // Select thresholds by width code, zero past the last width
+  logic [THRESH_W-1:0] thresh_stage_entry;
+  logic [THRESH_W-1:0] thresh_host_entry;
+
+  always_comb begin
+    thresh_stage_entry = '0;
+    thresh_host_entry  = '0;
+    for (int width = 0; width < NUM_WIDTHS; width++) begin
+      if (thresh_addr_q == WIDTH_CODE_W'(width)) thresh_stage_entry = thresh[thresh_bank_q][width];
+      if (host_thresh_addr == WIDTH_CODE_W'(width)) thresh_host_entry = thresh[host_bank][width];
+    end
+  end
+
   // Return stage data
   always_ff @(posedge clk) begin
     if (chmask_en_q) begin
@@ -203,9 +217,7 @@ module chl_csr_tables
     if (k2_en_q)
       k2_rd.data <= ({1'b0, k2_addr_q} < K2_LIMIT) ? k2[k2_bank_q][k2_addr_q[K2_ADDR_W-1:0]] : '0;
     if (dmf_en_q) dmf_rd.data <= dmf_rd_data[dmf_bank_q];
-    if (thresh_en_q) begin
-      thresh_rd.data <= ({1'b0, thresh_addr_q} < THRESH_LIMIT) ? thresh[thresh_bank_q][thresh_addr_q] : '0;
-    end
+    if (thresh_en_q) thresh_rd.data <= thresh_stage_entry;
   end
 
   // Read for the host
@@ -219,8 +231,7 @@ module chl_csr_tables
       TBL_CHMASK: host_flop_data = FACTOR_W'(chmask[host_bank][host_group][host_lane]);
       TBL_K2: host_flop_data = k2[host_bank][host_k2_addr];
       TBL_DMC: host_flop_data = dmc[host_bank][host_dmc_addr];
-      TBL_THRESH:
-      if (int'(host_thresh_addr) < NUM_WIDTHS) host_flop_data = thresh[host_bank][host_thresh_addr];
+      TBL_THRESH: host_flop_data = thresh_host_entry;
       TBL_K1, TBL_DMF: ;
       default: ;
     endcase

@@ -1,6 +1,6 @@
 rtl/chl_pkg.sv
 rtl/chl_tbl_rd_if.sv
-rtl/chl_ram_1w1r.sv
+rtl/chl_ram_1p.sv
 rtl/chl_csr_counters.sv
 rtl/chl_csr_tables.sv
 rtl/chl_csr.sv

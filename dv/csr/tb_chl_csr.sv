@@ -229,6 +229,7 @@ module tb_chl_csr;
   bit access_cand_irq = 1'b0;
   int access_stage_cycles = 0;
   logic access_stage_bank = 1'b0;
+  int access_stage_table = 1;
 
   // APB requester
   int last_waits;
@@ -250,10 +251,15 @@ module tb_chl_csr;
     faults   <= access_faults;
     cand_irq <= access_cand_irq;
     stage_left = access_stage_cycles;
-    if (stage_left > 0) begin
+    if (stage_left > 0 && access_stage_table == 1) begin
       k1_rd.en   <= 1'b1;
       k1_rd.bank <= access_stage_bank;
       k1_rd.addr <= '0;
+    end
+    if (stage_left > 0 && access_stage_table == 4) begin
+      dmf_rd.en   <= 1'b1;
+      dmf_rd.bank <= access_stage_bank;
+      dmf_rd.addr <= '0;
     end
     last_waits = 0;
     forever begin
@@ -263,7 +269,10 @@ module tb_chl_csr;
       cand_irq <= 1'b0;
       if (stage_left > 0) begin
         stage_left--;
-        if (stage_left == 0) k1_rd.en <= 1'b0;
+        if (stage_left == 0) begin
+          k1_rd.en  <= 1'b0;
+          dmf_rd.en <= 1'b0;
+        end
       end
       if (pready) break;
       last_waits++;
@@ -277,6 +286,7 @@ module tb_chl_csr;
     access_faults = '0;
     access_cand_irq = 1'b0;
     access_stage_cycles = 0;
+    access_stage_table = 1;
     check(last_waits <= MAX_WAITS, $sformatf("%0d wait states at 0x%03h", last_waits, addr));
   endtask
 
@@ -773,6 +783,14 @@ module tb_chl_csr;
     expect_reg(A_TBL_DATA, 32'(table_model[1][1][5]), "K1 read-back behind a stage read");
     check(last_waits == MAX_WAITS, $sformatf(
           "K1 read-back behind a stage read took %0d wait states", last_waits));
+    write_reg(A_TBL_SEL, 4);
+    write_reg(A_TBL_ADDR, 9);
+    access_stage_cycles = 2;
+    access_stage_bank   = 1'b1;
+    access_stage_table  = 4;
+    expect_reg(A_TBL_DATA, 32'(table_model[1][4][9]), "DMF read-back behind a stage read");
+    check(last_waits == MAX_WAITS, $sformatf(
+          "DMF read-back behind a stage read took %0d wait states", last_waits));
 
     // Out of range and undefined tables
     write_reg(A_TBL_SEL, 2);
@@ -897,6 +915,107 @@ module tb_chl_csr;
     end
     check(wrong == 0, $sformatf(
           "%s: cfg.enable not %0b in %0d of %0d cycles", what, expected, wrong, cycles));
+  endtask
+
+  // Stage reads of K1 and DMF in every cycle, checked two cycles later against the model
+  bit stream_on = 1'b0;
+  bit stream_watch = 1'b0;
+  logic stream_bank = 1'b0;
+  int stream_reads = 0;
+  int stream_checked = 0;
+  int stream_errors = 0;
+  bit k1_probe_valid[2];
+  bit dmf_probe_valid[2];
+  int k1_probe_addr[2];
+  int dmf_probe_addr[2];
+  logic k1_probe_bank[2];
+  logic dmf_probe_bank[2];
+
+  always @(posedge clk) begin
+    if (k1_probe_valid[1]) begin
+      stream_checked++;
+      if (k1_rd.data !== table_model[k1_probe_bank[1]][1][k1_probe_addr[1]]) stream_errors++;
+    end
+    if (dmf_probe_valid[1]) begin
+      stream_checked++;
+      if (dmf_rd.data !== table_model[dmf_probe_bank[1]][4][dmf_probe_addr[1]]) stream_errors++;
+    end
+    k1_probe_valid[1]  = k1_probe_valid[0];
+    k1_probe_bank[1]   = k1_probe_bank[0];
+    k1_probe_addr[1]   = k1_probe_addr[0];
+    dmf_probe_valid[1] = dmf_probe_valid[0];
+    dmf_probe_bank[1]  = dmf_probe_bank[0];
+    dmf_probe_addr[1]  = dmf_probe_addr[0];
+    k1_probe_valid[0]  = stream_watch && k1_rd.en;
+    k1_probe_bank[0]   = k1_rd.bank;
+    k1_probe_addr[0]   = int'(k1_rd.addr);
+    dmf_probe_valid[0] = stream_watch && dmf_rd.en;
+    dmf_probe_bank[0]  = dmf_rd.bank;
+    dmf_probe_addr[0]  = int'(dmf_rd.addr);
+    stream_reads += int'(k1_probe_valid[0]) + int'(dmf_probe_valid[0]);
+    if (stream_on) begin
+      k1_rd.en <= 1'b1;
+      k1_rd.bank <= stream_bank;
+      k1_rd.addr <= CHAN_W'($urandom_range(NUM_CHANNELS - 1));
+      dmf_rd.en <= 1'b1;
+      dmf_rd.bank <= stream_bank;
+      dmf_rd.addr <= DM_W'($urandom_range(NUM_DMS - 1));
+    end
+  end
+
+  task automatic test_stage_full_rate();
+    logic [31:0] data;
+    int active;
+    int host;
+    int quiet_waits;
+    $display("test: stage reads at full rate beside table loads and read-back");
+    read_reg(A_STATUS, data);
+    host = data[2] ? 0 : 1;
+    load_table(host, 1);
+    load_table(host, 4);
+    swap_busy_cycles = 0;
+    write_reg(A_CTRL, 32'h2);
+    repeat (5) @(posedge clk);
+    read_reg(A_STATUS, data);
+    active = data[2] ? 1 : 0;
+    check(active == host, "swap to the loaded bank");
+    host = 1 - active;
+    write_reg(A_IRQ_STATUS, 32'h4);
+
+    // Read-back wait states without stage traffic
+    write_reg(A_TBL_SEL, 1);
+    write_reg(A_TBL_ADDR, 0);
+    read_reg(A_TBL_DATA, data);
+    quiet_waits = last_waits;
+
+    stream_bank = 1'(active);
+    stream_on = 1'b1;
+    stream_watch = 1'b1;
+    load_table(host, 1);
+    load_table(host, 4);
+    for (int sel = 1; sel <= 4; sel += 3) begin
+      write_reg(A_TBL_SEL, sel);
+      write_reg(A_TBL_ADDR, 0);
+      for (int e = 0; e < table_entries(sel); e++) begin
+        expect_reg(A_TBL_DATA, 32'(table_model[host][sel][e]), $sformatf(
+                   "read-back of table %0d entry %0d beside stage reads", sel, e));
+        check(last_waits == quiet_waits, $sformatf(
+              "read-back beside stage reads of the other bank took %0d wait states, %0d without",
+              last_waits,
+              quiet_waits
+              ));
+      end
+    end
+    @(posedge clk);
+    stream_on = 1'b0;
+    k1_rd.en  <= 1'b0;
+    dmf_rd.en <= 1'b0;
+    repeat (4) @(posedge clk);
+    stream_watch = 1'b0;
+    check(stream_errors == 0 && stream_checked == stream_reads && stream_reads > 4 * NUM_CHANNELS,
+          $sformatf(
+          "%0d stage reads, %0d checked, %0d wrong", stream_reads, stream_checked, stream_errors));
+    $display("stage reads at full rate: %0d checked, %0d wrong", stream_checked, stream_errors);
   endtask
 
   task automatic test_enable_hold();
@@ -1030,6 +1149,7 @@ module tb_chl_csr;
     test_tables();
     test_swap_flush();
     test_enable_hold();
+    test_stage_full_rate();
     test_reset_access();
 
     $display("%0d passed, %0d failed", passed, failed);

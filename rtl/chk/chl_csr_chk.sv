@@ -26,7 +26,15 @@ module chl_csr_chk
     input logic ctrl_enable,
     input logic cfg_enable,
     input logic enable_clearing,
-    input logic pipeline_idle
+    input logic pipeline_idle,
+
+    // Single-port table RAMs, one bit per bank
+    input logic [1:0] k1_stage,
+    input logic [1:0] k1_host_read,
+    input logic [1:0] k1_host_write,
+    input logic [1:0] dmf_stage,
+    input logic [1:0] dmf_host_read,
+    input logic [1:0] dmf_host_write
 );
 
   localparam int MAX_WAITS = 4;
@@ -93,6 +101,17 @@ module chl_csr_chk
   irq_level :
   assert property (irq == |(irq_status & irq_enable));
 
+  // One request per table RAM and cycle. Stages read the host bank only while a swap is
+  // pending, when table accesses are refused.
+  k1_stage_alone :
+  assert property ((k1_stage & (k1_host_read | k1_host_write)) == '0);
+  k1_host_alone :
+  assert property ((k1_host_read & k1_host_write) == '0);
+  dmf_stage_alone :
+  assert property ((dmf_stage & (dmf_host_read | dmf_host_write)) == '0);
+  dmf_host_alone :
+  assert property ((dmf_host_read & dmf_host_write) == '0);
+
   // No transfer accepted in reset
   pready_reset :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !pready);
@@ -123,5 +142,11 @@ bind chl_csr chl_csr_chk u_chk (
     .ctrl_enable(rw_q[RW_CTRL][CTRL_ENABLE]),
     .cfg_enable(cfg.enable),
     .enable_clearing(enable_clearing),
-    .pipeline_idle(pipeline_idle)
+    .pipeline_idle(pipeline_idle),
+    .k1_stage(u_tables.k1_stage),
+    .k1_host_read(u_tables.k1_host_read),
+    .k1_host_write(u_tables.k1_host_write),
+    .dmf_stage(u_tables.dmf_stage),
+    .dmf_host_read(u_tables.dmf_host_read),
+    .dmf_host_write(u_tables.dmf_host_write)
 );
