@@ -64,10 +64,67 @@ concurrent assertions.
      - ``chl_csr``
      - A table read in a given bank, data two cycles later
 
-Every array of more than 4,096 bits sits behind the RAM wrappers
-``chl_ram_1w1r`` and ``chl_ram_1p``. In synthesis (with ``CHL_SRAM_MACROS``
-defined) the wrappers tile the PDK's two-port and single-port SRAM macros in
-depth and width. Smaller arrays are flops.
+RAMs
+----
+
+Every array of more than 4,096 bits sits behind one of two RAM wrappers.
+``chl_ram_1p`` takes a read or a write per cycle and ``chl_ram_1w1r`` takes a
+write and a read. In synthesis (with ``CHL_SRAM_MACROS`` defined) the wrappers
+tile the PDK's single-port and two-port SRAM macros in depth and width, and
+smaller arrays are flops. For each array the macro shape that covers it in the
+least area is chosen at elaboration from the catalogue in ``chl_sram_pkg``.
+Single-port macros are always written with whole words.
+
+A two-port macro takes about twice the area per bit of a single-port one, so
+an array uses ``chl_ram_1w1r`` only where a read and a write can fall in one
+cycle by design. Where a unit puts two request streams on a single-port RAM,
+its checker asserts that they never want the RAM in the same cycle.
+
+In the flop arrays an address past the last entry, which exists when the depth
+is not a power of two, writes nothing and reads as zero.
+
+The arrays of the ingest, normalizer, corner turn, candidate queue, write
+tracker and table units at full size are listed below, with the macros the
+selection gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Words x bits
+     - Wrapper
+     - Macros
+     - Why two ports
+   * - Ingest window
+     - 2,048 x 64
+     - ``chl_ram_1w1r``
+     - 4 of 1024x32
+     - Payload is written while the head drains
+   * - Normalizer state, per lane
+     - 512 x 131
+     - ``chl_ram_1w1r``
+     - 5 of 512x32
+     - Read at issue and written back 13 stages later, every cycle
+   * - Corner turn, per bank and tile half
+     - 1,024 x 8
+     - ``chl_ram_1p``
+     - 1 of 1024x8
+     -
+   * - Candidate queue
+     - 32 x 169
+     - ``chl_ram_1w1r``
+     - 8 of 64x22
+     - A FIFO, pushed and popped in one cycle
+   * - Write staging buffer
+     - 64 x 256
+     - ``chl_ram_1w1r``
+     - 8 of 64x32
+     - Bursts are staged while earlier ones go out on W
+   * - K1 and DMF, per bank
+     - 1,024 x 16
+     - ``chl_ram_1p``
+     - 1 of 1024x16
+     -
 
 Ingest
 ------
@@ -114,13 +171,27 @@ Corner turn
 
 Each group beat is written into 8 of 32 byte-wide banks through
 ``chl_ctt_map``, which places sample (spectrum s, channel c) in bank
-``(c + s) mod 32`` at address ``c + half * NUM_CHANNELS``. The tile mask (one
+``(c + s) mod 32`` at address ``c``. Every bank keeps each of the two tile
+halves in a single-port RAM of ``NUM_CHANNELS`` bytes. The tile mask (one
 flop per channel) and the spectrum mask (32 flops) of each half sit beside the
 banks. A full half is read one channel per cycle from all 32 banks. The
 registered word is rotated by ``c mod 32``, masked and placed in a four-beat
 buffer that feeds the memory engine under back-pressure, while the other half
 fills. Up to four written tiles wait for their acknowledgements in a table
 matched by tag, and tiles are reported done in order.
+
+A half is written only while it is not full and read only while it is, so its
+RAM never sees a write and a read in one cycle. The last group write of a
+tile reaches the RAM one cycle after its beat, and the end beat that marks the
+half full comes at the earliest in that cycle, so the first read of the half
+follows the last write by at least two cycles. The half is released with the
+last beat taken from the output buffer, three or more cycles after its last
+read, and only then accepts the next tile. The first write of a new tile can
+therefore fall in the cycle of the last read of a tile, but always on the
+other half. A restart or flush completes the block with fill tiles before the
+new block starts, so it passes through the same hand-off. A reset empties both
+halves and starts the fill in half 0. The reads still in the pipeline are
+dropped, and the old contents are never read.
 
 Sequencer
 ---------
@@ -217,8 +288,16 @@ read-write registers in one table of address, mask and reset value. The 28
 saturating counters are in ``chl_csr_counters``. After a disable the
 register file holds the pipeline enable low until ingest, the memory engine
 and the sequencer are idle, so a quick re-enable waits for the drain. The
-tables are in ``chl_csr_tables``: K1 and DMF use one RAM per bank, so that a host read-back
-never waits for a stage, and the small tables are flops.
+tables are in ``chl_csr_tables``. K1 and DMF use one single-port RAM per bank,
+and the small tables are flops.
+
+The host writes and reads back only the inactive bank, and every stage reads
+the bank its block was started with. A stage reads the inactive bank only
+while a swap is pending, when table accesses are refused. Should a stage read
+and a host read-back still want one RAM in the same cycle, the stage read is
+served and the read-back waits for the next free cycle, so stage reads keep
+their full rate. The checker asserts that a host access never meets a stage
+read on one RAM.
 
 Memory engine
 -------------
@@ -262,7 +341,7 @@ computes each block with the bank it was started with. A floating-point model
 the S/N and detection expectations.
 
 Formal proofs in ``formal/`` cover the corner-turn map at full size (a
-bijection with no bank conflict on either side) and the read tracker of the
+bijection within a tile half with no bank conflict on either side) and the read tracker of the
 memory engine at four slots, bounded to depth 18 (no beat lost or delivered
 twice, none beyond its burst). The same properties run as concurrent
 assertions in the bound checkers.
