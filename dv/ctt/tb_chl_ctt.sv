@@ -162,6 +162,8 @@ module tb_chl_ctt #(
       beat.restart = record.restart && spectrum == 0;
       beat.bank = record.bank;
       kind = fill_only ? 0 : $urandom_range(15);
+      // Open an aligned tile with groups, so that its first beat writes the banks
+      if (aligned && spectrum == 0 && kind == 0) kind = 1;
 
       // Fill marker, at the last spectrum sometimes sent as flagged groups instead
       if (kind == 0 && !(spectrum == TILE_SPECTRA - 1 && (fill_only || $urandom_range(
