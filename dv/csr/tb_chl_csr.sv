@@ -968,6 +968,7 @@ module tb_chl_csr;
     int active;
     int host;
     int quiet_waits;
+    logic [15:0] entry;
     $display("test: stage reads at full rate beside table loads and read-back");
     read_reg(A_STATUS, data);
     host = data[2] ? 0 : 1;
@@ -1016,6 +1017,12 @@ module tb_chl_csr;
           $sformatf(
           "%0d stage reads, %0d checked, %0d wrong", stream_reads, stream_checked, stream_errors));
     $display("stage reads at full rate: %0d checked, %0d wrong", stream_checked, stream_errors);
+
+    // A width code past the last threshold reads as zero on both sides
+    stage_read(5, active, NUM_WIDTHS, entry);
+    check(entry === '0, $sformatf("stage threshold read past the last width gave %h", entry));
+    stage_read(5, host, NUM_WIDTHS, entry);
+    check(entry === '0, $sformatf("stage threshold read past the last width gave %h", entry));
   endtask
 
   task automatic test_enable_hold();
