@@ -8,6 +8,10 @@ SYN_THREADS ?= $(shell nproc)
 SYN_FULL_PARAMS := NUM_CHANNELS=1024 NUM_COARSE=64
 SYN_REDUCED_PARAMS := NUM_CHANNELS=256 NUM_COARSE=8
 UNIT ?= out
+# A unit can be synthesized at other parameters into a run folder of its own, for example
+# SYN_UNIT_PARAMS=NUM_COARSE=8 SYN_UNIT_RUN=unit_bxs_reduced
+SYN_UNIT_PARAMS ?=
+SYN_UNIT_RUN ?= unit_$(UNIT)
 EQCHECK_BUDGET_S ?= 1800
 
 # Keep the design sources of a list, drop the testbench and checkers, and add the macro tiling.
@@ -43,7 +47,7 @@ synth-reduced:
 	$(call syn_run,chl_top,$(RTL_LIST),reduced,$(SYN_REDUCED_PARAMS))
 
 synth-unit:
-	$(call syn_run,chl_$(UNIT),dv/$(UNIT)/files.f,unit_$(UNIT),)
+	$(call syn_run,chl_$(UNIT),dv/$(UNIT)/files.f,$(SYN_UNIT_RUN),$(SYN_UNIT_PARAMS))
 
 # ---------------------------------------------------------------- layout
 # The stock flow scripts run with the router executable, and the synthesized netlist stands in
