@@ -56,9 +56,11 @@ module chl_bxs_prep
 );
 
   localparam int TAIL_OFFSET_W = $clog2(MAX_WIDTH);
-  localparam int TAIL_AW = DM_AW + TAIL_OFFSET_W;
   localparam int X_W = S2_SUM_W;
   localparam int TAIL_W = X_W + 1;
+  localparam int TAIL_LANES = 8;
+  localparam int LANE_W = $clog2(TAIL_LANES);
+  localparam int TAIL_WORD_AW = DM_AW + TAIL_OFFSET_W - LANE_W;
   localparam int RT_W = 16;
   localparam int RT_SHIFT = 12;
   localparam int TABLE_LATENCY = 2;
@@ -85,8 +87,12 @@ module chl_bxs_prep
 
   prep_e prep_state;
   logic [NUM_DMS-1:0] dm_seen;
+  logic seen_set;
+  logic [DM_AW-1:0] seen_dm;
+  logic seen_clear;
   logic have_previous;
   logic [INDEX_W-1:0] previous_index;
+  logic [INDEX_W-1:0] expected_index;
   logic [DM_AW-1:0] next_dm;
   logic [TAIL_OFFSET_W:0] fetch_count;
   logic fetch_seen;
@@ -96,10 +102,18 @@ module chl_bxs_prep
   logic fetch_valid_2;
   logic [TAIL_OFFSET_W-1:0] fetch_index_1;
   logic [TAIL_OFFSET_W-1:0] fetch_index_2;
+  logic fetch_go;
+  logic tail_take;
+  logic [LANE_W-1:0] tail_lane;
+  logic [TAIL_LANES-1:0][TAIL_W-1:0] tail_collect;
+  logic tail_wr_en;
+  logic [TAIL_WORD_AW-1:0] tail_wr_addr;
   logic tail_rd_en;
-  logic [TAIL_AW-1:0] tail_rd_addr;
-  logic [TAIL_W-1:0] tail_rd_data;
-  logic [TAIL_W-1:0] tail_q;
+  logic [TAIL_WORD_AW-1:0] tail_rd_addr;
+  logic [TAIL_LANES-1:0][TAIL_W-1:0] tail_rd_word;
+  logic [TAIL_LANES-1:0][TAIL_W-1:0] tail_word_q;
+  logic [TAIL_W-1:0] tail_sample;
+  logic state_rd_en;
   logic [STATE_W-1:0] state_rd_data;
   logic [BOX_W-1:0] shadow_next;
   logic signed [MU_W-1:0] shadow_mu;
@@ -123,45 +137,84 @@ module chl_bxs_prep
 
   assign ready = prep_state == PREP_READY;
 
-  // Mark DM trials whose tail and statistics belong to the current stream
+  // Mark DM trials whose tail and statistics belong to the current stream. Register the set and
+  // the clear first, to keep the block index compare and the sample port off the wide vector. No
+  // prefetch starts in the cycle after either.
   always_ff @(posedge clk) begin
-    if (!rst_n) dm_seen <= '0;
-    else if (table_start && restart) dm_seen <= '0;
-    else if (accept && sample.dm_last) dm_seen[sample.dm[DM_AW-1:0]] <= 1'b1;
+    if (!rst_n) begin
+      seen_set   <= 1'b0;
+      seen_clear <= 1'b0;
+    end else begin
+      seen_set   <= accept && sample.dm_last;
+      seen_clear <= table_start && restart;
+    end
   end
 
-  // Write the newest 63 samples as the tail for the next block
-  chl_ram_1w1r #(
-      .DEPTH(NUM_DMS * MAX_WIDTH),
-      .WIDTH(TAIL_W)
+  always_ff @(posedge clk) begin
+    if (accept && sample.dm_last) seen_dm <= sample.dm[DM_AW-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) dm_seen <= '0;
+    else if (seen_clear) dm_seen <= '0;
+    else if (seen_set) dm_seen[seen_dm] <= 1'b1;
+  end
+
+  // Collect the newest 64 samples eight to a word
+  assign tail_take = accept && sample.time_offset >= BLOCK_W'(BLOCK_SPECTRA - MAX_WIDTH);
+  assign tail_lane = sample.time_offset[LANE_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (tail_take) tail_collect[tail_lane] <= {sample.flag, sample.value};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tail_wr_en <= 1'b0;
+    else tail_wr_en <= tail_take && tail_lane == '1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (tail_take && tail_lane == '1) begin
+      tail_wr_addr <= {sample.dm[DM_AW-1:0], sample.time_offset[TAIL_OFFSET_W-1:LANE_W]};
+    end
+  end
+
+  // Share one port between tail words and the prefetch, writes first. A word is written in the
+  // cycle after its last sample, before the next sample can overwrite its first lane.
+  chl_ram_1p #(
+      .DEPTH(NUM_DMS * MAX_WIDTH / TAIL_LANES),
+      .WIDTH(TAIL_LANES * TAIL_W)
   ) u_tail (
       .clk(clk),
-      .wr_en(accept && sample.time_offset >= BLOCK_W'(BLOCK_SPECTRA - MAX_WIDTH + 1)),
-      .wr_addr({sample.dm[DM_AW-1:0], sample.time_offset[TAIL_OFFSET_W-1:0]}),
-      .wr_data({sample.flag, sample.value}),
-      .rd_en(tail_rd_en),
-      .rd_addr(tail_rd_addr),
-      .rd_data(tail_rd_data)
+      .en(tail_wr_en || tail_rd_en),
+      .we(tail_wr_en),
+      .addr(tail_wr_en ? tail_wr_addr : tail_rd_addr),
+      .wdata(tail_collect),
+      .rdata(tail_rd_word)
   );
 
-  chl_ram_1w1r #(
+  // Share one port between the statistics write-back and the prefetch, writes first
+  chl_ram_1p #(
       .DEPTH(NUM_DMS),
       .WIDTH(STATE_W)
   ) u_state (
       .clk(clk),
-      .wr_en(state_wr_en),
-      .wr_addr(state_wr_addr),
-      .wr_data(state_wr_data),
-      .rd_en(tail_rd_en && fetch_count == '0),
-      .rd_addr(next_dm),
-      .rd_data(state_rd_data)
+      .en(state_wr_en || state_rd_en),
+      .we(state_wr_en),
+      .addr(state_wr_en ? state_wr_addr : next_dm),
+      .wdata(state_wr_data),
+      .rdata(state_rd_data)
   );
 
-  // Prefetch the next DM trial
-  assign tail_rd_en = prep_state == PREP_FETCH;
-  assign tail_rd_addr = {next_dm, fetch_count[TAIL_OFFSET_W-1:0]};
+  // Prefetch the next DM trial. A pending write holds the fetch for a cycle where it needs the
+  // same RAM.
+  assign fetch_go = prep_state == PREP_FETCH &&
+      !(tail_wr_en && fetch_count[LANE_W-1:0] == '0) && !(state_wr_en && fetch_count == '0);
+  assign tail_rd_en = fetch_go && fetch_count[LANE_W-1:0] == '0;
+  assign tail_rd_addr = {next_dm, fetch_count[TAIL_OFFSET_W-1:LANE_W]};
+  assign state_rd_en = fetch_go && fetch_count == '0;
   assign table_start = prep_state == PREP_TABLE && table_issue == '0 && sample_valid && expect_block_first;
-  assign restart = !have_previous || sample.block_index != previous_index + INDEX_W'(BLOCK_SPECTRA);
+  assign restart = !have_previous || sample.block_index != expected_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -174,8 +227,10 @@ module chl_bxs_prep
     end else begin
       unique case (prep_state)
         PREP_FETCH: begin
-          fetch_count <= fetch_count + 1'b1;
-          if (fetch_count == (TAIL_OFFSET_W + 1)'(MAX_WIDTH - 1)) prep_state <= PREP_DRAIN;
+          if (fetch_go) begin
+            fetch_count <= fetch_count + 1'b1;
+            if (fetch_count == (TAIL_OFFSET_W + 1)'(MAX_WIDTH - 1)) prep_state <= PREP_DRAIN;
+          end
         end
         PREP_DRAIN: begin
           if (!fetch_valid_1 && !fetch_valid_2) begin
@@ -216,6 +271,11 @@ module chl_bxs_prep
     end
   end
 
+  // Form the next block index ahead of its block start
+  always_ff @(posedge clk) begin
+    expected_index <= previous_index + INDEX_W'(BLOCK_SPECTRA);
+  end
+
   // Flag every tail of a flushed block but keep its statistics. The tail of trial 0 is fetched
   // before the block is known, so it is flagged at the block start instead.
   always_ff @(posedge clk) begin
@@ -228,30 +288,34 @@ module chl_bxs_prep
       fetch_valid_1 <= 1'b0;
       fetch_valid_2 <= 1'b0;
     end else begin
-      fetch_valid_1 <= tail_rd_en;
+      fetch_valid_1 <= fetch_go;
       fetch_valid_2 <= fetch_valid_1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (tail_rd_en && fetch_count == '0) begin
+    if (state_rd_en) begin
       fetch_seen  <= dm_seen[next_dm];
       fetch_flush <= flush_block && next_dm != '0;
     end
     fetch_index_1 <= fetch_count[TAIL_OFFSET_W-1:0];
     fetch_index_2 <= fetch_index_1;
-    tail_q <= tail_rd_data;
+    if (fetch_valid_1 && fetch_index_1[LANE_W-1:0] == '0) tail_word_q <= tail_rd_word;
   end
 
+  // Take the fetched samples from the word one per cycle
+  assign tail_sample = tail_word_q[fetch_index_2[LANE_W-1:0]];
+
   // Rebuild the prefix sums of the tail in the shadow history
-  assign shadow_next = fetch_index_2 == '0 ? '0 : shadow_sum[0] + BOX_W'(signed'(tail_q[X_W-1:0]));
+  assign shadow_next = fetch_index_2 == '0 ? '0 : shadow_sum[0] + BOX_W'(signed'(tail_sample[X_W-1:0]));
 
   always_ff @(posedge clk) begin
     if (!rst_n) shadow_flag <= '1;
     else if (table_start && (restart || sample.flush)) shadow_flag <= '1;
     else if (fetch_valid_2) begin
       shadow_flag <= {
-        shadow_flag[MAX_WIDTH-3:0], fetch_index_2 == '0 || tail_q[X_W] || !fetch_seen || fetch_flush
+        shadow_flag[MAX_WIDTH-3:0],
+        fetch_index_2 == '0 || tail_sample[X_W] || !fetch_seen || fetch_flush
       };
     end
   end

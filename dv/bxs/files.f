@@ -2,7 +2,7 @@ rtl/chl_pkg.sv
 rtl/chl_dd_if.sv
 rtl/chl_hit_if.sv
 rtl/chl_tbl_rd_if.sv
-rtl/chl_ram_1w1r.sv
+rtl/chl_ram_1p.sv
 rtl/chl_bxs_mul.sv
 rtl/chl_bxs_div.sv
 rtl/chl_bxs_sqrt.sv

@@ -35,7 +35,12 @@ module chl_bxs_chk
     input logic [$clog2(OUT_DEPTH):0] out_count,
     input logic fin_push,
     input logic [$clog2(FIN_DEPTH+1)-1:0] fin_level,
-    input logic block_start
+    input logic block_start,
+    input logic tail_rd,
+    input logic tail_wr,
+    input logic state_rd,
+    input logic state_wr,
+    input logic seen_update
 );
 
   localparam int NUM_DMS = FINE_PER_COARSE * NUM_COARSE;
@@ -109,6 +114,16 @@ module chl_bxs_chk
   block_start_pulse :
   assert property (block_start |-> dd_valid && dd_ready && expect_block_first);
 
+  // One-port RAMs of the prefetch
+  tail_port_shared :
+  assert property (!(tail_rd && tail_wr));
+
+  state_port_shared :
+  assert property (!(state_rd && state_wr));
+
+  seen_settled :
+  assert property (state_rd |-> !seen_update);
+
 endmodule
 
 bind chl_bxs chl_bxs_chk #(
@@ -140,5 +155,10 @@ bind chl_bxs chl_bxs_chk #(
     .out_count(out_count),
     .fin_push(fin_push),
     .fin_level(fin_level),
-    .block_start(block_start)
+    .block_start(block_start),
+    .tail_rd(u_prep.tail_rd_en),
+    .tail_wr(u_prep.tail_wr_en),
+    .state_rd(u_prep.state_rd_en),
+    .state_wr(u_prep.state_wr_en),
+    .seen_update(u_prep.seen_set || u_prep.seen_clear)
 );
