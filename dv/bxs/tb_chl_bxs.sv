@@ -1,13 +1,15 @@
 // Boxcar search testbench
 
-module tb_chl_bxs;
+module tb_chl_bxs #(
+    parameter int NUM_COARSE = 8
+);
   import chl_pkg::*;
 
-  localparam int NUM_COARSE = 8;
   localparam int NUM_DMS = FINE_PER_COARSE * NUM_COARSE;
   localparam int NUM_BLOCKS = 7;
   localparam int SAMPLES = NUM_BLOCKS * BLOCK_SPECTRA;
-  localparam longint WATCHDOG_CYCLES = 3_000_000;
+  localparam longint WATCHDOG_CYCLES = 3_000_000 * longint'(NUM_COARSE) / 8;
+  localparam int WRITE_WAIT_CYCLES = 400;
   localparam int MAX_X = (1 << (S2_SUM_W - 1)) - 1;
 
   `include "bxs_model.svh"
@@ -234,19 +236,45 @@ module tb_chl_bxs;
   // Drive the samples
   bit abort_drive = 0;
   bit driving = 0;
+  bit meet_writes = 0;
 
-  task automatic drive(input int blocks);
+  // Statistics write due in the next cycle
+  function automatic bit write_due();
+    return u_dut.u_fin.pop && dd.ready;
+  endfunction
+
+  // Hold a trial's first sample until a statistics write is due in the next cycle, so that the
+  // write meets the prefetch that the sample starts. Return at the falling edge that places the
+  // sample, or after the rising edge when the wait runs out.
+  task automatic hold_for_write(output bit placed);
+    int waited = 0;
+    dd.valid <= 1'b0;
+    @(negedge clk);
+    while (!write_due() && waited < WRITE_WAIT_CYCLES && !abort_drive) begin
+      @(negedge clk);
+      waited++;
+    end
+    placed = write_due() && !abort_drive;
+    if (!placed) @(posedge clk);
+  endtask
+
+  task automatic drive(input int first, input int blocks);
     driving = 1;
-    for (int b = 0; b < blocks; b++) begin
+    for (int b = first; b < first + blocks; b++) begin
       $display("[%0d] block %0d at index 0x%0h, bank %0d, flush %0d", cycle, b, block_index[b],
                block_bank_of[b], block_flush[b]);
       for (int d = 0; d < NUM_DMS; d++) begin
         for (int t = 0; t < BLOCK_SPECTRA; t++) begin
-          while (draw(
-              0, 99
-          ) < gap_pct) begin
-            dd.valid <= 1'b0;
-            @(posedge clk);
+          bit placed = 0;
+          if (meet_writes && t == 0 && d % 4 == 1) begin
+            hold_for_write(placed);
+          end else begin
+            while (draw(
+                0, 99
+            ) < gap_pct) begin
+              dd.valid <= 1'b0;
+              @(posedge clk);
+            end
           end
           dd.valid <= 1'b1;
           dd.sample.dm <= DM_W'(d);
@@ -260,8 +288,10 @@ module tb_chl_bxs;
           dd.sample.bank <= block_bank_of[b];
           dd.sample.fault <= block_fault[b];
           dd.sample.flush <= block_flush[b];
-          @(negedge clk);
-          while (!dd.ready && !abort_drive) @(negedge clk);
+          if (!placed) begin
+            @(negedge clk);
+            while (!dd.ready && !abort_drive) @(negedge clk);
+          end
           if (abort_drive) begin
             dd.valid <= 1'b0;
             driving = 0;
@@ -285,9 +315,40 @@ module tb_chl_bxs;
   int hit_events = 0;
   int block_events = 0;
   bit checking = 1;
+  int first_block = 0;
+  bit ready_bursts = 0;
+  int ready_hold = 0;
+
+  // Hold the hit stream off for a while in some trials, as their tail samples arrive
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ready_hold > 0) begin
+        hit.ready <= 1'b0;
+        ready_hold--;
+      end else begin
+        hit.ready <= draw(0, 99) < ready_pct;
+        if (ready_bursts && dd.valid && dd.sample.time_offset == 8'd190 && draw(0, 3) == 0) begin
+          ready_hold = draw(50, 600);
+        end
+      end
+    end
+  end
+
+  // Count the meetings on the prefetch RAMs
+  int held_fetches = 0;
+  int close_tail_turns = 0;
+  int tail_stalls = 0;
+  longint last_tail_write = -100;
 
   always @(posedge clk) begin
-    if (rst_n) hit.ready <= draw(0, 99) < ready_pct;
+    if (rst_n) begin
+      // The fetch count is zero only while a prefetch waits to start
+      if (u_dut.u_prep.state_wr_en && u_dut.u_prep.fetch_count == '0) held_fetches++;
+      if (u_dut.u_prep.tail_rd_en && cycle - last_tail_write == 1) close_tail_turns++;
+      if (u_dut.u_prep.tail_wr_en) last_tail_write = cycle;
+      if (dd.valid && !dd.ready && dd.sample.time_offset >= 8'(BLOCK_SPECTRA - MAX_WIDTH))
+        tail_stalls++;
+    end
   end
 
   always @(posedge clk) begin
@@ -341,8 +402,8 @@ module tb_chl_bxs;
       state_index++;
     end
     if (rst_n && checking && block_start) begin
-      check(block_bank == block_bank_of[block_starts], $sformatf("bank of block %0d", block_starts
-            ));
+      check(block_bank == block_bank_of[first_block+block_starts], $sformatf(
+            "bank of block %0d", first_block + block_starts));
       block_starts++;
     end
     if (rst_n && checking && events[EV_HITS]) hit_events++;
@@ -350,13 +411,14 @@ module tb_chl_bxs;
   end
 
   // Expected output for the first blocks
-  task automatic run_model(input int blocks);
+  task automatic run_model(input int first, input int blocks);
     int threshold[NUM_WIDTHS];
     model = new(NUM_DMS);
     model.min_count = cfg.bxs_min_count;
     model.clip = cfg.bxs_clip;
     model.out_frac = cfg.bxs_out_frac;
-    for (int b = 0; b < blocks; b++) begin
+    first_block = first;
+    for (int b = first; b < first + blocks; b++) begin
       for (int k = 0; k < NUM_WIDTHS; k++) threshold[k] = threshold_table[block_bank_of[b]][k];
       model.run_block(block_index[b], block_fault[b], block_flush[b], threshold, value[b], flag[b]);
     end
@@ -399,6 +461,13 @@ module tb_chl_bxs;
     block_events = 0;
   endtask
 
+  // Reset between phases, with nothing in flight
+  task automatic restart_quietly();
+    checking = 0;
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+  endtask
+
   // Wait for the last record, then check the totals
   task automatic settle(input int blocks);
     wait (record_index >= expected_records && state_index >= expected_states);
@@ -434,7 +503,7 @@ module tb_chl_bxs;
         seed, NUM_DMS, NUM_BLOCKS, gap_pct, ready_pct);
     build_stimulus();
 
-    run_model(NUM_BLOCKS);
+    run_model(0, NUM_BLOCKS);
 
     // Check the stimulus reaches the cases it is meant to
     check(model.hits > 200, "stimulus raises hits");
@@ -446,14 +515,14 @@ module tb_chl_bxs;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    drive(NUM_BLOCKS);
+    drive(0, NUM_BLOCKS);
     $display("[%0d] all samples sent", cycle);
     settle(NUM_BLOCKS);
 
     // Reset in the middle of traffic, then start again
     checking = 0;
     fork
-      drive(3);
+      drive(0, 3);
     join_none
     repeat (draw(5000, 60000)) @(posedge clk);
     $display("[%0d] reset during traffic", cycle);
@@ -466,12 +535,58 @@ module tb_chl_bxs;
       check(!hit.valid && !dd.ready, "quiet in reset");
     end
     abort_drive = 0;
-    run_model(2);
+    run_model(0, 2);
     clear_counts();
     checking = 1;
     rst_n <= 1'b1;
-    drive(2);
+    drive(0, 2);
     $display("[%0d] all samples sent after reset", cycle);
+    settle(2);
+
+    // Start again without input gaps, with statistics writes on prefetch starts and the hit
+    // stream held off in mid-trial, over the flushed block and the restart
+    restart_quietly();
+    gap_pct = 0;
+    meet_writes = 1;
+    ready_bursts = 1;
+    held_fetches = 0;
+    close_tail_turns = 0;
+    tail_stalls = 0;
+    run_model(2, NUM_BLOCKS - 2);
+    clear_counts();
+    checking = 1;
+    rst_n <= 1'b1;
+    drive(2, NUM_BLOCKS - 2);
+    $display("[%0d] all samples sent with directed timing", cycle);
+    settle(NUM_BLOCKS - 2);
+    $display("%0d prefetch starts met a statistics write, %0d tail reads followed a tail write",
+             held_fetches, close_tail_turns);
+    $display("%0d stalled cycles on tail samples", tail_stalls);
+    check(held_fetches > 0, "a statistics write meets a prefetch start");
+    check(close_tail_turns > 0, "a tail read follows a tail write by one cycle");
+    check(tail_stalls > 0, "the hit stream stalls tail samples");
+    meet_writes = 0;
+    ready_bursts = 0;
+
+    // Reset in the cycle a tail word is written, then start again
+    checking = 0;
+    fork
+      drive(0, 3);
+    join_none
+    repeat (draw(BLOCK_SPECTRA * NUM_DMS, 2 * BLOCK_SPECTRA * NUM_DMS)) @(posedge clk);
+    @(negedge clk iff u_dut.u_prep.tail_wr_en);
+    $display("[%0d] reset at a tail word write", cycle);
+    abort_drive = 1;
+    rst_n <= 1'b0;
+    wait (!driving);
+    @(posedge clk);
+    abort_drive = 0;
+    run_model(0, 2);
+    clear_counts();
+    checking = 1;
+    rst_n <= 1'b1;
+    drive(0, 2);
+    $display("[%0d] all samples sent after the second reset", cycle);
     settle(2);
     finish();
   end
