@@ -245,14 +245,56 @@ Boxcar search
 -------------
 
 ``chl_bxs`` keeps a 65-entry running prefix sum, 24 bits wide and allowed to
-wrap, and 64 flag bits, so every boxcar is one subtraction per width. The next
-trial's 63-sample tail (a RAM of ``NUM_DMS * 64`` words of 19 bits) and its
-statistics row are fetched into a shadow history while the current trial runs.
-A per-trial seen bit in flops stands in for a RAM reset at a stream start.
-``Div_w`` and ``Th_w`` are formed one width per cycle into one of two threshold
-banks. A seven-stage sample pipeline tests all widths, applies the clip,
-accumulates ``n``, ``n_out``, S1 and S2, and picks the best width with
-constant-multiplier scores.
+wrap, and 64 flag bits, so every boxcar is one subtraction per width. While the
+current trial runs, the prefetch in ``chl_bxs_prep`` reads the next trial's
+63-sample tail and its statistics row into a shadow history. ``Div_w`` and
+``Th_w`` are formed one width per cycle into one of two threshold banks. A
+seven-stage sample pipeline tests all widths, applies the clip, accumulates
+``n``, ``n_out``, S1 and S2, and picks the best width with constant-multiplier
+scores.
+
+The prefetch reads two single-port RAMs. The macro shapes are those that the
+RAM wrapper chooses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Words
+     - Content
+     - Full size
+     - Reduced size
+   * - Tail (``u_tail``)
+     - ``NUM_DMS * 8`` of 152 bits
+     - Flag and value of samples 192 to 255 of a trial, eight to a word
+     - 5 macros of 8192 x 32
+     - 5 macros of 1024 x 32
+   * - Statistics (``u_state``)
+     - ``NUM_DMS`` of 55 bits
+     - ``mu``, ``sigma``, the valid bit and the clip-off bit
+     - 1 macro of 1024 x 64
+     - 1 macro of 256 x 64
+
+The last 64 samples of a trial are collected in a register, and each word is
+written in the cycle after its eighth sample. Sample 192 is stored but never
+used. The prefetch reads one word every eight cycles and passes its samples to
+the shadow history one per cycle, so a fetch still takes 64 cycles. Writes take
+the port first. When a write needs the RAM in a cycle in which the prefetch
+would read it, the prefetch waits one cycle.
+
+In normal operation this never happens on the tail RAM. The prefetch of trial
+*d* + 1 starts in the cycle after the first sample of trial *d* is accepted and
+reads its last word 56 cycles later, while the first tail word of trial *d* is
+written after its sample 199. The last word of trial *d* - 1 can be written in
+the cycle in which trial *d* starts, one cycle before the first read. On the
+statistics RAM the write-back comes from the finalization unit at any time, and
+it delays the start of a prefetch by one cycle when the two meet.
+
+A per-trial seen bit in flops stands in for a RAM reset at a stream start. Its
+set and clear are registered before they reach the vector, and the block index
+that continues the stream is formed ahead of the next block start, so neither
+the sample port nor the index compare drives the whole vector. No prefetch
+starts in the cycle after a set or a clear.
 
 Hits and markers go in order through an eight-entry queue into one shared
 40-stage restoring divider (``chl_bxs_div``), which also serves the mean and
