@@ -23,6 +23,7 @@ module chl_bxs_chk
     input logic [BLOCK_W-1:0] last_time,
     input logic [DM_W-1:0] last_dm,
     input logic [2:0] prep_state,
+    input logic [$clog2(MAX_WIDTH):0] fetch_count,
     input logic active_sel,
     input logic [STAGES:1] stage_valid,
     input logic [STAGES:1] stage_sel,
@@ -44,7 +45,9 @@ module chl_bxs_chk
 );
 
   localparam int NUM_DMS = FINE_PER_COARSE * NUM_COARSE;
+  localparam logic [2:0] PREP_FETCH = 3'd0;
   localparam logic [2:0] PREP_TABLE = 3'd2;
+  localparam int LANE_W = 3;
 
   logic old_bank_busy;
 
@@ -118,6 +121,10 @@ module chl_bxs_chk
   tail_port_shared :
   assert property (!(tail_rd && tail_wr));
 
+  // Tail words are written between fetches, so no write holds the prefetch
+  tail_write_apart :
+  assert property (tail_wr |-> !(prep_state == PREP_FETCH && fetch_count[LANE_W-1:0] == '0));
+
   state_port_shared :
   assert property (!(state_rd && state_wr));
 
@@ -143,6 +150,7 @@ bind chl_bxs chl_bxs_chk #(
     .last_time(stage_time[1]),
     .last_dm(stage_dm[1]),
     .prep_state(u_prep.prep_state),
+    .fetch_count(u_prep.fetch_count),
     .active_sel(active_sel),
     .stage_valid(stage_valid),
     .stage_sel(stage_sel),
