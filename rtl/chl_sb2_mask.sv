@@ -51,6 +51,7 @@ module chl_sb2_mask
   // Ring of block masks and cumulative counts
   logic [POS_W-1:0] ring_pos;
   logic [CUMULATIVE_W-1:0] cumulative[RING_BLOCKS];
+  logic [CUMULATIVE_W-1:0] cumulative_padded[2**POS_W];
   logic [CUMULATIVE_W-1:0] count_before;
   logic [CUMULATIVE_W-1:0] count_after;
   logic counting;
@@ -165,6 +166,12 @@ module chl_sb2_mask
     if (block_write) cumulative[ring_pos] <= count_after;
   end
 
+  // Pad the counts to every position value, so no read passes the end
+  always_comb begin
+    cumulative_padded = '{default: '0};
+    for (int pos = 0; pos < RING_BLOCKS; pos++) cumulative_padded[pos] = cumulative[pos];
+  end
+
   // Locate the first leaving spectrum and the window span
   always_ff @(posedge clk) begin
     logic [ SPAN_W-1:0] rounded;
@@ -207,7 +214,7 @@ module chl_sb2_mask
 
   // Take the cumulative count where the window starts
   always_ff @(posedge clk) begin
-    setup_cumulative <= cumulative[cumulative_pos];
+    setup_cumulative <= cumulative_padded[cumulative_pos];
     setup_base[3] <= COUNT_W'(count_before - setup_cumulative) + COUNT_W'(spectrum_mask[0]);
     setup_base[4] <= setup_base[3];
   end
