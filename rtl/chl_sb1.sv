@@ -35,8 +35,7 @@ module chl_sb1
   localparam int ROW_WORDS = S1_TILE_SAMPLES / S1_LANES;
   localparam int BANK_WORDS = ROW_WORDS / 2;
   localparam int BUFFER_ENTRIES = SUBBAND_CHANNELS * BANK_WORDS;
-  localparam int RAM_DEPTH = 2 * BUFFER_ENTRIES;
-  localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int RAM_ADDR_W = $clog2(BUFFER_ENTRIES);
   localparam int WORD_IDX_W = $clog2(ROW_WORDS);
   localparam int BANK_IDX_W = $clog2(BANK_WORDS);
   localparam int HALF_W = TILE_SPECTRA * NORM_W;
@@ -118,6 +117,7 @@ module chl_sb1
   // Registered response
   logic rsp_valid_q;
   logic rsp_error_q;
+  logic rsp_buffer_q;
   logic [RAM_ADDR_W-1:0] rsp_addr_q;
   logic [1:0] rsp_part_q;
   logic [HALF_W-1:0] rsp_data_q;
@@ -152,8 +152,7 @@ module chl_sb1
   logic [SHIFT_W-1:0] word_shift[7:8];
   logic [3:0] word_zero[7:8];
 
-  // Tile buffer banks, index {bank, half}
-  logic [HALF_W-1:0] ram_rdata[4];
+  // Tile buffer words, index {bank, half}
   logic [HALF_W-1:0] ram_q[4];
   logic [2*WORD_W-1:0] funnel_in;
   logic [WORD_W-1:0] window;
@@ -331,11 +330,11 @@ module chl_sb1
     end
     tile = tm_rd.rsp_tag[TILE_IDX_W-1:0];
     channel = tm_rd.rsp_beat[CHANNEL_W-1:0];
-    rsp_error_q <= tm_rd.rsp_error;
-    rsp_data_q <= tm_rd.rsp_error ? '0 : tm_rd.rsp_data;
-    rsp_part_q <= tile[1:0];
-    rsp_addr_q <= RAM_ADDR_W'(tm_rd.rsp_tag[TILE_IDX_W] * BUFFER_ENTRIES) +
-        RAM_ADDR_W'(channel * BANK_WORDS) + RAM_ADDR_W'(tile[TILE_IDX_W-1:2]);
+    rsp_error_q  <= tm_rd.rsp_error;
+    rsp_data_q   <= tm_rd.rsp_error ? '0 : tm_rd.rsp_data;
+    rsp_part_q   <= tile[1:0];
+    rsp_buffer_q <= tm_rd.rsp_tag[TILE_IDX_W];
+    rsp_addr_q   <= RAM_ADDR_W'(channel * BANK_WORDS) + RAM_ADDR_W'(tile[TILE_IDX_W-1:2]);
   end
 
   // Compute sequencing
@@ -417,8 +416,7 @@ module chl_sb1
 
   // Form the window start
   always_ff @(posedge clk) begin
-    channel_base <= RAM_ADDR_W'(ctrl[DELAY_STAGE+1].buffer * BUFFER_ENTRIES) +
-        RAM_ADDR_W'(ctrl[DELAY_STAGE+1].channel * BANK_WORDS);
+    channel_base <= RAM_ADDR_W'(ctrl[DELAY_STAGE+1].channel * BANK_WORDS);
     position <= POS_W'(HISTORY_SPAN) + POS_W'(ctrl[DELAY_STAGE+1].chunk * S1_LANES) -
         POS_W'(delta1);
   end
@@ -444,27 +442,23 @@ module chl_sb1
     word_zero[8]  <= word_zero[7];
   end
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    for (genvar half = 0; half < 2; half++) begin : g_half
-      chl_ram_1w1r #(
-          .DEPTH(RAM_DEPTH),
-          .WIDTH(HALF_W)
-      ) u_ram (
-          .clk(clk),
-          .wr_en(rsp_valid_q && rsp_part_q == 2'(2 * bank + half)),
-          .wr_addr(rsp_addr_q),
-          .wr_data(rsp_data_q),
-          .rd_en(ctrl[READ_STAGE].valid),
-          .rd_addr(bank == 0 ? even_addr : odd_addr),
-          .rd_data(ram_rdata[2*bank+half])
-      );
-    end
-  end
-
-  // Register the bank outputs
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < 4; i++) ram_q[i] <= ram_rdata[i];
-  end
+  // Load one buffer while the other is read
+  chl_sb_buffer #(
+      .ENTRIES(BUFFER_ENTRIES),
+      .WIDTH  (HALF_W)
+  ) u_buffer (
+      .clk(clk),
+      .write_valid(rsp_valid_q),
+      .write_buffer(rsp_buffer_q),
+      .write_part(rsp_part_q),
+      .write_addr(rsp_addr_q),
+      .write_data(rsp_data_q),
+      .read_valid(ctrl[READ_STAGE].valid),
+      .read_buffer(ctrl[READ_STAGE].buffer),
+      .even_addr(even_addr),
+      .odd_addr(odd_addr),
+      .read_data(ram_q)
+  );
 
   // Order the two words and clear tiles before the history start
   always_comb begin

@@ -33,8 +33,7 @@ module chl_sb2
   localparam int ROW_WORDS = (S2_WINDOW_BEATS * SUMS_PER_BEAT + WORD_SAMPLES - 1) / WORD_SAMPLES;
   localparam int BANK_WORDS = (ROW_WORDS + 1) / 2;
   localparam int BUFFER_ENTRIES = NUM_SUBBANDS * BANK_WORDS;
-  localparam int RAM_DEPTH = 2 * BUFFER_ENTRIES;
-  localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int RAM_ADDR_W = $clog2(BUFFER_ENTRIES);
   localparam int WORD_IDX_W = $clog2(ROW_WORDS);
   localparam int BANK_IDX_W = $clog2(BANK_WORDS);
   localparam int HALF_W = AXI_DATA_W;
@@ -116,6 +115,7 @@ module chl_sb2
   logic [1:0] buffer_error;
   logic write_valid;
   logic write_error;
+  logic write_buffer;
   logic [RAM_ADDR_W-1:0] write_addr;
   logic [1:0] write_part;
   logic [HALF_W-1:0] write_data;
@@ -156,8 +156,7 @@ module chl_sb2
   logic [SHIFT_W-1:0] word_shift[8:9];
   logic [DELAY_BITS-1:0] chunk_max[8:PIPE_STAGES];
 
-  // Window buffer banks, index {bank, half}
-  logic [HALF_W-1:0] ram_rdata[4];
+  // Window buffer words, index {bank, half}
   logic [HALF_W-1:0] ram_q[4];
   logic [2*WORD_W-1:0] funnel_in;
   logic [WORD_W-1:0] window;
@@ -293,6 +292,7 @@ module chl_sb2
       .top(top),
       .write_valid(write_valid),
       .write_error(write_error),
+      .write_buffer(write_buffer),
       .write_addr(write_addr),
       .write_part(write_part),
       .write_data(write_data)
@@ -407,8 +407,7 @@ module chl_sb2
   // Form the window start
   always_ff @(posedge clk) begin
     position <= POS_W'(ctrl[CLAMP_STAGE].chunk * S2_LANES) + POS_W'(spread) + POS_W'(round_up[6]);
-    subband_base <= RAM_ADDR_W'(ctrl[CLAMP_STAGE].buffer * BUFFER_ENTRIES) +
-        RAM_ADDR_W'(ctrl[CLAMP_STAGE].subband * BANK_WORDS);
+    subband_base <= RAM_ADDR_W'(ctrl[CLAMP_STAGE].subband * BANK_WORDS);
   end
 
   // Address one word in each bank
@@ -427,27 +426,23 @@ module chl_sb2
     for (int i = 9; i <= PIPE_STAGES; i++) chunk_max[i] <= chunk_max[i-1];
   end
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    for (genvar half = 0; half < 2; half++) begin : g_half
-      chl_ram_1w1r #(
-          .DEPTH(RAM_DEPTH),
-          .WIDTH(HALF_W)
-      ) u_ram (
-          .clk(clk),
-          .wr_en(write_valid && write_part == 2'(2 * bank + half)),
-          .wr_addr(write_addr),
-          .wr_data(write_data),
-          .rd_en(ctrl[READ_STAGE].valid),
-          .rd_addr(bank == 0 ? even_addr : odd_addr),
-          .rd_data(ram_rdata[2*bank+half])
-      );
-    end
-  end
-
-  // Register the bank outputs
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < 4; i++) ram_q[i] <= ram_rdata[i];
-  end
+  // Load one buffer while the other is read
+  chl_sb_buffer #(
+      .ENTRIES(BUFFER_ENTRIES),
+      .WIDTH  (HALF_W)
+  ) u_buffer (
+      .clk(clk),
+      .write_valid(write_valid),
+      .write_buffer(write_buffer),
+      .write_part(write_part),
+      .write_addr(write_addr),
+      .write_data(write_data),
+      .read_valid(ctrl[READ_STAGE].valid),
+      .read_buffer(ctrl[READ_STAGE].buffer),
+      .even_addr(even_addr),
+      .odd_addr(odd_addr),
+      .read_data(ram_q)
+  );
 
   // Put the earlier word first
   assign funnel_in = word_odd[9] ? {ram_q[1], ram_q[0], ram_q[3], ram_q[2]} :

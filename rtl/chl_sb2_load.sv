@@ -9,7 +9,7 @@ module chl_sb2_load
     localparam int DELAY_BITS = $clog2(DELAY2_MAX + 1),
     localparam int ROW_WORDS = (S2_WINDOW_BEATS * AXI_DATA_W / S1_SUM_W + S2_LANES - 1) / S2_LANES,
     localparam int BANK_WORDS = (ROW_WORDS + 1) / 2,
-    localparam int RAM_ADDR_W = $clog2(2 * NUM_SUBBANDS * BANK_WORDS)
+    localparam int RAM_ADDR_W = $clog2(NUM_SUBBANDS * BANK_WORDS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,6 +29,7 @@ module chl_sb2_load
     output logic [DELAY_BITS-1:0] top[2][NUM_SUBBANDS],
     output logic write_valid,
     output logic write_error,
+    output logic write_buffer,
     output logic [RAM_ADDR_W-1:0] write_addr,
     output logic [1:0] write_part,
     output logic [AXI_DATA_W-1:0] write_data
@@ -40,7 +41,6 @@ module chl_sb2_load
   localparam int SUMS_PER_BEAT = AXI_DATA_W / S1_SUM_W;
   localparam int ROUND_W = $clog2(SUMS_PER_BEAT);
   localparam int RING_BEATS_W = RING_POS_W + ROUND_W;
-  localparam int BUFFER_ENTRIES = NUM_SUBBANDS * BANK_WORDS;
   localparam int BEAT_IDX_W = $clog2(S2_WINDOW_BEATS);
   localparam int LOAD_PENDING_W = $clog2(S2_WINDOW_BEATS * MAX_SUBBANDS) + 1;
 
@@ -68,7 +68,6 @@ module chl_sb2_load
   logic [LOAD_PENDING_W-1:0] load_pending;
   logic rd_req_valid;
   mem_req_t rd_req;
-  logic rsp_buffer_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed by the bound checker only.
@@ -221,12 +220,11 @@ module chl_sb2_load
     end
     subband = s1_rd.rsp_tag[SUBBAND_W-1:0];
     beat = s1_rd.rsp_beat[BEAT_IDX_W-1:0];
-    write_error <= s1_rd.rsp_error;
-    rsp_buffer_q <= s1_rd.rsp_tag[SUBBAND_W];
-    write_data <= s1_rd.rsp_error ? '0 : s1_rd.rsp_data;
-    write_part <= beat[1:0];
-    write_addr <= RAM_ADDR_W'(s1_rd.rsp_tag[SUBBAND_W] * BUFFER_ENTRIES) +
-        RAM_ADDR_W'(subband * BANK_WORDS) + RAM_ADDR_W'(beat[BEAT_IDX_W-1:2]);
+    write_error  <= s1_rd.rsp_error;
+    write_buffer <= s1_rd.rsp_tag[SUBBAND_W];
+    write_data   <= s1_rd.rsp_error ? '0 : s1_rd.rsp_data;
+    write_part   <= beat[1:0];
+    write_addr   <= RAM_ADDR_W'(subband * BANK_WORDS) + RAM_ADDR_W'(beat[BEAT_IDX_W-1:2]);
   end
 
   // Mark a window with a failed beat
@@ -235,7 +233,7 @@ module chl_sb2_load
       buffer_error <= '0;
     end else begin
       if (load_state == LD_FINE && load_index == '0) buffer_error[load_buffer] <= 1'b0;
-      if (write_valid && write_error) buffer_error[rsp_buffer_q] <= 1'b1;
+      if (write_valid && write_error) buffer_error[write_buffer] <= 1'b1;
     end
   end
 

@@ -1,9 +1,14 @@
++define+CHL_SRAM_MACROS
+-f rtl/sram/models.f
 rtl/chl_pkg.sv
 rtl/chl_stage_if.sv
 rtl/chl_mem_rd_if.sv
 rtl/chl_mem_wr_if.sv
 rtl/chl_tbl_rd_if.sv
-rtl/chl_ram_1w1r.sv
+rtl/chl_sram_1p_tile.sv
+rtl/chl_sram_1p_array.sv
+rtl/chl_ram_1p.sv
+rtl/chl_sb_buffer.sv
 rtl/chl_sb_delay.sv
 rtl/chl_sb_funnel.sv
 rtl/chl_sb1.sv

@@ -3,14 +3,13 @@
 module chl_sb1_chk
   import chl_pkg::*;
 #(
-    parameter int RAM_ADDR_W = 9,
-    parameter int BUFFER_ENTRIES = 192,
     parameter int OUT_DEPTH = 16,
     parameter int REQ_DEPTH = 4,
     parameter int LOAD_PENDING_W = 11,
     parameter int ACK_CNT_W = 20,
     localparam int OUT_CNT_W = $clog2(OUT_DEPTH) + 1,
-    localparam int REQ_CNT_W = $clog2(REQ_DEPTH) + 1
+    localparam int REQ_CNT_W = $clog2(REQ_DEPTH) + 1,
+    localparam int RAMS = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -43,9 +42,11 @@ module chl_sb1_chk
     input logic load_buffer,
     input logic [LOAD_PENDING_W-1:0] load_pending,
     input logic ram_write,
-    input logic [RAM_ADDR_W-1:0] ram_write_addr,
+    input logic ram_write_buffer,
     input logic ram_read,
     input logic ram_read_buffer,
+    input logic [RAMS-1:0] buffer_ram_write,
+    input logic [RAMS-1:0] buffer_ram_read,
     input logic push_active,
     input logic out_pop,
     input logic [OUT_CNT_W-1:0] out_count,
@@ -55,15 +56,12 @@ module chl_sb1_chk
 );
 
   logic busy;
-  logic write_buffer;
 
   always_ff @(posedge clk) begin
     if (!rst_n) busy <= 1'b0;
     else if (start) busy <= 1'b1;
     else if (done) busy <= 1'b0;
   end
-
-  assign write_buffer = ram_write_addr >= RAM_ADDR_W'(BUFFER_ENTRIES);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -106,11 +104,17 @@ module chl_sb1_chk
   response_for_loading_buffer :
   assert property (rsp_valid |-> load_active && rsp_tag[5] == load_buffer);
   write_free_buffer :
-  assert property (ram_write |-> !buffer_full[write_buffer]);
+  assert property (ram_write |-> !buffer_full[ram_write_buffer]);
   read_full_buffer :
   assert property (ram_read |-> buffer_full[ram_read_buffer]);
   load_into_free_buffer :
   assert property (load_active |-> !buffer_full[load_buffer]);
+
+  // One-port tile buffer RAMs
+  for (genvar ram = 0; ram < RAMS; ram++) begin : g_ram
+    load_and_compute_apart :
+    assert property (!(buffer_ram_write[ram] && buffer_ram_read[ram]));
+  end
 
   // Write queues
   out_no_overflow :
@@ -125,8 +129,6 @@ module chl_sb1_chk
 endmodule
 
 bind chl_sb1 chl_sb1_chk #(
-    .RAM_ADDR_W(RAM_ADDR_W),
-    .BUFFER_ENTRIES(BUFFER_ENTRIES),
     .OUT_DEPTH(OUT_DEPTH),
     .REQ_DEPTH(REQ_DEPTH),
     .LOAD_PENDING_W(LOAD_PENDING_W),
@@ -155,9 +157,11 @@ bind chl_sb1 chl_sb1_chk #(
     .load_buffer(load_buffer),
     .load_pending(load_pending),
     .ram_write(rsp_valid_q),
-    .ram_write_addr(rsp_addr_q),
+    .ram_write_buffer(rsp_buffer_q),
     .ram_read(ctrl[READ_STAGE].valid),
     .ram_read_buffer(ctrl[READ_STAGE].buffer),
+    .buffer_ram_write(u_buffer.ram_write),
+    .buffer_ram_read(u_buffer.ram_read),
     .push_active(push_active),
     .out_pop(out_pop),
     .out_count(out_count),

@@ -4,12 +4,11 @@ module chl_sb2_chk
   import chl_pkg::*;
 #(
     parameter int NUM_DMS = 1024,
-    parameter int RAM_ADDR_W = 9,
-    parameter int BUFFER_ENTRIES = 224,
     parameter int OUT_SLOTS = 4,
     parameter int SUBBAND_BIT = 5,
     localparam int SLOT_CNT_W = $clog2(OUT_SLOTS) + 1,
-    localparam int LOAD_PENDING_W = $clog2(S2_WINDOW_BEATS * MAX_SUBBANDS) + 1
+    localparam int LOAD_PENDING_W = $clog2(S2_WINDOW_BEATS * MAX_SUBBANDS) + 1,
+    localparam int RAMS = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,9 +36,11 @@ module chl_sb2_chk
     input logic load_buffer,
     input logic [LOAD_PENDING_W-1:0] load_pending,
     input logic ram_write,
-    input logic [RAM_ADDR_W-1:0] ram_write_addr,
+    input logic ram_write_buffer,
     input logic ram_read,
     input logic ram_read_buffer,
+    input logic [RAMS-1:0] buffer_ram_write,
+    input logic [RAMS-1:0] buffer_ram_read,
     input logic slot_push,
     input logic slot_pop,
     input logic [SLOT_CNT_W-1:0] slot_count,
@@ -63,13 +64,11 @@ module chl_sb2_chk
   localparam int MASK_RING = 33;
 
   logic busy;
-  logic write_buffer;
   logic [DM_W-1:0] next_dm;
   logic [BLOCK_W-1:0] next_time;
   logic transfer;
 
   assign transfer = out_valid && out_ready;
-  assign write_buffer = ram_write_addr >= RAM_ADDR_W'(BUFFER_ENTRIES);
 
   always_ff @(posedge clk) begin
     if (!rst_n) busy <= 1'b0;
@@ -122,11 +121,17 @@ module chl_sb2_chk
   response_for_loading_buffer :
   assert property (rsp_valid |-> rsp_tag[SUBBAND_BIT] == load_buffer);
   write_free_buffer :
-  assert property (ram_write |-> !buffer_full[write_buffer]);
+  assert property (ram_write |-> !buffer_full[ram_write_buffer]);
   read_full_buffer :
   assert property (ram_read |-> buffer_full[ram_read_buffer]);
   load_into_free_buffer :
   assert property (load_busy |-> !buffer_full[load_buffer]);
+
+  // One-port window buffer RAMs
+  for (genvar ram = 0; ram < RAMS; ram++) begin : g_ram
+    load_and_compute_apart :
+    assert property (!(buffer_ram_write[ram] && buffer_ram_read[ram]));
+  end
 
   // Output slots
   slot_no_overflow :
@@ -171,8 +176,6 @@ endmodule
 
 bind chl_sb2 chl_sb2_chk #(
     .NUM_DMS(NUM_DMS),
-    .RAM_ADDR_W(RAM_ADDR_W),
-    .BUFFER_ENTRIES(BUFFER_ENTRIES),
     .OUT_SLOTS(OUT_SLOTS),
     .SUBBAND_BIT(SUBBAND_W)
 ) u_chk (
@@ -194,9 +197,11 @@ bind chl_sb2 chl_sb2_chk #(
     .load_buffer(u_load.load_buffer),
     .load_pending(u_load.load_pending),
     .ram_write(write_valid),
-    .ram_write_addr(write_addr),
+    .ram_write_buffer(write_buffer),
     .ram_read(ctrl[READ_STAGE].valid),
     .ram_read_buffer(ctrl[READ_STAGE].buffer),
+    .buffer_ram_write(u_buffer.ram_write),
+    .buffer_ram_read(u_buffer.ram_read),
     .slot_push(slot_push),
     .slot_pop(drain_slot_end),
     .slot_count(slot_count),
