@@ -87,15 +87,22 @@ module tb_chl_sb1
   int data_ready_pct = 70;
   int read_error_pct = 0;
   int ack_error_pct = 0;
+  int read_latency_min = 3;
+  int read_latency_max = 60;
+  int read_timeout_pct = 0;
+  int read_timeout = 200;
 
   logic [FACTOR_W-1:0] k1_table[2][NUM_CHANNELS];
   logic [FACTOR_W-1:0] dmc_table[2][NUM_COARSE];
   logic [AXI_DATA_W-1:0] tm_mem[TM_BEATS];
-  bit read_error_beat[TM_BEATS];
+  // Failed beats, one set for each of two blocks in flight
+  bit read_error_beat[2][TM_BEATS];
+  int error_set = 0;
   logic [AXI_DATA_W-1:0] s1_mem[longint];
   int s1_writes[longint];
   int read_requests = 0;
   int bad_requests = 0;
+  int timeouts = 0;
   int clamp_events = 0;
   int table_faults = 0;
   longint issue_cycles = 0;
@@ -121,6 +128,19 @@ module tb_chl_sb1
     if (k1_rd.en) issue_cycles++;
   end
 
+  // Measure how closely a load write follows the last compute read of the same RAM
+  longint last_read[8];
+  longint closest_write = -1;
+
+  always @(posedge clk) begin
+    for (int ram = 0; ram < 8; ram++) begin
+      if (dut.u_buffer.ram_read[ram]) last_read[ram] = cycle;
+      if (dut.u_buffer.ram_write[ram] && last_read[ram] > 0 &&
+          (closest_write < 0 || cycle - last_read[ram] < closest_write))
+        closest_write = cycle - last_read[ram];
+    end
+  end
+
   // Table reads with two cycles of latency
   logic [FACTOR_W-1:0] k1_stage;
   logic [FACTOR_W-1:0] dmc_stage;
@@ -138,6 +158,7 @@ module tb_chl_sb1
     logic [TAG_W-1:0] tag;
     logic [RUN_W-1:0] beat;
     int address;
+    bit timed_out;
   } read_beat_t;
 
   read_beat_t read_pending[$];
@@ -151,14 +172,22 @@ module tb_chl_sb1
       tm_rd.rsp_valid <= 1'b0;
       if (tm_rd.req_valid && tm_rd.req_ready) begin
         longint due;
+        int returned;
         read_requests++;
         if (tm_rd.req.ring != RING_TM || tm_rd.req.stream != 0 ||
             tm_rd.req.beats != SUBBAND_CHANNELS)
           bad_requests++;
-        due = cycle + rnd_range(3, 60);
+        due = cycle + rnd_range(read_latency_min, read_latency_max);
+        // A timed-out run returns its first beats, and the rest as errors at the timeout
+        returned = SUBBAND_CHANNELS;
+        if (rnd_range(1, 100) <= read_timeout_pct) begin
+          returned = rnd_range(0, SUBBAND_CHANNELS - 1);
+          timeouts++;
+        end
         for (int k = 0; k < SUBBAND_CHANNELS; k++) begin
           read_beat_t entry;
-          entry.due = due + rnd_range(0, 8);
+          entry.timed_out = k >= returned;
+          entry.due = entry.timed_out ? cycle + read_timeout : due + rnd_range(0, 8);
           entry.tag = tm_rd.req.tag;
           entry.beat = RUN_W'(k);
           entry.address = (int'(tm_rd.req.offset) + k) % TM_BEATS;
@@ -171,13 +200,13 @@ module tb_chl_sb1
         pick = rnd_range(0, read_pending.size() > 16 ? 15 : read_pending.size() - 1);
         if (read_pending[pick].due <= cycle) begin
           bit error;
-          error = rnd_range(1, 100) <= read_error_pct;
+          error = rnd_range(1, 100) <= read_error_pct || read_pending[pick].timed_out;
           tm_rd.rsp_valid <= 1'b1;
           tm_rd.rsp_tag   <= read_pending[pick].tag;
           tm_rd.rsp_beat  <= read_pending[pick].beat;
           tm_rd.rsp_error <= error;
           tm_rd.rsp_data  <= error ? rnd_beat() : tm_mem[read_pending[pick].address];
-          if (error) read_error_beat[read_pending[pick].address] = 1'b1;
+          if (error) read_error_beat[error_set][read_pending[pick].address] = 1'b1;
           read_pending.delete(pick);
         end
       end
@@ -294,7 +323,8 @@ module tb_chl_sb1
   endfunction
 
   // Reference sample, zero before the history start or from a failed beat
-  function automatic logic signed [7:0] tm_sample(blk_desc_t desc, int channel, longint index);
+  function automatic logic signed [7:0] tm_sample(blk_desc_t desc, int set, int channel,
+                                                  longint index);
     longint rel;
     int tile;
     int pos;
@@ -306,12 +336,12 @@ module tb_chl_sb1
     if (pos < 0) pos += TM_TILES;
     if (pos >= TM_TILES) pos -= TM_TILES;
     address = pos * NUM_CHANNELS + channel;
-    if (read_error_beat[address]) return 8'sd0;
+    if (read_error_beat[set][address]) return 8'sd0;
     return tm_mem[address][8*(rel%TILE_SPECTRA)+:8];
   endfunction
 
   // Compare every stage-1 sum of the block with the reference
-  task automatic check_block(blk_desc_t desc, bit expect_clamp, logic [FAULT_W-1:0] fault);
+  task automatic check_block(blk_desc_t desc, int set, bit expect_clamp, logic [FAULT_W-1:0] fault);
     int mismatches = 0;
     int missing = 0;
     int rewrites = 0;
@@ -327,7 +357,7 @@ module tb_chl_sb1
           delta = raw_delay(k1_table[desc.bank][c], dmc_table[desc.bank][d]);
           if (delta > DELAY1_MAX) delta = DELAY1_MAX;
           for (int t = 0; t < BLOCK_SPECTRA; t++) begin
-            sums[t] += 16'(tm_sample(desc, c, longint'(desc.index) + t - delta));
+            sums[t] += 16'(tm_sample(desc, set, c, longint'(desc.index) + t - delta));
           end
         end
         base = longint'(d * NUM_SUBBANDS + s) * STREAM_BEATS + longint'(desc.s1_block) * 16;
@@ -372,7 +402,8 @@ module tb_chl_sb1
     int error_beats;
 
     expect_clamp = fill_tables(bank, mode);
-    foreach (read_error_beat[i]) read_error_beat[i] = 1'b0;
+    foreach (read_error_beat[set, i]) read_error_beat[set][i] = 1'b0;
+    error_set = 0;
     s1_mem.delete();
     s1_writes.delete();
     desc = '0;
@@ -407,9 +438,12 @@ module tb_chl_sb1
     fault = stage.fault;
     $display("  done after %0d cycles, %0d compute cycles (%0d nominal)", cycle - start_cycle,
              issue_cycles - issue_before, COMPUTE_CYCLES);
+    $display("  closest load write after a compute read of the same RAM: %0d cycles",
+             closest_write);
+    closest_write = -1;
     repeat (2) @(posedge clk);
     error_beats = 0;
-    foreach (read_error_beat[i]) error_beats += int'(read_error_beat[i]);
+    foreach (read_error_beat[set, i]) error_beats += int'(read_error_beat[set][i]);
     if (error_beats > 0) $display("  %0d tile beats returned with errors", error_beats);
 
     check(read_requests == expected_requests, $sformatf(
@@ -418,9 +452,73 @@ module tb_chl_sb1
     check(bad_writes == 0, "write request fields");
     check(issue_cycles - issue_before == COMPUTE_CYCLES, "compute cycle count");
     check(fault[FAULT_BRESP] == (write_errors != errors_before), "write error fault");
+    check(fault[FAULT_RRESP] == (error_beats > 0), "read error fault");
     check(clamp_events - clamp_before == int'(expect_clamp), "clamp event count");
     check(table_faults - faults_before == int'(expect_clamp), "table fault pulse count");
-    if (!FULL_RUN || $test$plusargs("check")) check_block(desc, expect_clamp, fault);
+    if (!FULL_RUN || $test$plusargs("check")) check_block(desc, 0, expect_clamp, fault);
+    $display("  %0d passed, %0d failed so far", passed, failed);
+  endtask
+
+  // Offer the next block while one runs, so that it starts as soon as the first is done
+  task automatic run_back_to_back(string name, longint index, int tm_tile, int s1_block);
+    blk_desc_t desc[2];
+    bit expect_clamp[2];
+    logic [FAULT_W-1:0] fault[2];
+    longint done_cycle;
+    longint issue_before;
+    int timeouts_before;
+    int error_beats;
+
+    foreach (read_error_beat[set, i]) read_error_beat[set][i] = 1'b0;
+    error_set = 0;
+    s1_mem.delete();
+    s1_writes.delete();
+    for (int b = 0; b < 2; b++) begin
+      expect_clamp[b] = fill_tables(1'(b), TABLES_PLAIN);
+      desc[b] = '0;
+      desc[b].index = INDEX_W'(index + BLOCK_SPECTRA * b);
+      desc[b].bank = 1'(b);
+      desc[b].tm_tile = RING_POS_W'((tm_tile + TILES_PER_BLOCK * b) % TM_TILES);
+      desc[b].s1_block = RING_POS_W'((s1_block + b) % S1_BLOCKS);
+    end
+    $display("blocks %s: index %0d and %0d, tile %0d, slot %0d", name, index,
+             index + BLOCK_SPECTRA, tm_tile, s1_block);
+
+    read_requests = 0;
+    bad_requests = 0;
+    bad_writes = 0;
+    issue_before = issue_cycles;
+    timeouts_before = timeouts;
+
+    @(posedge clk);
+    stage.desc  <= desc[0];
+    stage.avail <= 1'b1;
+    @(posedge clk iff stage.start);
+    stage.desc <= desc[1];
+    @(posedge clk iff stage.done);
+    fault[0]   = stage.fault;
+    done_cycle = cycle;
+    @(posedge clk iff stage.start);
+    stage.avail <= 1'b0;
+    error_set = 1;
+    $display("  second block started %0d cycles after the first was done", cycle - done_cycle);
+    check(cycle - done_cycle == 1, "second block starts in the cycle after done");
+    @(posedge clk iff stage.done);
+    fault[1] = stage.fault;
+    $display("  done, %0d compute cycles (%0d nominal), %0d runs timed out",
+             issue_cycles - issue_before, 2 * COMPUTE_CYCLES, timeouts - timeouts_before);
+    repeat (2) @(posedge clk);
+    error_beats = 0;
+    foreach (read_error_beat[set, i]) error_beats += int'(read_error_beat[set][i]);
+
+    check(read_requests == 2 * NUM_SUBBANDS * 24, $sformatf(
+          "%0d tile requests, expected %0d", read_requests, 2 * NUM_SUBBANDS * 24));
+    check(bad_requests == 0, "tile request fields");
+    check(bad_writes == 0, "write request fields");
+    check(issue_cycles - issue_before == 2 * COMPUTE_CYCLES, "compute cycle count");
+    check((fault[0][FAULT_RRESP] || fault[1][FAULT_RRESP]) == (error_beats > 0),
+          "read error fault");
+    for (int b = 0; b < 2; b++) check_block(desc[b], b, expect_clamp[b], fault[b]);
     $display("  %0d passed, %0d failed so far", passed, failed);
   endtask
 
@@ -493,6 +591,23 @@ module tb_chl_sb1
       reset_mid_block(int'(rnd_range(100, 700)));
       reset_mid_block(int'(rnd_range(1500, 7000)));
       run_block("stream start", 0, 0, 1'b1, 16, 1, TABLES_PLAIN);
+
+      // Responses as early as the responder allows, for the closest load after a release
+      read_latency_min = 0;
+      read_latency_max = 2;
+      run_block("fast memory", 256 * 60, 0, 1'b1, 7, 20, TABLES_PLAIN);
+
+      // Latency up to 2 us at 64 MHz, and runs that time out
+      read_latency_min = 3;
+      read_latency_max = 128;
+      read_timeout_pct = 10;
+      run_block("slow memory, timeouts", 256 * 61, 0, 1'b0, 15, 21, TABLES_PLAIN);
+      run_back_to_back("back to back, slow memory", 256 * 62, 23, 22);
+      check(timeouts > 0, "some tile runs timed out");
+
+      read_latency_max = 60;
+      read_timeout_pct = 0;
+      run_back_to_back("back to back", 256 * 64, 7, 24);
     end
 
     $display("%0d passed, %0d failed", passed, failed);

@@ -96,6 +96,11 @@ module tb_chl_sb2
   int read_ready_pct = 80;
   int out_ready_pct = 70;
   int read_error_pct = 0;
+  int read_latency_min = 3;
+  int read_latency_max = 60;
+  int read_timeout_pct = 0;
+  int read_timeout = 200;
+  int timeouts = 0;
   bit ready_burst = 1'b0;
   bit burst_enable = 1'b1;
 
@@ -129,6 +134,19 @@ module tb_chl_sb2
     if (dut.issue) issue_cycles++;
   end
 
+  // Measure how closely a load write follows the last compute read of the same RAM
+  longint last_read[8];
+  longint closest_write = -1;
+
+  always @(posedge clk) begin
+    for (int ram = 0; ram < 8; ram++) begin
+      if (dut.u_buffer.ram_read[ram]) last_read[ram] = cycle;
+      if (dut.u_buffer.ram_write[ram] && last_read[ram] > 0 &&
+          (closest_write < 0 || cycle - last_read[ram] < closest_write))
+        closest_write = cycle - last_read[ram];
+    end
+  end
+
   // Table reads with two cycles of latency
   logic [FACTOR_W-1:0] k2_stage;
   logic [FACTOR_W-1:0] dmf_stage;
@@ -147,6 +165,7 @@ module tb_chl_sb2
     logic [RUN_W-1:0] beat;
     int stream;
     int address;
+    bit timed_out;
   } read_beat_t;
 
   read_beat_t read_pending[$];
@@ -160,14 +179,22 @@ module tb_chl_sb2
       s1_rd.rsp_valid <= 1'b0;
       if (s1_rd.req_valid && s1_rd.req_ready) begin
         longint due;
+        int returned;
         read_requests++;
         if (s1_rd.req.ring != RING_S1 || s1_rd.req.beats != S2_WINDOW_BEATS ||
             s1_rd.req.offset >= STREAM_BEATS || s1_rd.req.stream >= NUM_COARSE * NUM_SUBBANDS)
           bad_requests++;
-        due = cycle + rnd_range(3, 60);
+        due = cycle + rnd_range(read_latency_min, read_latency_max);
+        // A timed-out run returns its first beats, and the rest as errors at the timeout
+        returned = S2_WINDOW_BEATS;
+        if (rnd_range(1, 100) <= read_timeout_pct) begin
+          returned = rnd_range(0, S2_WINDOW_BEATS - 1);
+          timeouts++;
+        end
         for (int k = 0; k < S2_WINDOW_BEATS; k++) begin
           read_beat_t entry;
-          entry.due = due + rnd_range(0, 8);
+          entry.timed_out = k >= returned;
+          entry.due = entry.timed_out ? cycle + read_timeout : due + rnd_range(0, 8);
           entry.tag = s1_rd.req.tag;
           entry.beat = RUN_W'(k);
           entry.stream = int'(s1_rd.req.stream);
@@ -181,7 +208,7 @@ module tb_chl_sb2
         pick = rnd_range(0, read_pending.size() > 16 ? 15 : read_pending.size() - 1);
         if (read_pending[pick].due <= cycle) begin
           bit error;
-          error = rnd_range(1, 1000) <= read_error_pct;
+          error = rnd_range(1, 1000) <= read_error_pct || read_pending[pick].timed_out;
           s1_rd.rsp_valid <= 1'b1;
           s1_rd.rsp_tag <= read_pending[pick].tag;
           s1_rd.rsp_beat <= read_pending[pick].beat;
@@ -294,6 +321,10 @@ module tb_chl_sb2
   bit expect_flag[BLOCK_SPECTRA];
   bit expect_masked[BLOCK_SPECTRA];
   blk_desc_t current;
+  blk_desc_t queued;
+  bit queued_valid = 1'b0;
+  bit first_clamp;
+  bit first_error;
   int expect_dm;
   int expect_time;
   int mismatches;
@@ -420,6 +451,22 @@ module tb_chl_sb2
         expect_time = 0;
         expect_dm++;
       end
+
+      // Follow into the block offered behind this one
+      if (expect_dm == NUM_DMS && queued_valid) begin
+        first_clamp = block_clamp;
+        first_error = 1'b0;
+        foreach (group_error[i]) begin
+          first_error |= group_error[i];
+          group_error[i] = 1'b0;
+        end
+        block_clamp = 1'b0;
+        current = queued;
+        queued_valid = 1'b0;
+        present_block(longint'(current.index), current.spectrum_mask);
+        build_mask_prefix();
+        expect_dm = 0;
+      end
     end
   end
 
@@ -480,6 +527,9 @@ module tb_chl_sb2
     fault_bits = stage.fault;
     $display("  done after %0d cycles, %0d compute cycles (%0d nominal)", cycle - start_cycle,
              issue_cycles - issue_before, COMPUTE_CYCLES);
+    $display("  closest load write after a compute read of the same RAM: %0d cycles",
+             closest_write);
+    closest_write = -1;
     repeat (2) @(posedge clk);
 
     any_error = 1'b0;
@@ -589,6 +639,91 @@ module tb_chl_sb2
     check(zero_flags == 0, "no trial-0 sample flagged after the gap");
   endtask
 
+  // Offer the next block while one runs, so that it starts as soon as the first is done
+  task automatic run_back_to_back(string name, longint index, int s1_block);
+    blk_desc_t desc[2];
+    logic [FAULT_W-1:0] fault_bits[2];
+    longint done_cycle;
+    longint issue_before;
+    int clamp_before;
+    int timeouts_before;
+    bit second_error;
+
+    fill_tables(1'b0, TABLES_PLAIN, 100);
+    fill_tables(1'b1, TABLES_PLAIN, 300);
+    foreach (group_error[i]) group_error[i] = 1'b0;
+    for (int b = 0; b < 2; b++) begin
+      desc[b] = '0;
+      desc[b].index = INDEX_W'(index + BLOCK_SPECTRA * b);
+      desc[b].bank = 1'(b);
+      desc[b].s1_block = RING_POS_W'((s1_block + b) % S1_BLOCKS);
+    end
+    current = desc[0];
+    queued = desc[1];
+    queued_valid = 1'b1;
+    cfg.mask_frac = 8'(mask_frac);
+    present_block(index, '0);
+    build_mask_prefix();
+    mask_flags = 0;
+    low_dm_mask_flags = 0;
+    expect_dm = 0;
+    expect_time = 0;
+    mismatches = 0;
+    order_errors = 0;
+    samples = 0;
+    block_clamp = 1'b0;
+    $display("blocks %s: index %0d and %0d, slot %0d", name, index, index + BLOCK_SPECTRA,
+             s1_block);
+
+    watchdog_mark = cycle;
+    read_requests = 0;
+    bad_requests = 0;
+    clamp_before = clamp_events;
+    issue_before = issue_cycles;
+    timeouts_before = timeouts;
+
+    @(posedge clk);
+    stage.desc  <= desc[0];
+    stage.avail <= 1'b1;
+    @(posedge clk iff stage.start);
+    stage.desc <= desc[1];
+    @(posedge clk iff stage.done);
+    fault_bits[0] = stage.fault;
+    done_cycle = cycle;
+    @(posedge clk iff stage.start);
+    stage.avail <= 1'b0;
+    watchdog_mark = cycle;
+    $display("  second block started %0d cycles after the first was done", cycle - done_cycle);
+    check(cycle - done_cycle == 1, "second block starts in the cycle after done");
+    @(posedge clk iff stage.done);
+    fault_bits[1] = stage.fault;
+    $display("  done, %0d compute cycles (%0d nominal), %0d runs timed out",
+             issue_cycles - issue_before, 2 * COMPUTE_CYCLES, timeouts - timeouts_before);
+    $display("  closest load write after a compute read of the same RAM: %0d cycles",
+             closest_write);
+    closest_write = -1;
+    repeat (2) @(posedge clk);
+    second_error = 1'b0;
+    foreach (group_error[i]) second_error |= group_error[i];
+
+    check(read_requests == 2 * NUM_COARSE * NUM_SUBBANDS, $sformatf(
+          "%0d window requests, expected %0d", read_requests, 2 * NUM_COARSE * NUM_SUBBANDS));
+    check(bad_requests == 0, "window request fields");
+    check(!queued_valid, "the second block followed the first");
+    check(samples == 2 * NUM_DMS * BLOCK_SPECTRA, $sformatf("%0d samples", samples));
+    check(order_errors == 0, $sformatf("%0d samples out of order or with wrong fields", order_errors
+          ));
+    check(mismatches == 0, $sformatf("%0d dedispersed samples differ", mismatches));
+    check(issue_cycles - issue_before == 2 * COMPUTE_CYCLES, "compute cycle count");
+    check(fault_bits[0][FAULT_TABLE] == first_clamp && fault_bits[1][FAULT_TABLE] == block_clamp,
+          "table faults");
+    check(fault_bits[0][FAULT_RRESP] == first_error && fault_bits[1][FAULT_RRESP] == second_error,
+          "read error faults");
+    check(clamp_events - clamp_before == int'(first_clamp) + int'(block_clamp),
+          "clamp event count");
+    $display("  %0d passed, %0d failed so far", passed, failed);
+  endtask
+
   // Reset in the middle of a block, then check that every port is quiet
   task automatic reset_mid_block(int delay);
     blk_desc_t desc;
@@ -695,6 +830,27 @@ module tb_chl_sb2
       run_edge("just under", 400, 5, 1'b0);
       run_edge("just over", 420, 5, 1'b1);
       run_edge("wide, just over", 440, NUM_DMS - 1, 1'b1);
+
+      // Responses as early as the responder allows, for the closest load after a release
+      out_ready_pct = 100;
+      read_ready_pct = 100;
+      read_latency_min = 0;
+      read_latency_max = 2;
+      run_block("fast memory", 256 * 500, 0, 1'b1, 10, 1'b0, TABLES_PLAIN, 200);
+
+      // Latency up to 2 us at 64 MHz, and runs that time out
+      read_ready_pct   = 80;
+      read_latency_min = 3;
+      read_latency_max = 128;
+      read_timeout_pct = 5;
+      run_block("slow memory, timeouts", 256 * 501, 0, 1'b0, 11, 1'b0, TABLES_PLAIN, 100);
+      run_back_to_back("back to back, slow memory", 256 * 502, 12);
+      check(timeouts > 0, "some window runs timed out");
+
+      read_latency_max = 60;
+      read_timeout_pct = 0;
+      out_ready_pct = 70;
+      run_back_to_back("back to back", 256 * 504, 14);
     end
 
     $display("%0d passed, %0d failed", passed, failed);
