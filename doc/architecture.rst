@@ -215,10 +215,13 @@ Stage 1
 -------
 
 Stage 1 double-buffers one subband of time-major samples (32 channels by 768
-samples, times ``I - 512`` to ``I + 255``). Each buffer is stored as 64-sample
-words in even and odd banks, and each bank is split in halves so that every
-32-byte read beat writes one RAM. Tiles before the history start are never
-fetched and read as zero.
+samples, times ``I - 512`` to ``I + 255``). The loader fills one buffer with
+the next subband while the compute side reads the other, and the two swap at
+the end of each subband. Each buffer is stored as 64-sample words in even and
+odd banks, and each bank is split in halves so that every 32-byte read beat
+writes one RAM. The double buffer (``chl_sb_buffer``, shared with stage 2)
+therefore holds eight one-port RAMs, one per buffer, bank and half. Tiles
+before the history start are never fetched and read as zero.
 
 Each cycle one channel's delay comes from a table read and a two-stage
 16 x 16 multiply (``chl_sb_delay``), a pair of words is read, and a two-stage
@@ -228,6 +231,14 @@ first channel is issued, so the pipeline never stalls mid-chunk, and each
 (d, s) series is written as one 16-beat run. A block takes
 ``NUM_SUBBANDS * NUM_COARSE * 128`` compute cycles, 262,144 at full size.
 
+A buffer is loaded only while it is empty and read only while it is full. It
+is marked full after its last beat is written, and empty when the last read of
+its subband leaves the read stage, so a load write and a compute read never
+meet on one RAM. The loader needs at least five cycles from that release to
+its first write, even with a memory that answers at once. A late or failed
+load only delays the compute side, which waits for the full buffer. The bound
+checker asserts for every RAM that no write and read fall in the same cycle.
+
 Stage 2
 -------
 
@@ -235,11 +246,33 @@ Stage 2 caches K2 once per block. For each coarse group its loader
 (``chl_sb2_load``) reads the 16 fine DMs, computes every subband's top delay
 with a second multiplier, and issues 25-beat window requests into one of two
 window buffers of 32 subbands by 400 sums. The compute side adds one subband
-per cycle into 32 lanes of 18 bits through the same bank and funnel scheme.
-Finished chunks go into four output slots, reserved when a chunk starts and
-drained one sample per transfer, which keeps one sample per cycle at full size.
-At the reduced size the boxcar search sets the pace and stage 2 stalls on
-``ready``.
+per cycle into 32 lanes of 18 bits through the same double buffer, banks and
+funnel as stage 1. A word holds 32 sums, so each subband takes seven words in
+each bank. Finished chunks go into four output slots, reserved when a chunk
+starts and drained one sample per transfer, which keeps one sample per cycle
+at full size. At the reduced size the boxcar search sets the pace and stage 2
+stalls on ``ready``.
+
+A window buffer is released when the last read of its coarse group leaves the
+read stage. The loader then reads the next group's fine DMs and forms its top
+delays before it requests a window, so its first write comes tens of cycles
+after the release. The two buffers take the following RAMs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - RAMs
+     - Words per RAM
+     - Macros per RAM at full size
+   * - Stage-1 tile buffer
+     - 2 buffers x 4
+     - 192 x 256 bits
+     - four 1P 256 x 64
+   * - Stage-2 window buffer
+     - 2 buffers x 4
+     - ``7 * NUM_SUBBANDS`` x 256 bits (224 at full size)
+     - four 1P 256 x 64
 
 Boxcar search
 -------------
