@@ -460,7 +460,8 @@ module tb_chl_sb1
   endtask
 
   // Offer the next block while one runs, so that it starts as soon as the first is done
-  task automatic run_back_to_back(string name, longint index, int tm_tile, int s1_block);
+  task automatic run_back_to_back(string name, longint index, int tm_tile, int s1_block,
+                                  bit restart = 1'b0);
     blk_desc_t desc[2];
     bit expect_clamp[2];
     logic [FAULT_W-1:0] fault[2];
@@ -468,6 +469,7 @@ module tb_chl_sb1
     longint issue_before;
     int timeouts_before;
     int error_beats;
+    int expected_requests;
 
     foreach (read_error_beat[set, i]) read_error_beat[set][i] = 1'b0;
     error_set = 0;
@@ -481,8 +483,11 @@ module tb_chl_sb1
       desc[b].tm_tile = RING_POS_W'((tm_tile + TILES_PER_BLOCK * b) % TM_TILES);
       desc[b].s1_block = RING_POS_W'((s1_block + b) % S1_BLOCKS);
     end
-    $display("blocks %s: index %0d and %0d, tile %0d, slot %0d", name, index,
-             index + BLOCK_SPECTRA, tm_tile, s1_block);
+    // A restart at the second block sets its history start, so its first 16 tiles read as zero
+    if (restart) desc[1].history_start = desc[1].index;
+    expected_requests = NUM_SUBBANDS * (restart ? 24 + 8 : 2 * 24);
+    $display("blocks %s: index %0d and %0d, tile %0d, slot %0d, restart %0b", name, index,
+             index + BLOCK_SPECTRA, tm_tile, s1_block, restart);
 
     read_requests = 0;
     bad_requests = 0;
@@ -507,12 +512,15 @@ module tb_chl_sb1
     fault[1] = stage.fault;
     $display("  done, %0d compute cycles (%0d nominal), %0d runs timed out",
              issue_cycles - issue_before, 2 * COMPUTE_CYCLES, timeouts - timeouts_before);
+    $display("  closest load write after a compute read of the same RAM: %0d cycles",
+             closest_write);
+    closest_write = -1;
     repeat (2) @(posedge clk);
     error_beats = 0;
     foreach (read_error_beat[set, i]) error_beats += int'(read_error_beat[set][i]);
 
-    check(read_requests == 2 * NUM_SUBBANDS * 24, $sformatf(
-          "%0d tile requests, expected %0d", read_requests, 2 * NUM_SUBBANDS * 24));
+    check(read_requests == expected_requests, $sformatf(
+          "%0d tile requests, expected %0d", read_requests, expected_requests));
     check(bad_requests == 0, "tile request fields");
     check(bad_writes == 0, "write request fields");
     check(issue_cycles - issue_before == 2 * COMPUTE_CYCLES, "compute cycle count");
@@ -607,7 +615,7 @@ module tb_chl_sb1
 
       read_latency_max = 60;
       read_timeout_pct = 0;
-      run_back_to_back("back to back", 256 * 64, 7, 24);
+      run_back_to_back("back to back, restart", 256 * 64, 7, 24, 1'b1);
     end
 
     $display("%0d passed, %0d failed", passed, failed);

@@ -640,7 +640,7 @@ module tb_chl_sb2
   endtask
 
   // Offer the next block while one runs, so that it starts as soon as the first is done
-  task automatic run_back_to_back(string name, longint index, int s1_block);
+  task automatic run_back_to_back(string name, longint index, int s1_block, bit restart = 1'b0);
     blk_desc_t desc[2];
     logic [FAULT_W-1:0] fault_bits[2];
     longint done_cycle;
@@ -658,6 +658,11 @@ module tb_chl_sb2
       desc[b].bank = 1'(b);
       desc[b].s1_block = RING_POS_W'((s1_block + b) % S1_BLOCKS);
     end
+    // A restart and a flush at the second block
+    if (restart) begin
+      desc[1].history_start = desc[1].index;
+      desc[1].flush = 1'b1;
+    end
     current = desc[0];
     queued = desc[1];
     queued_valid = 1'b1;
@@ -672,8 +677,8 @@ module tb_chl_sb2
     order_errors = 0;
     samples = 0;
     block_clamp = 1'b0;
-    $display("blocks %s: index %0d and %0d, slot %0d", name, index, index + BLOCK_SPECTRA,
-             s1_block);
+    $display("blocks %s: index %0d and %0d, slot %0d, restart %0b", name, index,
+             index + BLOCK_SPECTRA, s1_block, restart);
 
     watchdog_mark = cycle;
     read_requests = 0;
@@ -850,7 +855,7 @@ module tb_chl_sb2
       read_latency_max = 60;
       read_timeout_pct = 0;
       out_ready_pct = 70;
-      run_back_to_back("back to back", 256 * 504, 14);
+      run_back_to_back("back to back, restart", 256 * 504, 14, 1'b1);
     end
 
     $display("%0d passed, %0d failed", passed, failed);
