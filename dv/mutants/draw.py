@@ -268,6 +268,8 @@ def main():
     parser.add_argument("--count", type=int, default=30, help="rows to add")
     parser.add_argument("--table", default=TABLE)
     parser.add_argument("--dry-run", action="store_true", help="print the rows, leave the table")
+    parser.add_argument("--control", type=int, default=None,
+                        help="control rows among them, to replace a deleted row in kind (default: half)")
     args = parser.parse_args()
 
     rows = read_rows(args.table) if os.path.exists(args.table) else []
@@ -297,7 +299,7 @@ def main():
 
     # Split the rows by unit size, then each unit's rows between control and data
     quota = shares(sizes, args.count)
-    control_total = args.count // 2
+    control_total = args.count // 2 if args.control is None else args.control
     wanted = {}
     odd_turn = 0
     for unit in units:
