@@ -1,5 +1,6 @@
 +define+CHL_SRAM_MACROS
 -f rtl/sram/models.f
+rtl/chl_sram_pkg.sv
 rtl/chl_pkg.sv
 rtl/chl_stage_if.sv
 rtl/chl_mem_rd_if.sv
