@@ -61,7 +61,7 @@ module chl_bxs_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!$sampled(rst_n));
 
   // Samples from stage 2
   dd_held :
