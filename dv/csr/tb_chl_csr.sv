@@ -1025,6 +1025,85 @@ module tb_chl_csr;
     check(entry === '0, $sformatf("stage threshold read past the last width gave %h", entry));
   endtask
 
+  // Stage reads at full rate across a swap, with table writes refused until it is done
+  task automatic test_swap_crossing();
+    logic [31:0] data;
+    logic [15:0] value;
+    logic [15:0] entry;
+    bit err;
+    int old_active;
+    int new_active;
+    int refused;
+    $display("test: stage reads at full rate across a swap, table writes at its end");
+    read_reg(A_STATUS, data);
+    old_active = data[2] ? 1 : 0;
+    new_active = 1 - old_active;
+    load_table(new_active, 1);
+    load_table(new_active, 4);
+    stream_reads = 0;
+    stream_checked = 0;
+    stream_errors = 0;
+
+    // Read the active bank, then switch to the new one as soon as the swap is requested
+    stream_bank = 1'(old_active);
+    stream_on = 1'b1;
+    stream_watch = 1'b1;
+    write_reg(A_TBL_SEL, 1);
+    write_reg(A_TBL_ADDR, 3);
+    swap_busy_cycles = 30;
+    write_reg(A_CTRL, 32'h2);
+    stream_bank = 1'(new_active);
+
+    // Write K1 entry 3 until a write is taken, which is the first after the swap
+    refused = 0;
+    do begin
+      value = 16'($urandom);
+      apb(1'b1, A_TBL_DATA, 32'(value), 4'hF, data, err);
+      if (err) refused++;
+    end while (err && refused < 100);
+    table_model[old_active][1][3] = value;
+    $display("  %0d table writes refused during the swap", refused);
+    check(refused > 0 && !err, $sformatf("%0d writes refused, last PSLVERR %0b", refused, err));
+    read_reg(A_STATUS, data);
+    check(data[2] == 1'(new_active) && !data[1], $sformatf(
+          "STATUS %h after the first accepted table write", data));
+    expect_reg(A_TBL_ADDR, 4, "TBL_ADDR after refused writes and one accepted");
+
+    // Load the rest of the old bank beside the stage reads, and read it back
+    for (int e = 4; e < table_entries(1); e++) begin
+      value = 16'($urandom);
+      write_reg(A_TBL_DATA, 32'(value));
+      table_model[old_active][1][e] = value;
+    end
+    load_table(old_active, 4);
+    verify_table(old_active, 1, "old active bank after the swap");
+    verify_table(old_active, 4, "old active bank after the swap");
+
+    @(posedge clk);
+    stream_on = 1'b0;
+    k1_rd.en  <= 1'b0;
+    dmf_rd.en <= 1'b0;
+    repeat (4) @(posedge clk);
+    stream_watch = 1'b0;
+    check(stream_errors == 0 && stream_checked == stream_reads && stream_reads > 4 * NUM_CHANNELS,
+          $sformatf(
+          "%0d stage reads across the swap, %0d checked, %0d wrong",
+          stream_reads,
+          stream_checked,
+          stream_errors
+          ));
+    $display("  stage reads across the swap: %0d checked, %0d wrong", stream_checked,
+             stream_errors);
+
+    // Check that the refused writes left the new active bank as loaded
+    stage_read(1, new_active, 3, entry);
+    check(entry === table_model[new_active][1][3], $sformatf(
+          "K1 entry 3 of the new active bank %h, expected %h", entry, table_model[new_active][1][3]
+          ));
+    swap_busy_cycles = 0;
+    write_reg(A_IRQ_STATUS, 32'h4);
+  endtask
+
   task automatic test_enable_hold();
     logic [31:0] status;
     $display("test: enable cleared and set again before idle");
@@ -1157,6 +1236,7 @@ module tb_chl_csr;
     test_swap_flush();
     test_enable_hold();
     test_stage_full_rate();
+    test_swap_crossing();
     test_reset_access();
 
     $display("%0d passed, %0d failed", passed, failed);
