@@ -12,3 +12,11 @@ rtl/chk/chl_out_chk.sv
 rtl/chk/chl_sb1_chk.sv
 rtl/chk/chl_sb2_chk.sv
 rtl/chk/chl_seq_chk.sv
+rtl/chk/chl_bxs_cov.sv
+rtl/chk/chl_clu_cov.sv
+rtl/chk/chl_csr_cov.sv
+rtl/chk/chl_ingest_cov.sv
+rtl/chk/chl_mem_rd_cov.sv
+rtl/chk/chl_mem_wr_cov.sv
+rtl/chk/chl_out_cov.sv
+rtl/chk/chl_seq_cov.sv

@@ -1,0 +1,110 @@
+// Ingest cover points
+
+module chl_ingest_cov
+  import chl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+    input logic [23:0] spectrum_period,
+    input logic s_axis_tvalid,
+    input logic spec_valid,
+    input logic spec_ready,
+    input spec_beat_t spec_beat,
+    input logic next_bank,
+    input logic block_start,
+    input logic [NUM_EVENTS-1:0] events,
+    input logic running,
+    input logic completing,
+    input logic stop_after,
+    input logic [INDEX_W-1:0] head
+);
+
+  localparam int IDLE_W = 32;
+  localparam logic [BLOCK_W-1:0] BLOCK_LAST = '1;
+
+  logic [IDLE_W-1:0] idle_cycles;
+  logic [IDLE_W-1:0] window_cycles;
+  logic spec_fire;
+  logic head_first;
+  logic head_last;
+
+  // Count cycles since the last input beat
+  always_ff @(posedge clk) begin
+    if (!rst_n || s_axis_tvalid) begin
+      idle_cycles <= '0;
+    end else if (idle_cycles != '1) begin
+      idle_cycles <= idle_cycles + 1'b1;
+    end
+  end
+
+  assign window_cycles = IDLE_W'(spectrum_period) * IDLE_W'(REORDER_DEPTH + 1);
+  assign spec_fire = spec_valid && spec_ready;
+  assign head_first = head[BLOCK_W-1:0] == '0;
+  assign head_last = head[BLOCK_W-1:0] == BLOCK_LAST;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Restart by distance or by a run of stale packets
+  restart_by_distance :
+  cover property (events[int'(EV_RESYNC)] && !events[int'(EV_STALE)]);
+  restart_by_stale_run :
+  cover property (events[int'(EV_RESYNC)] && events[int'(EV_STALE)]);
+  restart_completes_block :
+  cover property (events[int'(EV_RESYNC)] && completing);
+  restart_at_once :
+  cover property (events[int'(EV_RESYNC)] && !completing);
+
+  // Start of a stream
+  start_with_fills :
+  cover property (spec_fire && spec_beat.restart && spec_beat.kind == SPEC_FILL);
+  start_with_data :
+  cover property (spec_fire && spec_beat.restart && spec_beat.kind == SPEC_GROUP);
+
+  // Disable
+  disable_completes_block :
+  cover property ($rose(stop_after));
+  disable_at_boundary :
+  cover property (!enable && $fell(running) && !$past(stop_after));
+
+  // Pacing clock during an input outage
+  outage_paced_release :
+  cover property (spectrum_period != '0 && spec_fire && spec_beat.kind == SPEC_FILL &&
+                  idle_cycles > window_cycles);
+  outage_unpaced_hold :
+  cover property (running && spectrum_period == '0 && !s_axis_tvalid && idle_cycles == IDLE_W'(65536));
+
+  // Swap point within the block ingest is releasing
+  swap_before_enable :
+  cover property ($changed(next_bank) && !running);
+  swap_at_first_spectrum :
+  cover property ($changed(next_bank) && running && head_first);
+  swap_mid_block :
+  cover property ($changed(next_bank) && running && !head_first && !head_last);
+  swap_at_last_spectrum :
+  cover property ($changed(next_bank) && running && head_last);
+  swap_with_block_start :
+  cover property ($changed(next_bank) && block_start);
+
+endmodule
+
+bind chl_ingest chl_ingest_cov u_cov (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable(cfg.enable),
+    .spectrum_period(cfg.spectrum_period),
+    .s_axis_tvalid(s_axis_tvalid),
+    .spec_valid(spec_out.valid),
+    .spec_ready(spec_out.ready),
+    .spec_beat(spec_out.beat),
+    .next_bank(next_bank),
+    .block_start(block_start),
+    .events(events),
+    .running(running),
+    .completing(completing),
+    .stop_after(stop_after),
+    .head(head)
+);
