@@ -171,6 +171,49 @@ module tb;
       .rlast(m_axi_rlast)
   );
 
+  // Functional coverage
+  chl_cover #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_COARSE  (NUM_COARSE)
+  ) u_cover (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axis_tvalid(source_bus.tvalid),
+      .s_axis_tready(source_bus.tready),
+      .s_axis_tdata(source_bus.tdata),
+      .s_axis_tlast(source_bus.tlast),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .awid(m_axi_awid),
+      .awaddr(m_axi_awaddr),
+      .awlen(m_axi_awlen),
+      .bvalid(m_axi_bvalid),
+      .bready(m_axi_bready),
+      .bid(m_axi_bid),
+      .bresp(m_axi_bresp),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .arid(m_axi_arid),
+      .araddr(m_axi_araddr),
+      .arlen(m_axi_arlen),
+      .rvalid(m_axi_rvalid),
+      .rready(m_axi_rready),
+      .rid(m_axi_rid),
+      .rresp(m_axi_rresp),
+      .psel(apb_bus.psel),
+      .penable(apb_bus.penable),
+      .pwrite(apb_bus.pwrite),
+      .paddr(apb_bus.paddr),
+      .pwdata(apb_bus.pwdata),
+      .pstrb(apb_bus.pstrb),
+      .pready(apb_bus.pready),
+      .pslverr(apb_bus.pslverr),
+      .irq(apb_bus.irq),
+      .trig_tvalid(trigger_bus.tvalid),
+      .trig_tready(trigger_bus.tready),
+      .trig_tlast(trigger_bus.tlast)
+  );
+
   // Run state
   string test_name = "smoke";
   int seed = 1;
