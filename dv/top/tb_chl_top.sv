@@ -496,6 +496,7 @@ module tb;
   `include "chl_top_tests.svh"
   `include "chl_target_tests.svh"
   `include "chl_corner_tests.svh"
+  `include "chl_cover_tests.svh"
 
   // Summary
   task automatic report_and_finish();
@@ -563,6 +564,7 @@ module tb;
         bit known;
         run_target_test(test_name, known);
         if (!known) run_corner_test(test_name, known);
+        if (!known) run_cover_test(test_name, known);
         if (!known) check(0, $sformatf("unknown test %s", test_name));
       end
     endcase
