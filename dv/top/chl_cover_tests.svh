@@ -62,6 +62,109 @@ task automatic test_memfault();
   detach_model(1);
 endtask
 
+// Quarantine every ID with held-back responses, fail one stage-1 write and one time-major read,
+// and send a few packets with a wrong tlast. The faults come after the pulses have been searched,
+// and the responses are held back a block after the errors, because a late response is discarded
+// with its error.
+task automatic test_quarantine();
+  chl_error_range write_range = new();
+  chl_error_range read_range = new();
+  longint unsigned block_cycles;
+  longint unsigned fault_start;
+  bit [31:0] faults;
+
+  prepare(254);
+  settings.mem_timeout = 3000;
+  apply_reset(8);
+  configure();
+  source.length_error_rate = 0.002;
+
+  // Fail the bursts three blocks after the first searched one
+  block_cycles = longint'(BLOCK_SPECTRA) * source_period;
+  fault_start = u_mem.cycle + (search_start / BLOCK_SPECTRA + 3) * block_cycles;
+  write_range.low = settings.s1_base;
+  write_range.high = settings.s1_end(NUM_CHANNELS, NUM_COARSE) - 1;
+  write_range.writes = 1;
+  write_range.remaining = 1;
+  write_range.after = fault_start;
+  read_range.low = settings.tm_base;
+  read_range.high = settings.tm_end(NUM_CHANNELS) - 1;
+  read_range.reads = 1;
+  read_range.remaining = 1;
+  read_range.after = fault_start;
+  u_mem.error_ranges.push_back(write_range);
+  u_mem.error_ranges.push_back(read_range);
+  u_mem.drop_reads = RD_SLOTS;
+  u_mem.drop_writes = WR_SLOTS;
+  u_mem.drop_after = fault_start + block_cycles;
+  u_mem.late_cycles = 8000;
+
+  add_pulse(search_start + 100, 20, 4, 12.0, 1);
+  add_pulse(search_start + 256 + 110, 90, 16, 12.0, 1);
+
+  start_stream();
+  source.run(0, int'(search_start) + 5 * BLOCK_SPECTRA);
+  stop_stream();
+
+  // Check every planned fault took place and was counted
+  $display("[%0d] tb: %0d failed write bursts, %0d error read beats, %0d reads and %0d writes held back, %0d bad packets",
+           cycle, u_mem.write_error_bursts, u_mem.read_error_beats, u_mem.dropped_reads, u_mem.dropped_writes,
+           source.bad_packets);
+  check(write_range.remaining == 0, "the stage-1 write error range was never written");
+  check(read_range.remaining == 0, "the time-major read error range was never read");
+  check(u_mem.dropped_reads == RD_SLOTS, $sformatf("%0d reads held back", u_mem.dropped_reads));
+  check(u_mem.dropped_writes == WR_SLOTS, $sformatf("%0d writes held back", u_mem.dropped_writes));
+  host.read_ok(REG_FAULTS, faults);
+  check(faults[FAULT_RRESP] && faults[FAULT_BRESP] && faults[FAULT_TIMEOUT] && faults[FAULT_QUARANTINE],
+        $sformatf("FAULTS 0x%08h, expected RRESP, BRESP, TIMEOUT and QUARANTINE", faults));
+  expect_counter(EV_BRESP_ERROR, u_mem.write_error_bursts);
+  expect_counter(EV_RRESP_ERROR, u_mem.read_error_beats);
+  expect_counter(EV_TIMEOUT, RD_SLOTS + WR_SLOTS);
+  compare_ingest_counters();
+  check_detections();
+  detach_model(1);
+endtask
+
+// Quarantine every read ID with held-back responses. Writes are left alone, because a write that
+// times out fails like an error response. The run goes without the reference model, which does not
+// see read failures and so cannot predict the stage-1 sums of a time-major read that timed out.
+task automatic test_timeouts();
+  longint unsigned block_cycles;
+  bit [31:0] faults;
+
+  prepare(254);
+  settings.mem_timeout = 3000;
+  apply_reset(8);
+  configure();
+  source.length_error_rate = 0.002;
+
+  // Hold back 16 reads three blocks after the first searched one
+  block_cycles = longint'(BLOCK_SPECTRA) * source_period;
+  u_mem.drop_reads = RD_SLOTS;
+  u_mem.drop_after = u_mem.cycle + (search_start / BLOCK_SPECTRA + 3) * block_cycles;
+  u_mem.late_cycles = 8000;
+
+  add_pulse(search_start + 100, 20, 4, 12.0, 1);
+  add_pulse(search_start + 256 + 110, 90, 16, 12.0, 1);
+
+  host.stop = 0;
+  fork
+    host.run_service();
+  join_none
+  host.set_enable(1);
+  $display("[%0d] tb: stream enabled without the reference model", cycle);
+  source.run(0, int'(search_start) + 5 * BLOCK_SPECTRA);
+  stop_stream();
+
+  $display("[%0d] tb: %0d reads held back, %0d bad packets", cycle, u_mem.dropped_reads, source.bad_packets);
+  check(u_mem.dropped_reads == RD_SLOTS, $sformatf("%0d reads held back", u_mem.dropped_reads));
+  host.read_ok(REG_FAULTS, faults);
+  check(faults[FAULT_TIMEOUT] && faults[FAULT_QUARANTINE] && !faults[FAULT_BRESP],
+        $sformatf("FAULTS 0x%08h, expected TIMEOUT and QUARANTINE", faults));
+  expect_counter(EV_TIMEOUT, RD_SLOTS);
+  check_detections();
+endtask
+
 // Request a threshold swap once the source has sent the given spectrum
 task automatic swap_thresholds_at(longint unsigned index, int threshold);
   chl_tables next = tables.copy();
@@ -89,14 +192,16 @@ task automatic test_vetoes();
   settings.irq_time = 20000;
   settings.irq_enable = 1 << IRQ_CAND;
   settings.cand_records = 4;
+  settings.delta_t = 2;
   vbc.ready_rate = 0.05;
   apply_reset(8);
   configure_both_banks();
 
   // A bright pulse for a storm veto, then lower thresholds from the last spectrum of one block
-  // and the first spectrum of a later one
+  // and the first spectrum of a later one. The ring of four records drops most records, so no
+  // pulse is required to be found.
   add_pulse(search_start + 60, 40, 64, 100.0, 0);
-  add_pulse(search_start + 256 + 100, 90, 8, 12.0, 1);
+  add_pulse(search_start + 256 + 100, 90, 8, 12.0, 0);
 
   start_stream();
   fork
@@ -126,6 +231,8 @@ task automatic run_cover_test(string name, output bit known);
   known = 1;
   case (name)
     "memfault": test_memfault();
+    "quarantine": test_quarantine();
+    "timeouts": test_timeouts();
     "vetoes": test_vetoes();
     default: known = 0;
   endcase
