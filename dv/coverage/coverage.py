@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import csv
 import os
 import re
 import subprocess
@@ -98,18 +99,110 @@ def run_job(name, binary, plusargs, data_dir, log_dir, timeout):
     return name, ok, detail, data if os.path.exists(data) else None
 
 
-def read_points(path):
-    """Coverage points of a Verilator data file as dictionaries of their fields."""
+HEADER = "# SystemC::Coverage-3"
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def read_points(path, problems=None):
+    """Coverage points of a Verilator data file as dictionaries of their fields.
+
+    A line that is neither the header nor a point is reported in problems, so that a
+    damaged or truncated file cannot pass as a short one."""
     points = []
     with open(path, encoding="latin-1") as handle:
-        for text in handle:
-            if not text.startswith("C '"):
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            if text == HEADER or not text.strip():
                 continue
-            body, count = text[3:].rsplit("' ", 1)
-            fields = dict(part.split("\x02", 1) for part in body.split("\x01") if "\x02" in part)
-            fields["count"] = int(count)
+            match = POINT.match(text)
+            fields = {}
+            if match:
+                parts = [part.split("\x02", 1) for part in match.group(1).split("\x01") if part]
+                if all(len(part) == 2 for part in parts):
+                    fields = dict(parts)
+            if not fields or "page" not in fields:
+                if problems is not None:
+                    problems.append(f"{os.path.relpath(path, REPO)}:{number}: unparsed line")
+                continue
+            fields["count"] = int(match.group(2))
             points.append(fields)
     return points
+
+
+def cover_name(point):
+    """Plan name of a cover property or covergroup bin, or None for line and branch points."""
+    page = point.get("page", "")
+    if page.startswith("v_user/"):
+        return page[len("v_user/"):] + "." + point.get("o", "")
+    if page.startswith("v_covergroup/"):
+        return point.get("h", "")
+    return None
+
+
+def read_plan(path):
+    """Cover point names from the csv tables of the plan whose header starts with Cover point."""
+    names = {}
+    problems = []
+    inside = False
+    body = False
+    if not os.path.exists(path):
+        return names, [f"{path}: the plan is missing"]
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            stripped = text.strip()
+            if stripped.startswith(".. csv-table::"):
+                inside, body = True, False
+                continue
+            if not inside:
+                continue
+            if stripped.startswith(":header:"):
+                if '"Cover point"' not in stripped:
+                    inside = False
+                continue
+            if stripped.startswith(":"):
+                continue
+            if not stripped:
+                if body:
+                    inside = False
+                body = True
+                continue
+            if not text.startswith("   "):
+                inside = False
+                continue
+            row = next(csv.reader([stripped], skipinitialspace=True))
+            match = re.fullmatch(r"``([\w.\[\]]+)``", row[0].strip()) if row else None
+            if len(row) != 3 or not match:
+                problems.append(f"{path}:{number}: plan row must be ``name``, file, tests")
+                continue
+            if match.group(1) in names:
+                problems.append(f"{path}:{number}: {match.group(1)} is listed twice")
+            names[match.group(1)] = [test.strip() for test in row[2].split(",") if test.strip()]
+    if not names:
+        problems.append(f"{path}: no cover points found")
+    return names, problems
+
+
+def read_waivers(path, plan):
+    """Waived cover points: name, the test that would hit it and the reason."""
+    waivers = {}
+    problems = []
+    if not os.path.exists(path):
+        return waivers, [f"{path}: the waiver file is missing"]
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            fields = text.split(None, 2)
+            if len(fields) < 3 or not fields[2].strip():
+                problems.append(f"{path}:{number}: a waiver needs a cover point, a test and a reason")
+                continue
+            name, test, reason = fields
+            if name not in plan:
+                problems.append(f"{path}:{number}: {name} is not in the plan")
+                continue
+            waivers[name] = (test, reason)
+    return waivers, problems
 
 
 def read_lines(info_path):
@@ -142,6 +235,10 @@ def main():
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--design", default="rtl/chl_top.f")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--plan", default="dv/coverage/plan.rst")
+    parser.add_argument("--waivers", default="dv/coverage/cover_waivers.txt")
+    parser.add_argument("--no-run", action="store_true",
+                        help="report on the data files of an earlier run instead of running")
     args = parser.parse_args()
 
     data_dir = os.path.join(args.dir, "dat")
@@ -151,8 +248,13 @@ def main():
     failed_runs = []
 
     entries, problems = read_exclusions(os.path.join(REPO, args.exclusions))
+    plan, plan_problems = read_plan(os.path.join(REPO, args.plan))
+    waivers, waiver_problems = read_waivers(os.path.join(REPO, args.waivers), plan)
+    problems += plan_problems + waiver_problems
     for problem in problems:
         print(f"coverage: {problem}")
+    reported = len(problems)
+    print(f"coverage: {len(plan)} cover points in the plan, {len(waivers)} waived")
 
     # Run every testbench with the fixed seed
     base = args.run_flags.split() + [f"+seed={args.seed}"]
@@ -161,16 +263,29 @@ def main():
              for test in args.top_tests.split()]
     print(f"coverage: {len(jobs)} runs, seed {args.seed}, {args.jobs} at a time", flush=True)
     data_files = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_job, name, binary, plusargs, data_dir, log_dir, args.timeout)
-                   for name, binary, plusargs in jobs]
-        for future in concurrent.futures.as_completed(futures):
-            name, ok, detail, data = future.result()
-            print(f"{'RAN ' if ok else 'FAIL'}  {name}: {detail}", flush=True)
-            if not ok:
-                failed_runs.append(name)
-            if data:
+    run_data = {}
+    if args.no_run:
+        # Take the data files that an earlier run left, a missing one failing as a run
+        for name, _, _ in jobs:
+            data = os.path.join(data_dir, name + ".dat")
+            if os.path.exists(data):
                 data_files.append(data)
+                run_data[name] = data
+            else:
+                print(f"FAIL  {name}: no data file from an earlier run")
+                failed_runs.append(name)
+    else:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            futures = [pool.submit(run_job, name, binary, plusargs, data_dir, log_dir, args.timeout)
+                       for name, binary, plusargs in jobs]
+            for future in concurrent.futures.as_completed(futures):
+                name, ok, detail, data = future.result()
+                print(f"{'RAN ' if ok else 'FAIL'}  {name}: {detail}", flush=True)
+                if not ok:
+                    failed_runs.append(name)
+                if data:
+                    data_files.append(data)
+                    run_data[name] = data
     if not data_files:
         print("coverage: no coverage data was written")
         print(f"0 passed, {len(jobs) or 1} failed")
@@ -189,16 +304,20 @@ def main():
     # Gather line and branch figures per design file
     lines = read_lines(info)
     branches = {}
-    user = []
-    for point in read_points(merged):
+    covers = {}
+    merged_points = read_points(merged, problems)
+    if not merged_points:
+        problems.append(f"{os.path.relpath(merged, REPO)}: the merged data holds no points")
+    for point in merged_points:
         file_name = os.path.relpath(os.path.join(REPO, point.get("f", "")), REPO)
+        name = cover_name(point)
         if point.get("t") == "branch":
             line = int(point.get("l", 0))
             key = (line, point.get("n"), point.get("o"))
             slot = branches.setdefault(file_name, {})
             slot[key] = slot.get(key, 0) + point["count"]
-        elif point.get("page", "").startswith("v_user"):
-            user.append(point)
+        elif name is not None:
+            covers[name] = covers.get(name, 0) + point["count"]
 
     rows = []
     passed = failed = 0
@@ -229,6 +348,40 @@ def main():
                        if branch_pct is not None else "-")
         rows.append((file_name, line_text, branch_text, "pass" if ok else "FAIL"))
 
+    # Cover points against the plan and the waivers
+    hit_by = {}
+    for run, data in sorted(run_data.items()):
+        points = read_points(data, problems)
+        if not points:
+            problems.append(f"{os.path.relpath(data, REPO)}: the data of run {run} holds no points")
+        for point in points:
+            name = cover_name(point)
+            if name is not None and point["count"]:
+                hit_by.setdefault(name, []).append(run)
+    cover_rows = []
+    cover_passed = cover_failed = 0
+    for name in plan:
+        runs = ", ".join(hit_by.get(name, []))
+        if name not in covers:
+            cover_rows.append((name, "-", "FAIL, not in the coverage data", ""))
+            cover_failed += 1
+        elif covers[name] and name in waivers:
+            cover_rows.append((name, str(covers[name]), "FAIL, hit but waived", runs))
+            cover_failed += 1
+        elif covers[name]:
+            cover_rows.append((name, str(covers[name]), "hit", runs))
+            cover_passed += 1
+        elif name in waivers:
+            test, reason = waivers[name]
+            cover_rows.append((name, "0", f"waived, {test}: {reason}", ""))
+            cover_passed += 1
+        else:
+            cover_rows.append((name, "0", "FAIL, missed", ""))
+            cover_failed += 1
+    for name in sorted(set(covers) - set(plan)):
+        cover_rows.append((name, str(covers[name]), "FAIL, not in the plan", ""))
+        cover_failed += 1
+
     # Write the report and echo it
     report = os.path.join(args.dir, "report.txt")
     width = max(len(row[0]) for row in rows)
@@ -236,22 +389,28 @@ def main():
              f"{'-' * width}  {'-' * 18}  {'-' * 18}  ------"]
     table += [f"{name:{width}}  {line:>18}  {branch:>18}  {result}"
               for name, line, branch, result in rows]
-    user_hit = sum(1 for point in user if point["count"])
-    table.append("")
-    table.append(f"Cover points: {user_hit} of {len(user)} hit")
-    for point in user:
-        if not point["count"]:
-            table.append(f"  not hit: {point.get('f')}:{point.get('l')} {point.get('h', '')}")
+    width = max([len(row[0]) for row in cover_rows] + [11])
+    table += ["", f"{'Cover point':{width}}  {'Hits':>8}  Result, runs that hit it",
+              f"{'-' * width}  {'-' * 8}  ------"]
+    for name, count, result, runs in cover_rows:
+        table.append(f"{name:{width}}  {count:>8}  {result}" + (f" ({runs})" if runs else ""))
+    hit = sum(1 for name in plan if covers.get(name))
+    waived = sum(1 for name in plan if name in covers and not covers[name] and name in waivers)
+    table.append(f"Cover points: {len(plan)} in the plan, {hit} hit, {waived} waived, "
+                 f"{cover_failed} failed")
     with open(report, "w") as handle:
         handle.write("\n".join(table) + "\n")
     print("\n".join(table))
-    print(f"coverage: target {TARGET:.0f}% of lines and branches per file; "
-          f"report in {os.path.relpath(report, REPO)}, annotated sources in "
+    print(f"coverage: target {TARGET:.0f}% of lines and branches per file and every cover point "
+          f"hit or waived; report in {os.path.relpath(report, REPO)}, annotated sources in "
           f"{os.path.relpath(annotated, REPO)}")
 
     for name in failed_runs:
         print(f"coverage: run {name} failed or did not build, see {log_dir}/{name}.log")
-    failed += len(failed_runs) + len(problems)
+    for problem in problems[reported:]:
+        print(f"coverage: {problem}")
+    passed += cover_passed
+    failed += cover_failed + len(failed_runs) + len(problems)
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
