@@ -605,8 +605,10 @@ module chl_cover
 
   // Note what a reset cuts off, before the followers clear their state
   always @(negedge rst_n) begin
-    bit reads_open = 0;
-    bit writes_open = 0;
+    bit reads_open;
+    bit writes_open;
+    reads_open = 0;
+    writes_open = 0;
     foreach (read_left[i]) if (read_left[i] != 0) reads_open = 1;
     foreach (write_open[i]) if (write_open[i]) writes_open = 1;
     if (beat_number != 0 || discarding || reads_open || writes_open)
