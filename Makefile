@@ -23,7 +23,8 @@ MODEL_TOP := tb_model_selftest
 UNIT_TOP = $(if $(filter model,$(1)),$(MODEL_TOP),tb_chl_$(1))
 
 # Top-level tests
-TOP_TESTS ?= smoke impair gap reset errors regs swap masked resync topdm straddle wrap bright noise_step outage
+TOP_TESTS ?= smoke impair gap reset errors regs swap masked resync topdm straddle wrap bright noise_step outage \
+	memfault quarantine timeouts vetoes
 
 VERILATOR := verilator
 VL_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
