@@ -514,13 +514,24 @@ carried flag, and are not opened again, and its short list is empty.
 
 After the block's last DM, the block is released: its queued candidates, in
 the order they closed, or one veto record when the block is vetoed. A block
-is vetoed when its hit count, absorbed hits included, exceeds ``STORM_LIMIT``
-or for overflow. The candidate fault flag is set when one of its hits, or any
+is vetoed for overflow, or for a storm when more than ``STORM_LIMIT`` clusters
+are opened in its scan. Every hit that opens a cluster counts, and so does a
+hit that would open one but finds no free slot. Clusters carried into the
+block are not counted. The candidate fault flag is set when one of its hits, or any
 record of the releasing block, had ``fault`` set, and a veto record carries the
 block's fault. While the previous block is still releasing, clustering stalls
 rather than vetoes. Each
 veto is counted (``VETO``). The clusters queued in block *N* form the short
 list during block *N* + 1.
+
+The storm measure counts separate events, not hits, because one pulse of
+S/N 100 and width 64 raises over 12,000 hits in a block at full size. Such a
+pulse opens one cluster, and a few more at most where its hits break up at
+low S/N. A block whose noise is twice the sigma of its statistics raises hits
+all over the DM-time plane and opens dozens of clusters, so the default limit
+of 16 vetoes it. Broadband impulses close enough in time join into one
+cluster and are no storm by this measure. The zero-DM test of the normalizer
+is the guard against them.
 
 Candidate and trigger records
 -----------------------------
@@ -548,7 +559,8 @@ record. Byte order is little-endian.
    * - 12 to 13
      - S/N of the peak hit, Q8.8
    * - 14 to 15
-     - Hit count, saturating (for a veto, the block's hit count)
+     - Hit count, saturating (for a veto, the block's hit count, absorbed hits
+       included)
    * - 16 to 17, 18 to 19
      - Lowest and highest DM trial of the cluster
    * - 20 to 21, 22 to 23
@@ -866,8 +878,9 @@ accesses insert up to four.
    * - 0x078
      - ``CLU_CTRL``
      - RW
-     - 0x40001008
-     - 7:0 ``DELTA_DM``; 15:8 ``DELTA_T``; 31:16 ``STORM_LIMIT``
+     - 0x00101008
+     - 7:0 ``DELTA_DM``; 15:8 ``DELTA_T``; 31:16 ``STORM_LIMIT`` (clusters
+       opened per block)
    * - 0x07C
      - ``IRQ_COAL``
      - RW
