@@ -496,8 +496,8 @@ For each hit of block *N* at index *I*:
    ``DELTA_DM`` and time range widened by ``DELTA_T`` contain it.
 2. Otherwise, when it lies in the widened ranges of a cluster in the short
    list, it is absorbed and counted (``ABSORBED``). The first such cluster in
-   the order of the short list widens its DM and time ranges to include the
-   hit. Its hit count and peak do not change.
+   the order of the short list widens its time range to include the hit. Its
+   DM range, hit count and peak do not change.
 3. Otherwise it opens a cluster in the lowest free slot. With none free the
    block is vetoed for overflow.
 
@@ -527,8 +527,10 @@ veto is counted (``VETO``). The clusters queued in block *N* form the short
 list during block *N* + 1, in the order they were queued. A bright pulse keeps
 raising hits in DM trials far from its own after its cluster has been
 released, along a sweep that can be longer than ``DELTA_T``. Each absorbed hit
-widens the short-list cluster, so the sweep is absorbed hit by hit rather than
-opening a new cluster.
+widens the time range of the short-list cluster, so the sweep is absorbed hit
+by hit rather than opening a new cluster. The DM range stays as it was,
+because a cluster that followed the sweep in DM as well could reach the peak
+of the pulse itself and absorb it.
 
 The storm measure counts separate events, not hits, because one pulse of
 S/N 100 and width 64 raises over 12,000 hits in a block at full size. Such a
