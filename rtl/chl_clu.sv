@@ -118,6 +118,7 @@ module chl_clu
   logic contiguous;
   logic reopen;
   logic [BLOCK_HITS_W-1:0] block_hits;
+  logic [BLOCK_HITS_W-1:0] block_opened;
   logic block_overflow;
   logic block_fault;
   logic [QUEUE_W:0] block_queued;
@@ -140,8 +141,10 @@ module chl_clu
   logic [MAX_CLUSTERS-1:0] free_mask;
   logic [CLUSTER_W-1:0] join_slot;
   logic [CLUSTER_W-1:0] open_slot;
+  logic [CLUSTER_W-1:0] absorb_slot;
   logic take_hit;
   logic absorbed;
+  logic opens;
 
   // Closing
   logic [CLUSTER_W-1:0] close_slot;
@@ -210,8 +213,10 @@ module chl_clu
 
   assign join_slot = lowest(match);
   assign open_slot = lowest(free_mask);
+  assign absorb_slot = lowest(short_match);
   assign take_hit = state == ST_IDLE && in_valid && scan_open && in_hit.kind == HIT_HIT;
   assign absorbed = take_hit && match == '0 && short_match != '0;
+  assign opens = take_hit && match == '0 && short_match == '0;
   assign consume = take_hit || (state == ST_CLOSE && close_mask == '0 && close_mode == CLOSE_DM_END) ||
       state == ST_RELEASE;
 
@@ -307,23 +312,26 @@ module chl_clu
     if (state == ST_RELEASE) previous_index <= current_index;
   end
 
-  // Count the block's hits and queued candidates
-  assign storm = block_hits > BLOCK_HITS_W'(cfg.storm_limit);
+  // Count the block's hits, opened clusters and queued candidates
+  assign storm = block_opened > BLOCK_HITS_W'(cfg.storm_limit);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       block_hits <= '0;
+      block_opened <= '0;
       block_overflow <= 1'b0;
       block_fault <= 1'b0;
       block_queued <= '0;
     end else if (state == ST_START) begin
       block_hits <= '0;
+      block_opened <= '0;
       block_overflow <= 1'b0;
       block_fault <= 1'b0;
       block_queued <= '0;
     end else begin
       if (take_hit && block_hits != '1) block_hits <= block_hits + 1'b1;
-      if (take_hit && match == '0 && short_match == '0 && free_mask == '0) block_overflow <= 1'b1;
+      if (opens && block_opened != '1) block_opened <= block_opened + 1'b1;
+      if (opens && free_mask == '0) block_overflow <= 1'b1;
       if (close_step && !park && block_queued == (QUEUE_W + 1)'(CAND_QUEUE_DEPTH)) begin
         block_overflow <= 1'b1;
       end
@@ -354,7 +362,7 @@ module chl_clu
     end else if (close_step) begin
       open_mask[close_slot]   <= 1'b0;
       parked_mask[close_slot] <= park;
-    end else if (take_hit && match == '0 && short_match == '0 && free_mask != '0) begin
+    end else if (opens && free_mask != '0) begin
       open_mask[open_slot] <= 1'b1;
     end
   end
@@ -390,7 +398,7 @@ module chl_clu
         cluster[join_slot].peak_code <= in_hit.width_code;
         cluster[join_slot].peak_snr  <= in_hit.snr;
       end
-    end else if (take_hit && match == '0 && short_match == '0 && free_mask != '0) begin
+    end else if (opens && free_mask != '0) begin
       cluster[open_slot].range.dm_low <= in_hit.dm;
       cluster[open_slot].range.dm_high <= in_hit.dm;
       cluster[open_slot].range.time_low <= REL_W'(hit_time);
@@ -405,7 +413,8 @@ module chl_clu
     end
   end
 
-  // Rotate the short lists at the start of a scan, one block earlier in time
+  // Rotate the short lists at the start of a scan, one block earlier in time, and widen the
+  // entry that absorbs a hit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       short_valid <= '0;
@@ -425,6 +434,19 @@ module chl_clu
         short_list[k].dm_high <= next_short[k].dm_high;
         short_list[k].time_low <= next_short[k].time_low - REL_W'(BLOCK_SPECTRA);
         short_list[k].time_high <= next_short[k].time_high - REL_W'(BLOCK_SPECTRA);
+      end
+    end else if (absorbed) begin
+      if (hit_dm < WIDE_DM_W'(short_list[absorb_slot].dm_low)) begin
+        short_list[absorb_slot].dm_low <= in_hit.dm;
+      end
+      if (hit_dm > WIDE_DM_W'(short_list[absorb_slot].dm_high)) begin
+        short_list[absorb_slot].dm_high <= in_hit.dm;
+      end
+      if (hit_time < WIDE_REL_W'(short_list[absorb_slot].time_low)) begin
+        short_list[absorb_slot].time_low <= REL_W'(hit_time);
+      end
+      if (hit_time > WIDE_REL_W'(short_list[absorb_slot].time_high)) begin
+        short_list[absorb_slot].time_high <= REL_W'(hit_time);
       end
     end
     if (push) next_short[block_queued[QUEUE_W-1:0]] <= closing.range;

@@ -6,7 +6,7 @@ module tb_chl_clu;
   localparam int NUM_DMS = 128;
   localparam int NUM_BLOCKS = 13;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
-  localparam int STORM_LIMIT = 1500;
+  localparam int STORM_LIMIT = 24;
 
   `include "clu_model.svh"
 
@@ -145,25 +145,30 @@ module tb_chl_clu;
     block_name[1] = "pulse into the next block";
     block_name[2] = "top trials, flushed";
 
-    // A bright wide pulse over three blocks is carried once, then absorbed
+    // A bright wide pulse over three blocks is carried once, then absorbed along a sweep
+    // that runs past the short-list cluster by more than DELTA_T
     for (int dm = 60; dm <= 70; dm++) begin
-      for (longint t = 4 * BLOCK_SPECTRA + 200; t < 6 * BLOCK_SPECTRA; t += 3) begin
+      for (longint t = 4 * BLOCK_SPECTRA + 200; t < 6 * BLOCK_SPECTRA; t++) begin
         put(4, dm, t, 20000 + draw(0, 5000));
       end
-      for (longint t = 6 * BLOCK_SPECTRA; t < 6 * BLOCK_SPECTRA + 3; t++) put(6, dm, t, 9000);
+      for (longint t = 6 * BLOCK_SPECTRA; t < 6 * BLOCK_SPECTRA + 3 + 2 * (dm - 60); t++) begin
+        put(6, dm, t, 9000);
+      end
     end
     block_name[4] = "bright wide pulse";
     block_name[6] = "absorbed after the wide pulse, flushed";
 
-    // Storm
-    for (int i = 0; i <= STORM_LIMIT; i++) begin
-      put(7, i % NUM_DMS, 7 * BLOCK_SPECTRA + 3 * (i / NUM_DMS), draw(1000, 3000));
+    // Storm of separate events over the limit but within the queue, and the limit exactly
+    for (int i = 0; i < STORM_LIMIT + 6; i++) begin
+      put(7, 10 * (i / 3), 7 * BLOCK_SPECTRA + 30 + 80 * (i % 3), draw(1000, 3000));
     end
     block_name[7] = "storm";
     for (int i = 0; i < STORM_LIMIT; i++) begin
-      put(12, i % NUM_DMS, 12 * BLOCK_SPECTRA + 20 + i / NUM_DMS, draw(1000, 3000));
+      for (int j = 0; j < 3; j++) begin
+        put(12, 10 * (i / 2) + j, 12 * BLOCK_SPECTRA + 20 + 100 * (i % 2) + j, draw(1000, 3000));
+      end
     end
-    block_name[12] = "hits at the storm limit";
+    block_name[12] = "clusters at the storm limit";
 
     // Clusters that end on the edge of the carry window and one short of it
     for (int dm = 100; dm <= 102; dm++) put(3, dm, 4 * BLOCK_SPECTRA - 5, 5000 + dm);

@@ -3,7 +3,8 @@
 module chl_clu_chk
   import chl_pkg::*;
 #(
-    localparam int QUEUE_W = $clog2(CAND_QUEUE_DEPTH)
+    localparam int QUEUE_W = $clog2(CAND_QUEUE_DEPTH),
+    localparam int BLOCK_HITS_W = 20
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,7 +26,11 @@ module chl_clu_chk
     input logic pop,
     input logic skip,
     input logic [QUEUE_W:0] skip_count,
-    input logic release_block
+    input logic release_block,
+    input logic [BLOCK_HITS_W-1:0] block_hits,
+    input logic [BLOCK_HITS_W-1:0] block_opened,
+    input logic opens,
+    input logic absorbed
 );
 
   localparam logic [2:0] ST_RELEASE = 3'd3;
@@ -77,6 +82,13 @@ module chl_clu_chk
   release_pulse :
   assert property (release_block |=> !release_block);
 
+  // Storm measure
+  opened_within_hits :
+  assert property (block_opened <= block_hits);
+
+  opens_or_absorbs :
+  assert property (!(opens && absorbed));
+
 endmodule
 
 bind chl_clu chl_clu_chk u_chk (
@@ -100,5 +112,9 @@ bind chl_clu chl_clu_chk u_chk (
     .pop(pop),
     .skip(skip),
     .skip_count(active_count),
-    .release_block(release_block)
+    .release_block(release_block),
+    .block_hits(block_hits),
+    .block_opened(block_opened),
+    .opens(opens),
+    .absorbed(absorbed)
 );
