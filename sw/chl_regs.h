@@ -55,7 +55,7 @@
 #define CHL_MEM_TIMEOUT_RESET        65535u
 #define CHL_BXS_CTRL_RESET           0x00300080u
 #define CHL_BXS_CTRL2_RESET          0x0000801Au
-#define CHL_CLU_CTRL_RESET           0x40001008u
+#define CHL_CLU_CTRL_RESET           0x00101008u
 #define CHL_IRQ_COAL_RESET           0x00000001u
 
 /* CONFIG */

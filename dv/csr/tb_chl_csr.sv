@@ -93,7 +93,7 @@ module tb_chl_csr;
     add_reg('h06C, "MEM_TIMEOUT", ACC_RW, 65535, 32'hFF_FFFF);
     add_reg('h070, "BXS_CTRL", ACC_RW, 32'h00300080, 32'h00FF_01FF);
     add_reg('h074, "BXS_CTRL2", ACC_RW, 32'h0000801A, 32'hFFFF);
-    add_reg('h078, "CLU_CTRL", ACC_RW, 32'h40001008, 32'hFFFF_FFFF);
+    add_reg('h078, "CLU_CTRL", ACC_RW, 32'h00101008, 32'hFFFF_FFFF);
     add_reg('h07C, "IRQ_COAL", ACC_RW, 32'h00000001, 32'hFFFF_FFFF);
     add_reg('h080, "TBL_SEL", ACC_RW, 0, 32'h7);
     add_reg('h084, "TBL_ADDR", ACC_RW, 0, 32'h3FF);

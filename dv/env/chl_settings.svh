@@ -26,7 +26,7 @@ class chl_settings;
   int mask_frac = 'h80;
   int delta_dm = 8;
   int delta_t = 'h10;
-  int storm_limit = 'h4000;
+  int storm_limit = 16;
   int irq_count = 1;
   int irq_time = 0;
   int irq_enable = 0;

@@ -425,7 +425,7 @@ task automatic test_regs();
       '{REG_MEM_TIMEOUT, "MEM_TIMEOUT", 32'd65535, 32'hFF_FFFF, 1, 0},
       '{REG_BXS_CTRL, "BXS_CTRL", 32'h0030_0080, 32'h00FF_01FF, 1, 0},
       '{REG_BXS_CTRL2, "BXS_CTRL2", 32'h0000_801A, 32'hFFFF, 1, 0},
-      '{REG_CLU_CTRL, "CLU_CTRL", 32'h4000_1008, 32'hFFFF_FFFF, 1, 0},
+      '{REG_CLU_CTRL, "CLU_CTRL", 32'h0010_1008, 32'hFFFF_FFFF, 1, 0},
       '{REG_IRQ_COAL, "IRQ_COAL", 32'h1, 32'hFFFF_FFFF, 1, 0},
       '{REG_TBL_SEL, "TBL_SEL", 32'h0, 32'h7, 1, 0},
       '{REG_TBL_ADDR, "TBL_ADDR", 32'h0, 32'h3FF, 1, 0}
