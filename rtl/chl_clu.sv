@@ -414,7 +414,7 @@ module chl_clu
   end
 
   // Rotate the short lists at the start of a scan, one block earlier in time, and widen the
-  // entry that absorbs a hit
+  // time range of the entry that absorbs a hit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       short_valid <= '0;
@@ -436,12 +436,6 @@ module chl_clu
         short_list[k].time_high <= next_short[k].time_high - REL_W'(BLOCK_SPECTRA);
       end
     end else if (absorbed) begin
-      if (hit_dm < WIDE_DM_W'(short_list[absorb_slot].dm_low)) begin
-        short_list[absorb_slot].dm_low <= in_hit.dm;
-      end
-      if (hit_dm > WIDE_DM_W'(short_list[absorb_slot].dm_high)) begin
-        short_list[absorb_slot].dm_high <= in_hit.dm;
-      end
       if (hit_time < WIDE_REL_W'(short_list[absorb_slot].time_low)) begin
         short_list[absorb_slot].time_low <= REL_W'(hit_time);
       end
