@@ -110,6 +110,7 @@ package chl_model_pkg;
     longint unsigned tm_base, s1_base, cand_base;
     int tm_tiles, s1_blocks, cand_records;
     int bxs_min_count, bxs_clip, out_frac, mask_frac, delta_dm, delta_t, storm_limit;
+    int mem_timeout;
     bit chmask[];
     int k1[];
     int k2[];
@@ -148,6 +149,7 @@ package chl_model_pkg;
       delta_dm = 8;
       delta_t = 8'h10;
       storm_limit = 16'h4000;
+      mem_timeout = 65535;
       bank = 1;
 
       chmask = new[num_channels];
@@ -185,6 +187,7 @@ package chl_model_pkg;
       twin.delta_dm = delta_dm;
       twin.delta_t = delta_t;
       twin.storm_limit = storm_limit;
+      twin.mem_timeout = mem_timeout;
       twin.bank = bank;
       twin.copy_tables(this);
       return twin;
@@ -421,6 +424,10 @@ package chl_model_pkg;
     bit s1_seen[];  // per stream beat
     int s1_unseen;
     bit s1_failed[];  // per stream
+    bit s1_stale;
+    bit s1_memory_fault;
+    bit tm_read_failed[longint unsigned];  // tile number * channels + channel
+    bit group_error[int];
 
     // Stage 2 and search
     bit dd_done;
@@ -443,18 +450,20 @@ package chl_model_pkg;
     longint time_low, time_high;
     int count;
     bit carried;
+    bit fault;
     int peak_dm;
     longint peak_time;
     int peak_code;
     int peak_snr;
 
-    function new(int dm, longint hit_time, int code, int snr);
+    function new(int dm, longint hit_time, int code, int snr, bit fault = 0);
       dm_low = dm;
       dm_high = dm;
       time_low = hit_time;
       time_high = hit_time;
       count = 1;
       carried = 0;
+      this.fault = fault;
       peak_dm = dm;
       peak_time = hit_time;
       peak_code = code;
@@ -467,7 +476,8 @@ package chl_model_pkg;
     endfunction
 
     // Keep the earlier peak on a tie in S/N
-    function void add(int dm, longint hit_time, int code, int snr);
+    function void add(int dm, longint hit_time, int code, int snr, bit fault = 0);
+      this.fault = this.fault | fault;
       if (dm < dm_low) dm_low = dm;
       if (dm > dm_high) dm_high = dm;
       if (hit_time < time_low) time_low = hit_time;
@@ -732,12 +742,12 @@ package chl_model_pkg;
       enqueue(cluster);
     endfunction
 
-    function void hit(int dm, longint hit_time, int code, int snr);
+    function void hit(int dm, longint hit_time, int code, int snr, bit fault = 0);
       int free_slot;
       block_hits++;
       foreach (open_slot[k]) begin
         if (open_slot[k] != null && open_slot[k].contains(dm, hit_time, delta_dm, delta_t)) begin
-          open_slot[k].add(dm, hit_time, code, snr);
+          open_slot[k].add(dm, hit_time, code, snr, fault);
           return;
         end
       end
@@ -755,7 +765,7 @@ package chl_model_pkg;
         end
       end
       if (free_slot < 0) overflow = 1;
-      else open_slot[free_slot] = new(dm, hit_time, code, snr);
+      else open_slot[free_slot] = new(dm, hit_time, code, snr, fault);
     endfunction
 
     function void dm_end(int dm);
@@ -792,7 +802,7 @@ package chl_model_pkg;
         foreach (queue[k]) begin
           chl_cluster c;
           c = queue[k];
-          flags = (int'(c.carried) << CAND_FLAG_CARRIED) | (int'(fault) << CAND_FLAG_FAULT);
+          flags = (int'(c.carried) << CAND_FLAG_CARRIED) | (int'(fault || c.fault) << CAND_FLAG_FAULT);
           records.push_back(make_record(
                             c.peak_time,
                             c.peak_dm,
@@ -812,6 +822,32 @@ package chl_model_pkg;
       short_list = queued_now;
       queued_now.delete();
       in_block = 0;
+    endfunction
+  endclass
+
+  // One read burst in flight, with the block and item that each beat feeds
+  class chl_read_burst;
+    longint unsigned addr;
+    int beats;
+    int returned;
+    longint unsigned start;
+    int timeout;
+    bit expired;
+    ring_e ring[];
+    longint unsigned block_number[];
+    longint unsigned item[];  // tile number * channels + channel, or coarse group
+
+    function new(longint unsigned addr, int beats, longint unsigned start, int timeout);
+      this.addr = addr;
+      this.beats = beats;
+      this.start = start;
+      this.timeout = timeout;
+      returned = 0;
+      expired = 0;
+      ring = new[beats];
+      block_number = new[beats];
+      item = new[beats];
+      foreach (ring[k]) ring[k] = RING_CAND;
     endfunction
   endclass
 
@@ -870,6 +906,12 @@ package chl_model_pkg;
     longint unsigned search_number;
     hit_t hw_hits[$];
     hit_t model_hits[$];
+
+    // Reads in flight by ID, and the block that stage 1 is reading
+    chl_read_burst reads[RD_SLOTS];
+    bit s1_read_started;
+    longint unsigned s1_read_number;
+    int s1_read_subband;
 
     // Table banks
     chl_table_mirror mirror;
@@ -949,6 +991,7 @@ package chl_model_pkg;
       next_trigger = 0;
       trigger_drops = 0;
       next_host = 0;
+      s1_read_started = 0;
     endfunction
 
     function void bump(string name, longint unsigned amount = 1);
@@ -1372,7 +1415,7 @@ package chl_model_pkg;
       int channels;
       int series_length;
       int sums[BLOCK_SPECTRA];
-      if (block.s1_done) return;
+      if (block.s1_done && !block.s1_stale) return;
       subbands = cfg.num_subbands();
       coarse = cfg.num_coarse;
       channels = cfg.num_channels;
@@ -1393,6 +1436,7 @@ package chl_model_pkg;
           tile = source.tiles[k];
           if (tile.failed) continue;
           for (int c = 0; c < channels; c++) begin
+            if (block.tm_read_failed.exists(tile.number * channels + c)) continue;
             for (int s = 0; s < TILE_SPECTRA; s++) begin
               longint unsigned sample_index;
               sample_index = start + k * TILE_SPECTRA + s;
@@ -1420,10 +1464,38 @@ package chl_model_pkg;
           end
         end
       end
+      block.s1_stale = 0;
+      if (block.s1_done) return;
       block.s1_seen   = new[coarse * subbands * (BLOCK_SPECTRA / 16)];
       block.s1_unseen = coarse * subbands * (BLOCK_SPECTRA / 16);
       block.s1_failed = new[coarse * subbands];
       block.s1_done   = 1;
+    endfunction
+
+    // Tile of a block's stage-1 window held in a time-major slot, or null
+    function chl_tile window_tile(chl_block block, int slot);
+      for (int b = 0; b <= S1_HISTORY_BLOCKS; b++) begin
+        chl_block source;
+        longint unsigned start;
+        if (block.index < b * BLOCK_SPECTRA) continue;
+        start = block.index - b * BLOCK_SPECTRA;
+        if (start + BLOCK_SPECTRA <= block.history_start) continue;
+        source = block_at(block, start);
+        if (source == null) continue;
+        foreach (source.tiles[k]) begin
+          if (source.tiles[k] != null && source.tiles[k].number % cfg.tm_tiles == slot)
+            return source.tiles[k];
+        end
+      end
+      return null;
+    endfunction
+
+    // A block's own failed tiles and the memory errors of its stage 1 mark its descriptor
+    function bit descriptor_fault(chl_block block);
+      foreach (block.tiles[k]) if (block.tiles[k] != null && block.tiles[k].failed) return 1;
+      if (block.s1_memory_fault) return 1;
+      foreach (block.s1_failed[q]) if (block.s1_failed[q]) return 1;
+      return 0;
     endfunction
 
     // Stage 2
@@ -1540,21 +1612,27 @@ package chl_model_pkg;
     // A stream start and a flushed switch block both flag the boxcar history
     function void search(chl_block block);
       bit stream_start;
+      bit trial_fault;
+      bit record_fault;
       if (block.searched) return;
       stream_start = block.restart || !any_searched ||
                      block.index != last_searched_index + BLOCK_SPECTRA;
       if (stream_start || block.flush) bxs.restart();
       block.hits.delete();
+      trial_fault = 0;
+      record_fault = 0;
       for (int dm = 0; dm < cfg.num_dms(); dm++) begin
         hit_t marker;
+        trial_fault = block.fault || block.group_error.exists(dm / FINE_PER_COARSE);
+        record_fault = record_fault || trial_fault;
         bxs.search_dm(dm, block.dd_value, block.dd_flag, dm * BLOCK_SPECTRA, block.tables.thresh,
-                      cfg.bxs_min_count, cfg.bxs_clip, cfg.out_frac, block.index, block.fault,
+                      cfg.bxs_min_count, cfg.bxs_clip, cfg.out_frac, block.index, trial_fault,
                       block.hits);
         marker = '0;
         marker.kind = HIT_DM_END;
         marker.dm = DM_W'(dm);
         marker.block_index = block.index;
-        marker.fault = block.fault;
+        marker.fault = trial_fault;
         block.hits.push_back(marker);
       end
       begin
@@ -1563,7 +1641,7 @@ package chl_model_pkg;
         marker.kind = HIT_BLOCK_END;
         marker.dm = DM_W'(cfg.num_dms() - 1);
         marker.block_index = block.index;
-        marker.fault = block.fault;
+        marker.fault = trial_fault;
         block.hits.push_back(marker);
       end
       foreach (block.hits[k]) block.hits[k].flush = block.flush;
@@ -1582,12 +1660,12 @@ package chl_model_pkg;
           h = block.hits[k];
           if (h.kind == HIT_HIT) begin
             bump("HITS");
-            clu.hit(h.dm, longint'(block.index) + h.time_offset, h.width_code, h.snr);
+            clu.hit(h.dm, longint'(block.index) + h.time_offset, h.width_code, h.snr, h.fault);
           end else if (h.kind == HIT_DM_END) begin
             clu.dm_end(h.dm);
           end
         end
-        clu.block_end(block.fault, next_sequence, records);
+        clu.block_end(record_fault, next_sequence, records);
         foreach (records[k]) begin
           cand_record_t record;
           record = records[k];
@@ -1604,14 +1682,15 @@ package chl_model_pkg;
 
     function string hit_text(hit_t h);
       return $sformatf(
-          "kind %0d dm %0d t %0d code %0d snr %0d block %0d flush %0d",
+          "kind %0d dm %0d t %0d code %0d snr %0d block %0d flush %0d fault %0d",
           h.kind,
           h.dm,
           h.time_offset,
           h.width_code,
           h.snr,
           h.block_index,
-          h.flush
+          h.flush,
+          h.fault
       );
     endfunction
 
@@ -1624,7 +1703,8 @@ package chl_model_pkg;
         expected = model_hits.pop_front();
         // Markers carry no time, width or S/N
         same = (seen.kind == expected.kind) && (seen.block_index == expected.block_index) &&
-               (seen.dm == expected.dm) && (seen.flush == expected.flush);
+               (seen.dm == expected.dm) && (seen.flush == expected.flush) &&
+               (seen.fault == expected.fault);
         if (expected.kind == HIT_HIT)
           same = same && (seen.time_offset == expected.time_offset) &&
                  (seen.width_code == expected.width_code) && (seen.snr == expected.snr);
@@ -1780,6 +1860,8 @@ package chl_model_pkg;
       int t;
       int expected_value;
       bit expected_flag;
+      bit expected_fault;
+      bit group_error;
       int seen_value;
 
       // Find the block, pacing the window when the model lags
@@ -1794,7 +1876,7 @@ package chl_model_pkg;
         if (!pass(block.index == s.block_index))
           fail("dd block", $sformatf("expected index %0d seen %0d", block.index, s.block_index));
         stage2(block);
-        block.fault = s.fault;
+        block.fault = descriptor_fault(block);
         if (block.switch_block && mirror != null) mirror.busy = 0;
       end
       dm = dd_position / BLOCK_SPECTRA;
@@ -1832,18 +1914,17 @@ package chl_model_pkg;
              s.flush
              ));
 
-      // A memory fault can flag samples that the model does not see fail
+      // A failed read of the trial's coarse-group window flags it for the search as well
+      group_error = block.group_error.exists(dm / FINE_PER_COARSE);
+      if (group_error && !block.dd_flag[dd_position]) begin
+        bump("DD_READ_FLAGGED");
+        block.dd_flag[dd_position]  = 1;
+        block.dd_value[dd_position] = 0;
+      end
       expected_value = block.dd_value[dd_position];
       expected_flag  = block.dd_flag[dd_position];
-      if (s.fault && s.flag && !expected_flag) begin
-        bump("DD_FAULT_FLAGGED");
-        expected_flag = 1;
-        expected_value = 0;
-        block.dd_flag[dd_position] = 1;
-        block.dd_value[dd_position] = 0;
-      end else if (expected_flag) begin
-        expected_value = 0;
-      end
+      expected_fault = block.fault || group_error;
+      if (expected_flag) expected_value = 0;
       if (!pass(seen_value == expected_value && s.flag == expected_flag))
         fail("dd sample", $sformatf(
              "block %0d expected %s seen %s",
@@ -1854,6 +1935,15 @@ package chl_model_pkg;
              dd_text(
                  s.dm, s.time_offset, seen_value, s.flag
              )
+             ));
+      if (!pass(s.fault == expected_fault))
+        fail("dd fault", $sformatf(
+             "block %0d dm %0d t %0d expected fault %0d seen %0d",
+             block.index,
+             dm,
+             t,
+             expected_fault,
+             s.fault
              ));
 
       dd_position++;
@@ -1868,6 +1958,122 @@ package chl_model_pkg;
     function void hit(hit_t h);
       hw_hits.push_back(h);
       compare_hits();
+    endfunction
+
+    // Memory reads
+
+    // Tie each beat of a read request to the block and item that it feeds
+    function void read_request(int id, longint unsigned addr, int beats, longint unsigned cycle);
+      chl_read_burst burst;
+      if (!pass(reads[id] == null))
+        fail("read id", $sformatf("ID %0d requested at 0x%0h while open or quarantined", id, addr));
+      burst = new(addr, beats, cycle, cfg.mem_timeout);
+      for (int k = 0; k < beats; k++) place_read(burst, k, addr + longint'(k) * BEAT_BYTES);
+      reads[id] = burst;
+    endfunction
+
+    // Stage 1 reads a block subband by subband, so a lower subband starts the next block
+    function void place_read(chl_read_burst burst, int k, longint unsigned addr);
+      longint unsigned tm_size;
+      longint unsigned s1_size;
+      tm_size = longint'(cfg.tm_tiles) * cfg.num_channels * BEAT_BYTES;
+      s1_size = longint'(cfg.num_coarse) * cfg.num_subbands() * cfg.s1_blocks * 512;
+      if (addr >= cfg.tm_base && addr < cfg.tm_base + tm_size) begin
+        longint unsigned beat;
+        int slot;
+        int channel;
+        int subband;
+        chl_tile tile;
+        beat = (addr - cfg.tm_base) / BEAT_BYTES;
+        slot = int'(beat / cfg.num_channels);
+        channel = int'(beat % cfg.num_channels);
+        subband = channel / SUBBAND_CHANNELS;
+        if (!s1_read_started) s1_read_started = 1;
+        else if (subband < s1_read_subband) s1_read_number++;
+        s1_read_subband = subband;
+        void'(pace_to_blocks(s1_read_number + 1));
+        tile = null;
+        if (blocks.exists(s1_read_number)) tile = window_tile(blocks[s1_read_number], slot);
+        if (!pass(tile != null)) begin
+          fail("tm read", $sformatf("slot %0d channel %0d outside the window of stage-1 block %0d",
+                                    slot, channel, s1_read_number));
+          return;
+        end
+        burst.ring[k] = RING_TM;
+        burst.block_number[k] = s1_read_number;
+        burst.item[k] = tile.number * cfg.num_channels + channel;
+      end else if (addr >= cfg.s1_base && addr < cfg.s1_base + s1_size) begin
+        longint unsigned stream_size;
+        longint unsigned number;
+        int stream;
+        int slot;
+        int coarse;
+        int back;
+        stream_size = longint'(cfg.s1_blocks) * 512;
+        stream = int'((addr - cfg.s1_base) / stream_size);
+        slot = int'(((addr - cfg.s1_base) % stream_size) / 512);
+        coarse = stream / cfg.num_subbands();
+
+        // Stage 2 reads a group's windows before its samples leave, and one block ahead at most
+        number = dd_block_number;
+        if (dd_position > 0 && dd_position / (FINE_PER_COARSE * BLOCK_SPECTRA) >= coarse) number++;
+        void'(pace_to_blocks(number + 1));
+        // A window can run one slot past its block and before the stream, where its data is unused
+        back = int'((number % cfg.s1_blocks + cfg.s1_blocks - slot) % cfg.s1_blocks);
+        if (!pass(blocks.exists(number) && (back <= S2_REACH_BLOCKS || back == cfg.s1_blocks - 1))) begin
+          fail("s1 read", $sformatf("stream %0d slot %0d outside the reach of block %0d", stream,
+                                    slot, number));
+          return;
+        end
+        burst.ring[k] = RING_S1;
+        burst.block_number[k] = number;
+        burst.item[k] = coarse;
+      end else begin
+        reject("read address", $sformatf("0x%0h outside the rings that the block reads", addr));
+      end
+    endfunction
+
+    // Beats are counted by ID, and a late response to a timed-out burst is discarded
+    function void read_beat(int id, logic [1:0] resp);
+      chl_read_burst burst;
+      burst = reads[id];
+      if (burst == null) return;
+      if (!burst.expired && resp != 2'b00) read_failed(burst, burst.returned);
+      burst.returned++;
+      if (burst.returned >= burst.beats) reads[id] = null;
+    endfunction
+
+    // Fail the beats not yet returned of every burst outstanding for more than MEM_TIMEOUT cycles
+    function void read_tick(longint unsigned cycle);
+      foreach (reads[id]) begin
+        chl_read_burst burst;
+        burst = reads[id];
+        if (burst == null || burst.expired || burst.timeout == 0) continue;
+        if (cycle - burst.start <= longint'(burst.timeout)) continue;
+        for (int k = burst.returned; k < burst.beats; k++) read_failed(burst, k);
+        burst.expired = 1;
+        bump("READ_TIMEOUT");
+      end
+    endfunction
+
+    function void read_failed(chl_read_burst burst, int k);
+      chl_block block;
+      if (burst.ring[k] == RING_CAND || !blocks.exists(burst.block_number[k])) return;
+      block = blocks[burst.block_number[k]];
+      if (burst.ring[k] == RING_TM) begin
+        bump("TM_READ_FAILED");
+        block.tm_read_failed[burst.item[k]] = 1;
+        block.s1_memory_fault = 1;
+        if (block.s1_done) block.s1_stale = 1;
+        $display("model: time-major read failed for stage-1 block %0d, tile %0d channel %0d",
+                 block.index, burst.item[k] / cfg.num_channels, burst.item[k] % cfg.num_channels);
+      end else begin
+        bump("S1_READ_FAILED");
+        if (!block.group_error.exists(int'(burst.item[k])))
+          $display("model: stage-1 ring read failed for block %0d, coarse group %0d", block.index,
+                   burst.item[k]);
+        block.group_error[int'(burst.item[k])] = 1;
+      end
     endfunction
 
     // Records

@@ -537,6 +537,89 @@ module tb_model_selftest;
     expect_true("generated DMF ascending", cfg.dmf[16*COARSE-1] > cfg.dmf[0]);
   endtask
 
+  // Flagged and timed-out reads, the sums and flags they change, and the record fault flag
+  task automatic test_read_errors();
+    chl_model_cfg cfg;
+    chl_ref_model model;
+    chl_clu_model clu;
+    chl_block block;
+    logic [255:0] records[$];
+    cand_record_t record;
+    longint unsigned seq_number;
+    int subbands;
+    int expected;
+    int differ;
+    int errors_before;
+
+    cfg = new(CHANNELS, COARSE);
+    cfg.tm_base = TM_BASE;
+    cfg.s1_base = S1_BASE;
+    cfg.cand_base = CAND_BASE;
+    cfg.mem_timeout = 3000;
+    subbands = CHANNELS / 32;
+    model = new(cfg);
+    model.enable();
+    for (int s = 0; s < 2 * 256; s++) begin
+      send(model, s, 0);
+      send(model, s, 1);
+    end
+    expect_equal("read error blocks", model.blocks_made, 2);
+    block = model.blocks[0];
+
+    // Stage 1 reads block 0 from subband 0, and an SLVERR beat of channel 40 zeroes it for that block
+    model.read_request(0, TM_BASE, 1, 10);
+    model.read_beat(0, 2'b00);
+    model.read_request(1, TM_BASE + 40 * BEAT_BYTES, 1, 20);
+    model.read_beat(1, 2'b10);
+    expect_true("stage-1 read marks the descriptor", model.descriptor_fault(block));
+    model.stage1(block);
+    differ = 0;
+    for (int t = 0; t < 32; t++) begin
+      expected = 0;
+      for (int c = 32; c < 64; c++) if (c != 40) expected += $signed(block.tiles[0].data[c*32+t]);
+      if (block.s1[(0 * subbands + 1) * 256 + t] != shortint'(expected)) differ++;
+    end
+    expect_equal("sums without the flagged channel", differ, 0);
+    differ = 0;
+    for (int t = 0; t < 32; t++) if (block.tiles[0].data[40*32+t] != 0) differ++;
+    expect_true("flagged channel held data", differ > 0);
+
+    // A stage-2 read held past MEM_TIMEOUT fails its coarse group, and its late beat is discarded
+    model.read_request(2, S1_BASE + longint'(2 * subbands) * cfg.s1_blocks * 512, 1, 100);
+    model.read_tick(3100);
+    expect_true("group in time", !block.group_error.exists(2));
+    model.read_tick(3101);
+    expect_true("group failed after the timeout", block.group_error.exists(2));
+    expect_true("other groups kept", !block.group_error.exists(1));
+    errors_before = model.errors;
+    $display("selftest: a request on a quarantined ID follows and must be reported");
+    model.read_request(2, S1_BASE, 1, 3200);
+    expect_equal("quarantined ID caught", model.errors, errors_before + 1);
+    model.read_beat(2, 2'b00);
+    model.read_beat(2, 2'b00);
+    model.read_request(2, S1_BASE, 1, 3300);
+    expect_equal("ID free after the late beat", model.errors, errors_before + 1);
+
+    // A fault on any hit sets the flag of its cluster and of the whole release
+    clu = new(8, 16, 16384);
+    seq_number = 0;
+    clu.start_block(0);
+    clu.hit(10, 100, 2, 3000, 1);
+    clu.hit(90, 30, 1, 2000, 0);
+    clu.block_end(0, seq_number, records);
+    expect_equal("fault records", records.size(), 2);
+    record = records[0];
+    expect_true("faulty hit flags its cluster", record.flags[CAND_FLAG_FAULT]);
+    record = records[1];
+    expect_true("clean cluster not flagged", !record.flags[CAND_FLAG_FAULT]);
+    records.delete();
+    clu.start_block(256);
+    clu.hit(50, 300, 1, 2000, 0);
+    clu.block_end(1, seq_number, records);
+    record = records[0];
+    expect_true("block fault flags every record", record.flags[CAND_FLAG_FAULT]);
+  endtask
+
   // Pacing releases during an outage, ring-full and trigger drops
   task automatic test_pacing_and_rings();
     chl_model_cfg cfg;
@@ -610,6 +693,7 @@ module tb_model_selftest;
     test_ingest();
     if (CHANNELS == 256 && COARSE == 8) test_generated_tables();
     test_pacing_and_rings();
+    test_read_errors();
     test_end_to_end();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "model self-test failed");

@@ -365,6 +365,17 @@ module tb;
     end
   end
 
+`ifndef CHL_NO_MODEL
+  // Read requests and beats, so that the model sees flagged and timed-out reads
+  always @(posedge clk) begin
+    if (rst_n && model_on) begin
+      if (m_axi_arvalid && m_axi_arready) model.read_request(m_axi_arid, m_axi_araddr, int'(m_axi_arlen) + 1, cycle);
+      if (m_axi_rvalid && m_axi_rready) model.read_beat(m_axi_rid, m_axi_rresp);
+      model.read_tick(cycle);
+    end
+  end
+`endif
+
   // Forward write bursts, records and triggers
   task automatic forward_writes();
     chl_write_report report;
@@ -458,6 +469,7 @@ module tb;
     model_cfg.delta_dm = settings.delta_dm;
     model_cfg.delta_t = settings.delta_t;
     model_cfg.storm_limit = settings.storm_limit;
+    model_cfg.mem_timeout = settings.mem_timeout;
     foreach (model_cfg.chmask[c]) model_cfg.chmask[c] = tables.chmask[c];
     foreach (model_cfg.k1[c]) model_cfg.k1[c] = tables.k1[c];
     foreach (model_cfg.k2[s]) model_cfg.k2[s] = tables.k2[s];
