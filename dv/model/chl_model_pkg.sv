@@ -851,6 +851,8 @@ package chl_model_pkg;
     endfunction
   endclass
 
+  typedef class chl_dump;
+
   // Reference model
 
   class chl_ref_model;
@@ -915,6 +917,7 @@ package chl_model_pkg;
 
     // Table banks
     chl_table_mirror mirror;
+    chl_dump dump;
     chl_model_cfg tables_now;
     chl_model_cfg tables_next;
     bit block_flush_now;
@@ -1069,6 +1072,7 @@ package chl_model_pkg;
       block_switch_now = 1;
       $display("model: switch block at %0d, bank %0d, history start %0d, flush %0d", index, tables_now.bank,
                mirror.pending_history, mirror.pending_flush);
+      if (dump != null) dump.switch_tables(index, tables_now, mirror.pending_history, mirror.pending_flush);
       mirror.switch_pending = 0;
       mirror.pending_history = 0;
       mirror.pending_flush = 0;
@@ -2249,6 +2253,8 @@ package chl_model_pkg;
     int cand_fd;
     int lost_fd;
     string dir;
+    int swaps_written;
+    int swaps_fd;
     longint unsigned indices[$];
 
     function new(string dir);
@@ -2257,6 +2263,8 @@ package chl_model_pkg;
       pulse_fd = $fopen({dir, "/pulses.txt"}, "w");
       cand_fd = $fopen({dir, "/candidates.txt"}, "w");
       lost_fd = $fopen({dir, "/lost.txt"}, "w");
+      swaps_written = 0;
+      swaps_fd = $fopen({dir, "/swaps.txt"}, "w");
       if (spectra_fd == 0 || pulse_fd == 0 || cand_fd == 0)
         $display("dump: ERROR cannot write to %s", dir);
     endfunction
@@ -2273,13 +2281,28 @@ package chl_model_pkg;
               cfg.zero_dm_sq);
       $fwrite(fd, "bxs_min_count %0d\nbxs_clip %0d\nout_frac %0d\nmask_frac %0d\n",
               cfg.bxs_min_count, cfg.bxs_clip, cfg.out_frac, cfg.mask_frac);
+      write_tables(fd, cfg);
+      $fclose(fd);
+    endfunction
+
+    function void write_tables(int fd, chl_model_cfg cfg);
       foreach (cfg.chmask[c]) $fwrite(fd, "table 0 %0d %0h\n", c, cfg.chmask[c]);
       foreach (cfg.k1[c]) $fwrite(fd, "table 1 %0d %0h\n", c, cfg.k1[c]);
       foreach (cfg.k2[s]) $fwrite(fd, "table 2 %0d %0h\n", s, cfg.k2[s]);
       foreach (cfg.dmc[d]) $fwrite(fd, "table 3 %0d %0h\n", d, cfg.dmc[d]);
       foreach (cfg.dmf[d]) $fwrite(fd, "table 4 %0d %0h\n", d, cfg.dmf[d]);
       foreach (cfg.thresh[w]) $fwrite(fd, "table 5 %0d %0h\n", w, cfg.thresh[w]);
-      $fclose(fd);
+    endfunction
+
+    // Append a switch block and the tables in force from it on
+    function void switch_tables(longint unsigned index, chl_model_cfg tables, bit history, bit flush);
+      if (swaps_fd == 0) begin
+        $display("dump: ERROR cannot write %s/swaps.txt", dir);
+        return;
+      end
+      $fwrite(swaps_fd, "switch %0d %0d %0d\n", index, history, flush);
+      write_tables(swaps_fd, tables);
+      swaps_written++;
     endfunction
 
     function void spectrum(longint unsigned index, byte unsigned samples[]);
@@ -2311,6 +2334,8 @@ package chl_model_pkg;
       if (pulse_fd != 0) $fclose(pulse_fd);
       if (cand_fd != 0) $fclose(cand_fd);
       if (lost_fd != 0) $fclose(lost_fd);
+      if (swaps_fd != 0) $fclose(swaps_fd);
+      swaps_fd = 0;
       spectra_fd = 0;
       pulse_fd = 0;
       cand_fd = 0;

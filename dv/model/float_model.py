@@ -108,6 +108,54 @@ def read_settings(directory, args):
     return Settings(values, tables)
 
 
+class Schedule:
+    """Table sets in force per block, from the first set and each switch block on."""
+
+    def __init__(self, settings, path):
+        self.starts = []
+        self.sets = [settings]
+        self.history = []
+        self.flush = []
+        if not os.path.exists(path):
+            return
+        values = {key: value for key, value in settings.__dict__.items()
+                  if not isinstance(value, np.ndarray)}
+        current = None
+        with open(path) as handle:
+            for line in handle:
+                words = line.split()
+                if not words:
+                    continue
+                if words[0] == "switch":
+                    current = []
+                    self.starts.append(int(words[1]))
+                    self.history.append(bool(int(words[2])))
+                    self.flush.append(bool(int(words[3])))
+                    self.sets.append(current)
+                elif words[0] == "table" and current is not None:
+                    current.append((int(words[1]), int(words[2]), int(words[3], 16)))
+        self.sets = [self.sets[0]] + [Settings(values, tables) for tables in self.sets[1:]]
+
+    def set_at(self, index):
+        """Number of the table set in force for the block of a spectrum index."""
+        number = 0
+        for k, start in enumerate(self.starts):
+            if start <= index:
+                number = k + 1
+        return number
+
+    def history_start(self, index, stream_start):
+        """Latest history start at or before a spectrum index."""
+        start = stream_start
+        for switch, history in zip(self.starts, self.history):
+            if history and stream_start <= switch <= index:
+                start = max(start, switch)
+        return start
+
+    def flushed(self):
+        return [start for start, flush in zip(self.starts, self.flush) if flush]
+
+
 def read_spectra(path, channels):
     indices = []
     rows = []
@@ -182,7 +230,7 @@ def read_candidates(path):
     return candidates
 
 
-def normalize(settings, data, present, lost):
+def normalize(settings, data, present, lost, first, schedule):
     """Running mean and variance per channel, in units of 16 per standard deviation."""
     length, channels = data.shape
     alpha = 1.0 / (1 << settings.alpha_shift)
@@ -199,7 +247,8 @@ def normalize(settings, data, present, lost):
 
     for i in range(length):
         x = data[i]
-        usable = present[i] & ~lost[i] & ~settings.chmask & (x < settings.sat_level)
+        chmask = schedule.sets[schedule.set_at(first + i)].chmask
+        usable = present[i] & ~lost[i] & ~chmask & (x < settings.sat_level)
         seeding = usable & ~seeded
         active = usable & seeded
         mean[seeding] = x[seeding]
@@ -249,8 +298,9 @@ def normalize(settings, data, present, lost):
 
 
 class Search:
-    def __init__(self, settings, first, normalized, spectrum_mask):
+    def __init__(self, settings, first, normalized, spectrum_mask, schedule):
         self.settings = settings
+        self.schedule = schedule
         self.first = first
         self.history_start = first - first % BLOCK
         self.offset = first - self.history_start
@@ -266,23 +316,36 @@ class Search:
         if dm in self.cache:
             return self.cache[dm]
         settings = self.settings
-        delays, reach = settings.delays(dm)
+        schedule = self.schedule
         length = self.length
         series = np.zeros(length)
-        for channel, delay in enumerate(delays):
-            if delay < length:
-                series[delay:] += self.padded[channel, :length - delay]
-
-        # Flag samples whose sweep reaches before the stream or into masked spectra
+        flags = np.zeros(length, dtype=bool)
         times = np.arange(length)
-        flags = times - reach - DELAY1_MAX < 0
-        span = DELAY1_MAX + reach
         mask = np.zeros(length)
         mask[self.offset:] = self.spectrum_mask
-        running = np.concatenate(([0.0], np.cumsum(mask)))
-        low = np.maximum(0, times - span)
-        masked = running[times + 1] - running[low]
-        flags |= 256 * masked > settings.mask_frac * (span + 1)
+
+        # Each run of blocks with the tables they were started with, from their history start
+        cuts = sorted({0, length} | {start - self.history_start for start in schedule.starts
+                                     if 0 < start - self.history_start < length})
+        for low_time, high_time in zip(cuts[:-1], cuts[1:]):
+            index = self.history_start + low_time
+            delays, reach = schedule.sets[schedule.set_at(index)].delays(dm)
+            history = schedule.history_start(index, self.history_start) - self.history_start
+            for channel, delay in enumerate(delays):
+                source_low = max(low_time - delay, history)
+                if source_low >= high_time - delay:
+                    continue
+                series[source_low + delay:high_time] += \
+                    self.padded[channel, source_low:high_time - delay]
+
+            # Flag samples whose sweep reaches before the history start or into masked spectra
+            span = reach
+            part = times[low_time:high_time]
+            block_mask = np.where(times >= history, mask, 0.0)
+            running = np.concatenate(([0.0], np.cumsum(block_mask)))
+            masked = running[part + 1] - running[np.maximum(0, part - span)]
+            flags[low_time:high_time] = (part - reach - DELAY1_MAX < history) | \
+                (256 * masked > settings.mask_frac * (span + 1))
         series[flags] = 0.0
 
         # Statistics per block, each from the previous one
@@ -319,10 +382,13 @@ class Search:
         best = None
         prefix = np.concatenate(([0.0], np.cumsum(series)))
         flagged = np.concatenate(([0], np.cumsum(flags)))
+        cuts = [start - self.history_start for start in self.schedule.flushed()]
         for width in WIDTHS:
             for last in range(max(width - 1, start), min(len(series), end + width)):
                 first = last - width + 1
                 if flagged[last + 1] - flagged[first] != 0:
+                    continue
+                if any(first < cut <= last for cut in cuts):
                     continue
                 mu, sigma, valid = stats[last // BLOCK]
                 if not valid:
@@ -374,9 +440,13 @@ def main():
     log(f"{data.shape[0]} spectra from index {first}, {len(pulses)} pulses, "
         f"{len(candidates)} records, {int(lost.sum())} samples lost")
 
+    schedule = Schedule(settings, os.path.join(args.dump, "swaps.txt"))
+    for start, history, flush in zip(schedule.starts, schedule.history, schedule.flush):
+        log(f"switch block at {start}, history start {int(history)}, flush {int(flush)}")
+
     log("normalizing")
-    normalized, spectrum_mask = normalize(settings, data, present, lost)
-    search = Search(settings, first, normalized, spectrum_mask)
+    normalized, spectrum_mask = normalize(settings, data, present, lost, first, schedule)
+    search = Search(settings, first, normalized, spectrum_mask, schedule)
 
     # Float S/N of every injected pulse, over its DM trial and the two beside it
     log("measuring injected pulses")

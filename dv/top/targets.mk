@@ -37,3 +37,10 @@ target-detect: $(TARGET_SIM)
 target-latency: $(TARGET_SIM)
 	set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=target_latency +max_cycles=16000000 \
 		| tee $(TARGET_BUILD)/latency.log
+
+# A top-level test at the reduced size, then the float model on its dump
+float-top-%: | $(BUILD)/vl/top/sim
+	@rm -rf $(BUILD)/float/$* && mkdir -p $(BUILD)/float/$*
+	set -o pipefail; $(BUILD)/vl/top/sim $(VL_RUN_FLAGS) +seed=$(SEED) +test=$* +dump=$(BUILD)/float/$* \
+		| tee $(BUILD)/float/$*/sim.log
+	set -o pipefail; python3 dv/model/float_model.py $(BUILD)/float/$* | tee $(BUILD)/float/$*/float.log

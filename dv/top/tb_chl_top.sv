@@ -478,6 +478,7 @@ module tb;
     foreach (model_cfg.thresh[w]) model_cfg.thresh[w] = tables.thresh[w];
     model_cfg.bank = table_mirror.active;
     model = new(model_cfg, table_mirror);
+    model.dump = dump;
     if (dump != null) dump.settings(model_cfg);
     model_on = 1;
 `else
