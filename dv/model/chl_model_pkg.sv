@@ -148,7 +148,7 @@ package chl_model_pkg;
       mask_frac = 8'h80;
       delta_dm = 8;
       delta_t = 8'h10;
-      storm_limit = 16'h4000;
+      storm_limit = 16;
       mem_timeout = 65535;
       bank = 1;
 
@@ -475,6 +475,14 @@ package chl_model_pkg;
              (hit_time >= time_low - delta_t) && (hit_time <= time_high + delta_t);
     endfunction
 
+    // Take in an absorbed hit's DM and time, without counting it
+    function void widen(int dm, longint hit_time);
+      if (dm < dm_low) dm_low = dm;
+      if (dm > dm_high) dm_high = dm;
+      if (hit_time < time_low) time_low = hit_time;
+      if (hit_time > time_high) time_high = hit_time;
+    endfunction
+
     // Keep the earlier peak on a tie in S/N
     function void add(int dm, longint hit_time, int code, int snr, bit fault = 0);
       this.fault = this.fault | fault;
@@ -685,6 +693,7 @@ package chl_model_pkg;
     chl_cluster queued_now[$];
     longint unsigned block_index;
     int block_hits;
+    int opened;
     int absorbed;
     bit overflow;
     bit in_block;
@@ -702,6 +711,7 @@ package chl_model_pkg;
     function void start_block(longint unsigned index, bit stream_start = 0, bit flush = 0);
       block_index = index;
       block_hits = 0;
+      opened = 0;
       overflow = 0;
       queue.delete();
       queued_now.delete();
@@ -754,9 +764,11 @@ package chl_model_pkg;
       foreach (short_list[k]) begin
         if (short_list[k].contains(dm, hit_time, delta_dm, delta_t)) begin
           absorbed++;
+          short_list[k].widen(dm, hit_time);
           return;
         end
       end
+      opened++;
       free_slot = -1;
       foreach (open_slot[k]) begin
         if (open_slot[k] == null && parked[k] == null) begin
@@ -780,7 +792,7 @@ package chl_model_pkg;
       bit storm;
       int flags;
       foreach (open_slot[k]) if (open_slot[k] != null) close(k);
-      storm = block_hits > storm_limit;
+      storm = opened > storm_limit;
       if (storm || overflow) begin
         flags = (1 << CAND_FLAG_VETO) | (int'(fault) << CAND_FLAG_FAULT) |
                 (int'(storm) << CAND_FLAG_STORM) | (int'(overflow) << CAND_FLAG_OVERFLOW);

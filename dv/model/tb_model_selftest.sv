@@ -195,11 +195,12 @@ module tb_model_selftest;
     clu.start_block(512);
     for (int dm = 0; dm < 32; dm++) begin
       if (dm == 7) clu.hit(7, 515, 0, 5000);
+      if (dm == 12) clu.hit(12, 530, 0, 1500);
       if (dm == 30) clu.hit(30, 515, 2, 1800);
       clu.dm_end(dm);
     end
     clu.block_end(0, next_sequence, records);
-    expect_equal("absorbed hits", clu.absorbed, 1);
+    expect_equal("absorbed hits, the second one by the widened range", clu.absorbed, 2);
     expect_equal("third block records", records.size(), 1);
     if (records.size() == 1) begin
       record = records[0];
@@ -223,6 +224,32 @@ module tb_model_selftest;
       expect_equal("veto peak", record.peak_index, 768);
       expect_equal("veto hits", record.hits, 3);
       expect_equal("veto dm", record.dm, 0);
+    end
+
+    // A hit that finds no free slot counts as opened, so 34 separate hits pass a limit of 33
+    clu = new(8, 16, 33);
+    records.delete();
+    clu.start_block(1024);
+    for (int k = 0; k < 34; k++) clu.hit(20 * k, 1030, 0, 900);
+    clu.block_end(0, next_sequence, records);
+    expect_equal("full storm records", records.size(), 1);
+    if (records.size() == 1) begin
+      record = records[0];
+      expect_equal("storm and overflow flags", record.flags, 8'h19);
+      expect_equal("storm veto hits", record.hits, 34);
+    end
+
+    // Many hits in one cluster are no storm
+    clu = new(8, 16, 2);
+    records.delete();
+    clu.start_block(1280);
+    for (int k = 0; k < 500; k++) clu.hit(40 + k % 4, 1300 + k / 4, 0, 900);
+    clu.block_end(0, next_sequence, records);
+    expect_equal("one bright cluster records", records.size(), 1);
+    if (records.size() == 1) begin
+      record = records[0];
+      expect_equal("bright cluster not vetoed", record.flags, 8'h00);
+      expect_equal("bright cluster hits", record.hits, 500);
     end
   endtask
 
