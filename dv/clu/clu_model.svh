@@ -40,6 +40,7 @@ class clu_model;
   longint previous_index;
   longint index;
   longint block_hits;
+  longint opened;
   bit overflow;
   bit block_fault;
   bit block_flush;
@@ -96,9 +97,7 @@ class clu_model;
     c.time_high = relative(slot[k].time_high, slot[k].peak_time);
     if (c.flags[CAND_FLAG_CARRIED]) carried++;
     queue.push_back(c);
-    if (!restart) begin
-      next_short.push_back('{slot[k].dm_low, slot[k].dm_high, slot[k].time_low, slot[k].time_high});
-    end
+    next_short.push_back('{slot[k].dm_low, slot[k].dm_high, slot[k].time_low, slot[k].time_high});
   endfunction
 
   // A flushed block queues the carried clusters as a stream start does, but keeps its short list
@@ -106,6 +105,7 @@ class clu_model;
     bit contiguous = have_previous && block_index == previous_index + 256;
     index = block_index;
     block_hits = 0;
+    opened = 0;
     overflow = 0;
     block_fault = 0;
     block_flush = flush;
@@ -182,11 +182,16 @@ class clu_model;
           )) begin
         absorbed++;
         if (block_flush) flush_absorbed++;
+        if (dm < short_list[j].dm_low) short_list[j].dm_low = dm;
+        if (dm > short_list[j].dm_high) short_list[j].dm_high = dm;
+        if (time_abs < short_list[j].time_low) short_list[j].time_low = time_abs;
+        if (time_abs > short_list[j].time_high) short_list[j].time_high = time_abs;
         return;
       end
     end
 
     // Open a cluster in the lowest free slot
+    opened++;
     for (int k = 0; k < SLOTS; k++) begin
       if (!slot[k].open && !slot[k].parked) begin
         slot[k] = '{
@@ -229,12 +234,12 @@ class clu_model;
   endfunction
 
   function void finish_block();
-    bit storm = block_hits > storm_limit;
+    bit storm = opened > storm_limit;
     string note = "";
     if (storm) note = {note, ", storm"};
     if (overflow) note = {note, ", overflow"};
-    $display("Model: block 0x%0h with %0d hits, %0d queued%s", index, block_hits, queue.size(),
-             note);
+    $display("Model: block 0x%0h with %0d hits, %0d clusters opened, %0d queued%s", index, block_hits,
+             opened, queue.size(), note);
     if (storm || overflow) begin
       cand_t v = '0;
       v.peak_index = index;
