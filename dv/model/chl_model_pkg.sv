@@ -475,10 +475,8 @@ package chl_model_pkg;
              (hit_time >= time_low - delta_t) && (hit_time <= time_high + delta_t);
     endfunction
 
-    // Take in an absorbed hit's DM and time, without counting it
-    function void widen(int dm, longint hit_time);
-      if (dm < dm_low) dm_low = dm;
-      if (dm > dm_high) dm_high = dm;
+    // Take in an absorbed hit's time, without counting it or moving the DM range
+    function void widen(longint hit_time);
       if (hit_time < time_low) time_low = hit_time;
       if (hit_time > time_high) time_high = hit_time;
     endfunction
@@ -764,7 +762,7 @@ package chl_model_pkg;
       foreach (short_list[k]) begin
         if (short_list[k].contains(dm, hit_time, delta_dm, delta_t)) begin
           absorbed++;
-          short_list[k].widen(dm, hit_time);
+          short_list[k].widen(hit_time);
           return;
         end
       end

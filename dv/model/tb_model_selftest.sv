@@ -196,17 +196,20 @@ module tb_model_selftest;
     for (int dm = 0; dm < 32; dm++) begin
       if (dm == 7) clu.hit(7, 515, 0, 5000);
       if (dm == 12) clu.hit(12, 530, 0, 1500);
+      if (dm == 18) clu.hit(18, 520, 0, 1200);
       if (dm == 30) clu.hit(30, 515, 2, 1800);
       clu.dm_end(dm);
     end
     clu.block_end(0, next_sequence, records);
-    expect_equal("absorbed hits, the second one by the widened range", clu.absorbed, 2);
-    expect_equal("third block records", records.size(), 1);
-    if (records.size() == 1) begin
+    expect_equal("absorbed hits, the second one by the widened time range", clu.absorbed, 2);
+    expect_equal("third block records", records.size(), 2);
+    if (records.size() == 2) begin
       record = records[0];
+      expect_equal("DM range not widened", record.dm, 18);
+      record = records[1];
       expect_equal("new cluster peak", record.peak_index, 515);
       expect_equal("new cluster width", record.width, 4);
-      expect_equal("new cluster sequence", record.sequence_number, 1);
+      expect_equal("new cluster sequence", record.sequence_number, 2);
     end
 
     // Storm veto
