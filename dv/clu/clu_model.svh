@@ -182,8 +182,6 @@ class clu_model;
           )) begin
         absorbed++;
         if (block_flush) flush_absorbed++;
-        if (dm < short_list[j].dm_low) short_list[j].dm_low = dm;
-        if (dm > short_list[j].dm_high) short_list[j].dm_high = dm;
         if (time_abs < short_list[j].time_low) short_list[j].time_low = time_abs;
         if (time_abs > short_list[j].time_high) short_list[j].time_high = time_abs;
         return;
