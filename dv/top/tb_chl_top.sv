@@ -510,6 +510,7 @@ module tb;
   `include "chl_target_tests.svh"
   `include "chl_corner_tests.svh"
   `include "chl_cover_tests.svh"
+  `include "chl_storm_tests.svh"
 
   // Summary
   task automatic report_and_finish();
@@ -578,6 +579,7 @@ module tb;
         run_target_test(test_name, known);
         if (!known) run_corner_test(test_name, known);
         if (!known) run_cover_test(test_name, known);
+        if (!known) run_storm_test(test_name, known);
         if (!known) check(0, $sformatf("unknown test %s", test_name));
       end
     endcase

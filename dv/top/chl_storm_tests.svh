@@ -1,0 +1,332 @@
+// Bright pulses and storm vetoes
+
+localparam int STORM_DEFAULT_LIMIT = 'h4000;
+localparam int STORM_BRIGHT_OFFSET = 96;
+localparam real STORM_BRIGHT_SNR = 100.0;
+localparam int STORM_IMPULSES = 200;
+localparam real STORM_IMPULSE_LEVEL = 3.0;
+localparam real STORM_NOISE_FACTOR = 2.0;
+localparam int STORM_SLOW_ALPHA = 12;
+localparam int STORM_OPEN_CLIP_SQ = 'hFF;
+localparam int STORM_WARM_TIMES = 3;
+localparam int STORM_QUIET_BLOCKS = 2;
+localparam int STORM_AFTER_BLOCKS = 4;
+localparam int STORM_CHECK_BLOCKS = 3;
+localparam int STORM_AFTER_RECORDS = 4;
+localparam int STORM_CHECK_DM_FRACTION = 3;
+localparam int STORM_CHECK_OFFSET = 100;
+localparam int STORM_CHECK_WIDTH = 8;
+localparam real STORM_CHECK_SNR = 12.0;
+
+int storm_fast_period;
+longint unsigned storm_warm_end;
+bit [31:0] storm_vetoes_before;
+
+// Read the storm limit after reset and run with it
+task automatic storm_take_default_limit();
+  bit [31:0] value;
+
+  host.read_ok(REG_CLU_CTRL, value);
+  $display("[%0d] tb: CLU_CTRL 0x%08h after reset, storm limit %0d", cycle, value, value[31:16]);
+  check(int'(value[31:16]) == STORM_DEFAULT_LIMIT, $sformatf(
+        "STORM_LIMIT %0d after reset, specified %0d", value[31:16], STORM_DEFAULT_LIMIT));
+  settings.storm_limit = STORM_DEFAULT_LIMIT;
+endtask
+
+// Count the trigger records that carry a host record
+function automatic int storm_trigger_count(cand_record_t record);
+  int count = 0;
+  foreach (corner_triggers[i]) begin
+    if (corner_triggers[i].peak_index == record.peak_index &&
+        corner_triggers[i].fields[63:48] == record.sequence_number[15:0])
+      count++;
+  end
+  return count;
+endfunction
+
+function automatic void storm_count_records(longint unsigned first, longint unsigned last, output int candidates,
+                                            output int vetoes);
+  candidates = 0;
+  vetoes = 0;
+  foreach (records_seen[r]) begin
+    cand_record_t seen = cand_record_t'(records_seen[r]);
+    if (seen.peak_index < first || seen.peak_index >= last) continue;
+    if (seen.flags[CAND_FLAG_VETO]) vetoes++;
+    else candidates++;
+  end
+endfunction
+
+// Check the record and trigger counts that every run of this file shares, the record count unless it is negative
+task automatic storm_expect_outputs(int records, int vetoes);
+  int seen_vetoes = 0;
+  bit [31:0] released;
+
+  foreach (records_seen[r]) begin
+    cand_record_t seen = cand_record_t'(records_seen[r]);
+    if (seen.flags[CAND_FLAG_VETO]) seen_vetoes++;
+    check(storm_trigger_count(seen) == 1, $sformatf(
+          "record %0d at %0d has %0d trigger records, expected one",
+          seen.sequence_number,
+          seen.peak_index,
+          storm_trigger_count(
+              seen
+          )
+          ));
+  end
+  $display("[%0d] tb: %0d records with %0d vetoes, %0d triggers", cycle, records_seen.size(), seen_vetoes,
+           triggers_seen);
+  if (records >= 0)
+    check(records_seen.size() == records, $sformatf("%0d records, expected %0d", records_seen.size(), records));
+  check(seen_vetoes == vetoes, $sformatf("%0d veto records, expected %0d", seen_vetoes, vetoes));
+  check(triggers_seen == records_seen.size(), $sformatf(
+        "%0d triggers for %0d records", triggers_seen, records_seen.size()));
+  expect_counter(EV_VETO, vetoes);
+  host.read_counter(EV_CANDIDATES, released);
+  check(released == records_seen.size(), $sformatf("CANDIDATES %0d for %0d records read", released, records_seen.size()
+        ));
+  expect_counter(EV_RING_FULL, 0);
+  expect_counter(EV_TRIGGER_DROP, 0);
+  check(host.irq_seen[IRQ_VETO] == (vetoes > 0), $sformatf(
+        "IRQ_STATUS.VETO %sseen with %0d vetoes", host.irq_seen[IRQ_VETO] ? "" : "not ", vetoes));
+endtask
+
+task automatic test_bright_dm();
+  int dms[3];
+  longint unsigned last_end = 0;
+
+  prepare(254);
+  apply_reset(8);
+  storm_take_default_limit();
+  configure();
+
+  // Put the pulses two blocks apart, because each raises hits over most of the DM range
+  dms = '{2, NUM_DMS / 2, NUM_DMS - 1};
+  foreach (dms[p]) begin
+    longint unsigned index = search_start + (2 * p + 1) * BLOCK_SPECTRA + STORM_BRIGHT_OFFSET;
+    add_pulse(index, dms[p], MAX_WIDTH, STORM_BRIGHT_SNR, 1);
+    last_end = index + MAX_WIDTH;
+  end
+
+  // Run on past the latency limit after the last pulse
+  start_stream();
+  source.run(0, int'(((last_end + CORNER_LATENCY_LIMIT) / BLOCK_SPECTRA + 1) * BLOCK_SPECTRA));
+  stop_stream();
+
+  check_delivery(0);
+  check_detections();
+  foreach (expected_index[p]) begin
+    cand_record_t record;
+    bit found;
+    corner_expect_one(p, record, found);
+    if (found)
+      $display(
+          "[%0d] tb: DM trial %0d: candidate at %0d, DM trial %0d (%0d to %0d), width %0d, S/N %0.2f, %0d hits",
+          cycle,
+          expected_dm[p],
+          record.peak_index,
+          record.dm,
+          record.dm_low,
+          record.dm_high,
+          record.width,
+          real'(record.snr) / 256.0,
+          record.hits
+      );
+  end
+  storm_expect_outputs(expected_index.size(), 0);
+  detach_model(1);
+endtask
+
+// Set up a storm run with the normalizer slowed down and its clip opened
+//
+// Both storms need the search to see them for a whole block. With the default ALPHA_SHIFT the normalizer follows a
+// noise step or an impulse train within about 64 spectra and takes the storm out, so the slowest setting is used.
+// Its running mean then settles 2^(ALPHA_SHIFT-1)/256 sample units below the true mean, because the update rounds
+// down, and the approach looks like a broadband ramp that raises wide candidates. The stream therefore runs for
+// three of its time constants, at a faster pace, before the blocks that are checked.
+task automatic storm_prepare(output longint unsigned storm_index, output longint unsigned quiet_first);
+  longint unsigned warm_end;
+  longint unsigned cycles_needed;
+
+  prepare(254);
+  settings.alpha_shift = STORM_SLOW_ALPHA;
+  settings.clip_sq = STORM_OPEN_CLIP_SQ;
+  apply_reset(8);
+  storm_take_default_limit();
+  configure();
+
+  warm_end = longint'(STORM_WARM_TIMES) * (1 << STORM_SLOW_ALPHA);
+  if (warm_end < search_start) warm_end = search_start;
+  warm_end = (warm_end + BLOCK_SPECTRA - 1) / BLOCK_SPECTRA * BLOCK_SPECTRA;
+  quiet_first = warm_end;
+  storm_index = quiet_first + STORM_QUIET_BLOCKS * BLOCK_SPECTRA;
+  storm_fast_period = TARGET_FAST_PERIOD * NUM_CHANNELS / MAX_CHANNELS;
+  storm_warm_end = warm_end;
+
+  // Allow for the warm-up in the watchdog
+  cycles_needed = warm_end * storm_fast_period + (STORM_QUIET_BLOCKS + STORM_AFTER_BLOCKS + 1) * BLOCK_SPECTRA *
+      longint'(source_period);
+  if (!$test$plusargs("max_cycles=") && max_cycles < cycles_needed + cycles_needed / 2)
+    max_cycles = cycles_needed + cycles_needed / 2;
+  $display("tb: warm-up to spectrum %0d at %0d cycles per spectrum, quiet from %0d, storm at %0d, watchdog %0d",
+           warm_end, storm_fast_period, quiet_first, storm_index, max_cycles);
+
+  // Place the check pulse where the statistics no longer hold any of the storm
+  add_pulse(storm_index + STORM_CHECK_BLOCKS * BLOCK_SPECTRA + STORM_CHECK_OFFSET, NUM_DMS / STORM_CHECK_DM_FRACTION,
+            STORM_CHECK_WIDTH, STORM_CHECK_SNR, 1);
+endtask
+
+// Run the warm-up and the quiet blocks up to the stormy block
+task automatic storm_run_to(longint unsigned storm_index);
+  start_stream();
+  source.period = storm_fast_period;
+  source.run(0, int'(storm_warm_end));
+  source.period = source_period;
+  $display("[%0d] tb: warm-up done at spectrum %0d", cycle, storm_warm_end);
+  source.run(storm_warm_end, int'(storm_index - storm_warm_end));
+  host.read_counter(EV_VETO, storm_vetoes_before);
+endtask
+
+// Run the blocks after the storm and drain
+task automatic storm_run_after(longint unsigned storm_index);
+  source.run(storm_index + BLOCK_SPECTRA, STORM_AFTER_BLOCKS * BLOCK_SPECTRA);
+  source.first_index = 0;
+  stop_stream();
+endtask
+
+// Check the veto of the stormy block and the quiet blocks around it
+//
+// Records released by the block after the veto may still belong to the storm, so they are counted by sequence
+// number and only bounded.
+task automatic storm_check_block(longint unsigned storm_index, longint unsigned quiet_first);
+  int warm_candidates;
+  int warm_vetoes;
+  int quiet_candidates;
+  int quiet_vetoes;
+  int after_count = 0;
+  longint unsigned next_end = storm_index + 2 * BLOCK_SPECTRA;
+  bit [31:0] vetoes_after;
+  longint veto_sequence = -1;
+  cand_record_t veto;
+  cand_record_t record;
+  bit found;
+
+  foreach (hits_by_block[index])
+    if (index >= quiet_first)
+      $display(
+          "[%0d] tb: block %0d: %0d hits%s", cycle, index, hits_by_block[index], index == storm_index ? ", stormy" : ""
+      );
+
+  // Records of the warm-up are left to the model
+  storm_count_records(0, quiet_first, warm_candidates, warm_vetoes);
+  storm_count_records(quiet_first, storm_index, quiet_candidates, quiet_vetoes);
+  $display("[%0d] tb: %0d records during the warm-up, %0d in the quiet blocks", cycle, warm_candidates + warm_vetoes,
+           quiet_candidates + quiet_vetoes);
+  check(quiet_candidates + quiet_vetoes == 0, $sformatf(
+        "%0d records in the quiet blocks before the storm", quiet_candidates + quiet_vetoes));
+
+  // Find the veto record of the stormy block
+  foreach (records_seen[r]) begin
+    cand_record_t seen = cand_record_t'(records_seen[r]);
+    if (seen.flags[CAND_FLAG_VETO] && seen.peak_index == storm_index) begin
+      veto = seen;
+      veto_sequence = longint'(seen.sequence_number);
+    end
+  end
+  check(veto_sequence >= 0, $sformatf("no veto record for the stormy block at %0d", storm_index));
+  if (veto_sequence >= 0) begin
+    $display("[%0d] tb: veto record %0d for block %0d, flags 0x%02h, %0d hits", cycle, veto.sequence_number,
+             veto.peak_index, veto.flags, veto.hits);
+    check(veto.flags[CAND_FLAG_STORM], $sformatf(
+          "veto of block %0d without the storm flag (0x%02h)", storm_index, veto.flags));
+  end
+
+  host.read_counter(EV_VETO, vetoes_after);
+  check(vetoes_after == storm_vetoes_before + 1, $sformatf(
+        "VETO went from %0d to %0d over the storm, expected one more", storm_vetoes_before, vetoes_after));
+
+  // Bound the records of the next block, carried clusters of the stormy block included
+  foreach (records_seen[r]) begin
+    cand_record_t seen = cand_record_t'(records_seen[r]);
+    if (longint'(seen.sequence_number) > veto_sequence && seen.peak_index < next_end) after_count++;
+  end
+  $display("[%0d] tb: %0d records from the block after the storm", cycle, after_count);
+  check(after_count <= STORM_AFTER_RECORDS, $sformatf(
+        "%0d records from the block after the storm, at most %0d allowed", after_count, STORM_AFTER_RECORDS));
+
+  corner_expect_one(0, record, found);
+  storm_expect_outputs(-1, warm_vetoes + 1);
+endtask
+
+task automatic test_storm_impulse();
+  longint unsigned storm_index;
+  longint unsigned quiet_first;
+
+  // Leave excision off: the zero-DM and kurtosis tests keep their reset value 0 and the clip is opened
+  storm_prepare(storm_index, quiet_first);
+  storm_run_to(storm_index);
+
+  // Spread the impulses evenly over the stormy block, each in every channel at once
+  for (int k = 0; k < STORM_IMPULSES; k++) begin
+    chl_pulse impulse = new();
+    impulse.index_lowest = storm_index + k * BLOCK_SPECTRA / STORM_IMPULSES;
+    impulse.dm = 0;
+    impulse.width = 1;
+    impulse.amplitude = STORM_IMPULSE_LEVEL * source.sigma[0];
+    impulse.delays = new[NUM_CHANNELS];
+    source.pulses.push_back(impulse);
+  end
+  $display("[%0d] tb: %0d broadband impulses of %0.1f sigma per channel in the block at %0d", cycle, STORM_IMPULSES,
+           STORM_IMPULSE_LEVEL, storm_index);
+  source.run(storm_index, BLOCK_SPECTRA);
+  for (int i = source.pulses.size() - 1; i >= 0; i--) if (source.pulses[i].width == 1) source.pulses.delete(i);
+  storm_run_after(storm_index);
+
+  check_delivery(0);
+  expect_counter(EV_ZERO_DM, 0);
+  expect_counter(EV_KURTOSIS, 0);
+  check_detections();
+  storm_check_block(storm_index, quiet_first);
+  detach_model(1);
+endtask
+
+task automatic test_storm_sigma();
+  longint unsigned storm_index;
+  longint unsigned quiet_first;
+
+  storm_prepare(storm_index, quiet_first);
+  storm_run_to(storm_index);
+
+  // Double the noise of every channel for one block
+  foreach (source.sigma[c]) source.sigma[c] = STORM_NOISE_FACTOR * source.sigma[c];
+  $display("[%0d] tb: noise raised by %0.1f for the block at %0d", cycle, STORM_NOISE_FACTOR, storm_index);
+  source.run(storm_index, BLOCK_SPECTRA);
+  foreach (source.sigma[c]) source.sigma[c] = source.sigma[c] / STORM_NOISE_FACTOR;
+  storm_run_after(storm_index);
+
+  check_delivery(0);
+  check_detections();
+  storm_check_block(storm_index, quiet_first);
+  detach_model(1);
+endtask
+
+// Run a bright-pulse or storm test by name, or report that the name is not one
+task automatic run_storm_test(string name, output bit known);
+  string names[$] = '{"bright_dm", "storm_impulse", "storm_sigma"};
+
+  known = 1'b0;
+  foreach (names[i]) if (names[i] == name) known = 1'b1;
+  if (!known) return;
+
+  corner_hits.delete();
+  corner_triggers.delete();
+  corner_record_cycles.delete();
+  fork
+    corner_watch_outputs();
+  join_none
+
+  case (name)
+    "bright_dm": test_bright_dm();
+    "storm_impulse": test_storm_impulse();
+    default: test_storm_sigma();
+  endcase
+endtask
