@@ -87,7 +87,7 @@ task automatic storm_expect_outputs(int records, int vetoes);
   expect_counter(EV_RING_FULL, 0);
   expect_counter(EV_TRIGGER_DROP, 0);
   check(host.irq_seen[IRQ_VETO] == (vetoes > 0), $sformatf(
-        "IRQ_STATUS.VETO %sseen with %0d vetoes", host.irq_seen[IRQ_VETO] ? "" : "not ", vetoes));
+        "IRQ_STATUS.VETO seen %0d, with %0d vetoes", host.irq_seen[IRQ_VETO], vetoes));
 endtask
 
 task automatic test_bright_dm();
@@ -211,10 +211,7 @@ task automatic storm_check_block(longint unsigned storm_index, longint unsigned 
   bit found;
 
   foreach (hits_by_block[index])
-    if (index >= quiet_first)
-      $display(
-          "[%0d] tb: block %0d: %0d hits%s", cycle, index, hits_by_block[index], index == storm_index ? ", stormy" : ""
-      );
+    if (index >= quiet_first) $display("[%0d] tb: block %0d: %0d hits", cycle, index, hits_by_block[index]);
 
   // Records of the warm-up are left to the model
   storm_count_records(0, quiet_first, warm_candidates, warm_vetoes);
