@@ -5,9 +5,9 @@ TARGET_SIM := $(TARGET_BUILD)/vl/top/sim
 TARGET_TABLES := dv/tests/cases/tables_full.txt
 TARGET_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) +tables=$(TARGET_TABLES)
 
-.PHONY: targets target-rate target-detect target-latency
+.PHONY: targets target-rate target-detect target-latency target-bright
 
-targets: target-rate target-detect target-latency
+targets: target-rate target-detect target-latency target-bright
 
 $(TARGET_SIM): $(HDL_SOURCES)
 	@mkdir -p $(@D)
@@ -44,3 +44,16 @@ float-top-%: | $(BUILD)/vl/top/sim
 	set -o pipefail; $(BUILD)/vl/top/sim $(VL_RUN_FLAGS) +seed=$(SEED) +test=$* +dump=$(BUILD)/float/$* \
 		| tee $(BUILD)/float/$*/sim.log
 	set -o pipefail; python3 dv/model/float_model.py $(BUILD)/float/$* | tee $(BUILD)/float/$*/float.log
+
+# S/N 100 pulses at three DMs, then the two storms, at 1,100 cycles per spectrum
+#
+# Each test runs even when the one before failed, and any failure fails the target.
+BRIGHT_TESTS := bright_dm storm_impulse storm_sigma
+
+target-bright: $(TARGET_SIM)
+	@status=0; for test in $(BRIGHT_TESTS); do \
+		echo "targets: $$test at full size"; \
+		set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=$$test +period=1100 +max_cycles=24000000 \
+			| tee $(TARGET_BUILD)/$$test.log || status=1; \
+	done; \
+	echo "targets: bright and storm runs ended with status $$status"; exit $$status
