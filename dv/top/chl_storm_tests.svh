@@ -202,7 +202,8 @@ task automatic storm_check_block(longint unsigned storm_index, longint unsigned 
   int warm_vetoes;
   int quiet_candidates;
   int quiet_vetoes;
-  int after_count = 0;
+  int after_count;
+  int after_vetoes;
   longint unsigned next_end = storm_index + 2 * BLOCK_SPECTRA;
   bit [31:0] vetoes_after;
   longint veto_sequence = -1;
@@ -241,14 +242,11 @@ task automatic storm_check_block(longint unsigned storm_index, longint unsigned 
   check(vetoes_after == storm_vetoes_before + 1, $sformatf(
         "VETO went from %0d to %0d over the storm, expected one more", storm_vetoes_before, vetoes_after));
 
-  // Bound the records of the next block, carried clusters of the stormy block included
-  foreach (records_seen[r]) begin
-    cand_record_t seen = cand_record_t'(records_seen[r]);
-    if (longint'(seen.sequence_number) > veto_sequence && seen.peak_index < next_end) after_count++;
-  end
-  $display("[%0d] tb: %0d records from the block after the storm", cycle, after_count);
+  // Bound the candidates with a peak in the stormy block or the next, carried clusters included
+  storm_count_records(storm_index, next_end, after_count, after_vetoes);
+  $display("[%0d] tb: %0d candidates from the stormy block and the next", cycle, after_count);
   check(after_count <= STORM_AFTER_RECORDS, $sformatf(
-        "%0d records from the block after the storm, at most %0d allowed", after_count, STORM_AFTER_RECORDS));
+        "%0d candidates from the stormy block and the next, at most %0d allowed", after_count, STORM_AFTER_RECORDS));
 
   corner_expect_one(0, record, found);
   storm_expect_outputs(-1, warm_vetoes + 1);
