@@ -1,6 +1,6 @@
 // Bright pulses and storm vetoes
 
-localparam int STORM_DEFAULT_LIMIT = 'h4000;
+localparam int STORM_DEFAULT_LIMIT = 16;
 localparam int STORM_BRIGHT_OFFSET = 96;
 localparam real STORM_BRIGHT_SNR = 100.0;
 localparam int STORM_IMPULSES = 200;
@@ -8,7 +8,6 @@ localparam real STORM_IMPULSE_LEVEL = 3.0;
 localparam real STORM_NOISE_FACTOR = 2.0;
 localparam int STORM_SLOW_ALPHA = 12;
 localparam int STORM_OPEN_CLIP_SQ = 'hFF;
-localparam int STORM_WARM_TIMES = 3;
 localparam int STORM_QUIET_BLOCKS = 2;
 localparam int STORM_AFTER_BLOCKS = 4;
 localparam int STORM_CHECK_BLOCKS = 3;
@@ -18,8 +17,6 @@ localparam int STORM_CHECK_OFFSET = 100;
 localparam int STORM_CHECK_WIDTH = 8;
 localparam real STORM_CHECK_SNR = 12.0;
 
-int storm_fast_period;
-longint unsigned storm_warm_end;
 bit [31:0] storm_vetoes_before;
 
 // Read the storm limit after reset and run with it
@@ -136,15 +133,11 @@ task automatic test_bright_dm();
   detach_model(1);
 endtask
 
-// Set up a storm run with the normalizer slowed down and its clip opened
+// Set up a storm run with the normalizer's gain held and its clip opened
 //
-// Both storms need the search to see them for a whole block. With the default ALPHA_SHIFT the normalizer follows a
-// noise step or an impulse train within about 64 spectra and takes the storm out, so the slowest setting is used.
-// Its running mean then settles 2^(ALPHA_SHIFT-1)/256 sample units below the true mean, because the update rounds
-// down, and the approach looks like a broadband ramp that raises wide candidates. The stream therefore runs for
-// three of its time constants, at a faster pace, before the blocks that are checked.
+// Both storms must reach the search for a whole block. With the default ALPHA_SHIFT the variance follows a noise step
+// or an impulse train within about 64 spectra, so the gain takes the storm out, and the slowest setting is used.
 task automatic storm_prepare(output longint unsigned storm_index, output longint unsigned quiet_first);
-  longint unsigned warm_end;
   longint unsigned cycles_needed;
 
   prepare(254);
@@ -153,71 +146,60 @@ task automatic storm_prepare(output longint unsigned storm_index, output longint
   apply_reset(8);
   storm_take_default_limit();
   configure();
+  quiet_first   = search_start;
+  storm_index   = quiet_first + STORM_QUIET_BLOCKS * BLOCK_SPECTRA;
 
-  warm_end = longint'(STORM_WARM_TIMES) * (1 << STORM_SLOW_ALPHA);
-  if (warm_end < search_start) warm_end = search_start;
-  warm_end = (warm_end + BLOCK_SPECTRA - 1) / BLOCK_SPECTRA * BLOCK_SPECTRA;
-  quiet_first = warm_end;
-  storm_index = quiet_first + STORM_QUIET_BLOCKS * BLOCK_SPECTRA;
-  storm_fast_period = TARGET_FAST_PERIOD * NUM_CHANNELS / MAX_CHANNELS;
-  storm_warm_end = warm_end;
-
-  // Allow for the warm-up in the watchdog
-  cycles_needed = warm_end * storm_fast_period + (STORM_QUIET_BLOCKS + STORM_AFTER_BLOCKS + 1) * BLOCK_SPECTRA *
-      longint'(source_period);
+  // Allow for the full-size tables in the watchdog
+  cycles_needed = (storm_index + (STORM_AFTER_BLOCKS + 1) * BLOCK_SPECTRA) * longint'(source_period);
   if (!$test$plusargs("max_cycles=") && max_cycles < cycles_needed + cycles_needed / 2)
     max_cycles = cycles_needed + cycles_needed / 2;
-  $display("tb: warm-up to spectrum %0d at %0d cycles per spectrum, quiet from %0d, storm at %0d, watchdog %0d",
-           warm_end, storm_fast_period, quiet_first, storm_index, max_cycles);
+  $display("tb: ALPHA_SHIFT %0d, CLIP_SQ 0x%02h, quiet blocks from %0d, storm at %0d, watchdog %0d",
+           settings.alpha_shift, settings.clip_sq, quiet_first, storm_index, max_cycles);
 
   // Place the check pulse where the statistics no longer hold any of the storm
   add_pulse(storm_index + STORM_CHECK_BLOCKS * BLOCK_SPECTRA + STORM_CHECK_OFFSET, NUM_DMS / STORM_CHECK_DM_FRACTION,
             STORM_CHECK_WIDTH, STORM_CHECK_SNR, 1);
 endtask
 
-// Run the warm-up and the quiet blocks up to the stormy block
 task automatic storm_run_to(longint unsigned storm_index);
   start_stream();
-  source.period = storm_fast_period;
-  source.run(0, int'(storm_warm_end));
-  source.period = source_period;
-  $display("[%0d] tb: warm-up done at spectrum %0d", cycle, storm_warm_end);
-  source.run(storm_warm_end, int'(storm_index - storm_warm_end));
+  source.run(0, int'(storm_index));
   host.read_counter(EV_VETO, storm_vetoes_before);
 endtask
 
-// Run the blocks after the storm and drain
 task automatic storm_run_after(longint unsigned storm_index);
   source.run(storm_index + BLOCK_SPECTRA, STORM_AFTER_BLOCKS * BLOCK_SPECTRA);
   source.first_index = 0;
   stop_stream();
 endtask
 
-// Check the veto of the stormy block and the quiet blocks around it
+// Check the stormy block, with or without its veto, and the quiet blocks around it
 //
-// Records released by the block after the veto may still belong to the storm, so they are counted by sequence
-// number and only bounded.
-task automatic storm_check_block(longint unsigned storm_index, longint unsigned quiet_first);
-  int warm_candidates;
-  int warm_vetoes;
+// Blocks before the quiet ones are searched with part of their trials flagged, so their records are left to the
+// model.
+task automatic storm_check_block(longint unsigned storm_index, longint unsigned quiet_first, bit vetoed);
+  int early_candidates;
+  int early_vetoes;
   int quiet_candidates;
   int quiet_vetoes;
-  int after_count;
+  int after_candidates;
   int after_vetoes;
+  int storm_hits = 0;
   longint unsigned next_end = storm_index + 2 * BLOCK_SPECTRA;
   bit [31:0] vetoes_after;
-  longint veto_sequence = -1;
+  bit found_veto = 0;
   cand_record_t veto;
   cand_record_t record;
   bit found;
 
   foreach (hits_by_block[index])
     if (index >= quiet_first) $display("[%0d] tb: block %0d: %0d hits", cycle, index, hits_by_block[index]);
+  if (hits_by_block.exists(storm_index)) storm_hits = hits_by_block[storm_index];
+  check(storm_hits > 0, $sformatf("no hit in the stormy block at %0d", storm_index));
 
-  // Records of the warm-up are left to the model
-  storm_count_records(0, quiet_first, warm_candidates, warm_vetoes);
+  storm_count_records(0, quiet_first, early_candidates, early_vetoes);
   storm_count_records(quiet_first, storm_index, quiet_candidates, quiet_vetoes);
-  $display("[%0d] tb: %0d records during the warm-up, %0d in the quiet blocks", cycle, warm_candidates + warm_vetoes,
+  $display("[%0d] tb: %0d records before the quiet blocks, %0d in them", cycle, early_candidates + early_vetoes,
            quiet_candidates + quiet_vetoes);
   check(quiet_candidates + quiet_vetoes == 0, $sformatf(
         "%0d records in the quiet blocks before the storm", quiet_candidates + quiet_vetoes));
@@ -227,40 +209,53 @@ task automatic storm_check_block(longint unsigned storm_index, longint unsigned 
     cand_record_t seen = cand_record_t'(records_seen[r]);
     if (seen.flags[CAND_FLAG_VETO] && seen.peak_index == storm_index) begin
       veto = seen;
-      veto_sequence = longint'(seen.sequence_number);
+      found_veto = 1;
     end
   end
-  check(veto_sequence >= 0, $sformatf("no veto record for the stormy block at %0d", storm_index));
-  if (veto_sequence >= 0) begin
-    $display("[%0d] tb: veto record %0d for block %0d, flags 0x%02h, %0d hits", cycle, veto.sequence_number,
-             veto.peak_index, veto.flags, veto.hits);
-    check(veto.flags[CAND_FLAG_STORM], $sformatf(
-          "veto of block %0d without the storm flag (0x%02h)", storm_index, veto.flags));
-  end
-
+  if (found_veto)
+    $display(
+        "[%0d] tb: veto record %0d for block %0d, flags 0x%02h, %0d hits",
+        cycle,
+        veto.sequence_number,
+        veto.peak_index,
+        veto.flags,
+        veto.hits
+    );
+  check(found_veto == vetoed, $sformatf(
+        "stormy block at %0d: veto record found %0d, expected %0d", storm_index, found_veto, vetoed));
+  if (found_veto && vetoed)
+    check(veto.flags[CAND_FLAG_STORM] && !veto.flags[CAND_FLAG_OVERFLOW], $sformatf(
+          "veto of block %0d with flags 0x%02h, expected the storm flag alone", storm_index, veto.flags));
   host.read_counter(EV_VETO, vetoes_after);
-  check(vetoes_after == storm_vetoes_before + 1, $sformatf(
-        "VETO went from %0d to %0d over the storm, expected one more", storm_vetoes_before, vetoes_after));
+  check(vetoes_after == storm_vetoes_before + vetoed, $sformatf(
+        "VETO went from %0d to %0d over the storm, expected %0d more", storm_vetoes_before, vetoes_after, vetoed));
 
   // Bound the candidates with a peak in the stormy block or the next, carried clusters included
-  storm_count_records(storm_index, next_end, after_count, after_vetoes);
-  $display("[%0d] tb: %0d candidates from the stormy block and the next", cycle, after_count);
-  check(after_count <= STORM_AFTER_RECORDS, $sformatf(
-        "%0d candidates from the stormy block and the next, at most %0d allowed", after_count, STORM_AFTER_RECORDS));
+  storm_count_records(storm_index, next_end, after_candidates, after_vetoes);
+  $display("[%0d] tb: %0d candidates from the stormy block and the next", cycle, after_candidates);
+  check(after_candidates <= STORM_AFTER_RECORDS, $sformatf(
+        "%0d candidates from the stormy block and the next, at most %0d allowed", after_candidates, STORM_AFTER_RECORDS
+        ));
+  if (!vetoed)
+    check(after_candidates > 0, $sformatf("no candidate from the stormy block at %0d or the next", storm_index));
+  check(after_vetoes == int'(vetoed), $sformatf(
+        "%0d veto records from the stormy block and the next, expected %0d", after_vetoes, vetoed));
 
   corner_expect_one(0, record, found);
-  storm_expect_outputs(-1, warm_vetoes + 1);
+  storm_expect_outputs(-1, early_vetoes + vetoed);
 endtask
 
+// Check that impulses close in time join into one event and raise no storm veto
+//
+// The impulses are not excised: the zero-DM and kurtosis tests keep their reset value 0 and the clip is opened.
 task automatic test_storm_impulse();
   longint unsigned storm_index;
   longint unsigned quiet_first;
 
-  // Leave excision off: the zero-DM and kurtosis tests keep their reset value 0 and the clip is opened
   storm_prepare(storm_index, quiet_first);
   storm_run_to(storm_index);
 
-  // Spread the impulses evenly over the stormy block, each in every channel at once
+  // Spread the impulses evenly over the block, each in every channel at once
   for (int k = 0; k < STORM_IMPULSES; k++) begin
     chl_pulse impulse = new();
     impulse.index_lowest = storm_index + k * BLOCK_SPECTRA / STORM_IMPULSES;
@@ -280,10 +275,11 @@ task automatic test_storm_impulse();
   expect_counter(EV_ZERO_DM, 0);
   expect_counter(EV_KURTOSIS, 0);
   check_detections();
-  storm_check_block(storm_index, quiet_first);
+  storm_check_block(storm_index, quiet_first, 0);
   detach_model(1);
 endtask
 
+// Check that a block with twice the noise of its statistics is vetoed as a storm
 task automatic test_storm_sigma();
   longint unsigned storm_index;
   longint unsigned quiet_first;
@@ -291,7 +287,6 @@ task automatic test_storm_sigma();
   storm_prepare(storm_index, quiet_first);
   storm_run_to(storm_index);
 
-  // Double the noise of every channel for one block
   foreach (source.sigma[c]) source.sigma[c] = STORM_NOISE_FACTOR * source.sigma[c];
   $display("[%0d] tb: noise raised by %0.1f for the block at %0d", cycle, STORM_NOISE_FACTOR, storm_index);
   source.run(storm_index, BLOCK_SPECTRA);
@@ -300,7 +295,7 @@ task automatic test_storm_sigma();
 
   check_delivery(0);
   check_detections();
-  storm_check_block(storm_index, quiet_first);
+  storm_check_block(storm_index, quiet_first, 1);
   detach_model(1);
 endtask
 
