@@ -5,7 +5,9 @@ localparam int STORM_BRIGHT_OFFSET = 96;
 localparam real STORM_BRIGHT_SNR = 100.0;
 localparam int STORM_IMPULSES = 200;
 localparam real STORM_IMPULSE_LEVEL = 3.0;
-localparam real STORM_NOISE_FACTOR = 2.0;
+localparam real STORM_NOISE_FACTOR = 3.0;
+localparam real STORM_SIGMA_RATIO = 2.0;
+localparam int STORM_GROUPS = 4;
 localparam int STORM_SLOW_ALPHA = 12;
 localparam int STORM_OPEN_CLIP_SQ = 'hFF;
 localparam int STORM_QUIET_BLOCKS = 2;
@@ -18,6 +20,41 @@ localparam int STORM_CHECK_WIDTH = 8;
 localparam real STORM_CHECK_SNR = 12.0;
 
 bit [31:0] storm_vetoes_before;
+
+// Dedispersed noise of the stormy block and the block before, by group of DM trials
+longint unsigned storm_measured_index;
+int storm_measured_dms;
+real storm_sum[longint unsigned];
+real storm_square_sum[longint unsigned];
+real storm_count[longint unsigned];
+
+always @(posedge clk) begin
+  if (rst_n && storm_measured_dms > 0 && u_dut.dd.valid && u_dut.dd.ready && !u_dut.dd.sample.flag &&
+      int'(u_dut.dd.sample.dm) < storm_measured_dms &&
+      (u_dut.dd.sample.block_index == storm_measured_index ||
+       u_dut.dd.sample.block_index + BLOCK_SPECTRA == storm_measured_index)) begin
+    longint unsigned key;
+    real value;
+    key = longint'(u_dut.dd.sample.block_index) * STORM_GROUPS +
+        longint'(u_dut.dd.sample.dm) * STORM_GROUPS / storm_measured_dms;
+    value = real'(u_dut.dd.sample.value);
+    if (!storm_count.exists(key)) begin
+      storm_sum[key] = 0.0;
+      storm_square_sum[key] = 0.0;
+      storm_count[key] = 0.0;
+    end
+    storm_sum[key] = storm_sum[key] + value;
+    storm_square_sum[key] = storm_square_sum[key] + value * value;
+    storm_count[key] = storm_count[key] + 1.0;
+  end
+end
+
+function automatic real storm_deviation(longint unsigned key);
+  real mean;
+  if (!storm_count.exists(key) || storm_count[key] < 2.0) return 0.0;
+  mean = storm_sum[key] / storm_count[key];
+  return $sqrt(storm_square_sum[key] / storm_count[key] - mean * mean);
+endfunction
 
 // Read the storm limit after reset and run with it
 task automatic storm_take_default_limit();
@@ -280,11 +317,19 @@ task automatic test_storm_impulse();
 endtask
 
 // Check that a block with twice the noise of its statistics is vetoed as a storm
+//
+// Stage 2 spreads the noisy spectra over the sweep, so the input noise is raised threefold to give the stormy block
+// at least twice the noise of the block before in the dedispersed series.
 task automatic test_storm_sigma();
   longint unsigned storm_index;
   longint unsigned quiet_first;
 
   storm_prepare(storm_index, quiet_first);
+
+  // Measure the trials whose sweep fits in one block, because a longer sweep spreads the noisy block over the next
+  storm_measured_index = storm_index;
+  storm_measured_dms   = 0;
+  while (storm_measured_dms < NUM_DMS && tables.max_delay(storm_measured_dms) < BLOCK_SPECTRA) storm_measured_dms++;
   storm_run_to(storm_index);
 
   foreach (source.sigma[c]) source.sigma[c] = STORM_NOISE_FACTOR * source.sigma[c];
@@ -292,6 +337,22 @@ task automatic test_storm_sigma();
   source.run(storm_index, BLOCK_SPECTRA);
   foreach (source.sigma[c]) source.sigma[c] = source.sigma[c] / STORM_NOISE_FACTOR;
   storm_run_after(storm_index);
+
+  // Require the noise of the stormy block to be at least twice that of the block before, in every group
+  for (int g = 0; g < STORM_GROUPS; g++) begin
+    real quiet_noise = storm_deviation((storm_index - BLOCK_SPECTRA) * STORM_GROUPS + g);
+    real storm_noise = storm_deviation(storm_index * STORM_GROUPS + g);
+    real ratio = quiet_noise > 0.0 ? storm_noise / quiet_noise : 0.0;
+    $display("[%0d] tb: DM trials %0d to %0d: noise %0.1f before the storm and %0.1f in it, %0.2f times", cycle,
+             g * storm_measured_dms / STORM_GROUPS, (g + 1) * storm_measured_dms / STORM_GROUPS - 1, quiet_noise,
+             storm_noise, ratio);
+    check(ratio >= STORM_SIGMA_RATIO, $sformatf(
+          "DM trial group %0d: noise %0.2f times that of the block before, at least %0.1f needed",
+          g,
+          ratio,
+          STORM_SIGMA_RATIO
+          ));
+  end
 
   check_delivery(0);
   check_detections();
