@@ -67,6 +67,14 @@ task automatic storm_take_default_limit();
   settings.storm_limit = STORM_DEFAULT_LIMIT;
 endtask
 
+// Give the watchdog half as much again as the run needs at the source's pace, unless it was set
+task automatic storm_set_watchdog(longint unsigned spectra);
+  longint unsigned cycles_needed = spectra * longint'(source_period);
+  if (!$test$plusargs("max_cycles=") && max_cycles < cycles_needed + cycles_needed / 2)
+    max_cycles = cycles_needed + cycles_needed / 2;
+  $display("tb: %0d spectra at %0d cycles each, watchdog %0d cycles", spectra, source_period, max_cycles);
+endtask
+
 // Count the trigger records that carry a host record
 function automatic int storm_trigger_count(cand_record_t record);
   int count = 0;
@@ -126,24 +134,29 @@ endtask
 
 task automatic test_bright_dm();
   int dms[3];
+  int spacing;
   longint unsigned last_end = 0;
+  longint unsigned run_end;
 
   prepare(254);
   apply_reset(8);
   storm_take_default_limit();
   configure();
 
-  // Put the pulses two blocks apart, because each raises hits over most of the DM range
+  // Space the pulses by the longest sweep and two blocks, because each raises hits over most of the DM range
+  spacing = 2 + (tables.max_delay(NUM_DMS - 1) + BLOCK_SPECTRA - 1) / BLOCK_SPECTRA;
   dms = '{2, NUM_DMS / 2, NUM_DMS - 1};
   foreach (dms[p]) begin
-    longint unsigned index = search_start + (2 * p + 1) * BLOCK_SPECTRA + STORM_BRIGHT_OFFSET;
+    longint unsigned index = search_start + (spacing * p + 1) * BLOCK_SPECTRA + STORM_BRIGHT_OFFSET;
     add_pulse(index, dms[p], MAX_WIDTH, STORM_BRIGHT_SNR, 1);
     last_end = index + MAX_WIDTH;
   end
+  run_end = ((last_end + CORNER_LATENCY_LIMIT) / BLOCK_SPECTRA + 1) * BLOCK_SPECTRA;
+  storm_set_watchdog(run_end);
 
   // Run on past the latency limit after the last pulse
   start_stream();
-  source.run(0, int'(((last_end + CORNER_LATENCY_LIMIT) / BLOCK_SPECTRA + 1) * BLOCK_SPECTRA));
+  source.run(0, int'(run_end));
   stop_stream();
 
   check_delivery(0);
@@ -175,23 +188,18 @@ endtask
 // Both storms must reach the search for a whole block. With the default ALPHA_SHIFT the variance follows a noise step
 // or an impulse train within about 64 spectra, so the gain takes the storm out, and the slowest setting is used.
 task automatic storm_prepare(output longint unsigned storm_index, output longint unsigned quiet_first);
-  longint unsigned cycles_needed;
-
   prepare(254);
   settings.alpha_shift = STORM_SLOW_ALPHA;
   settings.clip_sq = STORM_OPEN_CLIP_SQ;
   apply_reset(8);
   storm_take_default_limit();
   configure();
-  quiet_first   = search_start;
-  storm_index   = quiet_first + STORM_QUIET_BLOCKS * BLOCK_SPECTRA;
+  quiet_first = search_start;
+  storm_index = quiet_first + STORM_QUIET_BLOCKS * BLOCK_SPECTRA;
 
-  // Allow for the full-size tables in the watchdog
-  cycles_needed = (storm_index + (STORM_AFTER_BLOCKS + 1) * BLOCK_SPECTRA) * longint'(source_period);
-  if (!$test$plusargs("max_cycles=") && max_cycles < cycles_needed + cycles_needed / 2)
-    max_cycles = cycles_needed + cycles_needed / 2;
-  $display("tb: ALPHA_SHIFT %0d, CLIP_SQ 0x%02h, quiet blocks from %0d, storm at %0d, watchdog %0d",
-           settings.alpha_shift, settings.clip_sq, quiet_first, storm_index, max_cycles);
+  storm_set_watchdog(storm_index + (STORM_AFTER_BLOCKS + 1) * BLOCK_SPECTRA);
+  $display("tb: ALPHA_SHIFT %0d, CLIP_SQ 0x%02h, quiet blocks from %0d, storm at %0d", settings.alpha_shift,
+           settings.clip_sq, quiet_first, storm_index);
 
   // Place the check pulse where the statistics no longer hold any of the storm
   add_pulse(storm_index + STORM_CHECK_BLOCKS * BLOCK_SPECTRA + STORM_CHECK_OFFSET, NUM_DMS / STORM_CHECK_DM_FRACTION,

@@ -47,13 +47,13 @@ float-top-%: | $(BUILD)/vl/top/sim
 
 # S/N 100 pulses at three DMs, then the two storms, at 1,100 cycles per spectrum
 #
-# Each test runs even when the one before failed, and any failure fails the target.
+# Each test sets its own watchdog and runs even when the one before failed. Any failure fails the target.
 BRIGHT_TESTS := bright_dm storm_impulse storm_sigma
 
 target-bright: $(TARGET_SIM)
 	@status=0; for test in $(BRIGHT_TESTS); do \
 		echo "targets: $$test at full size"; \
-		set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=$$test +period=1100 +max_cycles=24000000 \
+		set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=$$test +period=1100 \
 			| tee $(TARGET_BUILD)/$$test.log || status=1; \
 	done; \
 	echo "targets: bright and storm runs ended with status $$status"; exit $$status
