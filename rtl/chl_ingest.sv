@@ -32,6 +32,7 @@ module chl_ingest
   localparam int TAG_MSB = 16;
   localparam int TAG_BITS = TAG_MSB - TAG_LSB + 1;
   localparam int FIELD_W = 16;
+  localparam int BYTE_W = 8;
   localparam int CRC_W = 16;
   localparam logic [CRC_W-1:0] CRC_INIT = 16'hFFFF;
   localparam logic [CRC_W-1:0] CRC_POLY = 16'h1021;
@@ -40,10 +41,16 @@ module chl_ingest
   localparam int OUT_PTR_W = $clog2(OUT_DEPTH);
   localparam int OUT_COUNT_W = OUT_PTR_W + 1;
   localparam int PERIOD_W = 24;
+  // The pace counter counts the current cycle too, so it is compared with the period itself
+  // and no decrement of the period lies on the path to the newest index.
+  localparam logic [PERIOD_W-1:0] PACE_START = PERIOD_W'(1);
   localparam logic [BLOCK_W-1:0] BLOCK_LAST = '1;
   localparam logic [INDEX_W-1:0] WINDOW_SPAN = INDEX_W'(REORDER_DEPTH);
   localparam logic [GROUP_BITS-1:0] LAST_GROUP = GROUP_BITS'(NUM_GROUPS - 1);
   localparam logic [NUM_GROUPS-1:0] ALL_GROUPS = '1;
+  localparam int INDEX_SEGMENTS = 8;
+  localparam int SEGMENT_W = INDEX_W / INDEX_SEGMENTS;
+  localparam logic [SEGMENT_W-1:0] SEGMENT_ONES = '1;
 
   typedef enum logic [1:0] {
     PARSE_HDR0,
@@ -75,6 +82,70 @@ module chl_ingest
     return crc;
   endfunction
 
+  // The head and the newest index each have a copy that is one ahead, which they take when
+  // they step, so no carry chain follows the release or pacing decision. The copies step in
+  // segments of 8 bits. A registered flag per segment marks it all ones, so the carry into
+  // each segment is ready at the clock edge and no 64-bit carry chain is built.
+  function automatic logic [INDEX_SEGMENTS-1:0] segments_full(input logic [INDEX_W-1:0] value);
+    logic [INDEX_SEGMENTS-1:0] full;
+    for (int s = 0; s < INDEX_SEGMENTS; s++) begin
+      full[s] = value[s*SEGMENT_W+:SEGMENT_W] == SEGMENT_ONES;
+    end
+    return full;
+  endfunction
+
+  function automatic logic [INDEX_W-1:0] index_step(input logic [INDEX_W-1:0] value,
+                                                    input logic [INDEX_SEGMENTS-1:0] full);
+    logic [INDEX_W-1:0] result;
+    logic carry;
+    carry = 1'b1;
+    for (int s = 0; s < INDEX_SEGMENTS; s++) begin
+      result[s*SEGMENT_W+:SEGMENT_W] = value[s*SEGMENT_W+:SEGMENT_W] + SEGMENT_W'(carry);
+      carry = carry && full[s];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [INDEX_SEGMENTS-1:0] segments_full_step(
+      input logic [INDEX_W-1:0] value, input logic [INDEX_SEGMENTS-1:0] full);
+    logic [INDEX_SEGMENTS-1:0] result;
+    logic carry;
+    carry = 1'b1;
+    for (int s = 0; s < INDEX_SEGMENTS; s++) begin
+      result[s] = carry ? value[s*SEGMENT_W+:SEGMENT_W] == SEGMENT_ONES - 1'b1 : full[s];
+      carry = carry && full[s];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [INDEX_W-1:0] index_plus_one(input logic [INDEX_W-1:0] value);
+    return index_step(value, segments_full(value));
+  endfunction
+
+  function automatic logic [INDEX_SEGMENTS-1:0] plus_one_full(input logic [INDEX_W-1:0] value);
+    return segments_full_step(value, segments_full(value));
+  endfunction
+
+  // Subtract in segments of 8 bits that form the difference both with and without a
+  // borrow in, so the borrow crosses each segment through one multiplexer. The top bit of
+  // the result is the borrow out.
+  function automatic logic [INDEX_W:0] index_difference(input logic [INDEX_W-1:0] minuend,
+                                                        input logic [INDEX_W-1:0] subtrahend);
+    logic [INDEX_W-1:0] result;
+    logic [SEGMENT_W:0] plain;
+    logic [SEGMENT_W:0] borrowed;
+    logic borrow;
+    borrow = 1'b0;
+    for (int s = 0; s < INDEX_SEGMENTS; s++) begin
+      plain = {1'b0, minuend[s*SEGMENT_W+:SEGMENT_W]} - {1'b0, subtrahend[s*SEGMENT_W+:SEGMENT_W]};
+      borrowed = {1'b0, minuend[s*SEGMENT_W+:SEGMENT_W]} -
+          {1'b0, subtrahend[s*SEGMENT_W+:SEGMENT_W]} - (SEGMENT_W + 1)'(1);
+      result[s*SEGMENT_W+:SEGMENT_W] = borrow ? borrowed[SEGMENT_W-1:0] : plain[SEGMENT_W-1:0];
+      borrow = borrow ? borrowed[SEGMENT_W] : plain[SEGMENT_W];
+    end
+    return {borrow, result};
+  endfunction
+
   // Stream control
   logic running;
   logic completing;
@@ -82,8 +153,12 @@ module chl_ingest
   logic restart_mark;
   logic block_bank;
   logic [INDEX_W-1:0] head;
+  logic [INDEX_W-1:0] head_plus;
+  logic [INDEX_SEGMENTS-1:0] head_plus_full;
   logic [INDEX_W-1:0] jump_head;
   logic [INDEX_W-1:0] newest;
+  logic [INDEX_W-1:0] newest_plus;
+  logic [INDEX_SEGMENTS-1:0] newest_plus_full;
   logic [INDEX_W-1:0] window_base;
   logic [PERIOD_W-1:0] pace_count;
   logic [FIELD_W-1:0] stale_run;
@@ -138,6 +213,10 @@ module chl_ingest
   logic head_has_data;
   logic head_complete;
   logic [INDEX_W-1:0] head_ahead;
+  logic [INDEX_W:0] base_gap;
+  logic [INDEX_W:0] newest_gap;
+  logic class_behind_base;
+  logic class_beyond_newest;
   logic head_releasable;
   logic release_bank;
   logic drain_active;
@@ -192,7 +271,7 @@ module chl_ingest
       (old_slot[head_slot] == completing);
   assign head_has_data = head_match && !(drain_active && drain_slot == head_slot);
   assign head_complete = head_has_data && present[head_slot] == ALL_GROUPS;
-  assign head_ahead = newest - head;
+  assign head_ahead = INDEX_W'(index_difference(newest, head));
   assign head_releasable = running && (completing || head_complete ||
                                        (!head_ahead[INDEX_W-1] && head_ahead >= WINDOW_SPAN));
 
@@ -279,22 +358,27 @@ module chl_ingest
   always_ff @(posedge clk) begin
     logic [INDEX_W-1:0] reference;
     logic [INDEX_W-1:0] lead;
+    logic [INDEX_W-1:0] ahead;
     logic borrow;
     if (!rst_n) begin
       window_base <= '0;
     end else begin
       reference = completing ? jump_head : head;
-      {borrow, lead} = {1'b0, newest} - (INDEX_W + 1)'(REORDER_DEPTH - 1);
-      window_base <= (!borrow && lead > reference) ? lead : reference;
+      lead = INDEX_W'(index_difference(newest, INDEX_W'(REORDER_DEPTH - 1)));
+      {borrow, ahead} = index_difference(newest, reference);
+      window_base <= (!borrow && ahead >= WINDOW_SPAN) ? lead : reference;
     end
   end
 
   // Classify a packet by its distance from the window head
   always_ff @(posedge clk) begin
     logic [INDEX_W-1:0] reference;
+    logic [INDEX_W:0] difference;
     logic [HDR_INDEX_W-1:0] diff;
     logic borrow;
     logic [FIELD_W-1:0] upper;
+    logic [FIELD_W-1:0] upper_up;
+    logic [FIELD_W-1:0] upper_down;
     logic [NUM_GROUPS-1:0] mask;
     logic [SLOT_W-1:0] slot;
     logic held;
@@ -308,10 +392,20 @@ module chl_ingest
       class_invalid <= 1'b0;
     end else if (class_pending) begin
       reference = window_base;
-      {borrow, diff} = {1'b0, hdr_index} - {1'b0, reference[HDR_INDEX_W-1:0]};
+      difference = index_difference(INDEX_W'(hdr_index), INDEX_W'(reference[HDR_INDEX_W-1:0]));
+      borrow = difference[INDEX_W];
+      diff = difference[HDR_INDEX_W-1:0];
       upper = reference[INDEX_W-1:HDR_INDEX_W];
-      if (!diff[HDR_INDEX_W-1] && borrow) upper = upper + 1'b1;
-      else if (diff[HDR_INDEX_W-1] && !borrow) upper = upper - 1'b1;
+
+      // Step the upper bits by bytes, in parallel with the difference
+      upper_up = {
+        upper[FIELD_W-1:BYTE_W] + BYTE_W'(upper[BYTE_W-1:0] == '1), upper[BYTE_W-1:0] + 1'b1
+      };
+      upper_down = {
+        upper[FIELD_W-1:BYTE_W] - BYTE_W'(upper[BYTE_W-1:0] == '0), upper[BYTE_W-1:0] - 1'b1
+      };
+      if (!diff[HDR_INDEX_W-1] && borrow) upper = upper_up;
+      else if (diff[HDR_INDEX_W-1] && !borrow) upper = upper_down;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         mask[g] = ((GROUP_W + 1)'(g) >= {1'b0, hdr_group}) &&
             ((GROUP_W + 1)'(g) < {1'b0, hdr_group} + (GROUP_W + 1)'(hdr_beats));
@@ -342,8 +436,14 @@ module chl_ingest
     end
   end
 
+  // Compare the packet index with the window base and the newest index
+  assign base_gap = index_difference(class_index, window_base);
+  assign newest_gap = index_difference(newest, class_index);
+  assign class_behind_base = base_gap[INDEX_W];
+  assign class_beyond_newest = newest_gap[INDEX_W];
+
   // Write payload beats into the packet's slot
-  assign ram_wr_en   = write_pending && class_write_ok;
+  assign ram_wr_en = write_pending && class_write_ok;
   assign ram_wr_addr = {class_index[SLOT_W-1:0], write_group};
 
   // Window, release and stream control
@@ -353,6 +453,10 @@ module chl_ingest
     logic restart;
     logic stale;
     logic [INDEX_W-1:0] base;
+    logic [INDEX_W-1:0] base_plus;
+    logic [INDEX_SEGMENTS-1:0] base_plus_full;
+    logic [INDEX_W-1:0] class_plus;
+    logic [INDEX_SEGMENTS-1:0] class_plus_full;
     logic [REORDER_SLOTS-1:0] keep;
     if (!rst_n) begin
       running <= 1'b0;
@@ -361,9 +465,13 @@ module chl_ingest
       restart_mark <= 1'b0;
       block_bank <= 1'b0;
       head <= '0;
+      head_plus <= INDEX_W'(1);
+      head_plus_full <= '0;
       jump_head <= '0;
       newest <= '0;
-      pace_count <= '0;
+      newest_plus <= INDEX_W'(1);
+      newest_plus_full <= '0;
+      pace_count <= PACE_START;
       stale_run <= '0;
       old_slot <= '0;
       for (int s = 0; s < REORDER_SLOTS; s++) begin
@@ -382,15 +490,21 @@ module chl_ingest
       events_next <= '0;
       slot = class_index[SLOT_W-1:0];
       base = {class_index[INDEX_W-1:BLOCK_W], BLOCK_W'(0)};
+      base_plus = index_plus_one(base);
+      base_plus_full = plus_one_full(base);
+      class_plus = index_plus_one(class_index);
+      class_plus_full = plus_one_full(class_index);
       admit = 1'b0;
       restart = 1'b0;
       stale = 1'b0;
 
       // Pace the newest index during an outage
       if (running && cfg.spectrum_period != '0) begin
-        if (pace_count >= cfg.spectrum_period - 1'b1) begin
-          pace_count <= '0;
-          newest <= newest + 1'b1;
+        if (pace_count >= cfg.spectrum_period) begin
+          pace_count <= PACE_START;
+          newest <= newest_plus;
+          newest_plus <= index_step(newest_plus, newest_plus_full);
+          newest_plus_full <= segments_full_step(newest_plus, newest_plus_full);
         end else begin
           pace_count <= pace_count + 1'b1;
         end
@@ -427,7 +541,9 @@ module chl_ingest
         end else begin
           events_next[int'(EV_MISSING)] <= 1'b1;
         end
-        head <= head + 1'b1;
+        head <= head_plus;
+        head_plus <= index_step(head_plus, head_plus_full);
+        head_plus_full <= segments_full_step(head_plus, head_plus_full);
 
         // Finish the block in progress, then jump or stop
         if (completing && head[BLOCK_W-1:0] == BLOCK_LAST) begin
@@ -447,6 +563,8 @@ module chl_ingest
             running <= 1'b0;
           end else begin
             head <= jump_head;
+            head_plus <= index_plus_one(jump_head);
+            head_plus_full <= plus_one_full(jump_head);
             restart_mark <= 1'b1;
           end
         end
@@ -460,7 +578,7 @@ module chl_ingest
             if (!class_write_ok) events_next[int'(EV_OVERFLOW)] <= 1'b1;
           end
           CLASS_WINDOW: begin
-            if (class_index < window_base) stale = 1'b1;
+            if (class_behind_base) stale = 1'b1;
             else if (class_write_ok) admit = 1'b1;
             else if (class_dup) events_next[int'(EV_DUPLICATE)] <= 1'b1;
             else events_next[int'(EV_OVERFLOW)] <= 1'b1;
@@ -488,15 +606,21 @@ module chl_ingest
         if (class_kind == CLASS_START) begin
           running <= 1'b1;
           head <= base;
+          head_plus <= base_plus;
+          head_plus_full <= base_plus_full;
           newest <= class_index;
-          pace_count <= '0;
+          newest_plus <= class_plus;
+          newest_plus_full <= class_plus_full;
+          pace_count <= PACE_START;
           restart_mark <= 1'b1;
         end
 
         if (restart) begin
           events_next[int'(EV_RESYNC)] <= 1'b1;
           newest <= class_index;
-          pace_count <= '0;
+          newest_plus <= class_plus;
+          newest_plus_full <= class_plus_full;
+          pace_count <= PACE_START;
           if (completing || head[BLOCK_W-1:0] != '0) begin
             completing <= 1'b1;
             jump_head  <= base;
@@ -505,6 +629,8 @@ module chl_ingest
             end
           end else begin
             head <= base;
+            head_plus <= base_plus;
+            head_plus_full <= base_plus_full;
             restart_mark <= 1'b1;
             for (int s = 0; s < REORDER_SLOTS; s++) begin
               if (!(drain_active && drain_slot == SLOT_W'(s))) begin
@@ -526,9 +652,11 @@ module chl_ingest
         end
 
         // Raise the newest index, also for a dropped duplicate or overflow
-        if (class_kind == CLASS_WINDOW && !stale && class_index > newest) begin
+        if (class_kind == CLASS_WINDOW && !stale && class_beyond_newest) begin
           newest <= class_index;
-          pace_count <= '0;
+          newest_plus <= class_plus;
+          newest_plus_full <= class_plus_full;
+          pace_count <= PACE_START;
         end
       end
 

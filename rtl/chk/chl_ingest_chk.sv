@@ -7,7 +7,9 @@ module chl_ingest_chk
     localparam int NUM_GROUPS = NUM_CHANNELS / GROUP_CHANNELS,
     localparam int GROUP_BITS = $clog2(NUM_GROUPS),
     localparam int OUT_DEPTH = 4,
-    localparam int OUT_COUNT_W = $clog2(OUT_DEPTH) + 1
+    localparam int OUT_COUNT_W = $clog2(OUT_DEPTH) + 1,
+    localparam int INDEX_SEGMENTS = 8,
+    localparam int SEGMENT_W = INDEX_W / INDEX_SEGMENTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,6 +28,11 @@ module chl_ingest_chk
     input logic running,
     input logic completing,
     input logic [INDEX_W-1:0] head,
+    input logic [INDEX_W-1:0] head_plus,
+    input logic [INDEX_SEGMENTS-1:0] head_plus_full,
+    input logic [INDEX_W-1:0] newest,
+    input logic [INDEX_W-1:0] newest_plus,
+    input logic [INDEX_SEGMENTS-1:0] newest_plus_full,
     input logic drain_active,
     input logic [SLOT_W-1:0] drain_slot,
     input logic [GROUP_BITS-1:0] drain_group,
@@ -48,9 +55,19 @@ module chl_ingest_chk
   logic [INDEX_W-1:0] spectrum_index;
   logic spec_fire;
   logic spectrum_first;
+  logic [INDEX_SEGMENTS-1:0] head_ones;
+  logic [INDEX_SEGMENTS-1:0] newest_ones;
 
   assign spec_fire = spec_valid && spec_ready;
   assign spectrum_first = spec_beat.kind == SPEC_FILL || spec_beat.group == '0;
+
+  // Find the all-ones segments of the stepped index copies
+  always_comb begin
+    for (int s = 0; s < INDEX_SEGMENTS; s++) begin
+      head_ones[s]   = &head_plus[s*SEGMENT_W+:SEGMENT_W];
+      newest_ones[s] = &newest_plus[s*SEGMENT_W+:SEGMENT_W];
+    end
+  end
 
   // Track the order of spectra on the output
   always_ff @(posedge clk) begin
@@ -112,6 +129,12 @@ module chl_ingest_chk
   completion_ends_at_block :
   assert property (completing && release_fire && head[BLOCK_W-1:0] == '1 |=> !completing);
 
+  // Stepped copies of the index counters and their segment flags
+  head_plus_matches :
+  assert property (head_plus == head + 1'b1 && head_plus_full == head_ones);
+  newest_plus_matches :
+  assert property (newest_plus == newest + 1'b1 && newest_plus_full == newest_ones);
+
   // Window slots
   no_present_on_drained_slot :
   assert property (drain_active && $past(
@@ -150,6 +173,11 @@ bind chl_ingest chl_ingest_chk #(
     .running(running),
     .completing(completing),
     .head(head),
+    .head_plus(head_plus),
+    .head_plus_full(head_plus_full),
+    .newest(newest),
+    .newest_plus(newest_plus),
+    .newest_plus_full(newest_plus_full),
     .drain_active(drain_active),
     .drain_slot(drain_slot),
     .drain_group(drain_group),
