@@ -33,6 +33,9 @@ module chl_bxs
   localparam int COUNT_W = 9;
   localparam int SUM1_W = 27;
   localparam int SUM2_W = 43;
+  localparam int SUM2_SEGMENT_W = 11;
+  localparam int SUM2_SEGMENTS = (SUM2_W + SUM2_SEGMENT_W - 1) / SUM2_SEGMENT_W;
+  localparam int SUM2_PADDED_W = SUM2_SEGMENTS * SUM2_SEGMENT_W;
   localparam int SQUARE_W = 2 * X_W;
   localparam int NUM_W = 55;
   localparam int QUO_W = 39;
@@ -94,6 +97,34 @@ module chl_bxs
       5: return 17'd11585;
       default: return 17'd8192;
     endcase
+  endfunction
+
+  // Add in segments of 11 bits that form the sum both with and without a carry in, so the
+  // carry crosses each segment through one multiplexer
+  function automatic logic [SUM2_W-1:0] add_sum2(input logic [SUM2_W-1:0] left,
+                                                 input logic [SUM2_W-1:0] right);
+    logic [SUM2_PADDED_W-1:0] left_padded;
+    logic [SUM2_PADDED_W-1:0] right_padded;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The padding above the top segment is not returned
+    logic [SUM2_PADDED_W-1:0] result;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [SUM2_SEGMENT_W:0] plain;
+    logic [SUM2_SEGMENT_W:0] carried;
+    logic carry;
+    left_padded = SUM2_PADDED_W'(left);
+    right_padded = SUM2_PADDED_W'(right);
+    carry = 1'b0;
+    for (int s = 0; s < SUM2_SEGMENTS; s++) begin
+      plain = {1'b0, left_padded[s*SUM2_SEGMENT_W+:SUM2_SEGMENT_W]} +
+          {1'b0, right_padded[s*SUM2_SEGMENT_W+:SUM2_SEGMENT_W]};
+      carried = {1'b0, left_padded[s*SUM2_SEGMENT_W+:SUM2_SEGMENT_W]} +
+          {1'b0, right_padded[s*SUM2_SEGMENT_W+:SUM2_SEGMENT_W]} + (SUM2_SEGMENT_W + 1)'(1);
+      result[s*SUM2_SEGMENT_W+:SUM2_SEGMENT_W] =
+          carry ? carried[SUM2_SEGMENT_W-1:0] : plain[SUM2_SEGMENT_W-1:0];
+      carry = carry ? carried[SUM2_SEGMENT_W] : plain[SUM2_SEGMENT_W];
+    end
+    return SUM2_W'(result);
   endfunction
 
   function automatic pick_t pick(input pick_t narrow, input pick_t wide);
@@ -404,7 +435,7 @@ module chl_bxs
   assign next_count = (stage_first[3] ? '0 : acc_count) + COUNT_W'(take);
   assign next_outliers = (stage_first[3] ? '0 : acc_outliers) + COUNT_W'(reject);
   assign next_sum1 = (stage_first[3] ? '0 : acc_sum1) + (take ? SUM1_W'(s3_x) : '0);
-  assign next_sum2 = (stage_first[3] ? '0 : acc_sum2) + (take ? SUM2_W'(s3_square) : '0);
+  assign next_sum2 = add_sum2(stage_first[3] ? '0 : acc_sum2, take ? SUM2_W'(s3_square) : '0);
   assign fin_push = advance && stage_valid[3] && stage_last[3];
 
   always_ff @(posedge clk) begin

@@ -54,6 +54,9 @@ module chl_bxs_fin
   localparam int MOMENT_W = COUNT_W + SUM2_W;
   localparam int RAD_W = 2 * SIGMA_W;
   localparam int SQRT_SHIFT = 12;
+  localparam int MOMENT_SEGMENT_W = 13;
+  localparam int MOMENT_SEGMENTS = (MOMENT_W + MOMENT_SEGMENT_W - 1) / MOMENT_SEGMENT_W;
+  localparam int MOMENT_PADDED_W = MOMENT_SEGMENTS * MOMENT_SEGMENT_W;
 
   typedef enum logic [2:0] {
     FIN_IDLE,
@@ -74,10 +77,38 @@ module chl_bxs_fin
     logic [SUM2_W-1:0] sum2;
   } record_t;
 
+  // Subtract in segments of 13 bits that form the difference both with and without a borrow
+  // in, so the borrow crosses each segment through one multiplexer
+  function automatic logic [MOMENT_W-1:0] moment_difference(input logic [MOMENT_W-1:0] minuend,
+                                                            input logic [MOMENT_W-1:0] subtrahend);
+    logic [MOMENT_PADDED_W-1:0] minuend_padded;
+    logic [MOMENT_PADDED_W-1:0] subtrahend_padded;
+    logic [MOMENT_PADDED_W-1:0] result;
+    logic [MOMENT_SEGMENT_W:0] plain;
+    logic [MOMENT_SEGMENT_W:0] borrowed;
+    logic borrow;
+    minuend_padded = MOMENT_PADDED_W'(minuend);
+    subtrahend_padded = MOMENT_PADDED_W'(subtrahend);
+    borrow = 1'b0;
+    for (int s = 0; s < MOMENT_SEGMENTS; s++) begin
+      plain = {1'b0, minuend_padded[s*MOMENT_SEGMENT_W+:MOMENT_SEGMENT_W]} -
+          {1'b0, subtrahend_padded[s*MOMENT_SEGMENT_W+:MOMENT_SEGMENT_W]};
+      borrowed = {1'b0, minuend_padded[s*MOMENT_SEGMENT_W+:MOMENT_SEGMENT_W]} -
+          {1'b0, subtrahend_padded[s*MOMENT_SEGMENT_W+:MOMENT_SEGMENT_W]} -
+          (MOMENT_SEGMENT_W + 1)'(1);
+      result[s*MOMENT_SEGMENT_W+:MOMENT_SEGMENT_W] =
+          borrow ? borrowed[MOMENT_SEGMENT_W-1:0] : plain[MOMENT_SEGMENT_W-1:0];
+      borrow = borrow ? borrowed[MOMENT_SEGMENT_W] : plain[MOMENT_SEGMENT_W];
+    end
+    return MOMENT_W'(result);
+  endfunction
+
   record_t records[DEPTH];
+  record_t push_record;
   record_t head;
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;
+  logic [PTR_W-1:0] rd_next;
   logic pop;
 
   fin_state_e state;
@@ -103,24 +134,33 @@ module chl_bxs_fin
       level  <= '0;
     end else begin
       if (push) wr_ptr <= (wr_ptr == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr + 1'b1;
-      if (pop) rd_ptr <= (rd_ptr == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr + 1'b1;
-      level <= level + LEVEL_W'(push) - LEVEL_W'(pop);
+      rd_ptr <= rd_next;
+      level  <= level + LEVEL_W'(push) - LEVEL_W'(pop);
     end
+  end
+
+  always_comb begin
+    push_record.dm = push_dm;
+    push_record.count = push_count;
+    push_record.outliers = push_outliers;
+    push_record.total = push_count + push_outliers;
+    push_record.negative = push_sum1[SUM1_W-1];
+    push_record.sum1_abs = push_sum1[SUM1_W-1] ? ABS1_W'(-push_sum1) : ABS1_W'(push_sum1);
+    push_record.sum2 = push_sum2;
   end
 
   always_ff @(posedge clk) begin
-    if (push) begin
-      records[wr_ptr].dm <= push_dm;
-      records[wr_ptr].count <= push_count;
-      records[wr_ptr].outliers <= push_outliers;
-      records[wr_ptr].total <= push_count + push_outliers;
-      records[wr_ptr].negative <= push_sum1[SUM1_W-1];
-      records[wr_ptr].sum1_abs <= push_sum1[SUM1_W-1] ? ABS1_W'(-push_sum1) : ABS1_W'(push_sum1);
-      records[wr_ptr].sum2 <= push_sum2;
-    end
+    if (push) records[wr_ptr] <= push_record;
   end
 
-  assign head = records[rd_ptr];
+  // Keep a registered copy of the queue head for the multipliers. It takes the entry that
+  // the head will point at after this cycle, including one written in this cycle, so it
+  // always equals records[rd_ptr].
+  assign rd_next = !pop ? rd_ptr : (rd_ptr == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr + 1'b1;
+
+  always_ff @(posedge clk) begin
+    head <= (push && wr_ptr == rd_next) ? push_record : records[rd_next];
+  end
 
   // Form n S2, S1 squared and n squared
   chl_bxs_mul #(
@@ -178,7 +218,7 @@ module chl_bxs_fin
   always_ff @(posedge clk) begin
     if (state == FIN_FORM) begin
       mean_num <= NUM_W'({head.sum1_abs, 8'd0}) + NUM_W'(head.count[COUNT_W-1:1]);
-      var_num  <= NUM_W'({MOMENT_W'(moment - MOMENT_W'(square)), 4'd0});
+      var_num  <= NUM_W'({moment_difference(moment, MOMENT_W'(square)), 4'd0});
     end
   end
 
