@@ -99,6 +99,16 @@ module chl_sb2_mask
     return POS_W'(diff);
   endfunction
 
+  // Test total == left + right without a carry chain. The carry out of each bit follows from
+  // that bit alone once the sum is assumed, and must match the carry that the next bit needs.
+  function automatic logic is_sum(input logic [INDEX_W-1:0] total, input logic [INDEX_W-1:0] left,
+                                  input logic [INDEX_W-1:0] right);
+    logic [INDEX_W-2:0] carry_out;
+    carry_out = (left[INDEX_W-2:0] & right[INDEX_W-2:0]) |
+        ((left[INDEX_W-2:0] | right[INDEX_W-2:0]) & ~total[INDEX_W-2:0]);
+    return (total ^ left ^ right) == {carry_out, 1'b0};
+  endfunction
+
   // Follow the run of consecutive blocks
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -114,7 +124,7 @@ module chl_sb2_mask
         last_index <= block_index;
         last_seen  <= 1'b1;
         ring_pos   <= ring_pos == LAST_POS ? '0 : ring_pos + 1'b1;
-        if (last_seen && block_index == last_index + INDEX_W'(BLOCK_SPECTRA)) begin
+        if (last_seen && is_sum(block_index, last_index, INDEX_W'(BLOCK_SPECTRA))) begin
           if (run_blocks != REACH) run_blocks <= run_blocks + 1'b1;
         end else begin
           run_blocks <= '0;
