@@ -64,6 +64,9 @@ module chl_bxs_prep
   localparam int RT_W = 16;
   localparam int RT_SHIFT = 12;
   localparam int TABLE_LATENCY = 2;
+  localparam int TH_SEGMENT_W = 10;
+  localparam int TH_SEGMENTS = (TH_W + TH_SEGMENT_W - 1) / TH_SEGMENT_W;
+  localparam int TH_PADDED_W = TH_SEGMENTS * TH_SEGMENT_W;
 
   typedef enum logic [2:0] {
     PREP_FETCH,
@@ -83,6 +86,34 @@ module chl_bxs_prep
       5: return 16'd23170;
       default: return 16'd32768;
     endcase
+  endfunction
+
+  // Add in segments of 10 bits that form the sum both with and without a carry in, so the
+  // carry crosses each segment through one multiplexer
+  function automatic logic [TH_W-1:0] add_threshold(input logic [TH_W-1:0] left,
+                                                    input logic [TH_W-1:0] right);
+    logic [TH_PADDED_W-1:0] left_padded;
+    logic [TH_PADDED_W-1:0] right_padded;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The padding above the top segment is not returned
+    logic [TH_PADDED_W-1:0] result;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [TH_SEGMENT_W:0] plain;
+    logic [TH_SEGMENT_W:0] carried;
+    logic carry;
+    left_padded = TH_PADDED_W'(left);
+    right_padded = TH_PADDED_W'(right);
+    carry = 1'b0;
+    for (int s = 0; s < TH_SEGMENTS; s++) begin
+      plain = {1'b0, left_padded[s*TH_SEGMENT_W+:TH_SEGMENT_W]} +
+          {1'b0, right_padded[s*TH_SEGMENT_W+:TH_SEGMENT_W]};
+      carried = {1'b0, left_padded[s*TH_SEGMENT_W+:TH_SEGMENT_W]} +
+          {1'b0, right_padded[s*TH_SEGMENT_W+:TH_SEGMENT_W]} + (TH_SEGMENT_W + 1)'(1);
+      result[s*TH_SEGMENT_W+:TH_SEGMENT_W] =
+          carry ? carried[TH_SEGMENT_W-1:0] : plain[TH_SEGMENT_W-1:0];
+      carry = carry ? carried[TH_SEGMENT_W] : plain[TH_SEGMENT_W];
+    end
+    return TH_W'(result);
   endfunction
 
   prep_e prep_state;
@@ -437,7 +468,7 @@ module chl_bxs_prep
     if (thresh_valid[2]) bank_divisor[!active_sel][thresh_code[2]] <= divisor_now;
     if (thresh_valid[4]) begin
       bank_threshold[!active_sel][thresh_code[4]] <=
-          (TH_W'(shadow_mu) <<< thresh_code[4]) + TH_W'(spread >> 8);
+          add_threshold(TH_W'(shadow_mu) <<< thresh_code[4], TH_W'(spread >> 8));
     end
     if (thresh_valid[4] && thresh_code[4] == '0) begin
       bank_mu[!active_sel]   <= shadow_mu;
