@@ -65,6 +65,7 @@ module chl_bxs_prep
   localparam int RT_SHIFT = 12;
   localparam int TABLE_LATENCY = 2;
   localparam int TH_SEGMENT_W = 10;
+  localparam int BYTE_W = 8;
   localparam int TH_SEGMENTS = (TH_W + TH_SEGMENT_W - 1) / TH_SEGMENT_W;
   localparam int TH_PADDED_W = TH_SEGMENTS * TH_SEGMENT_W;
 
@@ -302,9 +303,16 @@ module chl_bxs_prep
     end
   end
 
-  // Form the next block index ahead of its block start
+  // Form the next block index ahead of its block start, stepping the bits above the block
+  // offset byte by byte with carries taken from whole bytes
   always_ff @(posedge clk) begin
-    expected_index <= previous_index + INDEX_W'(BLOCK_SPECTRA);
+    logic carry;
+    carry = 1'b1;
+    for (int low = BLOCK_W; low < INDEX_W; low += BYTE_W) begin
+      expected_index[low+:BYTE_W] <= previous_index[low+:BYTE_W] + BYTE_W'(carry);
+      carry = carry && previous_index[low+:BYTE_W] == '1;
+    end
+    expected_index[BLOCK_W-1:0] <= previous_index[BLOCK_W-1:0];
   end
 
   // Flag every tail of a flushed block but keep its statistics. The tail of trial 0 is fetched
