@@ -65,7 +65,6 @@ module chl_bxs_prep
   localparam int RT_SHIFT = 12;
   localparam int TABLE_LATENCY = 2;
   localparam int TH_SEGMENT_W = 10;
-  localparam int BYTE_W = 8;
   localparam int TH_SEGMENTS = (TH_W + TH_SEGMENT_W - 1) / TH_SEGMENT_W;
   localparam int TH_PADDED_W = TH_SEGMENTS * TH_SEGMENT_W;
 
@@ -117,6 +116,19 @@ module chl_bxs_prep
     return TH_W'(result);
   endfunction
 
+  // Test index == previous + BLOCK_SPECTRA without a carry chain. The carry out of each bit
+  // follows from that bit alone once the sum is assumed, and must match the carry that the next
+  // bit needs.
+  function automatic logic next_block(input logic [INDEX_W-1:0] index,
+                                      input logic [INDEX_W-1:0] previous);
+    logic [INDEX_W-1:0] step;
+    logic [INDEX_W-2:0] carry_out;
+    step = INDEX_W'(BLOCK_SPECTRA);
+    carry_out = (previous[INDEX_W-2:0] & step[INDEX_W-2:0]) |
+        ((previous[INDEX_W-2:0] | step[INDEX_W-2:0]) & ~index[INDEX_W-2:0]);
+    return (index ^ previous ^ step) == {carry_out, 1'b0};
+  endfunction
+
   prep_e prep_state;
   logic [NUM_DMS-1:0] dm_seen;
   logic seen_set;
@@ -124,7 +136,7 @@ module chl_bxs_prep
   logic seen_clear;
   logic have_previous;
   logic [INDEX_W-1:0] previous_index;
-  logic [INDEX_W-1:0] expected_index;
+  logic [INDEX_W-1:0] previous_base;
   logic [DM_AW-1:0] next_dm;
   logic [TAIL_OFFSET_W:0] fetch_count;
   logic fetch_seen;
@@ -246,7 +258,7 @@ module chl_bxs_prep
   assign tail_rd_addr = {next_dm, fetch_count[TAIL_OFFSET_W-1:LANE_W]};
   assign state_rd_en = fetch_go && fetch_count == '0;
   assign table_start = prep_state == PREP_TABLE && table_issue == '0 && sample_valid && expect_block_first;
-  assign restart = !have_previous || sample.block_index != expected_index;
+  assign restart = !have_previous || !next_block(sample.block_index, previous_base);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -303,16 +315,9 @@ module chl_bxs_prep
     end
   end
 
-  // Form the next block index ahead of its block start, stepping the bits above the block
-  // offset byte by byte with carries taken from whole bytes
+  // Hold the previous block index for one more cycle, as the base of the next one
   always_ff @(posedge clk) begin
-    logic carry;
-    carry = 1'b1;
-    for (int low = BLOCK_W; low < INDEX_W; low += BYTE_W) begin
-      expected_index[low+:BYTE_W] <= previous_index[low+:BYTE_W] + BYTE_W'(carry);
-      carry = carry && previous_index[low+:BYTE_W] == '1;
-    end
-    expected_index[BLOCK_W-1:0] <= previous_index[BLOCK_W-1:0];
+    previous_base <= previous_index;
   end
 
   // Flag every tail of a flushed block but keep its statistics. The tail of trial 0 is fetched
