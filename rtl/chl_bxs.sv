@@ -36,6 +36,9 @@ module chl_bxs
   localparam int SUM2_SEGMENT_W = 11;
   localparam int SUM2_SEGMENTS = (SUM2_W + SUM2_SEGMENT_W - 1) / SUM2_SEGMENT_W;
   localparam int SUM2_PADDED_W = SUM2_SEGMENTS * SUM2_SEGMENT_W;
+  localparam int EXCESS_SEGMENT_W = 9;
+  localparam int EXCESS_SEGMENTS = (EXCESS_W + EXCESS_SEGMENT_W - 1) / EXCESS_SEGMENT_W;
+  localparam int EXCESS_PADDED_W = EXCESS_SEGMENTS * EXCESS_SEGMENT_W;
   localparam int SQUARE_W = 2 * X_W;
   localparam int NUM_W = 55;
   localparam int QUO_W = 39;
@@ -125,6 +128,34 @@ module chl_bxs
       carry = carry ? carried[SUM2_SEGMENT_W] : plain[SUM2_SEGMENT_W];
     end
     return SUM2_W'(result);
+  endfunction
+
+  // Subtract in segments of 9 bits in the same way
+  function automatic logic [EXCESS_W-1:0] subtract_excess(input logic [EXCESS_W-1:0] minuend,
+                                                          input logic [EXCESS_W-1:0] subtrahend);
+    logic [EXCESS_PADDED_W-1:0] minuend_padded;
+    logic [EXCESS_PADDED_W-1:0] subtrahend_padded;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The padding above the top segment is not returned
+    logic [EXCESS_PADDED_W-1:0] result;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [EXCESS_SEGMENT_W:0] plain;
+    logic [EXCESS_SEGMENT_W:0] borrowed;
+    logic borrow;
+    minuend_padded = EXCESS_PADDED_W'(minuend);
+    subtrahend_padded = EXCESS_PADDED_W'(subtrahend);
+    borrow = 1'b0;
+    for (int s = 0; s < EXCESS_SEGMENTS; s++) begin
+      plain = {1'b0, minuend_padded[s*EXCESS_SEGMENT_W+:EXCESS_SEGMENT_W]} -
+          {1'b0, subtrahend_padded[s*EXCESS_SEGMENT_W+:EXCESS_SEGMENT_W]};
+      borrowed = {1'b0, minuend_padded[s*EXCESS_SEGMENT_W+:EXCESS_SEGMENT_W]} -
+          {1'b0, subtrahend_padded[s*EXCESS_SEGMENT_W+:EXCESS_SEGMENT_W]} -
+          (EXCESS_SEGMENT_W + 1)'(1);
+      result[s*EXCESS_SEGMENT_W+:EXCESS_SEGMENT_W] =
+          borrow ? borrowed[EXCESS_SEGMENT_W-1:0] : plain[EXCESS_SEGMENT_W-1:0];
+      borrow = borrow ? borrowed[EXCESS_SEGMENT_W] : plain[EXCESS_SEGMENT_W];
+    end
+    return EXCESS_W'(result);
   endfunction
 
   function automatic pick_t pick(input pick_t narrow, input pick_t wide);
@@ -419,8 +450,9 @@ module chl_bxs
       for (int k = 0; k < NUM_WIDTHS; k++) begin
         s3_pass[k] <= s2_box_ok[k] && bank_valid[stage_sel[2]] &&
             TH_W'(signed'({s2_box[k], 8'd0})) > bank_threshold[stage_sel[2]][k];
-        s3_excess[k] <= EXCESS_W'(signed'({s2_box[k], 8'd0})) -
-            (EXCESS_W'(bank_mu[stage_sel[2]]) <<< k);
+        s3_excess[k] <= subtract_excess(
+            EXCESS_W'(signed'({s2_box[k], 8'd0})), EXCESS_W'(bank_mu[stage_sel[2]]) <<< k
+        );
       end
       s3_in_clip <= bank_clip_off[stage_sel[2]] ||
           CLIP_W'({s2_dev[DEV_W-1] ? s2_dev_negated : s2_dev, 4'd0}) <= bank_clip[stage_sel[2]];
