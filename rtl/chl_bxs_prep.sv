@@ -64,6 +64,9 @@ module chl_bxs_prep
   localparam int RT_W = 16;
   localparam int RT_SHIFT = 12;
   localparam int TABLE_LATENCY = 2;
+  localparam int TH_SEGMENT_W = 10;
+  localparam int TH_SEGMENTS = (TH_W + TH_SEGMENT_W - 1) / TH_SEGMENT_W;
+  localparam int TH_PADDED_W = TH_SEGMENTS * TH_SEGMENT_W;
 
   typedef enum logic [2:0] {
     PREP_FETCH,
@@ -85,6 +88,47 @@ module chl_bxs_prep
     endcase
   endfunction
 
+  // Add in segments of 10 bits that form the sum both with and without a carry in, so the
+  // carry crosses each segment through one multiplexer
+  function automatic logic [TH_W-1:0] add_threshold(input logic [TH_W-1:0] left,
+                                                    input logic [TH_W-1:0] right);
+    logic [TH_PADDED_W-1:0] left_padded;
+    logic [TH_PADDED_W-1:0] right_padded;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The padding above the top segment is not returned
+    logic [TH_PADDED_W-1:0] result;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [TH_SEGMENT_W:0] plain;
+    logic [TH_SEGMENT_W:0] carried;
+    logic carry;
+    left_padded = TH_PADDED_W'(left);
+    right_padded = TH_PADDED_W'(right);
+    carry = 1'b0;
+    for (int s = 0; s < TH_SEGMENTS; s++) begin
+      plain = {1'b0, left_padded[s*TH_SEGMENT_W+:TH_SEGMENT_W]} +
+          {1'b0, right_padded[s*TH_SEGMENT_W+:TH_SEGMENT_W]};
+      carried = {1'b0, left_padded[s*TH_SEGMENT_W+:TH_SEGMENT_W]} +
+          {1'b0, right_padded[s*TH_SEGMENT_W+:TH_SEGMENT_W]} + (TH_SEGMENT_W + 1)'(1);
+      result[s*TH_SEGMENT_W+:TH_SEGMENT_W] =
+          carry ? carried[TH_SEGMENT_W-1:0] : plain[TH_SEGMENT_W-1:0];
+      carry = carry ? carried[TH_SEGMENT_W] : plain[TH_SEGMENT_W];
+    end
+    return TH_W'(result);
+  endfunction
+
+  // Test index == previous + BLOCK_SPECTRA without a carry chain. The carry out of each bit
+  // follows from that bit alone once the sum is assumed, and must match the carry that the next
+  // bit needs.
+  function automatic logic next_block(input logic [INDEX_W-1:0] index,
+                                      input logic [INDEX_W-1:0] previous);
+    logic [INDEX_W-1:0] step;
+    logic [INDEX_W-2:0] carry_out;
+    step = INDEX_W'(BLOCK_SPECTRA);
+    carry_out = (previous[INDEX_W-2:0] & step[INDEX_W-2:0]) |
+        ((previous[INDEX_W-2:0] | step[INDEX_W-2:0]) & ~index[INDEX_W-2:0]);
+    return (index ^ previous ^ step) == {carry_out, 1'b0};
+  endfunction
+
   prep_e prep_state;
   logic [NUM_DMS-1:0] dm_seen;
   logic seen_set;
@@ -92,7 +136,7 @@ module chl_bxs_prep
   logic seen_clear;
   logic have_previous;
   logic [INDEX_W-1:0] previous_index;
-  logic [INDEX_W-1:0] expected_index;
+  logic [INDEX_W-1:0] previous_base;
   logic [DM_AW-1:0] next_dm;
   logic [TAIL_OFFSET_W:0] fetch_count;
   logic fetch_seen;
@@ -214,7 +258,7 @@ module chl_bxs_prep
   assign tail_rd_addr = {next_dm, fetch_count[TAIL_OFFSET_W-1:LANE_W]};
   assign state_rd_en = fetch_go && fetch_count == '0;
   assign table_start = prep_state == PREP_TABLE && table_issue == '0 && sample_valid && expect_block_first;
-  assign restart = !have_previous || sample.block_index != expected_index;
+  assign restart = !have_previous || !next_block(sample.block_index, previous_base);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -271,9 +315,9 @@ module chl_bxs_prep
     end
   end
 
-  // Form the next block index ahead of its block start
+  // Hold the previous block index for one more cycle, as the base of the next one
   always_ff @(posedge clk) begin
-    expected_index <= previous_index + INDEX_W'(BLOCK_SPECTRA);
+    previous_base <= previous_index;
   end
 
   // Flag every tail of a flushed block but keep its statistics. The tail of trial 0 is fetched
@@ -437,7 +481,7 @@ module chl_bxs_prep
     if (thresh_valid[2]) bank_divisor[!active_sel][thresh_code[2]] <= divisor_now;
     if (thresh_valid[4]) begin
       bank_threshold[!active_sel][thresh_code[4]] <=
-          (TH_W'(shadow_mu) <<< thresh_code[4]) + TH_W'(spread >> 8);
+          add_threshold(TH_W'(shadow_mu) <<< thresh_code[4], TH_W'(spread >> 8));
     end
     if (thresh_valid[4] && thresh_code[4] == '0) begin
       bank_mu[!active_sel]   <= shadow_mu;
