@@ -1,6 +1,6 @@
 // Top-level tests for cover points the other tests miss
 
-localparam int COVER_STORM_LIMIT = 256;
+localparam int COVER_STORM_LIMIT = 8;
 localparam int COVER_LOW_THRESHOLD = 832;
 localparam int COVER_FLOOD_THRESHOLD = 512;
 
@@ -197,9 +197,9 @@ task automatic test_vetoes();
   apply_reset(8);
   configure_both_banks();
 
-  // A bright pulse for a storm veto, then lower thresholds from the last spectrum of one block
-  // and the first spectrum of a later one. The ring of four records drops most records, so no
-  // pulse is required to be found.
+  // A bright pulse, then lower thresholds from the last spectrum of one block and the first
+  // spectrum of a later one. The low thresholds open more than eight clusters in a block, a storm
+  // veto. The ring of four records drops most records, so no pulse is required to be found.
   add_pulse(search_start + 60, 40, 64, 100.0, 0);
   add_pulse(search_start + 256 + 100, 90, 8, 12.0, 0);
 
