@@ -55,6 +55,8 @@ package chl_pkg;
   localparam int SPREAD_MAX = 128;
   localparam int S2_REACH_BLOCKS = 32;
   localparam int S1_MIN_RING_BLOCKS = 36;
+  localparam int S1_RECENT_BLOCKS = 64;
+  localparam int RECENT_W = $clog2(S1_RECENT_BLOCKS);
 
   // Search
   localparam int NUM_WIDTHS = 7;
@@ -145,6 +147,7 @@ package chl_pkg;
     logic restart;
     logic gap;
     logic fault;
+    logic [TILES_PER_BLOCK-1:0] tile_fault;
     logic flush;
     logic [RING_POS_W-1:0] tm_tile;
     logic [RING_POS_W-1:0] s1_block;

@@ -3,8 +3,9 @@
 module chl_sb1
   import chl_pkg::*;
 #(
-    parameter int NUM_CHANNELS = 1024,
-    parameter int NUM_COARSE   = 64
+    parameter  int NUM_CHANNELS = 1024,
+    parameter  int NUM_COARSE   = 64,
+    localparam int STREAM_IDX_W = $clog2(NUM_COARSE * NUM_CHANNELS / SUBBAND_CHANNELS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,6 +16,10 @@ module chl_sb1
     chl_stage_if.stage stage,
     chl_mem_rd_if.client tm_rd,
     chl_mem_wr_if.client s1_wr,
+    output logic poison_valid,
+    output logic [RECENT_W-1:0] poison_block,
+    output logic [STREAM_IDX_W-1:0] poison_stream,
+    output logic poison_failed,
     chl_tbl_rd_if.reader k1_rd,
     chl_tbl_rd_if.reader dmc_rd,
     output logic [NUM_EVENTS-1:0] events,
@@ -65,6 +70,10 @@ module chl_sb1
   localparam int REQ_PTR_W = $clog2(REQ_DEPTH);
   localparam int REQ_CNT_W = REQ_PTR_W + 1;
   localparam int ACK_CNT_W = 20;
+  localparam int RUN_SLOTS = 16;
+  localparam int RUN_SLOT_W = $clog2(RUN_SLOTS);
+  localparam int RUN_CNT_W = RUN_SLOT_W + 1;
+  localparam int RUN_BEAT_W = $clog2(SERIES_BEATS) + 1;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -84,10 +93,6 @@ module chl_sb1
     logic [CHANNEL_W-1:0] channel;
   } ctrl_t;
 
-  typedef struct packed {
-    logic [STREAM_W-1:0]  stream;
-    logic [SUBBAND_W-1:0] subband;
-  } series_t;
 
   state_e state;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -96,6 +101,8 @@ module chl_sb1
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [GAP_W-1:0] history_gap;
   logic [TILES-1:0] zero_tiles;
+  logic [HISTORY_TILES-1:0] past_tile_fault;
+  logic [RECENT_W-1:0] block_number;
   logic [RING_POS_W-1:0] first_pos;
   logic clamp_seen;
   logic read_error_seen;
@@ -168,12 +175,21 @@ module chl_sb1
   logic [OUT_CNT_W-1:0] out_count;
   logic [OUT_CNT_W-1:0] out_reserved;
   logic out_pop;
-  series_t req_fifo[REQ_DEPTH];
+  logic [STREAM_IDX_W-1:0] req_fifo[REQ_DEPTH];
   logic [REQ_PTR_W-1:0] req_wr_ptr;
   logic [REQ_PTR_W-1:0] req_rd_ptr;
   logic [REQ_CNT_W-1:0] req_count;
   logic req_pop;
   logic [ACK_CNT_W-1:0] ack_pending;
+
+  // Series runs awaiting acknowledgement, by tag
+  logic [STREAM_IDX_W-1:0] run_stream[RUN_SLOTS];
+  logic [RUN_BEAT_W-1:0] run_acked[RUN_SLOTS];
+  logic [RUN_SLOTS-1:0] run_failed;
+  logic [RUN_SLOT_W-1:0] run_next;
+  logic [RUN_CNT_W-1:0] run_open;
+  logic run_room;
+  logic run_close;
   logic block_finished;
 
   // Block hand-off
@@ -235,12 +251,26 @@ module chl_sb1
     end
   end
 
-  // Mark the tiles before the history start
+  // Mark the tiles before the history start and the tiles whose write failed
   always_ff @(posedge clk) begin
     if (state == ST_MASK) begin
       for (int t = 0; t < TILES; t++) begin
-        zero_tiles[t] <= history_gap < $signed(GAP_W'(HISTORY_SPAN - t * TILE_SPECTRA));
+        logic failed;
+        if (t < HISTORY_TILES) failed = past_tile_fault[t];
+        else failed = desc.tile_fault[t-HISTORY_TILES];
+        zero_tiles[t] <= failed || history_gap < $signed(GAP_W'(HISTORY_SPAN - t * TILE_SPECTRA));
       end
+    end
+  end
+
+  // Keep the tile faults of the two blocks before
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      past_tile_fault <= '0;
+      block_number <= '0;
+    end else if (state == ST_MASK) begin
+      past_tile_fault <= {desc.tile_fault, past_tile_fault[HISTORY_TILES-1:TILES_PER_BLOCK]};
+      block_number <= block_number + 1'b1;
     end
   end
 
@@ -561,17 +591,56 @@ module chl_sb1
 
   always_ff @(posedge clk) begin
     if (issue && series_start) begin
-      req_fifo[req_wr_ptr].stream  <= STREAM_W'(cp_coarse * NUM_SUBBANDS) + STREAM_W'(cp_subband);
-      req_fifo[req_wr_ptr].subband <= cp_subband[SUBBAND_W-1:0];
+      req_fifo[req_wr_ptr] <= STREAM_IDX_W'(cp_coarse * NUM_SUBBANDS) + STREAM_IDX_W'(cp_subband);
     end
   end
 
-  assign s1_wr.req_valid = req_count != '0;
+  assign s1_wr.req_valid = req_count != '0 && run_room;
   assign s1_wr.req.ring = RING_S1;
-  assign s1_wr.req.stream = req_fifo[req_rd_ptr].stream;
+  assign s1_wr.req.stream = STREAM_W'(req_fifo[req_rd_ptr]);
   assign s1_wr.req.offset = OFFSET_W'(desc.s1_block * SERIES_BEATS);
   assign s1_wr.req.beats = RUN_W'(SERIES_BEATS);
-  assign s1_wr.req.tag = TAG_W'(req_fifo[req_rd_ptr].subband);
+  assign s1_wr.req.tag = TAG_W'(run_next);
+
+  // Collect both bursts of a run and report its result for the stage-2 poison map
+  assign run_room = run_open < RUN_CNT_W'(RUN_SLOTS);
+  assign run_close = s1_wr.ack_valid &&
+      run_acked[s1_wr.ack_tag[RUN_SLOT_W-1:0]] + RUN_BEAT_W'(s1_wr.ack_beats) ==
+      RUN_BEAT_W'(SERIES_BEATS);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_next   <= '0;
+      run_open   <= '0;
+      run_failed <= '0;
+      for (int slot = 0; slot < RUN_SLOTS; slot++) run_acked[slot] <= '0;
+    end else begin
+      if (req_pop) begin
+        run_next <= run_next + 1'b1;
+        run_acked[run_next] <= '0;
+        run_failed[run_next] <= 1'b0;
+        run_stream[run_next] <= req_fifo[req_rd_ptr];
+      end
+      if (s1_wr.ack_valid) begin
+        run_acked[s1_wr.ack_tag[RUN_SLOT_W-1:0]] <= run_acked[s1_wr.ack_tag[RUN_SLOT_W-1:0]] +
+            RUN_BEAT_W'(s1_wr.ack_beats);
+        if (s1_wr.ack_error) run_failed[s1_wr.ack_tag[RUN_SLOT_W-1:0]] <= 1'b1;
+      end
+      run_open <= run_open + RUN_CNT_W'(req_pop) - RUN_CNT_W'(run_close);
+    end
+  end
+
+  // Report the run against the block in progress
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      poison_valid <= 1'b0;
+    end else begin
+      poison_valid <= run_close;
+    end
+    poison_block  <= block_number - 1'b1;
+    poison_stream <= run_stream[s1_wr.ack_tag[RUN_SLOT_W-1:0]];
+    poison_failed <= run_failed[s1_wr.ack_tag[RUN_SLOT_W-1:0]] || s1_wr.ack_error;
+  end
 
   // Count beats awaiting acknowledgement
   always_ff @(posedge clk) begin

@@ -3,8 +3,9 @@
 module chl_sb2
   import chl_pkg::*;
 #(
-    parameter int NUM_CHANNELS = 1024,
-    parameter int NUM_COARSE   = 64
+    parameter  int NUM_CHANNELS = 1024,
+    parameter  int NUM_COARSE   = 64,
+    localparam int STREAM_IDX_W = $clog2(NUM_COARSE * NUM_CHANNELS / SUBBAND_CHANNELS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,6 +18,10 @@ module chl_sb2
     chl_dd_if.source dd_out,
     chl_tbl_rd_if.reader k2_rd,
     chl_tbl_rd_if.reader dmf_rd,
+    input logic poison_valid,
+    input logic [RECENT_W-1:0] poison_block,
+    input logic [STREAM_IDX_W-1:0] poison_stream,
+    input logic poison_failed,
     output logic [NUM_EVENTS-1:0] events,
     output logic [FAULT_W-1:0] faults
 );
@@ -284,6 +289,10 @@ module chl_sb2
       .k2_cache(k2_cache),
       .release_valid(ctrl[READ_STAGE].valid && ctrl[READ_STAGE].release_buffer),
       .release_buffer(ctrl[READ_STAGE].buffer),
+      .poison_valid(poison_valid),
+      .poison_block(poison_block),
+      .poison_stream(poison_stream),
+      .poison_failed(poison_failed),
       .s1_rd(s1_rd),
       .dmf_rd(dmf_rd),
       .buffer_full(buffer_full),

@@ -9,7 +9,8 @@ module chl_sb2_load
     localparam int DELAY_BITS = $clog2(DELAY2_MAX + 1),
     localparam int ROW_WORDS = (S2_WINDOW_BEATS * AXI_DATA_W / S1_SUM_W + S2_LANES - 1) / S2_LANES,
     localparam int BANK_WORDS = (ROW_WORDS + 1) / 2,
-    localparam int RAM_ADDR_W = $clog2(NUM_SUBBANDS * BANK_WORDS)
+    localparam int RAM_ADDR_W = $clog2(NUM_SUBBANDS * BANK_WORDS),
+    localparam int STREAM_IDX_W = $clog2(NUM_COARSE * NUM_SUBBANDS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,6 +22,10 @@ module chl_sb2_load
     input logic [FACTOR_W-1:0] k2_cache[NUM_SUBBANDS],
     input logic release_valid,
     input logic release_buffer,
+    input logic poison_valid,
+    input logic [RECENT_W-1:0] poison_block,
+    input logic [STREAM_IDX_W-1:0] poison_stream,
+    input logic poison_failed,
     chl_mem_rd_if.client s1_rd,
     chl_tbl_rd_if.reader dmf_rd,
     output logic [1:0] buffer_full,
@@ -43,6 +48,11 @@ module chl_sb2_load
   localparam int RING_BEATS_W = RING_POS_W + ROUND_W;
   localparam int BEAT_IDX_W = $clog2(S2_WINDOW_BEATS);
   localparam int LOAD_PENDING_W = $clog2(S2_WINDOW_BEATS * MAX_SUBBANDS) + 1;
+  localparam int POISON_DEPTH = S1_RECENT_BLOCKS * (2 ** STREAM_IDX_W);
+  localparam int WINDOW_SLOTS = 3;
+  localparam int SCAN_STEP_W = $clog2(WINDOW_SLOTS);
+  localparam int BACK_W = DELAY_BITS - BLOCK_W + 1;
+  localparam int SPILL = S2_WINDOW_SAMPLES - BLOCK_SPECTRA;
 
   typedef enum logic [2:0] {
     LD_IDLE,
@@ -68,6 +78,25 @@ module chl_sb2_load
   logic [LOAD_PENDING_W-1:0] load_pending;
   logic rd_req_valid;
   mem_req_t rd_req;
+
+  // Poison map scan
+  logic [RECENT_W-1:0] next_block;
+  logic [RECENT_W-1:0] current_block;
+  logic [RECENT_W-1:0] earlier_blocks;
+  logic recent_full;
+  logic scan_start;
+  logic scan_busy;
+  logic scan_read;
+  logic scan_read_q;
+  logic [SUBBAND_CNT_W-1:0] scan_subband;
+  logic [SCAN_STEP_W-1:0] scan_step;
+  logic [DELAY_BITS-1:0] scan_top;
+  logic [BACK_W-1:0] first_back;
+  logic [BACK_W-1:0] last_back;
+  logic [BACK_W-1:0] scan_back;
+  logic [RECENT_W-1:0] scan_block;
+  logic [STREAM_IDX_W-1:0] scan_stream;
+  logic poison_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed by the bound checker only.
@@ -128,7 +157,7 @@ module chl_sb2_load
           end
         end
         default: begin
-          if (!rd_req_valid && load_pending == '0) begin
+          if (!rd_req_valid && load_pending == '0 && !scan_busy) begin
             load_state <= LD_IDLE;
             load_group <= load_group + 1'b1;
             buffer_full[load_buffer] <= 1'b1;
@@ -227,13 +256,80 @@ module chl_sb2_load
     write_addr   <= RAM_ADDR_W'(subband * BANK_WORDS) + RAM_ADDR_W'(beat[BEAT_IDX_W-1:2]);
   end
 
-  // Mark a window with a failed beat
+  // Number the blocks as stage 1 does
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_block <= '0;
+      current_block <= '0;
+      earlier_blocks <= '0;
+      recent_full <= 1'b0;
+    end else if (block_start) begin
+      next_block <= next_block + 1'b1;
+      current_block <= next_block;
+      earlier_blocks <= recent_full ? '1 : next_block;
+      if (next_block == '1) recent_full <= 1'b1;
+    end
+  end
+
+  // Record the result of every stage-1 run. A slot is read only while it holds one of the
+  // last S2_REACH_BLOCKS blocks, so the map is indexed by block number rather than slot.
+  chl_ram_1w1r #(
+      .DEPTH(POISON_DEPTH),
+      .WIDTH(1)
+  ) u_poison (
+      .clk(clk),
+      .wr_en(poison_valid),
+      .wr_addr({poison_block, poison_stream}),
+      .wr_data(poison_failed),
+      .rd_en(scan_read),
+      .rd_addr({scan_block, scan_stream}),
+      .rd_data(poison_q)
+  );
+
+  // Visit the block slots of each subband window, at most three
+  assign scan_start = load_state == LD_TOP && load_index >= SUBBAND_CNT_W'(NUM_SUBBANDS) &&
+      top_valid == '0;
+  assign scan_busy = scan_subband < SUBBAND_CNT_W'(NUM_SUBBANDS) || scan_read_q;
+  assign scan_top = top[load_buffer][scan_subband[SUBBAND_IDX_W-1:0]];
+  assign first_back = BACK_W'(((DELAY_BITS + 1)'(scan_top) + (DELAY_BITS + 1)'(BLOCK_SPECTRA - 1)) >>
+                              BLOCK_W);
+  assign last_back = scan_top > DELAY_BITS'(SPILL - 1) ?
+      BACK_W'((scan_top - DELAY_BITS'(SPILL - BLOCK_SPECTRA)) >> BLOCK_W) : '0;
+  assign scan_back = last_back + BACK_W'(scan_step);
+  assign scan_read = scan_subband < SUBBAND_CNT_W'(NUM_SUBBANDS) && scan_back <= first_back &&
+      (BACK_W + 1)'(scan_back) <= (BACK_W + 1)'(earlier_blocks);
+  assign scan_block = current_block - RECENT_W'(scan_back);
+  assign scan_stream = STREAM_IDX_W'(load_group * NUM_SUBBANDS) + STREAM_IDX_W'(scan_subband);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_subband <= SUBBAND_CNT_W'(NUM_SUBBANDS);
+      scan_step <= '0;
+      scan_read_q <= 1'b0;
+    end else begin
+      scan_read_q <= scan_read;
+      if (scan_start) begin
+        scan_subband <= '0;
+        scan_step <= '0;
+      end else if (scan_subband < SUBBAND_CNT_W'(NUM_SUBBANDS)) begin
+        if (scan_step == SCAN_STEP_W'(WINDOW_SLOTS - 1)) begin
+          scan_step <= '0;
+          scan_subband <= scan_subband + 1'b1;
+        end else begin
+          scan_step <= scan_step + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Mark a window with a failed beat or a poisoned block slot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       buffer_error <= '0;
     end else begin
       if (load_state == LD_FINE && load_index == '0) buffer_error[load_buffer] <= 1'b0;
       if (write_valid && write_error) buffer_error[write_buffer] <= 1'b1;
+      if (scan_read_q && poison_q) buffer_error[load_buffer] <= 1'b1;
     end
   end
 

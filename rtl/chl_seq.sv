@@ -70,6 +70,8 @@ module chl_seq
   logic form_bank;
   logic form_gap;
   logic form_fault;
+  logic [TILES_PER_BLOCK-1:0] form_tile_fault;
+  logic [TILES_PER_BLOCK-1:0] next_tile_fault;
   logic [BLOCK_SPECTRA-1:0] form_mask;
   logic [BLOCK_SPECTRA-1:0] next_mask;
   logic form_block;
@@ -129,6 +131,11 @@ module chl_seq
   end
 
   always_comb begin
+    next_tile_fault = form_tile_fault;
+    next_tile_fault[tile_in_block] = tile.fault;
+  end
+
+  always_comb begin
     new_desc = '0;
     new_desc.index = form_index;
     new_desc.history_start = next_history_start;
@@ -136,6 +143,7 @@ module chl_seq
     new_desc.restart = form_restart;
     new_desc.gap = form_gap || (tile.masked != '0);
     new_desc.fault = form_fault || tile.fault;
+    new_desc.tile_fault = next_tile_fault;
     new_desc.flush = switch_hit && switch_flush[0];
     new_desc.tm_tile = form_tm_tile;
     new_desc.s1_block = s1_block;
@@ -151,6 +159,7 @@ module chl_seq
       form_bank <= 1'b0;
       form_gap <= 1'b0;
       form_fault <= 1'b0;
+      form_tile_fault <= '0;
       form_mask <= '0;
       history_start <= '0;
       s1_block <= '0;
@@ -158,6 +167,7 @@ module chl_seq
     end else if (tile.done) begin
       tile_in_block <= tile_in_block + 1'b1;
       form_mask <= next_mask;
+      form_tile_fault <= next_tile_fault;
       if (tile_in_block == '0) begin
         form_index <= tile.index;
         form_tm_tile <= tile.tile_pos;

@@ -141,6 +141,12 @@ module chl_top
   logic [FAULT_W-1:0] sb2_faults;
   logic [FAULT_W-1:0] faults;
 
+  // Stage-1 run results
+  logic poison_valid;
+  logic [RECENT_W-1:0] poison_block;
+  logic [$clog2(NUM_COARSE * NUM_CHANNELS / SUBBAND_CHANNELS)-1:0] poison_stream;
+  logic poison_failed;
+
   // Status and hand-offs
   logic ingest_idle;
   logic ingest_block_start;
@@ -265,6 +271,10 @@ module chl_top
       .stage(sb1_stage),
       .tm_rd(sb1_rd),
       .s1_wr(sb1_wr),
+      .poison_valid(poison_valid),
+      .poison_block(poison_block),
+      .poison_stream(poison_stream),
+      .poison_failed(poison_failed),
       .k1_rd(k1_rd),
       .dmc_rd(dmc_rd),
       .events(sb1_events),
@@ -283,6 +293,10 @@ module chl_top
       .dd_out(dd),
       .k2_rd(k2_rd),
       .dmf_rd(dmf_rd),
+      .poison_valid(poison_valid),
+      .poison_block(poison_block),
+      .poison_stream(poison_stream),
+      .poison_failed(poison_failed),
       .events(sb2_events),
       .faults(sb2_faults)
   );
