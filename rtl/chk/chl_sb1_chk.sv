@@ -7,6 +7,11 @@ module chl_sb1_chk
     parameter int REQ_DEPTH = 4,
     parameter int LOAD_PENDING_W = 11,
     parameter int ACK_CNT_W = 20,
+    parameter int RUN_SLOTS = 16,
+    parameter int SERIES_BEATS = 16,
+    parameter int TILES = 24,
+    localparam int RUN_CNT_W = $clog2(RUN_SLOTS) + 1,
+    localparam int RUN_BEAT_W = $clog2(SERIES_BEATS) + 1,
     localparam int OUT_CNT_W = $clog2(OUT_DEPTH) + 1,
     localparam int REQ_CNT_W = $clog2(REQ_DEPTH) + 1,
     localparam int RAMS = 8
@@ -52,7 +57,19 @@ module chl_sb1_chk
     input logic [OUT_CNT_W-1:0] out_count,
     input logic [OUT_CNT_W-1:0] out_reserved,
     input logic [REQ_CNT_W-1:0] req_count,
-    input logic [ACK_CNT_W-1:0] ack_pending
+    input logic [ACK_CNT_W-1:0] ack_pending,
+
+    // Run results and failed tiles
+    input logic [RUN_CNT_W-1:0] run_open,
+    input logic run_close,
+    input logic [RUN_BEAT_W-1:0] ack_run_acked,
+    input logic ack_error,
+    input logic ack_run_failed,
+    input logic poison_valid,
+    input logic poison_failed,
+    input logic mask_step,
+    input logic [TILES-1:0] failed_tiles,
+    input logic [TILES-1:0] zero_tiles
 );
 
   logic busy;
@@ -126,13 +143,39 @@ module chl_sb1_chk
   req_no_overflow :
   assert property (req_count <= REQ_CNT_W'(REQ_DEPTH));
 
+  // Run table
+  run_table_bounded :
+  assert property (run_open <= RUN_CNT_W'(RUN_SLOTS));
+  run_request_with_room :
+  assert property (wr_req_valid && wr_req_ready |-> run_open < RUN_CNT_W'(RUN_SLOTS));
+  run_ack_within_run :
+  assert property (ack_valid |-> run_open != '0 &&
+                   ack_run_acked + RUN_BEAT_W'(ack_beats) <= RUN_BEAT_W'(SERIES_BEATS));
+  run_close_reported :
+  assert property (run_close |=> poison_valid && poison_failed == $past(
+      ack_error || ack_run_failed
+  ));
+  poison_only_on_close :
+  assert property (poison_valid |-> $past(run_close));
+  done_with_runs_closed :
+  assert property (done |-> run_open == '0 && !poison_valid);
+
+  // Failed tiles are never read
+  failed_tiles_zeroed :
+  assert property (mask_step |=> (zero_tiles & $past(failed_tiles)) == $past(failed_tiles));
+  failed_tile_not_read :
+  assert property (rd_req_valid |-> !zero_tiles[rd_req.tag[4:0]]);
+
 endmodule
 
 bind chl_sb1 chl_sb1_chk #(
     .OUT_DEPTH(OUT_DEPTH),
     .REQ_DEPTH(REQ_DEPTH),
     .LOAD_PENDING_W(LOAD_PENDING_W),
-    .ACK_CNT_W(ACK_CNT_W)
+    .ACK_CNT_W(ACK_CNT_W),
+    .RUN_SLOTS(RUN_SLOTS),
+    .SERIES_BEATS(SERIES_BEATS),
+    .TILES(TILES)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -167,5 +210,15 @@ bind chl_sb1 chl_sb1_chk #(
     .out_count(out_count),
     .out_reserved(out_reserved),
     .req_count(req_count),
-    .ack_pending(ack_pending)
+    .ack_pending(ack_pending),
+    .run_open(run_open),
+    .run_close(run_close),
+    .ack_run_acked(run_acked[s1_wr.ack_tag[RUN_SLOT_W-1:0]]),
+    .ack_error(s1_wr.ack_error),
+    .ack_run_failed(run_failed[s1_wr.ack_tag[RUN_SLOT_W-1:0]]),
+    .poison_valid(poison_valid),
+    .poison_failed(poison_failed),
+    .mask_step(state == ST_MASK),
+    .failed_tiles({desc.tile_fault, past_tile_fault}),
+    .zero_tiles(zero_tiles)
 );

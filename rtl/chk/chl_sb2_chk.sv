@@ -57,7 +57,18 @@ module chl_sb2_chk
     input logic [5:0] ring_pos,
     input logic [5:0] cumulative_pos,
     input logic [5:0] first_pos,
-    input logic [5:0] second_pos
+    input logic [5:0] second_pos,
+
+    // Poison map
+    input logic poison_valid,
+    input logic [RECENT_W-1:0] poison_block,
+    input logic [RECENT_W-1:0] current_block,
+    input logic stage2_started,
+    input logic scan_read,
+    input logic scan_busy,
+    input logic [5:0] scan_back,
+    input logic [5:0] first_back,
+    input logic [2:0] load_state
 );
 
   // Ring of block masks
@@ -168,6 +179,19 @@ module chl_sb2_chk
   assert property (block_write |-> setup_valid[2:1] == '0);
   ring_in_range :
   assert property (ring_pos < 6'(MASK_RING));
+  // Poison map
+  poison_block_ahead :
+  assert property (poison_valid && stage2_started |->
+                   RECENT_W'(poison_block - current_block) != '0 &&
+                   RECENT_W'(poison_block - current_block) <
+                   RECENT_W'(S1_RECENT_BLOCKS - S2_REACH_BLOCKS));
+  scan_within_window :
+  assert property (scan_read |-> scan_back <= first_back && scan_back < 6'(S2_REACH_BLOCKS));
+  scan_while_loading :
+  assert property (scan_busy |-> load_state >= 3'd4);
+  scan_before_hand_off :
+  assert property (scan_busy |-> !buffer_full[load_buffer]);
+
   ring_read_in_range :
   assert property (setup_valid[1] |-> cumulative_pos < 6'(MASK_RING) &&
                    first_pos < 6'(MASK_RING) && second_pos < 6'(MASK_RING));
@@ -216,5 +240,14 @@ bind chl_sb2 chl_sb2_chk #(
     .ring_pos(u_mask.ring_pos),
     .cumulative_pos(u_mask.cumulative_pos),
     .first_pos(u_mask.first_pos),
-    .second_pos(u_mask.second_pos)
+    .second_pos(u_mask.second_pos),
+    .poison_valid(poison_valid),
+    .poison_block(poison_block),
+    .current_block(u_load.current_block),
+    .stage2_started(u_load.recent_full || u_load.next_block != '0),
+    .scan_read(u_load.scan_read),
+    .scan_busy(u_load.scan_busy),
+    .scan_back(6'(u_load.scan_back)),
+    .first_back(6'(u_load.first_back)),
+    .load_state(u_load.load_state)
 );
