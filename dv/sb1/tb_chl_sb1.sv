@@ -15,6 +15,8 @@ module tb_chl_sb1
   localparam int SERIES_BEATS = 16;
   localparam int STREAM_BEATS = SERIES_BEATS * S1_BLOCKS;
   localparam int COMPUTE_CYCLES = NUM_SUBBANDS * NUM_COARSE * 128;
+  localparam int NUM_STREAMS = NUM_COARSE * NUM_SUBBANDS;
+  localparam int STREAM_IDX_W = $clog2(NUM_STREAMS);
   localparam longint WATCHDOG_CYCLES = FULL_RUN ? 2_000_000 : 8_000 * NUM_SUBBANDS * NUM_COARSE;
 
   logic clk = 1'b0;
@@ -35,6 +37,11 @@ module tb_chl_sb1
       .DATA_W(FACTOR_W)
   ) dmc_rd ();
 
+  logic poison_valid;
+  logic [RECENT_W-1:0] poison_block;
+  logic [STREAM_IDX_W-1:0] poison_stream;
+  logic poison_failed;
+
   chl_sb1 #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_COARSE  (NUM_COARSE)
@@ -45,6 +52,10 @@ module tb_chl_sb1
       .stage(stage),
       .tm_rd(tm_rd),
       .s1_wr(s1_wr),
+      .poison_valid(poison_valid),
+      .poison_block(poison_block),
+      .poison_stream(poison_stream),
+      .poison_failed(poison_failed),
       .k1_rd(k1_rd),
       .dmc_rd(dmc_rd),
       .events(events),
@@ -97,6 +108,8 @@ module tb_chl_sb1
   logic [AXI_DATA_W-1:0] tm_mem[TM_BEATS];
   // Failed beats, one set for each of two blocks in flight
   bit read_error_beat[2][TM_BEATS];
+  // Tile slots whose write failed
+  bit failed_tile[TM_TILES];
   int error_set = 0;
   logic [AXI_DATA_W-1:0] s1_mem[longint];
   int s1_writes[longint];
@@ -233,6 +246,52 @@ module tb_chl_sb1
   int write_errors = 0;
   int bad_writes = 0;
 
+  // Run results reported for the stage-2 poison map
+  bit run_error[NUM_STREAMS];
+  int run_reports[NUM_STREAMS];
+  bit run_reported_failed[NUM_STREAMS];
+  int run_wrong_block = 0;
+  int blocks_started = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      blocks_started <= 0;
+    end else begin
+      if (stage.start) blocks_started <= blocks_started + 1;
+      if (poison_valid) begin
+        run_reports[poison_stream]++;
+        run_reported_failed[poison_stream] = poison_failed;
+        if (poison_block != RECENT_W'(blocks_started - 1)) run_wrong_block++;
+      end
+    end
+  end
+
+  task automatic clear_runs();
+    foreach (run_error[q]) begin
+      run_error[q] = 1'b0;
+      run_reports[q] = 0;
+      run_reported_failed[q] = 1'b0;
+    end
+    run_wrong_block = 0;
+  endtask
+
+  // Every run is reported once per block, failed exactly when one of its bursts failed
+  task automatic check_runs(int blocks);
+    int count_wrong = 0;
+    int result_wrong = 0;
+    int failed_runs = 0;
+    foreach (run_reports[q]) begin
+      if (run_reports[q] != blocks) count_wrong++;
+      if (run_reported_failed[q] != run_error[q]) result_wrong++;
+      failed_runs += int'(run_error[q]);
+    end
+    $display("  %0d runs failed", failed_runs);
+    check(count_wrong == 0, $sformatf("%0d streams not reported %0d times", count_wrong, blocks));
+    check(result_wrong == 0, $sformatf("%0d run results wrong", result_wrong));
+    check(run_wrong_block == 0, $sformatf("%0d runs reported against another block", run_wrong_block
+          ));
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       s1_wr.req_ready  <= 1'b0;
@@ -264,6 +323,7 @@ module tb_chl_sb1
           ack.tag   = write_queue[0].tag;
           ack.beats = 4'(AXI_MAX_BURST);
           ack.error = rnd_range(1, 100) <= ack_error_pct;
+          if (ack.error) run_error[write_queue[0].stream] = 1'b1;
           ack_pending.push_back(ack);
         end
         if (write_queue[0].received == SERIES_BEATS) void'(write_queue.pop_front());
@@ -335,6 +395,7 @@ module tb_chl_sb1
     pos  = int'(desc.tm_tile) - 16 + tile;
     if (pos < 0) pos += TM_TILES;
     if (pos >= TM_TILES) pos -= TM_TILES;
+    if (failed_tile[pos]) return 8'sd0;
     address = pos * NUM_CHANNELS + channel;
     if (read_error_beat[set][address]) return 8'sd0;
     return tm_mem[address][8*(rel%TILE_SPECTRA)+:8];
@@ -388,7 +449,8 @@ module tb_chl_sb1
 
   // Run one block through the stage
   task automatic run_block(string name, longint index, longint history, bit bank, int tm_tile,
-                           int s1_block, table_mode_e mode);
+                           int s1_block, table_mode_e mode,
+                           logic [TILES_PER_BLOCK-1:0] tile_fault = '0);
     blk_desc_t desc;
     bit expect_clamp;
     int zero_tiles;
@@ -412,9 +474,14 @@ module tb_chl_sb1
     desc.bank = bank;
     desc.tm_tile = RING_POS_W'(tm_tile);
     desc.s1_block = RING_POS_W'(s1_block);
+    desc.tile_fault = tile_fault;
+    for (int k = 0; k < TILES_PER_BLOCK; k++) begin
+      if (tile_fault[k]) failed_tile[(tm_tile+k)%TM_TILES] = 1'b1;
+    end
     zero_tiles = 0;
     for (int t = 0; t < 24; t++) begin
-      if (index - 512 + 32 * t < history) zero_tiles++;
+      if (index - 512 + 32 * t < history || failed_tile[(tm_tile+TM_TILES-16+t)%TM_TILES])
+        zero_tiles++;
     end
     expected_requests = NUM_SUBBANDS * (24 - zero_tiles);
     $display("block %s: index %0d, history %0d, bank %0d, tile %0d, slot %0d", name, index,
@@ -423,10 +490,11 @@ module tb_chl_sb1
     read_requests = 0;
     bad_requests = 0;
     bad_writes = 0;
-    clamp_before = clamp_events;
+    clear_runs();
+    clamp_before  = clamp_events;
     faults_before = table_faults;
     errors_before = write_errors;
-    issue_before = issue_cycles;
+    issue_before  = issue_cycles;
 
     @(posedge clk);
     stage.desc  <= desc;
@@ -455,6 +523,7 @@ module tb_chl_sb1
     check(fault[FAULT_RRESP] == (error_beats > 0), "read error fault");
     check(clamp_events - clamp_before == int'(expect_clamp), "clamp event count");
     check(table_faults - faults_before == int'(expect_clamp), "table fault pulse count");
+    check_runs(1);
     if (!FULL_RUN || $test$plusargs("check")) check_block(desc, 0, expect_clamp, fault);
     $display("  %0d passed, %0d failed so far", passed, failed);
   endtask
@@ -494,6 +563,7 @@ module tb_chl_sb1
     bad_writes = 0;
     issue_before = issue_cycles;
     timeouts_before = timeouts;
+    clear_runs();
 
     @(posedge clk);
     stage.desc  <= desc[0];
@@ -526,6 +596,7 @@ module tb_chl_sb1
     check(issue_cycles - issue_before == 2 * COMPUTE_CYCLES, "compute cycle count");
     check((fault[0][FAULT_RRESP] || fault[1][FAULT_RRESP]) == (error_beats > 0),
           "read error fault");
+    check_runs(2);
     for (int b = 0; b < 2; b++) check_block(desc[b], b, expect_clamp[b], fault[b]);
     $display("  %0d passed, %0d failed so far", passed, failed);
   endtask
@@ -616,6 +687,14 @@ module tb_chl_sb1
       read_latency_max = 60;
       read_timeout_pct = 0;
       run_back_to_back("back to back, restart", 256 * 64, 7, 24, 1'b1);
+
+      // Failed tile writes read as zero in this and the next two blocks
+      foreach (failed_tile[p]) failed_tile[p] = 1'b0;
+      ack_error_pct = 10;
+      run_block("failed last tile", 256 * 70, 0, 1'b0, 28, 30, TABLES_PLAIN, 8'b1000_0000);
+      run_block("failed tiles 0 and 2", 256 * 71, 0, 1'b1, 4, 31, TABLES_PLAIN, 8'b0000_0101);
+      run_block("two blocks after", 256 * 72, 0, 1'b0, 12, 32, TABLES_PLAIN);
+      ack_error_pct = 0;
     end
 
     $display("%0d passed, %0d failed", passed, failed);
