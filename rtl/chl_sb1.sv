@@ -3,9 +3,10 @@
 module chl_sb1
   import chl_pkg::*;
 #(
-    parameter  int NUM_CHANNELS = 1024,
-    parameter  int NUM_COARSE   = 64,
-    localparam int STREAM_IDX_W = $clog2(NUM_COARSE * NUM_CHANNELS / SUBBAND_CHANNELS)
+    parameter int NUM_CHANNELS = 1024,
+    parameter int NUM_COARSE = 64,
+    localparam int COARSE_IDX_W = $clog2(NUM_COARSE),
+    localparam int SUBBAND_IDX_W = $clog2(NUM_CHANNELS / SUBBAND_CHANNELS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,7 +19,8 @@ module chl_sb1
     chl_mem_wr_if.client s1_wr,
     output logic poison_valid,
     output logic [RECENT_W-1:0] poison_block,
-    output logic [STREAM_IDX_W-1:0] poison_stream,
+    output logic [COARSE_IDX_W-1:0] poison_coarse,
+    output logic [SUBBAND_IDX_W-1:0] poison_subband,
     output logic poison_failed,
     chl_tbl_rd_if.reader k1_rd,
     chl_tbl_rd_if.reader dmc_rd,
@@ -92,6 +94,11 @@ module chl_sb1
     logic [CHUNK_W-1:0] chunk;
     logic [CHANNEL_W-1:0] channel;
   } ctrl_t;
+
+  typedef struct packed {
+    logic [COARSE_IDX_W-1:0]  coarse;
+    logic [SUBBAND_IDX_W-1:0] subband;
+  } series_t;
 
 
   state_e state;
@@ -175,7 +182,7 @@ module chl_sb1
   logic [OUT_CNT_W-1:0] out_count;
   logic [OUT_CNT_W-1:0] out_reserved;
   logic out_pop;
-  logic [STREAM_IDX_W-1:0] req_fifo[REQ_DEPTH];
+  series_t req_fifo[REQ_DEPTH];
   logic [REQ_PTR_W-1:0] req_wr_ptr;
   logic [REQ_PTR_W-1:0] req_rd_ptr;
   logic [REQ_CNT_W-1:0] req_count;
@@ -183,7 +190,7 @@ module chl_sb1
   logic [ACK_CNT_W-1:0] ack_pending;
 
   // Series runs awaiting acknowledgement, by tag
-  logic [STREAM_IDX_W-1:0] run_stream[RUN_SLOTS];
+  series_t run_series[RUN_SLOTS];
   logic [RUN_BEAT_W-1:0] run_acked[RUN_SLOTS];
   logic [RUN_SLOTS-1:0] run_failed;
   logic [RUN_SLOT_W-1:0] run_next;
@@ -591,13 +598,15 @@ module chl_sb1
 
   always_ff @(posedge clk) begin
     if (issue && series_start) begin
-      req_fifo[req_wr_ptr] <= STREAM_IDX_W'(cp_coarse * NUM_SUBBANDS) + STREAM_IDX_W'(cp_subband);
+      req_fifo[req_wr_ptr].coarse  <= cp_coarse[COARSE_IDX_W-1:0];
+      req_fifo[req_wr_ptr].subband <= cp_subband[SUBBAND_IDX_W-1:0];
     end
   end
 
   assign s1_wr.req_valid = req_count != '0 && run_room;
   assign s1_wr.req.ring = RING_S1;
-  assign s1_wr.req.stream = STREAM_W'(req_fifo[req_rd_ptr]);
+  assign s1_wr.req.stream = STREAM_W'(req_fifo[req_rd_ptr].coarse * NUM_SUBBANDS) +
+      STREAM_W'(req_fifo[req_rd_ptr].subband);
   assign s1_wr.req.offset = OFFSET_W'(desc.s1_block * SERIES_BEATS);
   assign s1_wr.req.beats = RUN_W'(SERIES_BEATS);
   assign s1_wr.req.tag = TAG_W'(run_next);
@@ -619,7 +628,7 @@ module chl_sb1
         run_next <= run_next + 1'b1;
         run_acked[run_next] <= '0;
         run_failed[run_next] <= 1'b0;
-        run_stream[run_next] <= req_fifo[req_rd_ptr];
+        run_series[run_next] <= req_fifo[req_rd_ptr];
       end
       if (s1_wr.ack_valid) begin
         run_acked[s1_wr.ack_tag[RUN_SLOT_W-1:0]] <= run_acked[s1_wr.ack_tag[RUN_SLOT_W-1:0]] +
@@ -637,9 +646,10 @@ module chl_sb1
     end else begin
       poison_valid <= run_close;
     end
-    poison_block  <= block_number - 1'b1;
-    poison_stream <= run_stream[s1_wr.ack_tag[RUN_SLOT_W-1:0]];
-    poison_failed <= run_failed[s1_wr.ack_tag[RUN_SLOT_W-1:0]] || s1_wr.ack_error;
+    poison_block   <= block_number - 1'b1;
+    poison_coarse  <= run_series[s1_wr.ack_tag[RUN_SLOT_W-1:0]].coarse;
+    poison_subband <= run_series[s1_wr.ack_tag[RUN_SLOT_W-1:0]].subband;
+    poison_failed  <= run_failed[s1_wr.ack_tag[RUN_SLOT_W-1:0]] || s1_wr.ack_error;
   end
 
   // Count beats awaiting acknowledgement

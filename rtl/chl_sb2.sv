@@ -3,9 +3,10 @@
 module chl_sb2
   import chl_pkg::*;
 #(
-    parameter  int NUM_CHANNELS = 1024,
-    parameter  int NUM_COARSE   = 64,
-    localparam int STREAM_IDX_W = $clog2(NUM_COARSE * NUM_CHANNELS / SUBBAND_CHANNELS)
+    parameter int NUM_CHANNELS = 1024,
+    parameter int NUM_COARSE = 64,
+    localparam int COARSE_IDX_W = $clog2(NUM_COARSE),
+    localparam int SUBBAND_IDX_W = $clog2(NUM_CHANNELS / SUBBAND_CHANNELS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,7 +21,8 @@ module chl_sb2
     chl_tbl_rd_if.reader dmf_rd,
     input logic poison_valid,
     input logic [RECENT_W-1:0] poison_block,
-    input logic [STREAM_IDX_W-1:0] poison_stream,
+    input logic [COARSE_IDX_W-1:0] poison_coarse,
+    input logic [SUBBAND_IDX_W-1:0] poison_subband,
     input logic poison_failed,
     output logic [NUM_EVENTS-1:0] events,
     output logic [FAULT_W-1:0] faults
@@ -29,7 +31,6 @@ module chl_sb2
   localparam int NUM_SUBBANDS = NUM_CHANNELS / SUBBAND_CHANNELS;
   localparam int NUM_DMS = NUM_COARSE * FINE_PER_COARSE;
   localparam int SUBBAND_CNT_W = SUBBAND_W + 1;
-  localparam int SUBBAND_IDX_W = $clog2(NUM_SUBBANDS);
   localparam int COARSE_CNT_W = COARSE_W + 1;
 
   // Window buffer geometry
@@ -291,7 +292,8 @@ module chl_sb2
       .release_buffer(ctrl[READ_STAGE].buffer),
       .poison_valid(poison_valid),
       .poison_block(poison_block),
-      .poison_stream(poison_stream),
+      .poison_coarse(poison_coarse),
+      .poison_subband(poison_subband),
       .poison_failed(poison_failed),
       .s1_rd(s1_rd),
       .dmf_rd(dmf_rd),

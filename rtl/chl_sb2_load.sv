@@ -10,7 +10,8 @@ module chl_sb2_load
     localparam int ROW_WORDS = (S2_WINDOW_BEATS * AXI_DATA_W / S1_SUM_W + S2_LANES - 1) / S2_LANES,
     localparam int BANK_WORDS = (ROW_WORDS + 1) / 2,
     localparam int RAM_ADDR_W = $clog2(NUM_SUBBANDS * BANK_WORDS),
-    localparam int STREAM_IDX_W = $clog2(NUM_COARSE * NUM_SUBBANDS)
+    localparam int COARSE_IDX_W = $clog2(NUM_COARSE),
+    localparam int SUBBAND_IDX_W = $clog2(NUM_SUBBANDS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,7 +25,8 @@ module chl_sb2_load
     input logic release_buffer,
     input logic poison_valid,
     input logic [RECENT_W-1:0] poison_block,
-    input logic [STREAM_IDX_W-1:0] poison_stream,
+    input logic [COARSE_IDX_W-1:0] poison_coarse,
+    input logic [SUBBAND_IDX_W-1:0] poison_subband,
     input logic poison_failed,
     chl_mem_rd_if.client s1_rd,
     chl_tbl_rd_if.reader dmf_rd,
@@ -41,14 +43,17 @@ module chl_sb2_load
 );
 
   localparam int SUBBAND_CNT_W = SUBBAND_W + 1;
-  localparam int SUBBAND_IDX_W = $clog2(NUM_SUBBANDS);
   localparam int COARSE_CNT_W = COARSE_W + 1;
   localparam int SUMS_PER_BEAT = AXI_DATA_W / S1_SUM_W;
   localparam int ROUND_W = $clog2(SUMS_PER_BEAT);
   localparam int RING_BEATS_W = RING_POS_W + ROUND_W;
   localparam int BEAT_IDX_W = $clog2(S2_WINDOW_BEATS);
   localparam int LOAD_PENDING_W = $clog2(S2_WINDOW_BEATS * MAX_SUBBANDS) + 1;
-  localparam int POISON_DEPTH = S1_RECENT_BLOCKS * (2 ** STREAM_IDX_W);
+  localparam int POISON_DEPTH = S1_RECENT_BLOCKS * (2 ** COARSE_IDX_W);
+  localparam int POISON_ADDR_W = RECENT_W + COARSE_IDX_W;
+  localparam int UPDATE_DEPTH = 16;
+  localparam int UPDATE_PTR_W = $clog2(UPDATE_DEPTH);
+  localparam int UPDATE_CNT_W = UPDATE_PTR_W + 1;
   localparam int WINDOW_SLOTS = 3;
   localparam int SCAN_STEP_W = $clog2(WINDOW_SLOTS);
   localparam int BACK_W = DELAY_BITS - BLOCK_W + 1;
@@ -79,6 +84,28 @@ module chl_sb2_load
   logic rd_req_valid;
   mem_req_t rd_req;
 
+  typedef struct packed {
+    logic [RECENT_W-1:0] block;
+    logic [COARSE_IDX_W-1:0] coarse;
+    logic [SUBBAND_IDX_W-1:0] subband;
+    logic failed;
+  } update_t;
+
+  // Poison map updates
+  update_t update_fifo[UPDATE_DEPTH];
+  logic [UPDATE_PTR_W-1:0] update_wr_ptr;
+  logic [UPDATE_PTR_W-1:0] update_rd_ptr;
+  logic [UPDATE_CNT_W-1:0] update_count;
+  logic update_read;
+  logic update_write;
+  update_t update_head;
+  logic poison_wr_en;
+  logic [POISON_ADDR_W-1:0] poison_wr_addr;
+  logic [NUM_SUBBANDS-1:0] poison_wr_data;
+  logic poison_rd_en;
+  logic [POISON_ADDR_W-1:0] poison_rd_addr;
+  logic [NUM_SUBBANDS-1:0] poison_rd_data;
+
   // Poison map scan
   logic [RECENT_W-1:0] next_block;
   logic [RECENT_W-1:0] current_block;
@@ -95,8 +122,7 @@ module chl_sb2_load
   logic [BACK_W-1:0] last_back;
   logic [BACK_W-1:0] scan_back;
   logic [RECENT_W-1:0] scan_block;
-  logic [STREAM_IDX_W-1:0] scan_stream;
-  logic poison_q;
+  logic [SUBBAND_IDX_W-1:0] scan_subband_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed by the bound checker only.
@@ -271,19 +297,58 @@ module chl_sb2_load
     end
   end
 
-  // Record the result of every stage-1 run. A slot is read only while it holds one of the
-  // last S2_REACH_BLOCKS blocks, so the map is indexed by block number rather than slot.
+  // Queue the result of every stage-1 run. A slot is read only while it holds one of the last
+  // S2_REACH_BLOCKS blocks, so the map is indexed by block number rather than by slot.
+  assign update_head = update_fifo[update_rd_ptr];
+
+  always_ff @(posedge clk) begin
+    if (poison_valid) begin
+      update_fifo[update_wr_ptr].block   <= poison_block;
+      update_fifo[update_wr_ptr].coarse  <= poison_coarse;
+      update_fifo[update_wr_ptr].subband <= poison_subband;
+      update_fifo[update_wr_ptr].failed  <= poison_failed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      update_wr_ptr <= '0;
+      update_rd_ptr <= '0;
+      update_count  <= '0;
+      update_write  <= 1'b0;
+    end else begin
+      update_write <= update_read;
+      if (poison_valid) update_wr_ptr <= update_wr_ptr + 1'b1;
+      if (update_write) update_rd_ptr <= update_rd_ptr + 1'b1;
+      update_count <= update_count + UPDATE_CNT_W'(poison_valid) - UPDATE_CNT_W'(update_write);
+    end
+  end
+
+  // Read, then write back one group word per update. The scan waits in the read cycle.
+  assign update_read = update_count != '0 && !update_write;
+
+  always_comb begin
+    poison_wr_data = poison_rd_data;
+    poison_wr_data[update_head.subband] = update_head.failed;
+  end
+
+  assign poison_wr_en = update_write;
+  assign poison_wr_addr = {update_head.block, update_head.coarse};
+  assign poison_rd_en = update_read || scan_read;
+  assign poison_rd_addr = update_read ? {update_head.block, update_head.coarse} :
+      {scan_block, load_group[COARSE_IDX_W-1:0]};
+
   chl_ram_1w1r #(
       .DEPTH(POISON_DEPTH),
-      .WIDTH(1)
+      .WIDTH(NUM_SUBBANDS)
   ) u_poison (
       .clk(clk),
-      .wr_en(poison_valid),
-      .wr_addr({poison_block, poison_stream}),
-      .wr_data(poison_failed),
-      .rd_en(scan_read),
-      .rd_addr({scan_block, scan_stream}),
-      .rd_data(poison_q)
+      .wr_en(poison_wr_en),
+      .wr_addr(poison_wr_addr),
+      .wr_data(poison_wr_data),
+      .rd_en(poison_rd_en),
+      .rd_addr(poison_rd_addr),
+      .rd_data(poison_rd_data)
   );
 
   // Visit the block slots of each subband window, at most three
@@ -293,13 +358,12 @@ module chl_sb2_load
   assign scan_top = top[load_buffer][scan_subband[SUBBAND_IDX_W-1:0]];
   assign first_back = BACK_W'(((DELAY_BITS + 1)'(scan_top) + (DELAY_BITS + 1)'(BLOCK_SPECTRA - 1)) >>
                               BLOCK_W);
-  assign last_back = scan_top > DELAY_BITS'(SPILL - 1) ?
-      BACK_W'((scan_top - DELAY_BITS'(SPILL - BLOCK_SPECTRA)) >> BLOCK_W) : '0;
+  assign last_back = scan_top > DELAY_BITS'(S2_WINDOW_SAMPLES - 1) ?
+      BACK_W'((scan_top - DELAY_BITS'(SPILL)) >> BLOCK_W) : '0;
   assign scan_back = last_back + BACK_W'(scan_step);
-  assign scan_read = scan_subband < SUBBAND_CNT_W'(NUM_SUBBANDS) && scan_back <= first_back &&
-      (BACK_W + 1)'(scan_back) <= (BACK_W + 1)'(earlier_blocks);
+  assign scan_read = scan_subband < SUBBAND_CNT_W'(NUM_SUBBANDS) && !update_read &&
+      scan_back <= first_back && (BACK_W + 1)'(scan_back) <= (BACK_W + 1)'(earlier_blocks);
   assign scan_block = current_block - RECENT_W'(scan_back);
-  assign scan_stream = STREAM_IDX_W'(load_group * NUM_SUBBANDS) + STREAM_IDX_W'(scan_subband);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -311,7 +375,7 @@ module chl_sb2_load
       if (scan_start) begin
         scan_subband <= '0;
         scan_step <= '0;
-      end else if (scan_subband < SUBBAND_CNT_W'(NUM_SUBBANDS)) begin
+      end else if (scan_subband < SUBBAND_CNT_W'(NUM_SUBBANDS) && !update_read) begin
         if (scan_step == SCAN_STEP_W'(WINDOW_SLOTS - 1)) begin
           scan_step <= '0;
           scan_subband <= scan_subband + 1'b1;
@@ -322,6 +386,10 @@ module chl_sb2_load
     end
   end
 
+  always_ff @(posedge clk) begin
+    scan_subband_q <= scan_subband[SUBBAND_IDX_W-1:0];
+  end
+
   // Mark a window with a failed beat or a poisoned block slot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -329,7 +397,7 @@ module chl_sb2_load
     end else begin
       if (load_state == LD_FINE && load_index == '0) buffer_error[load_buffer] <= 1'b0;
       if (write_valid && write_error) buffer_error[write_buffer] <= 1'b1;
-      if (scan_read_q && poison_q) buffer_error[load_buffer] <= 1'b1;
+      if (scan_read_q && poison_rd_data[scan_subband_q]) buffer_error[load_buffer] <= 1'b1;
     end
   end
 

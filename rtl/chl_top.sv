@@ -144,7 +144,8 @@ module chl_top
   // Stage-1 run results
   logic poison_valid;
   logic [RECENT_W-1:0] poison_block;
-  logic [$clog2(NUM_COARSE * NUM_CHANNELS / SUBBAND_CHANNELS)-1:0] poison_stream;
+  logic [$clog2(NUM_COARSE)-1:0] poison_coarse;
+  logic [$clog2(NUM_CHANNELS / SUBBAND_CHANNELS)-1:0] poison_subband;
   logic poison_failed;
 
   // Status and hand-offs
@@ -273,7 +274,8 @@ module chl_top
       .s1_wr(sb1_wr),
       .poison_valid(poison_valid),
       .poison_block(poison_block),
-      .poison_stream(poison_stream),
+      .poison_coarse(poison_coarse),
+      .poison_subband(poison_subband),
       .poison_failed(poison_failed),
       .k1_rd(k1_rd),
       .dmc_rd(dmc_rd),
@@ -295,7 +297,8 @@ module chl_top
       .dmf_rd(dmf_rd),
       .poison_valid(poison_valid),
       .poison_block(poison_block),
-      .poison_stream(poison_stream),
+      .poison_coarse(poison_coarse),
+      .poison_subband(poison_subband),
       .poison_failed(poison_failed),
       .events(sb2_events),
       .faults(sb2_faults)
