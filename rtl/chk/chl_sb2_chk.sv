@@ -68,7 +68,11 @@ module chl_sb2_chk
     input logic scan_busy,
     input logic [5:0] scan_back,
     input logic [5:0] first_back,
-    input logic [2:0] load_state
+    input logic [12:0] scan_top,
+    input logic [2:0] load_state,
+    input logic [4:0] update_count,
+    input logic update_read,
+    input logic update_write
 );
 
   // Ring of block masks
@@ -185,8 +189,18 @@ module chl_sb2_chk
                    RECENT_W'(poison_block - current_block) != '0 &&
                    RECENT_W'(poison_block - current_block) <
                    RECENT_W'(S1_RECENT_BLOCKS - S2_REACH_BLOCKS));
+  update_no_overflow :
+  assert property (poison_valid |-> update_count < 5'd16 || update_write);
+  update_read_then_write :
+  assert property (update_read |=> update_write);
+  update_write_after_read :
+  assert property (update_write |-> $past(update_read));
   scan_within_window :
   assert property (scan_read |-> scan_back <= first_back && scan_back < 6'(S2_REACH_BLOCKS));
+  scan_slot_overlaps_window :
+  assert property (scan_read |->
+                   32'(scan_back) * BLOCK_SPECTRA + S2_WINDOW_SAMPLES - 1 >= 32'(scan_top) &&
+                   32'(scan_back) * BLOCK_SPECTRA <= 32'(scan_top) + BLOCK_SPECTRA - 1);
   scan_while_loading :
   assert property (scan_busy |-> load_state >= 3'd4);
   scan_before_hand_off :
@@ -249,5 +263,9 @@ bind chl_sb2 chl_sb2_chk #(
     .scan_busy(u_load.scan_busy),
     .scan_back(6'(u_load.scan_back)),
     .first_back(6'(u_load.first_back)),
-    .load_state(u_load.load_state)
+    .scan_top(13'(u_load.scan_top)),
+    .load_state(u_load.load_state),
+    .update_count(5'(u_load.update_count)),
+    .update_read(u_load.update_read),
+    .update_write(u_load.update_write)
 );
