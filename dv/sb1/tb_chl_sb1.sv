@@ -16,7 +16,6 @@ module tb_chl_sb1
   localparam int STREAM_BEATS = SERIES_BEATS * S1_BLOCKS;
   localparam int COMPUTE_CYCLES = NUM_SUBBANDS * NUM_COARSE * 128;
   localparam int NUM_STREAMS = NUM_COARSE * NUM_SUBBANDS;
-  localparam int STREAM_IDX_W = $clog2(NUM_STREAMS);
   localparam longint WATCHDOG_CYCLES = FULL_RUN ? 2_000_000 : 8_000 * NUM_SUBBANDS * NUM_COARSE;
 
   logic clk = 1'b0;
@@ -39,7 +38,8 @@ module tb_chl_sb1
 
   logic poison_valid;
   logic [RECENT_W-1:0] poison_block;
-  logic [STREAM_IDX_W-1:0] poison_stream;
+  logic [$clog2(NUM_COARSE)-1:0] poison_coarse;
+  logic [$clog2(NUM_SUBBANDS)-1:0] poison_subband;
   logic poison_failed;
 
   chl_sb1 #(
@@ -54,7 +54,8 @@ module tb_chl_sb1
       .s1_wr(s1_wr),
       .poison_valid(poison_valid),
       .poison_block(poison_block),
-      .poison_stream(poison_stream),
+      .poison_coarse(poison_coarse),
+      .poison_subband(poison_subband),
       .poison_failed(poison_failed),
       .k1_rd(k1_rd),
       .dmc_rd(dmc_rd),
@@ -259,8 +260,8 @@ module tb_chl_sb1
     end else begin
       if (stage.start) blocks_started <= blocks_started + 1;
       if (poison_valid) begin
-        run_reports[poison_stream]++;
-        run_reported_failed[poison_stream] = poison_failed;
+        run_reports[poison_coarse*NUM_SUBBANDS+poison_subband]++;
+        run_reported_failed[poison_coarse*NUM_SUBBANDS+poison_subband] = poison_failed;
         if (poison_block != RECENT_W'(blocks_started - 1)) run_wrong_block++;
       end
     end

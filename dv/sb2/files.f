@@ -9,6 +9,9 @@ rtl/chl_tbl_rd_if.sv
 rtl/chl_sram_1p_tile.sv
 rtl/chl_sram_1p_array.sv
 rtl/chl_ram_1p.sv
+rtl/chl_sram_2p_tile.sv
+rtl/chl_sram_2p_array.sv
+rtl/chl_ram_1w1r.sv
 rtl/chl_sb_buffer.sv
 rtl/chl_sb_delay.sv
 rtl/chl_sb_funnel.sv

@@ -14,6 +14,7 @@ module tb_chl_sb2
   localparam int STREAM_BEATS = 16 * S1_BLOCKS;
   localparam int COMPUTE_CYCLES = NUM_DMS * 8 * NUM_SUBBANDS;
   localparam longint WATCHDOG_CYCLES = FULL_RUN ? 2_000_000 : 6_000 * NUM_DMS;
+  localparam int NUM_STREAMS = NUM_COARSE * NUM_SUBBANDS;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -33,6 +34,12 @@ module tb_chl_sb2
       .DATA_W(FACTOR_W)
   ) dmf_rd ();
 
+  logic poison_valid = 1'b0;
+  logic [RECENT_W-1:0] poison_block = '0;
+  logic [$clog2(NUM_COARSE)-1:0] poison_coarse = '0;
+  logic [$clog2(NUM_SUBBANDS)-1:0] poison_subband = '0;
+  logic poison_failed = 1'b0;
+
   chl_sb2 #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_COARSE  (NUM_COARSE)
@@ -45,6 +52,11 @@ module tb_chl_sb2
       .dd_out(dd),
       .k2_rd(k2_rd),
       .dmf_rd(dmf_rd),
+      .poison_valid(poison_valid),
+      .poison_block(poison_block),
+      .poison_coarse(poison_coarse),
+      .poison_subband(poison_subband),
+      .poison_failed(poison_failed),
       .events(events),
       .faults(faults)
   );
@@ -107,6 +119,11 @@ module tb_chl_sb2
   logic [FACTOR_W-1:0] k2_table[2][NUM_SUBBANDS];
   logic [FACTOR_W-1:0] dmf_table[2][NUM_DMS];
   bit group_error[NUM_COARSE];
+  bit group_poison[NUM_COARSE];
+  bit last_poison[NUM_COARSE];
+  bit run_history[S1_RECENT_BLOCKS][NUM_STREAMS];
+  bit plan_failed[int][int];
+  int blocks_started = 0;
   int read_requests = 0;
   int bad_requests = 0;
   int clamp_events = 0;
@@ -403,7 +420,7 @@ module tb_chl_sb2
       end
       masked = masked_in(longint'(current.index) + t - largest, longint'(current.index) + t);
       expect_masked[t] = 256 * masked > mask_frac * (largest + 1);
-      expect_flag[t] = group_error[group] || expect_masked[t] ||
+      expect_flag[t] = group_error[group] || group_poison[group] || expect_masked[t] ||
           longint'(current.index) + t - largest - DELAY1_MAX < longint'(current.history_start);
       expect_value[t] = expect_flag[t] ? '0 : sum;
     end
@@ -420,7 +437,8 @@ module tb_chl_sb2
           sample.dm_first == (expect_time == 0) && sample.dm_last == (expect_time == 255) &&
           sample.block_last == (expect_time == 255 && expect_dm == NUM_DMS - 1) &&
           sample.block_index == current.index && sample.bank == current.bank &&
-          sample.fault == (current.fault || group_error[expect_dm/FINE_PER_COARSE]) &&
+          sample.fault == (current.fault || group_error[expect_dm/FINE_PER_COARSE] ||
+                           group_poison[expect_dm/FINE_PER_COARSE]) &&
           sample.flush == current.flush;
       if (!ok) begin
         if (order_errors < 5) begin
@@ -470,6 +488,125 @@ module tb_chl_sb2
     end
   end
 
+  // Count the blocks since reset, as stage 1 numbers its runs
+  always @(posedge clk) begin
+    if (!rst_n) blocks_started <= 0;
+    else if (stage.start) blocks_started <= blocks_started + 1;
+  end
+
+  // Report one stage-1 run result, as stage 1 does when its last burst is acknowledged
+  task automatic report_run(int block, int stream, bit run_failed);
+    @(posedge clk);
+    poison_valid   <= 1'b1;
+    poison_block   <= RECENT_W'(block);
+    poison_coarse  <= $bits(poison_coarse)'(stream / NUM_SUBBANDS);
+    poison_subband <= $bits(poison_subband)'(stream % NUM_SUBBANDS);
+    poison_failed  <= run_failed;
+    run_history[block%S1_RECENT_BLOCKS][stream] = run_failed;
+    @(posedge clk);
+    poison_valid <= 1'b0;
+  endtask
+
+  // Mark every run of every recent block as written without error
+  task automatic clear_poison();
+    $display("clearing the run results of %0d blocks", S1_RECENT_BLOCKS);
+    for (int b = 0; b < S1_RECENT_BLOCKS; b++) begin
+      for (int q = 0; q < NUM_STREAMS; q++) report_run(b, q, 1'b0);
+    end
+  endtask
+
+  // Report the runs of the block about to start, failing the planned ones
+  task automatic report_block_runs();
+    int block;
+    block = blocks_started;
+    for (int q = 0; q < NUM_STREAMS; q++) begin
+      bit run_failed;
+      run_failed = plan_failed.exists(block) && plan_failed[block].exists(q);
+      report_run(block, q, run_failed);
+    end
+    plan_failed.delete(block);
+  endtask
+
+  // Reference: a group is flagged when the window of one of its subbands, I - top ... I - top + 383,
+  // overlaps the slot of a block since reset whose run for that stream failed
+  function automatic void find_poisoned_groups(bit bank);
+    int block;
+    block = blocks_started;
+    foreach (group_poison[d]) group_poison[d] = 1'b0;
+    for (int d = 0; d < NUM_COARSE; d++) begin
+      for (int s = 0; s < subband_count; s++) begin
+        int top;
+        top = raw_delay(k2_table[bank][s], dmf_table[bank][FINE_PER_COARSE*d+FINE_PER_COARSE-1]);
+        if (top > DELAY2_MAX) top = DELAY2_MAX;
+        for (int back = 0; back <= block && back <= S2_REACH_BLOCKS; back++) begin
+          if (BLOCK_SPECTRA * back >= top - (S2_WINDOW_SAMPLES - 1) &&
+              BLOCK_SPECTRA * back - (BLOCK_SPECTRA - 1) <= top &&
+              run_history[(block-back)%S1_RECENT_BLOCKS][d*NUM_SUBBANDS+s])
+            group_poison[d] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Fail stage-1 runs at the edges of the windows of the last block of a run of blocks
+  task automatic run_poisoned(string name, longint index, int s1_block, int base);
+    int last;
+    int leads;
+    int groups;
+    int failures;
+    fill_tables(1'b0, TABLES_PLAIN, base);
+    plan_failed.delete();
+    leads = 0;
+    for (int d = 0; d < NUM_COARSE; d++) begin
+      int s;
+      int top;
+      int oldest;
+      int newest;
+      top = 0;
+      s   = 0;
+      for (int k = 0; k < subband_count; k++) begin
+        int t;
+        t = raw_delay(k2_table[0][k], dmf_table[0][FINE_PER_COARSE*d+FINE_PER_COARSE-1]);
+        if (t > top) begin
+          top = t;
+          s   = k;
+        end
+      end
+      if (top > DELAY2_MAX) top = DELAY2_MAX;
+      oldest = (top + BLOCK_SPECTRA - 1) / BLOCK_SPECTRA;
+      if (oldest + 1 > leads) leads = oldest + 1;
+    end
+    last = blocks_started + leads;
+    failures = 0;
+    for (int d = 0; d < NUM_COARSE; d++) begin
+      int s;
+      int top;
+      int back;
+      s   = int'(rnd_range(0, NUM_SUBBANDS - 1));
+      top = raw_delay(k2_table[0][s], dmf_table[0][FINE_PER_COARSE*d+FINE_PER_COARSE-1]);
+      if (top > DELAY2_MAX) top = DELAY2_MAX;
+      case (d % 4)
+        0: back = (top + BLOCK_SPECTRA - 1) / BLOCK_SPECTRA;
+        1: back = (top + BLOCK_SPECTRA - 1) / BLOCK_SPECTRA + 1;
+        2: back = top > S2_WINDOW_SAMPLES - 1 ? (top - 128) / BLOCK_SPECTRA : 0;
+        default: back = top > S2_WINDOW_SAMPLES - 1 ? (top - 128) / BLOCK_SPECTRA - 1 : -1;
+      endcase
+      if (back < 0 || back > leads) continue;
+      plan_failed[last-back][d*NUM_SUBBANDS+s] = 1'b1;
+      failures++;
+    end
+    $display("%0d stage-1 runs fail over %0d blocks", failures, leads + 1);
+    for (int k = 0; k <= leads; k++) begin
+      run_block($sformatf("%s, %0d of %0d", name, k + 1, leads + 1),
+                index + BLOCK_SPECTRA * (k - leads), 0, 1'b0, (s1_block + k) % S1_BLOCKS, 1'b0,
+                TABLES_PLAIN, base, 1'b0, '0, 1'b1);
+    end
+    groups = 0;
+    foreach (last_poison[d]) groups += int'(last_poison[d]);
+    check(groups > 0 && groups < NUM_COARSE, $sformatf(
+          "%0d of %0d groups flagged in the last block", groups, NUM_COARSE));
+  endtask
+
   // Run one block through the stage
   task automatic run_block(string name, longint index, longint history, bit bank, int s1_block,
                            bit fault, table_mode_e mode, int base, bit flush = 1'b0,
@@ -485,6 +622,8 @@ module tb_chl_sb2
 
     if (!keep_tables) fill_tables(bank, mode, base);
     foreach (group_error[i]) group_error[i] = 1'b0;
+    report_block_runs();
+    find_poisoned_groups(bank);
     desc = '0;
     desc.index = INDEX_W'(index);
     desc.history_start = INDEX_W'(history);
@@ -539,6 +678,11 @@ module tb_chl_sb2
       error_groups += int'(group_error[i]);
     end
     if (error_groups > 0) $display("  %0d groups flagged by read errors", error_groups);
+    error_groups = 0;
+    foreach (group_poison[i]) error_groups += int'(group_poison[i]);
+    if (error_groups > 0) $display("  %0d groups flagged by failed stage-1 runs", error_groups);
+    last_poison = group_poison;
+    foreach (group_poison[i]) group_poison[i] = 1'b0;
     if (mask_flags > 0) begin
       $display("  %0d samples flagged by the masked fraction, %0d in coarse group 0", mask_flags,
                low_dm_mask_flags);
@@ -782,6 +926,7 @@ module tb_chl_sb2
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
+    clear_poison();
 
     if (FULL_RUN) begin
       out_ready_pct  = 100;
@@ -856,6 +1001,9 @@ module tb_chl_sb2
       read_timeout_pct = 0;
       out_ready_pct = 70;
       run_back_to_back("back to back, restart", 256 * 504, 14, 1'b1);
+
+      // Failed stage-1 runs flag the groups whose windows read them, until rewritten
+      run_poisoned("failed stage-1 runs", 256 * 506, 16, 1500);
     end
 
     $display("%0d passed, %0d failed", passed, failed);
