@@ -430,7 +430,8 @@ and its value is 0, when:
 * ``I + t - max_s delta2(s, D) - 511 < H``, because part of its sweep may lie
   before the history start;
 * a read of its coarse group's window for the block returned an error or
-  timed out;
+  timed out, or the window reads a stage-1 block slot poisoned by a failed
+  write (see the memory port);
 * more than ``MASK_FRAC / 256`` of the spectra ``I + t - S ... I + t`` are
   masked spectra, with ``S = max_s delta2(s, D)``, that is
   ``256 M > MASK_FRAC (S + 1)`` with *M* the number of masked spectra among
@@ -661,9 +662,16 @@ No AXI transaction is issued for it. ``TIMEOUT`` and ``STRAY`` events raised by
 both directions in one cycle are counted over the following cycles.
 
 **Consequences of errors.** A failed time-major write makes stage 1 treat that
-tile's channels as zero. A failed stage-1 write poisons its block slot, and
-stage 2 flags every sample whose window reads that slot until it is rewritten.
-A failed candidate write still advances the write index.
+tile's channels as zero: every channel of the tile slot reads as zero, also
+the channels of the tile's bursts that succeeded, in each block whose sums
+reach the tile. A failed stage-1 write poisons its block slot, that is the
+slot of one stream (one coarse DM and subband), and stage 2 flags every sample
+whose window reads that slot until it is rewritten. The window of subband *s*
+in coarse group *d* for block *N* at index *I* is the 384 samples
+``I - top(s, d)`` to ``I - top(s, d) + 383``. When one of a group's windows
+reads a poisoned slot, every sample of the group's 16 DM trials in the block
+is flagged with value 0, as for a failed read of the window. A failed
+candidate write still advances the write index.
 
 Sequencing
 ----------
