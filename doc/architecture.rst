@@ -209,7 +209,9 @@ and the sequencer marks the switch block's descriptor with them. Stage 2 copies
 the flush onto every dedispersed sample, the boxcar search flags every trial's
 history at a flushed block while keeping its statistics, and clustering queues
 the clusters carried into it. Stage-1 memory errors reported with ``done`` set
-the fault bit of the block's descriptor before stage 2 takes it.
+the fault bit of the block's descriptor before stage 2 takes it. The
+descriptor also carries one bit per tile of the block, set when the corner
+turn saw a failed write for that tile.
 
 Stage 1
 -------
@@ -221,7 +223,16 @@ the end of each subband. Each buffer is stored as 64-sample words in even and
 odd banks, and each bank is split in halves so that every 32-byte read beat
 writes one RAM. The double buffer (``chl_sb_buffer``, shared with stage 2)
 therefore holds eight one-port RAMs, one per buffer, bank and half. Tiles
-before the history start are never fetched and read as zero.
+before the history start are never fetched and read as zero. The same holds
+for a tile whose write failed. Stage 1 keeps the tile bits of the two blocks
+before the current one, so a failed tile is zeroed in all three blocks that
+read it.
+
+Each run is written with a tag that indexes a table of 16 open runs. The table
+adds up the acknowledged beats and errors of a run's two bursts, and when the
+run is complete stage 1 reports its block number (modulo 64), coarse DM,
+subband and result to the stage-2 poison map. New runs wait while all 16
+entries are open.
 
 Each cycle one channel's delay comes from a table read and a two-stage
 16 x 16 multiply (``chl_sb_delay``), a pair of words is read, and a two-stage
@@ -253,10 +264,21 @@ starts and drained one sample per transfer, which keeps one sample per cycle
 at full size. At the reduced size the boxcar search sets the pace and stage 2
 stalls on ``ready``.
 
+Stage 2 keeps a poison map of the stage-1 runs of the last 64 blocks, one
+word of ``NUM_SUBBANDS`` bits per block and coarse group, in a 1W1R RAM.
+Because stage 2 reads only the 32 most recent blocks and stage 1 leads by at
+most eight, the map is indexed by block number rather than by ring slot. A
+bit holds until the block 64 numbers later reports the same run. Reports from stage 1
+wait in a 16-entry queue and each takes a read and a write of its group word.
+After the top delays of a group are known, the loader reads the word of every
+block that each subband's window reaches, at most three per subband, and
+marks the window buffer as failed on a poisoned bit. The scan waits for the
+read of a report and ends long before the window beats have arrived.
+
 A window buffer is released when the last read of its coarse group leaves the
 read stage. The loader then reads the next group's fine DMs and forms its top
 delays before it requests a window, so its first write comes tens of cycles
-after the release. The two buffers take the following RAMs.
+after the release. The buffers and the poison map take the following RAMs.
 
 .. list-table::
    :header-rows: 1
@@ -273,6 +295,10 @@ after the release. The two buffers take the following RAMs.
      - 2 buffers x 4
      - ``7 * NUM_SUBBANDS`` x 256 bits (224 at full size)
      - four 1P 256 x 64
+   * - Stage-2 poison map
+     - 1
+     - ``64 * NUM_COARSE`` x ``NUM_SUBBANDS`` bits (4096 x 32 at full size)
+     - four 2P 1024 x 32 for the whole map
 
 Boxcar search
 -------------
