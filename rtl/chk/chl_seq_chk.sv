@@ -63,6 +63,8 @@ module chl_seq_chk
   assert property (s1_avail && !s1_start |=> s1_avail && $stable(s1_desc));
   s2_avail_held :
   assert property (s2_avail && !s2_start |=> s2_avail && $stable(s2_desc));
+  failed_tiles_in_block_fault :
+  assert property (s1_avail |-> s1_desc.tile_fault == '0 || s1_desc.fault);
   s1_done_after_start :
   assert property (s1_done |-> s1_finished != s1_started);
   s2_done_after_start :
