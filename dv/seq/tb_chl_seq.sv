@@ -16,6 +16,7 @@ module tb_chl_seq;
     logic gap;
     logic [BLOCK_SPECTRA-1:0] spectrum_mask;
     logic fault;
+    logic [TILES_PER_BLOCK-1:0] tile_fault;
     int tm_tile;
     int tiles_done;
     logic [INDEX_W-1:0] history_start;
@@ -114,6 +115,7 @@ module tb_chl_seq;
   int pause_percent;
   int flush_blocks_seen;
   int fault_blocks_seen;
+  int tile_fault_blocks_seen;
   int table_only_blocks_seen;
   logic [INDEX_W-1:0] model_history_start;
 
@@ -169,6 +171,7 @@ module tb_chl_seq;
       blocks[block].restart = restart;
       blocks[block].gap = 1'b0;
       blocks[block].fault = 1'b0;
+      blocks[block].tile_fault = '0;
       blocks[block].s1_memory_fault = 1'b0;
       blocks[block].tiles_done = 0;
       ingest_block_start <= 1'b1;
@@ -197,6 +200,7 @@ module tb_chl_seq;
         blocks[block].spectrum_mask[tile_number*TILE_SPECTRA+:TILE_SPECTRA] = entry.spectrum_mask;
         if (tile_number == 0) blocks[block].tm_tile = entry.tile_pos;
         if (entry.fault) blocks[block].fault = 1'b1;
+        blocks[block].tile_fault[tile_number] = entry.fault;
         if (entry.masked != 0) blocks[block].gap = 1'b1;
         entry.due = cycle + $urandom_range(200, 10);
         if (tiles_in_flight.size() != 0 && entry.due < tiles_in_flight[$].due) begin
@@ -243,13 +247,14 @@ module tb_chl_seq;
 
   function automatic string desc_text(blk_desc_t desc);
     return $sformatf(
-        "index %0d H %0d bank %0b restart %0b gap %0b fault %0b flush %0b tm_tile %0d s1_block %0d mask %h",
+        "index %0d H %0d bank %0b restart %0b gap %0b fault %0b tiles %b flush %0b tm_tile %0d s1_block %0d mask %h",
         desc.index,
         desc.history_start,
         desc.bank,
         desc.restart,
         desc.gap,
         desc.fault,
+        desc.tile_fault,
         desc.flush,
         desc.tm_tile,
         desc.s1_block,
@@ -264,6 +269,7 @@ module tb_chl_seq;
     return desc.index == blocks[block].index && desc.history_start == blocks[block].history_start &&
         desc.bank == blocks[block].bank && desc.restart == blocks[block].restart &&
         desc.gap == blocks[block].gap && desc.fault == fault &&
+        desc.tile_fault == blocks[block].tile_fault &&
         desc.flush == blocks[block].swap_flush &&
         desc.tm_tile == RING_POS_W'(blocks[block].tm_tile) &&
         desc.s1_block == RING_POS_W'(block % S1_BLOCKS) &&
@@ -306,6 +312,7 @@ module tb_chl_seq;
             previous,
             s2_finished
             ));
+      if ($countones(blocks[block].tile_fault) > 0) tile_fault_blocks_seen++;
       check(desc_matches(sb1.desc, block, 1'b0), $sformatf(
             "stage 1 block %0d descriptor: %s", block, desc_text(sb1.desc)));
       sb1.start <= 1'b1;
@@ -570,6 +577,7 @@ module tb_chl_seq;
     model_busy_target = 1'b0;
     flush_blocks_seen = 0;
     fault_blocks_seen = 0;
+    tile_fault_blocks_seen = 0;
     table_only_blocks_seen = 0;
     model_history_start = '0;
     tm_tiles = 24 + 8 * $urandom_range(2);
@@ -601,6 +609,7 @@ module tb_chl_seq;
     check(s1_waits > 0, "stage 1 never waited for stage 2");
     check(flush_blocks_seen > 0, "no switch block carried the flush to stage 2");
     check(fault_blocks_seen > 0, "no stage-1 memory fault reached stage 2");
+    check(tile_fault_blocks_seen > 0, "no block with a failed tile reached stage 1");
     check(table_only_blocks_seen > 0, "block 6 with only a table fault was not checked");
     $display("%0d flushed switch blocks, %0d blocks faulted by stage 1", flush_blocks_seen,
              fault_blocks_seen);
