@@ -481,7 +481,7 @@ package chl_model_pkg;
       if (hit_time > time_high) time_high = hit_time;
     endfunction
 
-    // Keep the earlier peak on a tie in S/N
+    // Keep the first peak to arrive on a tie in S/N
     function void add(int dm, longint hit_time, int code, int snr, bit fault = 0);
       this.fault = this.fault | fault;
       if (dm < dm_low) dm_low = dm;
@@ -489,7 +489,7 @@ package chl_model_pkg;
       if (hit_time < time_low) time_low = hit_time;
       if (hit_time > time_high) time_high = hit_time;
       if (count < 16'hFFFF) count++;
-      if (snr > peak_snr || (snr == peak_snr && hit_time < peak_time)) begin
+      if (snr > peak_snr) begin
         peak_dm   = dm;
         peak_time = hit_time;
         peak_code = code;
