@@ -6,6 +6,9 @@ import re
 import sys
 from pathlib import Path
 
+# Worst hold slack over both corners, in ns
+HOLD_MARGIN = 0.2
+
 
 def load_metrics(log_dir, step):
     path = log_dir / f"{step}.json"
@@ -89,7 +92,8 @@ def main():
     setup = finish.get("finish__timing__setup__ws")
     hold = finish.get("finish__timing__hold__ws")
     check("setup slack", setup is not None and setup >= 0, f"worst {setup} ns over all corners")
-    check("hold slack", hold is not None and hold >= 0, f"worst {hold} ns over all corners")
+    check("hold slack", hold is not None and hold >= HOLD_MARGIN,
+          f"worst {hold} ns over all corners, {HOLD_MARGIN} ns needed")
 
     report = reports / "6_finish.rpt"
     slacks = corner_slacks(report) if report.exists() else {}
@@ -97,6 +101,9 @@ def main():
         seen = {kind: slacks.get((corner, kind)) for kind in ("setup", "hold")}
         check(f"corner {corner} timed", any(value is not None for value in seen.values()),
               ", ".join(f"{kind} {value}" for kind, value in seen.items()))
+        if seen["hold"] is not None:
+            check(f"corner {corner} hold margin", seen["hold"] >= HOLD_MARGIN,
+                  f"worst {seen['hold']} ns, {HOLD_MARGIN} ns needed")
 
     area = finish.get("finish__design__instance__area")
     macros = finish.get("finish__design__instance__area__macros")

@@ -12,9 +12,17 @@ export SDC_FILE = $(CHL_ROOT)/syn/chl_top.sdc
 
 # Time at the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners
 export CORNERS = slow fast
-export HOLD_SLACK_MARGIN = 0.2
 export SETUP_SLACK_MARGIN = 0.1
 export TNS_END_PERCENT = 100
+
+# Repair hold to 0.4 ns so that 0.2 ns remain after routing. Hold repair runs on
+# estimated wires, and the extracted routes of the final report took up to 0.19 ns
+# of that margin (stage 2).
+export HOLD_SLACK_MARGIN = 0.4
+
+# Keep hold repair on after the clock tree and after global routing
+export SKIP_INCREMENTAL_REPAIR = 0
+export SKIP_CTS_REPAIR_TIMING = 0
 
 # Floorplan. The power ring needs a core of at least 100 um, 20 um inside the die.
 export CORE_UTILIZATION ?= 40
