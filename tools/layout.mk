@@ -12,7 +12,7 @@ UNIT ?= out
 # SYN_UNIT_PARAMS=NUM_COARSE=8 SYN_UNIT_RUN=unit_bxs_reduced
 SYN_UNIT_PARAMS ?=
 SYN_UNIT_RUN ?= unit_$(UNIT)
-EQCHECK_BUDGET_S ?= 1800
+EQUIV_BUDGET_S ?= 1800
 
 # Keep the design sources of a list, drop the testbench and checkers, and add the macro tiling.
 # $(1) source list, $(2) output list
@@ -38,7 +38,7 @@ define syn_run
 	@cat $(SYN_BUILD)/$(3)/wns.rpt
 endef
 
-.PHONY: synth synth-reduced synth-unit pnr eqcheck
+.PHONY: synth synth-reduced synth-unit pnr equiv
 
 synth:
 	$(call syn_run,chl_top,$(RTL_LIST),full,$(SYN_FULL_PARAMS))
@@ -87,10 +87,10 @@ EQ_MACROS = $(sort $(shell grep -ho 'RM_IHPSG13_[0-9A-Za-z_]*' $(EQ_DIR)/in/$(EQ
 EQ_LIBS = $(EQ_KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
 	$(foreach macro,$(EQ_MACROS),$(EQ_KIT)/sg13g2_sram/lib/$(macro)_slow_1p08V_125C.lib)
 
-eqcheck:
-	@test -f $(EQ_DIR)/in/$(EQ_TOP).ref.v || (echo "eqcheck: no synthesis run $(EQ_RUN)"; exit 1)
+equiv:
+	@test -f $(EQ_DIR)/in/$(EQ_TOP).ref.v || (echo "equiv: no synthesis run $(EQ_RUN)"; exit 1)
 	@if [ "$(EQ_NETLIST)" = routed ]; then \
-		test -f $(EQ_ROUTED) || (echo "eqcheck: no routed netlist $(EQ_ROUTED)"; exit 1); \
+		test -f $(EQ_ROUTED) || (echo "equiv: no routed netlist $(EQ_ROUTED)"; exit 1); \
 		cp $(EQ_ROUTED) $(EQ_DIR)/in/candidate.v; \
 	else \
 		cp $(EQ_DIR)/in/$(EQ_TOP).v $(EQ_DIR)/in/candidate.v; \
@@ -110,9 +110,9 @@ eqcheck:
 		"reset_cycles: 2" \
 		"unset_registers: $(EQ_UNSET)" \
 		"hints: ['in/stages']" \
-		"budget_wall_s: $(EQCHECK_BUDGET_S)" \
+		"budget_wall_s: $(EQUIV_BUDGET_S)" \
 		"report_json: report.json" \
 		"log_file: eqcheck.log" > $(EQ_DIR)/job.yaml
-	@echo "eqcheck: $(EQ_NETLIST) netlist of $(EQ_TOP) against its RTL in $(EQ_DIR)"
+	@echo "equiv: $(EQ_NETLIST) netlist of $(EQ_TOP) against its RTL in $(EQ_DIR)"
 	cd $(EQ_DIR) && eqcheck --config job.yaml > run.log 2>&1; status=$$?; \
 		grep -h "Verdict" run.log; exit $$status
