@@ -50,7 +50,7 @@ help:
 	@echo "make synth    full-size synthesis and timing"
 	@echo "make synth-reduced  synthesis at the reduced size"
 	@echo "make pnr      unit-by-unit layout at full size, slow and fast corners"
-	@echo "make eqcheck  routed netlists proved equal to their RTL"
+	@echo "make equiv    routed netlists proved equal to their RTL"
 	@echo "make cycles   compute cycles per block of both dedispersion stages at full size"
 
 # ---------------------------------------------------------------- lint
