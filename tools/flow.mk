@@ -8,9 +8,14 @@ define sim_run
 poppy sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3) $(foreach p,$(4),-G $(p)) +seed=$(3) $(5)
 endef
 
-# Read the whole design and refuse latches, loops, undriven and multiply driven nets
+# Read the whole design and refuse latches, loops, undriven and multiply driven nets, then
+# refuse reads past the end of an array and any log line the check does not know.
+# $(1) source list, $(2) parameters, $(3) run name
 define elab_run
-gatesyn lint --top chl_top --rules chip --no-latches $(foreach p,$(2),-G $(p)) -f $(1)
+@mkdir -p $(BUILD)/elab
+gatesyn lint --top chl_top --rules chip --no-latches $(foreach p,$(2),-G $(p)) -f $(1) \
+	> $(BUILD)/elab/$(3).log 2>&1; status=$$?; cat $(BUILD)/elab/$(3).log; \
+	python3 tools/check_elab_log.py --status $$status $(BUILD)/elab/$(3).log
 endef
 
 # Synthesize to the IHP standard cells and SRAM macros
