@@ -32,7 +32,7 @@ VL_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint 
 HDL_SOURCES := $(wildcard rtl/*.sv rtl/chk/*.sv rtl/*.f dv/*/*.sv dv/*/*.svh dv/*/*.f)
 VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all ci lint test elab formal synth cycles clean help lint-verilator lint-slang \
+.PHONY: all ci lint test elab elab-reduced elab-full formal synth cycles clean help lint-verilator lint-slang \
 	test-units test-top test-model
 
 all: lint test elab
@@ -43,7 +43,7 @@ ci: lint test elab coverage formal mutants
 help:
 	@echo "make lint     Verilator -Wall and slang on the design at both sizes"
 	@echo "make test     unit and top-level tests at the reduced size, in both simulators"
-	@echo "make elab     synthesis reads the design and refuses latches, loops, undriven nets"
+	@echo "make elab     synthesis reads the design and refuses latches, loops, undriven nets and reads past an array end"
 	@echo "make formal   SymbiYosys proofs"
 	@echo "make coverage line and branch coverage per RTL file in Verilator"
 	@echo "make mutants  the mutation table against each unit test"
@@ -80,11 +80,19 @@ lint-slang:
 	slang --top chl_top -f $(SIM_LIST) $(foreach p,$(REDUCED),-G $(p)) $(SLANG_FLAGS)
 
 # ---------------------------------------------------------------- elab
+# Check both sizes before failing, so that every refused line is seen
 elab:
+	@$(MAKE) --no-print-directory elab-reduced; reduced=$$?; \
+	$(MAKE) --no-print-directory elab-full; full=$$?; \
+	test $$reduced -eq 0 && test $$full -eq 0
+
+elab-reduced:
 	@echo "elab: reduced size"
-	$(call elab_run,$(RTL_LIST),$(REDUCED))
+	$(call elab_run,$(RTL_LIST),$(REDUCED),reduced)
+
+elab-full:
 	@echo "elab: full size"
-	$(call elab_run,$(RTL_LIST),$(FULL))
+	$(call elab_run,$(RTL_LIST),$(FULL),full)
 
 # ---------------------------------------------------------------- tests
 UNIT_JOBS := $(foreach u,$(UNIT_DIRS),sim-$(u)=run-sim-$(u) vl-$(u)=run-vl-$(u))
