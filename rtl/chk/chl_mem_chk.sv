@@ -66,7 +66,26 @@ module chl_mem_chk
     input logic out_push,
     input logic out_pop,
     input logic out_full,
-    input logic out_empty
+    input logic out_empty,
+
+    // Write tracker bursts, beats and acknowledgements
+    input cfg_t cfg,
+    input logic burst_valid,
+    input logic burst_ready,
+    input logic [AXI_ADDR_W-1:0] burst_addr,
+    input logic [$clog2(AXI_MAX_BURST)-1:0] burst_len,
+    input logic [TAG_W-1:0] burst_tag,
+    input logic [1:0] burst_client,
+    input logic burst_refused,
+    input logic beat_valid,
+    input logic beat_ready,
+    input logic [AXI_DATA_W-1:0] beat,
+    input logic [2:0] wr_ack_valid,
+    input logic [2:0][TAG_W-1:0] wr_ack_tag,
+    input logic [2:0][$clog2(AXI_MAX_BURST):0] wr_ack_beats,
+    input logic [2:0] wr_ack_error,
+    input logic wr_idle,
+    input logic wr_timeout_event
 );
 
   localparam int RD_ID_W = $clog2(RD_SLOTS);
@@ -155,6 +174,173 @@ module chl_mem_chk
     for (int s = 0; s < WR_SLOTS; s++) wr_open_count += wr_open[s];
   end
 
+  // Write tracker model: staged beats and accepted bursts in order, and bursts owed an
+  // acknowledgement. Tags need not be unique, so an acknowledgement may answer any owed
+  // burst of its client with the same tag and length.
+  localparam int WR_ID_W = $clog2(WR_SLOTS);
+  localparam int LEN_W = $clog2(AXI_MAX_BURST);
+  localparam int BEAT_DEPTH = 2 * WR_SLOTS * AXI_MAX_BURST;
+  localparam int BEAT_PTR_W = $clog2(BEAT_DEPTH);
+  localparam int OWED = 2 * WR_SLOTS;
+  localparam int OWED_W = $clog2(OWED);
+  localparam int WR_CLIENTS = 3;
+  localparam int ACK_WAIT = 2 * WR_SLOTS + 4;
+  localparam int TIMER_W = $bits(cfg.mem_timeout);
+
+  logic [AXI_DATA_W-1:0] beat_queue[BEAT_DEPTH];
+  logic [BEAT_PTR_W-1:0] beat_head;
+  logic [BEAT_PTR_W-1:0] beat_tail;
+  logic [BEAT_PTR_W:0] beat_level;
+  logic [AXI_ADDR_W-1:0] burst_queue_addr[WR_SLOTS];
+  logic [LEN_W-1:0] burst_queue_len[WR_SLOTS];
+  logic [OWED_W-1:0] burst_queue_entry[WR_SLOTS];
+  logic [WR_ID_W-1:0] burst_head;
+  logic [WR_ID_W-1:0] burst_tail;
+  logic [WR_ID_W:0] burst_level;
+  logic staging_refused;
+  logic staging_open;
+  logic [LEN_W:0] staging_left;
+
+  logic [OWED-1:0] owed;
+  logic [OWED-1:0] owed_refused;
+  logic [OWED-1:0] owed_answered;
+  logic [OWED-1:0] owed_issued;
+  logic [WR_ID_W-1:0] owed_id[OWED];
+  logic [1:0] owed_rank[OWED];
+  logic [TAG_W-1:0] owed_tag[OWED];
+  logic [1:0] owed_client[OWED];
+  logic [LEN_W:0] owed_beats[OWED];
+  logic [OWED-1:0] owed_free;
+  logic [OWED_W-1:0] owed_pick;
+  logic [WR_CLIENTS-1:0] ack_found;
+  logic [WR_CLIENTS-1:0][OWED_W-1:0] ack_entry;
+  logic [OWED-1:0] acked;
+
+  // Bus view of each write ID: the burst it carries, its age and its timeout
+  logic [OWED_W-1:0] id_entry[WR_SLOTS];
+  logic [WR_SLOTS-1:0] id_owed;
+  logic [TIMER_W:0] id_age[WR_SLOTS];
+  logic [TIMER_W-1:0] id_timeout[WR_SLOTS];
+  logic [AXI_ADDR_W-1:0] aw_head_addr;
+  logic [LEN_W-1:0] aw_head_len;
+  logic refused_waiting;
+  logic [OWED_W-1:0] refused_entry;
+  logic [$clog2(ACK_WAIT+2)-1:0] refused_age;
+  logic b_open;
+  logic [OWED_W-1:0] b_entry;
+  logic [1:0] b_client;
+  logic [TAG_W-1:0] b_tag;
+
+  assign aw_head_addr = burst_queue_addr[burst_head];
+  assign aw_head_len = burst_queue_len[burst_head];
+  assign b_open = bvalid && in_range(bid, WR_SLOTS) && wr_open[bid[WR_ID_W-1:0]];
+  assign b_entry = id_entry[bid[WR_ID_W-1:0]];
+  assign b_client = owed_client[b_entry];
+  assign b_tag = owed_tag[b_entry];
+
+  // Find a free entry and the entry each acknowledgement answers. Where several owed bursts
+  // match, prefer one with its response in, then one that ran out, then a refused one.
+  always_comb begin
+    owed_free = ~owed;
+    owed_pick = '0;
+    for (int e = OWED - 1; e >= 0; e--) if (owed_free[e]) owed_pick = OWED_W'(e);
+    for (int e = 0; e < OWED; e++) begin
+      if (owed_answered[e]) owed_rank[e] = 2'd3;
+      else if (owed_issued[e] && id_timeout[owed_id[e]] != '0 &&
+               id_age[owed_id[e]] >= (TIMER_W + 1)'(id_timeout[owed_id[e]]))
+        owed_rank[e] = 2'd2;
+      else if (owed_refused[e]) owed_rank[e] = 2'd1;
+      else owed_rank[e] = 2'd0;
+    end
+    acked = '0;
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      ack_found[c] = 1'b0;
+      ack_entry[c] = '0;
+      for (int e = OWED - 1; e >= 0; e--) begin
+        if (owed[e] && !acked[e] && owed_client[e] == 2'(c) && owed_tag[e] == wr_ack_tag[c] &&
+            owed_beats[e] == wr_ack_beats[c] && (!owed_refused[e] || wr_ack_error[c]) &&
+            !(ack_found[c] && owed_rank[ack_entry[c]] > owed_rank[e])) begin
+          ack_found[c] = 1'b1;
+          ack_entry[c] = OWED_W'(e);
+        end
+      end
+      if (wr_ack_valid[c] && ack_found[c]) acked[ack_entry[c]] = 1'b1;
+    end
+  end
+
+  // Follow write bursts from the splitter to their acknowledgement
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_head <= '0;
+      beat_tail <= '0;
+      beat_level <= '0;
+      burst_head <= '0;
+      burst_tail <= '0;
+      burst_level <= '0;
+      staging_open <= 1'b0;
+      owed <= '0;
+      refused_waiting <= 1'b0;
+      id_owed <= '0;
+    end else begin
+      if (burst_valid && burst_ready) begin
+        staging_open <= 1'b1;
+        staging_refused <= burst_refused;
+        staging_left <= (LEN_W + 1)'(burst_len) + 1'b1;
+        owed[owed_pick] <= 1'b1;
+        owed_refused[owed_pick] <= burst_refused;
+        owed_answered[owed_pick] <= 1'b0;
+        owed_issued[owed_pick] <= 1'b0;
+        owed_tag[owed_pick] <= burst_tag;
+        owed_client[owed_pick] <= burst_client;
+        owed_beats[owed_pick] <= (LEN_W + 1)'(burst_len) + 1'b1;
+        if (!burst_refused) begin
+          burst_queue_addr[burst_tail] <= burst_addr;
+          burst_queue_len[burst_tail] <= burst_len;
+          burst_queue_entry[burst_tail] <= owed_pick;
+          burst_tail <= burst_tail + 1'b1;
+        end else begin
+          refused_entry <= owed_pick;
+        end
+      end
+      if (beat_valid && beat_ready) begin
+        staging_left <= staging_left - 1'b1;
+        if (staging_left == (LEN_W + 1)'(1)) begin
+          staging_open <= 1'b0;
+          if (staging_refused) begin
+            refused_waiting <= 1'b1;
+            refused_age <= '0;
+          end
+        end
+        if (!staging_refused) begin
+          beat_queue[beat_tail] <= beat;
+          beat_tail <= beat_tail + 1'b1;
+        end
+      end
+      beat_level <= beat_level + (BEAT_PTR_W + 1)'(beat_valid && beat_ready && !staging_refused) -
+          (BEAT_PTR_W + 1)'(wvalid && wready);
+      if (wvalid && wready) beat_head <= beat_head + 1'b1;
+      burst_level <= burst_level + (WR_ID_W + 1)'(burst_valid && burst_ready && !burst_refused) -
+          (WR_ID_W + 1)'(awvalid && awready);
+      if (awvalid && awready) begin
+        burst_head <= burst_head + 1'b1;
+        id_age[awid[WR_ID_W-1:0]] <= '0;
+        id_timeout[awid[WR_ID_W-1:0]] <= cfg.mem_timeout;
+        id_entry[awid[WR_ID_W-1:0]] <= burst_queue_entry[burst_head];
+        id_owed[awid[WR_ID_W-1:0]] <= 1'b1;
+        owed_issued[burst_queue_entry[burst_head]] <= 1'b1;
+        owed_id[burst_queue_entry[burst_head]] <= awid[WR_ID_W-1:0];
+      end
+      if (b_open && id_owed[bid[WR_ID_W-1:0]]) owed_answered[b_entry] <= 1'b1;
+      for (int i = 0; i < WR_SLOTS; i++) begin
+        if (wr_open[i] && id_age[i] != '1) id_age[i] <= id_age[i] + 1'b1;
+        if (id_owed[i] && acked[id_entry[i]]) id_owed[i] <= 1'b0;
+      end
+      if (refused_waiting && int'(refused_age) <= ACK_WAIT) refused_age <= refused_age + 1'b1;
+      if (refused_waiting && acked[refused_entry]) refused_waiting <= 1'b0;
+      owed <= (owed & ~acked) | (burst_valid && burst_ready ? OWED'(1) << owed_pick : '0);
+    end
+  end
+
   // Channels quiet from the second reset cycle on. The flag starts clear in
   // simulation, so the first edge, before any flop is reset, is not checked.
   logic reset_seen;
@@ -230,8 +416,11 @@ module chl_mem_chk
 
   // Idle only with no burst open on either side
   a_idle_nothing_open :
-  assert property (@(posedge clk) disable iff (!rst_n) idle && $past(rst_n) |->
-                   $past(rd_open == '0 && wr_open == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) idle && $past(
+      rst_n
+  ) |-> $past(
+      rd_open == '0 && wr_open == '0
+  ));
 
   // W beats follow AW order and length
   a_w_after_aw :
@@ -291,6 +480,54 @@ module chl_mem_chk
   a_out :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(out_push && out_full && !out_pop) && !(out_pop && out_empty));
+
+  // Write tracker: AW carries the accepted bursts in order, W their staged beats
+  a_wr_aw_order :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid |->
+                   burst_level != '0 && awaddr == aw_head_addr &&
+                   awlen == AXI_LEN_W'(aw_head_len));
+  a_wr_w_order :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |->
+                   beat_level != '0 && wdata == beat_queue[beat_head]);
+  a_wr_owed_room :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_valid && burst_ready |->
+                   owed_free != '0);
+
+  // Each acknowledgement answers an owed burst of its client once, refused bursts as failed
+  for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_ack
+    a_wr_ack_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_ack_valid[c] |-> ack_found[c]);
+  end
+
+  // A response is acknowledged two cycles later unless a timeout is raised with it
+  a_wr_ack_after_b :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   b_open && id_owed[bid[WR_ID_W-1:0]] && !wr_timeout_event |->
+                   ##2 wr_ack_valid[$past(
+      b_client, 2
+  )] && wr_ack_tag[$past(
+      b_client, 2
+  )] == $past(
+      b_tag, 2
+  ));
+
+  // A burst that ran out, and a refused burst, are acknowledged soon after
+  for (genvar i = 0; i < WR_SLOTS; i++) begin : g_ack_timeout
+    a_wr_ack_timeout :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     wr_open[i] && id_timeout[i] != '0 &&
+                     id_age[i] > (TIMER_W + 1)'(id_timeout[i]) + (TIMER_W + 1)'(ACK_WAIT) |->
+                     !id_owed[i]);
+  end
+  a_wr_refused_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) refused_waiting |->
+                   int'(refused_age) <= ACK_WAIT);
+
+  // Idle only with every burst written and acknowledged
+  a_wr_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_idle |->
+                   (owed & ~acked) == '0 && beat_level == '0 && burst_level == '0 &&
+                   !staging_open);
 
 endmodule
 
@@ -352,5 +589,22 @@ bind chl_mem chl_mem_chk u_chk (
     .out_push(u_wr.u_out.push),
     .out_pop(u_wr.u_out.pop),
     .out_full(u_wr.u_out.full),
-    .out_empty(u_wr.u_out.empty)
+    .out_empty(u_wr.u_out.empty),
+    .cfg(cfg),
+    .burst_valid(wr_burst_valid),
+    .burst_ready(wr_burst_ready),
+    .burst_addr(wr_burst_addr),
+    .burst_len(wr_burst_len),
+    .burst_tag(wr_burst_tag),
+    .burst_client(wr_burst_client),
+    .burst_refused(wr_quarantine_event),
+    .beat_valid(wr_data_valid),
+    .beat_ready(wr_data_ready),
+    .beat(wr_data),
+    .wr_ack_valid(wr_ack_valid),
+    .wr_ack_tag(wr_ack_tag),
+    .wr_ack_beats(wr_ack_beats),
+    .wr_ack_error(wr_ack_error),
+    .wr_idle(wr_idle),
+    .wr_timeout_event(wr_timeout_event)
 );
