@@ -30,3 +30,10 @@ endef
 
 # Place and route with the stock flow scripts
 LAYOUT_EXE := /usr/local/bin/laypnr
+
+# Run the gate-level testbench on a netlist from an unknown state, with the kit's cell models
+# and no timing: $(1) testbench list, $(2) netlist, $(3) cell models, $(4) seed, $(5) plusargs
+define gate_sim_run
+poppy sim --timescale 1ns/1ps -nospecify --threads $(GATE_THREADS) -f $(1) $(2) \
+	$(foreach cells,$(3),-v $(cells)) --top tb_chl_gate --seed $(4) +seed=$(4) $(5)
+endef
