@@ -51,6 +51,8 @@ help:
 	@echo "make synth-reduced  synthesis at the reduced size"
 	@echo "make pnr      unit-by-unit layout at full size, slow and fast corners"
 	@echo "make equiv    routed netlists proved equal to their RTL"
+	@echo "make gate-test    the synthesized top passes the register and stream test"
+	@echo "make gate-xreset  the synthesized top leaves reset from X with every control output known"
 	@echo "make cycles   compute cycles per block of both dedispersion stages at full size"
 
 # ---------------------------------------------------------------- lint
@@ -175,3 +177,4 @@ clean:
 include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
 include dv/top/targets.mk
+include dv/gate/gate.mk
