@@ -2,7 +2,9 @@
 
 module chl_mem_chk
   import chl_pkg::*;
-(
+#(
+    parameter int NUM_CHANNELS = 1024
+) (
     input logic clk,
     input logic rst_n,
     input logic idle,
@@ -85,7 +87,15 @@ module chl_mem_chk
     input logic [2:0][$clog2(AXI_MAX_BURST):0] wr_ack_beats,
     input logic [2:0] wr_ack_error,
     input logic wr_idle,
-    input logic wr_timeout_event
+    input logic wr_timeout_event,
+
+    // Write runs and the bursts they are split into
+    input logic run_valid,
+    input logic run_ready,
+    input mem_req_t run,
+    input logic [1:0] run_client,
+    input logic [RUN_W-1:0] burst_beat,
+    input logic burst_last
 );
 
   localparam int RD_ID_W = $clog2(RD_SLOTS);
@@ -529,9 +539,118 @@ module chl_mem_chk
                    (owed & ~acked) == '0 && beat_level == '0 && burst_level == '0 &&
                    !staging_open);
 
+  // Write splitter model: each run's bursts from its start address, beat by beat, back at
+  // the stream base past the stream end
+  localparam int RUNS = 8;
+  localparam int RUN_PTR_W = $clog2(RUNS);
+  localparam int POS_W = RING_POS_W + CHAN_W + 1;
+  localparam int S1_SLOT_BYTES = 512;
+
+  logic [AXI_ADDR_W-1:0] run_base_queue[RUNS];
+  logic [POS_W-1:0] run_size_queue[RUNS];
+  logic [POS_W-1:0] run_offset_queue[RUNS];
+  logic [RUN_W-1:0] run_beats_queue[RUNS];
+  logic [TAG_W-1:0] run_tag_queue[RUNS];
+  logic [1:0] run_client_queue[RUNS];
+  logic [RUN_PTR_W:0] runs_accepted;
+  logic [RUN_PTR_W:0] runs_finished;
+  logic [RUN_PTR_W-1:0] run_head;
+  logic [AXI_ADDR_W-1:0] new_run_base;
+  logic [POS_W-1:0] new_run_size;
+  logic split_in_run;
+  logic [POS_W-1:0] split_position;
+  logic [RUN_W-1:0] split_done;
+  logic [AXI_ADDR_W-1:0] split_next_addr;
+  logic [POS_W-1:0] split_start;
+  logic [RUN_W-1:0] split_done_before;
+  logic [LEN_W:0] split_beats;
+  logic [POS_W:0] split_reach;
+  logic [AXI_ADDR_W-1:0] split_expected_addr;
+
+  always_comb begin
+    case (run.ring)
+      RING_S1: begin
+        new_run_size = POS_W'(cfg.s1_blocks) * POS_W'(AXI_MAX_BURST * 2);
+        new_run_base = cfg.s1_base +
+            AXI_ADDR_W'(run.stream) * AXI_ADDR_W'(cfg.s1_blocks) * AXI_ADDR_W'(S1_SLOT_BYTES);
+      end
+      RING_CAND: begin
+        new_run_size = POS_W'(cfg.cand_records);
+        new_run_base = cfg.cand_base;
+      end
+      default: begin
+        new_run_size = POS_W'(cfg.tm_tiles) * POS_W'(NUM_CHANNELS);
+        new_run_base = cfg.tm_base;
+      end
+    endcase
+  end
+
+  assign run_head = RUN_PTR_W'(runs_finished);
+  assign split_start = split_in_run ? split_position : run_offset_queue[run_head];
+  assign split_done_before = split_in_run ? split_done : '0;
+  assign split_beats = (LEN_W + 1)'(burst_len) + 1'b1;
+  assign split_reach = (POS_W + 1)'(split_start) + (POS_W + 1)'(split_beats);
+  assign split_expected_addr = split_in_run ? split_next_addr :
+      run_base_queue[run_head] + (AXI_ADDR_W'(run_offset_queue[run_head]) << BEAT_SHIFT);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      runs_accepted <= '0;
+      runs_finished <= '0;
+      split_in_run  <= 1'b0;
+    end else begin
+      if (run_valid && run_ready) begin
+        run_base_queue[RUN_PTR_W'(runs_accepted)] <= new_run_base;
+        run_size_queue[RUN_PTR_W'(runs_accepted)] <= new_run_size;
+        run_offset_queue[RUN_PTR_W'(runs_accepted)] <= POS_W'(run.offset);
+        run_beats_queue[RUN_PTR_W'(runs_accepted)] <= run.beats;
+        run_tag_queue[RUN_PTR_W'(runs_accepted)] <= run.tag;
+        run_client_queue[RUN_PTR_W'(runs_accepted)] <= run_client;
+        runs_accepted <= runs_accepted + 1'b1;
+      end
+      if (burst_valid && burst_ready) begin
+        split_in_run <= !burst_last;
+        split_done   <= split_done_before + RUN_W'(split_beats);
+        if (split_reach == (POS_W + 1)'(run_size_queue[run_head])) begin
+          split_position  <= '0;
+          split_next_addr <= run_base_queue[run_head];
+        end else begin
+          split_position  <= POS_W'(split_reach);
+          split_next_addr <= burst_addr + (AXI_ADDR_W'(split_beats) << BEAT_SHIFT);
+        end
+        if (burst_last) runs_finished <= runs_finished + 1'b1;
+      end
+    end
+  end
+
+  // Every burst belongs to an accepted run, starts where the run or the last burst left off,
+  // stays inside the stream and carries the run's beats once, the last burst marked
+  a_split_run :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |->
+                   runs_finished != runs_accepted &&
+                   runs_accepted - runs_finished <= (RUN_PTR_W + 1)'(RUNS));
+  a_split_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |->
+                   burst_addr == split_expected_addr);
+  a_split_stream_end :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |->
+                   split_reach <= (POS_W + 1)'(run_size_queue[run_head]));
+  a_split_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |->
+                   burst_beat == split_done_before &&
+                   split_done_before + RUN_W'(split_beats) <= run_beats_queue[run_head] &&
+                   burst_last == (split_done_before + RUN_W'(split_beats) ==
+                                  run_beats_queue[run_head]));
+  a_split_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |->
+                   burst_tag == run_tag_queue[run_head] &&
+                   burst_client == run_client_queue[run_head]);
+
 endmodule
 
-bind chl_mem chl_mem_chk u_chk (
+bind chl_mem chl_mem_chk #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_chk (
     .clk(clk),
     .rst_n(rst_n),
     .idle(idle),
@@ -606,5 +725,11 @@ bind chl_mem chl_mem_chk u_chk (
     .wr_ack_beats(wr_ack_beats),
     .wr_ack_error(wr_ack_error),
     .wr_idle(wr_idle),
-    .wr_timeout_event(wr_timeout_event)
+    .wr_timeout_event(wr_timeout_event),
+    .run_valid(wr_run_valid),
+    .run_ready(wr_run_ready),
+    .run(wr_run),
+    .run_client(wr_grant_client),
+    .burst_beat(wr_burst_beat),
+    .burst_last(wr_burst_last)
 );
