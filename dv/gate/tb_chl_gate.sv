@@ -7,7 +7,6 @@ module tb_chl_gate;
   // The netlist is synthesized at full size
   localparam int NUM_CHANNELS = 1024;
   localparam int NUM_COARSE = 64;
-  localparam int RESET_CYCLES = 16;
   localparam int WATCH_CYCLES = 256;
   localparam int FULL_RATE_PERIOD = 2097;
 
@@ -170,6 +169,7 @@ module tb_chl_gate;
   int seed = 1;
   int spectra = 64;
   int max_cycles = 2_000_000;
+  int reset_cycles = 16;
   int checks;
   int errors;
 
@@ -256,10 +256,10 @@ module tb_chl_gate;
   // Hold reset from an unknown start, then watch the outputs
   task automatic leave_reset();
     rst_n <= 1'b0;
-    repeat (RESET_CYCLES) @(posedge clk);
+    repeat (reset_cycles) @(posedge clk);
     rst_n <= 1'b1;
     watching = 1;
-    $display("[%0d] tb: reset released after %0d cycles", cycle, RESET_CYCLES);
+    $display("[%0d] tb: reset released after %0d cycles", cycle, reset_cycles);
   endtask
 
   // Outputs after reset from an unknown state
@@ -371,6 +371,7 @@ module tb_chl_gate;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("spectra=%d", spectra));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("reset_cycles=%d", reset_cycles));
     $display("tb: gate-level test %s, seed %0d, %0d channels, %0d coarse DMs", test_name, seed,
              NUM_CHANNELS, NUM_COARSE);
 
