@@ -6,6 +6,7 @@ GATE_CELLS := $(GATE_CELL_DIR)/sg13g2_udp.v $(GATE_CELL_DIR)/sg13g2_stdcell.v
 GATE_THREADS ?= 2
 GATE_SPECTRA ?= 64
 GATE_LOGS := $(BUILD)/gate
+GATE_PLUSARGS ?=
 
 .PHONY: gate-test gate-xreset
 
@@ -17,12 +18,12 @@ $(BUILD)/syn/full/chl_top.v:
 gate-test: $(GATE_NETLIST)
 	@mkdir -p $(GATE_LOGS)
 	@echo "gate: register and stream test on $(GATE_NETLIST), $(GATE_SPECTRA) spectra"
-	set -o pipefail; $(call gate_sim_run,dv/gate/files.f,$(GATE_NETLIST),$(GATE_CELLS),$(SEED),+test=regs +spectra=$(GATE_SPECTRA)) \
+	set -o pipefail; $(call gate_sim_run,dv/gate/files.f,$(GATE_NETLIST),$(GATE_CELLS),$(SEED),+test=regs +spectra=$(GATE_SPECTRA) $(GATE_PLUSARGS)) \
 		| tee $(GATE_LOGS)/regs.log
 
 # Every control output known after reset from an unknown state
 gate-xreset: $(GATE_NETLIST)
 	@mkdir -p $(GATE_LOGS)
 	@echo "gate: outputs after reset from an unknown state, $(GATE_NETLIST)"
-	set -o pipefail; $(call gate_sim_run,dv/gate/files.f,$(GATE_NETLIST),$(GATE_CELLS),$(SEED),+test=xreset) \
+	set -o pipefail; $(call gate_sim_run,dv/gate/files.f,$(GATE_NETLIST),$(GATE_CELLS),$(SEED),+test=xreset $(GATE_PLUSARGS)) \
 		| tee $(GATE_LOGS)/xreset.log
