@@ -207,6 +207,7 @@ module chl_mem_chk
   logic [WR_ID_W-1:0] burst_head;
   logic [WR_ID_W-1:0] burst_tail;
   logic [WR_ID_W:0] burst_level;
+  logic [WR_ID_W:0] staged_level;
   logic staging_refused;
   logic staging_open;
   logic [LEN_W:0] staging_left;
@@ -287,6 +288,7 @@ module chl_mem_chk
       burst_head <= '0;
       burst_tail <= '0;
       burst_level <= '0;
+      staged_level <= '0;
       staging_open <= 1'b0;
       owed <= '0;
       refused_waiting <= 1'b0;
@@ -331,6 +333,8 @@ module chl_mem_chk
       if (wvalid && wready) beat_head <= beat_head + 1'b1;
       burst_level <= burst_level + (WR_ID_W + 1)'(burst_valid && burst_ready && !burst_refused) -
           (WR_ID_W + 1)'(awvalid && awready);
+      staged_level <= staged_level + (WR_ID_W + 1)'(beat_valid && beat_ready && !staging_refused &&
+          staging_left == (LEN_W + 1)'(1)) - (WR_ID_W + 1)'(awvalid && awready);
       if (awvalid && awready) begin
         burst_head <= burst_head + 1'b1;
         id_age[awid[WR_ID_W-1:0]] <= '0;
@@ -496,6 +500,8 @@ module chl_mem_chk
   assert property (@(posedge clk) disable iff (!rst_n) awvalid |->
                    burst_level != '0 && awaddr == aw_head_addr &&
                    awlen == AXI_LEN_W'(aw_head_len));
+  a_wr_aw_staged :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> staged_level != '0);
   a_wr_w_order :
   assert property (@(posedge clk) disable iff (!rst_n) wvalid |->
                    beat_level != '0 && wdata == beat_queue[beat_head]);
