@@ -15,10 +15,10 @@ export CORNERS = slow fast
 export SETUP_SLACK_MARGIN = 0.1
 export TNS_END_PERCENT = 100
 
-# Repair hold to 0.4 ns so that 0.2 ns remain after routing. Hold repair runs on
-# estimated wires, and the extracted routes of the final report took up to 0.19 ns
-# of that margin (stage 2).
-export HOLD_SLACK_MARGIN = 0.4
+# Repair hold to 0.5 ns so that 0.2 ns remain after routing. Hold repair runs on
+# estimated wires, and the extracted routes of the final report took up to 0.24 ns
+# of that margin (stage 2, repaired to 0.4 ns, ended at 0.18 ns).
+export HOLD_SLACK_MARGIN = 0.5
 
 # Keep hold repair on after the clock tree and after global routing
 export SKIP_INCREMENTAL_REPAIR = 0
