@@ -50,6 +50,7 @@ module chl_axi_mem
   localparam bit [1:0] BURST_INCR = 2'b01;
   localparam bit [3:0] CACHE_EXPECTED = 4'b0011;
   localparam int PAGE_BYTES = 4096;
+  localparam int AXI_RESP_DECERR = 3;
 
   // Settings
   chl_mem_store store = new();
@@ -67,6 +68,7 @@ module chl_axi_mem
   int stray_reads = 0;
   int stray_writes = 0;
   bit errors_expected = 0;
+  bit decode_errors = 0;
 
   // Results
   int checks;
@@ -144,6 +146,12 @@ module chl_axi_mem
     check(addr % BEAT_BYTES == 0, $sformatf("%s address 0x%010h not beat aligned", channel, addr));
     check(page_offset + longint'(len + 1) * BEAT_BYTES <= PAGE_BYTES, $sformatf(
           "%s burst at 0x%010h of %0d beats crosses 4 KB", channel, addr, len + 1));
+  endfunction
+
+  // Answer an error range with DECERR when set, else with SLVERR
+  function automatic logic [1:0] error_resp(bit error);
+    if (!error) return 2'(AXI_RESP_OKAY);
+    return decode_errors ? 2'(AXI_RESP_DECERR) : 2'(AXI_RESP_SLVERR);
   endfunction
 
   function automatic bit take_error(longint unsigned addr, int beats, bit is_read);
@@ -349,7 +357,7 @@ module chl_axi_mem
             report.id = write_current.id;
             report.addr = write_current.addr;
             report.data = write_current.data;
-            report.resp = write_current.error[0] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+            report.resp = error_resp(write_current.error[0]);
             void'(store.reports.try_put(report));
           end
           if (write_current.error[0]) write_error_bursts++;
@@ -382,7 +390,7 @@ module chl_axi_mem
           rvalid <= 1;
           rid <= AXI_ID_W'(burst.id);
           rdata <= store.read(burst.addr + BEAT_BYTES * burst.done);
-          rresp <= burst.error[burst.done] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+          rresp <= error_resp(burst.error[burst.done]);
           rlast <= burst.done == burst.beats - 1;
         end else begin
           rvalid <= 0;
@@ -405,7 +413,7 @@ module chl_axi_mem
           write_holding = 1;
           bvalid <= 1;
           bid <= AXI_ID_W'(write_current.id);
-          bresp <= write_current.error[0] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+          bresp <= error_resp(write_current.error[0]);
         end else begin
           bvalid <= 0;
         end
