@@ -15,6 +15,8 @@ class chl_packet;
   logic [63:0] beats[$];
   bit lasts[$];
   bit good;
+  bit range_error;
+  bit length_error;
   longint key;
 endclass
 
@@ -62,6 +64,11 @@ class chl_pkt_source;
   real beam_error_rate = 0.0;
   real range_error_rate = 0.0;
   real length_error_rate = 0.0;
+  real first_error_rate = 0.0;
+  real count_error_rate = 0.0;
+  real zero_count_rate = 0.0;
+  real header_last_rate = 0.0;
+  real invalid_rate = 0.0;
   longint unsigned gap_first[$];
   int gap_length[$];
   int period = 0;
@@ -73,7 +80,11 @@ class chl_pkt_source;
   int packets_lost;
   int duplicates_sent;
   int bad_packets;
+  int range_errors_sent;
+  int length_errors_sent;
+  int invalid_sent;
   int spectra_generated;
+  int impulse_spectra;
   bit delivered[longint unsigned];
   int delivered_groups[longint unsigned];
   bit swallow_next;
@@ -126,6 +137,7 @@ class chl_pkt_source;
   function void make_spectrum(longint unsigned index, ref byte unsigned samples[]);
     bit impulse = rng.chance(impulse_rate);
 
+    if (impulse) impulse_spectra++;
     foreach (rfi_channels[i]) if (rng.chance(rfi_toggle)) rfi_on[rfi_channels[i]] ^= 1'b1;
     samples = new[num_channels];
     for (int c = 0; c < num_channels; c++) begin
@@ -171,6 +183,14 @@ class chl_pkt_source;
     logic [63:0] beat0 = packet.beats[0];
     logic [63:0] beat1 = packet.beats[1];
 
+    // Mark the samples invalid, which keeps the packet
+    if (rng.chance(invalid_rate)) begin
+      beat1[32] = 1'b1;
+      beat1[63:48] = chl_header_crc(beat0, beat1);
+      packet.beats[1] = beat1;
+      invalid_sent++;
+    end
+
     if (rng.chance(crc_error_rate)) begin
       int position = 48 + rng.range(0, 15);
       packet.beats[1][position] = !packet.beats[1][position];
@@ -186,6 +206,7 @@ class chl_pkt_source;
       beat1[63:48] = chl_header_crc(beat0, beat1);
       packet.beats[1] = beat1;
       packet.good = 0;
+      packet.range_error = 1;
     end else if (rng.chance(length_error_rate)) begin
       if (rng.chance(0.5) && packet.beats.size() > 3) begin
         void'(packet.beats.pop_back());
@@ -195,7 +216,34 @@ class chl_pkt_source;
         packet.lasts[packet.lasts.size()-1] = 0;
       end
       packet.good = 0;
+      packet.length_error = 1;
+    end else if (rng.chance(first_error_rate)) begin
+      beat1[15:0] = 16'(packet.first_channel + rng.range(1, GROUP_CHANNELS - 1));
+      damage_header(packet, beat0, beat1);
+    end else if (rng.chance(count_error_rate)) begin
+      beat1[31:16] = 16'(packet.count - rng.range(1, GROUP_CHANNELS - 1));
+      damage_header(packet, beat0, beat1);
+    end else if (rng.chance(zero_count_rate)) begin
+      beat1[31:16] = 16'h0;
+      damage_header(packet, beat0, beat1);
+    end else if (rng.chance(header_last_rate)) begin
+      int keep = rng.range(1, 2);
+      while (packet.beats.size() > keep) begin
+        void'(packet.beats.pop_back());
+        void'(packet.lasts.pop_back());
+      end
+      packet.lasts[keep-1] = 1;
+      packet.good = 0;
+      packet.length_error = 1;
     end
+  endfunction
+
+  // Send a range error with the payload beats of the packet as built
+  function void damage_header(chl_packet packet, logic [63:0] beat0, logic [63:0] beat1);
+    beat1[63:48] = chl_header_crc(beat0, beat1);
+    packet.beats[1] = beat1;
+    packet.good = 0;
+    packet.range_error = 1;
   endfunction
 
   function chl_packet copy(chl_packet packet);
@@ -206,6 +254,8 @@ class chl_pkt_source;
     twin.beats = packet.beats;
     twin.lasts = packet.lasts;
     twin.good = packet.good;
+    twin.range_error = packet.range_error;
+    twin.length_error = packet.length_error;
     return twin;
   endfunction
 
@@ -245,6 +295,10 @@ class chl_pkt_source;
         delivered_groups[packet.index] += packet.count / GROUP_CHANNELS;
       end
     end else bad_packets++;
+
+    // Count the drop reasons that the header checks give after CRC and beam
+    if (!swallow_next && packet.range_error) range_errors_sent++;
+    else if (!swallow_next && packet.length_error) length_errors_sent++;
     swallow_next = missing_last;
   endtask
 
