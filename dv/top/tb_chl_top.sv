@@ -511,6 +511,7 @@ module tb;
   `include "chl_corner_tests.svh"
   `include "chl_cover_tests.svh"
   `include "chl_storm_tests.svh"
+  `include "chl_cover2_tests.svh"
 
   // Summary
   task automatic report_and_finish();
@@ -580,6 +581,7 @@ module tb;
         if (!known) run_corner_test(test_name, known);
         if (!known) run_cover_test(test_name, known);
         if (!known) run_storm_test(test_name, known);
+        if (!known) run_cover2_test(test_name, known);
         if (!known) check(0, $sformatf("unknown test %s", test_name));
       end
     endcase
