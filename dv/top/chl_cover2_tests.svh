@@ -8,6 +8,9 @@ localparam int COVER2_REPLAY_CHANNELS = 56;
 localparam int COVER2_REPLAY_SPECTRA = 13;
 localparam int COVER2_JUMP_SPECTRA = 10;
 localparam int COVER2_JUMPS = 12;
+localparam int COVER2_CLAMP_GROUP = 2;
+localparam int COVER2_CLAMP_OFFSET = 10;
+localparam int COVER2_CLAMP_EXCESS = 64;
 
 // Build one error range that takes a single burst after the given cycle
 function automatic chl_error_range cover2_range(longint unsigned low, longint unsigned high, bit is_read,
@@ -438,6 +441,72 @@ task automatic test_trigger_full();
   detach_model(1);
 endtask
 
+// Raise one fine DM above the top of its group, so stage 2 clamps it in every block, then swap
+// while the last spectrum of a block is still incomplete and swap K1 alone
+task automatic test_tables();
+  chl_tables k1_set;
+  longint unsigned base;
+  longint unsigned last_index;
+  longint unsigned k1_block;
+  bit [31:0] faults;
+  bit [31:0] clamps;
+  bit reached;
+  int group_top;
+
+  prepare(254);
+  group_top = FINE_PER_COARSE * COVER2_CLAMP_GROUP + FINE_PER_COARSE - 1;
+  tables.dmf[group_top - COVER2_CLAMP_OFFSET] = tables.dmf[group_top] + COVER2_CLAMP_EXCESS;
+  apply_reset(8);
+  configure_both_banks();
+  base = search_start;
+
+  // Cut the last spectrum of a block, so the head waits on it
+  last_index = base + 2 * BLOCK_SPECTRA - 1;
+  source.add_gap(last_index, 1);
+
+  // Scale K1 alone, which starts the history without a flush
+  k1_set = tables.copy();
+  foreach (k1_set.k1[c]) k1_set.k1[c] = tables.k1[c] * 3 / 4;
+  k1_block = base + 3 * BLOCK_SPECTRA;
+  add_pulse(base + 100, 80, 4, 12.0, 1);
+  source.tables = k1_set;
+  add_pulse(k1_block + BLOCK_SPECTRA + search_start + 100, 60, 8, 12.0, 1);
+
+  start_stream();
+  fork
+    source.run(0, int'(k1_block + BLOCK_SPECTRA + search_start) + 2 * BLOCK_SPECTRA);
+    begin
+      // Swap the same thresholds once the spectrum after the cut one has been sent
+      host.wait_status(STATUS_SWAP_BUSY, 1'b0, 100_000, reached);
+      check(reached, "SWAP_BUSY still set before the swap at the last spectrum");
+      host.load_table(tables, TBL_THRESH);
+      while (source.next_index <= last_index + 1) @(posedge clk);
+      host.write_ok(REG_CTRL, CTRL_ENABLE | CTRL_SWAP);
+      swap_target_bank = 1 - active_bank;
+      $display("[%0d] tb: swap requested while spectrum %0d is incomplete", cycle, last_index);
+      finish_swap("the same thresholds");
+      request_swap(k1_set, k1_block, "K1");
+      finish_swap("K1");
+    end
+  join
+  stop_stream();
+
+  // Stage 2 counts every block once
+  host.read_ok(REG_FAULTS, faults);
+  host.read_counter(EV_TABLE_CLAMP, clamps);
+  $display("[%0d] tb: FAULTS 0x%08h, TABLE_CLAMP %0d", cycle, faults, clamps);
+  check(faults[FAULT_TABLE] && !faults[FAULT_RRESP] && !faults[FAULT_BRESP], $sformatf(
+        "FAULTS 0x%08h, expected TABLE alone", faults));
+`ifndef CHL_NO_MODEL
+  expect_counter(EV_TABLE_CLAMP, model.counter("BLOCKS"));
+`endif
+  check(clamps > 0, "no block counted in TABLE_CLAMP");
+  expect_counter(EV_VETO, 0);
+  compare_ingest_counters();
+  check_detections();
+  detach_model(1);
+endtask
+
 task automatic run_cover2_test(string name, output bit known);
   known = 1;
   case (name)
@@ -450,6 +519,7 @@ task automatic run_cover2_test(string name, output bit known);
     "reset_read": test_reset_read();
     "clusters": test_clusters();
     "trigger_full": test_trigger_full();
+    "tables": test_tables();
     default: known = 0;
   endcase
 endtask
