@@ -415,8 +415,10 @@ task automatic test_trigger_full();
   bit [31:0] ring_full;
   longint unsigned issued;
 
+  // Lift the storm limit, because every DM trial of a pulse now opens a cluster of its own
   prepare(254);
   settings.delta_dm = 0;
+  settings.storm_limit = 16'hFFFF;
   apply_reset(8);
   configure();
   vbc.ready_rate = 0.0;
