@@ -101,8 +101,6 @@ module chl_norm_lane
   // Stage 4: partial products
   logic signed [D_W+10-1:0] dg_low4;
   logic signed [D_W+10-1:0] dg_high4;
-  logic [MEAN_W+8-1:0] dd_low4;
-  logic [MEAN_W+8-1:0] dd_high4;
   logic [8+12-1:0] cv_low4;
   logic [8+12-1:0] cv_high4;
   logic signed [D_W-1:0] dev4;
@@ -141,13 +139,7 @@ module chl_norm_lane
   logic [S2_W+10-1:0] sq_low10;
   logic [S2_W+9-1:0] sq_high10;
   logic [S2SQ_W-1:0] s2sq11;
-  logic [S4_W+3-1:0] ks4_low11;
-  logic [S4_W+3-1:0] ks4_high11;
-  logic [KS4_W-1:0] ks4_12;
-  logic [S2SQ_W+4-1:0] high_low12;
-  logic [S2SQ_W+4-1:0] high_high12;
-  logic [S2SQ_W+4-1:0] low_low12;
-  logic [S2SQ_W+4-1:0] low_high12;
+  logic [S4_W+COUNT_W-1:0] ks4_product12;
   logic [KS4_W-1:0] ks4_13;
   logic [KSQ_W-1:0] high_sq13;
   logic [KSQ_W-1:0] low_sq13;
@@ -160,6 +152,7 @@ module chl_norm_lane
   logic [VAR_W-1:0] var_delay[8:LAST];
   logic [WARM_W-1:0] warm_delay[8:LAST];
   logic [GAIN_W-1:0] gain_delay[10:LAST];
+  logic [MEAN_W-1:0] below3;
   logic [MEAN_W-1:0] magnitude3;
 
   function automatic logic signed [NORM_W-1:0] saturate(input logic signed [DG_W-1:0] product);
@@ -175,16 +168,16 @@ module chl_norm_lane
     return NORM_W'(scaled);
   endfunction
 
+  // Take the magnitude from two subtractions side by side
   assign dev3 = $signed({1'b0, in_sample, 8'h00}) - $signed({1'b0, in_mean});
-  assign magnitude3 = dev3[D_W-1] ? MEAN_W'(-dev3) : MEAN_W'(dev3);
+  assign below3 = in_mean - {in_sample, 8'h00};
+  assign magnitude3 = dev3[D_W-1] ? below3 : dev3[MEAN_W-1:0];
 
   // Register the lane inputs and start the products
   always_ff @(posedge clk) begin
     dev4 <= dev3;
     dg_low4 <= dev3 * $signed({1'b0, in_gain[9:0]});
     dg_high4 <= dev3 * $signed({1'b0, in_gain[GAIN_W-1:10]});
-    dd_low4 <= magnitude3 * magnitude3[7:0];
-    dd_high4 <= magnitude3 * magnitude3[MEAN_W-1:8];
     cv_low4 <= clip_sq * in_var[11:0];
     cv_high4 <= clip_sq * in_var[VAR_W-1:12];
   end
@@ -216,21 +209,34 @@ module chl_norm_lane
     end
   end
 
+  // Square the deviation in carry-save form
+  chl_bxs_mul #(
+      .A_W(MEAN_W),
+      .B_W(MEAN_W)
+  ) u_square (
+      .clk(clk),
+      .enable(1'b1),
+      .a(magnitude3),
+      .b(magnitude3),
+      .product(dd5)
+  );
+
   // Finish the products
   always_ff @(posedge clk) begin
     dev5 <= dev4;
     dg5  <= DG_W'(dg_low4) + (DG_W'(dg_high4) <<< 10);
-    dd5  <= DD_W'(dd_low4) + (DD_W'(dd_high4) << 8);
     cv5  <= CV_W'(cv_low4) + (CV_W'(cv_high4) << 12);
   end
 
   // Form the value, the clip decision and the new mean
   always_ff @(posedge clk) begin
+    logic signed [VAR_W:0] step;
+    step = $signed({1'b0, dd5[DD_W-1:8]}) - $signed({1'b0, carry[5].variance});
     value6 <= saturate(dg5);
     clipped6 <= carry[5].counted && carry[5].warm == WARM_FULL &&
         ({6'h00, dd5, 2'b00} > {cv5, 8'h00});
     mean6 <= carry[5].mean + MEAN_W'(dev5 >>> alpha_shift);
-    var_step6 <= $signed({1'b0, dd5[DD_W-1:8]}) - $signed({1'b0, carry[5].variance});
+    var_step6 <= step >>> alpha_shift;
   end
 
   assign early_value = (carry[6].counted && !clipped6) ? value6 : '0;
@@ -241,7 +247,7 @@ module chl_norm_lane
   always_ff @(posedge clk) begin
     logic signed [VSUM_W-1:0] sum;
     logic update;
-    sum = $signed({2'b00, carry[6].variance}) + VSUM_W'(var_step6 >>> alpha_shift);
+    sum = $signed({2'b00, carry[6].variance}) + VSUM_W'(var_step6);
     update = carry[6].counted && !clipped6;
     update7 <= update;
     value7 <= value6;
@@ -301,23 +307,46 @@ module chl_norm_lane
 
   always_ff @(posedge clk) begin
     s2sq11 <= S2SQ_W'(sq_low10) + (S2SQ_W'(sq_high10) << 10);
-    ks4_low11 <= carry[10].s4 * carry[10].count[2:0];
-    ks4_high11 <= carry[10].s4 * carry[10].count[COUNT_W-1:3];
   end
 
-  always_ff @(posedge clk) begin
-    ks4_12 <= (KS4_W'(ks4_low11) + (KS4_W'(ks4_high11) << 3)) << 4;
-    high_low12 <= s2sq11 * kurt_high[3:0];
-    high_high12 <= s2sq11 * kurt_high[7:4];
-    low_low12 <= s2sq11 * kurt_low[3:0];
-    low_high12 <= s2sq11 * kurt_low[7:4];
-  end
+  // Weight the fourth-power sum by the count
+  chl_bxs_mul #(
+      .A_W(S4_W),
+      .B_W(COUNT_W)
+  ) u_weighted_s4 (
+      .clk(clk),
+      .enable(1'b1),
+      .a(carry[10].s4),
+      .b(carry[10].count),
+      .product(ks4_product12)
+  );
 
   always_ff @(posedge clk) begin
-    ks4_13 <= ks4_12;
-    high_sq13 <= KSQ_W'(high_low12) + (KSQ_W'(high_high12) << 4);
-    low_sq13 <= KSQ_W'(low_low12) + (KSQ_W'(low_high12) << 4);
+    ks4_13 <= KS4_W'(ks4_product12) << 4;
   end
+
+  // Scale the squared sum by both kurtosis limits
+  chl_bxs_mul #(
+      .A_W(S2SQ_W),
+      .B_W(8)
+  ) u_high_limit (
+      .clk(clk),
+      .enable(1'b1),
+      .a(s2sq11),
+      .b(kurt_high),
+      .product(high_sq13)
+  );
+
+  chl_bxs_mul #(
+      .A_W(S2SQ_W),
+      .B_W(8)
+  ) u_low_limit (
+      .clk(clk),
+      .enable(1'b1),
+      .a(s2sq11),
+      .b(kurt_low),
+      .product(low_sq13)
+  );
 
   // Delay the values that wait for the decision
   always_ff @(posedge clk) begin
