@@ -85,6 +85,10 @@ module chl_clu
     return '0;
   endfunction
 
+  function automatic logic [MAX_CLUSTERS-1:0] first(input logic [MAX_CLUSTERS-1:0] mask);
+    return mask & (~mask + MAX_CLUSTERS'(1));
+  endfunction
+
   // The hit side carries the widening, so each cluster needs compares only
   function automatic logic covers(input range_t range, input reach_t reach);
     logic signed [ WIDE_DM_W-1:0] dm_low;
@@ -115,6 +119,8 @@ module chl_clu
   logic have_previous;
   logic [INDEX_W-1:0] current_index;
   logic [INDEX_W-1:0] previous_index;
+  logic [INDEX_W-1:0] next_index;
+  logic [INDEX_W/2:0] next_low;
   logic contiguous;
   logic reopen;
   logic [BLOCK_HITS_W-1:0] block_hits;
@@ -139,9 +145,9 @@ module chl_clu
   logic [MAX_CLUSTERS-1:0] match;
   logic [MAX_CLUSTERS-1:0] short_match;
   logic [MAX_CLUSTERS-1:0] free_mask;
-  logic [CLUSTER_W-1:0] join_slot;
-  logic [CLUSTER_W-1:0] open_slot;
-  logic [CLUSTER_W-1:0] absorb_slot;
+  logic [MAX_CLUSTERS-1:0] join_hot;
+  logic [MAX_CLUSTERS-1:0] open_hot;
+  logic [MAX_CLUSTERS-1:0] absorb_hot;
   logic take_hit;
   logic absorbed;
   logic opens;
@@ -158,6 +164,11 @@ module chl_clu
   logic [INDEX_W-1:0] close_base;
   logic push;
   logic [MAX_CLUSTERS-1:0] dm_passed;
+  logic write_valid;
+  logic [QUEUE_W-1:0] write_addr;
+  cluster_t written;
+  logic [INDEX_W-1:0] written_base;
+  logic written_restart;
 
   // Candidate queue and release
   logic [QUEUE_W-1:0] wr_ptr;
@@ -211,9 +222,9 @@ module chl_clu
     end
   end
 
-  assign join_slot = lowest(match);
-  assign open_slot = lowest(free_mask);
-  assign absorb_slot = lowest(short_match);
+  assign join_hot = first(match);
+  assign open_hot = first(free_mask);
+  assign absorb_hot = first(short_match);
   assign take_hit = state == ST_IDLE && in_valid && scan_open && in_hit.kind == HIT_HIT;
   assign absorbed = take_hit && match == '0 && short_match != '0;
   assign opens = take_hit && match == '0 && short_match == '0;
@@ -231,23 +242,39 @@ module chl_clu
   assign push = close_step && !park && block_queued != (QUEUE_W + 1)'(CAND_QUEUE_DEPTH);
   assign close_base = close_mode == CLOSE_RESTART ? previous_index : current_index;
 
+  // Hold the closing cluster for a cycle and write its record from the copy. The queue is read
+  // no earlier than two cycles after the last push of a block, so the write may trail the push.
+  always_ff @(posedge clk) begin
+    if (!rst_n) write_valid <= 1'b0;
+    else write_valid <= push;
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      written <= closing;
+      written_base <= close_base;
+      written_restart <= close_mode == CLOSE_RESTART;
+      write_addr <= wr_ptr;
+    end
+  end
+
   always_comb begin
     closing_cand = '0;
-    closing_cand.peak_index = close_base + INDEX_W'(closing.peak_time);
-    closing_cand.dm = closing.peak_dm;
-    closing_cand.width_code = closing.peak_code;
-    closing_cand.snr = closing.peak_snr;
-    closing_cand.flags[CAND_FLAG_CARRIED] = closing.carried || close_mode == CLOSE_RESTART;
-    closing_cand.flags[CAND_FLAG_FAULT] = closing.fault;
-    closing_cand.hits = closing.hits;
-    closing_cand.dm_low = closing.range.dm_low;
-    closing_cand.dm_high = closing.range.dm_high;
-    closing_cand.time_low = offset(closing.range.time_low, closing.peak_time);
-    closing_cand.time_high = offset(closing.range.time_high, closing.peak_time);
+    closing_cand.peak_index = written_base + INDEX_W'(written.peak_time);
+    closing_cand.dm = written.peak_dm;
+    closing_cand.width_code = written.peak_code;
+    closing_cand.snr = written.peak_snr;
+    closing_cand.flags[CAND_FLAG_CARRIED] = written.carried || written_restart;
+    closing_cand.flags[CAND_FLAG_FAULT] = written.fault;
+    closing_cand.hits = written.hits;
+    closing_cand.dm_low = written.range.dm_low;
+    closing_cand.dm_high = written.range.dm_high;
+    closing_cand.time_low = offset(written.range.time_low, written.peak_time);
+    closing_cand.time_high = offset(written.range.time_high, written.peak_time);
   end
 
   // Step through records
-  assign contiguous = have_previous && in_hit.block_index == previous_index + INDEX_W'(BLOCK_SPECTRA);
+  assign contiguous = have_previous && in_hit.block_index == next_index;
 
   // Queue the carried clusters instead of opening them again after a stream start or a flush
   assign reopen = contiguous && !in_hit.flush;
@@ -307,9 +334,18 @@ module chl_clu
     end
   end
 
+  // Add the block length in two halves. The low half is formed from the index a cycle ahead,
+  // which holds because the release comes at least three cycles after the start.
   always_ff @(posedge clk) begin
     if (state == ST_START) current_index <= in_hit.block_index;
-    if (state == ST_RELEASE) previous_index <= current_index;
+    next_low <= {1'b0, current_index[INDEX_W/2-1:0]} + (INDEX_W / 2 + 1)'(BLOCK_SPECTRA);
+    if (state == ST_RELEASE) begin
+      previous_index <= current_index;
+      next_index <= {
+        current_index[INDEX_W-1:INDEX_W/2] + (INDEX_W / 2)'(next_low[INDEX_W/2]),
+        next_low[INDEX_W/2-1:0]
+      };
+    end
   end
 
   // Count the block's hits, opened clusters and queued candidates
@@ -362,8 +398,8 @@ module chl_clu
     end else if (close_step) begin
       open_mask[close_slot]   <= 1'b0;
       parked_mask[close_slot] <= park;
-    end else if (opens && free_mask != '0) begin
-      open_mask[open_slot] <= 1'b1;
+    end else if (opens) begin
+      open_mask <= open_mask | open_hot;
     end
   end
 
@@ -377,39 +413,40 @@ module chl_clu
           cluster[k].peak_time <= cluster[k].peak_time - REL_W'(BLOCK_SPECTRA);
         end
       end
-    end else if (take_hit && match != '0) begin
-      if (hit_dm < WIDE_DM_W'(cluster[join_slot].range.dm_low)) begin
-        cluster[join_slot].range.dm_low <= in_hit.dm;
+    end else if (take_hit) begin
+      // Update the joined or opened cluster from compares made for every slot
+      for (int k = 0; k < MAX_CLUSTERS; k++) begin
+        if (join_hot[k]) begin
+          if (hit_dm < WIDE_DM_W'(cluster[k].range.dm_low)) cluster[k].range.dm_low <= in_hit.dm;
+          if (hit_dm > WIDE_DM_W'(cluster[k].range.dm_high)) cluster[k].range.dm_high <= in_hit.dm;
+          if (hit_time < WIDE_REL_W'(cluster[k].range.time_low)) begin
+            cluster[k].range.time_low <= REL_W'(hit_time);
+          end
+          if (hit_time > WIDE_REL_W'(cluster[k].range.time_high)) begin
+            cluster[k].range.time_high <= REL_W'(hit_time);
+          end
+          if (cluster[k].hits != '1) cluster[k].hits <= cluster[k].hits + 1'b1;
+          if (in_hit.fault) cluster[k].fault <= 1'b1;
+          if (in_hit.snr > cluster[k].peak_snr) begin
+            cluster[k].peak_dm   <= in_hit.dm;
+            cluster[k].peak_time <= REL_W'(hit_time);
+            cluster[k].peak_code <= in_hit.width_code;
+            cluster[k].peak_snr  <= in_hit.snr;
+          end
+        end else if (match == '0 && short_match == '0 && open_hot[k]) begin
+          cluster[k].range.dm_low <= in_hit.dm;
+          cluster[k].range.dm_high <= in_hit.dm;
+          cluster[k].range.time_low <= REL_W'(hit_time);
+          cluster[k].range.time_high <= REL_W'(hit_time);
+          cluster[k].carried <= 1'b0;
+          cluster[k].fault <= in_hit.fault;
+          cluster[k].hits <= HITS_W'(1);
+          cluster[k].peak_dm <= in_hit.dm;
+          cluster[k].peak_time <= REL_W'(hit_time);
+          cluster[k].peak_code <= in_hit.width_code;
+          cluster[k].peak_snr <= in_hit.snr;
+        end
       end
-      if (hit_dm > WIDE_DM_W'(cluster[join_slot].range.dm_high)) begin
-        cluster[join_slot].range.dm_high <= in_hit.dm;
-      end
-      if (hit_time < WIDE_REL_W'(cluster[join_slot].range.time_low)) begin
-        cluster[join_slot].range.time_low <= REL_W'(hit_time);
-      end
-      if (hit_time > WIDE_REL_W'(cluster[join_slot].range.time_high)) begin
-        cluster[join_slot].range.time_high <= REL_W'(hit_time);
-      end
-      if (cluster[join_slot].hits != '1) cluster[join_slot].hits <= cluster[join_slot].hits + 1'b1;
-      if (in_hit.fault) cluster[join_slot].fault <= 1'b1;
-      if (in_hit.snr > cluster[join_slot].peak_snr) begin
-        cluster[join_slot].peak_dm   <= in_hit.dm;
-        cluster[join_slot].peak_time <= REL_W'(hit_time);
-        cluster[join_slot].peak_code <= in_hit.width_code;
-        cluster[join_slot].peak_snr  <= in_hit.snr;
-      end
-    end else if (opens && free_mask != '0) begin
-      cluster[open_slot].range.dm_low <= in_hit.dm;
-      cluster[open_slot].range.dm_high <= in_hit.dm;
-      cluster[open_slot].range.time_low <= REL_W'(hit_time);
-      cluster[open_slot].range.time_high <= REL_W'(hit_time);
-      cluster[open_slot].carried <= 1'b0;
-      cluster[open_slot].fault <= in_hit.fault;
-      cluster[open_slot].hits <= HITS_W'(1);
-      cluster[open_slot].peak_dm <= in_hit.dm;
-      cluster[open_slot].peak_time <= REL_W'(hit_time);
-      cluster[open_slot].peak_code <= in_hit.width_code;
-      cluster[open_slot].peak_snr <= in_hit.snr;
     end
   end
 
@@ -435,12 +472,15 @@ module chl_clu
         short_list[k].time_low <= next_short[k].time_low - REL_W'(BLOCK_SPECTRA);
         short_list[k].time_high <= next_short[k].time_high - REL_W'(BLOCK_SPECTRA);
       end
-    end else if (absorbed) begin
-      if (hit_time < WIDE_REL_W'(short_list[absorb_slot].time_low)) begin
-        short_list[absorb_slot].time_low <= REL_W'(hit_time);
-      end
-      if (hit_time > WIDE_REL_W'(short_list[absorb_slot].time_high)) begin
-        short_list[absorb_slot].time_high <= REL_W'(hit_time);
+    end else if (take_hit && match == '0) begin
+      for (int k = 0; k < MAX_CLUSTERS; k++) begin
+        if (absorb_hot[k]) begin
+          if (hit_time < WIDE_REL_W'(short_list[k].time_low))
+            short_list[k].time_low <= REL_W'(hit_time);
+          if (hit_time > WIDE_REL_W'(short_list[k].time_high)) begin
+            short_list[k].time_high <= REL_W'(hit_time);
+          end
+        end
       end
     end
     if (push) next_short[block_queued[QUEUE_W-1:0]] <= closing.range;
@@ -452,8 +492,8 @@ module chl_clu
       .WIDTH(CAND_W)
   ) u_queue (
       .clk(clk),
-      .wr_en(push),
-      .wr_addr(wr_ptr),
+      .wr_en(write_valid),
+      .wr_addr(write_addr),
       .wr_data(closing_cand),
       .rd_en(rd_en),
       .rd_addr(rd_ptr),

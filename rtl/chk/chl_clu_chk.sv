@@ -23,6 +23,13 @@ module chl_clu_chk
     input logic [QUEUE_W:0] queue_level,
     input logic [QUEUE_W:0] block_queued,
     input logic push,
+    input logic write_valid,
+    input logic [QUEUE_W-1:0] write_addr,
+    input logic rd_en,
+    input logic [QUEUE_W-1:0] rd_ptr,
+    input logic have_previous,
+    input logic [INDEX_W-1:0] previous_index,
+    input logic [INDEX_W-1:0] next_index,
     input logic pop,
     input logic skip,
     input logic [QUEUE_W:0] skip_count,
@@ -64,8 +71,19 @@ module chl_clu_chk
   queue_bound :
   assert property (queue_level <= (QUEUE_W + 1)'(CAND_QUEUE_DEPTH));
 
+  // The record write trails its push by a cycle and never meets a read of its slot
+  write_after_push :
+  assert property (push |=> write_valid);
+
+  write_not_read :
+  assert property (write_valid && rd_en |-> rd_ptr != write_addr);
+
   block_queue_bound :
   assert property (block_queued <= (QUEUE_W + 1)'(CAND_QUEUE_DEPTH));
+
+  // Block order
+  next_index_copy :
+  assert property (have_previous |-> next_index == previous_index + INDEX_W'(BLOCK_SPECTRA));
 
   // Cluster slots
   open_or_parked :
@@ -109,6 +127,13 @@ bind chl_clu chl_clu_chk u_chk (
     .queue_level(queue_level),
     .block_queued(block_queued),
     .push(push),
+    .write_valid(write_valid),
+    .write_addr(write_addr),
+    .rd_en(rd_en),
+    .rd_ptr(rd_ptr),
+    .have_previous(have_previous),
+    .previous_index(previous_index),
+    .next_index(next_index),
     .pop(pop),
     .skip(skip),
     .skip_count(active_count),
