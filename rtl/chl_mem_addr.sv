@@ -36,6 +36,8 @@ module chl_mem_addr
   localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
   localparam int PAGE_BEATS = 4096 / BEAT_BYTES;
   localparam int PAGE_W = $clog2(PAGE_BEATS);
+  localparam int PAGE_SHIFT = BEAT_SHIFT + PAGE_W;
+  localparam int PAGE_NUMBER_W = AXI_ADDR_W - PAGE_SHIFT;
   localparam int S1_SLOT_BEATS = 16;
   localparam int S1_SLOT_SHIFT = $clog2(S1_SLOT_BEATS * BEAT_BYTES);
   localparam int POS_W = RING_POS_W + CHAN_W + 1;
@@ -111,6 +113,9 @@ module chl_mem_addr
   logic [RUN_W-1:0] next_left;
   logic [POS_W-1:0] next_to_end;
   logic [PAGE_W-1:0] next_page_beat;
+  logic [PAGE_SHIFT:0] next_page_offset;
+  logic [PAGE_NUMBER_W-1:0] following_page;
+  logic [AXI_ADDR_W-1:0] next_addr;
 
   function automatic logic [STEP_W-1:0] limit_of(input logic [POS_W-1:0] count);
     return (count >= POS_W'(AXI_MAX_BURST)) ? MAX_STEP : STEP_W'(count);
@@ -237,6 +242,17 @@ module chl_mem_addr
   assign step_last = gen_left_near && gen_left_limit == step_beats;
   assign next_left = gen_left - RUN_W'(step_beats);
   assign next_to_end = step_wrap ? gen_size : gen_to_end - POS_W'(step_beats);
+
+  // Step the address within its page and select the page number by the carry, with the page
+  // increment formed beside the burst limits
+  assign next_page_offset = {1'b0, gen_addr[PAGE_SHIFT-1:0]} +
+      ((PAGE_SHIFT + 1)'(step_beats) << BEAT_SHIFT);
+  assign following_page = gen_addr[AXI_ADDR_W-1:PAGE_SHIFT] + PAGE_NUMBER_W'(1);
+  assign next_addr = {
+    next_page_offset[PAGE_SHIFT] ? following_page : gen_addr[AXI_ADDR_W-1:PAGE_SHIFT],
+    next_page_offset[PAGE_SHIFT-1:0]
+  };
+
   assign next_page_beat = step_wrap ? gen_stream_base[BEAT_SHIFT+:PAGE_W] :
       gen_addr[BEAT_SHIFT+:PAGE_W] + PAGE_W'(step_beats);
 
@@ -267,7 +283,7 @@ module chl_mem_addr
       gen_end_near <= s3_to_end <= POS_W'(AXI_MAX_BURST);
       gen_page_limit <= page_limit_of(s3_page_beat);
     end else if (gen_step) begin
-      gen_addr <= step_wrap ? gen_stream_base : gen_addr + (AXI_ADDR_W'(step_beats) << BEAT_SHIFT);
+      gen_addr <= step_wrap ? gen_stream_base : next_addr;
       gen_to_end <= next_to_end;
       gen_left <= next_left;
       gen_beat <= gen_beat + RUN_W'(step_beats);
