@@ -83,6 +83,8 @@ module chl_seq
   logic [COUNT_W-1:0] tiles_owned;
   logic [COUNT_W-1:0] tiles_in_flight;
   logic [COUNT_W-1:0] blocks_in_pipeline;
+  logic [COUNT_W-1:0] blocks_up;
+  logic [COUNT_W-1:0] blocks_down;
   logic release_slots;
 
   // Stage hand-off
@@ -214,6 +216,10 @@ module chl_seq
   assign release_slots = s1_done && (s1_finished_early == 2'd2);
   assign tile.space = (slots_in_use < cfg.tm_tiles) && (tiles_owned < OWNED_TILES_MAX);
 
+  // Form both block counts ahead so the late start and release pulses only select
+  assign blocks_up = blocks_in_pipeline + 1'b1;
+  assign blocks_down = blocks_in_pipeline - 1'b1;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slots_in_use <= '0;
@@ -224,8 +230,8 @@ module chl_seq
       slots_in_use <= slots_in_use + COUNT_W'(tile.claim) - (release_slots ? BLOCK_TILES : '0);
       tiles_owned <= tiles_owned + COUNT_W'(tile.claim) - (s2_done ? BLOCK_TILES : '0);
       tiles_in_flight <= tiles_in_flight + COUNT_W'(tile.claim) - COUNT_W'(tile.done);
-      blocks_in_pipeline <= blocks_in_pipeline + COUNT_W'(ingest_block_start) -
-          COUNT_W'(clu_release);
+      if (ingest_block_start && !clu_release) blocks_in_pipeline <= blocks_up;
+      else if (!ingest_block_start && clu_release) blocks_in_pipeline <= blocks_down;
     end
   end
 
