@@ -23,6 +23,8 @@ module chl_clu
   localparam int HITS_W = 16;
   localparam int BLOCK_HITS_W = 20;
   localparam int CAND_W = $bits(cand_t);
+  localparam int INDEX_SPLIT = 16;
+  localparam int INDEX_HIGH_W = INDEX_W - INDEX_SPLIT;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -168,6 +170,10 @@ module chl_clu
   logic [QUEUE_W-1:0] write_addr;
   cluster_t written;
   logic [INDEX_W-1:0] written_base;
+  logic [INDEX_HIGH_W-1:0] written_high_up;
+  logic [INDEX_HIGH_W-1:0] written_high_down;
+  logic [INDEX_SPLIT:0] peak_low;
+  logic [INDEX_HIGH_W-1:0] peak_high;
   logic written_restart;
 
   // Candidate queue and release
@@ -253,14 +259,25 @@ module chl_clu
     if (push) begin
       written <= closing;
       written_base <= close_base;
+      written_high_up <= close_base[INDEX_W-1:INDEX_SPLIT] + 1'b1;
+      written_high_down <= close_base[INDEX_W-1:INDEX_SPLIT] - 1'b1;
       written_restart <= close_mode == CLOSE_RESTART;
       write_addr <= wr_ptr;
     end
   end
 
+  // Add the peak time to the low part of the base and pick the high part by the carry and sign
+  assign peak_low = {1'b0, written_base[INDEX_SPLIT-1:0]} + {1'b0, INDEX_SPLIT'(written.peak_time)};
+
+  always_comb begin
+    peak_high = written_base[INDEX_W-1:INDEX_SPLIT];
+    if (peak_low[INDEX_SPLIT] && !written.peak_time[REL_W-1]) peak_high = written_high_up;
+    if (!peak_low[INDEX_SPLIT] && written.peak_time[REL_W-1]) peak_high = written_high_down;
+  end
+
   always_comb begin
     closing_cand = '0;
-    closing_cand.peak_index = written_base + INDEX_W'(written.peak_time);
+    closing_cand.peak_index = {peak_high, peak_low[INDEX_SPLIT-1:0]};
     closing_cand.dm = written.peak_dm;
     closing_cand.width_code = written.peak_code;
     closing_cand.snr = written.peak_snr;

@@ -4,7 +4,8 @@ module chl_clu_chk
   import chl_pkg::*;
 #(
     localparam int QUEUE_W = $clog2(CAND_QUEUE_DEPTH),
-    localparam int BLOCK_HITS_W = 20
+    localparam int BLOCK_HITS_W = 20,
+    localparam int INDEX_SPLIT = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,6 +26,9 @@ module chl_clu_chk
     input logic push,
     input logic write_valid,
     input logic [QUEUE_W-1:0] write_addr,
+    input logic [INDEX_W-1:0] written_base,
+    input logic [INDEX_W-1:INDEX_SPLIT] written_high_up,
+    input logic [INDEX_W-1:INDEX_SPLIT] written_high_down,
     input logic rd_en,
     input logic [QUEUE_W-1:0] rd_ptr,
     input logic have_previous,
@@ -74,6 +78,10 @@ module chl_clu_chk
   // The record write trails its push by a cycle and never meets a read of its slot
   write_after_push :
   assert property (push |=> write_valid);
+
+  written_neighbours :
+  assert property (write_valid |-> written_high_up == written_base[INDEX_W-1:INDEX_SPLIT] + 1'b1 &&
+                   written_high_down == written_base[INDEX_W-1:INDEX_SPLIT] - 1'b1);
 
   write_not_read :
   assert property (write_valid && rd_en |-> rd_ptr != write_addr);
@@ -129,6 +137,9 @@ bind chl_clu chl_clu_chk u_chk (
     .push(push),
     .write_valid(write_valid),
     .write_addr(write_addr),
+    .written_base(written_base),
+    .written_high_up(written_high_up),
+    .written_high_down(written_high_down),
     .rd_en(rd_en),
     .rd_ptr(rd_ptr),
     .have_previous(have_previous),
