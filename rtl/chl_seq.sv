@@ -85,6 +85,9 @@ module chl_seq
   logic [COUNT_W-1:0] blocks_in_pipeline;
   logic [COUNT_W-1:0] blocks_up;
   logic [COUNT_W-1:0] blocks_down;
+  logic block_started;
+  logic block_released;
+  logic blocks_empty;
   logic release_slots;
 
   // Stage hand-off
@@ -216,9 +219,26 @@ module chl_seq
   assign release_slots = s1_done && (s1_finished_early == 2'd2);
   assign tile.space = (slots_in_use < cfg.tm_tiles) && (tiles_owned < OWNED_TILES_MAX);
 
-  // Form both block counts ahead so the late start and release pulses only select
+  // Count the block start and release pulses a cycle after they arrive, because both come late
+  // in the cycle. The registered count lags the pulses, so the idle test adds them back.
   assign blocks_up = blocks_in_pipeline + 1'b1;
   assign blocks_down = blocks_in_pipeline - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_started  <= 1'b0;
+      block_released <= 1'b0;
+    end else begin
+      block_started  <= ingest_block_start;
+      block_released <= clu_release;
+    end
+  end
+
+  always_comb begin
+    if (block_started == block_released) blocks_empty = blocks_in_pipeline == '0;
+    else if (block_released) blocks_empty = blocks_in_pipeline == COUNT_W'(1);
+    else blocks_empty = blocks_in_pipeline == '1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -230,12 +250,12 @@ module chl_seq
       slots_in_use <= slots_in_use + COUNT_W'(tile.claim) - (release_slots ? BLOCK_TILES : '0);
       tiles_owned <= tiles_owned + COUNT_W'(tile.claim) - (s2_done ? BLOCK_TILES : '0);
       tiles_in_flight <= tiles_in_flight + COUNT_W'(tile.claim) - COUNT_W'(tile.done);
-      if (ingest_block_start && !clu_release) blocks_in_pipeline <= blocks_up;
-      else if (!ingest_block_start && clu_release) blocks_in_pipeline <= blocks_down;
+      if (block_started && !block_released) blocks_in_pipeline <= blocks_up;
+      else if (!block_started && block_released) blocks_in_pipeline <= blocks_down;
     end
   end
 
-  assign idle = (blocks_in_pipeline == '0) && (tiles_in_flight == '0);
+  assign idle = blocks_empty && (tiles_in_flight == '0);
   assign idle_now = idle && !ingest_block_start;
 
   // Switch to the new bank at the next block that ingest starts

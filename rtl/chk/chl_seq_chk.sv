@@ -42,6 +42,10 @@ module chl_seq_chk
     input logic [COUNT_W-1:0] slots_in_use,
     input logic [COUNT_W-1:0] tiles_in_flight,
     input logic [COUNT_W-1:0] blocks_in_pipeline,
+    input logic ingest_block_start,
+    input logic block_started,
+    input logic block_released,
+    input logic blocks_empty,
     input logic switch_take,
     input logic [1:0] switch_valid
 );
@@ -100,8 +104,21 @@ module chl_seq_chk
   assert property (tile_done |-> tile_index[BLOCK_W-1:TILE_W] == tile_in_block);
   tiles_no_underflow :
   assert property (tile_done |-> tiles_in_flight != '0);
+  // Blocks in the pipeline, counted here from the pulses themselves
+  logic [COUNT_W-1:0] blocks_model;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) blocks_model <= '0;
+    else blocks_model <= blocks_model + COUNT_W'(ingest_block_start) - COUNT_W'(clu_release);
+  end
+
   release_no_underflow :
-  assert property (clu_release |-> blocks_in_pipeline != '0);
+  assert property (clu_release |-> blocks_model != '0);
+  blocks_lagging_count :
+  assert property (blocks_in_pipeline + COUNT_W'(block_started) - COUNT_W'(block_released) ==
+                   blocks_model);
+  blocks_empty_exact :
+  assert property (blocks_empty == (blocks_model == '0));
 
   // Table swap
   swap_ignored_while_busy :
@@ -143,6 +160,10 @@ bind chl_seq chl_seq_chk u_chk (
     .slots_in_use(slots_in_use),
     .tiles_in_flight(tiles_in_flight),
     .blocks_in_pipeline(blocks_in_pipeline),
+    .ingest_block_start(ingest_block_start),
+    .block_started(block_started),
+    .block_released(block_released),
+    .blocks_empty(blocks_empty),
     .switch_take(switch_take),
     .switch_valid(switch_valid)
 );
