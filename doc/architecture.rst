@@ -155,7 +155,10 @@ Each group is split into four two-channel tokens issued on consecutive cycles.
 A token reads the even-bank and odd-bank state words (mean, variance, gain,
 warm-up count, clip count and the tile sums S2 and S4, 131 bits) and the
 channel-mask byte, then passes a fixed 13-stage pipeline in which every
-multiply takes two stages. The new state is written back at stage 13, well
+multiply takes two stages. The deviation square and the kurtosis products are
+reduced to a sum and a carry word in the first stage and added in segments in
+the second. The mean and the variance step are both shifted by ``ALPHA_SHIFT``
+in stage 6, so one value of the register applies to each sample. The new state is written back at stage 13, well
 before the same channel returns at least 128 cycles later, and the checker
 asserts that distance.
 
@@ -342,7 +345,11 @@ Clustering
 compares each hit against all clusters and the 32-entry short list in one
 cycle. Closing clusters are parked when they are carried, or written one per
 cycle into a 32-entry candidate queue, which a release engine drains in closing
-order or replaces with one veto record.
+order or replaces with one veto record. A closing cluster is copied into a register
+and its record is written to the queue in the next cycle. The release engine
+reads the records of a block only after the block has closed, two cycles or
+more after its last write, and the checker asserts that no write meets a read
+of the same entry.
 
 Output
 ------
