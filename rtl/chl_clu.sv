@@ -25,6 +25,8 @@ module chl_clu
   localparam int CAND_W = $bits(cand_t);
   localparam int INDEX_SPLIT = 16;
   localparam int INDEX_HIGH_W = INDEX_W - INDEX_SPLIT;
+  localparam int STEP_SEGMENT_W = 12;
+  localparam int STEP_SEGMENTS = INDEX_HIGH_W / STEP_SEGMENT_W;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -89,6 +91,33 @@ module chl_clu
 
   function automatic logic [MAX_CLUSTERS-1:0] first(input logic [MAX_CLUSTERS-1:0] mask);
     return mask & (~mask + MAX_CLUSTERS'(1));
+  endfunction
+
+  // Step by one in segments, each one taking the carry or borrow of those below from a compare
+  function automatic logic [INDEX_HIGH_W-1:0] step_up(input logic [INDEX_HIGH_W-1:0] value);
+    logic [INDEX_HIGH_W-1:0] result;
+    logic [STEP_SEGMENT_W-1:0] segment;
+    logic carry;
+    carry = 1'b1;
+    for (int index = 0; index < STEP_SEGMENTS; index++) begin
+      segment = value[index*STEP_SEGMENT_W+:STEP_SEGMENT_W];
+      result[index*STEP_SEGMENT_W+:STEP_SEGMENT_W] = carry ? segment + 1'b1 : segment;
+      carry = carry && segment == '1;
+    end
+    return result;
+  endfunction
+
+  function automatic logic [INDEX_HIGH_W-1:0] step_down(input logic [INDEX_HIGH_W-1:0] value);
+    logic [INDEX_HIGH_W-1:0] result;
+    logic [STEP_SEGMENT_W-1:0] segment;
+    logic borrow;
+    borrow = 1'b1;
+    for (int index = 0; index < STEP_SEGMENTS; index++) begin
+      segment = value[index*STEP_SEGMENT_W+:STEP_SEGMENT_W];
+      result[index*STEP_SEGMENT_W+:STEP_SEGMENT_W] = borrow ? segment - 1'b1 : segment;
+      borrow = borrow && segment == '0;
+    end
+    return result;
   endfunction
 
   // The hit side carries the widening, so each cluster needs compares only
@@ -259,8 +288,8 @@ module chl_clu
     if (push) begin
       written <= closing;
       written_base <= close_base;
-      written_high_up <= close_base[INDEX_W-1:INDEX_SPLIT] + 1'b1;
-      written_high_down <= close_base[INDEX_W-1:INDEX_SPLIT] - 1'b1;
+      written_high_up <= step_up(close_base[INDEX_W-1:INDEX_SPLIT]);
+      written_high_down <= step_down(close_base[INDEX_W-1:INDEX_SPLIT]);
       written_restart <= close_mode == CLOSE_RESTART;
       write_addr <= wr_ptr;
     end
