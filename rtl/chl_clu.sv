@@ -197,6 +197,7 @@ module chl_clu
   logic [MAX_CLUSTERS-1:0] dm_passed;
   logic write_valid;
   logic [QUEUE_W-1:0] write_addr;
+  logic [QUEUE_W-1:0] written_slot;
   cluster_t written;
   logic [INDEX_W-1:0] written_base;
   logic [INDEX_HIGH_W-1:0] written_high_up;
@@ -277,8 +278,9 @@ module chl_clu
   assign push = close_step && !park && block_queued != (QUEUE_W + 1)'(CAND_QUEUE_DEPTH);
   assign close_base = close_mode == CLOSE_RESTART ? previous_index : current_index;
 
-  // Hold the closing cluster for a cycle and write its record from the copy. The queue is read
-  // no earlier than two cycles after the last push of a block, so the write may trail the push.
+  // Hold the closing cluster for a cycle and write its record and short-list entry from the
+  // copy. The queue is read no earlier than two cycles after the last push of a block, and the
+  // short list is rotated no earlier than three, so both writes may trail the push.
   always_ff @(posedge clk) begin
     if (!rst_n) write_valid <= 1'b0;
     else write_valid <= push;
@@ -292,6 +294,7 @@ module chl_clu
       written_high_down <= step_down(close_base[INDEX_W-1:INDEX_SPLIT]);
       written_restart <= close_mode == CLOSE_RESTART;
       write_addr <= wr_ptr;
+      written_slot <= block_queued[QUEUE_W-1:0];
     end
   end
 
@@ -529,7 +532,7 @@ module chl_clu
         end
       end
     end
-    if (push) next_short[block_queued[QUEUE_W-1:0]] <= closing.range;
+    if (write_valid) next_short[written_slot] <= written.range;
   end
 
   // Candidate queue

@@ -44,6 +44,7 @@ module chl_clu_chk
     input logic absorbed
 );
 
+  localparam logic [2:0] ST_START = 3'd1;
   localparam logic [2:0] ST_RELEASE = 3'd3;
 
   default clocking cb @(posedge clk);
@@ -82,6 +83,9 @@ module chl_clu_chk
   written_neighbours :
   assert property (write_valid |-> written_high_up == written_base[INDEX_W-1:INDEX_SPLIT] + 1'b1 &&
                    written_high_down == written_base[INDEX_W-1:INDEX_SPLIT] - 1'b1);
+
+  write_not_rotated :
+  assert property (write_valid |-> state != ST_START);
 
   write_not_read :
   assert property (write_valid && rd_en |-> rd_ptr != write_addr);
