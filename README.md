@@ -34,7 +34,9 @@ SystemVerilog for one 64 MHz clock, with IHP SG13G2 as the reference flow.
 - An AXI4 master (256 bits, 40-bit addresses, 16 reads and 8 writes
   outstanding, bursts of up to 8 beats) serving three rings, with priority
   arbitration and a starvation bound, ID tracking and reordering, error
-  responses turned into flagged data, timeout and ID quarantine.
+  responses turned into flagged data, timeout and ID quarantine. A failed
+  time-major write zeroes its tile in stage 1, and a failed stage-1 write
+  flags the stage-2 samples that read its slot.
 - Two-stage subband dedispersion: 64 coarse DMs over 32 subbands on 64 lanes,
   then 16 fine DMs per coarse DM on 32 lanes, 1,024 DM trials with sweeps up to
   8,447 samples, a history start after every restart, and a flag for samples
@@ -43,13 +45,17 @@ SystemVerilog for one 64 MHz clock, with IHP SG13G2 as the reference flow.
   block (3-sigma clip, recovery from invalid statistics and noise steps), and a
   shared pipelined divider for S/N.
 - Clustering over DM, time and width, with a cluster carried at most once
-  across a block boundary, a short list of just-closed clusters, and storm and
-  overflow vetoes.
+  across a block boundary, a short list of just-closed clusters that absorbs
+  the later hits of a released pulse, a storm veto counted in clusters opened
+  per block, and an overflow veto.
 - 32-byte candidate records in a host ring, trigger records on AXI4-Stream,
   and interrupt coalescing by count and time.
 - APB4 registers with A/B table banks that switch at a block boundary,
   saturating counters and sticky faults.
-- RAM wrappers that map arrays over 4,096 bits to the IHP SG13G2 SRAM macros.
+- RAM wrappers that map arrays over 4,096 bits to the IHP SG13G2 SRAM macros,
+  with one-port macros wherever reads and writes take turns: the corner-turn
+  halves, both stage double buffers, the table banks and the boxcar tail and
+  statistics RAMs.
 
 ## Documents
 
@@ -58,6 +64,10 @@ SystemVerilog for one 64 MHz clock, with IHP SG13G2 as the reference flow.
 | `doc/interface.rst` | Ports, packet and record formats, registers, tables and the algorithm to the bit |
 | `doc/architecture.rst` | Microarchitecture of the eleven units |
 | `doc/design_review.rst` | Design review findings, the tests that cover them, and the known issues |
+| `dv/top/README.rst` | The top-level testbench and its tests |
+| `dv/coverage/plan.rst` | The cover points of the test plan and the tests that hit them |
+| `formal/README.rst` | The formal proofs, their depths and assumptions |
+| `dv/gate/README.rst` | The gate-level tests of the synthesized top |
 | `sw/chl_regs.h` | Register header for software |
 | `tools/README.rst` | The simulator, synthesis, equivalence and layout tools, and which step each runs |
 
@@ -76,12 +86,14 @@ It runs `make lint test elab coverage formal mutants`.
 | `make lint` | Verilator `-Wall` and slang on the design at the reduced and full sizes |
 | `make test` | Unit and top-level tests at the reduced size (256 channels, 8 coarse DMs), in the simulator and in Verilator |
 | `make elab` | Synthesis reads the whole design and refuses latches, combinational loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs of the corner-turn map and the memory read tracker |
-| `make coverage` | Line and branch coverage per RTL file in Verilator against 90%, report in `build/coverage/` |
+| `make formal` | SymbiYosys proofs of the corner-turn map (complete), the memory engine's read and write trackers (bounded at 18 cycles) and its run splitter (bounded at 12 cycles) |
+| `make coverage` | Line and branch coverage per RTL file in Verilator against 90%, and every cover point of the test plan hit or waived with its reason, report in `build/coverage/` |
 | `make mutants` | The mutation table (`dv/mutants/mutants.txt`) against each unit test |
 | `make cycles` | Compute cycles per block of both dedispersion stages at full size |
 | `make target-rate`, `make target-detect`, `make target-latency` | The customer's targets at full size (long runs, outside CI) |
-| `make synth`, `make pnr`, `make eqcheck` | Synthesis, unit-by-unit layout and equivalence (outside CI) |
+| `make target-bright` | S/N 100 pulses at three DMs and the two storm tests at full size (long run, outside CI) |
+| `make synth`, `make synth-reduced`, `make pnr`, `make equiv` | Synthesis at both sizes, unit-by-unit layout and equivalence (outside CI) |
+| `make gate-test`, `make gate-xreset` | The synthesized full-size top passes the register and stream test, and leaves reset from unknown state with every control output known (outside CI) |
 
 Tests run with a fixed seed (`SEED=1`), and you can pass another. Logs are
 written to `build/logs/`. The top-level testbench is described in
