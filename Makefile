@@ -17,8 +17,8 @@ TOP_TB_LIST := dv/top/files.f
 include tools/flow.mk
 include tools/layout.mk
 
-# Unit testbenches: dv/<unit>/files.f with top tb_chl_<unit>
-UNIT_DIRS := $(filter-out top model,$(notdir $(patsubst %/,%,$(dir $(wildcard dv/*/files.f)))))
+# Unit testbenches: dv/<unit>/files.f with top tb_chl_<unit>; the gate-level testbench has targets of its own
+UNIT_DIRS := $(filter-out top model gate,$(notdir $(patsubst %/,%,$(dir $(wildcard dv/*/files.f)))))
 MODEL_TOP := tb_model_selftest
 UNIT_TOP = $(if $(filter model,$(1)),$(MODEL_TOP),tb_chl_$(1))
 
