@@ -311,9 +311,12 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   12 cycles). Induction did not close: ``abc pdr`` gave no answer in 10 and
   20 minutes, and k-induction of the read tracker fails its step from an
   unreachable state.
-* 39 cover points are waived with their reasons, 29 of them because only the
-  failing ``memfault`` and ``quarantine`` reach them
-  (``dv/coverage/cover_waivers.txt``).
+* 41 cover points are waived with their reasons, most of them because only
+  the failing ``memfault``, ``quarantine``, ``decerr_writes`` and
+  ``stale_run`` reach them (``dv/coverage/cover_waivers.txt``). A storm veto
+  without overflow and an overflow veto without storm are waived too: with
+  the storm counted in clusters opened, an overflow for want of a slot always
+  exceeds the reset storm limit.
 * Two mutants are waived (``m002`` in ``chl_ingest`` and ``m028`` in
   ``chl_ctt``): each changes the reset value of a register that is only read
   after it has been loaded.

@@ -105,24 +105,28 @@ stands are listed in `dv/known_failures.txt`, with the known issues in
 
 ## Measured results
 
-Each figure names the make target that measured it. The targets are the
-customer's, at full size (1,024 channels, 64 coarse DMs) unless stated.
+Each figure names the make target that measured it. The requirements are the
+customer's targets and the specification's, at full size (1,024 channels, 64
+coarse DMs) unless stated.
 
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
 | Full rate at 32.768 µs over 2,048 spectra, read latency 0.5 to 2 µs, half the AXI ready cycles withheld | no overflow, no dropped spectrum | `OVERFLOW` 0, `MISSING` 0, every tile bit-exact | `make target-rate` |
-| Detection of 100 dispersed pulses of float S/N 10 or more over 64 blocks, with RFI, impulses, loss, duplication and reordering | at least 95 found | 97 of 100 found within one DM trial, one width and 5% of the float S/N | `make target-detect` |
+| Detection of 100 dispersed pulses of float S/N 10 or more over 64 blocks, with RFI, impulses, loss, duplication and reordering | at least 95 found | 97 of 100 found within one DM trial, one width and 5% of the float S/N; the three misses are width-64 pulses found two to six trials away | `make target-detect` |
 | Candidates above 8 sigma matching no pulse, same run | at most 2 | 0, and no veto | `make target-detect` |
-| Candidate and trigger latency from the pulse's lowest-frequency end | within 1,280 spectra | worst 544 spectra over eight pulses, 416 for a 64-sample pulse at S/N 100 (one candidate) | `make target-latency` |
-| Stage 1 compute cycles per block | 262,144 | 262,144 (262,968 from start to done) | `make cycles` |
-| Stage 2 compute cycles per block | 262,144 | 262,144 (263,154 from start to done) | `make cycles` |
-| Synthesis, slow corner | 64 MHz | 428,129 cells, 45.5 mm² with 292 SRAM macros (38.3 mm²), clock met by 0.05 ns on the layout estimate | `make synth` |
-| Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack | all eleven units met, worst setup slack 1.55 ns (`chl_bxs`), worst hold slack 0.01 ns (`chl_sb2`) | `make pnr` |
-| Equivalence of each routed unit | proved | nine of eleven proved, `chl_csr` and `chl_sb1` without an answer | `make eqcheck` |
-| Line and branch coverage per RTL file | 90% | every RTL file passes: lines 93.7% to 100%, branches 91.2% to 100%, with interfaces, packages and assignment-only files excluded for stated reasons | `make coverage` |
+| Candidate and trigger latency from the pulse's lowest-frequency end | within 1,280 spectra | worst 544 spectra over eight pulses, 416 for a 64-sample pulse at S/N 100, which also leaves eleven records of S/N 6 to 16 from its off-DM trail | `make target-latency` |
+| One candidate for each of three S/N 100 pulses, and a storm veto for a block of three times the noise | one record per pulse, one veto | not met: 19 records for three pulses, and the storms give two vetoes and records in the quiet blocks (known issues) | `make target-bright` |
+| Stage 1 compute cycles per block | 262,144 | 262,144 (263,049 from start to done) | `make cycles` |
+| Stage 2 compute cycles per block | 262,144 | 262,144 (263,146 from start to done) | `make cycles` |
+| Synthesis, slow corner | 64 MHz | 455,240 cells, 26.41 mm² with 176 SRAM macros (18.97 mm²), clock met by 0.13 ns on the layout estimate | `make synth` |
+| Synthesis at the reduced size, slow corner | 64 MHz | missed by 0.51 ns on the layout estimate (1,064,719 cells), on the host write decode of the table flops | `make synth-reduced` |
+| Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | six units (`out`, `seq`, `mem`, `ingest`, `sb1`, `sb2`) met on the design before the failed-write and timing changes, worst setup 1.33 ns and worst hold 0.26 ns; the other five not laid out since their changes | `make pnr` |
+| Equivalence of each routed unit | proved | five of those six proved, `chl_sb2` without an answer | `make equiv` |
+| Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | both pass | `make gate-xreset`, `make gate-test` |
+| Line and branch coverage per RTL file | 90% | every measured RTL file passes: lines 95.4% to 100%, branches 91.2% to 100%, with interfaces, packages and assignment-only files excluded for stated reasons | `make coverage` |
+| Cover points of the test plan | every point hit or waived with its reason | 246 points, 205 hit, 41 waived with their reasons (`dv/coverage/cover_waivers.txt`) | `make coverage` |
 | Mutants caught | 30, at most two waived | 28 of 30 killed by their unit tests, 2 waived with their reasons (`dv/mutants/mutants.txt`) | `make mutants` |
 
-The synthesis, layout and equivalence figures were measured before the last
-changes to stage 2 and have not been measured again. Per-unit figures are in
-`tools/README.rst`. Misses and open faults are listed under Known issues in
-`doc/design_review.rst`.
+The detection figures were measured on the final design. Per-unit synthesis
+and layout figures are in `tools/README.rst`. Misses and open faults are
+listed under Known issues in `doc/design_review.rst`.
