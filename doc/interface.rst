@@ -310,9 +310,11 @@ Normalization
 -------------
 
 Each sample *x* (unsigned 8 bits) of channel *c* becomes a signed 8-bit value
-*n*. The normalizer keeps per channel a mean *m* (unsigned Q8.8, 16 bits), a
-variance *v* (unsigned Q16.8, 24 bits), a gain *g* (unsigned, 20 bits), a
-warm-up count *w* (0 to 64) and a seeded bit. The seeded bits are cleared when
+*n*. The normalizer keeps per channel a mean accumulator *M* (unsigned Q8.20,
+28 bits), a variance accumulator *V* (unsigned Q16.20, 36 bits), a gain *g*
+(unsigned, 20 bits), a warm-up count *w* (0 to 64) and a seeded bit. The mean
+``m = floor(M / 4096)`` (Q8.8) and the variance ``v = floor(V / 4096)``
+(Q16.8) are the values used below. The seeded bits are cleared when
 ``CTRL.ENABLE`` rises. State persists across restarts.
 
 A sample is flagged when its group is missing, its packet has ``INVALID`` set,
@@ -320,8 +322,8 @@ the channel is set in the channel mask of the spectrum's table bank, or
 ``x >= SAT_LEVEL`` (counted as ``SATURATED`` when the sample is otherwise
 usable). A flagged sample gives ``n = 0`` and changes no state.
 
-An unflagged sample of an unseeded channel seeds it: ``m = 256 x``,
-``v = SEED_VAR``, ``g = G(SEED_VAR)``, ``w = 1``. It gives ``n = 0``.
+An unflagged sample of an unseeded channel seeds it: ``M = 2^20 x``,
+``V = 4096 SEED_VAR``, ``g = G(SEED_VAR)``, ``w = 1``. It gives ``n = 0``.
 
 For an unflagged sample of a seeded channel:
 
@@ -331,10 +333,29 @@ For an unflagged sample of a seeded channel:
    (floor) and ``sat127`` limits to -127 ... 127.
 4. A clipped sample gives ``n = 0`` and is counted (``CLIPPED``). Otherwise
    ``n = r``.
-5. An unclipped sample updates the state:
-   ``m' = m + (d >>> A)``,
-   ``v' = clamp(v + (((d^2 >> 8) - v) >>> A), 0, 2^24 - 1)``,
-   ``g' = G(v')``, ``w' = min(64, w + 1)``, with ``A = ALPHA_SHIFT``.
+5. An unclipped sample updates the state with the step shift *a*:
+   ``M' = M + d * 2^(12 - a)``,
+   ``V' = clamp(V + ((d^2 >> 8) - v) * 2^(12 - a), 0, 2^36 - 1)``,
+   ``g' = G(floor(V' / 4096))``, ``w' = min(64, w + 1)``.
+   The step shift is ``a = A`` when ``w = 64`` and
+   ``a = min(A, floor(log2 w) + 1)`` below, with ``A = ALPHA_SHIFT``.
+
+The accumulators hold 12 bits below the Q8.8 and Q16.8 values, so every update
+is exact for ``ALPHA_SHIFT`` up to 12 and the mean settles on the true mean.
+A right shift of ``d`` instead would round every step down and leave the mean
+low by up to ``2^A`` in Q8.8, which at the slow settings shifts the
+dedispersed series from block to block. During warm-up the step follows the
+sample count, so a channel reaches its running mean after 64 samples rather
+than after ``2^A``.
+
+The reset value of ``ALPHA_SHIFT`` is 12, a time constant of 4,096 spectra
+(134 ms at 32.768 µs), far longer than a block. A running mean follows part
+of every pulse and gives it back as a dip of the same area after it. With a
+time constant of 64 spectra, a 64-sample pulse at S/N 100 put 37% of its area
+as a dip into the following block, whose boxcar statistics then set the mean
+of the block after that 1.2 sigma too low and raised false candidates there.
+At 4,096 spectra the dip is spread over 16 blocks, and successive blocks see
+nearly the same baseline.
 
 The gain function targets 16 output units per standard deviation. Let
 ``v^`` be *v* with every bit below its eight most significant bits cleared,
@@ -504,16 +525,18 @@ For each hit of block *N* at index *I*:
 
 After the hits of each DM trial *D*, every open cluster with
 ``D > dm_high + DELTA_DM`` closes, and at the end of the block's scan every
-open cluster closes. A closing cluster that has not been carried before and
-whose time range reaches within ``DELTA_T`` of the block end
-(``time_high + DELTA_T >= I + 256``) is carried: it is not queued, it keeps
-its slot, which no new cluster may take for the rest of the scan, and it opens
-again in that slot at the start of the next block's scan. Every other closing
-cluster enters the candidate queue (32 entries; more vetoes the block for
-overflow). Clusters that close on the same record close in slot order. A
-cluster is carried at most once. When a block starts the stream, clusters
-carried into it are queued at the start of its scan, in slot order, with the
-carried flag, and are not opened again, and its short list is empty.
+open cluster closes. A closing cluster whose peak hit lies in block *N*
+(peak index ``>= I``) and whose time range reaches within ``DELTA_T`` of the
+block end (``time_high + DELTA_T >= I + 256``) is carried: it is not queued,
+it keeps its slot, which no new cluster may take for the rest of the scan,
+and it opens again in that slot at the start of the next block's scan. Every
+other closing cluster enters the candidate queue (32 entries; more vetoes the
+block for overflow). Clusters that close on the same record close in slot
+order. A carried cluster is carried again only when a hit of the next block
+has become its peak, so a candidate leaves at the latest with the block after
+the one that holds its peak. When a block starts the stream, clusters carried
+into it are queued at the start of its scan, in slot order, with the carried
+flag, and are not opened again, and its short list is empty.
 
 After the block's last DM, the block is released: its queued candidates, in
 the order they closed, or one veto record when the block is vetoed. A block
@@ -524,14 +547,26 @@ block are not counted. The candidate fault flag is set when one of its hits, or 
 record of the releasing block, had ``fault`` set, and a veto record carries the
 block's fault. While the previous block is still releasing, clustering stalls
 rather than vetoes. Each
-veto is counted (``VETO``). The clusters queued in block *N* form the short
-list during block *N* + 1, in the order they were queued. A bright pulse keeps
+veto is counted (``VETO``). The short list during block *N* + 1 holds the
+clusters queued in block *N*, in the order they were queued, followed by the
+clusters of block *N*'s short list whose time range, widened by the hits they
+absorbed, reaches within ``DELTA_T`` of the end of block *N*, in their order.
+It holds at most 32 clusters, and the ones past the 32nd are dropped. A bright pulse keeps
 raising hits in DM trials far from its own after its cluster has been
 released, along a sweep that can be longer than ``DELTA_T``. Each absorbed hit
 widens the time range of the short-list cluster, so the sweep is absorbed hit
-by hit rather than opening a new cluster. The DM range stays as it was,
-because a cluster that followed the sweep in DM as well could reach the peak
-of the pulse itself and absorb it.
+by hit rather than opening a new cluster, and a short-list cluster whose
+sweep runs on into the next block stays in the list for that block. The DM
+range stays as it was, because a cluster that followed the sweep in DM as
+well could reach the peak of the pulse itself and absorb it.
+
+The sweep also runs ahead of the pulse. In a DM trial below the pulse's, its
+high-frequency channels add up before the pulse's own index, up to the
+difference of the two sweeps earlier. These hits rise in S/N towards the
+pulse and reach it across blocks. A cluster is therefore carried for as long
+as its peak moves into each new block, so the sweep ahead of a pulse stays
+open until the pulse joins it, and one candidate is released with the pulse
+as its peak.
 
 The storm measure counts separate events, not hits, because one pulse of
 S/N 100 and width 64 raises over 12,000 hits in a block at full size. Such a
@@ -812,7 +847,7 @@ accesses insert up to four.
    * - 0x02C
      - ``NORM_CTRL``
      - RW
-     - 0x00FF4006
+     - 0x00FF400C
      - 3:0 ``ALPHA_SHIFT`` (1 to 12); 15:8 ``CLIP_SQ`` (Q6.2); 23:16
        ``SAT_LEVEL``
    * - 0x030
