@@ -1142,16 +1142,12 @@ package chl_model_pkg;
       diff = {{16{distance48[47]}}, distance48};
       index = head + diff;
 
-      // Stale packets, and a restart after too many in a row
+      // Drop stale packets, and restart at the block of the one that ends a stale run
       if (diff < 0) begin
         bump("STALE");
         stale_run++;
-        if (stale_run > cfg.stale_limit) begin
-          restart_stream(index);
-          diff = index - head;
-        end else begin
-          return;
-        end
+        if (stale_run > cfg.stale_limit) restart_stream(index);
+        return;
       end else if (diff >= cfg.resync_limit) begin
         restart_stream(index);
         diff = index - head;

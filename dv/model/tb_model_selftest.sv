@@ -650,6 +650,43 @@ module tb_model_selftest;
     expect_true("block fault flags every record", record.flags[CAND_FLAG_FAULT]);
   endtask
 
+  // A stale run restarts at the block of its last packet, which is dropped, and a later jump finds no block open
+  task automatic test_stale_run();
+    chl_model_cfg cfg;
+    chl_ref_model model;
+    longint unsigned packets;
+    longint unsigned missing;
+    longint unsigned released;
+    cfg = new(CHANNELS, COARSE);
+    cfg.stale_limit = 2;
+    model = new(cfg);
+    model.enable();
+    for (int s = 0; s < 300; s++) begin
+      send(model, s, 0);
+      send(model, s, 1);
+    end
+    packets = model.counter("PACKETS");
+    send(model, 2, 0);
+    send(model, 2, 1);
+    expect_equal("stale run below the limit", model.counter("RESYNC"), 0);
+    send(model, 3, 0);
+    expect_equal("stale packets", model.counter("STALE"), 3);
+    expect_equal("stale run restart", model.counter("RESYNC"), 1);
+    expect_equal("last stale packet dropped", model.counter("PACKETS"), packets);
+    expect_equal("restart at its block", model.head, 0);
+    expect_equal("window emptied", model.window.size(), 0);
+    expect_equal("block in progress completed", model.released, 512);
+
+    // Nothing of block 0 has left, so the jump releases only the new block's spectra before the packet
+    missing = model.counter("MISSING");
+    released = model.released;
+    send(model, 5000, 0);
+    expect_equal("jump restart", model.counter("RESYNC"), 2);
+    expect_equal("jump admitted", model.counter("PACKETS"), packets + 1);
+    expect_equal("fills of the new block only", model.counter("MISSING"), missing + 5000 - 8 - 4864 + 1);
+    expect_equal("released from the new block", model.released, released + 5000 - 8 - 4864 + 1);
+  endtask
+
   // Pacing releases during an outage, ring-full and trigger drops
   task automatic test_pacing_and_rings();
     chl_model_cfg cfg;
@@ -721,6 +758,7 @@ module tb_model_selftest;
     test_boxcar();
     test_clustering();
     test_ingest();
+    test_stale_run();
     if (CHANNELS == 256 && COARSE == 8) test_generated_tables();
     test_pacing_and_rings();
     test_read_errors();
