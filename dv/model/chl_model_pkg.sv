@@ -861,6 +861,31 @@ package chl_model_pkg;
     endfunction
   endclass
 
+  // Cycles in which every ID of one direction is quarantined, so that its new requests fail at once
+  class chl_fail_spans;
+    longint unsigned first[$];
+    longint unsigned last[$];
+    bit active;
+
+    function void update(bit quarantined, longint unsigned cycle);
+      if (quarantined && !active) begin
+        first.push_back(cycle);
+        last.push_back(cycle);
+      end
+      if (quarantined) last[last.size()-1] = cycle;
+      active = quarantined;
+    endfunction
+
+    function bit overlaps(longint unsigned from, longint unsigned to);
+      foreach (first[k]) if (first[k] <= to && last[k] >= from) return 1;
+      return 0;
+    endfunction
+
+    function bit any();
+      return first.size() > 0;
+    endfunction
+  endclass
+
   typedef class chl_dump;
 
   // Reference model
@@ -919,11 +944,30 @@ package chl_model_pkg;
     hit_t hw_hits[$];
     hit_t model_hits[$];
 
-    // Reads in flight by ID, and the block that stage 1 is reading
+    // Reads in flight by ID
     chl_read_burst reads[RD_SLOTS];
-    bit s1_read_started;
+
+    // Writes in flight by ID, and the spans in which a direction fails new requests at once
+    bit write_open[WR_SLOTS];
+    bit write_expired[WR_SLOTS];
+    longint unsigned write_start[WR_SLOTS];
+    chl_fail_spans read_spans;
+    chl_fail_spans write_spans;
+    longint unsigned now;
+
+    // Stage-1 reads: the block being read and its beats in read order
     longint unsigned s1_read_number;
-    int s1_read_subband;
+    longint unsigned tm_order[$];  // tile number * channels + channel
+    bit tm_order_optional[$];
+    int tm_subband_end[];
+    bit tm_order_built;
+    int tm_read_next;
+    longint unsigned tm_read_cycle;
+    longint unsigned s1_start_cycle[longint unsigned];
+
+    // Stage-2 reads by block, group, subband and ring beat
+    bit s2_read_beats[longint unsigned];
+    longint unsigned s2_group_cycle;
 
     // Table banks
     chl_table_mirror mirror;
@@ -947,8 +991,11 @@ package chl_model_pkg;
     longint unsigned next_written;
     longint unsigned written_count;
     longint unsigned ring_full_drops;
-    bit written_error[longint unsigned];
     int cand_slot[longint unsigned];
+    logic [255:0] ring_content[int];
+    logic [255:0] ring_failed_record[int];
+    bit ring_write_failed[int];
+    int host_slot;
     longint unsigned host_reads;
     longint unsigned next_trigger;
     longint unsigned trigger_drops;
@@ -1004,7 +1051,15 @@ package chl_model_pkg;
       next_trigger = 0;
       trigger_drops = 0;
       next_host = 0;
-      s1_read_started = 0;
+      host_slot = 0;
+      read_spans = new();
+      write_spans = new();
+      now = 0;
+      s1_read_number = 0;
+      tm_order_built = 0;
+      tm_read_next = 0;
+      tm_read_cycle = 0;
+      s2_group_cycle = 0;
     endfunction
 
     function void bump(string name, longint unsigned amount = 1);
@@ -1833,6 +1888,7 @@ package chl_model_pkg;
                ));
         return;
       end
+      settle_tm_reads(block.number, stream % cfg.num_subbands());
       stage1(block);
 
       for (int j = 0; j < 16; j++) expected[16*j+:16] = block.s1[stream*BLOCK_SPECTRA+16*beat+j];
@@ -1885,6 +1941,7 @@ package chl_model_pkg;
       if (dd_position == 0) begin
         if (!pass(block.index == s.block_index))
           fail("dd block", $sformatf("expected index %0d seen %0d", block.index, s.block_index));
+        settle_s1_writes(block.number);
         stage2(block);
         block.fault = descriptor_fault(block);
         if (block.switch_block && mirror != null) mirror.busy = 0;
@@ -1925,6 +1982,8 @@ package chl_model_pkg;
              ));
 
       // A failed read of the trial's coarse-group window flags it for the search as well
+      if (dd_position % (FINE_PER_COARSE * BLOCK_SPECTRA) == 0)
+        settle_group_reads(block, dd_position / (FINE_PER_COARSE * BLOCK_SPECTRA));
       group_error = block.group_error.exists(dm / FINE_PER_COARSE);
       if (group_error && !block.dd_flag[dd_position]) begin
         bump("DD_READ_FLAGGED");
@@ -1970,11 +2029,12 @@ package chl_model_pkg;
       compare_hits();
     endfunction
 
-    // Memory reads
+    // Memory port
 
     // Tie each beat of a read request to the block and item that it feeds
     function void read_request(int id, longint unsigned addr, int beats, longint unsigned cycle);
       chl_read_burst burst;
+      now = cycle;
       if (!pass(reads[id] == null))
         fail("read id", $sformatf("ID %0d requested at 0x%0h while open or quarantined", id, addr));
       burst = new(addr, beats, cycle, cfg.mem_timeout);
@@ -1982,7 +2042,6 @@ package chl_model_pkg;
       reads[id] = burst;
     endfunction
 
-    // Stage 1 reads a block subband by subband, so a lower subband starts the next block
     function void place_read(chl_read_burst burst, int k, longint unsigned addr);
       longint unsigned tm_size;
       longint unsigned s1_size;
@@ -1990,28 +2049,21 @@ package chl_model_pkg;
       s1_size = longint'(cfg.num_coarse) * cfg.num_subbands() * cfg.s1_blocks * 512;
       if (addr >= cfg.tm_base && addr < cfg.tm_base + tm_size) begin
         longint unsigned beat;
+        longint unsigned number;
+        longint unsigned item;
         int slot;
         int channel;
-        int subband;
-        chl_tile tile;
         beat = (addr - cfg.tm_base) / BEAT_BYTES;
         slot = int'(beat / cfg.num_channels);
         channel = int'(beat % cfg.num_channels);
-        subband = channel / SUBBAND_CHANNELS;
-        if (!s1_read_started) s1_read_started = 1;
-        else if (subband < s1_read_subband) s1_read_number++;
-        s1_read_subband = subband;
-        void'(pace_to_blocks(s1_read_number + 1));
-        tile = null;
-        if (blocks.exists(s1_read_number)) tile = window_tile(blocks[s1_read_number], slot);
-        if (!pass(tile != null)) begin
+        if (!pass(place_tm_read(slot, channel, number, item))) begin
           fail("tm read", $sformatf("slot %0d channel %0d outside the window of stage-1 block %0d",
                                     slot, channel, s1_read_number));
           return;
         end
         burst.ring[k] = RING_TM;
-        burst.block_number[k] = s1_read_number;
-        burst.item[k] = tile.number * cfg.num_channels + channel;
+        burst.block_number[k] = number;
+        burst.item[k] = item;
       end else if (addr >= cfg.s1_base && addr < cfg.s1_base + s1_size) begin
         longint unsigned stream_size;
         longint unsigned number;
@@ -2038,6 +2090,7 @@ package chl_model_pkg;
         burst.ring[k] = RING_S1;
         burst.block_number[k] = number;
         burst.item[k] = coarse;
+        s2_read_beats[s2_beat_key(number, stream, slot, int'(((addr - cfg.s1_base) % 512) / BEAT_BYTES))] = 1;
       end else begin
         reject("read address", $sformatf("0x%0h outside the rings that the block reads", addr));
       end
@@ -2053,8 +2106,25 @@ package chl_model_pkg;
       if (burst.returned >= burst.beats) reads[id] = null;
     endfunction
 
-    // Fail the beats not yet returned of every burst outstanding for more than MEM_TIMEOUT cycles
+    // An ID has one write burst at a time and stays quarantined after a timeout until its late response
+    function void write_request(int id, longint unsigned cycle);
+      now = cycle;
+      if (!pass(!write_open[id]))
+        fail("write id", $sformatf("ID %0d requested while open or quarantined", id));
+      write_open[id] = 1;
+      write_expired[id] = 0;
+      write_start[id] = cycle;
+    endfunction
+
+    function void write_response(int id);
+      write_open[id] = 0;
+    endfunction
+
+    // Time out bursts outstanding for more than MEM_TIMEOUT cycles, and note when a direction is all quarantined
     function void read_tick(longint unsigned cycle);
+      bit all_reads;
+      bit all_writes;
+      now = cycle;
       foreach (reads[id]) begin
         chl_read_burst burst;
         burst = reads[id];
@@ -2064,6 +2134,23 @@ package chl_model_pkg;
         burst.expired = 1;
         bump("READ_TIMEOUT");
       end
+      foreach (write_open[id]) begin
+        if (!write_open[id] || write_expired[id] || cfg.mem_timeout == 0) continue;
+        if (cycle - write_start[id] <= longint'(cfg.mem_timeout)) continue;
+        write_expired[id] = 1;
+        bump("WRITE_TIMEOUT");
+      end
+
+      all_reads = 1;
+      foreach (reads[id]) if (reads[id] == null || !reads[id].expired) all_reads = 0;
+      all_writes = 1;
+      foreach (write_open[id]) if (!write_open[id] || !write_expired[id]) all_writes = 0;
+      if (all_reads && !read_spans.active) $display("model: every read ID quarantined from cycle %0d", cycle);
+      if (!all_reads && read_spans.active) $display("model: read ID released at cycle %0d", cycle);
+      if (all_writes && !write_spans.active) $display("model: every write ID quarantined from cycle %0d", cycle);
+      if (!all_writes && write_spans.active) $display("model: write ID released at cycle %0d", cycle);
+      read_spans.update(all_reads, cycle);
+      write_spans.update(all_writes, cycle);
     endfunction
 
     function void read_failed(chl_read_burst burst, int k);
@@ -2071,12 +2158,7 @@ package chl_model_pkg;
       if (burst.ring[k] == RING_CAND || !blocks.exists(burst.block_number[k])) return;
       block = blocks[burst.block_number[k]];
       if (burst.ring[k] == RING_TM) begin
-        bump("TM_READ_FAILED");
-        block.tm_read_failed[burst.item[k]] = 1;
-        block.s1_memory_fault = 1;
-        if (block.s1_done) block.s1_stale = 1;
-        $display("model: time-major read failed for stage-1 block %0d, tile %0d channel %0d",
-                 block.index, burst.item[k] / cfg.num_channels, burst.item[k] % cfg.num_channels);
+        tm_read_lost(block, burst.item[k]);
       end else begin
         bump("S1_READ_FAILED");
         if (!block.group_error.exists(int'(burst.item[k])))
@@ -2084,6 +2166,229 @@ package chl_model_pkg;
                    burst.item[k]);
         block.group_error[int'(burst.item[k])] = 1;
       end
+    endfunction
+
+    function void tm_read_lost(chl_block block, longint unsigned item);
+      bump("TM_READ_FAILED");
+      block.tm_read_failed[item] = 1;
+      block.s1_memory_fault = 1;
+      if (block.s1_done) block.s1_stale = 1;
+      $display("model: time-major read failed for stage-1 block %0d, tile %0d channel %0d", block.index,
+               item / cfg.num_channels, item % cfg.num_channels);
+    endfunction
+
+    // Stage-1 reads in order: subband by subband, each channel of the tiles of blocks N-2 to N from the oldest
+    //
+    // Tiles before the history start are not read. A tile whose write failed reads as zero, so its beats may be
+    // skipped.
+    function bit build_tm_order(longint unsigned number, bit settle, output longint unsigned order[$],
+                                output bit optional[$], output int subband_end[]);
+      chl_block block;
+      order.delete();
+      optional.delete();
+      void'(pace_to_blocks(number + 1));
+      if (!blocks.exists(number)) return 0;
+      block = blocks[number];
+      if (settle) settle_tm_writes(number);
+      subband_end = new[cfg.num_subbands()];
+      for (int s = 0; s < cfg.num_subbands(); s++) begin
+        for (int b = S1_HISTORY_BLOCKS; b >= 0; b--) begin
+          chl_block source;
+          longint unsigned start;
+          if (block.index < b * BLOCK_SPECTRA) continue;
+          start = block.index - b * BLOCK_SPECTRA;
+          if (start + BLOCK_SPECTRA <= block.history_start) continue;
+          source = block_at(block, start);
+          if (source == null) continue;
+          foreach (source.tiles[k]) begin
+            if (source.tiles[k] == null) continue;
+            for (int j = 0; j < SUBBAND_CHANNELS; j++) begin
+              order.push_back(source.tiles[k].number * cfg.num_channels + s * SUBBAND_CHANNELS + j);
+              optional.push_back(source.tiles[k].failed);
+            end
+          end
+        end
+        subband_end[s] = order.size();
+      end
+      return 1;
+    endfunction
+
+    function bit tm_item_at(longint unsigned item, int slot, int channel);
+      return (item / cfg.num_channels) % cfg.tm_tiles == slot && item % cfg.num_channels == channel;
+    endfunction
+
+    function bit start_tm_block();
+      if (tm_order_built) return 1;
+      if (!build_tm_order(s1_read_number, 1, tm_order, tm_order_optional, tm_subband_end)) return 0;
+      tm_order_built = 1;
+      tm_read_next = 0;
+      if (!s1_start_cycle.exists(s1_read_number)) s1_start_cycle[s1_read_number] = now;
+      return 1;
+    endfunction
+
+    function void next_tm_block();
+      s1_read_number++;
+      tm_order_built = 0;
+      tm_read_next = 0;
+      tm_order.delete();
+      tm_order_optional.delete();
+    endfunction
+
+    // Find a time-major read in the block being read or in the next one, which starts when none is left
+    function bit place_tm_read(int slot, int channel, output longint unsigned number,
+                               output longint unsigned item);
+      longint unsigned order[$];
+      bit optional[$];
+      int ends[];
+      if (!start_tm_block()) return 0;
+      for (int j = tm_read_next; j < tm_order.size(); j++) begin
+        if (tm_item_at(tm_order[j], slot, channel)) begin
+          skip_tm_reads(j);
+          tm_read_next = j + 1;
+          tm_read_cycle = now;
+          number = s1_read_number;
+          item = tm_order[j];
+          return 1;
+        end
+      end
+      if (!build_tm_order(s1_read_number + 1, 0, order, optional, ends)) return 0;
+      foreach (order[j]) begin
+        if (tm_item_at(order[j], slot, channel)) begin
+          skip_tm_reads(tm_order.size());
+          next_tm_block();
+          return place_tm_read(slot, channel, number, item);
+        end
+      end
+      return 0;
+    endfunction
+
+    // Beats passed over in the read order failed at once when every read ID was quarantined meanwhile
+    function void skip_tm_reads(int position);
+      int skipped;
+      skipped = 0;
+      for (int j = tm_read_next; j < position; j++) begin
+        if (tm_order_optional[j]) continue;
+        if (read_spans.overlaps(tm_read_cycle, now)) begin
+          bump("TM_READ_QUARANTINED");
+          tm_read_lost(blocks[s1_read_number], tm_order[j]);
+        end else begin
+          skipped++;
+        end
+      end
+      if (skipped > 0) begin
+        bump("TM_READ_SKIPPED", skipped);
+        $display("model: stage-1 block %0d passed over %0d time-major beats with no quarantine",
+                 blocks[s1_read_number].index, skipped);
+      end
+    endfunction
+
+    // Stage 1 writes a subband's sums once it has read the subband
+    function void settle_tm_reads(longint unsigned number, int subband);
+      while (s1_read_number < number) begin
+        if (!start_tm_block()) return;
+        skip_tm_reads(tm_order.size());
+        next_tm_block();
+      end
+      if (s1_read_number != number || !start_tm_block()) return;
+      if (tm_read_next < tm_subband_end[subband]) begin
+        skip_tm_reads(tm_subband_end[subband]);
+        tm_read_next = tm_subband_end[subband];
+      end
+    endfunction
+
+    // Stage 1 starts a block once its tiles are acknowledged, so a tile still unwritten then failed at once
+    function void settle_tm_writes(longint unsigned number);
+      longint unsigned from;
+      chl_tile left[$];
+      from = 0;
+      if (number >= S1_HISTORY_BLOCKS && s1_start_cycle.exists(number - S1_HISTORY_BLOCKS))
+        from = s1_start_cycle[number-S1_HISTORY_BLOCKS];
+      foreach (tm_pending[k]) begin
+        chl_tile tile;
+        tile = tm_pending[k];
+        if (tile.number / TILES_PER_BLOCK > number || !write_spans.overlaps(from, now)) begin
+          left.push_back(tile);
+          continue;
+        end
+        $display("model: time-major write of tile %0d (index %0d) failed at once for %0d channels",
+                 tile.number, tile.index, tile.unseen);
+        bump("TM_WRITE_QUARANTINED", tile.unseen);
+        foreach (tile.seen[c]) tile.seen[c] = 1;
+        tile.unseen = 0;
+        tile.failed = 1;
+      end
+      tm_pending = left;
+    endfunction
+
+    // Stage 2 starts a block once stage 1 has written it, so stage-1 beats still unwritten then failed at once
+    function void settle_s1_writes(longint unsigned number);
+      chl_block left[$];
+      foreach (s1_pending[k]) begin
+        chl_block block;
+        longint unsigned from;
+        int lost;
+        block = s1_pending[k];
+        from = 0;
+        if (s1_start_cycle.exists(block.number)) from = s1_start_cycle[block.number];
+        if (block.number > number || !write_spans.overlaps(from, now)) begin
+          left.push_back(block);
+          continue;
+        end
+        stage1(block);
+        lost = 0;
+        foreach (block.s1_seen[b]) begin
+          if (block.s1_seen[b]) continue;
+          block.s1_seen[b] = 1;
+          block.s1_failed[b/16] = 1;
+          lost++;
+        end
+        block.s1_unseen = 0;
+        $display("model: %0d stage-1 beats of block %0d failed at once", lost, block.index);
+        bump("S1_WRITE_QUARANTINED", lost);
+      end
+      s1_pending = left;
+    endfunction
+
+    function longint unsigned s2_beat_key(longint unsigned number, int stream, int slot, int beat);
+      return ((number * cfg.num_coarse * cfg.num_subbands() + stream) * cfg.s1_blocks + slot) * 16 + beat;
+    endfunction
+
+    // Every beat of a group's windows is read before its samples leave, so a missing one failed at once
+    function void settle_group_reads(chl_block block, int group);
+      int missing;
+      missing = 0;
+      for (int s = 0; s < cfg.num_subbands(); s++) begin
+        longint first;
+        longint position;
+        int stream;
+        stream = group * cfg.num_subbands() + s;
+        first = longint'(block.index) - block.tables.delta2(s, group * FINE_PER_COARSE + FINE_PER_COARSE - 1);
+        position = first - (first % 16 + 16) % 16;
+        while (position < first + S2_WINDOW_SAMPLES) begin
+          longint offset;
+          longint back;
+          longint unsigned key;
+          int slot;
+          offset = (position % BLOCK_SPECTRA + BLOCK_SPECTRA) % BLOCK_SPECTRA;
+          back = (longint'(block.index) - (position - offset)) / BLOCK_SPECTRA;
+          slot = int'(((longint'(block.number) - back) % cfg.s1_blocks + cfg.s1_blocks) % cfg.s1_blocks);
+          key = s2_beat_key(block.number, stream, slot, int'(offset / 16));
+          if (s2_read_beats.exists(key)) s2_read_beats.delete(key);
+          else missing++;
+          position += 16;
+        end
+      end
+      if (missing > 0 && read_spans.overlaps(s2_group_cycle, now)) begin
+        bump("S1_READ_QUARANTINED", missing);
+        $display("model: %0d stage-1 ring beats of block %0d, coarse group %0d failed at once", missing,
+                 block.index, group);
+        block.group_error[group] = 1;
+      end else if (missing > 0) begin
+        bump("S1_READ_SKIPPED", missing);
+        $display("model: block %0d, coarse group %0d read without %0d window beats and no quarantine",
+                 block.index, group, missing);
+      end
+      s2_group_cycle = now;
     endfunction
 
     // Records
@@ -2124,7 +2429,13 @@ package chl_model_pkg;
         fail("record", $sformatf(
              "expected %s seen %s", record_text(expected_record[number]), record_text(data)));
       cand_slot[number] = int'(offset / BEAT_BYTES);
-      if (error) written_error[number] = 1;
+      if (error) begin
+        ring_write_failed[cand_slot[number]] = 1;
+        ring_failed_record[cand_slot[number]] = data;
+      end else begin
+        ring_write_failed.delete(cand_slot[number]);
+        ring_content[cand_slot[number]] = data;
+      end
       settle_records(0);
     endfunction
 
@@ -2155,19 +2466,56 @@ package chl_model_pkg;
       end
     endfunction
 
+    // Ring slot contents before the engine writes them
+    function void ring_initial(int slot, logic [255:0] data);
+      ring_content[slot] = data;
+    endfunction
+
+    // The host reads its ring in order, and a slot whose write failed holds what it held before
     function void record(logic [255:0] rec);
       cand_record_t seen;
+      int slot;
+      bit late;
       seen = rec;
+      slot = host_slot;
+      host_slot = (host_slot + 1) % cfg.cand_records;
       host_reads++;
-      if (written_error.exists(seen.sequence_number)) return;
+      settle_record_slot(slot);
+      if (ring_write_failed.exists(slot)) begin
+        // A timed-out write can still reach memory after the engine has given up on it
+        late = counter("WRITE_TIMEOUT") > 0 && ring_failed_record.exists(slot) && rec == ring_failed_record[slot];
+        if (!pass((ring_content.exists(slot) && rec == ring_content[slot]) || late))
+          fail("host record", $sformatf("slot %0d after a failed write expected %s seen %s", slot,
+                                        ring_content.exists(slot) ? record_text(ring_content[slot]) :
+                                        "unknown contents", record_text(rec)));
+        return;
+      end
       if (!pass(
               expected_record.exists(
-                  seen.sequence_number) && rec == expected_record[seen.sequence_number]
+                  seen.sequence_number) && rec == expected_record[seen.sequence_number] &&
+              (!ring_content.exists(slot) || rec == ring_content[slot])
           ))
-        fail("host record", $sformatf("read %s", record_text(rec)));
+        fail("host record", $sformatf("slot %0d read %s", slot, record_text(rec)));
       if (!pass(seen.sequence_number >= next_host))
         fail("host record order", $sformatf("seq %0d after %0d", seen.sequence_number, next_host));
       next_host = seen.sequence_number + 1;
+    endfunction
+
+    // A record that took the slot without an AXI write failed at once while every write ID was quarantined
+    function void settle_record_slot(int slot);
+      longint unsigned later;
+      if (!write_spans.any() || next_written >= next_sequence || cand_slot.exists(next_written)) return;
+      if (slot != written_count % cfg.cand_records) return;
+      later = next_written;
+      while (later < next_sequence && !cand_slot.exists(later)) later++;
+      if (later < next_sequence && cand_slot[later] == slot) return;
+      $display("model: record %0d failed at once in slot %0d", next_written, slot);
+      bump("RECORD_WRITE_QUARANTINED");
+      ring_write_failed[slot] = 1;
+      ring_failed_record.delete(slot);
+      written_count++;
+      next_written++;
+      settle_records(0);
     endfunction
 
     function void trigger(logic [63:0] beat0, logic [63:0] beat1);

@@ -687,6 +687,129 @@ module tb_model_selftest;
     expect_equal("released from the new block", model.released, released + 5000 - 8 - 4864 + 1);
   endtask
 
+  // Quarantined IDs make requests fail at once, which the model finds in the read and write order
+  task automatic test_quarantine();
+    chl_model_cfg cfg;
+    chl_ref_model model;
+    chl_block block;
+    int errors_before;
+    cfg = new(CHANNELS, COARSE);
+    cfg.tm_base = TM_BASE;
+    cfg.s1_base = S1_BASE;
+    cfg.cand_base = CAND_BASE;
+    cfg.mem_timeout = 100;
+    model = new(cfg);
+    model.enable();
+    for (int s = 0; s < 2 * 256; s++) begin
+      send(model, s, 0);
+      send(model, s, 1);
+    end
+    block = model.blocks[0];
+
+    // Stage 1 passes over subband 0 channels 16 to 31 before any quarantine, then over the rest of
+    // the subband and subband 1 while every read ID is quarantined
+    for (int id = 0; id < RD_SLOTS; id++) model.read_request(id, TM_BASE + 2 * id * BEAT_BYTES, 1, 10);
+    expect_equal("beats passed over in order", block.tm_read_failed.size(), 0);
+    for (longint unsigned cycle = 11; cycle <= 111; cycle++) model.read_tick(cycle);
+    expect_true("every read ID quarantined", model.read_spans.active);
+    model.read_beat(3, 2'b00);
+    model.read_tick(150);
+    expect_true("read ID released", !model.read_spans.active);
+    model.read_request(3, TM_BASE + 64 * BEAT_BYTES, 1, 200);
+    expect_true("timed-out beat failed", block.tm_read_failed.exists(0));
+    expect_true("beat before the quarantine kept", !block.tm_read_failed.exists(1));
+    expect_true("subband 0 beat failed at once", block.tm_read_failed.exists(CHANNELS + 20));
+    expect_true("subband 1 beat failed at once", block.tm_read_failed.exists(7 * CHANNELS + 40));
+    expect_true("subband 2 beat requested", !block.tm_read_failed.exists(64));
+    expect_equal("beats failed at once", model.counter("TM_READ_QUARANTINED"), 8 * 32 - 31 + 8 * 32);
+
+    // A group whose window beats were never requested failed at once
+    model.settle_group_reads(block, 3);
+    expect_true("group failed at once", block.group_error.exists(3));
+    model.settle_group_reads(block, 4);
+    expect_true("group without quarantine kept", !block.group_error.exists(4));
+
+    // Tiles not written when stage 1 starts their block failed at once during a write quarantine
+    model = new(cfg);
+    model.enable();
+    for (int s = 0; s < 2 * 256; s++) begin
+      send(model, s, 0);
+      send(model, s, 1);
+    end
+    for (int id = 0; id < WR_SLOTS; id++) model.write_request(id, 10);
+    for (longint unsigned cycle = 11; cycle <= 111; cycle++) model.read_tick(cycle);
+    expect_true("every write ID quarantined", model.write_spans.active);
+    errors_before = model.errors;
+    $display("selftest: a write request on a quarantined ID follows and must be reported");
+    model.write_request(0, 120);
+    expect_equal("quarantined write ID caught", model.errors, errors_before + 1);
+    model.write_response(0);
+    model.write_response(0);
+    model.read_tick(150);
+    model.read_request(0, TM_BASE, 1, 200);
+    expect_true("tile failed at once", model.blocks[0].tiles[7].failed);
+    expect_true("tile of the next block kept", !model.blocks[1].tiles[0].failed);
+    expect_equal("write beats failed at once", model.counter("TM_WRITE_QUARANTINED"), 8 * CHANNELS);
+
+    // A record that takes its slot without a write leaves the slot as it was
+    cfg.cand_records = 4;
+    model = new(cfg);
+    for (int k = 0; k < 4; k++) model.ring_initial(k, {224'h0, 32'(k + 7)});
+    for (int k = 0; k < 3; k++)
+      model.expected_record[k] = make_record(3000 + k, k, 1, 0, 2560, 1, k, k, 0, 0, k);
+    model.next_sequence = 3;
+    for (int id = 0; id < WR_SLOTS; id++) model.write_request(id, 10);
+    for (longint unsigned cycle = 11; cycle <= 111; cycle++) model.read_tick(cycle);
+    for (int id = 0; id < WR_SLOTS; id++) model.write_response(id);
+    model.read_tick(150);
+    model.axi_write(CAND_BASE, model.expected_record[0], 0);
+    model.axi_write(CAND_BASE + 2 * BEAT_BYTES, model.expected_record[2], 0);
+    model.record(model.expected_record[0]);
+    model.record({224'h0, 32'd8});
+    model.record(model.expected_record[2]);
+    model.settle_records(1);
+    expect_equal("record failed at once", model.counter("RECORD_WRITE_QUARANTINED"), 1);
+    expect_equal("no ring-full drop", model.ring_full_drops, 0);
+    expect_equal("slots after a record failed at once", model.errors, 0);
+  endtask
+
+  // A slot whose record write failed holds its earlier contents
+  task automatic test_failed_slot();
+    chl_model_cfg cfg;
+    chl_ref_model model;
+    int errors_before;
+    cfg = new(CHANNELS, COARSE);
+    cfg.cand_base = CAND_BASE;
+    cfg.cand_records = 4;
+    model = new(cfg);
+    for (int k = 0; k < 4; k++) model.ring_initial(k, {224'h0, 32'(k + 7)});
+    for (int k = 0; k < 6; k++)
+      model.expected_record[k] = make_record(4000 + k, k, 1, 0, 2560, 1, k, k, 0, 0, k);
+    model.next_sequence = 3;
+    model.axi_write(CAND_BASE, model.expected_record[0], 0);
+    model.axi_write(CAND_BASE + BEAT_BYTES, model.expected_record[1], 1);
+    model.axi_write(CAND_BASE + 2 * BEAT_BYTES, model.expected_record[2], 0);
+    model.record(model.expected_record[0]);
+    model.record({224'h0, 32'd8});
+    model.record(model.expected_record[2]);
+    expect_equal("slot left as it was", model.errors, 0);
+
+    // Around the ring, slot 0 keeps record 0 when the write of record 4 fails
+    model.next_sequence = 6;
+    model.axi_write(CAND_BASE + 3 * BEAT_BYTES, model.expected_record[3], 0);
+    model.axi_write(CAND_BASE, model.expected_record[4], 1);
+    model.axi_write(CAND_BASE + BEAT_BYTES, model.expected_record[5], 0);
+    model.record(model.expected_record[3]);
+    model.record(model.expected_record[0]);
+    model.record(model.expected_record[5]);
+    expect_equal("older record kept", model.errors, 0);
+    errors_before = model.errors;
+    $display("selftest: the failed record read from its slot follows and must be reported");
+    model.host_slot = 0;
+    model.record(model.expected_record[4]);
+    expect_equal("failed record caught", model.errors, errors_before + 1);
+  endtask
+
   // Pacing releases during an outage, ring-full and trigger drops
   task automatic test_pacing_and_rings();
     chl_model_cfg cfg;
@@ -762,6 +885,8 @@ module tb_model_selftest;
     if (CHANNELS == 256 && COARSE == 8) test_generated_tables();
     test_pacing_and_rings();
     test_read_errors();
+    test_quarantine();
+    test_failed_slot();
     test_end_to_end();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "model self-test failed");

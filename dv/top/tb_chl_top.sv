@@ -366,11 +366,13 @@ module tb;
   end
 
 `ifndef CHL_NO_MODEL
-  // Read requests and beats, so that the model sees flagged and timed-out reads
+  // Address handshakes and responses, so that the model follows timeouts and quarantined IDs
   always @(posedge clk) begin
     if (rst_n && model_on) begin
       if (m_axi_arvalid && m_axi_arready) model.read_request(m_axi_arid, m_axi_araddr, int'(m_axi_arlen) + 1, cycle);
       if (m_axi_rvalid && m_axi_rready) model.read_beat(m_axi_rid, m_axi_rresp);
+      if (m_axi_awvalid && m_axi_awready) model.write_request(m_axi_awid, cycle);
+      if (m_axi_bvalid && m_axi_bready) model.write_response(m_axi_bid);
       model.read_tick(cycle);
     end
   end
@@ -479,6 +481,11 @@ module tb;
     model_cfg.bank = table_mirror.active;
     model = new(model_cfg, table_mirror);
     model.dump = dump;
+
+    // Give the model the host ring as it stands, for slots whose write fails
+    model.host_slot = host.read_index;
+    for (int k = 0; k < settings.cand_records; k++)
+      model.ring_initial(k, u_mem.store.read(settings.cand_base + longint'(BEAT_BYTES) * k));
     if (dump != null) dump.settings(model_cfg);
     model_on = 1;
 `else
