@@ -68,8 +68,7 @@ task automatic test_headers();
   detach_model(1);
 endtask
 
-// Answer one time-major and one stage-1 read with DECERR after the pulses have been searched. The
-// run goes without the reference model, which does not see read errors.
+// Answer one time-major and one stage-1 read with DECERR after the pulses have been searched
 task automatic test_decerr_reads();
   chl_error_range ranges[2];
   longint unsigned block_cycles;
@@ -91,12 +90,7 @@ task automatic test_decerr_reads();
   add_pulse(search_start + 100, 20, 4, 12.0, 1);
   add_pulse(search_start + 256 + 110, 90, 16, 12.0, 1);
 
-  host.stop = 0;
-  fork
-    host.run_service();
-  join_none
-  host.set_enable(1);
-  $display("[%0d] tb: stream enabled without the reference model", cycle);
+  start_stream();
   source.run(0, int'(search_start) + 5 * BLOCK_SPECTRA);
   stop_stream();
 
@@ -109,6 +103,7 @@ task automatic test_decerr_reads();
   expect_counter(EV_RRESP_ERROR, u_mem.read_error_beats);
   expect_counter(EV_BRESP_ERROR, 0);
   check_detections();
+  detach_model(1);
 endtask
 
 // Answer one write burst on each of the three rings with DECERR, the candidate ring last

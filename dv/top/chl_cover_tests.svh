@@ -126,8 +126,7 @@ task automatic test_quarantine();
 endtask
 
 // Quarantine every read ID with held-back responses. Writes are left alone, because a write that
-// times out fails like an error response. The run goes without the reference model, which does not
-// see read failures and so cannot predict the stage-1 sums of a time-major read that timed out.
+// times out fails like an error response.
 task automatic test_timeouts();
   longint unsigned block_cycles;
   bit [31:0] faults;
@@ -147,12 +146,7 @@ task automatic test_timeouts();
   add_pulse(search_start + 100, 20, 4, 12.0, 1);
   add_pulse(search_start + 256 + 110, 90, 16, 12.0, 1);
 
-  host.stop = 0;
-  fork
-    host.run_service();
-  join_none
-  host.set_enable(1);
-  $display("[%0d] tb: stream enabled without the reference model", cycle);
+  start_stream();
   source.run(0, int'(search_start) + 5 * BLOCK_SPECTRA);
   stop_stream();
 
@@ -162,7 +156,9 @@ task automatic test_timeouts();
   check(faults[FAULT_TIMEOUT] && faults[FAULT_QUARANTINE] && !faults[FAULT_BRESP],
         $sformatf("FAULTS 0x%08h, expected TIMEOUT and QUARANTINE", faults));
   expect_counter(EV_TIMEOUT, RD_SLOTS);
+  compare_ingest_counters();
   check_detections();
+  detach_model(1);
 endtask
 
 // Request a threshold swap once the source has sent the given spectrum
