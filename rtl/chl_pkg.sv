@@ -57,6 +57,32 @@ package chl_pkg;
   localparam int S1_MIN_RING_BLOCKS = 36;
   localparam int S1_RECENT_BLOCKS = 64;
   localparam int RECENT_W = $clog2(S1_RECENT_BLOCKS);
+  localparam int HISTORY_SEGMENT_W = 16;
+  localparam int HISTORY_SEGMENTS = INDEX_W / HISTORY_SEGMENT_W;
+
+  // Subtract the history start from the block index in segments of 16 bits, each with and
+  // without a borrow in, so the borrow crosses each segment through one multiplexer. The top bit
+  // of the result is the borrow out.
+  function automatic logic signed [INDEX_W:0] history_distance(
+      input logic [INDEX_W-1:0] index, input logic [INDEX_W-1:0] history_start);
+    logic [INDEX_W:0] distance;
+    logic [HISTORY_SEGMENT_W:0] plain;
+    logic [HISTORY_SEGMENT_W:0] borrowed;
+    logic borrow;
+    borrow = 1'b0;
+    for (int s = 0; s < HISTORY_SEGMENTS; s++) begin
+      plain = {1'b0, index[s*HISTORY_SEGMENT_W+:HISTORY_SEGMENT_W]} -
+          {1'b0, history_start[s*HISTORY_SEGMENT_W+:HISTORY_SEGMENT_W]};
+      borrowed = {1'b0, index[s*HISTORY_SEGMENT_W+:HISTORY_SEGMENT_W]} -
+          {1'b0, history_start[s*HISTORY_SEGMENT_W+:HISTORY_SEGMENT_W]} -
+          (HISTORY_SEGMENT_W + 1)'(1);
+      distance[s*HISTORY_SEGMENT_W+:HISTORY_SEGMENT_W] =
+          borrow ? borrowed[HISTORY_SEGMENT_W-1:0] : plain[HISTORY_SEGMENT_W-1:0];
+      borrow = borrow ? borrowed[HISTORY_SEGMENT_W] : plain[HISTORY_SEGMENT_W];
+    end
+    distance[INDEX_W] = borrow;
+    return $signed(distance);
+  endfunction
 
   // Search
   localparam int NUM_WIDTHS = 7;

@@ -51,7 +51,6 @@ module chl_sb1
   localparam int SHIFT_W = $clog2(S1_LANES);
   localparam int LOAD_PENDING_W = $clog2(TILES * SUBBAND_CHANNELS) + 1;
   localparam int GAP_W = POS_W + 2;
-  localparam int GAP_SEGMENT_W = 16;
 
   // Compute loop
   localparam int CHUNKS = BLOCK_SPECTRA / S1_LANES;
@@ -247,24 +246,9 @@ module chl_sb1
   // Clamp the history gap to the reach of the tile buffer
   always_ff @(posedge clk) begin
     logic signed [INDEX_W:0] gap;
-    logic [GAP_SEGMENT_W:0] plain;
-    logic [GAP_SEGMENT_W:0] borrowed;
-    logic borrow;
     logic signed [RING_POS_W+1:0] pos;
     if (state == ST_GAP) begin
-      // Subtract in segments of 16 bits with and without a borrow in, so the borrow crosses
-      // each segment through one multiplexer
-      borrow = 1'b0;
-      for (int s = 0; s < INDEX_W / GAP_SEGMENT_W; s++) begin
-        plain = {1'b0, desc.index[s*GAP_SEGMENT_W+:GAP_SEGMENT_W]} -
-            {1'b0, desc.history_start[s*GAP_SEGMENT_W+:GAP_SEGMENT_W]};
-        borrowed = {1'b0, desc.index[s*GAP_SEGMENT_W+:GAP_SEGMENT_W]} -
-            {1'b0, desc.history_start[s*GAP_SEGMENT_W+:GAP_SEGMENT_W]} - (GAP_SEGMENT_W + 1)'(1);
-        gap[s*GAP_SEGMENT_W+:GAP_SEGMENT_W] =
-            borrow ? borrowed[GAP_SEGMENT_W-1:0] : plain[GAP_SEGMENT_W-1:0];
-        borrow = borrow ? borrowed[GAP_SEGMENT_W] : plain[GAP_SEGMENT_W];
-      end
-      gap[INDEX_W] = borrow;
+      gap = history_distance(desc.index, desc.history_start);
       if (gap > (INDEX_W + 1)'(HISTORY_SPAN)) history_gap <= GAP_W'(HISTORY_SPAN);
       else if (gap < -(INDEX_W + 1)'(BLOCK_SPECTRA)) history_gap <= -GAP_W'(BLOCK_SPECTRA);
       else history_gap <= GAP_W'(gap);

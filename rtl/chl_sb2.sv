@@ -52,7 +52,6 @@ module chl_sb2
   localparam int DELAY_BITS = $clog2(DELAY2_MAX + 1);
   localparam int SPREAD_W = $clog2(SPREAD_MAX + 1);
   localparam int GAP_W = DELAY_BITS + 1;
-  localparam int GAP_SEGMENT_W = 16;
   localparam int GAP_MAX = (1 << GAP_W) - 1;
   localparam int LIMIT_W = GAP_W + 2;
 
@@ -238,23 +237,8 @@ module chl_sb2
   // Saturate the distance to the history start
   always_ff @(posedge clk) begin
     logic signed [INDEX_W:0] gap;
-    logic [GAP_SEGMENT_W:0] plain;
-    logic [GAP_SEGMENT_W:0] borrowed;
-    logic borrow;
     if (state == ST_GAP) begin
-      // Subtract in segments of 16 bits with and without a borrow in, so the borrow crosses
-      // each segment through one multiplexer
-      borrow = 1'b0;
-      for (int s = 0; s < INDEX_W / GAP_SEGMENT_W; s++) begin
-        plain = {1'b0, desc.index[s*GAP_SEGMENT_W+:GAP_SEGMENT_W]} -
-            {1'b0, desc.history_start[s*GAP_SEGMENT_W+:GAP_SEGMENT_W]};
-        borrowed = {1'b0, desc.index[s*GAP_SEGMENT_W+:GAP_SEGMENT_W]} -
-            {1'b0, desc.history_start[s*GAP_SEGMENT_W+:GAP_SEGMENT_W]} - (GAP_SEGMENT_W + 1)'(1);
-        gap[s*GAP_SEGMENT_W+:GAP_SEGMENT_W] =
-            borrow ? borrowed[GAP_SEGMENT_W-1:0] : plain[GAP_SEGMENT_W-1:0];
-        borrow = borrow ? borrowed[GAP_SEGMENT_W] : plain[GAP_SEGMENT_W];
-      end
-      gap[INDEX_W] = borrow;
+      gap = history_distance(desc.index, desc.history_start);
       if (gap < 0) history_gap <= '0;
       else if (gap > (INDEX_W + 1)'(GAP_MAX)) history_gap <= GAP_W'(GAP_MAX);
       else history_gap <= GAP_W'(gap);
