@@ -23,6 +23,7 @@ export HOLD_SLACK_MARGIN = 0.5
 # Keep hold repair on after the clock tree and after global routing
 export SKIP_INCREMENTAL_REPAIR = 0
 export SKIP_CTS_REPAIR_TIMING = 0
+export POST_CTS_TCL = $(CHL_ROOT)/syn/cts_hold.tcl
 
 # Floorplan. The power ring needs a core of at least 100 um, 20 um inside the die.
 export CORE_UTILIZATION ?= 40
