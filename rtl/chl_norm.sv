@@ -27,7 +27,10 @@ module chl_norm
   localparam int WARM_W = 7;
   localparam int S2_W = 19;
   localparam int S4_W = 33;
-  localparam int STATE_W = MEAN_W + VAR_W + GAIN_W + WARM_W + 2 * COUNT_W + S2_W + S4_W;
+  localparam int ACC_FRAC = 12;
+  localparam int MEAN_ACC_W = MEAN_W + ACC_FRAC;
+  localparam int VAR_ACC_W = VAR_W + ACC_FRAC;
+  localparam int STATE_W = MEAN_ACC_W + VAR_ACC_W + GAIN_W + WARM_W + 2 * COUNT_W + S2_W + S4_W;
   localparam int LAST = 13;
   localparam int LANE_IN = 2;
   localparam int EARLY = 5;
@@ -287,16 +290,16 @@ module chl_norm
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic [MEAN_W-1:0] mean;
-    logic [VAR_W-1:0] variance;
+    logic [MEAN_ACC_W-1:0] mean;
+    logic [VAR_ACC_W-1:0] variance;
     logic [GAIN_W-1:0] gain;
     logic [WARM_W-1:0] warm;
     logic [COUNT_W-1:0] count;
     logic [COUNT_W-1:0] clips;
     logic [S2_W-1:0] s2;
     logic [S4_W-1:0] s4;
-    logic [MEAN_W-1:0] new_mean;
-    logic [VAR_W-1:0] new_var;
+    logic [MEAN_ACC_W-1:0] new_mean;
+    logic [VAR_ACC_W-1:0] new_var;
     logic [GAIN_W-1:0] new_gain;
     logic [WARM_W-1:0] new_warm;
     logic [COUNT_W-1:0] new_count;

@@ -4,6 +4,9 @@ module chl_norm_lane
   import chl_pkg::*;
   import chl_norm_gain_pkg::*;
 #(
+    localparam int ACC_FRAC = 12,
+    localparam int MEAN_ACC_W = MEAN_W + ACC_FRAC,
+    localparam int VAR_ACC_W = VAR_W + ACC_FRAC,
     localparam int D_W = MEAN_W + 1,
     localparam int COUNT_W = TILE_W + 1,
     localparam int WARM_W = 7,
@@ -25,8 +28,8 @@ module chl_norm_lane
     input logic in_seeded,
     input logic in_tile_first,
     input logic in_tile_last,
-    input logic [MEAN_W-1:0] in_mean,
-    input logic [VAR_W-1:0] in_var,
+    input logic [MEAN_ACC_W-1:0] in_mean,
+    input logic [VAR_ACC_W-1:0] in_var,
     input logic [GAIN_W-1:0] in_gain,
     input logic [WARM_W-1:0] in_warm,
     input logic [COUNT_W-1:0] in_count,
@@ -46,8 +49,8 @@ module chl_norm_lane
     output logic out_seeded,
     output logic reseed_event,
     output logic kurtosis_event,
-    output logic [MEAN_W-1:0] out_mean,
-    output logic [VAR_W-1:0] out_var,
+    output logic [MEAN_ACC_W-1:0] out_mean,
+    output logic [VAR_ACC_W-1:0] out_var,
     output logic [GAIN_W-1:0] out_gain,
     output logic [WARM_W-1:0] out_warm,
     output logic [COUNT_W-1:0] out_count,
@@ -65,14 +68,17 @@ module chl_norm_lane
   localparam int S2SQ_W = 2 * S2_W;
   localparam int KS4_W = S4_W + COUNT_W + 4;
   localparam int KSQ_W = S2SQ_W + 8;
-  localparam int VSUM_W = VAR_W + 2;
+  localparam int VSTEP_W = VAR_W + 1 + ACC_FRAC;
+  localparam int VSUM_W = VAR_ACC_W + 2;
   localparam int SHIFT_W = 5;
+  localparam int STEP_W = 4;
+  localparam logic [STEP_W-1:0] ALPHA_MAX = STEP_W'(ACC_FRAC);
   localparam logic [WARM_W-1:0] WARM_FULL = WARM_W'(64);
   localparam logic [COUNT_W-1:0] MIN_TILE_COUNT = COUNT_W'(16);
   localparam logic signed [DG_W-1:0] ROUND_HALF = DG_W'(1) <<< (GAIN_FRAC - 1);
   localparam logic signed [DG_W-GAIN_FRAC-1:0] VALUE_MAX = 127;
   localparam logic signed [DG_W-GAIN_FRAC-1:0] VALUE_MIN = -127;
-  localparam logic signed [VSUM_W-1:0] VAR_MAX = VSUM_W'((1 << VAR_W) - 1);
+  localparam logic signed [VSUM_W-1:0] VAR_MAX = VSUM_W'((64'd1 << VAR_ACC_W) - 1);
 
   // Fields that ride along the whole lane
   typedef struct packed {
@@ -83,8 +89,8 @@ module chl_norm_lane
     logic counted;
     logic seeding;
     logic tile_last;
-    logic [MEAN_W-1:0] mean;
-    logic [VAR_W-1:0] variance;
+    logic [MEAN_ACC_W-1:0] mean;
+    logic [VAR_ACC_W-1:0] variance;
     logic [GAIN_W-1:0] gain;
     logic [WARM_W-1:0] warm;
     logic [COUNT_W-1:0] count;
@@ -95,8 +101,13 @@ module chl_norm_lane
 
   carry_t carry[4:LAST];
 
-  // Stage 3: deviation
+  // Stage 3: deviation and step shift
+  logic [MEAN_W-1:0] mean3;
+  logic [VAR_W-1:0] var3;
   logic signed [D_W-1:0] dev3;
+  logic [STEP_W-1:0] warm_length3;
+  logic [STEP_W-1:0] alpha3;
+  logic [STEP_W-1:0] step_shift3;
 
   // Stage 4: partial products
   logic signed [D_W+10-1:0] dg_low4;
@@ -104,24 +115,27 @@ module chl_norm_lane
   logic [8+12-1:0] cv_low4;
   logic [8+12-1:0] cv_high4;
   logic signed [D_W-1:0] dev4;
+  logic [STEP_W-1:0] step_shift4;
 
   // Stage 5: products
   logic signed [DG_W-1:0] dg5;
   logic [DD_W-1:0] dd5;
   logic [CV_W-1:0] cv5;
-  logic signed [D_W-1:0] dev5;
+  logic [MEAN_ACC_W-1:0] mean_step5;
+  logic [STEP_W-1:0] step_shift5;
 
   // Stage 6: value, clip and mean
   logic signed [NORM_W-1:0] value6;
   logic clipped6;
-  logic [MEAN_W-1:0] mean6;
-  logic signed [VAR_W:0] var_step6;
+  logic [MEAN_ACC_W-1:0] mean6;
+  logic signed [VSTEP_W-1:0] var_step6;
 
   // Stage 7: variance, square and warm-up
   logic signed [NORM_W-1:0] value7;
   logic clipped7;
-  logic [MEAN_W-1:0] mean7;
-  logic [VAR_W-1:0] var7;
+  logic [MEAN_ACC_W-1:0] mean7;
+  logic [VAR_ACC_W-1:0] var7;
+  logic [VAR_W-1:0] var_value7;
   logic [WARM_W-1:0] warm7;
   logic update7;
   logic [R2_W-1:0] r2_7;
@@ -148,8 +162,9 @@ module chl_norm_lane
   logic signed [NORM_W-1:0] value_delay[8:LAST];
   logic clipped_delay[8:LAST];
   logic update8;
-  logic [MEAN_W-1:0] mean_delay[8:LAST];
-  logic [VAR_W-1:0] var_delay[8:LAST];
+  logic [MEAN_ACC_W-1:0] mean_delay[8:LAST];
+  logic [VAR_ACC_W-1:0] var_delay[8:LAST];
+  logic [7:0] small_index8;
   logic [WARM_W-1:0] warm_delay[8:LAST];
   logic [GAIN_W-1:0] gain_delay[10:LAST];
   logic [MEAN_W-1:0] below3;
@@ -168,18 +183,38 @@ module chl_norm_lane
     return NORM_W'(scaled);
   endfunction
 
+  // Drop the accumulator fractions
+  assign mean3 = in_mean[MEAN_ACC_W-1:ACC_FRAC];
+  assign var3 = in_var[VAR_ACC_W-1:ACC_FRAC];
+
   // Take the magnitude from two subtractions side by side
-  assign dev3 = $signed({1'b0, in_sample, 8'h00}) - $signed({1'b0, in_mean});
-  assign below3 = in_mean - {in_sample, 8'h00};
+  assign dev3 = $signed({1'b0, in_sample, 8'h00}) - $signed({1'b0, mean3});
+  assign below3 = mean3 - {in_sample, 8'h00};
   assign magnitude3 = dev3[D_W-1] ? below3 : dev3[MEAN_W-1:0];
+
+  // Pick the step shift, which follows the bit length of the count during warm-up. Settings
+  // above 12 act as 12, so the step never drops accumulator bits.
+  always_comb begin
+    warm_length3 = '0;
+    for (int bit_index = 0; bit_index < WARM_W - 1; bit_index++) begin
+      if (in_warm[bit_index]) warm_length3 = STEP_W'(bit_index + 1);
+    end
+    alpha3 = (alpha_shift > ALPHA_MAX) ? ALPHA_MAX : alpha_shift;
+    if (in_warm < WARM_FULL && warm_length3 < alpha3) begin
+      step_shift3 = ALPHA_MAX - warm_length3;
+    end else begin
+      step_shift3 = ALPHA_MAX - alpha3;
+    end
+  end
 
   // Register the lane inputs and start the products
   always_ff @(posedge clk) begin
     dev4 <= dev3;
+    step_shift4 <= step_shift3;
     dg_low4 <= dev3 * $signed({1'b0, in_gain[9:0]});
     dg_high4 <= dev3 * $signed({1'b0, in_gain[GAIN_W-1:10]});
-    cv_low4 <= clip_sq * in_var[11:0];
-    cv_high4 <= clip_sq * in_var[VAR_W-1:12];
+    cv_low4 <= clip_sq * var3[11:0];
+    cv_high4 <= clip_sq * var3[VAR_W-1:12];
   end
 
   // Pass the common fields along, adding the tile sums on the way
@@ -221,22 +256,24 @@ module chl_norm_lane
       .product(dd5)
   );
 
-  // Finish the products
+  // Finish the products and scale the mean step
   always_ff @(posedge clk) begin
-    dev5 <= dev4;
-    dg5  <= DG_W'(dg_low4) + (DG_W'(dg_high4) <<< 10);
-    cv5  <= CV_W'(cv_low4) + (CV_W'(cv_high4) << 12);
+    mean_step5 <= MEAN_ACC_W'(dev4) << step_shift4;
+    step_shift5 <= step_shift4;
+    dg5 <= DG_W'(dg_low4) + (DG_W'(dg_high4) <<< 10);
+    cv5 <= CV_W'(cv_low4) + (CV_W'(cv_high4) << 12);
   end
 
-  // Form the value, the clip decision and the new mean
+  // Form the value, the clip decision, the new mean and the variance step
   always_ff @(posedge clk) begin
     logic signed [VAR_W:0] step;
-    step = $signed({1'b0, dd5[DD_W-1:8]}) - $signed({1'b0, carry[5].variance});
+    step = $signed({1'b0, dd5[DD_W-1:8]}) -
+        $signed({1'b0, carry[5].variance[VAR_ACC_W-1:ACC_FRAC]});
     value6 <= saturate(dg5);
     clipped6 <= carry[5].counted && carry[5].warm == WARM_FULL &&
         ({6'h00, dd5, 2'b00} > {cv5, 8'h00});
-    mean6 <= carry[5].mean + MEAN_W'(dev5 >>> alpha_shift);
-    var_step6 <= step >>> alpha_shift;
+    mean6 <= carry[5].mean + mean_step5;
+    var_step6 <= VSTEP_W'(step) <<< step_shift5;
   end
 
   assign early_value = (carry[6].counted && !clipped6) ? value6 : '0;
@@ -254,14 +291,14 @@ module chl_norm_lane
     clipped7 <= clipped6;
     r2_7 <= R2_W'(value6 * value6);
     if (carry[6].seeding) begin
-      mean7 <= {carry[6].sample, 8'h00};
-      var7  <= seed_var;
+      mean7 <= {carry[6].sample, (MEAN_ACC_W - RAW_W)'(0)};
+      var7  <= {seed_var, ACC_FRAC'(0)};
       warm7 <= WARM_W'(1);
     end else if (update) begin
       mean7 <= mean6;
       if (sum < 0) var7 <= '0;
-      else if (sum > VAR_MAX) var7 <= VAR_MAX[VAR_W-1:0];
-      else var7 <= VAR_W'(sum);
+      else if (sum > VAR_MAX) var7 <= VAR_MAX[VAR_ACC_W-1:0];
+      else var7 <= VAR_ACC_W'(sum);
       warm7 <= (carry[6].warm >= WARM_FULL) ? WARM_FULL : carry[6].warm + 1'b1;
     end else begin
       mean7 <= carry[6].mean;
@@ -270,20 +307,24 @@ module chl_norm_lane
     end
   end
 
+  assign var_value7 = var7[VAR_ACC_W-1:ACC_FRAC];
+
   // Locate the leading eight bits of the variance and square the square
   always_ff @(posedge clk) begin
     logic [SHIFT_W-1:0] exponent;
     exponent = '0;
     for (int bit_index = 8; bit_index < VAR_W; bit_index++) begin
-      if (var7[bit_index]) exponent = SHIFT_W'(bit_index - 7);
+      if (var_value7[bit_index]) exponent = SHIFT_W'(bit_index - 7);
     end
     exponent8 <= exponent;
-    mantissa8 <= 7'(var7 >> exponent);
-    small8 <= var7 < VAR_W'(256);
+    mantissa8 <= 7'(var_value7 >> exponent);
+    small8 <= var_value7 < VAR_W'(256);
     r4_low8 <= r2_7 * r2_7[6:0];
     r4_high8 <= r2_7 * r2_7[R2_W-1:7];
     update8 <= update7;
   end
+
+  assign small_index8 = var_delay[8][ACC_FRAC+7:ACC_FRAC];
 
   // Read the gain tables
   always_ff @(posedge clk) begin
@@ -291,7 +332,7 @@ module chl_norm_lane
     logic [GAIN_MANTISSA_W-1:0] mantissa_gain;
     mantissa_gain = exponent8[0] ? GAIN_ODD[mantissa8] : GAIN_EVEN[mantissa8];
     if (small8) begin
-      entry = GAIN_SMALL[var_delay[8][7:0]];
+      entry = GAIN_SMALL[small_index8];
     end else begin
       entry = GAIN_W'(mantissa_gain >> exponent8[SHIFT_W-1:1]);
     end

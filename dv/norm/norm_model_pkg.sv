@@ -4,8 +4,21 @@ package norm_model_pkg;
   import chl_pkg::*;
 
   localparam longint GAIN_MAX = (64'd1 << 20) - 1;
-  localparam longint VAR_MAX = (64'd1 << 24) - 1;
+  localparam longint VAR_ACC_MAX = (64'd1 << 36) - 1;
+  localparam int ACC_FRAC = 12;
+  localparam int WARM_FULL = 64;
   localparam int MAX_GROUPS_MODEL = 128;
+
+  // Channel state after one sample, in the order the lanes write it back
+  typedef struct packed {
+    int channel;
+    longint unsigned index;
+    longint mean_acc;
+    longint var_acc;
+    longint gain;
+    int warm;
+    bit seeded;
+  } state_entry_t;
 
   // One input spectrum as the normalizer receives it
   class spectrum_in;
@@ -47,6 +60,16 @@ package norm_model_pkg;
     return estimate > GAIN_MAX ? GAIN_MAX : estimate;
   endfunction
 
+  // floor(log2 value) + 1 for a positive value
+  function automatic int bit_length(int value);
+    int length = 0;
+    while (value != 0) begin
+      length++;
+      value = value >> 1;
+    end
+    return length;
+  endfunction
+
   class norm_model;
     int num_channels;
     int num_groups;
@@ -61,9 +84,9 @@ package norm_model_pkg;
     longint zero_dm_sq;
     bit chmask[2][];
 
-    // Channel state
-    longint mean[];
-    longint variance[];
+    // Channel state, accumulators M (Q8.20) and V (Q16.20)
+    longint mean_acc[];
+    longint var_acc[];
     longint gain[];
     int warm[];
     bit seeded[];
@@ -77,13 +100,14 @@ package norm_model_pkg;
 
     // Results
     norm_beat_t expected[$];
+    state_entry_t states[$];
     int unsigned counts[NUM_EVENTS];
 
     function new(int num_channels);
       this.num_channels = num_channels;
       num_groups = num_channels / 8;
-      mean = new[num_channels];
-      variance = new[num_channels];
+      mean_acc = new[num_channels];
+      var_acc = new[num_channels];
       gain = new[num_channels];
       warm = new[num_channels];
       seeded = new[num_channels];
@@ -115,8 +139,12 @@ package norm_model_pkg;
     // Normalize one sample, returning n; counted tells whether it enters the zero-DM k
     function int sample (int channel, int x, bit flagged, bit usable_but_saturated,
                          output bit counted);
+      longint m;
+      longint v;
       longint d;
       longint r;
+      longint step;
+      int a;
       bit clipped;
       counted = 1'b0;
       if (usable_but_saturated) counts[int'(EV_SATURATED)]++;
@@ -124,15 +152,17 @@ package norm_model_pkg;
       tile_unflagged[channel]++;
       if (!seeded[channel]) begin
         seeded[channel] = 1'b1;
-        mean[channel] = 256 * x;
-        variance[channel] = seed_var;
+        mean_acc[channel] = longint'(x) << 20;
+        var_acc[channel] = seed_var << ACC_FRAC;
         gain[channel] = gain_of(seed_var);
         warm[channel] = 1;
         return 0;
       end
       counted = 1'b1;
-      d = 256 * x - mean[channel];
-      clipped = warm[channel] == 64 && 4 * d * d > clip_sq * variance[channel] * 256;
+      m = mean_acc[channel] >> ACC_FRAC;
+      v = var_acc[channel] >> ACC_FRAC;
+      d = 256 * x - m;
+      clipped = warm[channel] == WARM_FULL && 4 * d * d > clip_sq * v * 256;
       r = (d * gain[channel] + (64'sd1 <<< 19)) >>> 20;
       if (r > 127) r = 127;
       if (r < -127) r = -127;
@@ -144,12 +174,15 @@ package norm_model_pkg;
         counts[int'(EV_CLIPPED)]++;
         return 0;
       end
-      mean[channel] = mean[channel] + (d >>> alpha);
-      variance[channel] = variance[channel] + ((((d * d) >> 8) - variance[channel]) >>> alpha);
-      if (variance[channel] < 0) variance[channel] = 0;
-      if (variance[channel] > VAR_MAX) variance[channel] = VAR_MAX;
-      gain[channel] = gain_of(variance[channel]);
-      if (warm[channel] < 64) warm[channel]++;
+      if (warm[channel] == WARM_FULL) a = alpha;
+      else a = alpha < bit_length(warm[channel]) ? alpha : bit_length(warm[channel]);
+      step = 64'sd1 <<< (ACC_FRAC - a);
+      mean_acc[channel] = mean_acc[channel] + d * step;
+      var_acc[channel] = var_acc[channel] + (((d * d) >> 8) - v) * step;
+      if (var_acc[channel] < 0) var_acc[channel] = 0;
+      if (var_acc[channel] > VAR_ACC_MAX) var_acc[channel] = VAR_ACC_MAX;
+      gain[channel] = gain_of(var_acc[channel] >> ACC_FRAC);
+      if (warm[channel] < WARM_FULL) warm[channel]++;
       return int'(r);
     endfunction
 
@@ -214,6 +247,8 @@ package norm_model_pkg;
           z += n;
           k += longint'(counted);
           if (tile_last) beat.tile_mask[j] = tile_end(channel);
+          states.push_back('{channel, spec.index, mean_acc[channel], var_acc[channel],
+                           gain[channel], warm[channel], seeded[channel]});
         end
         expected.push_back(beat);
       end
