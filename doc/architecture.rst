@@ -101,7 +101,7 @@ selection gives.
      - 4 of 1024x32
      - Payload is written while the head drains
    * - Normalizer state, per lane
-     - 512 x 131
+     - 512 x 155
      - ``chl_ram_1w1r``
      - 5 of 512x32
      - Read at issue and written back 13 stages later, every cycle
@@ -152,15 +152,27 @@ Normalizer
 ----------
 
 Each group is split into four two-channel tokens issued on consecutive cycles.
-A token reads the even-bank and odd-bank state words (mean, variance, gain,
-warm-up count, clip count and the tile sums S2 and S4, 131 bits) and the
-channel-mask byte, then passes a fixed 13-stage pipeline in which every
-multiply takes two stages. The deviation square and the kurtosis products are
-reduced to a sum and a carry word in the first stage and added in segments in
-the second. The mean and the variance step are both shifted by ``ALPHA_SHIFT``
-in stage 6, so one value of the register applies to each sample. The new state is written back at stage 13, well
-before the same channel returns at least 128 cycles later, and the checker
+A token reads the even-bank and odd-bank state words (mean and variance
+accumulators, gain, warm-up count, tile count, clip count and the tile sums S2
+and S4, 155 bits) and the channel-mask byte, then passes a fixed 13-stage
+pipeline in which every multiply takes two stages. The deviation square and the
+kurtosis products are reduced to a sum and a carry word in the first stage and
+added in segments in the second. The new state is written back at stage 13,
+well before the same channel returns at least 128 cycles later, and the checker
 asserts that distance.
+
+The mean accumulator (28 bits) and the variance accumulator (36 bits) hold 12
+bits below the Q8.8 mean and the Q16.8 variance. The deviation, the clip test
+and the gain take only the upper bits, *m* and *v*. The step shift is chosen in stage 3 from
+``ALPHA_SHIFT`` and the bit length of the warm-up count. The mean step
+``d * 2^(12 - a)`` is formed by a left shift in stage 5 and added in stage 6.
+The variance step is formed and shifted in stage 6, then added and clamped in
+stage 7. Both steps are exact, so no rounding builds up at the slow settings.
+``ALPHA_SHIFT`` values above 12 are used as 12, so that a step never drops
+accumulator bits. Note that for every step shift from 0 to 12 the new
+variance accumulator stays within 0 and ``2^36 - 1``, so the clamp never acts.
+It is kept as specified, and the unit testbench drives the variance towards
+both ends instead.
 
 The gain ``G(v)`` comes from generated constant tables (``rtl/gen``): a
 256-entry table for small variances and two 128-entry mantissa tables for even
