@@ -5,7 +5,8 @@ package chl_model_pkg;
 
   localparam longint unsigned BLOCK_MASK = 64'hFFFF_FFFF_FFFF_FF00;
   localparam int GAIN_MAX = (1 << GAIN_W) - 1;
-  localparam int VAR_MAX = (1 << VAR_W) - 1;
+  localparam int ACC_FRAC = 12;
+  localparam longint VAR_ACC_MAX = (longint'(1) << (VAR_W + ACC_FRAC)) - 1;
   localparam int WARM_FULL = 64;
   localparam int RESEED_MIN = 16;
   localparam int KURT_MIN_COUNT = 16;
@@ -91,6 +92,21 @@ package chl_model_pkg;
     return value >>> shift;
   endfunction
 
+  // Step shift of the running mean and variance, shorter during warm-up
+  function automatic int warm_step(int warm, int alpha_shift);
+    int step;
+    if (warm >= WARM_FULL) return alpha_shift;
+    step = 1;
+    while ((1 << step) <= warm) step++;
+    return (alpha_shift < step) ? alpha_shift : step;
+  endfunction
+
+  // Scale a step into the accumulators by 2^(ACC_FRAC - shift)
+  function automatic longint scale_step(longint value, int shift);
+    if (shift <= ACC_FRAC) return value * (longint'(1) << (ACC_FRAC - shift));
+    return asr(value, shift - ACC_FRAC);
+  endfunction
+
   function automatic longint wrap_signed(longint value, int width);
     longint modulus;
     longint result;
@@ -129,7 +145,7 @@ package chl_model_pkg;
       resync_limit = 1024;
       stale_limit = 64;
       spectrum_period = 0;
-      alpha_shift = 6;
+      alpha_shift = 12;
       clip_sq = 8'h40;
       sat_level = 8'hFF;
       seed_var = 25600;
@@ -883,9 +899,9 @@ package chl_model_pkg;
     int stale_run;
     chl_spectrum window[longint unsigned];
 
-    // Normalizer
-    int mean[];
-    int variance[];
+    // Normalizer, accumulators with ACC_FRAC bits below Q8.8 and Q16.8
+    longint mean_acc[];
+    longint var_acc[];
     int gain_now[];
     int warm[];
     bit seeded[];
@@ -973,8 +989,8 @@ package chl_model_pkg;
       enabled = 0;
       started = 0;
       flushed = 0;
-      mean = new[channels];
-      variance = new[channels];
+      mean_acc = new[channels];
+      var_acc = new[channels];
       gain_now = new[channels];
       warm = new[channels];
       seeded = new[channels];
@@ -1296,19 +1312,24 @@ package chl_model_pkg;
         end
         if (!flagged) begin
           if (!seeded[c]) begin
-            mean[c] = 256 * x;
-            variance[c] = cfg.seed_var;
+            mean_acc[c] = longint'(x) << (8 + ACC_FRAC);
+            var_acc[c] = longint'(cfg.seed_var) << ACC_FRAC;
             gain_now[c] = gain(cfg.seed_var);
             warm[c] = 1;
             seeded[c] = 1;
           end else begin
             longint d;
             longint r;
+            longint mean_now;
+            longint var_now;
             longint v_next;
+            int step;
             bit clipped;
-            d = 256 * x - mean[c];
+            mean_now = mean_acc[c] >> ACC_FRAC;
+            var_now = var_acc[c] >> ACC_FRAC;
+            d = 256 * x - mean_now;
             clipped = (warm[c] == WARM_FULL) &&
-                      (4 * d * d > longint'(cfg.clip_sq) * variance[c] * 256);
+                      (4 * d * d > longint'(cfg.clip_sq) * var_now * 256);
             r = sat127(asr(d * gain_now[c] + (1 << 19), 20));
             tile_k[c]++;
             tile_s2[c] += r * r;
@@ -1319,12 +1340,13 @@ package chl_model_pkg;
               tile_clipped[c]++;
             end else begin
               n = int'(r);
-              mean[c] = int'(mean[c] + asr(d, cfg.alpha_shift));
-              v_next = variance[c] + asr(((d * d) >> 8) - variance[c], cfg.alpha_shift);
+              step = warm_step(warm[c], cfg.alpha_shift);
+              mean_acc[c] += scale_step(d, step);
+              v_next = var_acc[c] + scale_step(((d * d) >> 8) - var_now, step);
               if (v_next < 0) v_next = 0;
-              if (v_next > VAR_MAX) v_next = VAR_MAX;
-              variance[c] = int'(v_next);
-              gain_now[c] = gain(v_next);
+              if (v_next > VAR_ACC_MAX) v_next = VAR_ACC_MAX;
+              var_acc[c] = v_next;
+              gain_now[c] = gain(longint'(v_next >> ACC_FRAC));
               if (warm[c] < WARM_FULL) warm[c]++;
             end
           end

@@ -21,7 +21,7 @@ WIDTHS = [1, 2, 4, 8, 16, 32, 64]
 DEFAULTS = {
     "num_channels": 256,
     "num_coarse": 8,
-    "alpha_shift": 6,
+    "alpha_shift": 12,
     "clip_sq": 0x40,
     "sat_level": 0xFF,
     "seed_var": 25600,
@@ -233,7 +233,6 @@ def read_candidates(path):
 def normalize(settings, data, present, lost, first, schedule):
     """Running mean and variance per channel, in units of 16 per standard deviation."""
     length, channels = data.shape
-    alpha = 1.0 / (1 << settings.alpha_shift)
     clip = settings.clip_sq / 4.0
     mean = np.zeros(channels)
     variance = np.zeros(channels)
@@ -261,6 +260,11 @@ def normalize(settings, data, present, lost, first, schedule):
         r = np.where(active, 16.0 * deviation / sigma, 0.0)
         clipped = active & (warm >= WARM_FULL) & (deviation ** 2 > clip * variance)
         update = active & ~clipped
+
+        # Step shift, shorter during warm-up
+        step = np.minimum(settings.alpha_shift, np.floor(np.log2(np.maximum(warm, 1))) + 1)
+        step = np.where(warm >= WARM_FULL, settings.alpha_shift, step)
+        alpha = np.power(2.0, -step)
         mean = np.where(update, mean + alpha * deviation, mean)
         variance = np.where(update, variance + alpha * (deviation ** 2 - variance), variance)
         warm = np.where(update, np.minimum(WARM_FULL, warm + 1), warm)

@@ -256,6 +256,83 @@ module tb_model_selftest;
     end
   endtask
 
+  // Feed one spectrum of equal samples straight to the normalizer
+  function automatic void feed(chl_ref_model model, longint unsigned index, int x);
+    chl_spectrum spectrum;
+    spectrum = new(index, CHANNELS);
+    foreach (spectrum.group_present[g]) spectrum.group_present[g] = 1;
+    foreach (spectrum.samples[c]) spectrum.samples[c] = 8'(x);
+    model.normalize(spectrum);
+  endfunction
+
+  // Exact accumulators, warm-up steps and the reset time constant
+  task automatic test_normalizer();
+    chl_model_cfg cfg;
+    chl_ref_model model;
+    int position;
+    cfg = new(CHANNELS, COARSE);
+    expect_equal("ALPHA_SHIFT reset value", cfg.alpha_shift, 12);
+
+    // Check the step shift against a = min(A, floor(log2 w) + 1)
+    expect_equal("step w=1 A=12", warm_step(1, 12), 1);
+    expect_equal("step w=2 A=12", warm_step(2, 12), 2);
+    expect_equal("step w=3 A=12", warm_step(3, 12), 2);
+    expect_equal("step w=4 A=12", warm_step(4, 12), 3);
+    expect_equal("step w=31 A=12", warm_step(31, 12), 5);
+    expect_equal("step w=32 A=12", warm_step(32, 12), 6);
+    expect_equal("step w=63 A=12", warm_step(63, 12), 6);
+    expect_equal("step w=64 A=12", warm_step(64, 12), 12);
+    expect_equal("step w=5 A=2", warm_step(5, 2), 2);
+    expect_equal("step w=63 A=4", warm_step(63, 4), 4);
+    expect_equal("step w=64 A=6", warm_step(64, 6), 6);
+
+    model = new(cfg);
+    model.enable();
+
+    // Seed with 100: M = 100 * 2^20, V = 4096 * 25600, g = G(25600)
+    feed(model, 0, 100);
+    expect_equal("seed M", model.mean_acc[0], 104857600);
+    expect_equal("seed V", model.var_acc[0], 104857600);
+    expect_equal("seed g", model.gain_now[0], 6553);
+    expect_equal("seed n", model.tile_value[0], 0);
+
+    // Take 104 at w=1, a=1: d=1024, r=6, M += 1024*2^11, V += (4096-25600)*2^11
+    feed(model, 1, 104);
+    expect_equal("w=1 n", model.tile_value[CHANNELS], 6);
+    expect_equal("w=1 M", model.mean_acc[0], 106954752);
+    expect_equal("w=1 V", model.var_acc[0], 60817408);
+    expect_equal("w=1 g = G(14848)", model.gain_now[0], 8605);
+    expect_equal("w=1 warm", model.warm[0], 2);
+
+    // Take 96 at w=2, a=2: d=-1536, r=-13, M += -1536*2^10, V += (9216-14848)*2^10
+    feed(model, 2, 96);
+    expect_equal("w=2 n", model.tile_value[2*CHANNELS], -13);
+    expect_equal("w=2 M", model.mean_acc[0], 105381888);
+    expect_equal("w=2 V", model.var_acc[0], 55050240);
+    expect_equal("w=2 g = G(13440)", model.gain_now[0], 9044);
+
+    // Settle at w=64 with M three units of Q8.8 above 100
+    for (int s = 3; s < 80; s++) feed(model, s, 100);
+    expect_equal("warm after 80 samples", model.warm[0], 64);
+    model.mean_acc[0] = 104857600 + 3 * 4096;
+    model.var_acc[0] = 104857600;
+    model.gain_now[0] = gain(25600);
+
+    // Take 100 at a=12: d=-3 moves M by exactly -3, V by -25600
+    position = 80 % TILE_SPECTRA;
+    feed(model, 80, 100);
+    expect_equal("a=12 n", model.tile_value[position*CHANNELS], 0);
+    expect_equal("a=12 M", model.mean_acc[0], 104857600 + 3 * 4096 - 3);
+    expect_equal("a=12 V", model.var_acc[0], 104857600 - 25600);
+    expect_equal("a=12 m", model.mean_acc[0] >> 12, 25602);
+
+    // Take 101 at a=12 with m=25602, v=25593: d=254, M += 254, V += 252-25593
+    feed(model, 81, 101);
+    expect_equal("a=12 rising M", model.mean_acc[0], 104857600 + 3 * 4096 - 3 + 254);
+    expect_equal("a=12 rising V", model.var_acc[0], 104857600 - 25600 + 252 - 25593);
+    expect_equal("clipped so far", model.counter("CLIPPED"), 0);
+  endtask
+
   // Reorder window, normalization and a time-major beat
   task automatic test_ingest();
     chl_model_cfg cfg;
@@ -291,8 +368,8 @@ module tb_model_selftest;
     expect_equal("spectra released", model.released, 32);
     expect_equal("tiles made", model.tiles_made, 1);
 
-    // Hand-computed channel series, channel 5 masked
-    beat = 256'h09fe170d021b1006fb1409fe170d021b10061f150aff180e031c120721160b00;
+    // Hand-computed channel series, channel 5 masked, every step in warm-up
+    beat = 256'hfff01103f51507f9eb0bfdef0e01f31205f8170afdf00d00f31004f91a130b00;
     errors_before = model.errors;
     model.axi_write(TM_BASE, beat, 0);
     model.axi_write(TM_BASE + 5 * BEAT_BYTES, '0, 0);
@@ -720,6 +797,7 @@ module tb_model_selftest;
     test_delays();
     test_boxcar();
     test_clustering();
+    test_normalizer();
     test_ingest();
     if (CHANNELS == 256 && COARSE == 8) test_generated_tables();
     test_pacing_and_rings();
