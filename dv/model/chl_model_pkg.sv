@@ -10,6 +10,7 @@ package chl_model_pkg;
   localparam int WARM_FULL = 64;
   localparam int RESEED_MIN = 16;
   localparam int KURT_MIN_COUNT = 16;
+  localparam int SHORT_LIST_MAX = 32;
   localparam int MESSAGE_LIMIT = 20;
 
   // Blocks back from a block that its masked-spectrum window can reach
@@ -753,12 +754,17 @@ package chl_model_pkg;
       else overflow = 1;
     endfunction
 
+    // Tell whether a time range reaches within DELTA_T of the block end
+    function bit reaches_end(chl_cluster cluster);
+      return cluster.time_high + delta_t >= longint'(block_index) + BLOCK_SPECTRA;
+    endfunction
+
+    // Carry a closing cluster while its peak lies in this block and its range reaches the end
     function void close(int slot);
       chl_cluster cluster;
       cluster = open_slot[slot];
       open_slot[slot] = null;
-      if (!cluster.carried && cluster.time_high + delta_t >= longint'(block_index) + BLOCK_SPECTRA)
-      begin
+      if (cluster.peak_time >= longint'(block_index) && reaches_end(cluster)) begin
         cluster.carried = 1;
         parked[slot] = cluster;
         return;
@@ -845,9 +851,18 @@ package chl_model_pkg;
           seq_number++;
         end
       end
-      short_list = queued_now;
-      queued_now.delete();
+      next_short_list();
       in_block = 0;
+    endfunction
+
+    // Keep the queued clusters, then the listed ones whose range still reaches the block end
+    function void next_short_list();
+      chl_cluster kept[$];
+      foreach (short_list[k]) if (reaches_end(short_list[k])) kept.push_back(short_list[k]);
+      short_list = queued_now;
+      foreach (kept[k]) short_list.push_back(kept[k]);
+      while (short_list.size() > SHORT_LIST_MAX) void'(short_list.pop_back());
+      queued_now.delete();
     endfunction
   endclass
 

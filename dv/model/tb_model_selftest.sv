@@ -154,6 +154,7 @@ module tb_model_selftest;
     clu = new(8, 16, 4096);
     next_sequence = 0;
 
+    // Carry a cluster whose peak lies in the block and whose range reaches its end
     clu.start_block(0);
     for (int dm = 0; dm < 16; dm++) begin
       if (dm == 5) clu.hit(5, 250, 0, 2000);
@@ -164,6 +165,7 @@ module tb_model_selftest;
     expect_equal("carried block records", records.size(), 0);
     expect_equal("carried clusters", clu.parked_count(), 1);
 
+    // Carry it again, because its peak moved into the second block
     clu.start_block(256);
     for (int dm = 0; dm < 16; dm++) begin
       if (dm == 7) begin
@@ -174,8 +176,18 @@ module tb_model_selftest;
       clu.dm_end(dm);
     end
     clu.block_end(0, next_sequence, records);
-    expect_equal("second block records", records.size(), 1);
-    expect_equal("no second carry", clu.parked_count(), 0);
+    expect_equal("second block records", records.size(), 0);
+    expect_equal("carried again with the peak", clu.parked_count(), 1);
+
+    // Queue it in the third block, where its range reaches the end but its peak stays behind
+    clu.start_block(512);
+    for (int dm = 0; dm < 16; dm++) begin
+      if (dm == 7) for (int k = 0; k <= 16; k++) clu.hit(7, 515 + 15 * k, 0, 1000);
+      clu.dm_end(dm);
+    end
+    clu.block_end(0, next_sequence, records);
+    expect_equal("third block records", records.size(), 1);
+    expect_equal("no carry without the peak", clu.parked_count(), 0);
     if (records.size() == 1) begin
       record = records[0];
       expect_equal("record peak", record.peak_index, 258);
@@ -183,33 +195,70 @@ module tb_model_selftest;
       expect_equal("record width", record.width, 1);
       expect_equal("record flags", record.flags, 8'h02);
       expect_equal("record snr", record.snr, 3000);
-      expect_equal("record hits", record.hits, 20);
+      expect_equal("record hits", record.hits, 37);
       expect_equal("record dm low", record.dm_low, 5);
       expect_equal("record dm high", record.dm_high, 7);
       expect_equal("record time low", $signed(record.time_low), -8);
-      expect_equal("record time high", $signed(record.time_high), 252);
+      expect_equal("record time high", $signed(record.time_high), 497);
       expect_equal("record sequence", record.sequence_number, 0);
     end
+    expect_equal("short list after the queue", clu.short_list.size(), 1);
 
+    // Absorb a sweep up to the end of the fourth block, so the cluster stays listed
     records.delete();
-    clu.start_block(512);
+    clu.start_block(768);
     for (int dm = 0; dm < 32; dm++) begin
-      if (dm == 7) clu.hit(7, 515, 0, 5000);
-      if (dm == 12) clu.hit(12, 530, 0, 1500);
-      if (dm == 18) clu.hit(18, 520, 0, 1200);
-      if (dm == 30) clu.hit(30, 515, 2, 1800);
+      if (dm == 14) begin
+        for (int k = 0; k <= 16; k++) clu.hit(14, 770 + 15 * k, 0, 900);
+        clu.hit(14, 1020, 0, 900);
+      end
       clu.dm_end(dm);
     end
     clu.block_end(0, next_sequence, records);
-    expect_equal("absorbed hits, the second one by the widened time range", clu.absorbed, 2);
-    expect_equal("third block records", records.size(), 2);
+    expect_equal("fourth block records", records.size(), 0);
+    expect_equal("sweep absorbed", clu.absorbed, 18);
+    expect_equal("kept in the short list", clu.short_list.size(), 1);
+
+    // Absorb on in the fifth block, the second hit by the widened time range
+    clu.start_block(1024);
+    for (int dm = 0; dm < 32; dm++) begin
+      if (dm == 12) clu.hit(12, 1030, 0, 1500);
+      if (dm == 14) clu.hit(14, 1044, 0, 1500);
+      if (dm == 18) clu.hit(18, 1040, 0, 1200);
+      if (dm == 30) clu.hit(30, 1045, 2, 1800);
+      clu.dm_end(dm);
+    end
+    clu.block_end(0, next_sequence, records);
+    expect_equal("absorbed in the next block", clu.absorbed, 20);
+    expect_equal("fifth block records", records.size(), 2);
     if (records.size() == 2) begin
       record = records[0];
       expect_equal("DM range not widened", record.dm, 18);
       record = records[1];
-      expect_equal("new cluster peak", record.peak_index, 515);
+      expect_equal("new cluster peak", record.peak_index, 1045);
       expect_equal("new cluster width", record.width, 4);
       expect_equal("new cluster sequence", record.sequence_number, 2);
+    end
+    expect_equal("listed cluster short of the end dropped", clu.short_list.size(), 2);
+
+    // Keep at most 32 listed clusters, the queued ones first
+    for (int queued = 31; queued <= 32; queued++) begin
+      chl_cluster sweep;
+      clu = new(8, 16, 4096);
+      records.delete();
+      sweep = new(1000, 250, 0, 2000);
+      clu.short_list.push_back(sweep);
+      clu.start_block(0);
+      for (int dm = 0; dm < 1024; dm++) begin
+        if (dm % 20 == 0 && dm / 20 < queued) clu.hit(dm, 100, 0, 900);
+        clu.dm_end(dm);
+      end
+      clu.block_end(0, next_sequence, records);
+      expect_equal($sformatf("records of %0d clusters", queued), records.size(), queued);
+      expect_equal($sformatf("short list after %0d queued", queued), clu.short_list.size(), 32);
+      if (clu.short_list.size() == 32)
+        expect_equal($sformatf("swept cluster listed after %0d queued", queued), clu.short_list[31] == sweep,
+                     queued == 31);
     end
 
     // Storm veto
