@@ -170,6 +170,34 @@ function automatic bit target_associated(int p, cand_record_t record);
          target_dm[p] <= int'(record.dm_high) + settings.delta_dm && reference >= low && reference <= high;
 endfunction
 
+// Tell whether a record's peak lies where pulse p's sweep reaches in the record's DM trial
+//
+// Trial D sees channel c of the pulse at its index plus delay(c, D) - delay(c, P). The span of that difference is
+// widened by the pulse, the longest boxcar and DELTA_T.
+function automatic bit target_in_sweep(int p, cand_record_t record);
+  int dm = int'(record.dm);
+  int shift_low = 0;
+  int shift_high = 0;
+  longint low;
+  longint high;
+
+  if (dm >= NUM_DMS) return 0;
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    int shift = tables.delay(c, dm) - tables.delay(c, target_dm[p]);
+    if (c == 0 || shift < shift_low) shift_low = shift;
+    if (c == 0 || shift > shift_high) shift_high = shift;
+  end
+  low = longint'(target_index[p]) + shift_low - settings.delta_t;
+  high = longint'(target_index[p]) + target_width[p] - 1 + shift_high + MAX_WIDTH - 1 + settings.delta_t;
+  return longint'(record.peak_index) >= low && longint'(record.peak_index) <= high;
+endfunction
+
+// Tell whether a record belongs to a planned pulse other than p
+function automatic bit target_other_pulse(int p, cand_record_t record);
+  foreach (target_index[q]) if (q != p && target_associated(q, record)) return 1;
+  return 0;
+endfunction
+
 task automatic target_rate();
   bit ready;
 
@@ -270,6 +298,7 @@ task automatic target_latency();
   int worst = 0;
   int candidates = 0;
   int vetoes = 0;
+  int in_sweep = 0;
   cand_record_t record;
   bit ready;
 
@@ -350,9 +379,14 @@ task automatic target_latency();
              record.dm_low, record.dm_high, record.width, record.flags,
              $sformatf("S/N %0.2f, %0d hits", real'(record.snr) / 256.0, record.hits));
     if (record.flags[CAND_FLAG_VETO]) vetoes++;
-    else if (target_associated(big, record)) candidates++;
+    if (!record.flags[CAND_FLAG_VETO] && target_associated(big, record)) candidates++;
+    else if (target_in_sweep(big, record) && !target_other_pulse(big, record)) begin
+      in_sweep++;
+      $display("tb: record %0d lies in the sweep of the S/N 100 pulse", record.sequence_number);
+    end
   end
   check(candidates == 1, $sformatf("%0d candidates for the S/N 100 pulse, one expected", candidates));
+  check(in_sweep == 0, $sformatf("%0d other records in the sweep of the S/N 100 pulse, none expected", in_sweep));
   check(vetoes == 0, $sformatf("%0d veto records", vetoes));
   check(triggers_seen == records_seen.size(), $sformatf("%0d triggers for %0d records", triggers_seen,
                                                        records_seen.size()));

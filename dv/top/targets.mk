@@ -5,7 +5,7 @@ TARGET_SIM := $(TARGET_BUILD)/vl/top/sim
 TARGET_TABLES := dv/tests/cases/tables_full.txt
 TARGET_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) +tables=$(TARGET_TABLES)
 
-.PHONY: targets target-rate target-detect target-latency target-bright
+.PHONY: targets target-rate target-detect target-latency target-bright target-bright-alpha6
 
 targets: target-rate target-detect target-latency target-bright
 
@@ -33,7 +33,8 @@ target-detect: $(TARGET_SIM)
 	echo "targets: detection simulation status $$sim_status, float model status $$float_status"; \
 	test $$sim_status -eq 0 && test $$float_status -eq 0
 
-# 26 blocks, the last 22 at 2,097 cycles per spectrum
+# 26 blocks, the last 22 at 2,097 cycles per spectrum, with one candidate and no other record in the sweep of the
+# S/N 100 pulse
 target-latency: $(TARGET_SIM)
 	set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=target_latency +max_cycles=16000000 \
 		| tee $(TARGET_BUILD)/latency.log
@@ -57,3 +58,8 @@ target-bright: $(TARGET_SIM)
 			| tee $(TARGET_BUILD)/$$test.log || status=1; \
 	done; \
 	echo "targets: bright and storm runs ended with status $$status"; exit $$status
+
+# The bright pulse at ALPHA_SHIFT 6, at 1,100 cycles per spectrum, outside the targets
+target-bright-alpha6: $(TARGET_SIM)
+	set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=bright_alpha6 +period=1100 \
+		| tee $(TARGET_BUILD)/bright_alpha6.log
