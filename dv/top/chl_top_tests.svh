@@ -483,7 +483,7 @@ task automatic test_regs();
   host.expect_read(REG_BEAM_ID, 32'hFF34, 32'hFFFF);
   host.write_ok(REG_NORM_CTRL, 32'h0000_0000, 4'b0100);
   host.expect_read(REG_NORM_CTRL, 32'h0000_400C, 32'h00FF_FF0F);
-  host.write_ok(REG_NORM_CTRL, 32'h00FF_4006);
+  host.write_ok(REG_NORM_CTRL, 32'h00FF_400C);
   host.write_ok(REG_BEAM_ID, 0);
 
   // Unlisted and unaligned addresses
