@@ -68,8 +68,8 @@ module chl_norm_lane
   localparam int S2SQ_W = 2 * S2_W;
   localparam int KS4_W = S4_W + COUNT_W + 4;
   localparam int KSQ_W = S2SQ_W + 8;
-  localparam int VSTEP_W = VAR_W + 1 + ACC_FRAC;
-  localparam int VSUM_W = VAR_ACC_W + 2;
+  localparam int VAR_LOW_W = VAR_ACC_W / 2;
+  localparam int VAR_HIGH_W = VAR_ACC_W - VAR_LOW_W;
   localparam int SHIFT_W = 5;
   localparam int STEP_W = 4;
   localparam logic [STEP_W-1:0] ALPHA_MAX = STEP_W'(ACC_FRAC);
@@ -78,7 +78,6 @@ module chl_norm_lane
   localparam logic signed [DG_W-1:0] ROUND_HALF = DG_W'(1) <<< (GAIN_FRAC - 1);
   localparam logic signed [DG_W-GAIN_FRAC-1:0] VALUE_MAX = 127;
   localparam logic signed [DG_W-GAIN_FRAC-1:0] VALUE_MIN = -127;
-  localparam logic signed [VSUM_W-1:0] VAR_MAX = VSUM_W'((64'd1 << VAR_ACC_W) - 1);
 
   // Fields that ride along the whole lane
   typedef struct packed {
@@ -108,6 +107,7 @@ module chl_norm_lane
   logic [STEP_W-1:0] warm_length3;
   logic [STEP_W-1:0] alpha3;
   logic [STEP_W-1:0] step_shift3;
+  logic [VAR_ACC_W-1:0] var_drop3;
 
   // Stage 4: partial products
   logic signed [D_W+10-1:0] dg_low4;
@@ -116,6 +116,7 @@ module chl_norm_lane
   logic [8+12-1:0] cv_high4;
   logic signed [D_W-1:0] dev4;
   logic [STEP_W-1:0] step_shift4;
+  logic [VAR_ACC_W-1:0] var_drop4;
 
   // Stage 5: products
   logic signed [DG_W-1:0] dg5;
@@ -123,12 +124,17 @@ module chl_norm_lane
   logic [CV_W-1:0] cv5;
   logic [MEAN_ACC_W-1:0] mean_step5;
   logic [STEP_W-1:0] step_shift5;
+  logic [VAR_ACC_W-1:0] var_base5;
+  logic [VAR_ACC_W-1:0] var_rise5;
 
   // Stage 6: value, clip and mean
   logic signed [NORM_W-1:0] value6;
   logic clipped6;
   logic [MEAN_ACC_W-1:0] mean6;
-  logic signed [VSTEP_W-1:0] var_step6;
+  logic [VAR_LOW_W-1:0] var_low6;
+  logic var_carry6;
+  logic [VAR_HIGH_W-1:0] var_base_high6;
+  logic [VAR_HIGH_W-1:0] var_rise_high6;
 
   // Stage 7: variance, square and warm-up
   logic signed [NORM_W-1:0] value7;
@@ -207,10 +213,13 @@ module chl_norm_lane
     end
   end
 
+  assign var_drop3 = VAR_ACC_W'(var3) << step_shift3;
+
   // Register the lane inputs and start the products
   always_ff @(posedge clk) begin
     dev4 <= dev3;
     step_shift4 <= step_shift3;
+    var_drop4 <= var_drop3;
     dg_low4 <= dev3 * $signed({1'b0, in_gain[9:0]});
     dg_high4 <= dev3 * $signed({1'b0, in_gain[GAIN_W-1:10]});
     cv_low4 <= clip_sq * var3[11:0];
@@ -256,35 +265,40 @@ module chl_norm_lane
       .product(dd5)
   );
 
-  // Finish the products and scale the mean step
+  // Finish the products, scale the mean step and take the old variance's share off
   always_ff @(posedge clk) begin
     mean_step5 <= MEAN_ACC_W'(dev4) << step_shift4;
     step_shift5 <= step_shift4;
+    var_base5 <= carry[4].variance - var_drop4;
     dg5 <= DG_W'(dg_low4) + (DG_W'(dg_high4) <<< 10);
     cv5 <= CV_W'(cv_low4) + (CV_W'(cv_high4) << 12);
   end
 
-  // Form the value, the clip decision, the new mean and the variance step
+  // The variance update is formed as (V - v 2^s) + (d^2 >> 8) 2^s with s = 12 - a. Neither term
+  // is negative, so only the upper limit can apply, and the sum is added in two halves over
+  // stages 6 and 7 to keep the carry chain short.
+  assign var_rise5 = VAR_ACC_W'(dd5[DD_W-1:8]) << step_shift5;
+
+  // Form the value, the clip decision, the new mean and the low half of the variance
   always_ff @(posedge clk) begin
-    logic signed [VAR_W:0] step;
-    step = $signed({1'b0, dd5[DD_W-1:8]}) -
-        $signed({1'b0, carry[5].variance[VAR_ACC_W-1:ACC_FRAC]});
     value6 <= saturate(dg5);
     clipped6 <= carry[5].counted && carry[5].warm == WARM_FULL &&
         ({6'h00, dd5, 2'b00} > {cv5, 8'h00});
     mean6 <= carry[5].mean + mean_step5;
-    var_step6 <= VSTEP_W'(step) <<< step_shift5;
+    {var_carry6, var_low6} <= {1'b0, var_base5[VAR_LOW_W-1:0]} + {1'b0, var_rise5[VAR_LOW_W-1:0]};
+    var_base_high6 <= var_base5[VAR_ACC_W-1:VAR_LOW_W];
+    var_rise_high6 <= var_rise5[VAR_ACC_W-1:VAR_LOW_W];
   end
 
   assign early_value = (carry[6].counted && !clipped6) ? value6 : '0;
   assign early_counted = carry[6].valid && carry[6].counted;
   assign clip_event = carry[6].valid && clipped6;
 
-  // Update the variance and warm-up count
+  // Finish the variance and update the warm-up count
   always_ff @(posedge clk) begin
-    logic signed [VSUM_W-1:0] sum;
+    logic [VAR_HIGH_W:0] high;
     logic update;
-    sum = $signed({2'b00, carry[6].variance}) + VSUM_W'(var_step6);
+    high   = {1'b0, var_base_high6} + {1'b0, var_rise_high6} + (VAR_HIGH_W + 1)'(var_carry6);
     update = carry[6].counted && !clipped6;
     update7 <= update;
     value7 <= value6;
@@ -296,9 +310,7 @@ module chl_norm_lane
       warm7 <= WARM_W'(1);
     end else if (update) begin
       mean7 <= mean6;
-      if (sum < 0) var7 <= '0;
-      else if (sum > VAR_MAX) var7 <= VAR_MAX[VAR_ACC_W-1:0];
-      else var7 <= VAR_ACC_W'(sum);
+      var7  <= high[VAR_HIGH_W] ? '1 : {high[VAR_HIGH_W-1:0], var_low6};
       warm7 <= (carry[6].warm >= WARM_FULL) ? WARM_FULL : carry[6].warm + 1'b1;
     end else begin
       mean7 <= carry[6].mean;
