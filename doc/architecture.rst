@@ -377,6 +377,21 @@ reads the records of a block only after the block has closed, two cycles or
 more after its last write, and the checker asserts that no write meets a read
 of the same entry.
 
+A cluster is parked only when its peak time is not negative, that is when the
+peak lies in the block just scanned. Parking and reopening shift the times by
+one block, so the peak of a reopened cluster is negative until a new hit takes
+it. The start of a time range is kept in 17 bits and stops at the floor of that
+range, because a cluster whose peak moves on in every block can be carried
+many times. Its record offset saturates at 16 bits.
+
+The next short list is built in the entry order of the queue. Each push writes
+its range at the entry of its queue position. After the block's last cluster
+has closed, a walk of one entry per cycle appends the short-list entries whose
+range reaches the carry edge, lowest entry first, until the list holds 32.
+The walk takes at most 32 cycles per block and ends before the block is handed
+to the release engine, so the list is complete before the next scan rotates
+it in.
+
 Output
 ------
 

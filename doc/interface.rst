@@ -566,7 +566,9 @@ difference of the two sweeps earlier. These hits rise in S/N towards the
 pulse and reach it across blocks. A cluster is therefore carried for as long
 as its peak moves into each new block, so the sweep ahead of a pulse stays
 open until the pulse joins it, and one candidate is released with the pulse
-as its peak.
+as its peak. Because every carry needs a new peak, no cluster is carried
+without end, but one whose S/N keeps rising slowly can reach back further
+than the 16-bit earliest hit time of its record, which then saturates.
 
 The storm measure counts separate events, not hits, because one pulse of
 S/N 100 and width 64 raises over 12,000 hits in a block at full size. Such a
@@ -608,7 +610,8 @@ record. Byte order is little-endian.
    * - 16 to 17, 18 to 19
      - Lowest and highest DM trial of the cluster
    * - 20 to 21, 22 to 23
-     - Earliest and latest hit time, signed, relative to the peak index
+     - Earliest and latest hit time, signed, relative to the peak index,
+       saturating
    * - 24 to 27
      - Sequence number
    * - 28 to 31

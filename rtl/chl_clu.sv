@@ -20,6 +20,9 @@ module chl_clu
   localparam int REL_W = 12;
   localparam int WIDE_DM_W = DM_W + 2;
   localparam int WIDE_REL_W = REL_W + 1;
+  localparam int EARLY_W = 17;
+  localparam logic signed [EARLY_W-1:0] EARLY_FLOOR = {1'b1, {(EARLY_W - 1) {1'b0}}};
+  localparam int SPAN_W = 16;
   localparam int HITS_W = 16;
   localparam int BLOCK_HITS_W = 20;
   localparam int CAND_W = $bits(cand_t);
@@ -32,7 +35,8 @@ module chl_clu
     ST_IDLE,
     ST_START,
     ST_CLOSE,
-    ST_RELEASE
+    ST_RELEASE,
+    ST_KEEP
   } state_e;
 
   typedef enum logic [1:0] {
@@ -51,7 +55,7 @@ module chl_clu
   typedef struct packed {
     logic [DM_W-1:0] dm_low;
     logic [DM_W-1:0] dm_high;
-    logic signed [REL_W-1:0] time_low;
+    logic signed [EARLY_W-1:0] time_low;
     logic signed [REL_W-1:0] time_high;
   } range_t;
 
@@ -124,19 +128,27 @@ module chl_clu
   function automatic logic covers(input range_t range, input reach_t reach);
     logic signed [ WIDE_DM_W-1:0] dm_low;
     logic signed [ WIDE_DM_W-1:0] dm_high;
-    logic signed [WIDE_REL_W-1:0] time_low;
     logic signed [WIDE_REL_W-1:0] time_high;
     dm_low = WIDE_DM_W'({1'b0, range.dm_low});
     dm_high = WIDE_DM_W'({1'b0, range.dm_high});
-    time_low = WIDE_REL_W'(range.time_low);
     time_high = WIDE_REL_W'(range.time_high);
-    return dm_low <= reach.dm_up && dm_high >= reach.dm_down && time_low <= reach.time_up &&
-        time_high >= reach.time_down;
+    return dm_low <= reach.dm_up && dm_high >= reach.dm_down &&
+        range.time_low <= EARLY_W'(reach.time_up) && time_high >= reach.time_down;
   endfunction
 
-  function automatic logic signed [15:0] offset(input logic signed [REL_W-1:0] time_rel,
-                                                input logic signed [REL_W-1:0] peak);
-    return 16'(WIDE_REL_W'(time_rel) - WIDE_REL_W'(peak));
+  // A cluster carried over many blocks can start further back than a record offset reaches
+  function automatic logic signed [SPAN_W-1:0] offset(input logic signed [EARLY_W-1:0] time_rel,
+                                                      input logic signed [REL_W-1:0] peak);
+    logic signed [EARLY_W:0] difference;
+    difference = (EARLY_W + 1)'(time_rel) - (EARLY_W + 1)'(peak);
+    if (difference < -(EARLY_W + 1)'(2 ** (SPAN_W - 1))) return {1'b1, {(SPAN_W - 1) {1'b0}}};
+    return SPAN_W'(difference);
+  endfunction
+
+  // Move the start of a range one block back, stopping at the floor
+  function automatic logic signed [EARLY_W-1:0] earlier(input logic signed [EARLY_W-1:0] time_low);
+    if (time_low < EARLY_FLOOR + EARLY_W'(BLOCK_SPECTRA)) return EARLY_FLOOR;
+    return time_low - EARLY_W'(BLOCK_SPECTRA);
   endfunction
 
   // Scan state
@@ -169,6 +181,13 @@ module chl_clu
   range_t next_short[MAX_CLUSTERS];
   logic [MAX_CLUSTERS-1:0] next_valid;
   logic [MAX_CLUSTERS-1:0] close_mask;
+  logic [MAX_CLUSTERS-1:0] reaching_end;
+  logic [MAX_CLUSTERS-1:0] keep_mask;
+  logic [QUEUE_W:0] keep_slot;
+  logic [CLUSTER_W-1:0] keep_source;
+  logic keep_write;
+  logic keep_done;
+  logic block_done;
 
   // Hit matching
   logic [WIDE_DM_W-1:0] hit_dm;
@@ -255,6 +274,7 @@ module chl_clu
       match[k] = open_mask[k] && covers(cluster[k].range, in_reach);
       short_match[k] = short_valid[k] && covers(short_list[k], in_reach);
       dm_passed[k] = in_reach.dm_down > signed'(WIDE_DM_W'({1'b0, cluster[k].range.dm_high}));
+      reaching_end[k] = WIDE_REL_W'(short_list[k].time_high) >= carry_edge;
     end
   end
 
@@ -270,7 +290,7 @@ module chl_clu
   // Pick the next cluster to close
   assign close_slot = lowest(close_mask);
   assign closing = cluster[close_slot];
-  assign park = close_mode != CLOSE_RESTART && !closing.carried &&
+  assign park = close_mode != CLOSE_RESTART && !closing.peak_time[REL_W-1] &&
       WIDE_REL_W'(closing.range.time_high) >= carry_edge;
   assign queue_full = queue_level == (QUEUE_W + 1)'(CAND_QUEUE_DEPTH);
   assign queue_room = !queue_full || block_queued == (QUEUE_W + 1)'(CAND_QUEUE_DEPTH);
@@ -319,7 +339,7 @@ module chl_clu
     closing_cand.dm_low = written.range.dm_low;
     closing_cand.dm_high = written.range.dm_high;
     closing_cand.time_low = offset(written.range.time_low, written.peak_time);
-    closing_cand.time_high = offset(written.range.time_high, written.peak_time);
+    closing_cand.time_high = offset(EARLY_W'(written.range.time_high), written.peak_time);
   end
 
   // Step through records
@@ -365,12 +385,14 @@ module chl_clu
         ST_CLOSE: begin
           if (close_step) close_mask[close_slot] <= 1'b0;
           if (close_mask == '0) begin
-            if (close_mode == CLOSE_BLOCK_END && !pending_valid) begin
-              pending_valid <= 1'b1;
-              state <= ST_RELEASE;
-            end else if (close_mode != CLOSE_BLOCK_END) begin
-              state <= ST_IDLE;
-            end
+            if (close_mode == CLOSE_BLOCK_END) state <= ST_KEEP;
+            else state <= ST_IDLE;
+          end
+        end
+        ST_KEEP: begin
+          if (block_done) begin
+            pending_valid <= 1'b1;
+            state <= ST_RELEASE;
           end
         end
         ST_RELEASE: begin
@@ -426,13 +448,33 @@ module chl_clu
   end
 
   always_ff @(posedge clk) begin
-    if (state == ST_CLOSE && close_mask == '0 && close_mode == CLOSE_BLOCK_END && !pending_valid) begin
+    if (block_done) begin
       pending.count <= block_queued;
       pending.storm <= storm;
       pending.overflow <= block_overflow;
       pending.fault <= block_fault;
       pending.index <= current_index;
       pending.hits <= block_hits;
+    end
+  end
+
+  // Follow the queued clusters in the next short list with the entries whose range reaches the
+  // block end, one per cycle in list order
+  assign keep_source = lowest(keep_mask);
+  assign keep_done   = keep_mask == '0 || keep_slot == (QUEUE_W + 1)'(MAX_CLUSTERS);
+  assign keep_write  = state == ST_KEEP && !keep_done;
+  assign block_done  = state == ST_KEEP && keep_done && !pending_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      keep_mask <= '0;
+      keep_slot <= '0;
+    end else if (state == ST_CLOSE && close_mask == '0 && close_mode == CLOSE_BLOCK_END) begin
+      keep_mask <= short_valid & reaching_end;
+      keep_slot <= block_queued;
+    end else if (keep_write) begin
+      keep_mask[keep_source] <= 1'b0;
+      keep_slot <= keep_slot + 1'b1;
     end
   end
 
@@ -457,7 +499,7 @@ module chl_clu
       for (int k = 0; k < MAX_CLUSTERS; k++) begin
         if (parked_mask[k]) begin
           cluster[k].carried <= 1'b1;
-          cluster[k].range.time_low <= cluster[k].range.time_low - REL_W'(BLOCK_SPECTRA);
+          cluster[k].range.time_low <= earlier(cluster[k].range.time_low);
           cluster[k].range.time_high <= cluster[k].range.time_high - REL_W'(BLOCK_SPECTRA);
           cluster[k].peak_time <= cluster[k].peak_time - REL_W'(BLOCK_SPECTRA);
         end
@@ -468,8 +510,8 @@ module chl_clu
         if (join_hot[k]) begin
           if (hit_dm < WIDE_DM_W'(cluster[k].range.dm_low)) cluster[k].range.dm_low <= in_hit.dm;
           if (hit_dm > WIDE_DM_W'(cluster[k].range.dm_high)) cluster[k].range.dm_high <= in_hit.dm;
-          if (hit_time < WIDE_REL_W'(cluster[k].range.time_low)) begin
-            cluster[k].range.time_low <= REL_W'(hit_time);
+          if (EARLY_W'(hit_time) < cluster[k].range.time_low) begin
+            cluster[k].range.time_low <= EARLY_W'(hit_time);
           end
           if (hit_time > WIDE_REL_W'(cluster[k].range.time_high)) begin
             cluster[k].range.time_high <= REL_W'(hit_time);
@@ -485,7 +527,7 @@ module chl_clu
         end else if (match == '0 && short_match == '0 && open_hot[k]) begin
           cluster[k].range.dm_low <= in_hit.dm;
           cluster[k].range.dm_high <= in_hit.dm;
-          cluster[k].range.time_low <= REL_W'(hit_time);
+          cluster[k].range.time_low <= EARLY_W'(hit_time);
           cluster[k].range.time_high <= REL_W'(hit_time);
           cluster[k].carried <= 1'b0;
           cluster[k].fault <= in_hit.fault;
@@ -508,8 +550,9 @@ module chl_clu
     end else if (state == ST_START) begin
       short_valid <= contiguous ? next_valid : '0;
       next_valid  <= '0;
-    end else if (push && close_mode != CLOSE_RESTART) begin
-      next_valid[block_queued[QUEUE_W-1:0]] <= 1'b1;
+    end else begin
+      if (push && close_mode != CLOSE_RESTART) next_valid[block_queued[QUEUE_W-1:0]] <= 1'b1;
+      if (keep_write) next_valid[keep_slot[QUEUE_W-1:0]] <= 1'b1;
     end
   end
 
@@ -518,14 +561,15 @@ module chl_clu
       for (int k = 0; k < MAX_CLUSTERS; k++) begin
         short_list[k].dm_low <= next_short[k].dm_low;
         short_list[k].dm_high <= next_short[k].dm_high;
-        short_list[k].time_low <= next_short[k].time_low - REL_W'(BLOCK_SPECTRA);
+        short_list[k].time_low <= earlier(next_short[k].time_low);
         short_list[k].time_high <= next_short[k].time_high - REL_W'(BLOCK_SPECTRA);
       end
     end else if (take_hit && match == '0) begin
       for (int k = 0; k < MAX_CLUSTERS; k++) begin
         if (absorb_hot[k]) begin
-          if (hit_time < WIDE_REL_W'(short_list[k].time_low))
-            short_list[k].time_low <= REL_W'(hit_time);
+          if (EARLY_W'(hit_time) < short_list[k].time_low) begin
+            short_list[k].time_low <= EARLY_W'(hit_time);
+          end
           if (hit_time > WIDE_REL_W'(short_list[k].time_high)) begin
             short_list[k].time_high <= REL_W'(hit_time);
           end
@@ -533,6 +577,7 @@ module chl_clu
       end
     end
     if (write_valid) next_short[written_slot] <= written.range;
+    if (keep_write) next_short[keep_slot[QUEUE_W-1:0]] <= short_list[keep_source];
   end
 
   // Candidate queue

@@ -9,6 +9,7 @@ class clu_model;
     bit parked;
     bit carried;
     bit fault;
+    int carries;
     longint dm_low;
     longint dm_high;
     longint time_low;
@@ -25,6 +26,7 @@ class clu_model;
     longint dm_high;
     longint time_low;
     longint time_high;
+    int kept;
   } range_t;
 
   int delta_dm;
@@ -53,6 +55,11 @@ class clu_model;
   int carried;
   int flush_queued;
   int flush_absorbed;
+  int longest_carry;
+  int unmoved_queued;
+  int kept;
+  int kept_again;
+  int short_dropped;
 
   function new();
     foreach (slot[k]) begin
@@ -70,13 +77,20 @@ class clu_model;
     return 16'(d);
   endfunction
 
+  function range_t range_of(int k);
+    return '{slot[k].dm_low, slot[k].dm_high, slot[k].time_low, slot[k].time_high, 0};
+  endfunction
+
   function void close(int k, bit restart);
     cand_t c;
-    if (!restart && !slot[k].carried && slot[k].time_high + delta_t >= index + 256) begin
+    if (!restart && slot[k].peak_time >= index && slot[k].time_high + delta_t >= index + 256) begin
       slot[k].open   = 0;
       slot[k].parked = 1;
+      slot[k].carries++;
+      if (slot[k].carries > longest_carry) longest_carry = slot[k].carries;
       return;
     end
+    if (!restart && slot[k].carried && slot[k].peak_time < index) unmoved_queued++;
     slot[k].open   = 0;
     slot[k].parked = 0;
     if (queue.size() >= QUEUE) begin
@@ -97,7 +111,7 @@ class clu_model;
     c.time_high = relative(slot[k].time_high, slot[k].peak_time);
     if (c.flags[CAND_FLAG_CARRIED]) carried++;
     queue.push_back(c);
-    next_short.push_back('{slot[k].dm_low, slot[k].dm_high, slot[k].time_low, slot[k].time_high});
+    next_short.push_back(range_of(k));
   endfunction
 
   // A flushed block queues the carried clusters as a stream start does, but keeps its short list
@@ -197,6 +211,7 @@ class clu_model;
             0,
             0,
             h.fault,
+            0,
             dm,
             dm,
             time_abs,
@@ -234,10 +249,26 @@ class clu_model;
   function void finish_block();
     bit storm = opened > storm_limit;
     string note = "";
+
+    // Keep the short-list entries that reach the block end after the queued clusters
+    foreach (short_list[j]) begin
+      if (short_list[j].time_high + delta_t >= index + 256) begin
+        if (next_short.size() < QUEUE) begin
+          range_t entry = short_list[j];
+          if (entry.kept > 0) kept_again++;
+          entry.kept++;
+          next_short.push_back(entry);
+          kept++;
+        end else begin
+          short_dropped++;
+        end
+      end
+    end
+
     if (storm) note = {note, ", storm"};
     if (overflow) note = {note, ", overflow"};
-    $display("Model: block 0x%0h with %0d hits, %0d clusters opened, %0d queued%s", index, block_hits,
-             opened, queue.size(), note);
+    $display("Model: block 0x%0h with %0d hits, %0d clusters opened, %0d queued%s", index,
+             block_hits, opened, queue.size(), note);
     if (storm || overflow) begin
       cand_t v = '0;
       v.peak_index = index;

@@ -4,7 +4,7 @@ module tb_chl_clu;
   import chl_pkg::*;
 
   localparam int NUM_DMS = 128;
-  localparam int NUM_BLOCKS = 13;
+  localparam int NUM_BLOCKS = 22;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
   localparam int STORM_LIMIT = 24;
 
@@ -123,7 +123,7 @@ module tb_chl_clu;
 
     // Background hits and ordinary pulses
     for (int b = 0; b < NUM_BLOCKS; b++) begin
-      if (b >= 7 && b <= 9 || b == 12) continue;
+      if (b >= 7 && b <= 9 || b >= 12) continue;
       for (int i = 0; i < 12; i++) begin
         int dm = draw(0, NUM_DMS - 1);
         if (b >= 4 && b <= 6 && dm > 45 && dm < 80) dm -= 40;
@@ -145,11 +145,11 @@ module tb_chl_clu;
     block_name[1] = "pulse into the next block";
     block_name[2] = "top trials, flushed";
 
-    // A bright wide pulse over three blocks is carried once, then absorbed along a sweep
-    // that runs past the short-list cluster by more than DELTA_T
+    // A bright wide pulse over three blocks, brightest in the first, is carried once, then
+    // absorbed along a sweep that runs past the short-list cluster by more than DELTA_T
     for (int dm = 60; dm <= 70; dm++) begin
       for (longint t = 4 * BLOCK_SPECTRA + 200; t < 6 * BLOCK_SPECTRA; t++) begin
-        put(4, dm, t, 20000 + draw(0, 5000));
+        put(4, dm, t, (t < 5 * BLOCK_SPECTRA ? 20000 : 14000) + draw(0, 5000));
       end
       for (longint t = 6 * BLOCK_SPECTRA; t < 6 * BLOCK_SPECTRA + 3 + 2 * (dm - 60); t++) begin
         put(6, dm, t, 9000);
@@ -169,6 +169,43 @@ module tb_chl_clu;
       end
     end
     block_name[12] = "clusters at the storm limit";
+
+    // A track whose S/N rises over three blocks is carried while its peak moves, and a track
+    // whose peak stays behind is queued in the block after it
+    for (longint t = 13 * BLOCK_SPECTRA + 200; t < 16 * BLOCK_SPECTRA + 20; t += 4) begin
+      int rising = 3000 + int'(t - 13 * BLOCK_SPECTRA) * 4;
+      if (t >= 16 * BLOCK_SPECTRA) rising = 2500;
+      for (int dm = 50; dm <= 52; dm++) put(13, dm, t, rising + dm);
+    end
+    for (longint t = 13 * BLOCK_SPECTRA + 230; t < 15 * BLOCK_SPECTRA; t += 4) begin
+      for (int dm = 110; dm <= 112; dm++) put(13, dm, t, t < 14 * BLOCK_SPECTRA ? 6000 : 3000);
+    end
+    block_name[13] = "rising track, track carried once";
+    block_name[14] = "rising track carried, unmoved track queued";
+
+    // The unmoved track then absorbs its sweep across two block ends
+    for (longint t = 15 * BLOCK_SPECTRA; t < 17 * BLOCK_SPECTRA + 20; t += 4) begin
+      for (int dm = 110; dm <= 112; dm++) put(15, dm, t, 2000);
+    end
+    block_name[15] = "rising track carried again, sweep absorbed";
+    block_name[16] = "rising track released, sweep absorbed";
+    block_name[17] = "sweep absorbed";
+
+    // Thirteen tracks carried, queued and absorbed over the block end, behind 22 new clusters,
+    // so three entries fall off the short list
+    for (int k = 0; k < 13; k++) begin
+      for (longint t = 18 * BLOCK_SPECTRA + 240; t < 21 * BLOCK_SPECTRA + 20; t += 4) begin
+        int snr = t < 19 * BLOCK_SPECTRA ? 6000 : t < 20 * BLOCK_SPECTRA ? 3000 : 2000;
+        put(18, 10 * k, t, snr + k);
+      end
+    end
+    for (int k = 0; k < 22; k++) begin
+      put(20, 5 + 10 * (k % 12), 20 * BLOCK_SPECTRA + (k < 12 ? 50 : 150), 2500 + k);
+    end
+    block_name[18] = "thirteen tracks carried";
+    block_name[19] = "thirteen tracks queued";
+    block_name[20] = "thirteen entries kept behind 22 new clusters";
+    block_name[21] = "short list past its end";
 
     // Clusters that end on the edge of the carry window and one short of it
     for (int dm = 100; dm <= 102; dm++) put(3, dm, 4 * BLOCK_SPECTRA - 5, 5000 + dm);
@@ -261,6 +298,10 @@ module tb_chl_clu;
              expected_cands, model.carried, model.absorbed, model.vetoes);
     $display("Model: %0d carried clusters queued and %0d hits absorbed at flushed blocks",
              model.flush_queued, model.flush_absorbed);
+    $display("Model: longest carry %0d blocks, %0d unmoved carried clusters queued",
+             model.longest_carry, model.unmoved_queued);
+    $display("Model: %0d short-list entries kept, %0d kept again, %0d dropped", model.kept,
+             model.kept_again, model.short_dropped);
   endtask
 
   // Wait for the last release, then check the totals
@@ -348,6 +389,10 @@ module tb_chl_clu;
     check(model.vetoes >= 3, "stimulus vetoes blocks");
     check(model.flush_queued > 0, "stimulus carries a cluster into a flushed block");
     check(model.flush_absorbed > 0, "stimulus absorbs hits in the short list of a flushed block");
+    check(model.longest_carry >= 3, "stimulus carries a cluster over three blocks");
+    check(model.unmoved_queued > 0, "stimulus queues a carried cluster whose peak stayed");
+    check(model.kept_again > 0, "stimulus keeps a short-list entry over two block ends");
+    check(model.short_dropped > 0, "stimulus drops entries past the end of the short list");
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;

@@ -20,7 +20,10 @@ module chl_clu_chk
     input logic [MAX_CLUSTERS-1:0] parked_mask,
     input logic close_step,
     input logic park,
-    input logic closing_carried,
+    input logic closing_peak_early,
+    input logic keep_write,
+    input logic [QUEUE_W:0] keep_slot,
+    input logic block_done,
     input logic [QUEUE_W:0] queue_level,
     input logic [QUEUE_W:0] block_queued,
     input logic push,
@@ -46,6 +49,7 @@ module chl_clu_chk
 
   localparam logic [2:0] ST_START = 3'd1;
   localparam logic [2:0] ST_RELEASE = 3'd3;
+  localparam logic [2:0] ST_KEEP = 3'd4;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -101,13 +105,26 @@ module chl_clu_chk
   open_or_parked :
   assert property ((open_mask & parked_mask) == '0);
 
-  // A parked cluster was never carried, and nothing is open once a scan has ended, so no cluster
-  // outlives two block scans
-  carried_once :
-  assert property (close_step && park |-> !closing_carried);
+  // A cluster is parked only with its peak in the block just scanned, and nothing is open once a
+  // scan has ended, so a cluster leaves in the block after the one that holds its peak
+  carried_with_peak :
+  assert property (close_step && park |-> !closing_peak_early);
 
   scan_end_empty :
   assert property (state == ST_RELEASE |-> open_mask == '0);
+
+  // Short-list entries kept over the block end follow the queued ones
+  keep_in_walk :
+  assert property (keep_write |-> state == ST_KEEP);
+
+  keep_within_list :
+  assert property (keep_write |-> keep_slot >= block_queued && keep_slot < (QUEUE_W + 1)'(MAX_CLUSTERS));
+
+  keep_not_with_write :
+  assert property (!(keep_write && write_valid));
+
+  keep_before_release :
+  assert property (block_done |-> !keep_write);
 
   release_pulse :
   assert property (release_block |=> !release_block);
@@ -135,7 +152,10 @@ bind chl_clu chl_clu_chk u_chk (
     .parked_mask(parked_mask),
     .close_step(close_step),
     .park(park),
-    .closing_carried(closing.carried),
+    .closing_peak_early(closing.peak_time[$bits(closing.peak_time)-1]),
+    .keep_write(keep_write),
+    .keep_slot(keep_slot),
+    .block_done(block_done),
     .queue_level(queue_level),
     .block_queued(block_queued),
     .push(push),

@@ -25,8 +25,14 @@ module chl_clu_cov
     input logic push,
     input logic closing_carried,
     input logic closing_carried_flag,
-    input logic [QUEUE_W:0] block_queued
+    input logic [QUEUE_W:0] block_queued,
+    input logic [2:0] state,
+    input logic [MAX_CLUSTERS-1:0] keep_mask,
+    input logic [QUEUE_W:0] keep_slot,
+    input logic keep_write
 );
+
+  localparam logic [2:0] ST_KEEP = 3'd4;
 
   localparam logic [QUEUE_W:0] QUEUE_FULL = (QUEUE_W + 1)'(CAND_QUEUE_DEPTH);
 
@@ -52,12 +58,18 @@ module chl_clu_cov
   cover property (push && closing_carried_flag && !closing_carried);
   carry_into_flushed_block :
   cover property (hit_valid && hit_ready && hit.flush && |parked_mask);
+  carried_again :
+  cover property (close_step && park && closing_carried);
   carried_record :
   cover property (cand_fire && !cand.flags[CAND_FLAG_VETO] && cand.flags[CAND_FLAG_CARRIED]);
 
   // Short list
   short_list_absorption :
   cover property (events[int'(EV_ABSORBED)]);
+  short_list_entry_kept :
+  cover property (keep_write);
+  short_list_entry_dropped :
+  cover property (state == ST_KEEP && keep_mask != '0 && keep_slot == (QUEUE_W + 1)'(MAX_CLUSTERS));
 
   // Overflow causes
   all_slots_open :
@@ -104,5 +116,9 @@ bind chl_clu chl_clu_cov u_cov (
     .push(push),
     .closing_carried(closing.carried),
     .closing_carried_flag(closing_cand.flags[CAND_FLAG_CARRIED]),
-    .block_queued(block_queued)
+    .block_queued(block_queued),
+    .state(state),
+    .keep_mask(keep_mask),
+    .keep_slot(keep_slot),
+    .keep_write(keep_write)
 );
