@@ -806,6 +806,13 @@ package chl_model_pkg;
       end
     endfunction
 
+    // Limit a hit time relative to the peak to the record's signed 16 bits
+    function int sat_offset(longint offset);
+      if (offset < -32768) return -32768;
+      if (offset > 32767) return 32767;
+      return int'(offset);
+    endfunction
+
     // Close the scan and return the block's records in release order
     function void block_end(bit fault, ref longint unsigned seq_number,
                             ref logic [255:0] records[$]);
@@ -844,8 +851,8 @@ package chl_model_pkg;
                             c.count,
                             c.dm_low,
                             c.dm_high,
-                            int'(c.time_low - c.peak_time),
-                            int'(c.time_high - c.peak_time),
+                            sat_offset(c.time_low - c.peak_time),
+                            sat_offset(c.time_high - c.peak_time),
                             seq_number
                             ));
           seq_number++;

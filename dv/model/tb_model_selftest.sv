@@ -241,6 +241,20 @@ module tb_model_selftest;
     end
     expect_equal("listed cluster short of the end dropped", clu.short_list.size(), 2);
 
+    // Saturate the earliest hit time of a record that reaches far back
+    clu = new(8, 16, 4096);
+    records.delete();
+    clu.start_block(65536);
+    clu.hit(5, 65546, 0, 1000);
+    clu.open_slot[0].time_low = 65546 - 40000;
+    clu.block_end(0, next_sequence, records);
+    expect_equal("far-reaching cluster records", records.size(), 1);
+    if (records.size() == 1) begin
+      record = records[0];
+      expect_equal("time low saturated", $signed(record.time_low), -32768);
+      expect_equal("time high beside it", $signed(record.time_high), 0);
+    end
+
     // Keep at most 32 listed clusters, the queued ones first
     for (int queued = 31; queued <= 32; queued++) begin
       chl_cluster sweep;
