@@ -163,16 +163,20 @@ asserts that distance.
 
 The mean accumulator (28 bits) and the variance accumulator (36 bits) hold 12
 bits below the Q8.8 mean and the Q16.8 variance. The deviation, the clip test
-and the gain take only the upper bits, *m* and *v*. The step shift is chosen in stage 3 from
-``ALPHA_SHIFT`` and the bit length of the warm-up count. The mean step
-``d * 2^(12 - a)`` is formed by a left shift in stage 5 and added in stage 6.
-The variance step is formed and shifted in stage 6, then added and clamped in
-stage 7. Both steps are exact, so no rounding builds up at the slow settings.
+and the gain take only the upper bits, *m* and *v*. The step shift is chosen in
+stage 3 from ``ALPHA_SHIFT`` and the bit length of the warm-up count, and
 ``ALPHA_SHIFT`` values above 12 are used as 12, so that a step never drops
-accumulator bits. Note that for every step shift from 0 to 12 the new
-variance accumulator stays within 0 and ``2^36 - 1``, so the clamp never acts.
-It is kept as specified, and the unit testbench drives the variance towards
-both ends instead.
+accumulator bits. The mean step ``d * 2^(12 - a)`` is formed by a left shift in
+stage 5 and added in stage 6.
+
+The variance update is computed as
+``(V - v * 2^(12 - a)) + (d^2 >> 8) * 2^(12 - a)``. The first term is formed in stages 3 to 5 from the state alone,
+the second in stage 6 from the square, and the sum is added in two 18-bit
+halves in stages 6 and 7. Neither term is negative, so the lower clamp is
+never needed, and the upper one never acts either, because the sum cannot
+exceed ``2^36 - 1`` for any step shift from 0 to 12. The upper clamp is kept
+as specified. The unit testbench drives the variance towards both ends, since
+neither limit can be reached.
 
 The gain ``G(v)`` comes from generated constant tables (``rtl/gen``): a
 256-entry table for small variances and two 128-entry mantissa tables for even
