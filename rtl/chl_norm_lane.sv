@@ -135,6 +135,8 @@ module chl_norm_lane
   logic var_carry6;
   logic [VAR_HIGH_W-1:0] var_base_high6;
   logic [VAR_HIGH_W-1:0] var_rise_high6;
+  logic [VAR_HIGH_W:0] var_high6;
+  logic var_overflow6;
 
   // Stage 7: variance, square and warm-up
   logic signed [NORM_W-1:0] value7;
@@ -294,11 +296,13 @@ module chl_norm_lane
   assign early_counted = carry[6].valid && carry[6].counted;
   assign clip_event = carry[6].valid && clipped6;
 
+  assign var_high6 = {1'b0, var_base_high6} + {1'b0, var_rise_high6} +
+      (VAR_HIGH_W + 1)'(var_carry6);
+  assign var_overflow6 = var_high6[VAR_HIGH_W];
+
   // Finish the variance and update the warm-up count
   always_ff @(posedge clk) begin
-    logic [VAR_HIGH_W:0] high;
     logic update;
-    high   = {1'b0, var_base_high6} + {1'b0, var_rise_high6} + (VAR_HIGH_W + 1)'(var_carry6);
     update = carry[6].counted && !clipped6;
     update7 <= update;
     value7 <= value6;
@@ -310,7 +314,7 @@ module chl_norm_lane
       warm7 <= WARM_W'(1);
     end else if (update) begin
       mean7 <= mean6;
-      var7  <= high[VAR_HIGH_W] ? '1 : {high[VAR_HIGH_W-1:0], var_low6};
+      var7  <= var_overflow6 ? '1 : {var_high6[VAR_HIGH_W-1:0], var_low6};
       warm7 <= (carry[6].warm >= WARM_FULL) ? WARM_FULL : carry[6].warm + 1'b1;
     end else begin
       mean7 <= carry[6].mean;

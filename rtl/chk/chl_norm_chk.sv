@@ -8,7 +8,9 @@ module chl_norm_chk
     localparam int STATE_ADDR_W = $clog2(NUM_CHANNELS / 2),
     localparam int OUT_COUNT_W = 4,
     localparam int PENDING_W = 12,
-    localparam int NUM_COUNTED = 5
+    localparam int NUM_COUNTED = 5,
+    localparam int LANES = 2,
+    localparam int WARM_W = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,7 +31,13 @@ module chl_norm_chk
     input logic [OUT_COUNT_W-1:0] ready_count,
     input logic out_pop,
     input logic out_commit,
-    input logic [PENDING_W-1:0] pending[NUM_COUNTED]
+    input logic [PENDING_W-1:0] pending[NUM_COUNTED],
+
+    // Lane updates
+    input logic [LANES-1:0] variance_update,
+    input logic [LANES-1:0] variance_overflow,
+    input logic [LANES-1:0] seeded_out,
+    input logic [WARM_W-1:0] warm_out[LANES]
 );
 
   localparam int OUT_DEPTH = 8;
@@ -116,6 +124,16 @@ module chl_norm_chk
     assert property (pending[kind] < PENDING_W'(2048));
   end
 
+  // Lane updates. Both variance terms lie below 2^36, and their sum stays below it for every
+  // step shift, so the upper clamp must never act.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    variance_within_range :
+    assert property (variance_update[lane] |-> !variance_overflow[lane]);
+    warm_count_in_range :
+    assert property (state_write && seeded_out[lane] |->
+                     warm_out[lane] >= WARM_W'(1) && warm_out[lane] <= WARM_W'(64));
+  end
+
 endmodule
 
 bind chl_norm chl_norm_chk #(
@@ -136,5 +154,14 @@ bind chl_norm chl_norm_chk #(
     .ready_count(ready_count),
     .out_pop(out_pop),
     .out_commit(out_commit),
-    .pending(pending)
+    .pending(pending),
+    .variance_update({
+      g_lane[1].u_lane.carry[6].valid && g_lane[1].u_lane.carry[6].counted &&
+          !g_lane[1].u_lane.clipped6,
+      g_lane[0].u_lane.carry[6].valid && g_lane[0].u_lane.carry[6].counted &&
+          !g_lane[0].u_lane.clipped6
+    }),
+    .variance_overflow({g_lane[1].u_lane.var_overflow6, g_lane[0].u_lane.var_overflow6}),
+    .seeded_out({out_seeded[1], out_seeded[0]}),
+    .warm_out('{g_lane[0].u_lane.out_warm, g_lane[1].u_lane.out_warm})
 );
