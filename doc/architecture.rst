@@ -101,7 +101,7 @@ selection gives.
      - 4 of 1024x32
      - Payload is written while the head drains
    * - Normalizer state, per lane
-     - 512 x 131
+     - 512 x 155
      - ``chl_ram_1w1r``
      - 5 of 512x32
      - Read at issue and written back 13 stages later, every cycle
@@ -152,15 +152,31 @@ Normalizer
 ----------
 
 Each group is split into four two-channel tokens issued on consecutive cycles.
-A token reads the even-bank and odd-bank state words (mean, variance, gain,
-warm-up count, clip count and the tile sums S2 and S4, 131 bits) and the
-channel-mask byte, then passes a fixed 13-stage pipeline in which every
-multiply takes two stages. The deviation square and the kurtosis products are
-reduced to a sum and a carry word in the first stage and added in segments in
-the second. The mean and the variance step are both shifted by ``ALPHA_SHIFT``
-in stage 6, so one value of the register applies to each sample. The new state is written back at stage 13, well
-before the same channel returns at least 128 cycles later, and the checker
+A token reads the even-bank and odd-bank state words (mean and variance
+accumulators, gain, warm-up count, tile count, clip count and the tile sums S2
+and S4, 155 bits) and the channel-mask byte, then passes a fixed 13-stage
+pipeline in which every multiply takes two stages. The deviation square and the
+kurtosis products are reduced to a sum and a carry word in the first stage and
+added in segments in the second. The new state is written back at stage 13,
+well before the same channel returns at least 128 cycles later, and the checker
 asserts that distance.
+
+The mean accumulator (28 bits) and the variance accumulator (36 bits) hold 12
+bits below the Q8.8 mean and the Q16.8 variance. The deviation, the clip test
+and the gain take only the upper bits, *m* and *v*. The step shift is chosen in
+stage 3 from ``ALPHA_SHIFT`` and the bit length of the warm-up count, and
+``ALPHA_SHIFT`` values above 12 are used as 12, so that a step never drops
+accumulator bits. The mean step ``d * 2^(12 - a)`` is formed by a left shift in
+stage 5 and added in stage 6.
+
+The variance update is computed as
+``(V - v * 2^(12 - a)) + (d^2 >> 8) * 2^(12 - a)``. The first term is formed in stages 3 to 5 from the state alone,
+the second in stage 6 from the square, and the sum is added in two 18-bit
+halves in stages 6 and 7. Neither term is negative, so the lower clamp is
+never needed, and the upper one never acts either, because the sum cannot
+exceed ``2^36 - 1`` for any step shift from 0 to 12. The upper clamp is kept
+as specified. The unit testbench drives the variance towards both ends, since
+neither limit can be reached.
 
 The gain ``G(v)`` comes from generated constant tables (``rtl/gen``): a
 256-entry table for small variances and two 128-entry mantissa tables for even
@@ -376,6 +392,21 @@ and its record is written to the queue in the next cycle. The release engine
 reads the records of a block only after the block has closed, two cycles or
 more after its last write, and the checker asserts that no write meets a read
 of the same entry.
+
+A cluster is parked only when its peak time is not negative, that is when the
+peak lies in the block just scanned. Parking and reopening shift the times by
+one block, so the peak of a reopened cluster is negative until a new hit takes
+it. The start of a time range is kept in 17 bits and stops at the floor of that
+range, because a cluster whose peak moves on in every block can be carried
+many times. Its record offset saturates at 16 bits.
+
+The next short list is built in the entry order of the queue. Each push writes
+its range at the entry of its queue position. After the block's last cluster
+has closed, a walk of one entry per cycle appends the short-list entries whose
+range reaches the carry edge, lowest entry first, until the list holds 32.
+The walk takes at most 32 cycles per block and ends before the block is handed
+to the release engine, so the list is complete before the next scan rotates
+it in.
 
 Output
 ------
