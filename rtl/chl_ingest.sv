@@ -617,10 +617,20 @@ module chl_ingest
 
         if (restart) begin
           events_next[int'(EV_RESYNC)] <= 1'b1;
-          newest <= class_index;
-          newest_plus <= class_plus;
-          newest_plus_full <= class_plus_full;
           pace_count <= PACE_START;
+
+          // Start the newest index at the new head after a stale run. The stale packet does not
+          // count as seen, and its index would release the spectra before it as fills and put
+          // the new block in progress before any packet of it has arrived.
+          if (stale) begin
+            newest <= base;
+            newest_plus <= base_plus;
+            newest_plus_full <= base_plus_full;
+          end else begin
+            newest <= class_index;
+            newest_plus <= class_plus;
+            newest_plus_full <= class_plus_full;
+          end
           if (completing || head[BLOCK_W-1:0] != '0) begin
             completing <= 1'b1;
             jump_head  <= base;

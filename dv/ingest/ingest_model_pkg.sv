@@ -179,9 +179,12 @@ package ingest_model_pkg;
       counts[int'(EV_RESYNC)]++;
       complete_block();
       head = index - (index % 256);
-      newest = index;
       pace_count = 0;
       restart_mark = 1'b1;
+
+      // Start the newest index at the head when the packet was stale, since a stale packet is
+      // never seen
+      newest = take_packet ? index : head;
       if (take_packet) begin
         if (free_slot) admit(pkt, index);
         else counts[int'(EV_OVERFLOW)]++;

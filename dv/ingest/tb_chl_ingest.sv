@@ -302,6 +302,109 @@ module tb_chl_ingest;
     model.spectrum_period = int'(cfg.spectrum_period);
   endtask
 
+  // Send a stale run that restarts the stream at the block of spectrum index + offset
+  task automatic stale_run(longint unsigned index, int offset);
+    for (int i = 0; i <= int'(cfg.stale_limit); i++) send(make(index + offset + i, 0, 128));
+  endtask
+
+  // Stop the stream and wait until the design is idle
+  task automatic disable_stream();
+    cfg.enable = 1'b0;
+    model.stop();
+    wait_idle();
+    check(idle, "idle after disable");
+  endtask
+
+  // Restarts that find no block in progress jump at once and release no fills
+  task automatic restart_cases();
+    longint unsigned block;
+    int missing;
+
+    phase("stale run at a block boundary, then a jump ahead");
+    cfg.enable = 1'b1;
+    block = 64'h2_0000_0000;
+    next_spectrum = block - 40;
+    traffic(40, 0, 0, 0);
+    wait_quiet();
+    missing = dut_counts[int'(EV_MISSING)];
+    stale_run(block - 256, 8);
+    wait_quiet();
+    check(received.size() == 0 && model.expected.size() == 0,
+          "no release after a stale run at a block boundary");
+    next_spectrum = block + 768;
+    traffic(20, 0, 0, 1);
+    wait_quiet();
+    compare_spectra();
+    check(dut_counts[int'(EV_MISSING)] == missing, $sformatf(
+          "%0d fills after the stale run and the jump, expected none",
+          dut_counts[int'(EV_MISSING)] - missing
+          ));
+
+    phase("stale run in mid-block, then a jump ahead");
+    stale_run(block, 8);
+    wait_quiet();
+    next_spectrum = block + 1280;
+    missing = dut_counts[int'(EV_MISSING)];
+    traffic(10, 0, 0, 1);
+    wait_quiet();
+    compare_spectra();
+    check(dut_counts[int'(EV_MISSING)] == missing, $sformatf(
+          "%0d fills after the jump from the stale run's block, expected none",
+          dut_counts[int'(EV_MISSING)] - missing
+          ));
+
+    phase("restart by distance right after start");
+    disable_stream();
+    cfg.enable = 1'b1;
+    block = 64'h3_0000_0000;
+    send(make(block + 3, 0, 128));
+    send(make(block + 2048 + 5, 0, 128));
+    next_spectrum = block + 2048 + 6;
+    traffic(10, 0, 0, 1);
+
+    phase("restart by distance right after another restart");
+    block = 64'h3_0000_4000;
+    send(make(block + 2, 0, 128));
+    send(make(block + 4096 + 6, 128, 128));
+    idle_cycles(400);
+    send(make(block + 8192 + 4, 0, 128));
+    idle_cycles(100);
+    next_spectrum = block + 8192 + 5;
+    traffic(10, 0, 0, 1);
+
+    phase("stale run right after a restart by distance");
+    block = 64'h3_0001_0000;
+    send(make(block + 4, 0, 128));
+    stale_run(block - 1024, 9);
+    idle_cycles(100);
+    stale_run(block - 4096, 10);
+    idle_cycles(100);
+    next_spectrum = block + 8192;
+    traffic(10, 0, 0, 1);
+
+    // Count the fills of the block that the stale run completes, then none after the jump
+    phase("disable right after a stale run");
+    missing = dut_counts[int'(EV_MISSING)] + 256 - int'(next_spectrum % 256);
+    stale_run(next_spectrum - 700, 10);
+    idle_cycles(20);
+    disable_stream();
+    compare_spectra();
+    check(dut_counts[int'(EV_MISSING)] == missing, $sformatf(
+          "%0d fills up to the disable right after a stale run, expected %0d",
+          dut_counts[int'(EV_MISSING)],
+          missing
+          ));
+
+    phase("disable right after a restart by distance");
+    cfg.enable = 1'b1;
+    block = 64'h4_0000_0000;
+    traffic(1, 0, 0, 0);
+    send(make(block + 3, 0, 128));
+    idle_cycles(20);
+    disable_stream();
+    phase("restart cases done");
+  endtask
+
   initial begin
     packet pkt;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -434,6 +537,8 @@ module tb_chl_ingest;
     model.stop();
     wait_idle();
     idle_cycles(20);
+
+    restart_cases();
 
     // Final comparison
     compare_spectra();
