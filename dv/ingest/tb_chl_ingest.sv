@@ -315,7 +315,7 @@ module tb_chl_ingest;
     check(idle, "idle after disable");
   endtask
 
-  // Restarts that find no block in progress jump at once and release no fills
+  // Check that restarts which find no block in progress jump at once and release no fills
   task automatic restart_cases();
     longint unsigned block;
     int missing;
