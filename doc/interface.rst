@@ -338,7 +338,7 @@ For an unflagged sample of a seeded channel:
    ``V' = clamp(V + ((d^2 >> 8) - v) * 2^(12 - a), 0, 2^36 - 1)``,
    ``g' = G(floor(V' / 4096))``, ``w' = min(64, w + 1)``.
    The step shift is ``a = A`` when ``w = 64`` and
-   ``a = min(A, floor(log2 w) + 1)`` below, with ``A = ALPHA_SHIFT``.
+   ``a = min(A, floor(log2 w) + 1)`` below, with ``A = min(ALPHA_SHIFT, 12)``.
 
 The accumulators hold 12 bits below the Q8.8 and Q16.8 values, so every update
 is exact for ``ALPHA_SHIFT`` up to 12 and the mean settles on the true mean.
@@ -851,7 +851,7 @@ accesses insert up to four.
      - ``NORM_CTRL``
      - RW
      - 0x00FF400C
-     - 3:0 ``ALPHA_SHIFT`` (1 to 12); 15:8 ``CLIP_SQ`` (Q6.2); 23:16
+     - 3:0 ``ALPHA_SHIFT`` (0 to 12, larger values act as 12); 15:8 ``CLIP_SQ`` (Q6.2); 23:16
        ``SAT_LEVEL``
    * - 0x030
      - ``SEED_VAR``
