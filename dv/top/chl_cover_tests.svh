@@ -4,14 +4,155 @@ localparam int COVER_STORM_LIMIT = 8;
 localparam int COVER_LOW_THRESHOLD = 832;
 localparam int COVER_FLOOD_THRESHOLD = 512;
 
-// Fail one write burst on the time-major and stage-1 rings and hold back enough responses to
-// quarantine every ID. A failed record write is left out, because the host would read the stale
-// slot and the reference model rejects it.
+// Markers and hits on the hit stream, counted by block
+int memfault_markers[longint unsigned];
+int memfault_fault_markers[longint unsigned];
+int memfault_hits[longint unsigned][int];
+
+task automatic memfault_watch_hits();
+  hit_t hit;
+
+  forever begin
+    @(posedge clk);
+    if (rst_n && u_dut.hit.valid && u_dut.hit.ready) begin
+      hit = u_dut.hit.hit;
+      if (hit.kind == HIT_HIT) begin
+        if (!memfault_hits.exists(hit.block_index) || !memfault_hits[hit.block_index].exists(int'(hit.dm)))
+          memfault_hits[hit.block_index][int'(hit.dm)] = 0;
+        memfault_hits[hit.block_index][int'(hit.dm)]++;
+      end else begin
+        if (!memfault_markers.exists(hit.block_index)) begin
+          memfault_markers[hit.block_index] = 0;
+          memfault_fault_markers[hit.block_index] = 0;
+        end
+        memfault_markers[hit.block_index]++;
+        if (hit.fault) memfault_fault_markers[hit.block_index]++;
+      end
+    end
+  end
+endtask
+
+// DM trials around a pulse that may hold its candidate, as in check_detections
+function automatic int detection_tolerance(int width);
+  return 2 + width * (NUM_DMS - 1) / (2 * tables.max_delay(NUM_DMS - 1));
+endfunction
+
+// Records near a pulse, vetoes left out, with the matching rule of check_detections
+function automatic int candidates_near(longint unsigned index, int dm, int width, output int faulted);
+  cand_record_t record;
+  int tolerance = detection_tolerance(width);
+  int count = 0;
+
+  faulted = 0;
+  foreach (records_seen[r]) begin
+    record = cand_record_t'(records_seen[r]);
+    if (!record.flags[CAND_FLAG_VETO] && int'(record.dm) >= dm - tolerance && int'(record.dm) <= dm + tolerance &&
+        record.peak_index + width >= index && record.peak_index <= index + 2 * width) begin
+      count++;
+      faulted += record.flags[CAND_FLAG_FAULT];
+    end
+  end
+  return count;
+endfunction
+
+`ifndef CHL_NO_MODEL
+// Tell whether a coarse group's window of a block reads a stage-1 slot poisoned by a failed write
+//
+// Only the slots of the block and of earlier blocks count, because a later slot is written after the
+// block has passed stage 2.
+function automatic bit group_poisoned(chl_block by_index[longint], longint block_index, int d);
+  if (!by_index.exists(block_index)) return 0;
+  for (int s = 0; s < NUM_SUBBANDS; s++) begin
+    longint first = block_index - by_index[block_index].tables.delta2(s, d * FINE_PER_COARSE + FINE_PER_COARSE - 1);
+    longint last = first + S2_WINDOW_SAMPLES - 1;
+    for (longint slot = first - first % BLOCK_SPECTRA; slot <= last && slot <= block_index; slot += BLOCK_SPECTRA)
+      if (by_index.exists(slot) && by_index[slot].s1_failed.size() > d * NUM_SUBBANDS + s &&
+          by_index[slot].s1_failed[d*NUM_SUBBANDS+s])
+        return 1;
+  end
+  return 0;
+endfunction
+`endif
+
+// Tell whether failed stage-1 writes leave no DM trial that may hold a pulse's candidate
+//
+// A poisoned slot flags all 16 trials of a coarse group in every block whose window of that group reads
+// it. A block with every sample of a trial flagged also leaves the trial's statistics for the next block
+// invalid, so that block raises no hit either. The model follows the memory port's timeouts and
+// quarantined IDs, so it knows which stage-1 writes and time-major reads of each block failed.
+function automatic bit stage1_lost(longint unsigned index, int dm, int width, output string reason);
+  int tolerance = detection_tolerance(width);
+  int first_group = (dm - tolerance < 0 ? 0 : dm - tolerance) / FINE_PER_COARSE;
+  int last_group = (dm + tolerance > NUM_DMS - 1 ? NUM_DMS - 1 : dm + tolerance) / FINE_PER_COARSE;
+  longint block_index = longint'(index - index % BLOCK_SPECTRA);
+  int flagged = 0;
+  int unsettled = 0;
+
+  reason = "no reference model";
+`ifndef CHL_NO_MODEL
+  if (model != null) begin
+    chl_block by_index[longint];
+
+    foreach (model.blocks[n]) by_index[longint'(model.blocks[n].index)] = model.blocks[n];
+    if (!by_index.exists(block_index) || !by_index.exists(block_index - BLOCK_SPECTRA)) begin
+      reason = $sformatf("block %0d or the one before is not held by the reference model", block_index);
+      return 0;
+    end
+
+    // Count the groups around the pulse that are flagged in its block or left without statistics
+    for (int d = first_group; d <= last_group; d++) begin
+      if (group_poisoned(by_index, block_index, d)) flagged++;
+      else if (group_poisoned(by_index, block_index - BLOCK_SPECTRA, d)) unsettled++;
+    end
+    reason = $sformatf(
+        "block %0d: %0d time-major reads failed, coarse groups %0d to %0d: %0d poisoned, %0d without statistics",
+        block_index, by_index[block_index].tm_read_failed.num(), first_group, last_group, flagged, unsettled);
+  end
+`endif
+  return flagged + unsettled > 0 && flagged + unsettled == last_group - first_group + 1;
+endfunction
+
+// Markers of a block that carry the fault bit, from its descriptor fault and the failed reads of its windows
+//
+// A DM_END marker carries the fault of its trial, and the BLOCK_END marker that of the last trial.
+function automatic bit fault_markers_expected(longint unsigned block_index, output int count, output bit descriptor);
+  count = 0;
+  descriptor = 0;
+`ifndef CHL_NO_MODEL
+  if (model == null) return 0;
+  foreach (model.blocks[n]) begin
+    chl_block block = model.blocks[n];
+    if (block.index != block_index) continue;
+    descriptor = model.descriptor_fault(block);
+    for (int dm = 0; dm < NUM_DMS; dm++)
+      if (descriptor || block.group_error.exists(dm / FINE_PER_COARSE)) count += dm == NUM_DMS - 1 ? 2 : 1;
+    return 1;
+  end
+`endif
+  return 0;
+endfunction
+
+// Fail write bursts on the time-major and stage-1 rings, then hold back enough responses to quarantine
+// every ID while stage 1 works on the block of the second pulse.
+//
+// The IDs are quarantined while that block's stage-1 sums are written and its time-major tiles are read,
+// so those requests fail at once. The poisoned slots flag every dedispersed sample of the block, which
+// must then raise no hit, release no candidate for the pulse and carry the fault on every marker. A pulse
+// at the end of the block before is released by the faulted block with the fault flag, and a pulse after
+// the quarantine must be found.
 task automatic test_memfault();
   chl_error_range ranges[2];
   longint unsigned block_cycles;
   longint unsigned start;
   bit [31:0] faults;
+  longint unsigned pulse_index[4];
+  int pulse_dm[4];
+  int pulse_width[4];
+  bit pulse_lost[4];
+  bit lost_expected[4] = '{0, 1, 0, 0};
+  bit released_by_fault[4] = '{0, 0, 0, 1};
+  string reason;
+  cand_record_t record;
 
   prepare(254);
   settings.mem_timeout = 3000;
@@ -34,17 +175,31 @@ task automatic test_memfault();
   ranges[1].after = start + 3 * block_cycles;
   foreach (ranges[i]) u_mem.error_ranges.push_back(ranges[i]);
 
-  // Hold back 16 reads and 8 writes past the timeout after the pulses
+  // Hold back 16 reads and 8 writes past the timeout while the second pulse's block passes stage 1
   u_mem.drop_reads = RD_SLOTS;
   u_mem.drop_writes = WR_SLOTS;
   u_mem.drop_after = start + (search_start / BLOCK_SPECTRA + 2) * block_cycles;
   u_mem.late_cycles = 8000;
 
-  add_pulse(search_start + 100, 20, 4, 12.0, 1);
-  add_pulse(search_start + 256 + 110, 90, 16, 12.0, 1);
+  // Place a pulse before the faults, one in the faulted block and one after the quarantine
+  //
+  // The third pulse goes two blocks after the faulted one, because the faulted block leaves the next one
+  // without statistics for the poisoned groups. The fourth pulse ends within DELTA_T of the end of the
+  // block before the faulted one. Its cluster is carried into the faulted block, which raises no hit, so
+  // that block releases it with the fault flag.
+  pulse_index = '{search_start + 100, search_start + 256 + 110, search_start + 768 + 120, search_start + 246};
+  pulse_dm = '{20, 90, 60, 40};
+  pulse_width = '{4, 16, 8, 4};
+  foreach (pulse_index[p]) add_pulse(pulse_index[p], pulse_dm[p], pulse_width[p], 12.0, 0);
 
+  memfault_markers.delete();
+  memfault_fault_markers.delete();
+  memfault_hits.delete();
+  fork
+    memfault_watch_hits();
+  join_none
   start_stream();
-  source.run(0, int'(search_start) + 3 * BLOCK_SPECTRA);
+  source.run(0, int'(search_start) + 5 * BLOCK_SPECTRA);
   stop_stream();
 
   // Check every planned fault took place and was counted
@@ -58,7 +213,67 @@ task automatic test_memfault();
         $sformatf("FAULTS 0x%08h, expected BRESP, TIMEOUT and QUARANTINE", faults));
   expect_counter(EV_BRESP_ERROR, u_mem.write_error_bursts);
   expect_counter(EV_TIMEOUT, RD_SLOTS + WR_SLOTS);
+
+  // Decide each pulse's detection from the stage-1 faults of its block
+  foreach (pulse_index[p]) begin
+    pulse_lost[p] = stage1_lost(pulse_index[p], pulse_dm[p], pulse_width[p], reason);
+    $display("tb: pulse at %0d, %s, %s", pulse_index[p], reason, pulse_lost[p] ? "no candidate expected" :
+             "a candidate expected");
+    check(pulse_lost[p] == lost_expected[p],
+          $sformatf("the pulse at %0d is %s, the faults were placed for the opposite", pulse_index[p],
+                    pulse_lost[p] ? "lost" : "not lost"));
+    if (!pulse_lost[p]) begin
+      expected_index.push_back(pulse_index[p]);
+      expected_dm.push_back(pulse_dm[p]);
+      expected_width.push_back(pulse_width[p]);
+    end
+  end
   check_detections();
+
+  // Check a lost pulse left no hit and no candidate, and each block's fault reached its markers and records
+  foreach (pulse_index[p]) begin
+    longint unsigned block_index = pulse_index[p] - pulse_index[p] % BLOCK_SPECTRA;
+    int tolerance = detection_tolerance(pulse_width[p]);
+    int hits = 0;
+    int markers = memfault_markers.exists(block_index) ? memfault_markers[block_index] : 0;
+    int fault_markers = memfault_fault_markers.exists(block_index) ? memfault_fault_markers[block_index] : 0;
+    int fault_markers_model;
+    bit descriptor_fault;
+    int trial_hits[int];
+    int candidates;
+    int faulted;
+
+    if (memfault_hits.exists(block_index)) trial_hits = memfault_hits[block_index];
+    foreach (trial_hits[dm]) if (dm >= pulse_dm[p] - tolerance && dm <= pulse_dm[p] + tolerance) hits += trial_hits[dm];
+    check(fault_markers_expected(block_index, fault_markers_model, descriptor_fault),
+          $sformatf("the reference model holds no block %0d", block_index));
+    $display("tb: block %0d: %0d hits near DM trial %0d, %0d of %0d markers with the fault bit, %0d expected",
+             block_index, hits, pulse_dm[p], fault_markers, markers, fault_markers_model);
+    check(markers == NUM_DMS + 1, $sformatf("block %0d gave %0d markers, expected %0d", block_index, markers,
+                                           NUM_DMS + 1));
+    check(fault_markers == fault_markers_model, $sformatf("%0d markers of block %0d carry the fault bit, expected %0d",
+                                                          fault_markers, block_index, fault_markers_model));
+    check(descriptor_fault == lost_expected[p], $sformatf("the descriptor of block %0d %s a memory fault",
+                                                          block_index, descriptor_fault ? "carries" : "lacks"));
+    if (descriptor_fault) begin
+      foreach (records_seen[r]) begin
+        record = cand_record_t'(records_seen[r]);
+        if (record.peak_index >= block_index && record.peak_index < block_index + BLOCK_SPECTRA)
+          check(record.flags[CAND_FLAG_FAULT], $sformatf("record %0d of block %0d lacks the memory fault flag",
+                                                         record.sequence_number, block_index));
+      end
+    end
+    candidates = candidates_near(pulse_index[p], pulse_dm[p], pulse_width[p], faulted);
+    if (pulse_lost[p]) begin
+      check(hits == 0, $sformatf("%0d hits near the lost pulse at %0d", hits, pulse_index[p]));
+      check(candidates == 0, $sformatf("%0d candidates released for the lost pulse at %0d", candidates,
+                                       pulse_index[p]));
+    end else begin
+      check(faulted == (released_by_fault[p] ? candidates : 0),
+            $sformatf("%0d of %0d candidates for the pulse at %0d carry the memory fault flag, expected %s", faulted,
+                      candidates, pulse_index[p], released_by_fault[p] ? "all" : "none"));
+    end
+  end
   detach_model(1);
 endtask
 
