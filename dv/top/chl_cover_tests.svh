@@ -217,8 +217,7 @@ task automatic test_memfault();
   // Decide each pulse's detection from the stage-1 faults of its block
   foreach (pulse_index[p]) begin
     pulse_lost[p] = stage1_lost(pulse_index[p], pulse_dm[p], pulse_width[p], reason);
-    $display("tb: pulse at %0d, %s, %s", pulse_index[p], reason, pulse_lost[p] ? "no candidate expected" :
-             "a candidate expected");
+    $display("tb: pulse at %0d, %s, %0s candidate expected", pulse_index[p], reason, pulse_lost[p] ? "no" : "a");
     check(pulse_lost[p] == lost_expected[p],
           $sformatf("the pulse at %0d is %s, the faults were placed for the opposite", pulse_index[p],
                     pulse_lost[p] ? "lost" : "not lost"));
