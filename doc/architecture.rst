@@ -402,7 +402,14 @@ has closed, a walk of one entry per cycle appends the short-list entries whose
 range reaches the carry edge, lowest entry first, until the list holds 32.
 The walk takes at most 32 cycles per block and ends before the block is handed
 to the release engine, so the list is complete before the next scan rotates
-it in.
+it in. When the block is vetoed, the walk goes on over the parked clusters and
+clears them, so nothing is carried out of a vetoed block.
+
+The storm measure needs only the previous hit of the stream. Three registers
+hold whether the current DM trial has had a hit, the time of its last hit and
+the time at which its current run began, and a scan marker clears the first.
+A hit that starts a run after the first of its trial, and is not absorbed,
+increments the block's event count.
 
 Output
 ------

@@ -540,18 +540,22 @@ flag, and are not opened again, and its short list is empty.
 
 After the block's last DM, the block is released: its queued candidates, in
 the order they closed, or one veto record when the block is vetoed. A block
-is vetoed for overflow, or for a storm when more than ``STORM_LIMIT`` clusters
-are opened in its scan. Every hit that opens a cluster counts, and so does a
-hit that would open one but finds no free slot. Clusters carried into the
-block are not counted. The candidate fault flag is set when one of its hits, or any
+is vetoed for overflow, or for a storm when more than ``STORM_LIMIT`` events
+are counted in its scan. The hits of each DM trial form runs. A hit starts a
+new run when it lies more than ``DELTA_T`` after the previous hit of its trial,
+or 224 samples or more after the first hit of the current run. Every run after
+the first of its trial is an event, unless the hit that starts it is absorbed.
+A vetoed block carries no cluster. The clusters that it would carry go to the
+short list of the next block instead. The candidate fault flag is set when one of its hits, or any
 record of the releasing block, had ``fault`` set, and a veto record carries the
 block's fault. While the previous block is still releasing, clustering stalls
 rather than vetoes. Each
 veto is counted (``VETO``). The short list during block *N* + 1 holds the
 clusters queued in block *N*, in the order they were queued, followed by the
 clusters of block *N*'s short list whose time range, widened by the hits they
-absorbed, reaches within ``DELTA_T`` of the end of block *N*, in their order.
-It holds at most 32 clusters, and the ones past the 32nd are dropped. A bright pulse keeps
+absorbed, reaches within ``DELTA_T`` of the end of block *N*, in their order,
+and, when block *N* is vetoed, by the clusters it would have carried, in slot
+order. It holds at most 32 clusters, and the ones past the 32nd are dropped. A bright pulse keeps
 raising hits in DM trials far from its own after its cluster has been
 released, along a sweep that can be longer than ``DELTA_T``. Each absorbed hit
 widens the time range of the short-list cluster, so the sweep is absorbed hit
@@ -570,14 +574,44 @@ as its peak. Because every carry needs a new peak, no cluster is carried
 without end, but one whose S/N keeps rising slowly can reach back further
 than the 16-bit earliest hit time of its record, which then saturates.
 
-The storm measure counts separate events, not hits, because one pulse of
-S/N 100 and width 64 raises over 12,000 hits in a block at full size. Such a
-pulse opens one cluster, and a few more at most where its hits break up at
-low S/N. A block whose noise is twice the sigma of its statistics raises hits
-all over the DM-time plane and opens dozens of clusters, so the default limit
-of 16 vetoes it. Broadband impulses close enough in time join into one
-cluster and are no storm by this measure. The zero-DM test of the normalizer
-is the guard against them.
+The storm measure counts separate events in each DM trial, not hits or
+clusters. One pulse of S/N 100 and width 64 raises over 12,000 hits in a block
+at full size, while a block whose noise is twice the sigma of its statistics
+raises only a few hundred, so no hit count separates them. Clusters grow as
+boxes in DM and time, so the scattered hits of a noisy block join a few large
+clusters, and such a block opens about as many clusters (10 to 12) as a
+quiet block with a pulse. A pulse crosses each DM trial once, however far its
+sweep spreads, so its hits in a trial form one run of at most about 190
+samples. Noise raises separate runs in the same trials, and a train of
+broadband impulses raises runs that last the whole block, which the run span
+of 224 samples splits. The default limit of 16 lies between the two groups.
+
+The figures below are the events counted on the top-level tests, at seeds 1
+and 2 at the reduced size (256 channels, 128 DM trials) and seed 1 at full
+size, on the stormy block or on every block that holds a bright pulse.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Reduced size
+     - Full size
+   * - Pulse of S/N 100, width 64, DM trials 2, middle and top
+     - 0
+     - FULL_BRIGHT
+   * - Pulse of S/N 12, width 8
+     - 0 to 6
+     - 0
+   * - Input noise three times higher (``storm_sigma``)
+     - 82, 209
+     - 52
+   * - 200 broadband impulses of 3 sigma per channel (``storm_impulse``)
+     - 128, 128
+     - 136
+
+At full size the impulses are dispersed into the higher DM trials of the
+following blocks. The short list absorbs those hits, and absorbed runs are no
+events, so the veto is not repeated.
 
 Candidate and trigger records
 -----------------------------
@@ -933,8 +967,8 @@ accesses insert up to four.
      - ``CLU_CTRL``
      - RW
      - 0x00101008
-     - 7:0 ``DELTA_DM``; 15:8 ``DELTA_T``; 31:16 ``STORM_LIMIT`` (clusters
-       opened per block)
+     - 7:0 ``DELTA_DM``; 15:8 ``DELTA_T``; 31:16 ``STORM_LIMIT`` (events
+       per block)
    * - 0x07C
      - ``IRQ_COAL``
      - RW

@@ -30,6 +30,7 @@ module chl_clu
   localparam int INDEX_HIGH_W = INDEX_W - INDEX_SPLIT;
   localparam int STEP_SEGMENT_W = 12;
   localparam int STEP_SEGMENTS = INDEX_HIGH_W / STEP_SEGMENT_W;
+  localparam int RUN_SPAN = 224;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -167,7 +168,13 @@ module chl_clu
   logic contiguous;
   logic reopen;
   logic [BLOCK_HITS_W-1:0] block_hits;
-  logic [BLOCK_HITS_W-1:0] block_opened;
+  logic [BLOCK_HITS_W-1:0] block_events;
+  logic trial_seen;
+  logic [BLOCK_W-1:0] run_last;
+  logic [BLOCK_W-1:0] run_first;
+  logic [BLOCK_W-1:0] run_gap;
+  logic [BLOCK_W-1:0] run_length;
+  logic new_event;
   logic block_overflow;
   logic block_fault;
   logic [QUEUE_W:0] block_queued;
@@ -188,6 +195,10 @@ module chl_clu
   logic keep_write;
   logic keep_done;
   logic block_done;
+  logic block_vetoed;
+  logic [MAX_CLUSTERS-1:0] drop_mask;
+  logic [CLUSTER_W-1:0] drop_source;
+  logic drop_write;
 
   // Hit matching
   logic [WIDE_DM_W-1:0] hit_dm;
@@ -419,25 +430,52 @@ module chl_clu
     end
   end
 
-  // Count the block's hits, opened clusters and queued candidates
-  assign storm = block_opened > BLOCK_HITS_W'(cfg.storm_limit);
+  // Split the hits of each DM trial into runs at a gap of more than DELTA_T or at RUN_SPAN
+  // samples, and count every run after the first of its trial unless the short list absorbs it
+  assign run_gap = in_hit.time_offset - run_last;
+  assign run_length = in_hit.time_offset - run_first;
+  assign new_event = trial_seen && (run_gap > BLOCK_W'(cfg.clu_delta_t) ||
+                                    run_length >= BLOCK_W'(RUN_SPAN));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trial_seen <= 1'b0;
+    end else if (state == ST_START || (state == ST_IDLE && in_valid && in_hit.kind != HIT_HIT)) begin
+      trial_seen <= 1'b0;
+    end else if (take_hit) begin
+      trial_seen <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_hit) begin
+      run_last <= in_hit.time_offset;
+      if (!trial_seen || new_event) run_first <= in_hit.time_offset;
+    end
+  end
+
+  // Count the block's hits, events and queued candidates
+  assign storm = block_events > BLOCK_HITS_W'(cfg.storm_limit);
+  assign block_vetoed = storm || block_overflow;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       block_hits <= '0;
-      block_opened <= '0;
+      block_events <= '0;
       block_overflow <= 1'b0;
       block_fault <= 1'b0;
       block_queued <= '0;
     end else if (state == ST_START) begin
       block_hits <= '0;
-      block_opened <= '0;
+      block_events <= '0;
       block_overflow <= 1'b0;
       block_fault <= 1'b0;
       block_queued <= '0;
     end else begin
       if (take_hit && block_hits != '1) block_hits <= block_hits + 1'b1;
-      if (opens && block_opened != '1) block_opened <= block_opened + 1'b1;
+      if (take_hit && new_event && !absorbed && block_events != '1) begin
+        block_events <= block_events + 1'b1;
+      end
       if (opens && free_mask == '0) block_overflow <= 1'b1;
       if (close_step && !park && block_queued == (QUEUE_W + 1)'(CAND_QUEUE_DEPTH)) begin
         block_overflow <= 1'b1;
@@ -459,21 +497,30 @@ module chl_clu
   end
 
   // Follow the queued clusters in the next short list with the entries whose range reaches the
-  // block end, one per cycle in list order
+  // block end, one per cycle in list order, and then with the clusters that a vetoed block would
+  // carry, in slot order
   assign keep_source = lowest(keep_mask);
-  assign keep_done   = keep_mask == '0 || keep_slot == (QUEUE_W + 1)'(MAX_CLUSTERS);
-  assign keep_write  = state == ST_KEEP && !keep_done;
-  assign block_done  = state == ST_KEEP && keep_done && !pending_valid;
+  assign drop_source = lowest(drop_mask);
+  assign keep_done = (keep_mask == '0 && drop_mask == '0) ||
+      keep_slot == (QUEUE_W + 1)'(MAX_CLUSTERS);
+  assign keep_write = state == ST_KEEP && !keep_done && keep_mask != '0;
+  assign drop_write = state == ST_KEEP && !keep_done && keep_mask == '0;
+  assign block_done = state == ST_KEEP && keep_done && !pending_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       keep_mask <= '0;
+      drop_mask <= '0;
       keep_slot <= '0;
     end else if (state == ST_CLOSE && close_mask == '0 && close_mode == CLOSE_BLOCK_END) begin
       keep_mask <= short_valid & reaching_end;
+      drop_mask <= block_vetoed ? parked_mask : '0;
       keep_slot <= block_queued;
     end else if (keep_write) begin
       keep_mask[keep_source] <= 1'b0;
+      keep_slot <= keep_slot + 1'b1;
+    end else if (drop_write) begin
+      drop_mask[drop_source] <= 1'b0;
       keep_slot <= keep_slot + 1'b1;
     end
   end
@@ -489,6 +536,8 @@ module chl_clu
     end else if (close_step) begin
       open_mask[close_slot]   <= 1'b0;
       parked_mask[close_slot] <= park;
+    end else if (block_done && block_vetoed) begin
+      parked_mask <= '0;
     end else if (opens) begin
       open_mask <= open_mask | open_hot;
     end
@@ -552,7 +601,7 @@ module chl_clu
       next_valid  <= '0;
     end else begin
       if (push && close_mode != CLOSE_RESTART) next_valid[block_queued[QUEUE_W-1:0]] <= 1'b1;
-      if (keep_write) next_valid[keep_slot[QUEUE_W-1:0]] <= 1'b1;
+      if (keep_write || drop_write) next_valid[keep_slot[QUEUE_W-1:0]] <= 1'b1;
     end
   end
 
@@ -578,6 +627,7 @@ module chl_clu
     end
     if (write_valid) next_short[written_slot] <= written.range;
     if (keep_write) next_short[keep_slot[QUEUE_W-1:0]] <= short_list[keep_source];
+    if (drop_write) next_short[keep_slot[QUEUE_W-1:0]] <= cluster[drop_source].range;
   end
 
   // Candidate queue

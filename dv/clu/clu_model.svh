@@ -3,6 +3,7 @@
 class clu_model;
   localparam int SLOTS = 32;
   localparam int QUEUE = 32;
+  localparam int RUN_SPAN = 224;
 
   typedef struct {
     bit open;
@@ -43,6 +44,11 @@ class clu_model;
   longint index;
   longint block_hits;
   longint opened;
+  longint events;
+  bit trial_seen;
+  longint trial_dm;
+  longint run_last;
+  longint run_first;
   bit overflow;
   bit block_fault;
   bit block_flush;
@@ -60,6 +66,8 @@ class clu_model;
   int kept;
   int kept_again;
   int short_dropped;
+  int vetoed_parked;
+  int overflow_alone;
 
   function new();
     foreach (slot[k]) begin
@@ -120,6 +128,8 @@ class clu_model;
     index = block_index;
     block_hits = 0;
     opened = 0;
+    events = 0;
+    trial_seen = 0;
     overflow = 0;
     block_fault = 0;
     block_flush = flush;
@@ -151,8 +161,23 @@ class clu_model;
   function void hit(hit_t h);
     longint dm = h.dm;
     longint time_abs = h.block_index + h.time_offset;
+    bit new_run;
     block_hits++;
     if (h.fault) block_fault = 1;
+
+    // Find the runs of the DM trial after its first
+    new_run = 0;
+    if (trial_seen && dm == trial_dm) begin
+      if (time_abs - run_last > delta_t || time_abs - run_first >= RUN_SPAN) begin
+        new_run = 1;
+        run_first = time_abs;
+      end
+    end else begin
+      run_first = time_abs;
+    end
+    trial_seen = 1;
+    trial_dm   = dm;
+    run_last   = time_abs;
 
     // Join the lowest open cluster
     for (int k = 0; k < SLOTS; k++) begin
@@ -178,6 +203,7 @@ class clu_model;
           slot[k].peak_code = h.width_code;
           slot[k].peak_snr  = h.snr;
         end
+        if (new_run) events++;
         return;
       end
     end
@@ -204,6 +230,7 @@ class clu_model;
 
     // Open a cluster in the lowest free slot
     opened++;
+    if (new_run) events++;
     for (int k = 0; k < SLOTS; k++) begin
       if (!slot[k].open && !slot[k].parked) begin
         slot[k] = '{
@@ -247,7 +274,7 @@ class clu_model;
   endfunction
 
   function void finish_block();
-    bit storm = opened > storm_limit;
+    bit storm = events > storm_limit;
     string note = "";
 
     // Keep the short-list entries that reach the block end after the queued clusters
@@ -265,10 +292,22 @@ class clu_model;
       end
     end
 
+    // A vetoed block carries nothing: its parked clusters follow in the short list
+    if (storm || overflow) begin
+      for (int k = 0; k < SLOTS; k++) begin
+        if (slot[k].parked) begin
+          slot[k].parked = 0;
+          vetoed_parked++;
+          if (next_short.size() < QUEUE) next_short.push_back(range_of(k));
+        end
+      end
+    end
+
+    if (overflow && !storm) overflow_alone++;
     if (storm) note = {note, ", storm"};
     if (overflow) note = {note, ", overflow"};
-    $display("Model: block 0x%0h with %0d hits, %0d clusters opened, %0d queued%s", index,
-             block_hits, opened, queue.size(), note);
+    $display("Model: block 0x%0h with %0d hits, %0d clusters opened, %0d events, %0d queued%s",
+             index, block_hits, opened, events, queue.size(), note);
     if (storm || overflow) begin
       cand_t v = '0;
       v.peak_index = index;

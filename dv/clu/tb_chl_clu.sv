@@ -111,6 +111,14 @@ module tb_chl_clu;
     end
   endfunction
 
+  // Lay a row over the whole block in trial 0 and sparse hits in trials 1 and 2, the last
+  // trial with the given number of runs
+  function automatic void lattice(int b, int last_runs);
+    for (int t = 0; t < BLOCK_SPECTRA; t += 4) put(b, 0, b * BLOCK_SPECTRA + t, 3000);
+    for (int k = 0; k < 13; k++) put(b, 1, b * BLOCK_SPECTRA + 10 + 20 * k, 2000 + k);
+    for (int k = 0; k < last_runs; k++) put(b, 2, b * BLOCK_SPECTRA + 10 + 20 * k, 2000 + k);
+  endfunction
+
   task automatic build_stimulus();
     foreach (grid[b, d, t]) grid[b][d][t] = 0;
     for (int b = 0; b < NUM_BLOCKS; b++) begin
@@ -158,17 +166,12 @@ module tb_chl_clu;
     block_name[4] = "bright wide pulse";
     block_name[6] = "absorbed after the wide pulse, flushed";
 
-    // Storm of separate events over the limit but within the queue, and the limit exactly
-    for (int i = 0; i < STORM_LIMIT + 6; i++) begin
-      put(7, 10 * (i / 3), 7 * BLOCK_SPECTRA + 30 + 80 * (i % 3), draw(1000, 3000));
-    end
+    // One cluster of separate runs, one past the storm limit: a row over the whole block that
+    // splits once at the run span, and two trials of 13 runs each; then the limit exactly
+    lattice(7, 13);
     block_name[7] = "storm";
-    for (int i = 0; i < STORM_LIMIT; i++) begin
-      for (int j = 0; j < 3; j++) begin
-        put(12, 10 * (i / 2) + j, 12 * BLOCK_SPECTRA + 20 + 100 * (i % 2) + j, draw(1000, 3000));
-      end
-    end
-    block_name[12] = "clusters at the storm limit";
+    lattice(12, 12);
+    block_name[12] = "events at the storm limit";
 
     // A track whose S/N rises over three blocks is carried while its peak moves, and a track
     // whose peak stays behind is queued in the block after it
@@ -189,7 +192,12 @@ module tb_chl_clu;
     end
     block_name[15] = "rising track carried again, sweep absorbed";
     block_name[16] = "rising track released, sweep absorbed";
-    block_name[17] = "sweep absorbed";
+    block_name[17] = "sweep absorbed, events at the storm limit";
+
+    // A run that the short list absorbs is no event, so the limit holds
+    lattice(17, 12);
+    put(17, 113, 17 * BLOCK_SPECTRA + 2, 2000);
+    put(17, 113, 17 * BLOCK_SPECTRA + 14, 2000);
 
     // Thirteen tracks carried, queued and absorbed over the block end, behind 22 new clusters,
     // so three entries fall off the short list
@@ -212,12 +220,12 @@ module tb_chl_clu;
     for (int dm = 110; dm <= 112; dm++) put(3, dm, 4 * BLOCK_SPECTRA - 6, 5000 + dm);
     for (int dm = 30; dm <= 32; dm++) put(10, dm, 11 * BLOCK_SPECTRA - 2, 5000 + dm);
 
-    // Too many clusters at once, then too many queued
+    // Too many clusters at once, after hits that the storm's cluster absorbs instead of being
+    // carried, then too many queued without a storm
     for (int i = 0; i < 36; i++) put(8, 20, 8 * BLOCK_SPECTRA + 7 * i, 1000 + i);
+    for (int t = 0; t < 8; t += 2) put(8, 1, 8 * BLOCK_SPECTRA + t, 2500);
     block_name[8] = "cluster overflow";
-    for (int g = 0; g < 3; g++) begin
-      for (int i = 0; i < 12; i++) put(9, 30 * g, 9 * BLOCK_SPECTRA + 20 * i + 3, 1200 + i);
-    end
+    for (int dm = 0; dm < 36; dm++) put(9, dm, 9 * BLOCK_SPECTRA + 7 * dm, 1200 + dm);
     block_name[9]  = "queue overflow";
     block_name[11] = "restart";
 
@@ -393,6 +401,8 @@ module tb_chl_clu;
     check(model.unmoved_queued > 0, "stimulus queues a carried cluster whose peak stayed");
     check(model.kept_again > 0, "stimulus keeps a short-list entry over two block ends");
     check(model.short_dropped > 0, "stimulus drops entries past the end of the short list");
+    check(model.vetoed_parked > 0, "stimulus vetoes a block with a cluster to carry");
+    check(model.overflow_alone > 0, "stimulus vetoes a block for overflow alone");
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;

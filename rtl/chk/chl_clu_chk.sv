@@ -24,6 +24,8 @@ module chl_clu_chk
     input logic keep_write,
     input logic [QUEUE_W:0] keep_slot,
     input logic block_done,
+    input logic block_vetoed,
+    input logic drop_write,
     input logic [QUEUE_W:0] queue_level,
     input logic [QUEUE_W:0] block_queued,
     input logic push,
@@ -42,7 +44,7 @@ module chl_clu_chk
     input logic [QUEUE_W:0] skip_count,
     input logic release_block,
     input logic [BLOCK_HITS_W-1:0] block_hits,
-    input logic [BLOCK_HITS_W-1:0] block_opened,
+    input logic [BLOCK_HITS_W-1:0] block_events,
     input logic opens,
     input logic absorbed
 );
@@ -121,7 +123,14 @@ module chl_clu_chk
   assert property (keep_write |-> keep_slot >= block_queued && keep_slot < (QUEUE_W + 1)'(MAX_CLUSTERS));
 
   keep_not_with_write :
-  assert property (!(keep_write && write_valid));
+  assert property (!((keep_write || drop_write) && write_valid));
+
+  drop_after_keep :
+  assert property (drop_write |-> !keep_write && state == ST_KEEP);
+
+  // A vetoed block carries nothing into the next
+  vetoed_carries_nothing :
+  assert property (block_done && block_vetoed |=> parked_mask == '0);
 
   keep_before_release :
   assert property (block_done |-> !keep_write);
@@ -130,8 +139,8 @@ module chl_clu_chk
   assert property (release_block |=> !release_block);
 
   // Storm measure
-  opened_within_hits :
-  assert property (block_opened <= block_hits);
+  events_within_hits :
+  assert property (block_events <= block_hits);
 
   opens_or_absorbs :
   assert property (!(opens && absorbed));
@@ -156,6 +165,8 @@ bind chl_clu chl_clu_chk u_chk (
     .keep_write(keep_write),
     .keep_slot(keep_slot),
     .block_done(block_done),
+    .block_vetoed(block_vetoed),
+    .drop_write(drop_write),
     .queue_level(queue_level),
     .block_queued(block_queued),
     .push(push),
@@ -174,7 +185,7 @@ bind chl_clu chl_clu_chk u_chk (
     .skip_count(active_count),
     .release_block(release_block),
     .block_hits(block_hits),
-    .block_opened(block_opened),
+    .block_events(block_events),
     .opens(opens),
     .absorbed(absorbed)
 );

@@ -29,7 +29,8 @@ module chl_clu_cov
     input logic [2:0] state,
     input logic [MAX_CLUSTERS-1:0] keep_mask,
     input logic [QUEUE_W:0] keep_slot,
-    input logic keep_write
+    input logic keep_write,
+    input logic drop_write
 );
 
   localparam logic [2:0] ST_KEEP = 3'd4;
@@ -68,6 +69,8 @@ module chl_clu_cov
   cover property (events[int'(EV_ABSORBED)]);
   short_list_entry_kept :
   cover property (keep_write);
+  vetoed_cluster_listed :
+  cover property (drop_write);
   short_list_entry_dropped :
   cover property (state == ST_KEEP && keep_mask != '0 && keep_slot == (QUEUE_W + 1)'(MAX_CLUSTERS));
 
@@ -120,5 +123,6 @@ bind chl_clu chl_clu_cov u_cov (
     .state(state),
     .keep_mask(keep_mask),
     .keep_slot(keep_slot),
-    .keep_write(keep_write)
+    .keep_write(keep_write),
+    .drop_write(drop_write)
 );
