@@ -408,8 +408,9 @@ clears them, so nothing is carried out of a vetoed block.
 The storm measure needs only the previous hit of the stream. Three registers
 hold whether the current DM trial has had a hit, the time of its last hit and
 the time at which its current run began, and a scan marker clears the first.
-A hit that starts a run after the first of its trial, and is not absorbed,
-increments the block's event count.
+A hit that starts a run after the first of its trial increments the block's
+event count, unless it is absorbed or joins a cluster that carries the
+carried flag.
 
 Output
 ------

@@ -544,7 +544,9 @@ is vetoed for overflow, or for a storm when more than ``STORM_LIMIT`` events
 are counted in its scan. The hits of each DM trial form runs. A hit starts a
 new run when it lies more than ``DELTA_T`` after the previous hit of its trial,
 or 224 samples or more after the first hit of the current run. Every run after
-the first of its trial is an event, unless the hit that starts it is absorbed.
+the first of its trial is an event, unless the hit that starts it is absorbed
+or joins a carried cluster, because such a run continues an event that began
+in an earlier block.
 A vetoed block carries no cluster. The clusters that it would carry go to the
 short list of the next block instead. The candidate fault flag is set when one of its hits, or any
 record of the releasing block, had ``fault`` set, and a veto record carries the
@@ -609,9 +611,13 @@ size, on the stormy block or on every block that holds a bright pulse.
      - 128, 128
      - 136
 
-At full size the impulses are dispersed into the higher DM trials of the
-following blocks. The short list absorbs those hits, and absorbed runs are no
-events, so the veto is not repeated.
+At full size the sweep of a bright pulse in the DM trials above its own runs
+on into the next block, where its hits join the carried cluster and break into
+runs of up to a whole block (37 runs after the first of their trials in the
+block after the pulse in DM trial 2). Runs that continue an earlier event are
+therefore not counted. For the same reason the impulses, which are dispersed
+into the higher DM trials of the four following blocks, do not repeat the
+veto: the short list absorbs those hits.
 
 Candidate and trigger records
 -----------------------------

@@ -175,6 +175,8 @@ module chl_clu
   logic [BLOCK_W-1:0] run_gap;
   logic [BLOCK_W-1:0] run_length;
   logic new_event;
+  logic [MAX_CLUSTERS-1:0] carried_mask;
+  logic continues;
   logic block_overflow;
   logic block_fault;
   logic [QUEUE_W:0] block_queued;
@@ -431,7 +433,13 @@ module chl_clu
   end
 
   // Split the hits of each DM trial into runs at a gap of more than DELTA_T or at RUN_SPAN
-  // samples, and count every run after the first of its trial unless the short list absorbs it
+  // samples, and count every run after the first of its trial unless it continues an event of an
+  // earlier block, in a carried cluster or the short list
+  always_comb begin
+    for (int k = 0; k < MAX_CLUSTERS; k++) carried_mask[k] = cluster[k].carried;
+  end
+
+  assign continues = absorbed || (join_hot & carried_mask) != '0;
   assign run_gap = in_hit.time_offset - run_last;
   assign run_length = in_hit.time_offset - run_first;
   assign new_event = trial_seen && (run_gap > BLOCK_W'(cfg.clu_delta_t) ||
@@ -473,7 +481,7 @@ module chl_clu
       block_queued <= '0;
     end else begin
       if (take_hit && block_hits != '1) block_hits <= block_hits + 1'b1;
-      if (take_hit && new_event && !absorbed && block_events != '1) begin
+      if (take_hit && new_event && !continues && block_events != '1) begin
         block_events <= block_events + 1'b1;
       end
       if (opens && free_mask == '0) block_overflow <= 1'b1;

@@ -169,7 +169,7 @@ class clu_model;
     new_run = 0;
     if (trial_seen && dm == trial_dm) begin
       if (time_abs - run_last > delta_t || time_abs - run_first >= RUN_SPAN) begin
-        new_run = 1;
+        new_run   = 1;
         run_first = time_abs;
       end
     end else begin
@@ -203,7 +203,7 @@ class clu_model;
           slot[k].peak_code = h.width_code;
           slot[k].peak_snr  = h.snr;
         end
-        if (new_run) events++;
+        if (new_run && !slot[k].carried) events++;
         return;
       end
     end

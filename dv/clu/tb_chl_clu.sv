@@ -113,10 +113,10 @@ module tb_chl_clu;
 
   // Lay a row over the whole block in trial 0 and sparse hits in trials 1 and 2, the last
   // trial with the given number of runs
-  function automatic void lattice(int b, int last_runs);
-    for (int t = 0; t < BLOCK_SPECTRA; t += 4) put(b, 0, b * BLOCK_SPECTRA + t, 3000);
-    for (int k = 0; k < 13; k++) put(b, 1, b * BLOCK_SPECTRA + 10 + 20 * k, 2000 + k);
-    for (int k = 0; k < last_runs; k++) put(b, 2, b * BLOCK_SPECTRA + 10 + 20 * k, 2000 + k);
+  function automatic void lattice(int b, int last_runs, int dm = 0);
+    for (int t = 0; t < BLOCK_SPECTRA; t += 4) put(b, dm, b * BLOCK_SPECTRA + t, 3000);
+    for (int k = 0; k < 13; k++) put(b, dm + 1, b * BLOCK_SPECTRA + 10 + 20 * k, 2000 + k);
+    for (int k = 0; k < last_runs; k++) put(b, dm + 2, b * BLOCK_SPECTRA + 10 + 20 * k, 2000 + k);
   endfunction
 
   task automatic build_stimulus();
@@ -183,7 +183,13 @@ module tb_chl_clu;
     for (longint t = 13 * BLOCK_SPECTRA + 230; t < 15 * BLOCK_SPECTRA; t += 4) begin
       for (int dm = 110; dm <= 112; dm++) put(13, dm, t, t < 14 * BLOCK_SPECTRA ? 6000 : 3000);
     end
-    block_name[13] = "rising track, track carried once";
+    block_name[13] = "rising track, track carried once, events at the storm limit";
+
+    // Runs that join the cluster carried from block 12 are no events, so the limit holds
+    lattice(13, 12, 70);
+    for (int t = 0; t <= 100; t += 4) put(13, 0, 13 * BLOCK_SPECTRA + t, 2000);
+    put(13, 1, 13 * BLOCK_SPECTRA + 10, 2000);
+    put(13, 1, 13 * BLOCK_SPECTRA + 60, 2000);
     block_name[14] = "rising track carried, unmoved track queued";
 
     // The unmoved track then absorbs its sweep across two block ends
