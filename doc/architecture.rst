@@ -405,12 +405,11 @@ to the release engine, so the list is complete before the next scan rotates
 it in. When the block is vetoed, the walk goes on over the parked clusters and
 clears them, so nothing is carried out of a vetoed block.
 
-The storm measure needs only the previous hit of the stream. Three registers
-hold whether the current DM trial has had a hit, the time of its last hit and
-the time at which its current run began, and a scan marker clears the first.
-A hit that starts a run after the first of its trial increments the block's
-event count, unless it is absorbed or joins a cluster that carries the
-carried flag.
+The storm measure needs only the previous hits of the stream. Registers hold
+whether the current DM trial has had a hit and a narrow hit, the times of its
+last hit and last narrow hit and the time at which its current run began, and
+a scan marker clears the two flags. An event increments the block's event
+count unless its hit is absorbed or joins a cluster that has the carried flag.
 
 Output
 ------

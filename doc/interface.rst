@@ -541,13 +541,17 @@ flag, and are not opened again, and its short list is empty.
 After the block's last DM, the block is released: its queued candidates, in
 the order they closed, or one veto record when the block is vetoed. A block
 is vetoed for overflow, or for a storm when more than ``STORM_LIMIT`` events
-are counted in its scan. The hits of each DM trial form runs. A hit starts a
-new run when it lies more than ``DELTA_T`` after the previous hit of its trial,
-or 224 samples or more after the first hit of the current run. Every run after
-the first of its trial is an event, unless the hit that starts it is absorbed
-or joins a carried cluster, because such a run continues an event that began
-in an earlier block.
-A vetoed block carries no cluster. The clusters that it would carry go to the
+are counted in its scan. Within a DM trial a hit is an event in two cases:
+
+* Its width is 8 samples or less and it lies more than ``DELTA_T`` after the
+  previous hit of width 8 or less of the trial.
+* It lies within ``DELTA_T`` of the previous hit of the trial, and 224
+  samples (the run span) or more after the first hit of the current run. It
+  then starts a new run. A hit more than ``DELTA_T`` after the previous hit
+  also starts a new run, and the first hit of a trial starts the first.
+
+A hit that is absorbed or joins a carried cluster is no event, because it
+continues an event that began in an earlier block. A vetoed block carries no cluster. The clusters that it would carry go to the
 short list of the next block instead. The candidate fault flag is set when one of its hits, or any
 record of the releasing block, had ``fault`` set, and a veto record carries the
 block's fault. While the previous block is still releasing, clustering stalls
@@ -581,16 +585,20 @@ clusters. One pulse of S/N 100 and width 64 raises over 12,000 hits in a block
 at full size, while a block whose noise is twice the sigma of its statistics
 raises only a few hundred, so no hit count separates them. Clusters grow as
 boxes in DM and time, so the scattered hits of a noisy block join a few large
-clusters, and such a block opens about as many clusters (10 to 12) as a
-quiet block with a pulse. A pulse crosses each DM trial once, however far its
-sweep spreads, so its hits in a trial form one run of at most about 190
-samples. Noise raises separate runs in the same trials, and a train of
-broadband impulses raises runs that last the whole block, which the run span
-of 224 samples splits. The default limit of 16 lies between the two groups.
+clusters, and such a block opens only 10 to 12 clusters. Noise that exceeds
+the statistics gives short hits, mostly of width 8 or less, scattered in time
+within each trial, and each of them is an event. A pulse crosses each DM trial
+once. Its hits near the threshold break into several runs, but these are wide
+where the pulse is wide, and a narrow pulse gives few of them (8 events for
+six pulses of S/N 12 in the top DM trials). Its runs in one trial last at most
+about 190 samples. A train of broadband impulses raises runs that last the
+whole block in every trial, and the run span splits each of them once. The
+default limit of 16 lies between the two groups.
 
-The figures below are the events counted on the top-level tests, at seeds 1
-and 2 at the reduced size (256 channels, 128 DM trials) and seed 1 at full
-size, on the stormy block or on every block that holds a bright pulse.
+The figures below are the events counted on the hit stream of the top-level
+tests, at seeds 1 and 2 at the reduced size (256 channels, 128 DM trials) and
+seed 1 at full size, on the stormy block or on every block that holds a
+bright pulse.
 
 .. list-table::
    :header-rows: 1
@@ -601,20 +609,26 @@ size, on the stormy block or on every block that holds a bright pulse.
    * - Pulse of S/N 100, width 64, DM trials 2, middle and top
      - 0
      - FULL_BRIGHT
-   * - Pulse of S/N 12, width 8
-     - 0 to 6
+   * - Pulse of S/N 12, width 8, three blocks after a storm
      - 0
+     - 0
+   * - Six pulses of S/N 12, widths 1 to 32, DM trials 112 to 127
+     - 8, 0, 2
+     -
+   * - Pulses of S/N 16 straddling block ends
+     - 0
+     -
    * - Input noise three times higher (``storm_sigma``)
-     - 82, 209
+     - 82, 211
      - 52
    * - 200 broadband impulses of 3 sigma per channel (``storm_impulse``)
      - 128, 128
-     - 136
+     - 124
 
 At full size the sweep of a bright pulse in the DM trials above its own runs
 on into the next block, where its hits join the carried cluster and break into
-runs of up to a whole block (37 runs after the first of their trials in the
-block after the pulse in DM trial 2). Runs that continue an earlier event are
+runs of up to a whole block (20 of them split at the run span in the block
+after the pulse in DM trial 2). Hits that continue an earlier event are
 therefore not counted. For the same reason the impulses, which are dispersed
 into the higher DM trials of the four following blocks, do not repeat the
 veto: the short list absorbs those hits.

@@ -31,6 +31,7 @@ module chl_clu
   localparam int STEP_SEGMENT_W = 12;
   localparam int STEP_SEGMENTS = INDEX_HIGH_W / STEP_SEGMENT_W;
   localparam int RUN_SPAN = 224;
+  localparam int NARROW_CODE = 3;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -174,6 +175,13 @@ module chl_clu
   logic [BLOCK_W-1:0] run_first;
   logic [BLOCK_W-1:0] run_gap;
   logic [BLOCK_W-1:0] run_length;
+  logic run_break;
+  logic run_split;
+  logic narrow;
+  logic narrow_seen;
+  logic [BLOCK_W-1:0] narrow_last;
+  logic [BLOCK_W-1:0] narrow_gap;
+  logic narrow_break;
   logic new_event;
   logic [MAX_CLUSTERS-1:0] carried_mask;
   logic continues;
@@ -432,9 +440,9 @@ module chl_clu
     end
   end
 
-  // Split the hits of each DM trial into runs at a gap of more than DELTA_T or at RUN_SPAN
-  // samples, and count every run after the first of its trial unless it continues an event of an
-  // earlier block, in a carried cluster or the short list
+  // Find the storm events of a DM trial: a run of hits split at RUN_SPAN samples, and a narrow hit
+  // more than DELTA_T after the previous narrow hit. Runs that continue a carried cluster or the
+  // short list began in an earlier block and are not counted.
   always_comb begin
     for (int k = 0; k < MAX_CLUSTERS; k++) carried_mask[k] = cluster[k].carried;
   end
@@ -442,23 +450,31 @@ module chl_clu
   assign continues = absorbed || (join_hot & carried_mask) != '0;
   assign run_gap = in_hit.time_offset - run_last;
   assign run_length = in_hit.time_offset - run_first;
-  assign new_event = trial_seen && (run_gap > BLOCK_W'(cfg.clu_delta_t) ||
-                                    run_length >= BLOCK_W'(RUN_SPAN));
+  assign run_break = !trial_seen || run_gap > BLOCK_W'(cfg.clu_delta_t);
+  assign run_split = !run_break && run_length >= BLOCK_W'(RUN_SPAN);
+  assign narrow = in_hit.width_code <= WIDTH_CODE_W'(NARROW_CODE);
+  assign narrow_gap = in_hit.time_offset - narrow_last;
+  assign narrow_break = narrow && narrow_seen && narrow_gap > BLOCK_W'(cfg.clu_delta_t);
+  assign new_event = run_split || narrow_break;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      trial_seen <= 1'b0;
+      trial_seen  <= 1'b0;
+      narrow_seen <= 1'b0;
     end else if (state == ST_START || (state == ST_IDLE && in_valid && in_hit.kind != HIT_HIT)) begin
-      trial_seen <= 1'b0;
+      trial_seen  <= 1'b0;
+      narrow_seen <= 1'b0;
     end else if (take_hit) begin
       trial_seen <= 1'b1;
+      if (narrow) narrow_seen <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (take_hit) begin
       run_last <= in_hit.time_offset;
-      if (!trial_seen || new_event) run_first <= in_hit.time_offset;
+      if (run_break || run_split) run_first <= in_hit.time_offset;
+      if (narrow) narrow_last <= in_hit.time_offset;
     end
   end
 

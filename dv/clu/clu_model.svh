@@ -4,6 +4,7 @@ class clu_model;
   localparam int SLOTS = 32;
   localparam int QUEUE = 32;
   localparam int RUN_SPAN = 224;
+  localparam int NARROW_CODE = 3;
 
   typedef struct {
     bit open;
@@ -49,6 +50,8 @@ class clu_model;
   longint trial_dm;
   longint run_last;
   longint run_first;
+  bit narrow_seen;
+  longint narrow_last;
   bit overflow;
   bit block_fault;
   bit block_flush;
@@ -165,15 +168,21 @@ class clu_model;
     block_hits++;
     if (h.fault) block_fault = 1;
 
-    // Find the runs of the DM trial after its first
+    // Find a run split at the run span, or a narrow hit apart from the previous narrow hit
     new_run = 0;
-    if (trial_seen && dm == trial_dm) begin
-      if (time_abs - run_last > delta_t || time_abs - run_first >= RUN_SPAN) begin
-        new_run   = 1;
-        run_first = time_abs;
-      end
-    end else begin
+    if (!trial_seen || dm != trial_dm) begin
+      narrow_seen = 0;
+      run_first   = time_abs;
+    end else if (time_abs - run_last > delta_t) begin
       run_first = time_abs;
+    end else if (time_abs - run_first >= RUN_SPAN) begin
+      new_run   = 1;
+      run_first = time_abs;
+    end
+    if (h.width_code <= NARROW_CODE) begin
+      if (narrow_seen && time_abs - narrow_last > delta_t) new_run = 1;
+      narrow_seen = 1;
+      narrow_last = time_abs;
     end
     trial_seen = 1;
     trial_dm   = dm;

@@ -87,16 +87,16 @@ module tb_chl_clu;
   int gap_pct;
   int ready_pct;
 
-  function automatic void put(int b, int dm, longint time_abs, int snr);
+  function automatic void put(int b, int dm, longint time_abs, int snr, int code = -1);
     longint t = time_abs - longint'(b) * BLOCK_SPECTRA;
     if (b >= NUM_BLOCKS || dm < 0 || dm >= NUM_DMS) return;
     if (t < 0 || t >= BLOCK_SPECTRA) begin
-      if (t >= BLOCK_SPECTRA) put(b + 1, dm, time_abs, snr);
+      if (t >= BLOCK_SPECTRA) put(b + 1, dm, time_abs, snr, code);
       return;
     end
     grid[b][dm][t] = 1;
     grid_snr[b][dm][t] = SNR_W'(snr);
-    grid_code[b][dm][t] = WIDTH_CODE_W'(draw(0, 6));
+    grid_code[b][dm][t] = WIDTH_CODE_W'(code < 0 ? draw(0, 6) : code);
   endfunction
 
   // Lay a dispersed pulse: its time drifts by slope/16 per DM trial
@@ -111,12 +111,17 @@ module tb_chl_clu;
     end
   endfunction
 
-  // Lay a row over the whole block in trial 0 and sparse hits in trials 1 and 2, the last
-  // trial with the given number of runs
+  // Lay a wide row to the block end in the first trial, which splits once at the run span, narrow
+  // hits apart in the next two, the last of them with the given number of hits, and two wide hits
+  // further apart than the run span, which are no event
   function automatic void lattice(int b, int last_runs, int dm = 0);
-    for (int t = 0; t < BLOCK_SPECTRA; t += 4) put(b, dm, b * BLOCK_SPECTRA + t, 3000);
-    for (int k = 0; k < 13; k++) put(b, dm + 1, b * BLOCK_SPECTRA + 10 + 20 * k, 2000 + k);
-    for (int k = 0; k < last_runs; k++) put(b, dm + 2, b * BLOCK_SPECTRA + 10 + 20 * k, 2000 + k);
+    for (int t = 24; t < BLOCK_SPECTRA; t += 4) put(b, dm, b * BLOCK_SPECTRA + t, 3000, 6);
+    put(b, dm + 3, b * BLOCK_SPECTRA + 4, 2000, 6);
+    put(b, dm + 3, b * BLOCK_SPECTRA + 240, 2000, 6);
+    for (int k = 0; k < 13; k++) put(b, dm + 1, b * BLOCK_SPECTRA + 10 + 20 * k, 2000 + k, k % 4);
+    for (int k = 0; k < last_runs; k++) begin
+      put(b, dm + 2, b * BLOCK_SPECTRA + 10 + 20 * k, 2000 + k, 3 - k % 4);
+    end
   endfunction
 
   task automatic build_stimulus();
@@ -166,8 +171,7 @@ module tb_chl_clu;
     block_name[4] = "bright wide pulse";
     block_name[6] = "absorbed after the wide pulse, flushed";
 
-    // One cluster of separate runs, one past the storm limit: a row over the whole block that
-    // splits once at the run span, and two trials of 13 runs each; then the limit exactly
+    // One cluster of separate events, one past the storm limit, then the limit exactly
     lattice(7, 13);
     block_name[7] = "storm";
     lattice(12, 12);
@@ -178,23 +182,23 @@ module tb_chl_clu;
     for (longint t = 13 * BLOCK_SPECTRA + 200; t < 16 * BLOCK_SPECTRA + 20; t += 4) begin
       int rising = 3000 + int'(t - 13 * BLOCK_SPECTRA) * 4;
       if (t >= 16 * BLOCK_SPECTRA) rising = 2500;
-      for (int dm = 50; dm <= 52; dm++) put(13, dm, t, rising + dm);
+      for (int dm = 50; dm <= 52; dm++) put(13, dm, t, rising + dm, 6);
     end
     for (longint t = 13 * BLOCK_SPECTRA + 230; t < 15 * BLOCK_SPECTRA; t += 4) begin
-      for (int dm = 110; dm <= 112; dm++) put(13, dm, t, t < 14 * BLOCK_SPECTRA ? 6000 : 3000);
+      for (int dm = 110; dm <= 112; dm++) put(13, dm, t, t < 14 * BLOCK_SPECTRA ? 6000 : 3000, 6);
     end
     block_name[13] = "rising track, track carried once, events at the storm limit";
 
     // Runs that join the cluster carried from block 12 are no events, so the limit holds
     lattice(13, 12, 70);
-    for (int t = 0; t <= 100; t += 4) put(13, 0, 13 * BLOCK_SPECTRA + t, 2000);
-    put(13, 1, 13 * BLOCK_SPECTRA + 10, 2000);
-    put(13, 1, 13 * BLOCK_SPECTRA + 60, 2000);
+    for (int t = 0; t <= 100; t += 4) put(13, 0, 13 * BLOCK_SPECTRA + t, 2000, 6);
+    put(13, 1, 13 * BLOCK_SPECTRA + 10, 2000, 0);
+    put(13, 1, 13 * BLOCK_SPECTRA + 60, 2000, 0);
     block_name[14] = "rising track carried, unmoved track queued";
 
     // The unmoved track then absorbs its sweep across two block ends
     for (longint t = 15 * BLOCK_SPECTRA; t < 17 * BLOCK_SPECTRA + 20; t += 4) begin
-      for (int dm = 110; dm <= 112; dm++) put(15, dm, t, 2000);
+      for (int dm = 110; dm <= 112; dm++) put(15, dm, t, 2000, 6);
     end
     block_name[15] = "rising track carried again, sweep absorbed";
     block_name[16] = "rising track released, sweep absorbed";
@@ -202,15 +206,15 @@ module tb_chl_clu;
 
     // A run that the short list absorbs is no event, so the limit holds
     lattice(17, 12);
-    put(17, 113, 17 * BLOCK_SPECTRA + 2, 2000);
-    put(17, 113, 17 * BLOCK_SPECTRA + 14, 2000);
+    put(17, 113, 17 * BLOCK_SPECTRA + 2, 2000, 0);
+    put(17, 113, 17 * BLOCK_SPECTRA + 14, 2000, 0);
 
     // Thirteen tracks carried, queued and absorbed over the block end, behind 22 new clusters,
     // so three entries fall off the short list
     for (int k = 0; k < 13; k++) begin
       for (longint t = 18 * BLOCK_SPECTRA + 240; t < 21 * BLOCK_SPECTRA + 20; t += 4) begin
         int snr = t < 19 * BLOCK_SPECTRA ? 6000 : t < 20 * BLOCK_SPECTRA ? 3000 : 2000;
-        put(18, 10 * k, t, snr + k);
+        put(18, 10 * k, t, snr + k, 6);
       end
     end
     for (int k = 0; k < 22; k++) begin
