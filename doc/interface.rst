@@ -608,7 +608,7 @@ bright pulse.
      - Full size
    * - Pulse of S/N 100, width 64, DM trials 2, middle and top
      - 0
-     - FULL_BRIGHT
+     - 0 (DM trials 2 and 512)
    * - Pulse of S/N 12, width 8, three blocks after a storm
      - 0
      - 0
