@@ -382,8 +382,8 @@ Clustering
 ``chl_clu`` holds 32 clusters in flops with block-relative 12-bit times and
 compares each hit against all clusters and the 32-entry short list in one
 cycle. Closing clusters are parked when they are carried, or written one per
-cycle into a 32-entry candidate queue, which a release engine drains in closing
-order or replaces with one veto record. A closing cluster is copied into a register
+cycle into a 32-entry candidate queue, which a release engine
+(``chl_clu_release``) drains in closing order or replaces with one veto record. A closing cluster is copied into a register
 and its record is written to the queue in the next cycle. The release engine
 reads the records of a block only after the block has closed, two cycles or
 more after its last write, and the checker asserts that no write meets a read

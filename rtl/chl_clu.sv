@@ -25,7 +25,6 @@ module chl_clu
   localparam int SPAN_W = 16;
   localparam int HITS_W = 16;
   localparam int BLOCK_HITS_W = 20;
-  localparam int CAND_W = $bits(cand_t);
   localparam int INDEX_SPLIT = 16;
   localparam int INDEX_HIGH_W = INDEX_W - INDEX_SPLIT;
   localparam int STEP_SEGMENT_W = 12;
@@ -46,13 +45,6 @@ module chl_clu
     CLOSE_BLOCK_END,
     CLOSE_RESTART
   } close_e;
-
-  typedef enum logic [1:0] {
-    OUT_IDLE,
-    OUT_READ,
-    OUT_SEND,
-    OUT_VETO
-  } out_state_e;
 
   typedef struct packed {
     logic [DM_W-1:0] dm_low;
@@ -248,22 +240,11 @@ module chl_clu
 
   // Candidate queue and release
   logic [QUEUE_W-1:0] wr_ptr;
-  logic [QUEUE_W-1:0] rd_ptr;
   logic [QUEUE_W:0] queue_level;
-  logic rd_en;
-  logic [CAND_W-1:0] rd_data;
-  cand_t queued;
   release_t pending;
   logic pending_valid;
   logic hand_over;
-  out_state_e out_state;
-  logic [QUEUE_W:0] active_count;
-  logic active_fault;
-  logic [QUEUE_W:0] sent;
-  logic pop;
   logic skip;
-  logic out_valid;
-  cand_t out_cand;
   logic storm;
 
   // Hold one record
@@ -654,110 +635,28 @@ module chl_clu
     if (drop_write) next_short[keep_slot[QUEUE_W-1:0]] <= cluster[drop_source].range;
   end
 
-  // Candidate queue
-  chl_ram_1w1r #(
-      .DEPTH(CAND_QUEUE_DEPTH),
-      .WIDTH(CAND_W)
-  ) u_queue (
+  // Candidate queue and release
+  chl_clu_release u_release (
       .clk(clk),
-      .wr_en(write_valid),
-      .wr_addr(write_addr),
-      .wr_data(closing_cand),
-      .rd_en(rd_en),
-      .rd_addr(rd_ptr),
-      .rd_data(rd_data)
+      .rst_n(rst_n),
+      .push(push),
+      .write_valid(write_valid),
+      .write_addr(write_addr),
+      .write_cand(closing_cand),
+      .pending_valid(pending_valid),
+      .pending_count(pending.count),
+      .pending_storm(pending.storm),
+      .pending_overflow(pending.overflow),
+      .pending_fault(pending.fault),
+      .pending_index(pending.index),
+      .pending_hits(pending.hits),
+      .hand_over(hand_over),
+      .wr_ptr(wr_ptr),
+      .queue_level(queue_level),
+      .skip(skip),
+      .cand_out(cand_out),
+      .release_block(release_block)
   );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wr_ptr <= '0;
-      rd_ptr <= '0;
-      queue_level <= '0;
-    end else begin
-      if (push) wr_ptr <= wr_ptr + 1'b1;
-      if (pop) rd_ptr <= rd_ptr + 1'b1;
-      else if (skip) rd_ptr <= rd_ptr + QUEUE_W'(active_count);
-      queue_level <= queue_level + (QUEUE_W + 1)'(push) - (pop ? (QUEUE_W + 1)'(1) : '0) -
-          (skip ? active_count : '0);
-    end
-  end
-
-  // Release blocks in order
-  assign hand_over = pending_valid && out_state == OUT_IDLE;
-  assign rd_en = out_state == OUT_READ;
-  assign pop = out_state == OUT_SEND && out_valid && cand_out.ready;
-  assign skip = out_state == OUT_VETO && out_valid && cand_out.ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_state <= OUT_IDLE;
-      out_valid <= 1'b0;
-      release_block <= 1'b0;
-      sent <= '0;
-    end else begin
-      release_block <= 1'b0;
-      unique case (out_state)
-        OUT_IDLE: begin
-          sent <= '0;
-          if (hand_over) begin
-            if (pending.storm || pending.overflow) begin
-              out_valid <= 1'b1;
-              out_state <= OUT_VETO;
-            end else if (pending.count != '0) begin
-              out_state <= OUT_READ;
-            end else begin
-              release_block <= 1'b1;
-            end
-          end
-        end
-        OUT_READ: out_state <= OUT_SEND;
-        OUT_SEND: begin
-          if (!out_valid) out_valid <= 1'b1;
-          else if (cand_out.ready) begin
-            out_valid <= 1'b0;
-            sent <= sent + 1'b1;
-            if (sent + 1'b1 == active_count) begin
-              release_block <= 1'b1;
-              out_state <= OUT_IDLE;
-            end else begin
-              out_state <= OUT_READ;
-            end
-          end
-        end
-        OUT_VETO: begin
-          if (cand_out.ready) begin
-            out_valid <= 1'b0;
-            release_block <= 1'b1;
-            out_state <= OUT_IDLE;
-          end
-        end
-        default:  out_state <= OUT_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (hand_over) begin
-      active_count <= pending.count;
-      active_fault <= pending.fault;
-    end
-    if (out_state == OUT_SEND && !out_valid) begin
-      out_cand <= queued;
-      out_cand.flags[CAND_FLAG_FAULT] <= queued.flags[CAND_FLAG_FAULT] || active_fault;
-    end else if (hand_over) begin
-      out_cand <= '0;
-      out_cand.peak_index <= pending.index;
-      out_cand.flags[CAND_FLAG_VETO] <= 1'b1;
-      out_cand.flags[CAND_FLAG_FAULT] <= pending.fault;
-      out_cand.flags[CAND_FLAG_STORM] <= pending.storm;
-      out_cand.flags[CAND_FLAG_OVERFLOW] <= pending.overflow;
-      out_cand.hits <= pending.hits > BLOCK_HITS_W'(16'hFFFF) ? 16'hFFFF : HITS_W'(pending.hits);
-    end
-  end
-
-  assign queued = rd_data;
-  assign cand_out.valid = out_valid;
-  assign cand_out.cand = out_cand;
 
   // Count absorbed hits and vetoes
   always_comb begin

@@ -16,6 +16,7 @@ rtl/chl_bxs_fin.sv
 rtl/chl_bxs_mul.sv
 rtl/chl_bxs_prep.sv
 rtl/chl_bxs_sqrt.sv
+rtl/chl_clu_release.sv
 rtl/chl_clu.sv
 rtl/chl_csr.sv
 rtl/chl_csr_counters.sv

@@ -2,6 +2,7 @@ rtl/chl_pkg.sv
 rtl/chl_hit_if.sv
 rtl/chl_cand_if.sv
 rtl/chl_ram_1w1r.sv
+rtl/chl_clu_release.sv
 rtl/chl_clu.sv
 rtl/chk/chl_clu_chk.sv
 +incdir+dv/clu
