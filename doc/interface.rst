@@ -541,7 +541,9 @@ flag, and are not opened again, and its short list is empty.
 After the block's last DM, the block is released: its queued candidates, in
 the order they closed, or one veto record when the block is vetoed. A block
 is vetoed for overflow, or for a storm when more than ``STORM_LIMIT`` events
-are counted in its scan. Within a DM trial a hit is an event in two cases:
+are counted in its scan. Every hit of a DM trial's scan, whether it joins,
+opens or is absorbed, is followed to find the events. A hit is an event in two
+cases:
 
 * Its width is 8 samples or less and it lies more than ``DELTA_T`` after the
   previous hit of width 8 or less of the trial.
@@ -550,9 +552,11 @@ are counted in its scan. Within a DM trial a hit is an event in two cases:
   then starts a new run. A hit more than ``DELTA_T`` after the previous hit
   also starts a new run, and the first hit of a trial starts the first.
 
-A hit that is absorbed or joins a carried cluster is no event, because it
-continues an event that began in an earlier block. A vetoed block carries no cluster. The clusters that it would carry go to the
-short list of the next block instead. The candidate fault flag is set when one of its hits, or any
+An event is counted, also when its hit finds no free slot, unless the hit is
+absorbed or joins a carried cluster, because such a hit continues an event
+that began in an earlier block. A vetoed block carries no cluster. The
+clusters that it would carry go to the short list of the next block instead.
+The candidate fault flag is set when one of its hits, or any
 record of the releasing block, had ``fault`` set, and a veto record carries the
 block's fault. While the previous block is still releasing, clustering stalls
 rather than vetoes. Each
