@@ -408,8 +408,9 @@ clears them, so nothing is carried out of a vetoed block.
 The storm measure needs only the previous hits of the stream. Registers hold
 whether the current DM trial has had a hit and a narrow hit, the times of its
 last hit and last narrow hit and the time at which its current run began, and
-a scan marker clears the two flags. An event increments the block's event
-count unless its hit is absorbed or joins a cluster that has the carried flag.
+a scan marker clears the two flags. A hit that opens a cluster increments the
+block's event count, and so does one of these events unless its hit is
+absorbed or joins a cluster that has the carried flag.
 
 Output
 ------

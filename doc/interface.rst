@@ -541,9 +541,10 @@ flag, and are not opened again, and its short list is empty.
 After the block's last DM, the block is released: its queued candidates, in
 the order they closed, or one veto record when the block is vetoed. A block
 is vetoed for overflow, or for a storm when more than ``STORM_LIMIT`` events
-are counted in its scan. Every hit of a DM trial's scan, whether it joins,
-opens or is absorbed, is followed to find the events. A hit is an event in two
-cases:
+are counted in its scan. A hit that opens a cluster is an event, and so is a
+hit that would open one but finds no free slot. Clusters carried into the
+block are not counted. Every hit of a DM trial's scan, whether it joins, opens
+or is absorbed, is also followed to find two more kinds of event:
 
 * Its width is 8 samples or less and it lies more than ``DELTA_T`` after the
   previous hit of width 8 or less of the trial.
@@ -552,9 +553,9 @@ cases:
   then starts a new run. A hit more than ``DELTA_T`` after the previous hit
   also starts a new run, and the first hit of a trial starts the first.
 
-An event is counted, also when its hit finds no free slot, unless the hit is
-absorbed or joins a carried cluster, because such a hit continues an event
-that began in an earlier block. A vetoed block carries no cluster. The
+Such an event is counted unless its hit is absorbed or joins a carried
+cluster, because that hit continues an event that began in an earlier block.
+A hit counts once, even when it is an event in more than one way. A vetoed block carries no cluster. The
 clusters that it would carry go to the short list of the next block instead.
 The candidate fault flag is set when one of its hits, or any
 record of the releasing block, had ``fault`` set, and a veto record carries the
@@ -589,13 +590,14 @@ clusters. One pulse of S/N 100 and width 64 raises over 12,000 hits in a block
 at full size, while a block whose noise is twice the sigma of its statistics
 raises only a few hundred, so no hit count separates them. Clusters grow as
 boxes in DM and time, so the scattered hits of a noisy block join a few large
-clusters, and such a block opens only 10 to 12 clusters. Noise that exceeds
-the statistics gives short hits, mostly of width 8 or less, scattered in time
-within each trial, and each of them is an event. A pulse crosses each DM trial
+clusters, and such a block opens only 10 to 12 clusters. A sparse storm, with
+one hit in each of many trials, still opens many clusters. A dense one raises
+short hits, mostly of width 8 or less, scattered in time within each trial,
+and each of them is an event. A pulse crosses each DM trial
 once. Its hits near the threshold break into several runs, but these are wide
 where the pulse is wide, and a narrow pulse gives few of them (8 events for
-six pulses of S/N 12 in the top DM trials). Its runs in one trial last at most
-about 190 samples. A train of broadband impulses raises runs that last the
+six pulses of S/N 12 in the top DM trials, 11 with the clusters they open).
+Its runs in one trial last at most about 190 samples. A train of broadband impulses raises runs that last the
 whole block in every trial, and the run span splits each of them once. The
 default limit of 16 lies between the two groups.
 
@@ -611,23 +613,26 @@ bright pulse.
      - Reduced size
      - Full size
    * - Pulse of S/N 100, width 64, DM trials 2, middle and top
-     - 0
-     - 0 (DM trials 2 and 512)
+     - 1 or less
+     - 3 or less (DM trials 2 and 512)
    * - Pulse of S/N 12, width 8, three blocks after a storm
-     - 0
-     - 0
+     - 3 or less
+     - 1
    * - Six pulses of S/N 12, widths 1 to 32, DM trials 112 to 127
-     - 8, 0, 2
+     - 11, 2, 3
      -
    * - Pulses of S/N 16 straddling block ends
-     - 0
+     - 1 or less
      -
    * - Input noise three times higher (``storm_sigma``)
-     - 82, 211
-     - 52
+     - 83, 213
+     - 56
+   * - Input noise three times higher from a block start (``noise_step``)
+     - 24
+     -
    * - 200 broadband impulses of 3 sigma per channel (``storm_impulse``)
-     - 128, 128
-     - 124
+     - 129, 129
+     - 125
 
 At full size the sweep of a bright pulse in the DM trials above its own runs
 on into the next block, where its hits join the carried cluster and break into

@@ -421,9 +421,9 @@ module chl_clu
     end
   end
 
-  // Find the storm events of a DM trial: a run of hits split at RUN_SPAN samples, and a narrow hit
-  // more than DELTA_T after the previous narrow hit. Runs that continue a carried cluster or the
-  // short list began in an earlier block and are not counted.
+  // Find the storm events of a DM trial besides opened clusters: a run of hits split at RUN_SPAN
+  // samples, and a narrow hit more than DELTA_T after the previous narrow hit. Hits that continue
+  // a carried cluster or the short list began in an earlier block and are not counted.
   always_comb begin
     for (int k = 0; k < MAX_CLUSTERS; k++) carried_mask[k] = cluster[k].carried;
   end
@@ -478,7 +478,7 @@ module chl_clu
       block_queued <= '0;
     end else begin
       if (take_hit && block_hits != '1) block_hits <= block_hits + 1'b1;
-      if (take_hit && new_event && !continues && block_events != '1) begin
+      if ((opens || (take_hit && new_event && !continues)) && block_events != '1) begin
         block_events <= block_events + 1'b1;
       end
       if (opens && free_mask == '0) block_overflow <= 1'b1;

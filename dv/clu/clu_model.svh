@@ -239,7 +239,7 @@ class clu_model;
 
     // Open a cluster in the lowest free slot
     opened++;
-    if (new_run) events++;
+    events++;
     for (int k = 0; k < SLOTS; k++) begin
       if (!slot[k].open && !slot[k].parked) begin
         slot[k] = '{

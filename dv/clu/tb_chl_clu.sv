@@ -111,16 +111,17 @@ module tb_chl_clu;
     end
   endfunction
 
-  // Lay a wide row to the block end in the first trial, which splits once at the run span, narrow
-  // hits apart in the next two, the last of them with the given number of hits, and two wide hits
-  // further apart than the run span, which are no event
+  // Lay one cluster: a wide row to the block end in the first trial, which splits once at the run
+  // span, narrow hits apart in the next two, the last of them with the given number of hits, and
+  // two wide hits further apart than the run span, which are no event. It opens one cluster and
+  // gives 13 events besides its last trial.
   function automatic void lattice(int b, int last_runs, int dm = 0);
     for (int t = 24; t < BLOCK_SPECTRA; t += 4) put(b, dm, b * BLOCK_SPECTRA + t, 3000, 6);
-    put(b, dm + 3, b * BLOCK_SPECTRA + 4, 2000, 6);
-    put(b, dm + 3, b * BLOCK_SPECTRA + 240, 2000, 6);
-    for (int k = 0; k < 13; k++) put(b, dm + 1, b * BLOCK_SPECTRA + 10 + 20 * k, 2000 + k, k % 4);
+    put(b, dm + 3, b * BLOCK_SPECTRA + 24, 2000, 6);
+    put(b, dm + 3, b * BLOCK_SPECTRA + 250, 2000, 6);
+    for (int k = 0; k < 13; k++) put(b, dm + 1, b * BLOCK_SPECTRA + 30 + 18 * k, 2000 + k, k % 4);
     for (int k = 0; k < last_runs; k++) begin
-      put(b, dm + 2, b * BLOCK_SPECTRA + 10 + 20 * k, 2000 + k, 3 - k % 4);
+      put(b, dm + 2, b * BLOCK_SPECTRA + 30 + 18 * k, 2000 + k, 3 - k % 4);
     end
   endfunction
 
@@ -136,7 +137,7 @@ module tb_chl_clu;
 
     // Background hits and ordinary pulses
     for (int b = 0; b < NUM_BLOCKS; b++) begin
-      if (b >= 7 && b <= 9 || b >= 12) continue;
+      if (b >= 7 && b <= 10 || b >= 12) continue;
       for (int i = 0; i < 12; i++) begin
         int dm = draw(0, NUM_DMS - 1);
         if (b >= 4 && b <= 6 && dm > 45 && dm < 80) dm -= 40;
@@ -172,9 +173,9 @@ module tb_chl_clu;
     block_name[6] = "absorbed after the wide pulse, flushed";
 
     // One cluster of separate events, one past the storm limit, then the limit exactly
-    lattice(7, 13);
+    lattice(7, 12);
     block_name[7] = "storm";
-    lattice(12, 12);
+    lattice(12, 11);
     block_name[12] = "events at the storm limit";
 
     // A track whose S/N rises over three blocks is carried while its peak moves, and a track
@@ -190,7 +191,7 @@ module tb_chl_clu;
     block_name[13] = "rising track, track carried once, events at the storm limit";
 
     // Runs that join the cluster carried from block 12 are no events, so the limit holds
-    lattice(13, 12, 70);
+    lattice(13, 9, 70);
     for (int t = 0; t <= 100; t += 4) put(13, 0, 13 * BLOCK_SPECTRA + t, 2000, 6);
     put(13, 1, 13 * BLOCK_SPECTRA + 10, 2000, 0);
     put(13, 1, 13 * BLOCK_SPECTRA + 60, 2000, 0);
@@ -205,7 +206,7 @@ module tb_chl_clu;
     block_name[17] = "sweep absorbed, events at the storm limit";
 
     // A run that the short list absorbs is no event, so the limit holds
-    lattice(17, 12);
+    lattice(17, 11);
     put(17, 113, 17 * BLOCK_SPECTRA + 2, 2000, 0);
     put(17, 113, 17 * BLOCK_SPECTRA + 14, 2000, 0);
 
@@ -231,12 +232,14 @@ module tb_chl_clu;
     for (int dm = 30; dm <= 32; dm++) put(10, dm, 11 * BLOCK_SPECTRA - 2, 5000 + dm);
 
     // Too many clusters at once, after hits that the storm's cluster absorbs instead of being
-    // carried, then too many queued without a storm
+    // carried, then too many queued without a storm: 20 clusters carried and 13 opened
     for (int i = 0; i < 36; i++) put(8, 20, 8 * BLOCK_SPECTRA + 7 * i, 1000 + i);
     for (int t = 0; t < 8; t += 2) put(8, 1, 8 * BLOCK_SPECTRA + t, 2500);
     block_name[8] = "cluster overflow";
-    for (int dm = 0; dm < 36; dm++) put(9, dm, 9 * BLOCK_SPECTRA + 7 * dm, 1200 + dm);
-    block_name[9]  = "queue overflow";
+    for (int k = 0; k < 20; k++) put(9, 5 * k, 9 * BLOCK_SPECTRA + 253, 1500 + k, 6);
+    for (int k = 0; k < 13; k++) put(10, 10 * k + 2, 10 * BLOCK_SPECTRA + 100, 1500 + k, 6);
+    block_name[9]  = "clusters carried into a full queue";
+    block_name[10] = "queue overflow";
     block_name[11] = "restart";
 
     // Build the record stream
