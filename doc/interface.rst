@@ -540,18 +540,33 @@ flag, and are not opened again, and its short list is empty.
 
 After the block's last DM, the block is released: its queued candidates, in
 the order they closed, or one veto record when the block is vetoed. A block
-is vetoed for overflow, or for a storm when more than ``STORM_LIMIT`` clusters
-are opened in its scan. Every hit that opens a cluster counts, and so does a
+is vetoed for overflow, or for a storm when more than ``STORM_LIMIT`` events
+are counted in its scan. A hit that opens a cluster is an event, and so is a
 hit that would open one but finds no free slot. Clusters carried into the
-block are not counted. The candidate fault flag is set when one of its hits, or any
+block are not counted. Every hit of a DM trial's scan, whether it joins, opens
+or is absorbed, is also followed to find two more kinds of event:
+
+* Its width is 8 samples or less and it lies more than ``DELTA_T`` after the
+  previous hit of width 8 or less of the trial.
+* It lies within ``DELTA_T`` of the previous hit of the trial, and 224
+  samples (the run span) or more after the first hit of the current run. It
+  then starts a new run. A hit more than ``DELTA_T`` after the previous hit
+  also starts a new run, and the first hit of a trial starts the first.
+
+Such an event is counted unless its hit is absorbed or joins a carried
+cluster, because that hit continues an event that began in an earlier block.
+A hit counts once, even when it is an event in more than one way. A vetoed block carries no cluster. The
+clusters that it would carry go to the short list of the next block instead.
+The candidate fault flag is set when one of its hits, or any
 record of the releasing block, had ``fault`` set, and a veto record carries the
 block's fault. While the previous block is still releasing, clustering stalls
 rather than vetoes. Each
 veto is counted (``VETO``). The short list during block *N* + 1 holds the
 clusters queued in block *N*, in the order they were queued, followed by the
 clusters of block *N*'s short list whose time range, widened by the hits they
-absorbed, reaches within ``DELTA_T`` of the end of block *N*, in their order.
-It holds at most 32 clusters, and the ones past the 32nd are dropped. A bright pulse keeps
+absorbed, reaches within ``DELTA_T`` of the end of block *N*, in their order,
+and, when block *N* is vetoed, by the clusters it would have carried, in slot
+order. It holds at most 32 clusters, and the ones past the 32nd are dropped. A bright pulse keeps
 raising hits in DM trials far from its own after its cluster has been
 released, along a sweep that can be longer than ``DELTA_T``. Each absorbed hit
 widens the time range of the short-list cluster, so the sweep is absorbed hit
@@ -570,14 +585,62 @@ as its peak. Because every carry needs a new peak, no cluster is carried
 without end, but one whose S/N keeps rising slowly can reach back further
 than the 16-bit earliest hit time of its record, which then saturates.
 
-The storm measure counts separate events, not hits, because one pulse of
-S/N 100 and width 64 raises over 12,000 hits in a block at full size. Such a
-pulse opens one cluster, and a few more at most where its hits break up at
-low S/N. A block whose noise is twice the sigma of its statistics raises hits
-all over the DM-time plane and opens dozens of clusters, so the default limit
-of 16 vetoes it. Broadband impulses close enough in time join into one
-cluster and are no storm by this measure. The zero-DM test of the normalizer
-is the guard against them.
+The storm measure counts separate events in each DM trial, not hits or
+clusters. One pulse of S/N 100 and width 64 raises over 12,000 hits in a block
+at full size, while a block whose noise is twice the sigma of its statistics
+raises only a few hundred, so no hit count separates them. Clusters grow as
+boxes in DM and time, so the scattered hits of a noisy block join a few large
+clusters, and such a block opens only 10 to 12 clusters. A sparse storm, with
+one hit in each of many trials, still opens many clusters. A dense one raises
+short hits, mostly of width 8 or less, scattered in time within each trial,
+and each of them is an event. A pulse crosses each DM trial
+once. Its hits near the threshold break into several runs, but these are wide
+where the pulse is wide, and a narrow pulse gives few of them (8 events for
+six pulses of S/N 12 in the top DM trials, 11 with the clusters they open).
+Its runs in one trial last at most about 190 samples. A train of broadband impulses raises runs that last the
+whole block in every trial, and the run span splits each of them once. The
+default limit of 16 lies between the two groups.
+
+The figures below are the events counted on the hit stream of the top-level
+tests, at seeds 1 and 2 at the reduced size (256 channels, 128 DM trials) and
+seed 1 at full size, on the stormy block or on every block that holds a
+bright pulse.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Reduced size
+     - Full size
+   * - Pulse of S/N 100, width 64, DM trials 2, middle and top
+     - 1 or less
+     - 3 or less (DM trials 2 and 512)
+   * - Pulse of S/N 12, width 8, three blocks after a storm
+     - 3 or less
+     - 1
+   * - Six pulses of S/N 12, widths 1 to 32, DM trials 112 to 127
+     - 11, 2, 3
+     -
+   * - Pulses of S/N 16 straddling block ends
+     - 1 or less
+     -
+   * - Input noise three times higher (``storm_sigma``)
+     - 83, 213
+     - 56
+   * - Input noise three times higher from a block start (``noise_step``)
+     - 24
+     -
+   * - 200 broadband impulses of 3 sigma per channel (``storm_impulse``)
+     - 129, 129
+     - 125
+
+At full size the sweep of a bright pulse in the DM trials above its own runs
+on into the next block, where its hits join the carried cluster and break into
+runs of up to a whole block (20 of them split at the run span in the block
+after the pulse in DM trial 2). Hits that continue an earlier event are
+therefore not counted. For the same reason the impulses, which are dispersed
+into the higher DM trials of the four following blocks, do not repeat the
+veto: the short list absorbs those hits.
 
 Candidate and trigger records
 -----------------------------
@@ -933,8 +996,8 @@ accesses insert up to four.
      - ``CLU_CTRL``
      - RW
      - 0x00101008
-     - 7:0 ``DELTA_DM``; 15:8 ``DELTA_T``; 31:16 ``STORM_LIMIT`` (clusters
-       opened per block)
+     - 7:0 ``DELTA_DM``; 15:8 ``DELTA_T``; 31:16 ``STORM_LIMIT`` (events
+       per block)
    * - 0x07C
      - ``IRQ_COAL``
      - RW

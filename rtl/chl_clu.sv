@@ -25,11 +25,12 @@ module chl_clu
   localparam int SPAN_W = 16;
   localparam int HITS_W = 16;
   localparam int BLOCK_HITS_W = 20;
-  localparam int CAND_W = $bits(cand_t);
   localparam int INDEX_SPLIT = 16;
   localparam int INDEX_HIGH_W = INDEX_W - INDEX_SPLIT;
   localparam int STEP_SEGMENT_W = 12;
   localparam int STEP_SEGMENTS = INDEX_HIGH_W / STEP_SEGMENT_W;
+  localparam int RUN_SPAN = 224;
+  localparam int NARROW_CODE = 3;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -44,13 +45,6 @@ module chl_clu
     CLOSE_BLOCK_END,
     CLOSE_RESTART
   } close_e;
-
-  typedef enum logic [1:0] {
-    OUT_IDLE,
-    OUT_READ,
-    OUT_SEND,
-    OUT_VETO
-  } out_state_e;
 
   typedef struct packed {
     logic [DM_W-1:0] dm_low;
@@ -167,7 +161,22 @@ module chl_clu
   logic contiguous;
   logic reopen;
   logic [BLOCK_HITS_W-1:0] block_hits;
-  logic [BLOCK_HITS_W-1:0] block_opened;
+  logic [BLOCK_HITS_W-1:0] block_events;
+  logic trial_seen;
+  logic [BLOCK_W-1:0] run_last;
+  logic [BLOCK_W-1:0] run_first;
+  logic [BLOCK_W-1:0] run_gap;
+  logic [BLOCK_W-1:0] run_length;
+  logic run_break;
+  logic run_split;
+  logic narrow;
+  logic narrow_seen;
+  logic [BLOCK_W-1:0] narrow_last;
+  logic [BLOCK_W-1:0] narrow_gap;
+  logic narrow_break;
+  logic new_event;
+  logic [MAX_CLUSTERS-1:0] carried_mask;
+  logic continues;
   logic block_overflow;
   logic block_fault;
   logic [QUEUE_W:0] block_queued;
@@ -188,6 +197,10 @@ module chl_clu
   logic keep_write;
   logic keep_done;
   logic block_done;
+  logic block_vetoed;
+  logic [MAX_CLUSTERS-1:0] drop_mask;
+  logic [CLUSTER_W-1:0] drop_source;
+  logic drop_write;
 
   // Hit matching
   logic [WIDE_DM_W-1:0] hit_dm;
@@ -227,22 +240,11 @@ module chl_clu
 
   // Candidate queue and release
   logic [QUEUE_W-1:0] wr_ptr;
-  logic [QUEUE_W-1:0] rd_ptr;
   logic [QUEUE_W:0] queue_level;
-  logic rd_en;
-  logic [CAND_W-1:0] rd_data;
-  cand_t queued;
   release_t pending;
   logic pending_valid;
   logic hand_over;
-  out_state_e out_state;
-  logic [QUEUE_W:0] active_count;
-  logic active_fault;
-  logic [QUEUE_W:0] sent;
-  logic pop;
   logic skip;
-  logic out_valid;
-  cand_t out_cand;
   logic storm;
 
   // Hold one record
@@ -419,25 +421,66 @@ module chl_clu
     end
   end
 
-  // Count the block's hits, opened clusters and queued candidates
-  assign storm = block_opened > BLOCK_HITS_W'(cfg.storm_limit);
+  // Find the storm events of a DM trial besides opened clusters: a run of hits split at RUN_SPAN
+  // samples, and a narrow hit more than DELTA_T after the previous narrow hit. Hits that continue
+  // a carried cluster or the short list began in an earlier block and are not counted.
+  always_comb begin
+    for (int k = 0; k < MAX_CLUSTERS; k++) carried_mask[k] = cluster[k].carried;
+  end
+
+  assign continues = absorbed || (join_hot & carried_mask) != '0;
+  assign run_gap = in_hit.time_offset - run_last;
+  assign run_length = in_hit.time_offset - run_first;
+  assign run_break = !trial_seen || run_gap > BLOCK_W'(cfg.clu_delta_t);
+  assign run_split = !run_break && run_length >= BLOCK_W'(RUN_SPAN);
+  assign narrow = in_hit.width_code <= WIDTH_CODE_W'(NARROW_CODE);
+  assign narrow_gap = in_hit.time_offset - narrow_last;
+  assign narrow_break = narrow && narrow_seen && narrow_gap > BLOCK_W'(cfg.clu_delta_t);
+  assign new_event = run_split || narrow_break;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trial_seen  <= 1'b0;
+      narrow_seen <= 1'b0;
+    end else if (state == ST_START || (state == ST_IDLE && in_valid && in_hit.kind != HIT_HIT)) begin
+      trial_seen  <= 1'b0;
+      narrow_seen <= 1'b0;
+    end else if (take_hit) begin
+      trial_seen <= 1'b1;
+      if (narrow) narrow_seen <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_hit) begin
+      run_last <= in_hit.time_offset;
+      if (run_break || run_split) run_first <= in_hit.time_offset;
+      if (narrow) narrow_last <= in_hit.time_offset;
+    end
+  end
+
+  // Count the block's hits, events and queued candidates
+  assign storm = block_events > BLOCK_HITS_W'(cfg.storm_limit);
+  assign block_vetoed = storm || block_overflow;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       block_hits <= '0;
-      block_opened <= '0;
+      block_events <= '0;
       block_overflow <= 1'b0;
       block_fault <= 1'b0;
       block_queued <= '0;
     end else if (state == ST_START) begin
       block_hits <= '0;
-      block_opened <= '0;
+      block_events <= '0;
       block_overflow <= 1'b0;
       block_fault <= 1'b0;
       block_queued <= '0;
     end else begin
       if (take_hit && block_hits != '1) block_hits <= block_hits + 1'b1;
-      if (opens && block_opened != '1) block_opened <= block_opened + 1'b1;
+      if ((opens || (take_hit && new_event && !continues)) && block_events != '1) begin
+        block_events <= block_events + 1'b1;
+      end
       if (opens && free_mask == '0) block_overflow <= 1'b1;
       if (close_step && !park && block_queued == (QUEUE_W + 1)'(CAND_QUEUE_DEPTH)) begin
         block_overflow <= 1'b1;
@@ -459,21 +502,30 @@ module chl_clu
   end
 
   // Follow the queued clusters in the next short list with the entries whose range reaches the
-  // block end, one per cycle in list order
+  // block end, one per cycle in list order, and then with the clusters that a vetoed block would
+  // carry, in slot order
   assign keep_source = lowest(keep_mask);
-  assign keep_done   = keep_mask == '0 || keep_slot == (QUEUE_W + 1)'(MAX_CLUSTERS);
-  assign keep_write  = state == ST_KEEP && !keep_done;
-  assign block_done  = state == ST_KEEP && keep_done && !pending_valid;
+  assign drop_source = lowest(drop_mask);
+  assign keep_done = (keep_mask == '0 && drop_mask == '0) ||
+      keep_slot == (QUEUE_W + 1)'(MAX_CLUSTERS);
+  assign keep_write = state == ST_KEEP && !keep_done && keep_mask != '0;
+  assign drop_write = state == ST_KEEP && !keep_done && keep_mask == '0;
+  assign block_done = state == ST_KEEP && keep_done && !pending_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       keep_mask <= '0;
+      drop_mask <= '0;
       keep_slot <= '0;
     end else if (state == ST_CLOSE && close_mask == '0 && close_mode == CLOSE_BLOCK_END) begin
       keep_mask <= short_valid & reaching_end;
+      drop_mask <= block_vetoed ? parked_mask : '0;
       keep_slot <= block_queued;
     end else if (keep_write) begin
       keep_mask[keep_source] <= 1'b0;
+      keep_slot <= keep_slot + 1'b1;
+    end else if (drop_write) begin
+      drop_mask[drop_source] <= 1'b0;
       keep_slot <= keep_slot + 1'b1;
     end
   end
@@ -489,6 +541,8 @@ module chl_clu
     end else if (close_step) begin
       open_mask[close_slot]   <= 1'b0;
       parked_mask[close_slot] <= park;
+    end else if (block_done && block_vetoed) begin
+      parked_mask <= '0;
     end else if (opens) begin
       open_mask <= open_mask | open_hot;
     end
@@ -552,7 +606,7 @@ module chl_clu
       next_valid  <= '0;
     end else begin
       if (push && close_mode != CLOSE_RESTART) next_valid[block_queued[QUEUE_W-1:0]] <= 1'b1;
-      if (keep_write) next_valid[keep_slot[QUEUE_W-1:0]] <= 1'b1;
+      if (keep_write || drop_write) next_valid[keep_slot[QUEUE_W-1:0]] <= 1'b1;
     end
   end
 
@@ -578,112 +632,31 @@ module chl_clu
     end
     if (write_valid) next_short[written_slot] <= written.range;
     if (keep_write) next_short[keep_slot[QUEUE_W-1:0]] <= short_list[keep_source];
+    if (drop_write) next_short[keep_slot[QUEUE_W-1:0]] <= cluster[drop_source].range;
   end
 
-  // Candidate queue
-  chl_ram_1w1r #(
-      .DEPTH(CAND_QUEUE_DEPTH),
-      .WIDTH(CAND_W)
-  ) u_queue (
+  // Candidate queue and release
+  chl_clu_release u_release (
       .clk(clk),
-      .wr_en(write_valid),
-      .wr_addr(write_addr),
-      .wr_data(closing_cand),
-      .rd_en(rd_en),
-      .rd_addr(rd_ptr),
-      .rd_data(rd_data)
+      .rst_n(rst_n),
+      .push(push),
+      .write_valid(write_valid),
+      .write_addr(write_addr),
+      .write_cand(closing_cand),
+      .pending_valid(pending_valid),
+      .pending_count(pending.count),
+      .pending_storm(pending.storm),
+      .pending_overflow(pending.overflow),
+      .pending_fault(pending.fault),
+      .pending_index(pending.index),
+      .pending_hits(pending.hits),
+      .hand_over(hand_over),
+      .wr_ptr(wr_ptr),
+      .queue_level(queue_level),
+      .skip(skip),
+      .cand_out(cand_out),
+      .release_block(release_block)
   );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wr_ptr <= '0;
-      rd_ptr <= '0;
-      queue_level <= '0;
-    end else begin
-      if (push) wr_ptr <= wr_ptr + 1'b1;
-      if (pop) rd_ptr <= rd_ptr + 1'b1;
-      else if (skip) rd_ptr <= rd_ptr + QUEUE_W'(active_count);
-      queue_level <= queue_level + (QUEUE_W + 1)'(push) - (pop ? (QUEUE_W + 1)'(1) : '0) -
-          (skip ? active_count : '0);
-    end
-  end
-
-  // Release blocks in order
-  assign hand_over = pending_valid && out_state == OUT_IDLE;
-  assign rd_en = out_state == OUT_READ;
-  assign pop = out_state == OUT_SEND && out_valid && cand_out.ready;
-  assign skip = out_state == OUT_VETO && out_valid && cand_out.ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_state <= OUT_IDLE;
-      out_valid <= 1'b0;
-      release_block <= 1'b0;
-      sent <= '0;
-    end else begin
-      release_block <= 1'b0;
-      unique case (out_state)
-        OUT_IDLE: begin
-          sent <= '0;
-          if (hand_over) begin
-            if (pending.storm || pending.overflow) begin
-              out_valid <= 1'b1;
-              out_state <= OUT_VETO;
-            end else if (pending.count != '0) begin
-              out_state <= OUT_READ;
-            end else begin
-              release_block <= 1'b1;
-            end
-          end
-        end
-        OUT_READ: out_state <= OUT_SEND;
-        OUT_SEND: begin
-          if (!out_valid) out_valid <= 1'b1;
-          else if (cand_out.ready) begin
-            out_valid <= 1'b0;
-            sent <= sent + 1'b1;
-            if (sent + 1'b1 == active_count) begin
-              release_block <= 1'b1;
-              out_state <= OUT_IDLE;
-            end else begin
-              out_state <= OUT_READ;
-            end
-          end
-        end
-        OUT_VETO: begin
-          if (cand_out.ready) begin
-            out_valid <= 1'b0;
-            release_block <= 1'b1;
-            out_state <= OUT_IDLE;
-          end
-        end
-        default:  out_state <= OUT_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (hand_over) begin
-      active_count <= pending.count;
-      active_fault <= pending.fault;
-    end
-    if (out_state == OUT_SEND && !out_valid) begin
-      out_cand <= queued;
-      out_cand.flags[CAND_FLAG_FAULT] <= queued.flags[CAND_FLAG_FAULT] || active_fault;
-    end else if (hand_over) begin
-      out_cand <= '0;
-      out_cand.peak_index <= pending.index;
-      out_cand.flags[CAND_FLAG_VETO] <= 1'b1;
-      out_cand.flags[CAND_FLAG_FAULT] <= pending.fault;
-      out_cand.flags[CAND_FLAG_STORM] <= pending.storm;
-      out_cand.flags[CAND_FLAG_OVERFLOW] <= pending.overflow;
-      out_cand.hits <= pending.hits > BLOCK_HITS_W'(16'hFFFF) ? 16'hFFFF : HITS_W'(pending.hits);
-    end
-  end
-
-  assign queued = rd_data;
-  assign cand_out.valid = out_valid;
-  assign cand_out.cand = out_cand;
 
   // Count absorbed hits and vetoes
   always_comb begin

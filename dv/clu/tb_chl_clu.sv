@@ -87,16 +87,16 @@ module tb_chl_clu;
   int gap_pct;
   int ready_pct;
 
-  function automatic void put(int b, int dm, longint time_abs, int snr);
+  function automatic void put(int b, int dm, longint time_abs, int snr, int code = -1);
     longint t = time_abs - longint'(b) * BLOCK_SPECTRA;
     if (b >= NUM_BLOCKS || dm < 0 || dm >= NUM_DMS) return;
     if (t < 0 || t >= BLOCK_SPECTRA) begin
-      if (t >= BLOCK_SPECTRA) put(b + 1, dm, time_abs, snr);
+      if (t >= BLOCK_SPECTRA) put(b + 1, dm, time_abs, snr, code);
       return;
     end
     grid[b][dm][t] = 1;
     grid_snr[b][dm][t] = SNR_W'(snr);
-    grid_code[b][dm][t] = WIDTH_CODE_W'(draw(0, 6));
+    grid_code[b][dm][t] = WIDTH_CODE_W'(code < 0 ? draw(0, 6) : code);
   endfunction
 
   // Lay a dispersed pulse: its time drifts by slope/16 per DM trial
@@ -108,6 +108,20 @@ module tb_chl_clu;
         if (draw(0, 99) < 70)
           put(b, dm, centre + j, peak_snr - 40 * (j < 0 ? -j : j) - draw(0, 300));
       end
+    end
+  endfunction
+
+  // Lay one cluster: a wide row to the block end in the first trial, which splits once at the run
+  // span, narrow hits apart in the next two, the last of them with the given number of hits, and
+  // two wide hits further apart than the run span, which are no event. It opens one cluster and
+  // gives 13 events besides its last trial.
+  function automatic void lattice(int b, int last_runs, int dm = 0);
+    for (int t = 24; t < BLOCK_SPECTRA; t += 4) put(b, dm, b * BLOCK_SPECTRA + t, 3000, 6);
+    put(b, dm + 3, b * BLOCK_SPECTRA + 24, 2000, 6);
+    put(b, dm + 3, b * BLOCK_SPECTRA + 250, 2000, 6);
+    for (int k = 0; k < 13; k++) put(b, dm + 1, b * BLOCK_SPECTRA + 30 + 18 * k, 2000 + k, k % 4);
+    for (int k = 0; k < last_runs; k++) begin
+      put(b, dm + 2, b * BLOCK_SPECTRA + 30 + 18 * k, 2000 + k, 3 - k % 4);
     end
   endfunction
 
@@ -123,7 +137,7 @@ module tb_chl_clu;
 
     // Background hits and ordinary pulses
     for (int b = 0; b < NUM_BLOCKS; b++) begin
-      if (b >= 7 && b <= 9 || b >= 12) continue;
+      if (b >= 7 && b <= 10 || b >= 12) continue;
       for (int i = 0; i < 12; i++) begin
         int dm = draw(0, NUM_DMS - 1);
         if (b >= 4 && b <= 6 && dm > 45 && dm < 80) dm -= 40;
@@ -158,45 +172,50 @@ module tb_chl_clu;
     block_name[4] = "bright wide pulse";
     block_name[6] = "absorbed after the wide pulse, flushed";
 
-    // Storm of separate events over the limit but within the queue, and the limit exactly
-    for (int i = 0; i < STORM_LIMIT + 6; i++) begin
-      put(7, 10 * (i / 3), 7 * BLOCK_SPECTRA + 30 + 80 * (i % 3), draw(1000, 3000));
-    end
+    // One cluster of separate events, one past the storm limit, then the limit exactly
+    lattice(7, 12);
     block_name[7] = "storm";
-    for (int i = 0; i < STORM_LIMIT; i++) begin
-      for (int j = 0; j < 3; j++) begin
-        put(12, 10 * (i / 2) + j, 12 * BLOCK_SPECTRA + 20 + 100 * (i % 2) + j, draw(1000, 3000));
-      end
-    end
-    block_name[12] = "clusters at the storm limit";
+    lattice(12, 11);
+    block_name[12] = "events at the storm limit";
 
     // A track whose S/N rises over three blocks is carried while its peak moves, and a track
     // whose peak stays behind is queued in the block after it
     for (longint t = 13 * BLOCK_SPECTRA + 200; t < 16 * BLOCK_SPECTRA + 20; t += 4) begin
       int rising = 3000 + int'(t - 13 * BLOCK_SPECTRA) * 4;
       if (t >= 16 * BLOCK_SPECTRA) rising = 2500;
-      for (int dm = 50; dm <= 52; dm++) put(13, dm, t, rising + dm);
+      for (int dm = 50; dm <= 52; dm++) put(13, dm, t, rising + dm, 6);
     end
     for (longint t = 13 * BLOCK_SPECTRA + 230; t < 15 * BLOCK_SPECTRA; t += 4) begin
-      for (int dm = 110; dm <= 112; dm++) put(13, dm, t, t < 14 * BLOCK_SPECTRA ? 6000 : 3000);
+      for (int dm = 110; dm <= 112; dm++) put(13, dm, t, t < 14 * BLOCK_SPECTRA ? 6000 : 3000, 6);
     end
-    block_name[13] = "rising track, track carried once";
+    block_name[13] = "rising track, track carried once, events at the storm limit";
+
+    // Runs that join the cluster carried from block 12 are no events, so the limit holds
+    lattice(13, 9, 70);
+    for (int t = 0; t <= 100; t += 4) put(13, 0, 13 * BLOCK_SPECTRA + t, 2000, 6);
+    put(13, 1, 13 * BLOCK_SPECTRA + 10, 2000, 0);
+    put(13, 1, 13 * BLOCK_SPECTRA + 60, 2000, 0);
     block_name[14] = "rising track carried, unmoved track queued";
 
     // The unmoved track then absorbs its sweep across two block ends
     for (longint t = 15 * BLOCK_SPECTRA; t < 17 * BLOCK_SPECTRA + 20; t += 4) begin
-      for (int dm = 110; dm <= 112; dm++) put(15, dm, t, 2000);
+      for (int dm = 110; dm <= 112; dm++) put(15, dm, t, 2000, 6);
     end
     block_name[15] = "rising track carried again, sweep absorbed";
     block_name[16] = "rising track released, sweep absorbed";
-    block_name[17] = "sweep absorbed";
+    block_name[17] = "sweep absorbed, events at the storm limit";
+
+    // A run that the short list absorbs is no event, so the limit holds
+    lattice(17, 11);
+    put(17, 113, 17 * BLOCK_SPECTRA + 2, 2000, 0);
+    put(17, 113, 17 * BLOCK_SPECTRA + 14, 2000, 0);
 
     // Thirteen tracks carried, queued and absorbed over the block end, behind 22 new clusters,
     // so three entries fall off the short list
     for (int k = 0; k < 13; k++) begin
       for (longint t = 18 * BLOCK_SPECTRA + 240; t < 21 * BLOCK_SPECTRA + 20; t += 4) begin
         int snr = t < 19 * BLOCK_SPECTRA ? 6000 : t < 20 * BLOCK_SPECTRA ? 3000 : 2000;
-        put(18, 10 * k, t, snr + k);
+        put(18, 10 * k, t, snr + k, 6);
       end
     end
     for (int k = 0; k < 22; k++) begin
@@ -212,13 +231,15 @@ module tb_chl_clu;
     for (int dm = 110; dm <= 112; dm++) put(3, dm, 4 * BLOCK_SPECTRA - 6, 5000 + dm);
     for (int dm = 30; dm <= 32; dm++) put(10, dm, 11 * BLOCK_SPECTRA - 2, 5000 + dm);
 
-    // Too many clusters at once, then too many queued
+    // Too many clusters at once, after hits that the storm's cluster absorbs instead of being
+    // carried, then too many queued without a storm: 20 clusters carried and 13 opened
     for (int i = 0; i < 36; i++) put(8, 20, 8 * BLOCK_SPECTRA + 7 * i, 1000 + i);
+    for (int t = 0; t < 8; t += 2) put(8, 1, 8 * BLOCK_SPECTRA + t, 2500);
     block_name[8] = "cluster overflow";
-    for (int g = 0; g < 3; g++) begin
-      for (int i = 0; i < 12; i++) put(9, 30 * g, 9 * BLOCK_SPECTRA + 20 * i + 3, 1200 + i);
-    end
-    block_name[9]  = "queue overflow";
+    for (int k = 0; k < 20; k++) put(9, 5 * k, 9 * BLOCK_SPECTRA + 253, 1500 + k, 6);
+    for (int k = 0; k < 13; k++) put(10, 10 * k + 2, 10 * BLOCK_SPECTRA + 100, 1500 + k, 6);
+    block_name[9]  = "clusters carried into a full queue";
+    block_name[10] = "queue overflow";
     block_name[11] = "restart";
 
     // Build the record stream
@@ -393,6 +414,8 @@ module tb_chl_clu;
     check(model.unmoved_queued > 0, "stimulus queues a carried cluster whose peak stayed");
     check(model.kept_again > 0, "stimulus keeps a short-list entry over two block ends");
     check(model.short_dropped > 0, "stimulus drops entries past the end of the short list");
+    check(model.vetoed_parked > 0, "stimulus vetoes a block with a cluster to carry");
+    check(model.overflow_alone > 0, "stimulus vetoes a block for overflow alone");
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
