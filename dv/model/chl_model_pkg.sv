@@ -94,18 +94,21 @@ package chl_model_pkg;
   endfunction
 
   // Step shift of the running mean and variance, shorter during warm-up
+  //
+  // An ALPHA_SHIFT above ACC_FRAC acts as ACC_FRAC, so every step stays an exact left shift.
   function automatic int warm_step(int warm, int alpha_shift);
+    int limit;
     int step;
-    if (warm >= WARM_FULL) return alpha_shift;
+    limit = (alpha_shift < ACC_FRAC) ? alpha_shift : ACC_FRAC;
+    if (warm >= WARM_FULL) return limit;
     step = 1;
     while ((1 << step) <= warm) step++;
-    return (alpha_shift < step) ? alpha_shift : step;
+    return (limit < step) ? limit : step;
   endfunction
 
   // Scale a step into the accumulators by 2^(ACC_FRAC - shift)
   function automatic longint scale_step(longint value, int shift);
-    if (shift <= ACC_FRAC) return value * (longint'(1) << (ACC_FRAC - shift));
-    return asr(value, shift - ACC_FRAC);
+    return value * (longint'(1) << (ACC_FRAC - shift));
   endfunction
 
   function automatic longint wrap_signed(longint value, int width);
@@ -1294,11 +1297,11 @@ package chl_model_pkg;
     endfunction
 
     // Finish the block in progress with its data and fills
+    //
+    // A block is in progress only once one of its spectra has left. Before that the window is
+    // dropped with its packets, and no fill of that block is sent.
     function void complete_block();
-      bit pending;
-      pending = (head % BLOCK_SPECTRA != 0);
-      foreach (window[i]) if ((i & BLOCK_MASK) == (head & BLOCK_MASK)) pending = 1;
-      if (pending) begin
+      if (head % BLOCK_SPECTRA != 0) begin
         do release_head(); while (head % BLOCK_SPECTRA != 0);
       end
       window.delete();
@@ -1312,11 +1315,10 @@ package chl_model_pkg;
       end
     endfunction
 
-    // Raise the newest index by one, as the pacing clock does
+    // Raise the newest index by one, as one period of the pacing clock does
     function bit pace();
       if (!started || cfg.spectrum_period == 0) return 0;
-      if (newest < head + REORDER_DEPTH) newest = head + REORDER_DEPTH;
-      else newest++;
+      newest++;
       release_ready();
       return 1;
     endfunction

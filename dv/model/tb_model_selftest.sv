@@ -827,6 +827,121 @@ module tb_model_selftest;
     expect_equal("released from the new block", model.released, released + 5000 - 8 - 4864 + 1);
   endtask
 
+  // Step shift for every ALPHA_SHIFT, with A = min(ALPHA_SHIFT, 12)
+  task automatic test_alpha_limit();
+    int full_step[16] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 12, 12, 12};
+    int warm_step_5[16] = '{0, 1, 2, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3};
+    chl_model_cfg cfg;
+    chl_ref_model model;
+    for (int alpha = 0; alpha < 16; alpha++) begin
+      expect_equal($sformatf("step w=64 ALPHA_SHIFT=%0d", alpha), warm_step(64, alpha), full_step[alpha]);
+      expect_equal($sformatf("step w=5 ALPHA_SHIFT=%0d", alpha), warm_step(5, alpha), warm_step_5[alpha]);
+    end
+
+    // Settle at ALPHA_SHIFT 15 with M three units of Q8.8 above 100
+    cfg = new(CHANNELS, COARSE);
+    cfg.alpha_shift = 15;
+    model = new(cfg);
+    model.enable();
+    for (int s = 0; s < 80; s++) feed(model, s, 100);
+    model.mean_acc[0] = 104857600 + 3 * 4096;
+    model.var_acc[0] = 104857600;
+    model.gain_now[0] = gain(25600);
+
+    // Take 100 at a=12: d=-3 moves M by exactly -3, V by -25600
+    feed(model, 80, 100);
+    expect_equal("ALPHA_SHIFT=15 M", model.mean_acc[0], 104857600 + 3 * 4096 - 3);
+    expect_equal("ALPHA_SHIFT=15 V", model.var_acc[0], 104857600 - 25600);
+
+    // Take 101 with m=25602, v=25593: d=254, M += 254, V += 252-25593
+    feed(model, 81, 101);
+    expect_equal("ALPHA_SHIFT=15 rising M", model.mean_acc[0], 104857600 + 3 * 4096 - 3 + 254);
+    expect_equal("ALPHA_SHIFT=15 rising V", model.var_acc[0], 104857600 - 25600 + 252 - 25593);
+  endtask
+
+  // Restart by distance while the head is still at the first spectrum of its block
+  task automatic test_restart_at_start();
+    chl_model_cfg cfg;
+    chl_ref_model model;
+    cfg = new(CHANNELS, COARSE);
+    model = new(cfg);
+    model.enable();
+
+    // Start at offset 3 of block 256: head 256, newest 259, nothing released
+    send(model, 259, 0);
+    send(model, 259, 1);
+    expect_equal("start head", model.head, 256);
+    expect_equal("start released", model.released, 0);
+
+    // Jump 4096 ahead to offset 3 of block 4352: no block in progress, so nothing of block 256 leaves
+    send(model, 4355, 0);
+    expect_equal("restart at start resync", model.counter("RESYNC"), 1);
+    expect_equal("restart at start released", model.released, 0);
+    expect_equal("restart at start fills", model.counter("MISSING"), 0);
+    expect_equal("restart at start incomplete", model.counter("INCOMPLETE"), 0);
+    expect_equal("restart at start packets", model.counter("PACKETS"), 3);
+    expect_equal("restart at start head", model.head, 4352);
+    expect_equal("restart at start history", model.history_start, 4352);
+    expect_equal("restart at start window", model.window.size(), 1);
+
+    // Complete 4355 and reach 4363: fills 4352 to 4354, then 4355 with data
+    send(model, 4355, 1);
+    send(model, 4363, 0);
+    expect_equal("after restart released", model.released, 4);
+    expect_equal("after restart fills", model.counter("MISSING"), 3);
+    expect_equal("after restart blocks", model.blocks_made, 0);
+
+    // Disable with block 4352 in progress: 4356 to 4607 leave, 4363 incomplete and the rest fills
+    model.disable_stream();
+    expect_equal("disable released", model.released, 256);
+    expect_equal("disable fills", model.counter("MISSING"), 3 + 251);
+    expect_equal("disable incomplete", model.counter("INCOMPLETE"), 1);
+    expect_equal("disable blocks", model.blocks_made, 1);
+  endtask
+
+  // The pacing clock raises the newest index by one a period
+  task automatic test_pacing_steps();
+    chl_model_cfg cfg;
+    chl_ref_model model;
+    int released_after[13] = '{0, 0, 0, 0, 0, 1, 2, 4, 4, 5, 6, 7, 8};
+    int fills_after[13] = '{0, 0, 0, 0, 0, 1, 2, 3, 3, 4, 5, 6, 7};
+    cfg = new(CHANNELS, COARSE);
+    cfg.spectrum_period = 100;
+    model = new(cfg);
+    expect_equal("pace before start", model.pace(), 0);
+    model.enable();
+
+    // Start at offset 3: newest 259 reaches head 256 + 8 after five periods, then 4 to 7 follow
+    send(model, 259, 0);
+    send(model, 259, 1);
+    for (int k = 0; k <= 12; k++) begin
+      if (k > 0) void'(model.pace());
+      expect_equal($sformatf("new stream released after %0d periods", k), model.released, released_after[k]);
+      expect_equal($sformatf("new stream fills after %0d periods", k), model.counter("MISSING"), fills_after[k]);
+    end
+
+    // Outage after complete spectra up to 300: 301 leaves when newest reaches 309, nine periods on
+    for (int s = 269; s <= 300; s++) begin
+      send(model, s, 0);
+      send(model, s, 1);
+    end
+    expect_equal("head before outage", model.head, 301);
+    expect_equal("newest before outage", model.newest, 300);
+    for (int k = 1; k <= 8; k++) void'(model.pace());
+    expect_equal("outage head after 8 periods", model.head, 301);
+    void'(model.pace());
+    expect_equal("outage head after 9 periods", model.head, 302);
+    expect_equal("outage fills after 9 periods", model.counter("MISSING"), 12 + 1);
+
+    // A packet at 312 raises newest past the pacing clock and releases 302 to 304, then one period 305
+    send(model, 312, 0);
+    expect_equal("newest after packet", model.newest, 312);
+    expect_equal("head after packet", model.head, 305);
+    void'(model.pace());
+    expect_equal("head after packet and 1 period", model.head, 306);
+    expect_equal("fills after packet and 1 period", model.counter("MISSING"), 12 + 5);
+  endtask
+
   // Quarantined IDs make requests fail at once, which the model finds in the read and write order
   task automatic test_quarantine();
     chl_model_cfg cfg;
@@ -1023,6 +1138,9 @@ module tb_model_selftest;
     test_normalizer();
     test_ingest();
     test_stale_run();
+    test_alpha_limit();
+    test_restart_at_start();
+    test_pacing_steps();
     if (CHANNELS == 256 && COARSE == 8) test_generated_tables();
     test_pacing_and_rings();
     test_read_errors();
