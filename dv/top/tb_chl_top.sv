@@ -519,6 +519,7 @@ module tb;
   `include "chl_cover_tests.svh"
   `include "chl_storm_tests.svh"
   `include "chl_cover2_tests.svh"
+  `include "chl_window_tests.svh"
 
   // Summary
   task automatic report_and_finish();
@@ -589,6 +590,7 @@ module tb;
         if (!known) run_cover_test(test_name, known);
         if (!known) run_storm_test(test_name, known);
         if (!known) run_cover2_test(test_name, known);
+        if (!known) run_window_test(test_name, known);
         if (!known) check(0, $sformatf("unknown test %s", test_name));
       end
     endcase
