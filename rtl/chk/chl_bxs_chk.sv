@@ -61,7 +61,11 @@ module chl_bxs_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!$sampled(rst_n));
+  // Disable on the reset as the flops sample it. Its current value has already
+  // risen when the only edge of a one-edge reset is checked.
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // Samples from stage 2
   dd_held :

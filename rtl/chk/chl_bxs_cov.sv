@@ -22,7 +22,11 @@ module chl_bxs_cov
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // Disable on the reset as the flops sample it. Its current value has already
+  // risen when the only edge of a one-edge reset is checked.
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // Samples of a flushed or faulty block
   flushed_block_sample :

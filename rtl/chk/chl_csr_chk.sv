@@ -41,7 +41,13 @@ module chl_csr_chk
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // Disable on the reset as the flops sample it. Its current value has already
+  // risen when the only edge of a one-edge reset is checked.
+  // Properties that look back skip the edge after reset too, because $past there
+  // still holds the state from before the reset.
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // APB requester holds the access until pready
   apb_held :
@@ -79,10 +85,10 @@ module chl_csr_chk
   assert property (swap_req |=> !swap_req);
 
   swap_not_busy :
-  assert property (swap_req |-> !$past(swap_busy_status));
+  assert property ($past(rst_n) && swap_req |-> !$past(swap_busy_status));
 
   bank_on_done :
-  assert property ($changed(active_bank) && $past(rst_n) |-> $past(swap_done));
+  assert property ($past(rst_n) && $changed(active_bank) |-> $past(swap_done));
 
   no_table_write_busy :
   assert property (tbl_write |-> !swap_busy_status);

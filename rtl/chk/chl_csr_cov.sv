@@ -24,7 +24,11 @@ module chl_csr_cov
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // Disable on the reset as the flops sample it. Its current value has already
+  // risen when the only edge of a one-edge reset is checked.
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // Header errors
   event_crc_error :

@@ -81,7 +81,13 @@ module chl_ctt_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // Disable on the reset as the flops sample it. Its current value has already
+  // risen when the only edge of a one-edge reset is checked.
+  // Properties that look back skip the edge after reset too, because $past there
+  // still holds the state from before the reset.
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // Handshakes
   norm_hold :
@@ -99,7 +105,11 @@ module chl_ctt_chk
   claim_is_pulse :
   assert property (claim |=> !claim);
   tile_pos_in_ring :
-  assert property (cfg.tm_tiles != '0 && $stable(cfg.tm_tiles) |-> tile_pos < cfg.tm_tiles);
+  assert property ($past(
+      rst_n
+  ) && cfg.tm_tiles != '0 && $stable(
+      cfg.tm_tiles
+  ) |-> tile_pos < cfg.tm_tiles);
 
   // Buffer halves
   fill_only_free_half :

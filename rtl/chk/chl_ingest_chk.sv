@@ -93,12 +93,17 @@ module chl_ingest_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // Disable on the reset as the flops sample it. Its current value has already
+  // risen when the only edge of a one-edge reset is checked.
+  // Properties that look back skip the edge after reset too, because $past there
+  // still holds the state from before the reset.
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
-  // Packet port, checked from the second sampled cycle out of reset because the
-  // disable condition sees a release that the sampled ready does not yet show
+  // Packet port
   ready_outside_reset :
-  assert property ($past(rst_n) |-> s_axis_tready);
+  assert property (s_axis_tready);
 
   // Spectrum stream handshake
   spec_hold :
@@ -137,7 +142,9 @@ module chl_ingest_chk
 
   // Window slots
   no_present_on_drained_slot :
-  assert property (drain_active && $past(
+  assert property ($past(
+      rst_n
+  ) && drain_active && $past(
       drain_active
   ) && drain_slot == $past(
       drain_slot

@@ -46,7 +46,13 @@ module chl_ingest_cov
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // Disable on the reset as the flops sample it. Its current value has already
+  // risen when the only edge of a one-edge reset is checked.
+  // Properties that look back skip the edge after reset too, because $past there
+  // still holds the state from before the reset.
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // Restart by distance or by a run of stale packets
   restart_by_distance :
@@ -66,9 +72,9 @@ module chl_ingest_cov
 
   // Disable
   disable_completes_block :
-  cover property ($rose(stop_after));
+  cover property ($past(rst_n) && $rose(stop_after));
   disable_at_boundary :
-  cover property (!enable && $fell(running) && !$past(stop_after));
+  cover property ($past(rst_n) && !enable && $fell(running) && !$past(stop_after));
 
   // Pacing clock during an input outage
   outage_paced_release :

@@ -355,6 +355,17 @@ module chl_mem_chk
     end
   end
 
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Disable on the reset as the flops sample it. Its current value has already
+  // risen when the only edge of a one-edge reset is checked.
+  // Properties that look back skip the edge after reset too, because $past there
+  // still holds the state from before the reset.
+  default disable iff (!$sampled(
+      rst_n
+  ));
+
   // Channels quiet from the second reset cycle on. The flag starts clear in
   // simulation, so the first edge, before any flop is reset, is not checked.
   logic reset_seen;
@@ -364,14 +375,14 @@ module chl_mem_chk
   always @(posedge clk) reset_seen <= !rst_n;
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n && reset_seen |->
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n && reset_seen |->
                    !arvalid && !awvalid && !wvalid && !rready && !bready);
   a_ready_high :
   assert property (@(posedge clk) rst_n |-> rready && bready);
 
   // Valid held and payload stable until ready
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+  assert property (arvalid && !arready |=> arvalid && $stable(
       arid
   ) && $stable(
       araddr
@@ -379,7 +390,7 @@ module chl_mem_chk
       arlen
   ));
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+  assert property (awvalid && !awready |=> awvalid && $stable(
       awid
   ) && $stable(
       awaddr
@@ -387,138 +398,110 @@ module chl_mem_chk
       awlen
   ));
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
-      wdata
-  ) && $stable(
-      wlast
-  ));
+  assert property (wvalid && !wready |=> wvalid && $stable(wdata) && $stable(wlast));
 
   // Burst legality
   a_ar_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid |->
+  assert property (arvalid |->
                    arlen < AXI_LEN_W'(AXI_MAX_BURST) && arsize == 3'(BEAT_SHIFT) &&
                    arburst == 2'b01 && arcache == 4'b0011 && arprot == 3'b000 &&
                    araddr[BEAT_SHIFT-1:0] == '0 && page_safe(
       araddr, arlen
   ));
   a_aw_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid |->
+  assert property (awvalid |->
                    awlen < AXI_LEN_W'(AXI_MAX_BURST) && awsize == 3'(BEAT_SHIFT) &&
                    awburst == 2'b01 && awcache == 4'b0011 && awprot == 3'b000 &&
                    awaddr[BEAT_SHIFT-1:0] == '0 && page_safe(
       awaddr, awlen
   ));
   a_wstrb :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wstrb == '1);
+  assert property (wvalid |-> wstrb == '1);
 
   // One burst per ID, within the slot counts
   a_arid_range :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> in_range(arid, RD_SLOTS));
+  assert property (arvalid |-> in_range(arid, RD_SLOTS));
   a_awid_range :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> in_range(awid, WR_SLOTS));
+  assert property (awvalid |-> in_range(awid, WR_SLOTS));
   a_arid_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid && arready |->
-                   !rd_open[RD_ID_W'(arid)]);
+  assert property (arvalid && arready |-> !rd_open[RD_ID_W'(arid)]);
   a_awid_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && awready |-> !wr_open[awid[$clog2(
-      WR_SLOTS
-  )-1:0]]);
+  assert property (awvalid && awready |-> !wr_open[awid[$clog2(WR_SLOTS)-1:0]]);
   a_rd_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(rd_open_count) <= RD_SLOTS);
+  assert property (int'(rd_open_count) <= RD_SLOTS);
   a_wr_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(wr_open_count) <= WR_SLOTS);
+  assert property (int'(wr_open_count) <= WR_SLOTS);
 
   // Idle only with no burst open on either side
   a_idle_nothing_open :
-  assert property (@(posedge clk) disable iff (!rst_n) idle && $past(
-      rst_n
-  ) |-> $past(
-      rd_open == '0 && wr_open == '0
-  ));
+  assert property ($past(rst_n) && idle |-> $past(rd_open == '0 && wr_open == '0));
 
   // W beats follow AW order and length
   a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> aw_pending != '0);
+  assert property (wvalid |-> aw_pending != '0);
   a_w_last :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |->
-                   wlast == (w_count == (AXI_LEN_W + 1)'(aw_lens[aw_head])));
+  assert property (wvalid |-> wlast == (w_count == (AXI_LEN_W + 1)'(aw_lens[aw_head])));
 
   // Read tracker delivers each beat of a burst once
   for (genvar s = 0; s < RD_SLOTS; s++) begin : g_delivery
     a_delivered_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) delivered_seen[s] |->
-                     delivered[s] <= (AXI_LEN_W + 1)'(rd_len[s]) + 1'b1);
+    assert property (delivered_seen[s] |-> delivered[s] <= (AXI_LEN_W + 1)'(rd_len[s]) + 1'b1);
     a_delivered_complete :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     arvalid && arready && arid == AXI_ID_W'(s) && delivered_seen[s] |->
+    assert property (arvalid && arready && arid == AXI_ID_W'(s) && delivered_seen[s] |->
                      delivered[s] == (AXI_LEN_W + 1)'(rd_len[s]) + 1'b1);
   end
 
   a_one_delivery_per_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[0] && rsp_valid[1] |->
+  assert property (rsp_valid[0] && rsp_valid[1] |->
                    rsp_slot[0] != rsp_slot[1] || rsp_slot[0][RD_ID_W]);
 
   // Client handshakes
   for (genvar c = 0; c < 5; c++) begin : g_request
     a_req_stable :
-    assert property (@(posedge clk) disable iff (!rst_n) req_valid[c] && !req_ready[c] |=>
-                     req_valid[c] && $stable(
-        req[c]
-    ));
+    assert property (req_valid[c] && !req_ready[c] |=> req_valid[c] && $stable(req[c]));
     a_req_beats :
-    assert property (@(posedge clk) disable iff (!rst_n) req_valid[c] |->
-                     req[c].beats != '0 && req[c].ring != 2'd3);
+    assert property (req_valid[c] |-> req[c].beats != '0 && req[c].ring != 2'd3);
   end
 
   for (genvar c = 0; c < 3; c++) begin : g_write_client
     a_data_stable :
-    assert property (@(posedge clk) disable iff (!rst_n) data_valid[c] && !data_ready[c] |=>
-                     data_valid[c] && $stable(
-        data[c]
-    ));
+    assert property (data_valid[c] && !data_ready[c] |=> data_valid[c] && $stable(data[c]));
     a_ack_beats :
-    assert property (@(posedge clk) disable iff (!rst_n) ack_valid[c] |->
-                     ack_beats[c] >= 4'd1 && ack_beats[c] <= 4'(AXI_MAX_BURST));
+    assert property (ack_valid[c] |-> ack_beats[c] >= 4'd1 && ack_beats[c] <= 4'(AXI_MAX_BURST));
   end
 
   a_one_data_client :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(data_ready));
+  assert property ($onehot0(data_ready));
 
   // Queues never overflow or underflow
   a_aw_queue :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !(aw_queue_push && aw_queue_full) && !(aw_queue_pop && aw_queue_empty));
+  assert property (!(aw_queue_push && aw_queue_full) && !(aw_queue_pop && aw_queue_empty));
   a_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !(order_push && order_full) && !(order_pop && order_empty));
+  assert property (!(order_push && order_full) && !(order_pop && order_empty));
   a_out :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !(out_push && out_full && !out_pop) && !(out_pop && out_empty));
+  assert property (!(out_push && out_full && !out_pop) && !(out_pop && out_empty));
 
   // Write tracker: AW carries the accepted bursts in order, W their staged beats
   a_wr_aw_order :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid |->
+  assert property (awvalid |->
                    burst_level != '0 && awaddr == aw_head_addr &&
                    awlen == AXI_LEN_W'(aw_head_len));
   a_wr_aw_staged :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> staged_level != '0);
+  assert property (awvalid |-> staged_level != '0);
   a_wr_w_order :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |->
-                   beat_level != '0 && wdata == beat_queue[beat_head]);
+  assert property (wvalid |-> beat_level != '0 && wdata == beat_queue[beat_head]);
   a_wr_owed_room :
-  assert property (@(posedge clk) disable iff (!rst_n) burst_valid && burst_ready |->
-                   owed_free != '0);
+  assert property (burst_valid && burst_ready |-> owed_free != '0);
 
   // Each acknowledgement answers an owed burst of its client once, refused bursts as failed
   for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_ack
     a_wr_ack_owed :
-    assert property (@(posedge clk) disable iff (!rst_n) wr_ack_valid[c] |-> ack_found[c]);
+    assert property (wr_ack_valid[c] |-> ack_found[c]);
   end
 
   // A response is acknowledged two cycles later unless a timeout is raised with it
   a_wr_ack_after_b :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   b_open && id_owed[bid[WR_ID_W-1:0]] && !wr_timeout_event |->
+  assert property (b_open && id_owed[bid[WR_ID_W-1:0]] && !wr_timeout_event |->
                    ##2 wr_ack_valid[$past(
       b_client, 2
   )] && wr_ack_tag[$past(
@@ -530,18 +513,16 @@ module chl_mem_chk
   // A burst that ran out, and a refused burst, are acknowledged soon after
   for (genvar i = 0; i < WR_SLOTS; i++) begin : g_ack_timeout
     a_wr_ack_timeout :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     wr_open[i] && id_timeout[i] != '0 &&
+    assert property (wr_open[i] && id_timeout[i] != '0 &&
                      id_age[i] > (TIMER_W + 1)'(id_timeout[i]) + (TIMER_W + 1)'(ACK_WAIT) |->
                      !id_owed[i]);
   end
   a_wr_refused_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) refused_waiting |->
-                   int'(refused_age) <= ACK_WAIT);
+  assert property (refused_waiting |-> int'(refused_age) <= ACK_WAIT);
 
   // Idle only with every burst written and acknowledged
   a_wr_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_idle |->
+  assert property (wr_idle |->
                    (owed & ~acked) == '0 && beat_level == '0 && burst_level == '0 &&
                    !staging_open);
 
@@ -632,23 +613,21 @@ module chl_mem_chk
   // Every burst belongs to an accepted run, starts where the run or the last burst left off,
   // stays inside the stream and carries the run's beats once, the last burst marked
   a_split_run :
-  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |->
+  assert property (burst_valid |->
                    runs_finished != runs_accepted &&
                    runs_accepted - runs_finished <= (RUN_PTR_W + 1)'(RUNS));
   a_split_addr :
-  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |->
-                   burst_addr == split_expected_addr);
+  assert property (burst_valid |-> burst_addr == split_expected_addr);
   a_split_stream_end :
-  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |->
-                   split_reach <= (POS_W + 1)'(run_size_queue[run_head]));
+  assert property (burst_valid |-> split_reach <= (POS_W + 1)'(run_size_queue[run_head]));
   a_split_beats :
-  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |->
+  assert property (burst_valid |->
                    burst_beat == split_done_before &&
                    split_done_before + RUN_W'(split_beats) <= run_beats_queue[run_head] &&
                    burst_last == (split_done_before + RUN_W'(split_beats) ==
                                   run_beats_queue[run_head]));
   a_split_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |->
+  assert property (burst_valid |->
                    burst_tag == run_tag_queue[run_head] &&
                    burst_client == run_client_queue[run_head]);
 

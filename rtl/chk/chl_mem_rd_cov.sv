@@ -14,7 +14,13 @@ module chl_mem_rd_cov
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // Disable on the reset as the flops sample it. Its current value has already
+  // risen when the only edge of a one-edge reset is checked.
+  // Properties that look back skip the edge after reset too, because $past there
+  // still holds the state from before the reset.
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // Timeout, refusal and stray response
   read_timeout :
@@ -26,37 +32,37 @@ module chl_mem_rd_cov
 
   // Quarantine of each ID, written out because covers in a generate loop share one count
   read_id_0_quarantined :
-  cover property ($rose(late_slots[0]));
+  cover property ($past(rst_n) && $rose(late_slots[0]));
   read_id_1_quarantined :
-  cover property ($rose(late_slots[1]));
+  cover property ($past(rst_n) && $rose(late_slots[1]));
   read_id_2_quarantined :
-  cover property ($rose(late_slots[2]));
+  cover property ($past(rst_n) && $rose(late_slots[2]));
   read_id_3_quarantined :
-  cover property ($rose(late_slots[3]));
+  cover property ($past(rst_n) && $rose(late_slots[3]));
   read_id_4_quarantined :
-  cover property ($rose(late_slots[4]));
+  cover property ($past(rst_n) && $rose(late_slots[4]));
   read_id_5_quarantined :
-  cover property ($rose(late_slots[5]));
+  cover property ($past(rst_n) && $rose(late_slots[5]));
   read_id_6_quarantined :
-  cover property ($rose(late_slots[6]));
+  cover property ($past(rst_n) && $rose(late_slots[6]));
   read_id_7_quarantined :
-  cover property ($rose(late_slots[7]));
+  cover property ($past(rst_n) && $rose(late_slots[7]));
   read_id_8_quarantined :
-  cover property ($rose(late_slots[8]));
+  cover property ($past(rst_n) && $rose(late_slots[8]));
   read_id_9_quarantined :
-  cover property ($rose(late_slots[9]));
+  cover property ($past(rst_n) && $rose(late_slots[9]));
   read_id_10_quarantined :
-  cover property ($rose(late_slots[10]));
+  cover property ($past(rst_n) && $rose(late_slots[10]));
   read_id_11_quarantined :
-  cover property ($rose(late_slots[11]));
+  cover property ($past(rst_n) && $rose(late_slots[11]));
   read_id_12_quarantined :
-  cover property ($rose(late_slots[12]));
+  cover property ($past(rst_n) && $rose(late_slots[12]));
   read_id_13_quarantined :
-  cover property ($rose(late_slots[13]));
+  cover property ($past(rst_n) && $rose(late_slots[13]));
   read_id_14_quarantined :
-  cover property ($rose(late_slots[14]));
+  cover property ($past(rst_n) && $rose(late_slots[14]));
   read_id_15_quarantined :
-  cover property ($rose(late_slots[15]));
+  cover property ($past(rst_n) && $rose(late_slots[15]));
 
 endmodule
 

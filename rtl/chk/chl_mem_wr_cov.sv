@@ -14,7 +14,13 @@ module chl_mem_wr_cov
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // Disable on the reset as the flops sample it. Its current value has already
+  // risen when the only edge of a one-edge reset is checked.
+  // Properties that look back skip the edge after reset too, because $past there
+  // still holds the state from before the reset.
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // Timeout, refusal and stray response
   write_timeout :
@@ -26,21 +32,21 @@ module chl_mem_wr_cov
 
   // Quarantine of each ID, written out because covers in a generate loop share one count
   write_id_0_quarantined :
-  cover property ($rose(late_slots[0]));
+  cover property ($past(rst_n) && $rose(late_slots[0]));
   write_id_1_quarantined :
-  cover property ($rose(late_slots[1]));
+  cover property ($past(rst_n) && $rose(late_slots[1]));
   write_id_2_quarantined :
-  cover property ($rose(late_slots[2]));
+  cover property ($past(rst_n) && $rose(late_slots[2]));
   write_id_3_quarantined :
-  cover property ($rose(late_slots[3]));
+  cover property ($past(rst_n) && $rose(late_slots[3]));
   write_id_4_quarantined :
-  cover property ($rose(late_slots[4]));
+  cover property ($past(rst_n) && $rose(late_slots[4]));
   write_id_5_quarantined :
-  cover property ($rose(late_slots[5]));
+  cover property ($past(rst_n) && $rose(late_slots[5]));
   write_id_6_quarantined :
-  cover property ($rose(late_slots[6]));
+  cover property ($past(rst_n) && $rose(late_slots[6]));
   write_id_7_quarantined :
-  cover property ($rose(late_slots[7]));
+  cover property ($past(rst_n) && $rose(late_slots[7]));
 
 endmodule
 

@@ -36,7 +36,11 @@ module chl_out_chk
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // Disable on the reset as the flops sample it. Its current value has already
+  // risen when the only edge of a one-edge reset is checked.
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // Candidate stream from clustering
   cand_held :

@@ -28,11 +28,17 @@ module chl_out_cov
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // Disable on the reset as the flops sample it. Its current value has already
+  // risen when the only edge of a one-edge reset is checked.
+  // Properties that look back skip the edge after reset too, because $past there
+  // still holds the state from before the reset.
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // Candidate ring
   candidate_ring_wrap :
-  cover property (write_index == '0 && $past(write_index) != '0);
+  cover property ($past(rst_n) && write_index == '0 && $past(write_index) != '0);
   candidate_ring_full :
   cover property (events[int'(EV_RING_FULL)]);
   candidate_write_failed :

@@ -83,11 +83,17 @@ module chl_sb1_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // Disable on the reset as the flops sample it. Its current value has already
+  // risen when the only edge of a one-edge reset is checked.
+  // Properties that look back skip the edge after reset too, because $past there
+  // still holds the state from before the reset.
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // Block hand-off
   start_after_avail :
-  assert property (start |-> $past(avail));
+  assert property ($past(rst_n) && start |-> $past(avail));
   start_when_idle :
   assert property (start |-> !busy);
   done_when_busy :
@@ -156,7 +162,7 @@ module chl_sb1_chk
       ack_error || ack_run_failed
   ));
   poison_only_on_close :
-  assert property (poison_valid |-> $past(run_close));
+  assert property ($past(rst_n) && poison_valid |-> $past(run_close));
   done_with_runs_closed :
   assert property (done |-> run_open == '0 && !poison_valid);
 

@@ -105,11 +105,17 @@ module chl_sb2_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // Disable on the reset as the flops sample it. Its current value has already
+  // risen when the only edge of a one-edge reset is checked.
+  // Properties that look back skip the edge after reset too, because $past there
+  // still holds the state from before the reset.
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // Block hand-off
   start_after_avail :
-  assert property (start |-> $past(avail));
+  assert property ($past(rst_n) && start |-> $past(avail));
   start_when_idle :
   assert property (start |-> !busy);
   done_when_busy :
@@ -194,7 +200,7 @@ module chl_sb2_chk
   update_read_then_write :
   assert property (update_read |=> update_write);
   update_write_after_read :
-  assert property (update_write |-> $past(update_read));
+  assert property ($past(rst_n) && update_write |-> $past(update_read));
   scan_within_window :
   assert property (scan_read |-> scan_back <= first_back && scan_back < 6'(S2_REACH_BLOCKS));
   scan_slot_overlaps_window :

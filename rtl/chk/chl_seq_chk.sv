@@ -56,7 +56,13 @@ module chl_seq_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // Disable on the reset as the flops sample it. Its current value has already
+  // risen when the only edge of a one-edge reset is checked.
+  // Properties that look back skip the edge after reset too, because $past there
+  // still holds the state from before the reset.
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // Stage hand-off
   s1_start_when_avail :
@@ -91,7 +97,7 @@ module chl_seq_chk
   claim_needs_space :
   assert property (claim |-> space);
   tm_slots_bounded :
-  assert property (slots_in_use <= cfg.tm_tiles || !$stable(cfg.tm_tiles));
+  assert property ($past(rst_n) && $stable(cfg.tm_tiles) |-> slots_in_use <= cfg.tm_tiles);
 
   // Descriptor queue
   desc_no_overflow :

@@ -39,7 +39,13 @@ module chl_seq_cov
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // Disable on the reset as the flops sample it. Its current value has already
+  // risen when the only edge of a one-edge reset is checked.
+  // Properties that look back skip the edge after reset too, because $past there
+  // still holds the state from before the reset.
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // Ring wraps
   time_major_ring_wrap :
@@ -67,9 +73,9 @@ module chl_seq_cov
 
   // End of a swap
   swap_done_at_search :
-  cover property ($fell(swap_busy) && $past(bxs_block_start));
+  cover property ($past(rst_n) && $fell(swap_busy) && $past(bxs_block_start));
   swap_done_empty_pipeline :
-  cover property ($fell(swap_busy) && !$past(bxs_block_start));
+  cover property ($past(rst_n) && $fell(swap_busy) && !$past(bxs_block_start));
 
 endmodule
 
