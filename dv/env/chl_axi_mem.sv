@@ -425,9 +425,10 @@ module chl_axi_mem
     end
   end
 
-  // Request stability
+  // Request stability, disabled on the sampled reset because the current value has
+  // already risen when the only edge of a one-edge reset is checked
   property stable_until_ready(logic valid, logic ready, logic [511:0] payload);
-    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(payload);
+    @(posedge clk) disable iff (!$sampled(rst_n)) valid && !ready |=> valid && $stable(payload);
   endproperty
 
   assert_ar_stable :
