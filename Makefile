@@ -25,7 +25,7 @@ UNIT_TOP = $(if $(filter model,$(1)),$(MODEL_TOP),tb_chl_$(1))
 # Top-level tests
 TOP_TESTS ?= smoke impair gap reset errors regs swap masked resync topdm straddle wrap bright noise_step outage \
 	memfault quarantine timeouts vetoes bright_dm storm_impulse storm_sigma \
-	headers decerr_reads decerr_writes unpaced stale_run overflow reset_read clusters trigger_full tables
+	headers decerr_reads decerr_writes unpaced stale_run overflow reset_read reset_pulse clusters trigger_full tables
 
 VERILATOR := verilator
 VL_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \

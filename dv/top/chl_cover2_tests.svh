@@ -509,6 +509,94 @@ task automatic test_tables();
   detach_model(1);
 endtask
 
+// Start a fresh source and clear what the last run saw
+task automatic renew_source(longint unsigned salt);
+  source = new(source_bus, tables, longint'(seed) * 19 + salt);
+  source.period = source_period;
+`ifndef CHL_NO_MODEL
+  if (dump != null) source.dump = dump;
+`endif
+  records_seen.delete();
+  expected_index.delete();
+  expected_dm.delete();
+  expected_width.delete();
+  triggers_seen = 0;
+endtask
+
+// Reset for the given number of clock edges while packets and bursts are in flight
+task automatic reset_in_traffic(int edges, longint unsigned first_index);
+  bit [31:0] value;
+  bit [31:0] strays;
+  int strays_before;
+  bit stalled;
+
+  configure();
+  u_mem.keep_across_reset = 1;
+  start_stream();
+  fork
+    source.run(first_index, 4 * BLOCK_SPECTRA);
+  join_none
+
+  // Wait past the first block, then for a packet beat and a held AXI request
+  while (source.next_index < first_index + BLOCK_SPECTRA + BLOCK_SPECTRA / 2) @(posedge clk);
+  host.stop = 1;
+  while (host.busy) @(posedge clk);
+  for (int i = 0; i < 20_000 && !stalled; i++) begin
+    @(negedge clk);
+    stalled = source_bus.tvalid && (m_axi_arvalid && !m_axi_arready || m_axi_awvalid && !m_axi_awready ||
+                                    m_axi_wvalid && !m_axi_wready);
+  end
+  check(stalled, "no AXI request held while a packet was sent");
+  detach_model(0);
+  strays_before = u_mem.strays_sent;
+  $display("[%0d] tb: reset of %0d edges at spectrum %0d, %0d reads and %0d writes open", cycle, edges,
+           source.next_index, u_mem.reads.size(), u_mem.writes.size() + u_mem.write_addresses.size());
+
+  // Pulse the reset from the falling edge, so that exactly this many rising edges see it
+  source.abort = 1;
+  apply_reset(edges);
+  host.reset_state();
+
+  // Check the short reset cleared the design and every open burst came back as a stray
+  repeat (300) @(posedge clk);
+  check(u_mem.stray_reads == 0 && u_mem.stray_writes == 0, "strays still to send 300 cycles after reset");
+  $display("[%0d] tb: %0d stray responses sent after reset", cycle, u_mem.strays_sent - strays_before);
+  host.read_counter(EV_STRAY, strays);
+  check(strays == u_mem.strays_sent - strays_before, $sformatf("STRAY counter %0d for %0d strays", strays,
+                                                               u_mem.strays_sent - strays_before));
+  host.read_ok(REG_FAULTS, value);
+  check(value[FAULT_STRAY] == (strays > 0), $sformatf("FAULTS 0x%08h after %0d strays", value, strays));
+  host.expect_read(REG_STATUS, 32'h1, 32'hF);
+  host.expect_read(REG_CTRL, 32'h0, 32'h7);
+  host.expect_read(REG_CAND_WRITE_INDEX, 32'h0, 32'hFFFF);
+  host.expect_read(REG_CAND_SEQUENCE, 32'h0);
+  expect_counter(EV_PACKETS, 0);
+  while (source_bus.tvalid) @(posedge clk);
+  u_mem.keep_across_reset = 0;
+endtask
+
+// Resets of one and two clock edges in mid-traffic, then a clean run to a candidate
+task automatic test_reset_pulse();
+  longint unsigned restart_index;
+
+  prepare(254);
+  apply_reset(8);
+  reset_in_traffic(1, 0);
+  renew_source(1);
+  reset_in_traffic(2, 64'h1_0000);
+  renew_source(2);
+
+  restart_index = 64'h2_0000;
+  configure();
+  add_pulse(restart_index + search_start + 100, 40, 8, 12.0, 1);
+  start_stream();
+  source.run(restart_index, int'(search_start) + 2 * BLOCK_SPECTRA);
+  stop_stream();
+  check_delivery(0);
+  check_detections();
+  detach_model(1);
+endtask
+
 task automatic run_cover2_test(string name, output bit known);
   known = 1;
   case (name)
@@ -519,6 +607,7 @@ task automatic run_cover2_test(string name, output bit known);
     "stale_run": test_stale_run();
     "overflow": test_overflow();
     "reset_read": test_reset_read();
+    "reset_pulse": test_reset_pulse();
     "clusters": test_clusters();
     "trigger_full": test_trigger_full();
     "tables": test_tables();
