@@ -1,3 +1,4 @@
++incdir+dv/common
 rtl/chl_pkg.sv
 rtl/chl_dd_if.sv
 rtl/chl_hit_if.sv

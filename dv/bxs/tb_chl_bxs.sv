@@ -68,30 +68,14 @@ module tb_chl_bxs #(
   endfunction
 
   // Results
-  int passed = 0;
-  int failed = 0;
   longint cycle = 0;
-
-  task automatic check(input bit condition, input string what);
-    if (condition) passed++;
-    else begin
-      failed++;
-      if (failed <= 20) $display("FAIL at cycle %0d: %s", cycle, what);
-    end
-  endtask
-
-  task automatic finish();
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed > 0) $fatal(1, "boxcar search test failed");
-    $finish;
-  endtask
+  `include "chl_tb_results.svh"
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) begin
       $display("FAIL: watchdog expired after %0d cycles", cycle);
-      failed++;
-      finish();
+      stop_at_watchdog();
     end
   end
 
@@ -588,7 +572,7 @@ module tb_chl_bxs #(
     drive(0, 2);
     $display("[%0d] all samples sent after the second reset", cycle);
     settle(2);
-    finish();
+    finish_test("boxcar search test");
   end
 
 endmodule

@@ -1,3 +1,4 @@
++incdir+dv/common
 rtl/chl_pkg.sv
 rtl/chl_tbl_rd_if.sv
 rtl/chl_ram_1p.sv

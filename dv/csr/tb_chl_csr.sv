@@ -110,27 +110,15 @@ module tb_chl_csr;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   longint unsigned cycle = 0;
-  int passed = 0;
-  int failed = 0;
+  `include "chl_tb_results.svh"
 
   always #8 clk = !clk;
-
-  task automatic check(input bit condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 30) $display("FAIL at cycle %0d: %s", cycle, what);
-    end
-  endtask
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > longint'(WATCHDOG_CYCLES)) begin
       $display("FAIL: watchdog expired after %0d cycles", cycle);
-      failed++;
-      $display("%0d passed, %0d failed", passed, failed);
-      $fatal(1, "watchdog");
+      stop_at_watchdog();
     end
   end
 
@@ -1239,9 +1227,7 @@ module tb_chl_csr;
     test_swap_crossing();
     test_reset_access();
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed > 0) $fatal(1, "tb_chl_csr failed");
-    $finish;
+    finish_test("tb_chl_csr");
   end
 
 endmodule

@@ -74,8 +74,7 @@ module tb_chl_ctt #(
 
   int seed;
   int cycle;
-  int passed;
-  int failed;
+  `include "chl_tb_results.svh"
   int phase;
   int gap_percent;
   int ready_percent;
@@ -108,24 +107,13 @@ module tb_chl_ctt #(
     forever #5 clk = !clk;
   end
 
-  task automatic check(bit condition, string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("FAIL at cycle %0d: %s", cycle, what);
-    end
-  endtask
-
   // Count cycles and stop a hung run
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) begin
       $display("FAIL: watchdog after %0d cycles, %0d of %0d tiles done", cycle, tiles_done,
                NUM_TILES);
-      failed++;
-      $display("%0d passed, %0d failed", passed, failed);
-      $fatal(1, "watchdog");
+      stop_at_watchdog();
     end
   end
 
@@ -471,8 +459,6 @@ module tb_chl_ctt #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     cycle = 0;
-    passed = 0;
-    failed = 0;
     tiles_sent = 0;
     tiles_done = 0;
     stalled_cycles = 0;
@@ -536,9 +522,7 @@ module tb_chl_ctt #(
              stalled_cycles, idle_read_cycles, cycle);
     $display("writes during the last read of the other half %0d, of a first write %0d",
              write_meets, first_write_meets);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed > 0) $fatal(1, "corner turn test failed");
-    $finish;
+    finish_test("corner turn test");
   end
 
 endmodule

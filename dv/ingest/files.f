@@ -1,3 +1,4 @@
++incdir+dv/common
 rtl/chl_pkg.sv
 rtl/chl_spec_if.sv
 rtl/chl_ram_1w1r.sv

@@ -46,9 +46,8 @@ module tb_chl_ingest;
   ingest_model model;
   int unsigned seed;
   bit trace;
-  int passed;
-  int failed;
   longint unsigned cycle;
+  `include "chl_tb_results.svh"
   int ready_percent;
   int unsigned dut_counts[NUM_EVENTS];
   longint unsigned next_spectrum;
@@ -66,22 +65,12 @@ module tb_chl_ingest;
     forever #5 clk = ~clk;
   end
 
-  task automatic check(bit condition, string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("FAIL [%0d] %s", cycle, what);
-    end
-  endtask
-
   // Watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > MAX_CYCLES) begin
       $display("FAIL watchdog after %0d cycles", cycle);
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "watchdog");
+      stop_at_watchdog();
     end
   end
 
@@ -309,8 +298,6 @@ module tb_chl_ingest;
     void'($urandom(seed));
     $display("tb_chl_ingest: seed %0d, %0d channels", seed, NUM_CHANNELS);
     model = new(NUM_CHANNELS);
-    passed = 0;
-    failed = 0;
     cycle = 0;
     ready_percent = 100;
     block_bank_known = 1'b0;
@@ -446,9 +433,7 @@ module tb_chl_ingest;
             "counter %s: %0d, expected %0d", name.name(), dut_counts[k], model.counts[k]));
       if (model.counts[k] != 0) $display("  counter %s %0d", name.name(), model.counts[k]);
     end
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed > 0) $fatal(1, "tb_chl_ingest failed");
-    $finish;
+    finish_test("tb_chl_ingest");
   end
 
 endmodule

@@ -31,8 +31,7 @@ module tb_chl_mem;
   cfg_t cfg;
   int unsigned seed;
   longint cycle = 0;
-  int passed = 0;
-  int failed = 0;
+  `include "chl_tb_results.svh"
 
   always #5 clk = !clk;
 
@@ -129,17 +128,6 @@ module tb_chl_mem;
       .events(events),
       .faults(faults)
   );
-
-  // Checks
-
-  function automatic void check(input bit condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 20) $display("[%0d] FAIL %s", cycle, what);
-    end
-  endfunction
 
   // Ring map
 
@@ -820,9 +808,7 @@ module tb_chl_mem;
       $display("[%0d] FAIL watchdog expired, slave holds %0d reads, %0d AW, %0d B", cycle,
                rd_bursts.size(), aw_queue.size(), b_queue.size());
       report_open_runs();
-      failed++;
-      $display("%0d passed, %0d failed", passed, failed);
-      $fatal(1, "watchdog");
+      stop_at_watchdog();
     end
   end
 
@@ -1035,9 +1021,7 @@ module tb_chl_mem;
         ring_runs[0] > 0 && ring_runs[1] > 0 && ring_runs[2] > 0 && wrapping_runs > 0 &&
           page_crossing_runs > 0,
         "every ring, stream wrap and page crossing exercised");
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed > 0) $fatal(1, "tb_chl_mem failed");
-    $finish;
+    finish_test("tb_chl_mem");
   end
 
   // Start the monitors

@@ -1,3 +1,4 @@
++incdir+dv/common
 rtl/chl_pkg.sv
 rtl/chl_cand_if.sv
 rtl/chl_mem_wr_if.sv

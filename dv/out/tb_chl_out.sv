@@ -41,26 +41,14 @@ module tb_chl_out;
   always #8 clk = !clk;
 
   // Results
-  int passed = 0;
-  int failed = 0;
   longint unsigned cycle = 0;
-
-  task automatic check(input bit condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 20) $display("FAIL at cycle %0d: %s", cycle, what);
-    end
-  endtask
+  `include "chl_tb_results.svh"
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > longint'(WATCHDOG_CYCLES)) begin
       $display("FAIL: watchdog expired after %0d cycles", cycle);
-      failed++;
-      $display("%0d passed, %0d failed", passed, failed);
-      $fatal(1, "watchdog");
+      stop_at_watchdog();
     end
   end
 
@@ -495,9 +483,7 @@ module tb_chl_out;
     run_phase("after-reset", 120, 50);
     close_phase("after-reset");
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed > 0) $fatal(1, "tb_chl_out failed");
-    $finish;
+    finish_test("tb_chl_out");
   end
 
 endmodule

@@ -1,3 +1,4 @@
++incdir+dv/common
 +define+CHL_SRAM_MACROS
 -f rtl/sram/models.f
 rtl/chl_sram_pkg.sv

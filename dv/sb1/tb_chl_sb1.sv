@@ -92,9 +92,8 @@ module tb_chl_sb1
   int beat_count = SERIES_BEATS;
 
   // Test state
-  int passed = 0;
-  int failed = 0;
   longint cycle = 0;
+  `include "chl_tb_results.svh"
   int read_ready_pct = 80;
   int data_ready_pct = 70;
   int read_error_pct = 0;
@@ -121,21 +120,11 @@ module tb_chl_sb1
   int table_faults = 0;
   longint issue_cycles = 0;
 
-  task automatic check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("FAIL: %s", what);
-    end
-  endtask
-
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) begin
       $display("FAIL: watchdog after %0d cycles", cycle);
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "watchdog");
+      stop_at_watchdog();
     end
     if (events[EV_TABLE_CLAMP]) clamp_events++;
     if (faults[FAULT_TABLE]) table_faults++;
@@ -698,9 +687,7 @@ module tb_chl_sb1
       ack_error_pct = 0;
     end
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed > 0) $fatal(1, "tb_chl_sb1 failed");
-    $finish;
+    finish_test("tb_chl_sb1");
   end
 
 endmodule

@@ -101,9 +101,8 @@ module tb_chl_sb2
   int dm_count = NUM_DMS;
 
   // Test state
-  int passed = 0;
-  int failed = 0;
   longint cycle = 0;
+  `include "chl_tb_results.svh"
   longint watchdog_mark = 0;
   int read_ready_pct = 80;
   int out_ready_pct = 70;
@@ -130,21 +129,11 @@ module tb_chl_sb2
   int table_faults = 0;
   longint issue_cycles = 0;
 
-  task automatic check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("FAIL: %s", what);
-    end
-  endtask
-
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle - watchdog_mark > WATCHDOG_CYCLES) begin
       $display("FAIL: watchdog after %0d cycles", cycle);
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "watchdog");
+      stop_at_watchdog();
     end
     if (events[EV_TABLE_CLAMP]) clamp_events++;
     if (faults[FAULT_TABLE]) table_faults++;
@@ -1006,9 +995,7 @@ module tb_chl_sb2
       run_poisoned("failed stage-1 runs", 256 * 506, 16, 1500);
     end
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed > 0) $fatal(1, "tb_chl_sb2 failed");
-    $finish;
+    finish_test("tb_chl_sb2");
   end
 
 endmodule

@@ -1,3 +1,4 @@
++incdir+dv/common
 rtl/chl_pkg.sv
 rtl/chl_tile_if.sv
 rtl/chl_stage_if.sv

@@ -81,8 +81,7 @@ module tb_chl_seq;
 
   int seed;
   int cycle;
-  int passed;
-  int failed;
+  `include "chl_tb_results.svh"
   int tm_tiles;
 
   block_t blocks[MAX_BLOCKS];
@@ -124,15 +123,6 @@ module tb_chl_seq;
     forever #5 clk = !clk;
   end
 
-  task automatic check(bit condition, string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("FAIL at cycle %0d: %s", cycle, what);
-    end
-  endtask
-
   // Count cycles and stop a hung run
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -140,9 +130,7 @@ module tb_chl_seq;
       $display(
           "FAIL: watchdog after %0d cycles: %0d blocks started, %0d through stage 1, %0d through stage 2, %0d released",
           cycle, blocks_started, s1_finished, s2_finished, released);
-      failed++;
-      $display("%0d passed, %0d failed", passed, failed);
-      $fatal(1, "watchdog");
+      stop_at_watchdog();
     end
   end
 
@@ -547,8 +535,6 @@ module tb_chl_seq;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     cycle = 0;
-    passed = 0;
-    failed = 0;
     blocks_started = 0;
     claims = 0;
     tiles_done = 0;
@@ -615,9 +601,7 @@ module tb_chl_seq;
              fault_blocks_seen);
     $display("%0d swaps while idle, %0d ignored while busy, %0d slow stage-2 blocks", idle_swaps,
              ignored_swaps, slow_stage2);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed > 0) $fatal(1, "sequencer test failed");
-    $finish;
+    finish_test("sequencer test");
   end
 
 endmodule
