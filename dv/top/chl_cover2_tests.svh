@@ -528,6 +528,7 @@ task automatic reset_in_traffic(int edges, longint unsigned first_index);
   bit [31:0] value;
   bit [31:0] strays;
   int strays_before;
+  int reset_edges;
   bit stalled;
 
   configure();
@@ -554,7 +555,14 @@ task automatic reset_in_traffic(int edges, longint unsigned first_index);
 
   // Pulse the reset from the falling edge, so that exactly this many rising edges see it
   source.abort = 1;
-  apply_reset(edges);
+  fork
+    apply_reset(edges);
+    repeat (edges + 2) begin
+      @(posedge clk);
+      if (!rst_n) reset_edges++;
+    end
+  join
+  check(reset_edges == edges, $sformatf("reset seen at %0d rising edges, expected %0d", reset_edges, edges));
   host.reset_state();
 
   // Check the short reset cleared the design and every open burst came back as a stray
