@@ -56,7 +56,9 @@ module chl_clu_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // Hit stream from the search
   hit_held :

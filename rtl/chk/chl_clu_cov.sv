@@ -46,13 +46,15 @@ module chl_clu_cov
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // Carry across a block boundary
   cluster_carried :
   cover property (close_step && park);
   carried_cluster_reopened :
-  cover property ($fell(|parked_mask) && |open_mask);
+  cover property ($past(rst_n) && $fell(|parked_mask) && |open_mask);
   carried_cluster_closed :
   cover property (push && closing_carried);
   carried_queued_at_stream_start :

@@ -87,7 +87,9 @@ module chl_norm_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // Handshakes
   spec_hold :
@@ -130,8 +132,7 @@ module chl_norm_chk
     variance_within_range :
     assert property (variance_update[lane] |-> !variance_overflow[lane]);
     warm_count_in_range :
-    assert property (state_write && seeded_out[lane] |->
-                     warm_out[lane] >= WARM_W'(1) && warm_out[lane] <= WARM_W'(64));
+    assert property (state_write && seeded_out[lane] |-> warm_out[lane] >= WARM_W'(1) && warm_out[lane] <= WARM_W'(64));
   end
 
 endmodule
@@ -156,10 +157,8 @@ bind chl_norm chl_norm_chk #(
     .out_commit(out_commit),
     .pending(pending),
     .variance_update({
-      g_lane[1].u_lane.carry[6].valid && g_lane[1].u_lane.carry[6].counted &&
-          !g_lane[1].u_lane.clipped6,
-      g_lane[0].u_lane.carry[6].valid && g_lane[0].u_lane.carry[6].counted &&
-          !g_lane[0].u_lane.clipped6
+      g_lane[1].u_lane.carry[6].valid && g_lane[1].u_lane.carry[6].counted && !g_lane[1].u_lane.clipped6,
+      g_lane[0].u_lane.carry[6].valid && g_lane[0].u_lane.carry[6].counted && !g_lane[0].u_lane.clipped6
     }),
     .variance_overflow({g_lane[1].u_lane.var_overflow6, g_lane[0].u_lane.var_overflow6}),
     .seeded_out({out_seeded[1], out_seeded[0]}),
