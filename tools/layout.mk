@@ -13,6 +13,7 @@ UNIT ?= out
 SYN_UNIT_PARAMS ?=
 SYN_UNIT_RUN ?= unit_$(UNIT)
 EQUIV_BUDGET_S ?= 1800
+EQUIV_THREADS ?= 2
 
 # Keep the design sources of a list, drop the testbench and checkers, and add the macro tiling.
 # $(1) source list, $(2) output list
@@ -73,6 +74,14 @@ pnr-%:
 # Prove a netlist equal to its RTL: EQ_RUN names the synthesis run (full, reduced, unit_out ..),
 # EQ_NETLIST is synth for the synthesized netlist or routed for the one from layout. EQ_UNSET can
 # be set to chosen_after_reset for a unit whose table arrays have no reset.
+#
+# A routed netlist is proved in two jobs, and both must pass. The first proves the synthesized
+# netlist against the reference, guided by the stages of its own run. The second proves the
+# routed netlist against the synthesized one register by register, since layout keeps the
+# registers under their names, drops only some that nothing reads, and otherwise adds buffers,
+# delay and tie cells and resizes cells. A single job from the reference to the routed netlist
+# is not used, because the stages of synthesis leave points of the routed netlist open, and the
+# search for a register relation that follows ran out of time on chl_sb2.
 EQ_RUN ?= unit_$(firstword $(PNR_UNITS))
 EQ_NETLIST ?= routed
 EQ_UNSET ?= fixed
@@ -81,27 +90,41 @@ empty :=
 space := $(empty) $(empty)
 EQ_TOP = $(if $(filter unit_%,$(EQ_RUN)),chl_$(patsubst unit_%,%,$(EQ_RUN)),chl_top)
 EQ_DIR = $(SYN_BUILD)/$(EQ_RUN)/eq
+EQ_LAYOUT_DIR = $(SYN_BUILD)/$(EQ_RUN)/eq_layout
+EQ_SYNTH = $(SYN_BUILD)/$(EQ_RUN)/$(EQ_TOP).v
 EQ_ROUTED = $(SYN_BUILD)/pnr_$(patsubst unit_%,%,$(EQ_RUN))/results/ihp-sg13g2/$(EQ_TOP)/base/6_final.v
 EQ_KIT := $(PDK_ROOT)/ihp-sg13g2/libs.ref
-EQ_MACROS = $(sort $(shell grep -ho 'RM_IHPSG13_[0-9A-Za-z_]*' $(EQ_DIR)/in/$(EQ_TOP).v 2>/dev/null))
+EQ_MACROS = $(sort $(shell grep -ho 'RM_IHPSG13_[0-9A-Za-z_]*' $(EQ_SYNTH) 2>/dev/null))
 EQ_LIBS = $(EQ_KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
 	$(foreach macro,$(EQ_MACROS),$(EQ_KIT)/sg13g2_sram/lib/$(macro)_slow_1p08V_125C.lib)
+EQ_LIB_LIST = [$(subst $(space),$(comma)$(space),$(strip $(foreach lib,$(EQ_LIBS),'$(lib)')))]
+
+# Run the job of a folder, keep its exit status and print its verdict and wall time.
+# $(1) folder, $(2) what the job proves
+define eq_job
+	@echo "equiv: $(2) in $(1)"
+	@cd $(1) && start=$$(date +%s); eqcheck --config job.yaml > run.log 2>&1; status=$$?; \
+		echo $$status > status; grep -h "Verdict" run.log || echo "equiv: no verdict in $(1)/run.log"; \
+		echo "equiv: exit $$status after $$(( $$(date +%s) - start )) s"
+endef
 
 equiv:
 	@test -f $(EQ_DIR)/in/$(EQ_TOP).ref.v || (echo "equiv: no synthesis run $(EQ_RUN)"; exit 1)
+	@test -f $(EQ_SYNTH) || (echo "equiv: no synthesized netlist $(EQ_SYNTH)"; exit 1)
 	@if [ "$(EQ_NETLIST)" = routed ]; then \
 		test -f $(EQ_ROUTED) || (echo "equiv: no routed netlist $(EQ_ROUTED)"; exit 1); \
-		cp $(EQ_ROUTED) $(EQ_DIR)/in/candidate.v; \
-	else \
-		cp $(EQ_DIR)/in/$(EQ_TOP).v $(EQ_DIR)/in/candidate.v; \
+	elif [ "$(EQ_NETLIST)" != synth ]; then \
+		echo "equiv: EQ_NETLIST is synth or routed, not $(EQ_NETLIST)"; exit 1; \
 	fi
+	@rm -rf $(EQ_LAYOUT_DIR) $(EQ_DIR)/status
+	@cp $(EQ_SYNTH) $(EQ_DIR)/in/candidate.v
 	@printf '%s\n' \
 		"input_paths:" \
 		"  - ['in/$(EQ_TOP).ref.v', 'in/$(EQ_TOP).ref.v.boxes']" \
 		"  - ['in/candidate.v', 'in/$(EQ_TOP).ref.v.boxes']" \
 		"verilog_design1_top: $(EQ_TOP)" \
 		"verilog_design2_top: $(EQ_TOP)" \
-		"liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(EQ_LIBS),'$(lib)'))]" \
+		"liberty_files: $(EQ_LIB_LIST)" \
 		"mode: replace" \
 		"golden_x: free" \
 		"coarse_cells: true" \
@@ -111,8 +134,31 @@ equiv:
 		"unset_registers: $(EQ_UNSET)" \
 		"hints: ['in/stages']" \
 		"budget_wall_s: $(EQUIV_BUDGET_S)" \
+		"threads: $(EQUIV_THREADS)" \
 		"report_json: report.json" \
 		"log_file: eqcheck.log" > $(EQ_DIR)/job.yaml
-	@echo "equiv: $(EQ_NETLIST) netlist of $(EQ_TOP) against its RTL in $(EQ_DIR)"
-	cd $(EQ_DIR) && eqcheck --config job.yaml > run.log 2>&1; status=$$?; \
-		grep -h "Verdict" run.log; exit $$status
+	$(call eq_job,$(EQ_DIR),synthesized netlist of $(EQ_TOP) against its RTL)
+ifeq ($(EQ_NETLIST),routed)
+	@mkdir -p $(EQ_LAYOUT_DIR)/in
+	@cp $(EQ_SYNTH) $(EQ_LAYOUT_DIR)/in/synthesized.v
+	@cp $(EQ_ROUTED) $(EQ_LAYOUT_DIR)/in/routed.v
+	@cp $(EQ_DIR)/in/$(EQ_TOP).ref.v.boxes $(EQ_LAYOUT_DIR)/in/boxes
+	@printf '%s\n' \
+		"input_paths:" \
+		"  - ['in/synthesized.v', 'in/boxes']" \
+		"  - ['in/routed.v', 'in/boxes']" \
+		"verilog_design1_top: $(EQ_TOP)" \
+		"verilog_design2_top: $(EQ_TOP)" \
+		"liberty_files: $(EQ_LIB_LIST)" \
+		"mode: strict" \
+		"registers: paired" \
+		"clock: [clk]" \
+		"budget_wall_s: $(EQUIV_BUDGET_S)" \
+		"threads: $(EQUIV_THREADS)" \
+		"report_json: report.json" \
+		"log_file: eqcheck.log" > $(EQ_LAYOUT_DIR)/job.yaml
+	$(call eq_job,$(EQ_LAYOUT_DIR),routed netlist of $(EQ_TOP) against the synthesized one)
+endif
+	@for folder in $(EQ_DIR) $(if $(filter routed,$(EQ_NETLIST)),$(EQ_LAYOUT_DIR)); do \
+		test "$$(cat $$folder/status 2>/dev/null)" = 0 || { echo "equiv: FAIL $(EQ_TOP), $$folder"; exit 1; }; \
+	done; echo "equiv: PASS $(EQ_TOP), $(if $(filter routed,$(EQ_NETLIST)),routed,synthesized) netlist equal to its RTL"
