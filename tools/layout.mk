@@ -39,7 +39,7 @@ define syn_run
 	@cat $(SYN_BUILD)/$(3)/wns.rpt
 endef
 
-.PHONY: synth synth-reduced synth-unit pnr equiv
+.PHONY: synth synth-reduced synth-unit pnr equiv equiv-run
 
 synth:
 	$(call syn_run,chl_top,$(RTL_LIST),full,$(SYN_FULL_PARAMS))
@@ -72,8 +72,9 @@ pnr-%:
 
 # ---------------------------------------------------------------- equivalence
 # Prove a netlist equal to its RTL: EQ_RUN names the synthesis run (full, reduced, unit_out ..),
-# EQ_NETLIST is synth for the synthesized netlist or routed for the one from layout. EQ_UNSET can
-# be set to chosen_after_reset for a unit whose table arrays have no reset.
+# EQ_NETLIST is synth for the synthesized netlist or routed for the one from layout. Without
+# EQ_RUN every unit of PNR_UNITS is proved. EQ_UNSET can be set to chosen_after_reset for a unit
+# whose table arrays have no reset.
 #
 # A routed netlist is proved in two jobs, and both must pass. The first proves the synthesized
 # netlist against the reference, guided by the stages of its own run. The second proves the
@@ -82,7 +83,6 @@ pnr-%:
 # delay and tie cells and resizes cells. A single job from the reference to the routed netlist
 # is not used, because the stages of synthesis leave points of the routed netlist open, and the
 # search for a register relation that follows ran out of time on chl_sb2.
-EQ_RUN ?= unit_$(firstword $(PNR_UNITS))
 EQ_NETLIST ?= routed
 EQ_UNSET ?= fixed
 comma := ,
@@ -108,7 +108,20 @@ define eq_job
 		echo "equiv: exit $$status after $$(( $$(date +%s) - start )) s"
 endef
 
+ifeq ($(origin EQ_RUN),undefined)
 equiv:
+	@passed=0; failed=""; \
+	for unit in $(PNR_UNITS); do \
+		if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) equiv-run EQ_RUN=unit_$$unit; \
+		then passed=$$((passed + 1)); else failed="$$failed $$unit"; fi; \
+	done; \
+	echo "equiv: $$passed passed, $$(echo $$failed | wc -w) failed$${failed:+:$$failed}"; \
+	test -z "$$failed"
+else
+equiv: equiv-run
+endif
+
+equiv-run:
 	@test -f $(EQ_DIR)/in/$(EQ_TOP).ref.v || (echo "equiv: no synthesis run $(EQ_RUN)"; exit 1)
 	@test -f $(EQ_SYNTH) || (echo "equiv: no synthesized netlist $(EQ_SYNTH)"; exit 1)
 	@if [ "$(EQ_NETLIST)" = routed ]; then \
