@@ -512,6 +512,7 @@ module tb;
   `include "chl_cover_tests.svh"
   `include "chl_storm_tests.svh"
   `include "chl_cover2_tests.svh"
+  `include "chl_probe_tests.svh"
 
   // Summary
   task automatic report_and_finish();
@@ -582,6 +583,7 @@ module tb;
         if (!known) run_cover_test(test_name, known);
         if (!known) run_storm_test(test_name, known);
         if (!known) run_cover2_test(test_name, known);
+        if (!known) run_probe_test(test_name, known);
         if (!known) check(0, $sformatf("unknown test %s", test_name));
       end
     endcase
