@@ -198,6 +198,9 @@ module chl_ingest
   logic class_dup;
   logic class_write_ok;
   logic class_invalid;
+  logic class_empties;
+  logic block_idle;
+  logic empty_hold;
   logic commit_pending;
 
   // Payload write stage
@@ -275,11 +278,17 @@ module chl_ingest
   assign head_releasable = running && (completing || head_complete ||
                                        (!head_ahead[INDEX_W-1] && head_ahead >= WINDOW_SPAN));
 
+  // Hold the head at a block start while a packet is classified and while a restart packet
+  // that empties the window is written. Its payload can overwrite data still held in its slot,
+  // and a release would start the block or drain that slot.
+  assign block_idle = !completing && head[BLOCK_W-1:0] == '0;
+  assign empty_hold = class_empties || (class_pending && block_idle);
+
   // Release one spectrum when the drain is free. A release waits out a commit or a stop, so
   // that a jump or a completion never starts from a head that moves in the same cycle.
   assign issue_credit = (out_count + OUT_COUNT_W'(stage_valid)) < OUT_COUNT_W'(OUT_DEPTH);
   assign release_fire = head_releasable && !drain_active && issue_credit && !commit_pending &&
-      !stop_request;
+      !empty_hold && !stop_request;
   assign release_data = head_has_data;
   assign release_bank = (head[BLOCK_W-1:0] == '0) ? next_bank : block_bank;
   assign issue_fire = drain_active && issue_credit;
@@ -390,7 +399,10 @@ module chl_ingest
       class_dup <= 1'b0;
       class_write_ok <= 1'b0;
       class_invalid <= 1'b0;
-    end else if (class_pending) begin
+      class_empties <= 1'b0;
+    end else if (!class_pending) begin
+      if (parse_state != PARSE_PAYLOAD) class_empties <= 1'b0;
+    end else begin
       reference = window_base;
       difference = index_difference(INDEX_W'(hdr_index), INDEX_W'(reference[HDR_INDEX_W-1:0]));
       borrow = difference[INDEX_W];
@@ -413,6 +425,7 @@ module chl_ingest
       slot = hdr_index[SLOT_W-1:0];
       held = slot_used[slot] && (old_slot[slot] || slot_tag[slot] != hdr_index[TAG_MSB:TAG_LSB]);
       in_window = diff[HDR_INDEX_W-1:FIELD_W] == '0 && diff[FIELD_W-1:0] < cfg.resync_limit;
+      class_empties <= 1'b0;
       class_mask <= mask;
       class_invalid <= hdr_invalid;
       class_dup <= !held && (present[slot] & mask) != '0;
@@ -430,7 +443,11 @@ module chl_ingest
           class_write_ok <= !held && (present[slot] & mask) == '0;
         end else begin
           class_kind <= CLASS_RESTART;
-          class_write_ok <= !slot_used[slot];
+
+          // Admit into a slot that the restart empties when no block is in progress
+          class_empties <= block_idle;
+          class_write_ok <= !slot_used[slot] ||
+              (block_idle && !(drain_active && drain_slot == slot));
         end
       end
     end
@@ -458,6 +475,7 @@ module chl_ingest
     logic [INDEX_W-1:0] class_plus;
     logic [INDEX_SEGMENTS-1:0] class_plus_full;
     logic [REORDER_SLOTS-1:0] keep;
+    logic emptied;
     if (!rst_n) begin
       running <= 1'b0;
       completing <= 1'b0;
@@ -497,6 +515,7 @@ module chl_ingest
       admit = 1'b0;
       restart = 1'b0;
       stale = 1'b0;
+      emptied = 1'b0;
 
       // Pace the newest index during an outage
       if (running && cfg.spectrum_period != '0) begin
@@ -638,6 +657,7 @@ module chl_ingest
               if (slot_used[s]) old_slot[s] <= 1'b1;
             end
           end else begin
+            emptied = 1'b1;
             head <= base;
             head_plus <= base_plus;
             head_plus_full <= base_plus_full;
@@ -655,8 +675,13 @@ module chl_ingest
 
         if (admit) begin
           events_next[int'(EV_PACKETS)] <= 1'b1;
-          present[slot] <= present[slot] | class_mask;
-          invalid[slot] <= (invalid[slot] & ~class_mask) | (class_invalid ? class_mask : '0);
+          if (emptied) begin
+            present[slot] <= class_mask;
+            invalid[slot] <= class_invalid ? class_mask : '0;
+          end else begin
+            present[slot] <= present[slot] | class_mask;
+            invalid[slot] <= (invalid[slot] & ~class_mask) | (class_invalid ? class_mask : '0);
+          end
           slot_tag[slot] <= class_index[TAG_MSB:TAG_LSB];
           old_slot[slot] <= 1'b0;
         end
