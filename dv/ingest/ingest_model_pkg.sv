@@ -175,7 +175,9 @@ package ingest_model_pkg;
 
     function void restart(packet pkt, longint unsigned index, bit take_packet);
       bit free_slot;
-      free_slot = !slot_held(index, 1'b1);
+
+      // Test the slot after the window is emptied when no block is in progress
+      free_slot = head % 256 == 0 || !slot_held(index, 1'b1);
       counts[int'(EV_RESYNC)]++;
       complete_block();
       head = index - (index % 256);

@@ -362,6 +362,24 @@ module tb_chl_ingest;
     next_spectrum = block + 2048 + 6;
     traffic(10, 0, 0, 1);
 
+    phase("restart by distance into the slot that the restart empties");
+    block = 64'h3_0000_1000;
+    send(make(block + 3, 0, 128));
+    wait_quiet();
+    send(make(block + 3, 128, 128));
+    send(make(block + 1280 + 3, 0, 128));
+    send(make(block + 1280 + 3, 128, 128));
+    next_spectrum = block + 1280 + 4;
+    traffic(10, 0, 0, 1);
+
+    phase("restart by distance into a held slot with a block in progress");
+    block = next_spectrum + 2048 - next_spectrum % 16;
+    send(make(next_spectrum + 3, 0, 128));
+    send(make(block + (next_spectrum + 3) % 16, 0, 128));
+    wait_quiet();
+    next_spectrum = block + (next_spectrum + 3) % 16 + 1;
+    traffic(10, 0, 0, 1);
+
     phase("restart by distance right after another restart");
     block = 64'h3_0000_4000;
     send(make(block + 2, 0, 128));
