@@ -294,7 +294,12 @@ sent, and the rest, up to the block's end, are fills. The stream then starts
 again at the first spectrum of the new packet's block, as at start, and
 ``RESYNC`` counts the event. A packet that causes a restart by its distance is
 admitted as the first packet of the new stream when its slot holds no data,
-and counted as overflow otherwise. The stale packet that ends a stale run
+and counted as overflow otherwise. When no block is in progress, such a packet is
+written into the slot that the restart empties. If it then ends with a length
+error, the restart does not happen and the groups that its header names are
+cleared in that slot, because no spare slot keeps the old samples. The
+spectrum held there is released with those groups missing, or as a fill when
+no group is left. The stale packet that ends a stale run
 counts as stale and is not admitted, and the stream restarts at its block.
 When no spectrum of the head's block has been released yet, no block is in
 progress, so the window is emptied and the jump happens at once. The first spectrum of a started or restarted
