@@ -202,6 +202,7 @@ module chl_ingest
   logic block_idle;
   logic empty_hold;
   logic commit_pending;
+  logic abandon_pending;
 
   // Payload write stage
   logic write_pending;
@@ -313,13 +314,15 @@ module chl_ingest
       payload_beat <= '0;
       class_pending <= 1'b0;
       commit_pending <= 1'b0;
+      abandon_pending <= 1'b0;
       write_pending <= 1'b0;
       write_group <= '0;
       write_data <= '0;
     end else begin
-      class_pending  <= 1'b0;
-      commit_pending <= 1'b0;
-      write_pending  <= 1'b0;
+      class_pending   <= 1'b0;
+      commit_pending  <= 1'b0;
+      abandon_pending <= 1'b0;
+      write_pending   <= 1'b0;
       if (beat_fire) begin
         case (parse_state)
           PARSE_HDR0: begin
@@ -349,8 +352,10 @@ module chl_ingest
             if (payload_beat == hdr_beats - 1'b1) begin
               parse_state <= s_axis_tlast ? PARSE_HDR0 : PARSE_DISCARD;
               commit_pending <= pkt_active && s_axis_tlast;
+              abandon_pending <= pkt_active && !s_axis_tlast;
             end else if (s_axis_tlast) begin
               parse_state <= PARSE_HDR0;
+              abandon_pending <= pkt_active;
             end
           end
           default: begin
@@ -693,6 +698,14 @@ module chl_ingest
           newest_plus_full <= class_plus_full;
           pace_count <= PACE_START;
         end
+      end
+
+      // Clear the groups that an abandoned restart packet wrote over
+      // No spare slot kept the old samples, so these groups are released as missing. The
+      // release is still held by class_empties in this cycle.
+      if (abandon_pending && class_empties && class_write_ok) begin
+        present[slot] <= present[slot] & ~class_mask;
+        invalid[slot] <= invalid[slot] & ~class_mask;
       end
 
       // Stop intake, completing the block in progress
