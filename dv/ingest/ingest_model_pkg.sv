@@ -194,6 +194,26 @@ package ingest_model_pkg;
       release_ready();
     endfunction
 
+    // Clear the groups that an abandoned restart packet wrote over the slot it would empty
+    function void abandon(packet pkt);
+      longint diff;
+      longint unsigned index;
+      longint unsigned held[$];
+      if (!running || head % 256 != 0) return;
+      diff = longint'((pkt.index48 - head) & INDEX48_MASK);
+      if (diff >= (64'sd1 <<< 47)) diff -= (64'sd1 <<< 48);
+      if (diff < resync_limit) return;
+      index = head + longint'(diff);
+      foreach (store[other]) if (other % 16 == index % 16) held.push_back(other);
+      foreach (held[k]) begin
+        for (int c = 0; c < pkt.count / 8; c++) begin
+          store[held[k]].present[pkt.first/8+c] = 1'b0;
+          store[held[k]].invalid[pkt.first/8+c] = 1'b0;
+        end
+        if (store[held[k]].present == '0) store.delete(held[k]);
+      end
+    endfunction
+
     // Outcome of a packet that has ended
     function void packet_end(packet pkt);
       longint diff;
@@ -214,6 +234,9 @@ package ingest_model_pkg;
       else if (pkt.beam != beam_id) counts[int'(EV_BEAM_ERROR)]++;
       else if (range_error) counts[int'(EV_RANGE_ERROR)]++;
       else if (pkt.error != ERR_NONE) counts[int'(EV_LENGTH_ERROR)]++;
+      if ((pkt.error == ERR_TLAST_EARLY || pkt.error == ERR_TLAST_MISSING) &&
+          pkt.beam == beam_id && !range_error)
+        abandon(pkt);
       if (pkt.error != ERR_NONE || pkt.beam != beam_id || range_error) return;
 
       if (!running) begin

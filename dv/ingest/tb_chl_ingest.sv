@@ -318,6 +318,7 @@ module tb_chl_ingest;
   // Check that restarts which find no block in progress jump at once and release no fills
   task automatic restart_cases();
     longint unsigned block;
+    packet pkt;
     int missing;
 
     phase("stale run at a block boundary, then a jump ahead");
@@ -370,6 +371,27 @@ module tb_chl_ingest;
     send(make(block + 1280 + 3, 0, 128));
     send(make(block + 1280 + 3, 128, 128));
     next_spectrum = block + 1280 + 4;
+    traffic(10, 0, 0, 1);
+
+    phase("abandoned restart packet written over a complete spectrum");
+    block = 64'h3_0000_2000;
+    send(make(block + 3, 0, 128));
+    wait_quiet();
+    send(make(block + 3, 128, 128));
+    pkt = make(block + 1280 + 3, 0, 128);
+    pkt.error = ERR_TLAST_EARLY;
+    send(pkt);
+    next_spectrum = block + 4;
+    traffic(10, 0, 0, 1);
+
+    phase("abandoned restart packet written over every group of its slot");
+    block = 64'h3_0000_3000;
+    send(make(block + 5, 0, 256));
+    wait_quiet();
+    pkt = make(block + 1280 + 5, 0, 256);
+    pkt.error = ERR_TLAST_MISSING;
+    send(pkt);
+    next_spectrum = block + 6;
     traffic(10, 0, 0, 1);
 
     phase("restart by distance into a held slot with a block in progress");
