@@ -307,6 +307,7 @@ module tb_chl_ingest;
   // Check that restarts which find no block in progress jump at once and release no fills
   task automatic restart_cases();
     longint unsigned block;
+    packet pkt;
     int missing;
 
     phase("stale run at a block boundary, then a jump ahead");
@@ -349,6 +350,45 @@ module tb_chl_ingest;
     send(make(block + 3, 0, 128));
     send(make(block + 2048 + 5, 0, 128));
     next_spectrum = block + 2048 + 6;
+    traffic(10, 0, 0, 1);
+
+    phase("restart by distance into the slot that the restart empties");
+    block = 64'h3_0000_1000;
+    send(make(block + 3, 0, 128));
+    wait_quiet();
+    send(make(block + 3, 128, 128));
+    send(make(block + 1280 + 3, 0, 128));
+    send(make(block + 1280 + 3, 128, 128));
+    next_spectrum = block + 1280 + 4;
+    traffic(10, 0, 0, 1);
+
+    phase("abandoned restart packet written over a complete spectrum");
+    block = 64'h3_0000_2000;
+    send(make(block + 3, 0, 128));
+    wait_quiet();
+    send(make(block + 3, 128, 128));
+    pkt = make(block + 1280 + 3, 0, 128);
+    pkt.error = ERR_TLAST_EARLY;
+    send(pkt);
+    next_spectrum = block + 4;
+    traffic(10, 0, 0, 1);
+
+    phase("abandoned restart packet written over every group of its slot");
+    block = 64'h3_0000_3000;
+    send(make(block + 5, 0, 256));
+    wait_quiet();
+    pkt = make(block + 1280 + 5, 0, 256);
+    pkt.error = ERR_TLAST_MISSING;
+    send(pkt);
+    next_spectrum = block + 6;
+    traffic(10, 0, 0, 1);
+
+    phase("restart by distance into a held slot with a block in progress");
+    block = next_spectrum + 2048 - next_spectrum % 16;
+    send(make(next_spectrum + 3, 0, 128));
+    send(make(block + (next_spectrum + 3) % 16, 0, 128));
+    wait_quiet();
+    next_spectrum = block + (next_spectrum + 3) % 16 + 1;
     traffic(10, 0, 0, 1);
 
     phase("restart by distance right after another restart");
