@@ -11,6 +11,7 @@ package chl_model_pkg;
   localparam int RESEED_MIN = 16;
   localparam int KURT_MIN_COUNT = 16;
   localparam int SHORT_LIST_MAX = 32;
+  localparam int RUN_SPAN = 224;
   localparam int MESSAGE_LIMIT = 20;
 
   // Blocks back from a block that its masked-spectrum window can reach
@@ -708,8 +709,12 @@ package chl_model_pkg;
     chl_cluster queued_now[$];
     longint unsigned block_index;
     int block_hits;
-    int opened;
+    int events;
     int absorbed;
+    bit run_open;
+    int run_dm;
+    longint run_first;
+    longint run_last;
     bit overflow;
     bit in_block;
 
@@ -726,7 +731,8 @@ package chl_model_pkg;
     function void start_block(longint unsigned index, bit stream_start = 0, bit flush = 0);
       block_index = index;
       block_hits = 0;
-      opened = 0;
+      events = 0;
+      run_open = 0;
       overflow = 0;
       queue.delete();
       queued_now.delete();
@@ -772,12 +778,30 @@ package chl_model_pkg;
       enqueue(cluster);
     endfunction
 
+    // Tell whether a hit starts a run of its DM trial other than the first
+    function bit later_run(int dm, longint hit_time);
+      later_run = 0;
+      if (!run_open || dm != run_dm) begin
+        run_open  = 1;
+        run_dm    = dm;
+        run_first = hit_time;
+      end else if (hit_time > run_last + delta_t || hit_time - run_first >= RUN_SPAN) begin
+        run_first = hit_time;
+        later_run = 1;
+      end
+      run_last = hit_time;
+    endfunction
+
+    // Count a later run as an event unless its first hit is absorbed
     function void hit(int dm, longint hit_time, int code, int snr, bit fault = 0);
       int free_slot;
+      bit new_run;
       block_hits++;
+      new_run = later_run(dm, hit_time);
       foreach (open_slot[k]) begin
         if (open_slot[k] != null && open_slot[k].contains(dm, hit_time, delta_dm, delta_t)) begin
           open_slot[k].add(dm, hit_time, code, snr, fault);
+          if (new_run) events++;
           return;
         end
       end
@@ -788,7 +812,7 @@ package chl_model_pkg;
           return;
         end
       end
-      opened++;
+      if (new_run) events++;
       free_slot = -1;
       foreach (open_slot[k]) begin
         if (open_slot[k] == null && parked[k] == null) begin
@@ -819,7 +843,7 @@ package chl_model_pkg;
       bit storm;
       int flags;
       foreach (open_slot[k]) if (open_slot[k] != null) close(k);
-      storm = opened > storm_limit;
+      storm = events > storm_limit;
       if (storm || overflow) begin
         flags = (1 << CAND_FLAG_VETO) | (int'(fault) << CAND_FLAG_FAULT) |
                 (int'(storm) << CAND_FLAG_STORM) | (int'(overflow) << CAND_FLAG_OVERFLOW);
@@ -858,16 +882,23 @@ package chl_model_pkg;
           seq_number++;
         end
       end
-      next_short_list();
+      next_short_list(storm || overflow);
       in_block = 0;
     endfunction
 
-    // Keep the queued clusters, then the listed ones whose range still reaches the block end
-    function void next_short_list();
+    // Keep the queued clusters, the listed ones whose range still reaches the block end and, after a
+    // veto, the clusters that were to be carried
+    function void next_short_list(bit vetoed);
       chl_cluster kept[$];
       foreach (short_list[k]) if (reaches_end(short_list[k])) kept.push_back(short_list[k]);
       short_list = queued_now;
       foreach (kept[k]) short_list.push_back(kept[k]);
+      if (vetoed) begin
+        foreach (parked[k]) begin
+          if (parked[k] != null) short_list.push_back(parked[k]);
+          parked[k] = null;
+        end
+      end
       while (short_list.size() > SHORT_LIST_MAX) void'(short_list.pop_back());
       queued_now.delete();
     endfunction

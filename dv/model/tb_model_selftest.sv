@@ -148,6 +148,7 @@ module tb_model_selftest;
   // A cluster carried into the next block, a long chain and an absorbed hit
   task automatic test_clustering();
     chl_clu_model clu;
+    chl_cluster listed;
     longint unsigned next_sequence;
     logic [255:0] records[$];
     cand_record_t record;
@@ -275,41 +276,96 @@ module tb_model_selftest;
                      queued == 31);
     end
 
-    // Storm veto
+    // Count later runs of a trial, split by a gap over DELTA_T or a span of 224, unless absorbed
+    clu = new(8, 16, 4096);
+    listed = new(30, 1100, 0, 900);
+    clu.short_list.push_back(listed);
+    clu.start_block(1024);
+    clu.hit(10, 1030, 0, 900);
+    clu.hit(10, 1046, 0, 900);
+    clu.hit(10, 1063, 0, 900);
+    clu.dm_end(10);
+    for (int k = 0; k <= 30; k++) clu.hit(20, 1030 + 8 * k, 0, 900);
+    clu.dm_end(20);
+    clu.hit(30, 1030, 0, 900);
+    clu.hit(30, 1090, 0, 900);
+    clu.hit(30, 1130, 0, 900);
+    expect_equal("events from gap, span and an unabsorbed run", clu.events, 3);
+    expect_equal("run start absorbed", clu.absorbed, 1);
+
+    // Two events at a limit of 2 give no veto
+    clu = new(8, 16, 2);
+    records.delete();
+    clu.start_block(0);
+    clu.hit(5, 10, 0, 900);
+    clu.hit(5, 40, 0, 900);
+    clu.dm_end(5);
+    clu.hit(50, 10, 0, 900);
+    clu.hit(50, 27, 0, 900);
+    clu.block_end(0, next_sequence, records);
+    expect_equal("events at the limit", clu.events, 2);
+    expect_equal("records at the limit", records.size(), 4);
+
+    // Veto a third event, and list the cluster that was to be carried
     clu = new(8, 16, 2);
     records.delete();
     clu.start_block(768);
-    clu.hit(1, 770, 0, 900);
-    clu.hit(40, 780, 0, 900);
-    clu.hit(80, 790, 0, 900);
+    for (int dm = 0; dm < 128; dm++) begin
+      if (dm == 1) begin
+        clu.hit(1, 770, 0, 900);
+        clu.hit(1, 800, 0, 900);
+      end
+      if (dm == 40) begin
+        clu.hit(40, 780, 0, 900);
+        clu.hit(40, 797, 0, 900);
+      end
+      if (dm == 80) begin
+        clu.hit(80, 790, 0, 900);
+        clu.hit(80, 1014, 0, 900);
+      end
+      clu.dm_end(dm);
+    end
     clu.block_end(1, next_sequence, records);
+    expect_equal("storm events", clu.events, 3);
     expect_equal("storm records", records.size(), 1);
     if (records.size() == 1) begin
       record = records[0];
       expect_equal("veto flags", record.flags, 8'h0D);
       expect_equal("veto peak", record.peak_index, 768);
-      expect_equal("veto hits", record.hits, 3);
+      expect_equal("veto hits", record.hits, 6);
       expect_equal("veto dm", record.dm, 0);
     end
+    expect_equal("no carry from a vetoed block", clu.parked_count(), 0);
+    expect_equal("short list after the veto", clu.short_list.size(), 6);
+    if (clu.short_list.size() == 6) expect_equal("uncarried cluster listed last", clu.short_list[5].time_high, 1014);
 
-    // A hit that finds no free slot counts as opened, so 34 separate hits pass a limit of 33
-    clu = new(8, 16, 33);
+    // Absorb its hit in the next block rather than open a cluster
+    records.delete();
+    clu.start_block(1024);
+    clu.hit(80, 1026, 0, 900);
+    clu.dm_end(80);
+    clu.block_end(0, next_sequence, records);
+    expect_equal("hit after the veto absorbed", clu.absorbed, 1);
+    expect_equal("records after the veto", records.size(), 0);
+
+    // Veto for overflow alone when 34 first runs find 32 slots
+    clu = new(8, 16, 2);
     records.delete();
     clu.start_block(1024);
     for (int k = 0; k < 34; k++) clu.hit(20 * k, 1030, 0, 900);
     clu.block_end(0, next_sequence, records);
-    expect_equal("full storm records", records.size(), 1);
+    expect_equal("full block records", records.size(), 1);
     if (records.size() == 1) begin
       record = records[0];
-      expect_equal("storm and overflow flags", record.flags, 8'h19);
-      expect_equal("storm veto hits", record.hits, 34);
+      expect_equal("overflow flags", record.flags, 8'h11);
+      expect_equal("overflow veto hits", record.hits, 34);
     end
 
-    // Many hits in one cluster are no storm
+    // Many hits in one run per trial are no storm
     clu = new(8, 16, 2);
     records.delete();
     clu.start_block(1280);
-    for (int k = 0; k < 500; k++) clu.hit(40 + k % 4, 1300 + k / 4, 0, 900);
+    for (int dm = 40; dm < 44; dm++) for (int k = 0; k < 125; k++) clu.hit(dm, 1300 + k, 0, 900);
     clu.block_end(0, next_sequence, records);
     expect_equal("one bright cluster records", records.size(), 1);
     if (records.size() == 1) begin
