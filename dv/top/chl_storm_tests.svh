@@ -8,7 +8,6 @@ localparam real STORM_IMPULSE_LEVEL = 3.0;
 localparam real STORM_NOISE_FACTOR = 3.0;
 localparam real STORM_SIGMA_RATIO = 2.0;
 localparam int STORM_GROUPS = 4;
-localparam int STORM_SLOW_ALPHA = 12;
 localparam int STORM_OPEN_CLIP_SQ = 'hFF;
 localparam int STORM_QUIET_BLOCKS = 2;
 localparam int STORM_AFTER_BLOCKS = 4;
@@ -183,13 +182,12 @@ task automatic test_bright_dm();
   detach_model(1);
 endtask
 
-// Set up a storm run with the normalizer's gain held and its clip opened
+// Set up a storm run with the normalizer's clip opened
 //
-// Both storms must reach the search for a whole block. With the default ALPHA_SHIFT the variance follows a noise step
-// or an impulse train within about 64 spectra, so the gain takes the storm out, and the slowest setting is used.
+// Both storms must reach the search for a whole block. The reset value of ALPHA_SHIFT holds the gain over a block, and
+// the opened clip lets the impulses and the noisy samples through.
 task automatic storm_prepare(output longint unsigned storm_index, output longint unsigned quiet_first);
   prepare(254);
-  settings.alpha_shift = STORM_SLOW_ALPHA;
   settings.clip_sq = STORM_OPEN_CLIP_SQ;
   apply_reset(8);
   storm_take_default_limit();
@@ -290,9 +288,10 @@ task automatic storm_check_block(longint unsigned storm_index, longint unsigned 
   storm_expect_outputs(-1, early_vetoes + vetoed);
 endtask
 
-// Check that impulses close in time join into one event and raise no storm veto
+// Check that a train of impulses is vetoed as a storm
 //
-// The impulses are not excised: the zero-DM and kurtosis tests keep their reset value 0 and the clip is opened.
+// The impulses are not excised: the zero-DM and kurtosis tests keep their reset value 0 and the clip is opened. Their
+// hits in each DM trial last the whole block, and the run span splits them into events.
 task automatic test_storm_impulse();
   longint unsigned storm_index;
   longint unsigned quiet_first;
@@ -320,7 +319,7 @@ task automatic test_storm_impulse();
   expect_counter(EV_ZERO_DM, 0);
   expect_counter(EV_KURTOSIS, 0);
   check_detections();
-  storm_check_block(storm_index, quiet_first, 0);
+  storm_check_block(storm_index, quiet_first, 1);
   detach_model(1);
 endtask
 
