@@ -12,6 +12,7 @@ package chl_model_pkg;
   localparam int KURT_MIN_COUNT = 16;
   localparam int SHORT_LIST_MAX = 32;
   localparam int RUN_SPAN = 224;
+  localparam int NARROW_WIDTH = 8;
   localparam int MESSAGE_LIMIT = 20;
 
   // Blocks back from a block that its masked-spectrum window can reach
@@ -715,6 +716,8 @@ package chl_model_pkg;
     int run_dm;
     longint run_first;
     longint run_last;
+    bit narrow_seen;
+    longint narrow_last;
     bit overflow;
     bit in_block;
 
@@ -778,30 +781,40 @@ package chl_model_pkg;
       enqueue(cluster);
     endfunction
 
-    // Tell whether a hit starts a run of its DM trial other than the first
-    function bit later_run(int dm, longint hit_time);
-      later_run = 0;
+    // Tell whether a hit is a storm event: a narrow hit apart from the last narrow one, or a
+    // hit that splits a run at the run span
+    function bit storm_event(int dm, longint hit_time, int code);
+      storm_event = 0;
       if (!run_open || dm != run_dm) begin
-        run_open  = 1;
-        run_dm    = dm;
+        run_open = 1;
+        run_dm = dm;
         run_first = hit_time;
-      end else if (hit_time > run_last + delta_t || hit_time - run_first >= RUN_SPAN) begin
+        narrow_seen = 0;
+      end else if (hit_time > run_last + delta_t) begin
         run_first = hit_time;
-        later_run = 1;
+      end else if (hit_time - run_first >= RUN_SPAN) begin
+        run_first = hit_time;
+        storm_event = 1;
       end
       run_last = hit_time;
+
+      if ((1 << code) <= NARROW_WIDTH) begin
+        if (narrow_seen && hit_time > narrow_last + delta_t) storm_event = 1;
+        narrow_seen = 1;
+        narrow_last = hit_time;
+      end
     endfunction
 
-    // Count a later run as an event unless its first hit is absorbed
+    // Count an event unless its hit is absorbed or joins a carried cluster
     function void hit(int dm, longint hit_time, int code, int snr, bit fault = 0);
       int free_slot;
-      bit new_run;
+      bit is_event;
       block_hits++;
-      new_run = later_run(dm, hit_time);
+      is_event = storm_event(dm, hit_time, code);
       foreach (open_slot[k]) begin
         if (open_slot[k] != null && open_slot[k].contains(dm, hit_time, delta_dm, delta_t)) begin
+          if (is_event && !open_slot[k].carried) events++;
           open_slot[k].add(dm, hit_time, code, snr, fault);
-          if (new_run) events++;
           return;
         end
       end
@@ -812,7 +825,7 @@ package chl_model_pkg;
           return;
         end
       end
-      if (new_run) events++;
+      if (is_event) events++;
       free_slot = -1;
       foreach (open_slot[k]) begin
         if (open_slot[k] == null && parked[k] == null) begin

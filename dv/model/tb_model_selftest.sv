@@ -276,7 +276,7 @@ module tb_model_selftest;
                      queued == 31);
     end
 
-    // Count later runs of a trial, split by a gap over DELTA_T or a span of 224, unless absorbed
+    // Count narrow hits apart and run splits at the run span, but no absorbed hit
     clu = new(8, 16, 4096);
     listed = new(30, 1100, 0, 900);
     clu.short_list.push_back(listed);
@@ -285,13 +285,43 @@ module tb_model_selftest;
     clu.hit(10, 1046, 0, 900);
     clu.hit(10, 1063, 0, 900);
     clu.dm_end(10);
-    for (int k = 0; k <= 30; k++) clu.hit(20, 1030 + 8 * k, 0, 900);
+    expect_equal("narrow hit 17 after the last one", clu.events, 1);
+    clu.hit(12, 1030, 4, 900);
+    clu.hit(12, 1100, 4, 900);
+    clu.dm_end(12);
+    expect_equal("wide hits apart", clu.events, 1);
+    clu.hit(14, 1030, 0, 900);
+    clu.hit(14, 1040, 6, 900);
+    clu.hit(14, 1050, 0, 900);
+    clu.dm_end(14);
+    expect_equal("narrow hit 20 after the last narrow one", clu.events, 2);
+    for (int k = 0; k <= 30; k++) clu.hit(20, 1030 + 8 * k, 6, 900);
     clu.dm_end(20);
+    expect_equal("run split at 224", clu.events, 3);
     clu.hit(30, 1030, 0, 900);
     clu.hit(30, 1090, 0, 900);
     clu.hit(30, 1130, 0, 900);
-    expect_equal("events from gap, span and an unabsorbed run", clu.events, 3);
-    expect_equal("run start absorbed", clu.absorbed, 1);
+    expect_equal("absorbed narrow hit left out", clu.events, 4);
+    expect_equal("narrow hit absorbed", clu.absorbed, 1);
+
+    // Leave out an event that joins a carried cluster
+    clu = new(8, 16, 4096);
+    records.delete();
+    clu.start_block(0);
+    clu.hit(50, 250, 0, 900);
+    clu.hit(50, 252, 0, 900);
+    for (int dm = 50; dm < 60; dm++) clu.dm_end(dm);
+    clu.block_end(0, next_sequence, records);
+    expect_equal("cluster carried for the event case", clu.parked_count(), 1);
+    clu.start_block(256);
+    clu.hit(49, 258, 6, 900);
+    clu.hit(49, 270, 6, 900);
+    clu.dm_end(49);
+    clu.hit(50, 258, 0, 900);
+    clu.hit(50, 280, 0, 900);
+    expect_equal("event joining a carried cluster", clu.events, 0);
+    clu.hit(50, 300, 0, 900);
+    expect_equal("event opening a cluster", clu.events, 1);
 
     // Two events at a limit of 2 give no veto
     clu = new(8, 16, 2);
@@ -348,7 +378,7 @@ module tb_model_selftest;
     expect_equal("hit after the veto absorbed", clu.absorbed, 1);
     expect_equal("records after the veto", records.size(), 0);
 
-    // Veto for overflow alone when 34 first runs find 32 slots
+    // Veto for overflow alone when 34 first hits find 32 slots
     clu = new(8, 16, 2);
     records.delete();
     clu.start_block(1024);
@@ -361,7 +391,7 @@ module tb_model_selftest;
       expect_equal("overflow veto hits", record.hits, 34);
     end
 
-    // Many hits in one run per trial are no storm
+    // Many close hits in one run per trial are no storm
     clu = new(8, 16, 2);
     records.delete();
     clu.start_block(1280);
