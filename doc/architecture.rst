@@ -382,8 +382,8 @@ Clustering
 ``chl_clu`` holds 32 clusters in flops with block-relative 12-bit times and
 compares each hit against all clusters and the 32-entry short list in one
 cycle. Closing clusters are parked when they are carried, or written one per
-cycle into a 32-entry candidate queue, which a release engine drains in closing
-order or replaces with one veto record. A closing cluster is copied into a register
+cycle into a 32-entry candidate queue, which a release engine
+(``chl_clu_release``) drains in closing order or replaces with one veto record. A closing cluster is copied into a register
 and its record is written to the queue in the next cycle. The release engine
 reads the records of a block only after the block has closed, two cycles or
 more after its last write, and the checker asserts that no write meets a read
@@ -405,11 +405,11 @@ to the release engine, so the list is complete before the next scan rotates
 it in. When the block is vetoed, the walk goes on over the parked clusters and
 clears them, so nothing is carried out of a vetoed block.
 
-The storm measure needs only the previous hit of the stream. Three registers
-hold whether the current DM trial has had a hit, the time of its last hit and
-the time at which its current run began, and a scan marker clears the first.
-A hit that starts a run after the first of its trial, and is not absorbed,
-increments the block's event count.
+The storm measure needs only the previous hits of the stream. Registers hold
+whether the current DM trial has had a hit and a narrow hit, the times of its
+last hit and last narrow hit and the time at which its current run began, and
+a scan marker clears the two flags. An event increments the block's event
+count unless its hit is absorbed or joins a cluster that has the carried flag.
 
 Output
 ------
