@@ -323,7 +323,7 @@ module tb_model_selftest;
     clu.hit(50, 300, 0, 900);
     expect_equal("event opening a cluster", clu.events, 1);
 
-    // Two events at a limit of 2 give no veto
+    // Allow two events at a limit of 2
     clu = new(8, 16, 2);
     records.delete();
     clu.start_block(0);
@@ -391,7 +391,7 @@ module tb_model_selftest;
       expect_equal("overflow veto hits", record.hits, 34);
     end
 
-    // Many close hits in one run per trial are no storm
+    // Raise no storm from many close hits in one run per trial
     clu = new(8, 16, 2);
     records.delete();
     clu.start_block(1280);

@@ -344,7 +344,7 @@ task automatic test_bright();
   detach_model(1);
 endtask
 
-// The bright pulse at the old time constant of 64 spectra
+// Check the bright pulse at the old time constant of 64 spectra
 //
 // The normalizer's running mean follows part of the pulse and leaves a dip in the next block, which lowers the
 // boxcar mean of the block after it, so extra candidates are expected there and nowhere else.
