@@ -808,7 +808,7 @@ package chl_model_pkg;
       end
     endfunction
 
-    // Count an event unless its hit is absorbed or joins a carried cluster
+    // Count an event unless its hit is absorbed or joins a carried cluster, and every hit that opens a cluster
     function void hit(int dm, longint hit_time, int code, int snr, bit fault = 0);
       int free_slot;
       bit is_event;
@@ -828,7 +828,8 @@ package chl_model_pkg;
           return;
         end
       end
-      if (is_event) events++;
+      // Count the hit that opens a cluster or finds no free slot, once
+      events++;
       free_slot = -1;
       foreach (open_slot[k]) begin
         if (open_slot[k] == null && parked[k] == null) begin
