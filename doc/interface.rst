@@ -353,14 +353,18 @@ dedispersed series from block to block. During warm-up the step follows the
 sample count, so a channel reaches its running mean after 64 samples rather
 than after ``2^A``.
 
-The reset value of ``ALPHA_SHIFT`` is 12, a time constant of 4,096 spectra
-(134 ms at 32.768 µs), far longer than a block. A running mean follows part
-of every pulse and gives it back as a dip of the same area after it. With a
-time constant of 64 spectra, a 64-sample pulse at S/N 100 put 37% of its area
-as a dip into the following block, whose boxcar statistics then set the mean
-of the block after that 1.2 sigma too low and raised false candidates there.
-At 4,096 spectra the dip is spread over 16 blocks, and successive blocks see
-nearly the same baseline.
+The reset value of ``ALPHA_SHIFT`` is 6, a time constant of 64 spectra. A
+running mean follows part of every pulse and gives it back as a dip of the
+same area after it. At this setting a 64-sample pulse at S/N 100 puts 37% of
+its area as a dip into the following block, whose boxcar statistics then set
+the mean of the block after that 1.2 sigma too low and raise false candidates
+of S/N 6 to 8 there. A slower setting spreads the dip over many blocks, and at
+12 the same pulse gives one candidate, but the mean then no longer takes out
+the slow part of the sweep of a pulse in other DM trials. With 100 pulses of
+S/N 10 or more at full size, settings of 8, 9, 10 and 12 gave 3, 4, 4 and 6
+candidates above S/N 8 that match no pulse, against 0 at 6 and the limit of 2.
+The reset value therefore keeps the search within that limit. Set 12 where
+single bright pulses matter more than faint ones.
 
 The gain function targets 16 output units per standard deviation. Let
 ``v^`` be *v* with every bit below its eight most significant bits cleared,
@@ -918,7 +922,7 @@ accesses insert up to four.
    * - 0x02C
      - ``NORM_CTRL``
      - RW
-     - 0x00FF400C
+     - 0x00FF4006
      - 3:0 ``ALPHA_SHIFT`` (0 to 12, larger values act as 12); 15:8 ``CLIP_SQ`` (Q6.2); 23:16
        ``SAT_LEVEL``
    * - 0x030

@@ -46,7 +46,7 @@
 #define CHL_STATUS_RESET             0x00000001u
 #define CHL_RESYNC_LIMIT_RESET       1024u
 #define CHL_STALE_LIMIT_RESET        64u
-#define CHL_NORM_CTRL_RESET          0x00FF400Cu
+#define CHL_NORM_CTRL_RESET          0x00FF4006u
 #define CHL_SEED_VAR_RESET           25600u
 #define CHL_TM_TILES_RESET           64u
 #define CHL_S1_BLOCKS_RESET          36u

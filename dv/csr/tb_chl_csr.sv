@@ -74,7 +74,7 @@ module tb_chl_csr;
     add_reg('h020, "RESYNC_LIMIT", ACC_RW, 1024, 32'hFFFF);
     add_reg('h024, "STALE_LIMIT", ACC_RW, 64, 32'hFFFF);
     add_reg('h028, "SPECTRUM_PERIOD", ACC_RW, 0, 32'hFF_FFFF);
-    add_reg('h02C, "NORM_CTRL", ACC_RW, 32'h00FF400C, 32'h00FF_FF0F);
+    add_reg('h02C, "NORM_CTRL", ACC_RW, 32'h00FF4006, 32'h00FF_FF0F);
     add_reg('h030, "SEED_VAR", ACC_RW, 25600, 32'hFF_FFFF);
     add_reg('h034, "RFI_CTRL", ACC_RW, 0, 32'hFF_FFFF);
     add_reg('h038, "TM_BASE_LO", ACC_RW, 0, 32'hFFFF_F000, 1);

@@ -5,7 +5,7 @@ class chl_settings;
   int resync_limit = 1024;
   int stale_limit = 64;
   int spectrum_period = 0;
-  int alpha_shift = 12;
+  int alpha_shift = 6;
   int clip_sq = 'h40;
   int sat_level = 'hFF;
   int seed_var = 25600;

@@ -290,7 +290,7 @@ module tb_chl_gate;
     host.expect_read(REG_FAULTS, 32'h0, 32'h3F);
     host.expect_read(REG_RESYNC_LIMIT, 32'd1024, 32'hFFFF);
     host.expect_read(REG_STALE_LIMIT, 32'd64, 32'hFFFF);
-    host.expect_read(REG_NORM_CTRL, 32'h00FF_400C, 32'h00FF_FF0F);
+    host.expect_read(REG_NORM_CTRL, 32'h00FF_4006, 32'h00FF_FF0F);
     host.expect_read(REG_SEED_VAR, 32'd25600, 32'hFF_FFFF);
     $display("[%0d] tb: register defaults read", cycle);
 

@@ -151,7 +151,7 @@ package chl_model_pkg;
       resync_limit = 1024;
       stale_limit = 64;
       spectrum_period = 0;
-      alpha_shift = 12;
+      alpha_shift = 6;
       clip_sq = 8'h40;
       sat_level = 8'hFF;
       seed_var = 25600;

@@ -21,7 +21,7 @@ WIDTHS = [1, 2, 4, 8, 16, 32, 64]
 DEFAULTS = {
     "num_channels": 256,
     "num_coarse": 8,
-    "alpha_shift": 12,
+    "alpha_shift": 6,
     "clip_sq": 0x40,
     "sat_level": 0xFF,
     "seed_var": 25600,

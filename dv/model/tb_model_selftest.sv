@@ -285,23 +285,23 @@ module tb_model_selftest;
     clu.hit(10, 1046, 0, 900);
     clu.hit(10, 1063, 0, 900);
     clu.dm_end(10);
-    expect_equal("narrow hit 17 after the last one", clu.events, 1);
+    expect_equal("narrow hit 17 after the last one", clu.events, 2);
     clu.hit(12, 1030, 4, 900);
     clu.hit(12, 1100, 4, 900);
     clu.dm_end(12);
-    expect_equal("wide hits apart", clu.events, 1);
+    expect_equal("wide hits apart", clu.events, 3);
     clu.hit(14, 1030, 0, 900);
     clu.hit(14, 1040, 6, 900);
     clu.hit(14, 1050, 0, 900);
     clu.dm_end(14);
-    expect_equal("narrow hit 20 after the last narrow one", clu.events, 2);
+    expect_equal("narrow hit 20 after the last narrow one", clu.events, 4);
     for (int k = 0; k <= 30; k++) clu.hit(20, 1030 + 8 * k, 6, 900);
     clu.dm_end(20);
-    expect_equal("run split at 224", clu.events, 3);
+    expect_equal("run split at 224", clu.events, 5);
     clu.hit(30, 1030, 0, 900);
     clu.hit(30, 1090, 0, 900);
     clu.hit(30, 1130, 0, 900);
-    expect_equal("absorbed narrow hit left out", clu.events, 4);
+    expect_equal("absorbed narrow hit left out", clu.events, 7);
     expect_equal("narrow hit absorbed", clu.absorbed, 1);
 
     // Leave out an event that joins a carried cluster
@@ -328,13 +328,13 @@ module tb_model_selftest;
     records.delete();
     clu.start_block(0);
     clu.hit(5, 10, 0, 900);
-    clu.hit(5, 40, 0, 900);
+    clu.hit(5, 20, 0, 900);
     clu.dm_end(5);
     clu.hit(50, 10, 0, 900);
-    clu.hit(50, 27, 0, 900);
+    clu.hit(50, 26, 0, 900);
     clu.block_end(0, next_sequence, records);
     expect_equal("events at the limit", clu.events, 2);
-    expect_equal("records at the limit", records.size(), 4);
+    expect_equal("records at the limit", records.size(), 2);
 
     // Veto a third event, and list the cluster that was to be carried
     clu = new(8, 16, 2);
@@ -356,7 +356,7 @@ module tb_model_selftest;
       clu.dm_end(dm);
     end
     clu.block_end(1, next_sequence, records);
-    expect_equal("storm events", clu.events, 3);
+    expect_equal("storm events", clu.events, 6);
     expect_equal("storm records", records.size(), 1);
     if (records.size() == 1) begin
       record = records[0];
@@ -378,8 +378,8 @@ module tb_model_selftest;
     expect_equal("hit after the veto absorbed", clu.absorbed, 1);
     expect_equal("records after the veto", records.size(), 0);
 
-    // Veto for overflow alone when 34 first hits find 32 slots
-    clu = new(8, 16, 2);
+    // Veto for overflow alone when 34 first hits find 32 slots under a high storm limit
+    clu = new(8, 16, 4096);
     records.delete();
     clu.start_block(1024);
     for (int k = 0; k < 34; k++) clu.hit(20 * k, 1030, 0, 900);

@@ -6,7 +6,7 @@ localparam int CORNER_OUTAGE_SPECTRA = 3000;
 localparam int CORNER_LATENCY_LIMIT = 1280;
 localparam int CORNER_STEP_RECORDS = 4;
 localparam real CORNER_NOISE_STEP = 3.0;
-localparam int CORNER_FAST_ALPHA = 6;
+localparam int CORNER_SLOW_ALPHA = 12;
 
 typedef struct {
   longint unsigned cycle;
@@ -290,10 +290,10 @@ task automatic test_wrap();
   detach_model(1);
 endtask
 
-// Send one 64-sample pulse at S/N 100 in the middle DM trial, at the old time constant when asked
-task automatic corner_run_bright(bit fast_alpha, output longint unsigned index, output longint unsigned pulse_end);
+// Send one 64-sample pulse at S/N 100 in the middle DM trial, at the slow time constant when asked
+task automatic corner_run_bright(bit slow_alpha, output longint unsigned index, output longint unsigned pulse_end);
   prepare(254);
-  if (fast_alpha) settings.alpha_shift = CORNER_FAST_ALPHA;
+  if (slow_alpha) settings.alpha_shift = CORNER_SLOW_ALPHA;
 
   // Raise the storm limit, because this pulse raises hits over most of the DM-time plane of two blocks
   settings.storm_limit = 16'hFFFF;
@@ -311,7 +311,7 @@ task automatic corner_run_bright(bit fast_alpha, output longint unsigned index, 
   stop_stream();
 endtask
 
-task automatic test_bright();
+task automatic corner_check_bright(bit slow_alpha);
   longint unsigned index;
   longint unsigned pulse_end;
   cand_record_t record;
@@ -319,7 +319,7 @@ task automatic test_bright();
   int trigger;
   longint latency;
 
-  corner_run_bright(0, index, pulse_end);
+  corner_run_bright(slow_alpha, index, pulse_end);
 
   check_delivery(0);
   check_detections();
@@ -344,44 +344,13 @@ task automatic test_bright();
   detach_model(1);
 endtask
 
-// Check the bright pulse at the old time constant of 64 spectra
-//
-// The normalizer's running mean follows part of the pulse and leaves a dip in the next block, which lowers the
-// boxcar mean of the block after it, so extra candidates are expected there and nowhere else.
-task automatic test_bright_alpha6();
-  longint unsigned index;
-  longint unsigned pulse_end;
-  longint unsigned pulse_block;
-  cand_record_t record;
-  bit found;
-  int earlier = 0;
-  int two_after = 0;
-  int elsewhere = 0;
-  int vetoes = 0;
+task automatic test_bright();
+  corner_check_bright(0);
+endtask
 
-  corner_run_bright(1, index, pulse_end);
-
-  check_delivery(0);
-  check_detections();
-  corner_expect_one(0, record, found);
-
-  // Sort the other records by block, from the pulse's own
-  pulse_block = index & ~64'(BLOCK_SPECTRA - 1);
-  foreach (records_seen[r]) begin
-    cand_record_t seen = cand_record_t'(records_seen[r]);
-    if (found && seen.sequence_number == record.sequence_number) continue;
-    if (seen.flags[CAND_FLAG_VETO]) vetoes++;
-    else if (seen.peak_index < pulse_block) earlier++;
-    else if (seen.peak_index >= pulse_block + 2 * BLOCK_SPECTRA && seen.peak_index < pulse_block + 3 * BLOCK_SPECTRA)
-      two_after++;
-    else elsewhere++;
-  end
-  $display("[%0d] tb: besides the pulse, %0d candidates two blocks later, %0d earlier, %0d elsewhere, %0d vetoes",
-           cycle, two_after, earlier, elsewhere, vetoes);
-  check(two_after > 0, "no extra candidate two blocks after the pulse's block");
-  check(earlier + elsewhere + vetoes == 0, $sformatf(
-        "%0d candidates before the pulse's block, %0d in other blocks and %0d vetoes", earlier, elsewhere, vetoes));
-  detach_model(1);
+// Check the bright pulse at ALPHA_SHIFT 12, where the running mean gives the pulse back over 16 blocks
+task automatic test_bright_alpha12();
+  corner_check_bright(1);
 endtask
 
 task automatic test_noise_step();
@@ -483,7 +452,7 @@ endtask
 
 // Run a corner case by name, or report that the name is not one
 task automatic run_corner_test(string name, output bit known);
-  string names[$] = '{"topdm", "straddle", "wrap", "bright", "bright_alpha6", "noise_step", "outage"};
+  string names[$] = '{"topdm", "straddle", "wrap", "bright", "bright_alpha12", "noise_step", "outage"};
 
   known = 1'b0;
   foreach (names[i]) if (names[i] == name) known = 1'b1;
@@ -504,7 +473,7 @@ task automatic run_corner_test(string name, output bit known);
     "straddle": test_straddle();
     "wrap": test_wrap();
     "bright": test_bright();
-    "bright_alpha6": test_bright_alpha6();
+    "bright_alpha12": test_bright_alpha12();
     "noise_step": test_noise_step();
     default: test_outage();
   endcase

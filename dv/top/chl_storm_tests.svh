@@ -8,6 +8,7 @@ localparam real STORM_IMPULSE_LEVEL = 3.0;
 localparam real STORM_NOISE_FACTOR = 3.0;
 localparam real STORM_SIGMA_RATIO = 2.0;
 localparam int STORM_GROUPS = 4;
+localparam int STORM_SLOW_ALPHA = 12;
 localparam int STORM_OPEN_CLIP_SQ = 'hFF;
 localparam int STORM_QUIET_BLOCKS = 2;
 localparam int STORM_AFTER_BLOCKS = 4;
@@ -182,12 +183,13 @@ task automatic test_bright_dm();
   detach_model(1);
 endtask
 
-// Set up a storm run with the normalizer's clip opened
+// Set up a storm run with the normalizer's gain held and its clip opened
 //
-// Both storms must reach the search for a whole block. The reset value of ALPHA_SHIFT holds the gain over a block, and
-// the opened clip lets the impulses and the noisy samples through.
+// Both storms must reach the search for a whole block. With the reset value of ALPHA_SHIFT the variance follows a noise
+// step or an impulse train within about 64 spectra, so the gain takes the storm out, and the slowest setting is used.
 task automatic storm_prepare(output longint unsigned storm_index, output longint unsigned quiet_first);
   prepare(254);
+  settings.alpha_shift = STORM_SLOW_ALPHA;
   settings.clip_sq = STORM_OPEN_CLIP_SQ;
   apply_reset(8);
   storm_take_default_limit();

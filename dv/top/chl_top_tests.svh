@@ -406,7 +406,7 @@ task automatic test_regs();
       '{REG_RESYNC_LIMIT, "RESYNC_LIMIT", 32'd1024, 32'hFFFF, 1, 0},
       '{REG_STALE_LIMIT, "STALE_LIMIT", 32'd64, 32'hFFFF, 1, 0},
       '{REG_SPECTRUM_PERIOD, "SPECTRUM_PERIOD", 32'h0, 32'hFF_FFFF, 1, 0},
-      '{REG_NORM_CTRL, "NORM_CTRL", 32'h00FF_400C, 32'h00FF_FF0F, 1, 0},
+      '{REG_NORM_CTRL, "NORM_CTRL", 32'h00FF_4006, 32'h00FF_FF0F, 1, 0},
       '{REG_SEED_VAR, "SEED_VAR", 32'd25600, 32'hFF_FFFF, 1, 0},
       '{REG_RFI_CTRL, "RFI_CTRL", 32'h0, 32'hFF_FFFF, 1, 0},
       '{REG_TM_BASE_LO, "TM_BASE_LO", 32'h0, 32'hFFFF_F000, 1, 1},
@@ -482,8 +482,8 @@ task automatic test_regs();
   host.write_ok(REG_BEAM_ID, 32'hFFFF_FFFF, 4'b0010);
   host.expect_read(REG_BEAM_ID, 32'hFF34, 32'hFFFF);
   host.write_ok(REG_NORM_CTRL, 32'h0000_0000, 4'b0100);
-  host.expect_read(REG_NORM_CTRL, 32'h0000_400C, 32'h00FF_FF0F);
-  host.write_ok(REG_NORM_CTRL, 32'h00FF_400C);
+  host.expect_read(REG_NORM_CTRL, 32'h0000_4006, 32'h00FF_FF0F);
+  host.write_ok(REG_NORM_CTRL, 32'h00FF_4006);
   host.write_ok(REG_BEAM_ID, 0);
 
   // Unlisted and unaligned addresses

@@ -5,7 +5,7 @@ TARGET_SIM := $(TARGET_BUILD)/vl/top/sim
 TARGET_TABLES := dv/tests/cases/tables_full.txt
 TARGET_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) +tables=$(TARGET_TABLES)
 
-.PHONY: targets target-rate target-detect target-latency target-bright target-bright-alpha6
+.PHONY: targets target-rate target-detect target-latency target-bright target-bright-alpha12
 
 targets: target-rate target-detect target-latency target-bright
 
@@ -59,7 +59,7 @@ target-bright: $(TARGET_SIM)
 	done; \
 	echo "targets: bright and storm runs ended with status $$status"; exit $$status
 
-# The bright pulse at ALPHA_SHIFT 6, at 1,100 cycles per spectrum, outside the targets
-target-bright-alpha6: $(TARGET_SIM)
-	set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=bright_alpha6 +period=1100 \
-		| tee $(TARGET_BUILD)/bright_alpha6.log
+# The bright pulse at ALPHA_SHIFT 12, at 1,100 cycles per spectrum, outside the targets
+target-bright-alpha12: $(TARGET_SIM)
+	set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=bright_alpha12 +period=1100 \
+		| tee $(TARGET_BUILD)/bright_alpha12.log
