@@ -70,16 +70,19 @@ Findings
      - Every open cluster closes at the end of the block's scan unless it is
        carried.
      - Unit ``clu`` (pulses in the top trials); top ``topdm``; checker
-       assertion that no cluster outlives two block scans.
+       assertions that every cluster is closed or parked at the end of the
+       scan, and parked only with its peak in the scanned block.
    * - A bright, wide pulse is carried again and again, and its candidate
        leaves after more than 1,280 spectra.
      - high
-     - A cluster is carried at most once, and a short list of just-closed
-       clusters absorbs the pulse's later hits.
-     - Unit ``clu`` (bright wide pulse over three blocks); top ``bright``;
-       ``make target-latency`` (a 64-sample pulse at S/N 100 at full size gives
-       its candidate 416 spectra after its lowest-frequency end; pieces of its
-       off-DM trail at low S/N are listed under the known issues).
+     - A cluster is carried only while its peak lies in the block just
+       scanned, so it leaves at the latest with the block after its peak, and
+       a short list of just-closed clusters absorbs the pulse's later hits.
+     - Unit ``clu`` (bright wide pulse over three blocks, a carried cluster
+       whose peak does not move); top ``bright_alpha12``;
+       ``make target-latency`` (worst latency within 1,280 spectra; the
+       pieces of the S/N 100 pulse's sweep are listed under the known
+       issues).
    * - The reorder RAM had eight slots for an eight-spectrum window, so a
        released spectrum's slot was rewritten while it was being read.
      - high
@@ -210,11 +213,13 @@ Findings
        full size), and the limit raised to avoid that let real storms
        through.
      - medium
-     - A storm is counted in clusters opened per block, with a reset value
-       of 16.
-     - Unit ``clu`` (30 separate clusters vetoed, a 2,872-hit pulse block
-       not vetoed); top ``vetoes``; ``make target-detect`` and
-       ``make target-latency`` (no veto).
+     - A storm is counted in events per block, with a reset value of 16:
+       hits that open a cluster, narrow hits apart in a DM trial and runs
+       split at 224 samples, leaving out hits that continue an event of an
+       earlier block.
+     - Unit ``clu`` (one past the limit, at the limit, the run split,
+       absorbed and carried hits left out); tops ``vetoes``,
+       ``storm_sigma``, ``storm_impulse``; ``make target-bright``.
    * - The sweep of a bright pulse keeps raising hits after its cluster has
        closed, further than ``DELTA_T`` from its time range, and opens
        clusters of its own.
@@ -238,6 +243,105 @@ Findings
      - Registered increments with segment carries, carry-save products
        with segmented adds, and a carry-free block-sequence test.
      - ``make synth-reduced``; units ``ingest``, ``bxs``, ``sb1``, ``sb2``.
+   * - Counting clusters opened let a storm through: the scattered hits of
+       a block with three times the noise join a few clusters that grow as
+       boxes in DM and time, so 10 to 12 are opened, fewer than the limit.
+     - medium
+     - The storm events above, chosen on the hit streams of the top-level
+       tests at both sizes (figures in the specification). A vetoed block
+       carries no cluster, and the clusters it would carry go to the next
+       short list, so the storm does not flood the next block.
+     - Unit ``clu``; tops ``storm_sigma`` (veto, no flood),
+       ``storm_impulse`` (veto); ``make target-bright``.
+   * - The normalizer's update of mean and variance by a right shift rounded
+       every step down, so at slow settings the mean settled low and drifted
+       coherently over all channels, and quiet blocks gave records.
+     - medium
+     - Mean and variance are kept in accumulators with 12 more fraction
+       bits and updated exactly, with a step that follows the warm-up count.
+     - Unit ``norm`` (warm-up steps, a slow channel held within one Q8.8
+       step of its mean, ``ALPHA_SHIFT`` 1 and 12); tops ``storm_sigma``
+       and ``storm_impulse`` (no record in the quiet blocks).
+   * - A bright pulse's sweep runs ahead of it in lower DM trials and rises
+       in S/N towards it across blocks, and its pieces were released on
+       their own because a cluster was carried at most once.
+     - medium
+     - A cluster is carried while its peak moves into each new block, and a
+       short-list cluster whose sweep reaches the block end stays in the
+       list. This is not enough at full size (known issues).
+     - Unit ``clu`` (carried over three blocks, released in the block after
+       its last peak, short list kept across two block ends, overflow of
+       the short list); tops ``bright_alpha12``, ``bright_dm``.
+   * - A stale run that restarts the stream took the stale packet's index as
+       the newest index, so spectra of the new block were released as fills
+       and the next jump completed it with up to 256 fills, tiles, stage-1
+       sums and an extra dedispersed block.
+     - medium
+     - After a stale-run restart the newest index starts at the new head,
+       because a stale packet is not counted as seen.
+     - Unit ``ingest`` (seven restart phases); top ``stale_run``.
+   * - A restart by distance into the slot of a spectrum that the restart
+       empties was dropped as overflow when no block was in progress.
+     - medium
+     - The slot is tested after the window is emptied, the packet replaces
+       the slot's contents, and releases wait while it is written.
+     - Unit ``ingest``; tops ``restart_start`` and ``restart_start_other``.
+   * - The first form of that fix wrote a restart packet over the old
+       spectrum before its outcome was known, so a restart packet that ended
+       with a length error left the old spectrum marked complete over
+       overwritten data.
+     - high
+     - When such a packet is abandoned, the groups its header names are
+       cleared in the slot and released as missing.
+     - Unit ``ingest`` (abandoned restart packets over a complete spectrum
+       and over every group of its slot).
+   * - Checkers were disabled on the current value of ``rst_n`` and
+       properties that look back were not guarded on the edge after reset,
+       so a reset of one clock edge in mid-traffic raised false failures in
+       the simulator (ingest, corner turn, memory engine and the testbench
+       memory model).
+     - low
+     - Every checker and cover module is disabled on the sampled reset, and
+       properties that look back start after the edge that follows reset.
+     - Top ``reset_pulse`` (resets of one and two clock edges).
+   * - The equivalence check of the routed ``chl_sb2`` ended without an
+       answer in 30 minutes: its guidance from synthesis leaves 50 compare
+       points open on a routed netlist, and the checker's own search for a
+       register relation ran out.
+     - high
+     - ``make equiv`` proves the synthesized netlist against the RTL and
+       then the routed netlist against the synthesized one, register by
+       register.
+     - ``make equiv`` on every unit.
+   * - Hold repair after the clock tree stops at its default allowance of
+       buffers in every unit, and repair after global routing misjudged the
+       wires to SRAM data pins, so the boxcar search ended at 0.12 ns of
+       routed hold slack.
+     - medium
+     - Hold repair is finished after the clock tree with a larger buffer
+       allowance (``syn/cts_hold.tcl``).
+     - ``make pnr`` on every unit.
+   * - The reference model could not see requests that fail at once while
+       every ID is quarantined, admitted the stale packet that ends a stale
+       run, rejected the old contents of a candidate slot whose write
+       failed, treated an unreleased block as in progress at a restart, and
+       raised the pacing clock by eight spectra at once.
+     - medium
+     - The model follows timeouts and quarantine from the ports, keeps ring
+       slot contents, and follows the specification on restarts and
+       pacing.
+     - Model self-test; tops ``memfault``, ``quarantine``,
+       ``decerr_writes``, ``timeouts``, ``decerr_reads``, ``stale_run``,
+       ``restart_start``, ``paced_release``, ``alpha_limit``.
+   * - Top ``memfault`` expected a candidate for a pulse in a block whose
+       stage-1 slots were poisoned by writes failing at once under write-ID
+       quarantine.
+     - low
+     - The test takes each pulse's expectation from the faults the model
+       predicts, and checks the fault bits of the block's markers, the fault
+       flag of a candidate released by the faulted block and a pulse found
+       after the quarantine.
+     - Top ``memfault``.
    * - The reference model kept the earlier peak on a tie in S/N, where the
        specification keeps the first hit to arrive.
      - low
@@ -256,39 +360,57 @@ Each line below is a test that fails, a target that is missed, a check that
 could not be run or a weakness found by reasoning, with its reason. Test runs
 that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
 
-* Top ``bright`` fails: a 64-sample pulse at S/N 100 gives its candidate and
-  five more at S/N 6 to 8 in higher DM trials two blocks later. The cause was
-  found by experiment with the reference model. The normalizer's running mean
-  takes in 37% of the pulse and gives it back as a dip, which lowers the next
-  block's boxcar mean by 1.2 sigma at DM 125. Taking the boxcar statistics
-  unclipped or holding them over the next block left three to five extra
-  records, and holding the normalizer state over the pulse removed them. A
-  mean with a 16 times longer time constant, rounded updates and a warm-up
-  ramp gave one record at the reduced size, but at full size it let the
-  off-DM trail of wide pulses through as separate candidates from earlier
-  blocks (``make target-detect``: 6 unmatched candidates above 8 sigma, 2
-  allowed) and still gave 44 records for three S/N 100 pulses. It was not
-  taken into the design. Top ``bright_dm`` fails for the same cause (14
-  records where 3 are expected).
-* ``make target-latency`` finds the S/N 100 pulse at S/N 98.7, with eleven
-  records of S/N 6 to 16 from its off-DM trail before and after it.
-* The storm veto counts clusters opened, so broadband impulses close enough in
-  time to join into one cluster are one event and are not vetoed. The
-  zero-DM test (``ZERO_DM_SQ``, off after reset) is the guard against them.
-* Tops ``storm_impulse`` and ``storm_sigma`` fail. They run at
-  ``ALPHA_SHIFT`` 12, where the mean update, which rounds down, settles the
-  mean below the true mean and the quiet blocks before the storm give 7 or 8
-  records. In ``storm_sigma`` the block with three times the input noise opens
-  16 clusters or fewer at some seeds and at full size, so it is not vetoed.
-* Tops ``memfault`` and ``quarantine`` fail on the reference model, not on the
-  design. Reads and writes that fail at once while every ID of their direction
-  is quarantined issue no AXI transaction, so the model, which sees only the
-  ports, expects the sums that the design zeroes. Top ``decerr_writes`` fails
-  because the model rejects the record that the host reads from a candidate
-  slot whose write failed.
-* Top ``stale_run`` fails on the reference model, which admits the stale
-  packet that ends a stale run. The specification drops it, as the design
-  does.
+* Top ``bright`` fails at the reset value of ``ALPHA_SHIFT`` (6): a 64-sample
+  pulse at S/N 100 gives its candidate and six more at S/N 6 to 8 in higher
+  DM trials two blocks later. The normalizer's running mean takes in part of
+  the pulse and gives it back as a dip in the next block, which lowers the
+  boxcar mean of the block after it. At ``ALPHA_SHIFT`` 12 the same pulse
+  gives one candidate (top ``bright_alpha12`` passes), but at full size the
+  slow mean no longer takes out the slow part of the sweep of other pulses.
+  ``make target-detect`` then found 6 candidates above S/N 8 that match no
+  pulse (8, 9 and 10 gave 3, 4 and 4, and 6 gave 0, against a limit of 2),
+  so the reset value stays 6. Two attempts were made at this target (a
+  slower mean, and exact accumulators with a slower reset value); the miss
+  stays listed. A boxcar S/N that allows for the error of a mean taken from
+  256 samples (``Div_w = sigma sqrt(w (1 + w/256))``, a change of the
+  ``rt`` and ``irt`` tables) and clustering that follows the sweep in DM and
+  time are the next steps, and neither has been tried in the design.
+* At full size the sweep of an S/N 100 pulse ahead of it, in lower DM
+  trials, still breaks into pieces that are released on their own, because
+  the next piece starts 30 to 70 samples after the carried cluster ends,
+  more than ``DELTA_T``. ``make target-latency`` and ``make target-bright``
+  count these records (see the README's measured results).
+* After 200 broadband impulses at full size, the impulse cluster, which
+  spans every DM trial, stays in the short list while the impulses' sweep
+  runs through the higher DM trials of the next four blocks, and absorbs an
+  S/N 12 pulse placed three blocks later (``make target-bright``,
+  ``storm_impulse``).
+* A block with three times the input noise, starting at a block start, is
+  not vetoed at the reset storm limit at every seed (top ``noise_step``).
+* Top ``smoke`` can fail at some seeds: width-64 boxcars on the sweep of an
+  S/N 12 pulse, pushed over S/N 6 by noise, give extra records that fill the
+  4-record ring, and the pulse's own record is dropped as ring-full. The
+  reference model and the floating-point model give the same records, and
+  pulse-free runs of 60 blocks give no record (``probe_smoke``).
+* In top ``storm_impulse`` the check pulse after the impulses gives a second
+  candidate, a fragment in lower DM trials that the cluster boxes do not
+  merge.
+* A cluster carried for many blocks can start further back than the 16-bit
+  earliest hit time of its record, which then saturates.
+* A restart packet that arrives while an earlier restart still completes
+  its block is admitted only when its slot holds no data, and otherwise
+  counts as overflow. A restart packet whose slot is being drained when it
+  is classified also counts as overflow. An abandoned restart packet that
+  was written into the slot its restart would empty leaves the spectrum
+  there with the groups it named missing, because no spare slot keeps the
+  old samples. The reference model does not model this last case, and no
+  top-level test reaches it.
+* The reference model infers requests that fail at once from their absence
+  at the ports. It assumes the specified read order of the stages, takes
+  the candidate write index to be 0 when it is attached, releases a
+  quarantined read ID at the last beat of its late response, and uses the
+  ``MEM_TIMEOUT`` it was configured with. A stage-2 read and a record write
+  that fail at once are reached only by the model self-test.
 * The reference model does not model reorder-window overflow. Top
   ``overflow`` runs without the model and checks the counters and the pulse.
 * Stage-2 samples built from stage-1 sums whose time-major read failed carry
@@ -296,36 +418,16 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
 * A write response whose ID is that of a burst in its AW handshake cycle is
   taken as that burst's response. Only a slave that breaks AXI ordering can
   send it, and the formal job assumes it away.
-* ``make synth-reduced`` misses 64 MHz (see the measured results in the
-  README). The reduced-size top is not laid out, because its small RAMs
-  become flops.
-* Layout and equivalence were run again only for ``out``, ``seq``, ``mem``,
-  ``ingest``, ``sb1`` and ``sb2`` at the 0.5 ns hold target, and
-  equivalence of the routed ``chl_sb2`` ended without an answer in 30
-  minutes, which counts as a failure. The other five units, the one-port
-  RAMs of ``ctt``, ``csr`` and ``bxs`` and the timing repairs have not been
-  laid out or checked for equivalence since they changed.
-* Hold repair stops at its buffer limit in every unit, and the 0.5 ns target
-  costs 10 to 20% area in the small units.
 * The read-tracker, write-tracker and splitter proofs are bounded (18, 18 and
   12 cycles). Induction did not close: ``abc pdr`` gave no answer in 10 and
   20 minutes, and k-induction of the read tracker fails its step from an
   unreachable state.
-* 41 cover points are waived with their reasons, most of them because only
-  the failing ``memfault``, ``quarantine``, ``decerr_writes`` and
-  ``stale_run`` reach them (``dv/coverage/cover_waivers.txt``). A storm veto
-  without overflow and an overflow veto without storm are waived too: with
-  the storm counted in clusters opened, an overflow for want of a slot always
-  exceeds the reset storm limit.
 * Two mutants are waived (``m002`` in ``chl_ingest`` and ``m028`` in
   ``chl_ctt``): each changes the reset value of a register that is only read
   after it has been loaded.
 * The tail-RAM guard of the boxcar prefetch never acts at 256 spectra per
   block, so ``tail_port_shared`` restates it. ``tail_write_apart`` checks the
   timing that makes it unneeded.
-* Checkers other than the boxcar checker are disabled on the current value of
-  ``rst_n`` and can raise a false failure after a reset that covers one clock
-  edge.
 * Stage 2 reads stage-1 beats that its windows do not use (the slot one block
   ahead for low-delay groups). An error on such a beat still flags the group.
 * At full size with the narrow tables that the stream tests generate, pulses
