@@ -61,5 +61,5 @@ target-bright: $(TARGET_SIM)
 
 # The bright pulse at ALPHA_SHIFT 12, at 1,100 cycles per spectrum, outside the targets
 target-bright-alpha12: $(TARGET_SIM)
-	set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=bright_alpha12 +period=1100 \
+	set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=bright_alpha12 +period=1100 +max_cycles=16000000 \
 		| tee $(TARGET_BUILD)/bright_alpha12.log
