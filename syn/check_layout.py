@@ -36,7 +36,7 @@ def unrouted_nets(def_path):
 
 
 def corner_slacks(report_path):
-    """Worst slack of each corner and check type from the final timing report."""
+    """Worst slack of each corner and check type from the corner timing report."""
     slacks = {}
     corner = None
     kind = None
@@ -95,15 +95,16 @@ def main():
     check("hold slack", hold is not None and hold >= HOLD_MARGIN,
           f"worst {hold} ns over all corners, {HOLD_MARGIN} ns needed")
 
-    report = reports / "6_finish.rpt"
+    report = reports / "6_corners.rpt"
     slacks = corner_slacks(report) if report.exists() else {}
     for corner in ("slow", "fast"):
-        seen = {kind: slacks.get((corner, kind)) for kind in ("setup", "hold")}
-        check(f"corner {corner} timed", any(value is not None for value in seen.values()),
-              ", ".join(f"{kind} {value}" for kind, value in seen.items()))
-        if seen["hold"] is not None:
-            check(f"corner {corner} hold margin", seen["hold"] >= HOLD_MARGIN,
-                  f"worst {seen['hold']} ns, {HOLD_MARGIN} ns needed")
+        setup_corner = slacks.get((corner, "setup"))
+        hold_corner = slacks.get((corner, "hold"))
+        check(f"corner {corner} setup", setup_corner is not None and setup_corner >= 0,
+              f"worst {setup_corner} ns" if report.exists() else f"no {report.name}")
+        check(f"corner {corner} hold", hold_corner is not None and hold_corner >= HOLD_MARGIN,
+              f"worst {hold_corner} ns, {HOLD_MARGIN} ns needed"
+              if report.exists() else f"no {report.name}")
 
     area = finish.get("finish__design__instance__area")
     macros = finish.get("finish__design__instance__area__macros")

@@ -25,6 +25,9 @@ export SKIP_INCREMENTAL_REPAIR = 0
 export SKIP_CTS_REPAIR_TIMING = 0
 export POST_CTS_TCL = $(CHL_ROOT)/syn/cts_hold.tcl
 
+# Report setup and hold of each corner after routing
+export POST_FINAL_REPORT_TCL = $(CHL_ROOT)/syn/corner_report.tcl
+
 # Floorplan. The power ring needs a core of at least 100 um, 20 um inside the die.
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
