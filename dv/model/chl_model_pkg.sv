@@ -11,6 +11,8 @@ package chl_model_pkg;
   localparam int RESEED_MIN = 16;
   localparam int KURT_MIN_COUNT = 16;
   localparam int SHORT_LIST_MAX = 32;
+  localparam int RUN_SPAN = 224;
+  localparam int NARROW_WIDTH = 8;
   localparam int MESSAGE_LIMIT = 20;
 
   // Blocks back from a block that its masked-spectrum window can reach
@@ -149,7 +151,7 @@ package chl_model_pkg;
       resync_limit = 1024;
       stale_limit = 64;
       spectrum_period = 0;
-      alpha_shift = 12;
+      alpha_shift = 6;
       clip_sq = 8'h40;
       sat_level = 8'hFF;
       seed_var = 25600;
@@ -711,8 +713,14 @@ package chl_model_pkg;
     chl_cluster queued_now[$];
     longint unsigned block_index;
     int block_hits;
-    int opened;
+    int events;
     int absorbed;
+    bit run_open;
+    int run_dm;
+    longint run_first;
+    longint run_last;
+    bit narrow_seen;
+    longint narrow_last;
     bit overflow;
     bit in_block;
 
@@ -729,7 +737,8 @@ package chl_model_pkg;
     function void start_block(longint unsigned index, bit stream_start = 0, bit flush = 0);
       block_index = index;
       block_hits = 0;
-      opened = 0;
+      events = 0;
+      run_open = 0;
       overflow = 0;
       queue.delete();
       queued_now.delete();
@@ -775,11 +784,39 @@ package chl_model_pkg;
       enqueue(cluster);
     endfunction
 
+    // Tell whether a hit is a storm event: a narrow hit apart from the last narrow one, or a
+    // hit that splits a run at the run span
+    function bit storm_event(int dm, longint hit_time, int code);
+      storm_event = 0;
+      if (!run_open || dm != run_dm) begin
+        run_open = 1;
+        run_dm = dm;
+        run_first = hit_time;
+        narrow_seen = 0;
+      end else if (hit_time > run_last + delta_t) begin
+        run_first = hit_time;
+      end else if (hit_time - run_first >= RUN_SPAN) begin
+        run_first = hit_time;
+        storm_event = 1;
+      end
+      run_last = hit_time;
+
+      if ((1 << code) <= NARROW_WIDTH) begin
+        if (narrow_seen && hit_time > narrow_last + delta_t) storm_event = 1;
+        narrow_seen = 1;
+        narrow_last = hit_time;
+      end
+    endfunction
+
+    // Count an event unless its hit is absorbed or joins a carried cluster, and every hit that opens a cluster
     function void hit(int dm, longint hit_time, int code, int snr, bit fault = 0);
       int free_slot;
+      bit is_event;
       block_hits++;
+      is_event = storm_event(dm, hit_time, code);
       foreach (open_slot[k]) begin
         if (open_slot[k] != null && open_slot[k].contains(dm, hit_time, delta_dm, delta_t)) begin
+          if (is_event && !open_slot[k].carried) events++;
           open_slot[k].add(dm, hit_time, code, snr, fault);
           return;
         end
@@ -791,7 +828,8 @@ package chl_model_pkg;
           return;
         end
       end
-      opened++;
+      // Count the hit that opens a cluster or finds no free slot, once
+      events++;
       free_slot = -1;
       foreach (open_slot[k]) begin
         if (open_slot[k] == null && parked[k] == null) begin
@@ -822,7 +860,7 @@ package chl_model_pkg;
       bit storm;
       int flags;
       foreach (open_slot[k]) if (open_slot[k] != null) close(k);
-      storm = opened > storm_limit;
+      storm = events > storm_limit;
       if (storm || overflow) begin
         flags = (1 << CAND_FLAG_VETO) | (int'(fault) << CAND_FLAG_FAULT) |
                 (int'(storm) << CAND_FLAG_STORM) | (int'(overflow) << CAND_FLAG_OVERFLOW);
@@ -861,16 +899,23 @@ package chl_model_pkg;
           seq_number++;
         end
       end
-      next_short_list();
+      next_short_list(storm || overflow);
       in_block = 0;
     endfunction
 
-    // Keep the queued clusters, then the listed ones whose range still reaches the block end
-    function void next_short_list();
+    // Keep the queued clusters, the listed ones whose range still reaches the block end and, after a
+    // veto, the clusters that were to be carried
+    function void next_short_list(bit vetoed);
       chl_cluster kept[$];
       foreach (short_list[k]) if (reaches_end(short_list[k])) kept.push_back(short_list[k]);
       short_list = queued_now;
       foreach (kept[k]) short_list.push_back(kept[k]);
+      if (vetoed) begin
+        foreach (parked[k]) begin
+          if (parked[k] != null) short_list.push_back(parked[k]);
+          parked[k] = null;
+        end
+      end
       while (short_list.size() > SHORT_LIST_MAX) void'(short_list.pop_back());
       queued_now.delete();
     endfunction

@@ -185,8 +185,8 @@ endtask
 
 // Set up a storm run with the normalizer's gain held and its clip opened
 //
-// Both storms must reach the search for a whole block. With the default ALPHA_SHIFT the variance follows a noise step
-// or an impulse train within about 64 spectra, so the gain takes the storm out, and the slowest setting is used.
+// Both storms must reach the search for a whole block. With the reset value of ALPHA_SHIFT the variance follows a noise
+// step or an impulse train within about 64 spectra, so the gain takes the storm out, and the slowest setting is used.
 task automatic storm_prepare(output longint unsigned storm_index, output longint unsigned quiet_first);
   prepare(254);
   settings.alpha_shift = STORM_SLOW_ALPHA;
@@ -290,9 +290,10 @@ task automatic storm_check_block(longint unsigned storm_index, longint unsigned 
   storm_expect_outputs(-1, early_vetoes + vetoed);
 endtask
 
-// Check that impulses close in time join into one event and raise no storm veto
+// Check that a train of impulses is vetoed as a storm
 //
-// The impulses are not excised: the zero-DM and kurtosis tests keep their reset value 0 and the clip is opened.
+// The impulses are not excised: the zero-DM and kurtosis tests keep their reset value 0 and the clip is opened. Their
+// hits in each DM trial last the whole block, and the run span splits them into events.
 task automatic test_storm_impulse();
   longint unsigned storm_index;
   longint unsigned quiet_first;
@@ -320,7 +321,7 @@ task automatic test_storm_impulse();
   expect_counter(EV_ZERO_DM, 0);
   expect_counter(EV_KURTOSIS, 0);
   check_detections();
-  storm_check_block(storm_index, quiet_first, 0);
+  storm_check_block(storm_index, quiet_first, 1);
   detach_model(1);
 endtask
 
