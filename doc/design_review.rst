@@ -321,6 +321,14 @@ Findings
      - Hold repair is finished after the clock tree with a larger buffer
        allowance (``syn/cts_hold.tcl``).
      - ``make pnr`` on every unit.
+   * - The layout check read one worst path over both corners, so hold at
+       the slow corner and setup at the fast corner were never checked, and
+       a missing figure still passed.
+     - low
+     - The flow writes the worst setup and hold path of each corner, and
+       the check fails on any missing figure, negative setup or hold below
+       0.2 ns at either corner.
+     - ``make pnr`` on every unit.
    * - The reference model could not see requests that fail at once while
        every ID is quarantined, admitted the stale packet that ends a stale
        run, rejected the old contents of a candidate slot whose write

@@ -26,7 +26,8 @@ SystemVerilog for one 64 MHz clock, with IHP SG13G2 as the reference flow.
   window of eight spectra, duplicate and stale drop, fill markers for missing
   spectra, a pacing clock for input outages, and restart after a long gap or a
   run of stale packets, with one counter per reason.
-- Per-channel exponentially weighted mean and variance, clip, saturation flag,
+- Per-channel exponentially weighted mean and variance, updated exactly in
+  accumulators with a warm-up step, clip, saturation flag,
   static channel mask, a kurtosis-type tile statistic, a zero-DM impulse test
   and reseeding, with signed 8-bit output.
 - A corner turn through 32 skewed banks, double-buffered 1,024 x 32 tiles, with
@@ -44,10 +45,12 @@ SystemVerilog for one 64 MHz clock, with IHP SG13G2 as the reference flow.
 - Boxcars of 1 to 64 samples with robust per-DM statistics from the previous
   block (3-sigma clip, recovery from invalid statistics and noise steps), and a
   shared pipelined divider for S/N.
-- Clustering over DM, time and width, with a cluster carried at most once
-  across a block boundary, a short list of just-closed clusters that absorbs
-  the later hits of a released pulse, a storm veto counted in clusters opened
-  per block, and an overflow veto.
+- Clustering over DM, time and width, with a cluster carried across a block
+  boundary while its peak moves into each new block, a short list of
+  just-closed clusters that absorbs the later hits of a released pulse and
+  keeps those whose sweep runs on into the next block, a storm veto counted
+  in events per block (opened clusters, narrow hits apart in a DM trial and
+  long runs), and an overflow veto.
 - 32-byte candidate records in a host ring, trigger records on AXI4-Stream,
   and interrupt coalescing by count and time.
 - APB4 registers with A/B table banks that switch at a block boundary,
@@ -92,7 +95,8 @@ It runs `make lint test elab coverage formal mutants`.
 | `make cycles` | Compute cycles per block of both dedispersion stages at full size |
 | `make target-rate`, `make target-detect`, `make target-latency` | The customer's targets at full size (long runs, outside CI) |
 | `make target-bright` | S/N 100 pulses at three DMs and the two storm tests at full size (long run, outside CI) |
-| `make synth`, `make synth-reduced`, `make pnr`, `make equiv` | Synthesis at both sizes, unit-by-unit layout and equivalence (outside CI) |
+| `make target-bright-alpha12` | The S/N 100 pulse of `bright` at `ALPHA_SHIFT` 12 at full size (long run, outside CI) |
+| `make synth`, `make synth-reduced`, `make pnr`, `make equiv` | Synthesis at both sizes, unit-by-unit layout, and equivalence of each routed unit with its RTL through the synthesized netlist (outside CI) |
 | `make gate-test`, `make gate-xreset` | The synthesized full-size top passes the register and stream test, and leaves reset from unknown state with every control output known (outside CI) |
 
 Tests run with a fixed seed (`SEED=1`), and you can pass another. Logs are
@@ -114,14 +118,16 @@ coarse DMs) unless stated.
 | Full rate at 32.768 µs over 2,048 spectra, read latency 0.5 to 2 µs, half the AXI ready cycles withheld | no overflow, no dropped spectrum | `OVERFLOW` 0, `MISSING` 0, every tile bit-exact | `make target-rate` |
 | Detection of 100 dispersed pulses of float S/N 10 or more over 64 blocks, with RFI, impulses, loss, duplication and reordering | at least 95 found | 97 of 100 found within one DM trial, one width and 5% of the float S/N; the three misses are width-64 pulses found two to six trials away | `make target-detect` |
 | Candidates above 8 sigma matching no pulse, same run | at most 2 | 0, and no veto | `make target-detect` |
-| Candidate and trigger latency from the pulse's lowest-frequency end | within 1,280 spectra | worst 544 spectra over eight pulses, 416 for a 64-sample pulse at S/N 100, which also leaves eleven records of S/N 6 to 16 from its off-DM trail | `make target-latency` |
-| One candidate for each of three S/N 100 pulses, and a storm veto for a block of three times the noise | one record per pulse, one veto | not met: 19 records for three pulses, and the storms give two vetoes and records in the quiet blocks (known issues) | `make target-bright` |
+| Candidate and trigger latency from the pulse's lowest-frequency end | within 1,280 spectra | worst 672 spectra over eight pulses, for the 64-sample pulse at S/N 100 | `make target-latency` |
+| One candidate for a 64-sample pulse at S/N 100, and no other record in its sweep | one record | not met: the pulse is found once at S/N 99.1, and nine records of S/N 6.0 to 8.4 lie in its sweep (known issues) | `make target-latency` |
+| One candidate for each of three S/N 100 pulses, and a storm veto for a block of three times the noise and for 200 broadband impulses | one record per pulse, one veto per storm | BRIGHT_RESULT | `make target-bright` |
+| One candidate for the S/N 100 pulse of `bright` at `ALPHA_SHIFT` 12 | one record | ALPHA12_RESULT | `make target-bright-alpha12` |
 | Stage 1 compute cycles per block | 262,144 | 262,144 (263,049 from start to done) | `make cycles` |
 | Stage 2 compute cycles per block | 262,144 | 262,144 (263,146 from start to done) | `make cycles` |
-| Synthesis, slow corner | 64 MHz | 455,240 cells, 26.41 mm² with 176 SRAM macros (18.97 mm²), clock met by 0.13 ns on the layout estimate | `make synth` |
-| Synthesis at the reduced size, slow corner | 64 MHz | missed by 0.51 ns on the layout estimate (1,064,719 cells), on the host write decode of the table flops | `make synth-reduced` |
-| Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | six units (`out`, `seq`, `mem`, `ingest`, `sb1`, `sb2`) met on the design before the failed-write and timing changes, worst setup 1.33 ns and worst hold 0.26 ns; the other five not laid out since their changes | `make pnr` |
-| Equivalence of each routed unit | proved | five of those six proved, `chl_sb2` without an answer | `make equiv` |
+| Synthesis, slow corner | 64 MHz | 467,656 cells (84,868 registers), 26.60 mm² with 176 SRAM macros (18.97 mm²), clock met by 0.03 ns on the layout estimate | `make synth` |
+| Synthesis at the reduced size, slow corner | 64 MHz | missed by 0.52 ns on the layout estimate (1,076,229 cells), on the host write decode of the table flops | `make synth-reduced` |
+| Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all eleven units routed with no DRC, worst setup +2.01 ns and worst hold +0.27 ns over both corners (`chl_sb2`) | `make pnr` |
+| Equivalence of each routed unit | proved | all eleven proved, through the synthesized netlist | `make equiv` |
 | Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | both pass | `make gate-xreset`, `make gate-test` |
 | Line and branch coverage per RTL file | 90% | every measured RTL file passes: lines 95.4% to 100%, branches 91.2% to 100%, with interfaces, packages and assignment-only files excluded for stated reasons | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 246 points, 205 hit, 41 waived with their reasons (`dv/coverage/cover_waivers.txt`) | `make coverage` |
