@@ -18,5 +18,6 @@ rtl/chk/chl_csr_cov.sv
 rtl/chk/chl_ingest_cov.sv
 rtl/chk/chl_mem_rd_cov.sv
 rtl/chk/chl_mem_wr_cov.sv
+rtl/chk/chl_norm_cov.sv
 rtl/chk/chl_out_cov.sv
 rtl/chk/chl_seq_cov.sv

@@ -273,6 +273,14 @@ module chl_cover
     writes: coverpoint writes_open {bins bursts_open = {1};}
   endgroup
 
+  covergroup cov_reset_length with function sample (int edges);
+    edges: coverpoint edges {
+      bins one_edge = {1};
+      bins two_edges = {2};
+      bins several_edges = {[3:$]};
+    }
+  endgroup
+
   covergroup cov_enable with function sample (int change);
     change: coverpoint change {
       bins enable_quiet = {ENABLE_QUIET};
@@ -296,6 +304,7 @@ module chl_cover
   cov_apb apb_cg = new();
   cov_trigger trigger_cg = new();
   cov_reset reset_cg = new();
+  cov_reset_length reset_length_cg = new();
   cov_enable enable_cg = new();
 
   // Registers as written by the host
@@ -613,6 +622,18 @@ module chl_cover
     foreach (write_open[i]) if (write_open[i]) writes_open = 1;
     if (beat_number != 0 || discarding || reads_open || writes_open)
       reset_cg.sample(beat_number != 0 || discarding, reads_open, writes_open);
+  end
+
+  // Count the clock edges that sample the reset
+  int reset_edges = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_edges++;
+  end
+
+  always @(posedge rst_n) begin
+    if (reset_edges != 0) reset_length_cg.sample(reset_edges);
+    reset_edges = 0;
   end
 
   // Follow the host

@@ -30,7 +30,11 @@ module chl_clu_cov
     input logic [MAX_CLUSTERS-1:0] keep_mask,
     input logic [QUEUE_W:0] keep_slot,
     input logic keep_write,
-    input logic drop_write
+    input logic drop_write,
+    input logic opens,
+    input logic continues,
+    input logic run_split,
+    input logic narrow_break
 );
 
   localparam logic [2:0] ST_KEEP = 3'd4;
@@ -75,6 +79,14 @@ module chl_clu_cov
   cover property (drop_write);
   short_list_entry_dropped :
   cover property (state == ST_KEEP && keep_mask != '0 && keep_slot == (QUEUE_W + 1)'(MAX_CLUSTERS));
+
+  // Storm events besides opened clusters
+  storm_event_run_split :
+  cover property (take_hit && run_split && !narrow_break && !continues && !opens);
+  storm_event_narrow_hit :
+  cover property (take_hit && narrow_break && !run_split && !continues && !opens);
+  storm_event_continued :
+  cover property (take_hit && (run_split || narrow_break) && continues);
 
   // Overflow causes
   all_slots_open :
@@ -126,5 +138,9 @@ bind chl_clu chl_clu_cov u_cov (
     .keep_mask(keep_mask),
     .keep_slot(keep_slot),
     .keep_write(keep_write),
-    .drop_write(drop_write)
+    .drop_write(drop_write),
+    .opens(opens),
+    .continues(continues),
+    .run_split(run_split),
+    .narrow_break(narrow_break)
 );

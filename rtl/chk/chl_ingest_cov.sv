@@ -17,17 +17,26 @@ module chl_ingest_cov
     input logic running,
     input logic completing,
     input logic stop_after,
-    input logic [INDEX_W-1:0] head
+    input logic [INDEX_W-1:0] head,
+    input logic commit_pending,
+    input logic abandon_pending,
+    input logic [1:0] class_kind,
+    input logic [INDEX_W-1:0] class_index,
+    input logic class_empties,
+    input logic class_write_ok,
+    input logic [REORDER_SLOTS-1:0] slot_used
 );
 
   localparam int IDLE_W = 32;
   localparam logic [BLOCK_W-1:0] BLOCK_LAST = '1;
+  localparam logic [1:0] CLASS_RESTART = 2'd3;
 
   logic [IDLE_W-1:0] idle_cycles;
   logic [IDLE_W-1:0] window_cycles;
   logic spec_fire;
   logic head_first;
   logic head_last;
+  logic restart_into_slot;
 
   // Count cycles since the last input beat
   always_ff @(posedge clk) begin
@@ -42,6 +51,8 @@ module chl_ingest_cov
   assign spec_fire = spec_valid && spec_ready;
   assign head_first = head[BLOCK_W-1:0] == '0;
   assign head_last = head[BLOCK_W-1:0] == BLOCK_LAST;
+  assign restart_into_slot = class_kind == CLASS_RESTART && class_empties && class_write_ok &&
+      slot_used[class_index[SLOT_W-1:0]];
 
   default clocking cb @(posedge clk);
   endclocking
@@ -63,6 +74,12 @@ module chl_ingest_cov
   cover property (events[int'(EV_RESYNC)] && completing);
   restart_at_once :
   cover property (events[int'(EV_RESYNC)] && !completing);
+
+  // Restart packet written into the slot that its restart empties
+  restart_into_emptied_slot :
+  cover property (commit_pending && restart_into_slot);
+  restart_abandoned_in_emptied_slot :
+  cover property (abandon_pending && restart_into_slot);
 
   // Start of a stream
   start_with_fills :
@@ -112,5 +129,12 @@ bind chl_ingest chl_ingest_cov u_cov (
     .running(running),
     .completing(completing),
     .stop_after(stop_after),
-    .head(head)
+    .head(head),
+    .commit_pending(commit_pending),
+    .abandon_pending(abandon_pending),
+    .class_kind(class_kind),
+    .class_index(class_index),
+    .class_empties(class_empties),
+    .class_write_ok(class_write_ok),
+    .slot_used(slot_used)
 );
