@@ -420,7 +420,10 @@ module tb_model_selftest;
     chl_ref_model model;
     int position;
     cfg = new(CHANNELS, COARSE);
-    expect_equal("ALPHA_SHIFT reset value", cfg.alpha_shift, 12);
+    expect_equal("ALPHA_SHIFT reset value", cfg.alpha_shift, 6);
+
+    // Run the accumulator cases below at the slowest setting
+    cfg.alpha_shift = 12;
 
     // Check the step shift against a = min(A, floor(log2 w) + 1)
     expect_equal("step w=1 A=12", warm_step(1, 12), 1);

@@ -121,7 +121,7 @@ coarse DMs) unless stated.
 | Candidate and trigger latency from the pulse's lowest-frequency end | within 1,280 spectra | worst 672 spectra over eight pulses, for the 64-sample pulse at S/N 100 | `make target-latency` |
 | One candidate for a 64-sample pulse at S/N 100, and no other record in its sweep | one record | not met: the pulse is found once at S/N 99.1, and nine records of S/N 6.0 to 8.4 lie in its sweep (known issues) | `make target-latency` |
 | One candidate for each of three S/N 100 pulses, and a storm veto for a block of three times the noise and for 200 broadband impulses | one record per pulse, one veto per storm | BRIGHT_RESULT | `make target-bright` |
-| One candidate for the S/N 100 pulse of `bright` at `ALPHA_SHIFT` 12 | one record | ALPHA12_RESULT | `make target-bright-alpha12` |
+| One candidate for the S/N 100 pulse of `bright` at `ALPHA_SHIFT` 12 | one record | not met: the pulse is found once at S/N 103.0 with its trigger 846 spectra after the pulse, and 25 more records of its sweep (at the reduced size, top `bright_alpha12` gives the one record) | `make target-bright-alpha12` |
 | Stage 1 compute cycles per block | 262,144 | 262,144 (263,049 from start to done) | `make cycles` |
 | Stage 2 compute cycles per block | 262,144 | 262,144 (263,146 from start to done) | `make cycles` |
 | Synthesis, slow corner | 64 MHz | 467,656 cells (84,868 registers), 26.60 mm² with 176 SRAM macros (18.97 mm²), clock met by 0.03 ns on the layout estimate | `make synth` |
