@@ -393,13 +393,21 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   runs through the higher DM trials of the next four blocks, and absorbs an
   S/N 12 pulse placed three blocks later (``make target-bright``,
   ``storm_impulse``).
-* A block with three times the input noise, starting at a block start, is
-  not vetoed at the reset storm limit at every seed (top ``noise_step``).
-* Top ``smoke`` can fail at some seeds: width-64 boxcars on the sweep of an
-  S/N 12 pulse, pushed over S/N 6 by noise, give extra records that fill the
-  4-record ring, and the pulse's own record is dropped as ring-full. The
-  reference model and the floating-point model give the same records, and
-  pulse-free runs of 60 blocks give no record (``probe_smoke``).
+* Top ``bright_dm`` fails at the reduced size: besides the three pulses'
+  candidates it gives six more records, and the block after the first pulse
+  is vetoed as a storm, so one dispersed S/N 100 pulse can trip the storm
+  veto at the reset value of ``ALPHA_SHIFT``. The reference model gives the
+  same records.
+* At ``ALPHA_SHIFT`` 12, a block with three times the input noise from a
+  block start gave 15 to 21 candidates and only 6 storm events, so it was
+  not vetoed (top ``noise_step`` run at that setting). At the reset value
+  the normalizer follows the step and the test passes.
+* Width-64 boxcars on the sweep of an S/N 12 pulse can be pushed over S/N 6
+  by noise and give extra records. At ``ALPHA_SHIFT`` 12 they filled the
+  4-record ring of top ``smoke`` at seed 1, and 9 of 25 seeds gave such
+  records (1 of 15 at 6). The reference model and the floating-point model
+  give the same records, and pulse-free runs of 60 blocks give no record
+  (``probe_smoke``). Smoke runs at seed 1 in ``make test``, where it passes.
 * In top ``storm_impulse`` the check pulse after the impulses gives a second
   candidate, a fragment in lower DM trials that the cluster boxes do not
   merge.
@@ -430,6 +438,22 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   12 cycles). Induction did not close: ``abc pdr`` gave no answer in 10 and
   20 minutes, and k-induction of the read tracker fails its step from an
   unreachable state.
+* ``make synth-reduced`` misses 64 MHz by 0.52 ns, on the host write decode
+  of the DMF table flops in ``chl_csr_tables`` (best figure 0.27 ns, before
+  the stage failed-write changes). Two attempts were made, and the miss stays
+  listed. The reduced-size top is not laid out, because its small RAMs become
+  flops.
+* ``make synth`` meets 64 MHz with 0.03 ns to spare on its layout estimate,
+  on a path from the ``rst_n`` input through the reset logic of stage 2, and
+  its ideal-clock report gives -1.06 ns from ``paddr`` to ``prdata``. Every
+  unit meets the clock after routing, and the top is not laid out as a
+  whole.
+* 10 cover points are waived with their reasons
+  (``dv/coverage/cover_waivers.txt``). Three of them (short-list entries
+  kept and dropped at a block end, and an abandoned restart packet in the
+  slot its restart empties) are reached by no passing test.
+* The equivalence jobs take the registers of the reference as free at
+  power-up and compare SRAM macros at their pins only.
 * Two mutants are waived (``m002`` in ``chl_ingest`` and ``m028`` in
   ``chl_ctt``): each changes the reset value of a register that is only read
   after it has been loaded.
