@@ -20,7 +20,7 @@ endtask
 
 // The smoke stimulus with its settings taken from plusargs
 //
-// +alpha=<shift>  ALPHA_SHIFT (12 by default)
+// +alpha=<shift>  ALPHA_SHIFT (the reset value 6 by default)
 // +lead=<blocks>  blocks of extra noise before the first pulse
 // +blocks=<n>     blocks searched after the lead (3 by default)
 // +nopulses       the smoke pulses are left out, so the noise is the same draw
