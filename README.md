@@ -112,12 +112,15 @@ stands are listed in `dv/known_failures.txt`, with the known issues in
 This is version 1.0 of Chilwa-SPS. Every feature of the requirements is in
 the design and tested, every unit is laid out and proved equivalent to its
 RTL at this version, and the known issues hold no data corruption and no
-hang. Two figures are missed after two attempts each and stay listed in
-`doc/design_review.rst`. A bright pulse does not give a single candidate: at
+hang. Two targets are missed after two attempts each and stay listed in
+`doc/design_review.rst`. The first is the bright-pulse and storm target. At
 the reset value of `ALPHA_SHIFT` an S/N 100 pulse leaves extra records of
-S/N 6 to 8 from the normalizer's dip, and at full size the pieces of its
-sweep are released as records of their own. At the reduced size synthesis
-misses 64 MHz by 0.52 ns. The measured results below are those of version
+S/N 6 to 8 from the normalizer's dip and can trip the storm veto at the
+reduced size, and at full size the pieces of its sweep are released as
+records of their own. After a full-size impulse storm a pulse three blocks
+later is absorbed, and a noise storm leaves 6 candidates in its block and the
+next where 4 are allowed. The second is the clock at the reduced size, which
+synthesis misses by 0.52 ns. The measured results below are those of version
 1.0.
 
 ## Measured results
