@@ -393,6 +393,9 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   runs through the higher DM trials of the next four blocks, and absorbs an
   S/N 12 pulse placed three blocks later (``make target-bright``,
   ``storm_impulse``).
+* At full size the block with three times the input noise is vetoed as a
+  storm, but the block after it gives 6 candidates of S/N 6.0 to 6.4, where
+  4 are allowed (``make target-bright``, ``storm_sigma``).
 * Top ``bright_dm`` fails at the reduced size: besides the three pulses'
   candidates it gives six more records, and the block after the first pulse
   is vetoed as a storm, so one dispersed S/N 100 pulse can trip the storm
