@@ -1582,11 +1582,9 @@ package chl_model_pkg;
       for (int b = 0; b <= S1_HISTORY_BLOCKS; b++) begin
         chl_block source;
         longint unsigned start;
-        start = block.index - (S1_HISTORY_BLOCKS - b) * BLOCK_SPECTRA;
-        if (block.index < (S1_HISTORY_BLOCKS - b) * BLOCK_SPECTRA) continue;
-        if (start + BLOCK_SPECTRA <= block.history_start) continue;
-        source = block_at(block, start);
+        source = window_source(block, S1_HISTORY_BLOCKS - b);
         if (source == null) continue;
+        start = block.index - (S1_HISTORY_BLOCKS - b) * BLOCK_SPECTRA;
         for (int k = 0; k < TILES_PER_BLOCK; k++) begin
           chl_tile tile;
           tile = source.tiles[k];
@@ -1628,15 +1626,21 @@ package chl_model_pkg;
       block.s1_done   = 1;
     endfunction
 
+    // Block a number of blocks back in a block's stage-1 window, or null before the stream or its
+    // history start
+    function chl_block window_source(chl_block block, int back);
+      longint unsigned start;
+      if (block.index < back * BLOCK_SPECTRA) return null;
+      start = block.index - back * BLOCK_SPECTRA;
+      if (start + BLOCK_SPECTRA <= block.history_start) return null;
+      return block_at(block, start);
+    endfunction
+
     // Tile of a block's stage-1 window held in a time-major slot, or null
     function chl_tile window_tile(chl_block block, int slot);
       for (int b = 0; b <= S1_HISTORY_BLOCKS; b++) begin
         chl_block source;
-        longint unsigned start;
-        if (block.index < b * BLOCK_SPECTRA) continue;
-        start = block.index - b * BLOCK_SPECTRA;
-        if (start + BLOCK_SPECTRA <= block.history_start) continue;
-        source = block_at(block, start);
+        source = window_source(block, b);
         if (source == null) continue;
         foreach (source.tiles[k]) begin
           if (source.tiles[k] != null && source.tiles[k].number % cfg.tm_tiles == slot)
@@ -2285,11 +2289,7 @@ package chl_model_pkg;
       for (int s = 0; s < cfg.num_subbands(); s++) begin
         for (int b = S1_HISTORY_BLOCKS; b >= 0; b--) begin
           chl_block source;
-          longint unsigned start;
-          if (block.index < b * BLOCK_SPECTRA) continue;
-          start = block.index - b * BLOCK_SPECTRA;
-          if (start + BLOCK_SPECTRA <= block.history_start) continue;
-          source = block_at(block, start);
+          source = window_source(block, b);
           if (source == null) continue;
           foreach (source.tiles[k]) begin
             if (source.tiles[k] == null) continue;
