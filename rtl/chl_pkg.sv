@@ -56,6 +56,8 @@ package chl_pkg;
   localparam int S2_REACH_BLOCKS = 32;
   localparam int S1_MIN_RING_BLOCKS = 36;
   localparam int S1_RECENT_BLOCKS = 64;
+  localparam int SWEEP_MAX = DELAY1_MAX + DELAY2_MAX;
+  localparam int SWEEP_W = 14;
   localparam int RECENT_W = $clog2(S1_RECENT_BLOCKS);
   localparam int HISTORY_SEGMENT_W = 16;
   localparam int HISTORY_SEGMENTS = INDEX_W / HISTORY_SEGMENT_W;
@@ -183,6 +185,7 @@ package chl_pkg;
   // Stage 2 to boxcar search
   typedef struct packed {
     logic [DM_W-1:0] dm;
+    logic [SWEEP_W-1:0] sweep;
     logic [BLOCK_W-1:0] time_offset;
     logic signed [S2_SUM_W-1:0] value;
     logic flag;
@@ -205,6 +208,7 @@ package chl_pkg;
   typedef struct packed {
     hit_kind_e kind;
     logic [DM_W-1:0] dm;
+    logic [SWEEP_W-1:0] sweep;
     logic [BLOCK_W-1:0] time_offset;
     logic [WIDTH_CODE_W-1:0] width_code;
     logic [SNR_W-1:0] snr;
