@@ -460,8 +460,9 @@ and its value is 0, when:
 * ``I + t - max_s delta2(s, D) - 511 < H``, because part of its sweep may lie
   before the history start;
 * a read of its coarse group's window for the block returned an error or
-  timed out, or the window reads a stage-1 block slot poisoned by a failed
-  write (see the memory port);
+  timed out, or one of the group's windows reads a poisoned stage-1 block
+  slot, one whose write failed or whose sums stage 1 built from a failed
+  time-major read (see the memory port);
 * more than ``MASK_FRAC / 256`` of the spectra ``I + t - S ... I + t`` are
   masked spectra, with ``S = max_s delta2(s, D)``, that is
   ``256 M > MASK_FRAC (S + 1)`` with *M* the number of masked spectra among
@@ -794,14 +795,28 @@ both directions in one cycle are counted over the following cycles.
 **Consequences of errors.** A failed time-major write makes stage 1 treat that
 tile's channels as zero: every channel of the tile slot reads as zero, also
 the channels of the tile's bursts that succeeded, in each block whose sums
-reach the tile. A failed stage-1 write poisons its block slot, that is the
-slot of one stream (one coarse DM and subband), and stage 2 flags every sample
-whose window reads that slot until it is rewritten. The window of subband *s*
-in coarse group *d* for block *N* at index *I* is the 384 samples
-``I - top(s, d)`` to ``I - top(s, d) + 383``. When one of a group's windows
-reads a poisoned slot, every sample of the group's 16 DM trials in the block
-is flagged with value 0, as for a failed read of the window. A failed
-candidate write still advances the write index.
+reach the tile.
+
+A stage-1 block slot, the slot of one stream (one coarse DM and subband) for
+one block, is poisoned when its write fails or when its sums were built from a
+failed time-major read. Stage 1 reads the tiles of blocks *N* - 2 to *N* anew
+for every block *N*, as one run of 32 beats per tile and subband, so every
+time-major read belongs to one block. When a beat of a run that stage 1 makes
+for subband *s* of block *N* returns an error or times out, the slots of block
+*N* of every coarse DM in subband *s* (streams ``d * NUM_SUBBANDS + s`` for
+``d = 0 ... NUM_COARSE - 1``) are poisoned. This holds also when their writes
+succeed and when no delay of a coarse DM reaches the failed tile. The same tile
+read for block *N* + 1 or *N* + 2 poisons that block's slots only when that
+read fails too. A tile that is not read, because it lies before the history
+start or its write failed, poisons nothing.
+
+Stage 2 flags every sample whose window reads a poisoned slot until the slot
+is rewritten. The window of subband *s* in coarse group *d* for block *N* at
+index *I* is the 384 samples ``I - top(s, d)`` to ``I - top(s, d) + 383``.
+When one of a group's windows reads a poisoned slot, every sample of the
+group's 16 DM trials in the block is flagged with value 0 and carries the
+fault bit, as for a failed read of the window. Such samples raise no hit and
+update no statistic. A failed candidate write still advances the write index.
 
 Sequencing
 ----------
