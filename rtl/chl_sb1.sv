@@ -96,8 +96,9 @@ module chl_sb1
   } ctrl_t;
 
   typedef struct packed {
-    logic [COARSE_IDX_W-1:0]  coarse;
+    logic [COARSE_IDX_W-1:0] coarse;
     logic [SUBBAND_IDX_W-1:0] subband;
+    logic read_failed;
   } series_t;
 
 
@@ -123,8 +124,10 @@ module chl_sb1
   logic [RING_POS_W-1:0] load_pos;
   logic [LOAD_PENDING_W-1:0] load_pending;
   logic load_buffer;
+  logic load_start;
   logic load_step;
   logic load_finish;
+  logic [1:0] load_failed;
   logic rd_req_valid;
   mem_req_t rd_req;
 
@@ -296,6 +299,8 @@ module chl_sb1
 
   // Loader sequencing
   assign load_buffer = load_subband[0];
+  assign load_start = state == ST_RUN && !load_active &&
+      load_subband < SUBBAND_CNT_W'(NUM_SUBBANDS) && !buffer_full[load_buffer];
   assign load_step = load_active && load_tile < TILE_CNT_W'(TILES) &&
       (!rd_req_valid || tm_rd.req_ready);
   assign load_finish = load_active && load_tile == TILE_CNT_W'(TILES) && !rd_req_valid &&
@@ -313,8 +318,7 @@ module chl_sb1
       if (state == ST_GAP) begin
         load_subband <= '0;
         buffer_full  <= '0;
-      end else if (state == ST_RUN && !load_active && load_subband < SUBBAND_CNT_W'(NUM_SUBBANDS)
-                   && !buffer_full[load_buffer]) begin
+      end else if (load_start) begin
         load_active <= 1'b1;
         load_tile <= '0;
         load_pos <= first_pos;
@@ -344,6 +348,16 @@ module chl_sb1
 
   assign tm_rd.req_valid = rd_req_valid;
   assign tm_rd.req = rd_req;
+
+  // Mark a buffer whose load had a failed beat, so that every series summed from it is poisoned
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_failed <= '0;
+    end else begin
+      if (load_start) load_failed[load_buffer] <= 1'b0;
+      if (rsp_valid_q && rsp_error_q) load_failed[rsp_buffer_q] <= 1'b1;
+    end
+  end
 
   // Count beats still to come
   always_ff @(posedge clk) begin
@@ -598,8 +612,9 @@ module chl_sb1
 
   always_ff @(posedge clk) begin
     if (issue && series_start) begin
-      req_fifo[req_wr_ptr].coarse  <= cp_coarse[COARSE_IDX_W-1:0];
+      req_fifo[req_wr_ptr].coarse <= cp_coarse[COARSE_IDX_W-1:0];
       req_fifo[req_wr_ptr].subband <= cp_subband[SUBBAND_IDX_W-1:0];
+      req_fifo[req_wr_ptr].read_failed <= load_failed[cp_buffer];
     end
   end
 
@@ -646,10 +661,11 @@ module chl_sb1
     end else begin
       poison_valid <= run_close;
     end
-    poison_block   <= block_number - 1'b1;
-    poison_coarse  <= run_series[s1_wr.ack_tag[RUN_SLOT_W-1:0]].coarse;
+    poison_block <= block_number - 1'b1;
+    poison_coarse <= run_series[s1_wr.ack_tag[RUN_SLOT_W-1:0]].coarse;
     poison_subband <= run_series[s1_wr.ack_tag[RUN_SLOT_W-1:0]].subband;
-    poison_failed  <= run_failed[s1_wr.ack_tag[RUN_SLOT_W-1:0]] || s1_wr.ack_error;
+    poison_failed  <= run_failed[s1_wr.ack_tag[RUN_SLOT_W-1:0]] || s1_wr.ack_error ||
+        run_series[s1_wr.ack_tag[RUN_SLOT_W-1:0]].read_failed;
   end
 
   // Count beats awaiting acknowledgement

@@ -10,6 +10,10 @@ module chl_sb1_chk
     parameter int RUN_SLOTS = 16,
     parameter int SERIES_BEATS = 16,
     parameter int TILES = 24,
+    parameter int NUM_SUBBANDS = 32,
+    parameter int NUM_COARSE = 64,
+    localparam int SUBBAND_IDX_W = $clog2(NUM_SUBBANDS),
+    localparam int REPORT_CNT_W = $clog2(NUM_COARSE) + 1,
     localparam int RUN_CNT_W = $clog2(RUN_SLOTS) + 1,
     localparam int RUN_BEAT_W = $clog2(SERIES_BEATS) + 1,
     localparam int OUT_CNT_W = $clog2(OUT_DEPTH) + 1,
@@ -30,6 +34,7 @@ module chl_sb1_chk
     input mem_req_t rd_req,
     input logic rsp_valid,
     input logic [TAG_W-1:0] rsp_tag,
+    input logic rsp_error,
 
     // Sum writes
     input logic wr_req_valid,
@@ -45,6 +50,7 @@ module chl_sb1_chk
     input logic [1:0] buffer_full,
     input logic load_active,
     input logic load_buffer,
+    input logic [SUBBAND_W:0] load_subband,
     input logic [LOAD_PENDING_W-1:0] load_pending,
     input logic ram_write,
     input logic ram_write_buffer,
@@ -65,7 +71,9 @@ module chl_sb1_chk
     input logic [RUN_BEAT_W-1:0] ack_run_acked,
     input logic ack_error,
     input logic ack_run_failed,
+    input logic ack_run_read_failed,
     input logic poison_valid,
+    input logic [SUBBAND_IDX_W-1:0] poison_subband,
     input logic poison_failed,
     input logic mask_step,
     input logic [TILES-1:0] failed_tiles,
@@ -73,11 +81,34 @@ module chl_sb1_chk
 );
 
   logic busy;
+  logic [NUM_SUBBANDS-1:0] subband_read_failed;
+  logic [REPORT_CNT_W-1:0] failed_reports[NUM_SUBBANDS];
+  logic reports_complete;
 
   always_ff @(posedge clk) begin
     if (!rst_n) busy <= 1'b0;
     else if (start) busy <= 1'b1;
     else if (done) busy <= 1'b0;
+  end
+
+  // Note the subbands whose tile loads failed and count their failed run reports
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      subband_read_failed <= '0;
+      for (int s = 0; s < NUM_SUBBANDS; s++) failed_reports[s] <= '0;
+    end else begin
+      if (rsp_valid && rsp_error) subband_read_failed[load_subband[SUBBAND_IDX_W-1:0]] <= 1'b1;
+      if (poison_valid && poison_failed)
+        failed_reports[poison_subband] <= failed_reports[poison_subband] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    reports_complete = 1'b1;
+    for (int s = 0; s < NUM_SUBBANDS; s++) begin
+      if (subband_read_failed[s] && failed_reports[s] != REPORT_CNT_W'(NUM_COARSE))
+        reports_complete = 1'b0;
+    end
   end
 
   default clocking cb @(posedge clk);
@@ -159,8 +190,10 @@ module chl_sb1_chk
                    ack_run_acked + RUN_BEAT_W'(ack_beats) <= RUN_BEAT_W'(SERIES_BEATS));
   run_close_reported :
   assert property (run_close |=> poison_valid && poison_failed == $past(
-      ack_error || ack_run_failed
+      ack_error || ack_run_failed || ack_run_read_failed
   ));
+  read_failure_poisons_every_coarse_dm :
+  assert property (done |-> reports_complete);
   poison_only_on_close :
   assert property ($past(rst_n) && poison_valid |-> $past(run_close));
   done_with_runs_closed :
@@ -181,7 +214,9 @@ bind chl_sb1 chl_sb1_chk #(
     .ACK_CNT_W(ACK_CNT_W),
     .RUN_SLOTS(RUN_SLOTS),
     .SERIES_BEATS(SERIES_BEATS),
-    .TILES(TILES)
+    .TILES(TILES),
+    .NUM_SUBBANDS(NUM_SUBBANDS),
+    .NUM_COARSE(NUM_COARSE)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -193,6 +228,7 @@ bind chl_sb1 chl_sb1_chk #(
     .rd_req(tm_rd.req),
     .rsp_valid(tm_rd.rsp_valid),
     .rsp_tag(tm_rd.rsp_tag),
+    .rsp_error(tm_rd.rsp_error),
     .wr_req_valid(s1_wr.req_valid),
     .wr_req_ready(s1_wr.req_ready),
     .wr_req(s1_wr.req),
@@ -204,6 +240,7 @@ bind chl_sb1 chl_sb1_chk #(
     .buffer_full(buffer_full),
     .load_active(load_active),
     .load_buffer(load_buffer),
+    .load_subband(load_subband),
     .load_pending(load_pending),
     .ram_write(rsp_valid_q),
     .ram_write_buffer(rsp_buffer_q),
@@ -222,7 +259,9 @@ bind chl_sb1 chl_sb1_chk #(
     .ack_run_acked(run_acked[s1_wr.ack_tag[RUN_SLOT_W-1:0]]),
     .ack_error(s1_wr.ack_error),
     .ack_run_failed(run_failed[s1_wr.ack_tag[RUN_SLOT_W-1:0]]),
+    .ack_run_read_failed(run_series[s1_wr.ack_tag[RUN_SLOT_W-1:0]].read_failed),
     .poison_valid(poison_valid),
+    .poison_subband(poison_subband),
     .poison_failed(poison_failed),
     .mask_step(state == ST_MASK),
     .failed_tiles({desc.tile_fault, past_tile_fault}),
