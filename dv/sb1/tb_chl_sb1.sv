@@ -108,6 +108,9 @@ module tb_chl_sb1
   logic [AXI_DATA_W-1:0] tm_mem[TM_BEATS];
   // Failed beats, one set for each of two blocks in flight
   bit read_error_beat[2][TM_BEATS];
+  // Subbands with a failed tile beat, and one beat made to fail in the first set only
+  bit read_error_subband[2][NUM_SUBBANDS];
+  int forced_error_address = -1;
   // Tile slots whose write failed
   bit failed_tile[TM_TILES];
   int error_set = 0;
@@ -203,13 +206,18 @@ module tb_chl_sb1
         pick = rnd_range(0, read_pending.size() > 16 ? 15 : read_pending.size() - 1);
         if (read_pending[pick].due <= cycle) begin
           bit error;
-          error = rnd_range(1, 100) <= read_error_pct || read_pending[pick].timed_out;
+          error = rnd_range(1, 100) <= read_error_pct || read_pending[pick].timed_out ||
+              (error_set == 0 && read_pending[pick].address == forced_error_address);
           tm_rd.rsp_valid <= 1'b1;
           tm_rd.rsp_tag   <= read_pending[pick].tag;
           tm_rd.rsp_beat  <= read_pending[pick].beat;
           tm_rd.rsp_error <= error;
           tm_rd.rsp_data  <= error ? rnd_beat() : tm_mem[read_pending[pick].address];
-          if (error) read_error_beat[error_set][read_pending[pick].address] = 1'b1;
+          if (error) begin
+            read_error_beat[error_set][read_pending[pick].address] = 1'b1;
+            read_error_subband[error_set][(read_pending[pick].address%NUM_CHANNELS)/
+                SUBBAND_CHANNELS] = 1'b1;
+          end
           read_pending.delete(pick);
         end
       end
@@ -236,12 +244,13 @@ module tb_chl_sb1
   int write_errors = 0;
   int bad_writes = 0;
 
-  // Run results reported for the stage-2 poison map
-  bit run_error[NUM_STREAMS];
-  int run_reports[NUM_STREAMS];
-  bit run_reported_failed[NUM_STREAMS];
+  // Run results reported for the stage-2 poison map, one set for each of two blocks in flight
+  bit run_error[2][NUM_STREAMS];
+  int run_reports[2][NUM_STREAMS];
+  bit run_reported_failed[2][NUM_STREAMS];
   int run_wrong_block = 0;
   int blocks_started = 0;
+  int read_poisoned_runs = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -249,34 +258,52 @@ module tb_chl_sb1
     end else begin
       if (stage.start) blocks_started <= blocks_started + 1;
       if (poison_valid) begin
-        run_reports[poison_coarse*NUM_SUBBANDS+poison_subband]++;
-        run_reported_failed[poison_coarse*NUM_SUBBANDS+poison_subband] = poison_failed;
+        run_reports[error_set][poison_coarse*NUM_SUBBANDS+poison_subband]++;
+        run_reported_failed[error_set][poison_coarse*NUM_SUBBANDS+poison_subband] = poison_failed;
         if (poison_block != RECENT_W'(blocks_started - 1)) run_wrong_block++;
       end
     end
   end
 
   task automatic clear_runs();
-    foreach (run_error[q]) begin
-      run_error[q] = 1'b0;
-      run_reports[q] = 0;
-      run_reported_failed[q] = 1'b0;
+    foreach (run_error[set, q]) begin
+      run_error[set][q] = 1'b0;
+      run_reports[set][q] = 0;
+      run_reported_failed[set][q] = 1'b0;
     end
+    foreach (read_error_subband[set, s]) read_error_subband[set][s] = 1'b0;
     run_wrong_block = 0;
   endtask
 
-  // Every run is reported once per block, failed exactly when one of its bursts failed
+  // Every run is reported once per block. It fails when one of its bursts failed, or when a tile
+  // beat of its subband failed in that block, whatever its coarse DM.
   task automatic check_runs(int blocks);
     int count_wrong = 0;
     int result_wrong = 0;
     int failed_runs = 0;
-    foreach (run_reports[q]) begin
-      if (run_reports[q] != blocks) count_wrong++;
-      if (run_reported_failed[q] != run_error[q]) result_wrong++;
-      failed_runs += int'(run_error[q]);
+    int read_runs = 0;
+    for (int set = 0; set < blocks; set++) begin
+      for (int q = 0; q < NUM_STREAMS; q++) begin
+        bit read_failed;
+        bit expect_failed;
+        read_failed   = read_error_subband[set][q%NUM_SUBBANDS];
+        expect_failed = run_error[set][q] || read_failed;
+        if (run_reports[set][q] != 1) count_wrong++;
+        if (run_reported_failed[set][q] != expect_failed) begin
+          if (result_wrong < 5) begin
+            $display(
+                "  block %0d stream %0d reported failed %0b, expected %0b (write %0b, read %0b)",
+                set, q, run_reported_failed[set][q], expect_failed, run_error[set][q], read_failed);
+          end
+          result_wrong++;
+        end
+        failed_runs += int'(expect_failed);
+        read_runs += int'(read_failed);
+      end
     end
-    $display("  %0d runs failed", failed_runs);
-    check(count_wrong == 0, $sformatf("%0d streams not reported %0d times", count_wrong, blocks));
+    read_poisoned_runs += read_runs;
+    $display("  %0d runs failed, %0d of them for a failed tile read", failed_runs, read_runs);
+    check(count_wrong == 0, $sformatf("%0d streams not reported once per block", count_wrong));
     check(result_wrong == 0, $sformatf("%0d run results wrong", result_wrong));
     check(run_wrong_block == 0, $sformatf("%0d runs reported against another block", run_wrong_block
           ));
@@ -313,7 +340,7 @@ module tb_chl_sb1
           ack.tag   = write_queue[0].tag;
           ack.beats = 4'(AXI_MAX_BURST);
           ack.error = rnd_range(1, 100) <= ack_error_pct;
-          if (ack.error) run_error[write_queue[0].stream] = 1'b1;
+          if (ack.error) run_error[error_set][write_queue[0].stream] = 1'b1;
           ack_pending.push_back(ack);
         end
         if (write_queue[0].received == SERIES_BEATS) void'(write_queue.pop_front());
@@ -591,6 +618,25 @@ module tb_chl_sb1
     $display("  %0d passed, %0d failed so far", passed, failed);
   endtask
 
+  // Fail one beat of a tile of the first block, which the second block reads again cleanly
+  task automatic failed_read_twice(longint index, int tm_tile, int s1_block);
+    int channel;
+    int subbands_failed[2];
+    channel = int'(rnd_range(0, NUM_CHANNELS - 1));
+    forced_error_address = ((tm_tile + 2) % TM_TILES) * NUM_CHANNELS + channel;
+    $display("tile slot %0d channel %0d fails for the first block only", (tm_tile + 2) % TM_TILES,
+             channel);
+    run_back_to_back("back to back, one failed tile read", index, tm_tile, s1_block);
+    forced_error_address = -1;
+    foreach (subbands_failed[set]) begin
+      subbands_failed[set] = 0;
+      for (int s = 0; s < NUM_SUBBANDS; s++) subbands_failed[set] += read_error_subband[set][s];
+    end
+    check(subbands_failed[0] == 1 && read_error_subband[0][channel/SUBBAND_CHANNELS],
+          "the first block read the failed beat in its subband");
+    check(subbands_failed[1] == 0, "the second block read the tile without error");
+  endtask
+
   // Reset in the middle of a block, then check that every port is quiet
   task automatic reset_mid_block(int delay);
     blk_desc_t desc;
@@ -677,6 +723,10 @@ module tb_chl_sb1
       read_latency_max = 60;
       read_timeout_pct = 0;
       run_back_to_back("back to back, restart", 256 * 64, 7, 24, 1'b1);
+
+      // A tile read by both blocks fails only for the first
+      failed_read_twice(256 * 66, 7, 26);
+      check(read_poisoned_runs > 0, "some runs poisoned by failed tile reads");
 
       // Failed tile writes read as zero in this and the next two blocks
       foreach (failed_tile[p]) failed_tile[p] = 1'b0;
