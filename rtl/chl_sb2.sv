@@ -19,6 +19,8 @@ module chl_sb2
     chl_dd_if.source dd_out,
     chl_tbl_rd_if.reader k2_rd,
     chl_tbl_rd_if.reader dmf_rd,
+    chl_tbl_rd_if.reader dmc_sweep_rd,
+    input logic [FACTOR_W-1:0] k1_top[2],
     input logic poison_valid,
     input logic [RECENT_W-1:0] poison_block,
     input logic [COARSE_IDX_W-1:0] poison_coarse,
@@ -50,6 +52,7 @@ module chl_sb2
 
   // Delays and history
   localparam int DELAY_BITS = $clog2(DELAY2_MAX + 1);
+  localparam int DELAY1_BITS = $clog2(DELAY1_MAX + 1);
   localparam int SPREAD_W = $clog2(SPREAD_MAX + 1);
   localparam int GAP_W = DELAY_BITS + 1;
   localparam int GAP_MAX = (1 << GAP_W) - 1;
@@ -96,6 +99,7 @@ module chl_sb2
     logic [CHUNK_W-1:0] chunk;
     logic error;
     logic signed [LIMIT_W-1:0] limit;
+    logic [SWEEP_W-1:0] sweep;
   } slot_t;
 
   state_e state;
@@ -115,6 +119,7 @@ module chl_sb2
   logic [SUBBAND_W-1:0] factor_slot[2];
   logic [FACTOR_W-1:0] fine_dm[2][FINE_PER_COARSE];
   logic [DELAY_BITS-1:0] top[2][NUM_SUBBANDS];
+  logic [DELAY1_BITS-1:0] top_channel_delay[2];
 
   // Window loader outputs
   logic [1:0] buffer_full;
@@ -161,6 +166,8 @@ module chl_sb2
   logic word_odd[8:9];
   logic [SHIFT_W-1:0] word_shift[8:9];
   logic [DELAY_BITS-1:0] chunk_max[8:PIPE_STAGES];
+  logic [SWEEP_W-1:0] trial_sweep;
+  logic [SWEEP_W-1:0] chunk_sweep[8:PIPE_STAGES];
 
   // Window buffer words, index {bank, half}
   logic [HALF_W-1:0] ram_q[4];
@@ -288,6 +295,7 @@ module chl_sb2
       .s1_block(desc.s1_block),
       .s1_blocks(cfg.s1_blocks),
       .k2_cache(k2_cache),
+      .k1_top(k1_top[desc.bank]),
       .release_valid(ctrl[READ_STAGE].valid && ctrl[READ_STAGE].release_buffer),
       .release_buffer(ctrl[READ_STAGE].buffer),
       .poison_valid(poison_valid),
@@ -297,10 +305,12 @@ module chl_sb2
       .poison_failed(poison_failed),
       .s1_rd(s1_rd),
       .dmf_rd(dmf_rd),
+      .dmc_sweep_rd(dmc_sweep_rd),
       .buffer_full(buffer_full),
       .buffer_error(buffer_error),
       .fine_dm(fine_dm),
       .top(top),
+      .top_channel_delay(top_channel_delay),
       .write_valid(write_valid),
       .write_error(write_error),
       .write_buffer(write_buffer),
@@ -415,6 +425,13 @@ module chl_sb2
     end
   end
 
+  // Add the highest subband's delay to the highest channel's stage-1 delay
+  always_ff @(posedge clk) begin
+    if (ctrl[CLAMP_STAGE].valid && ctrl[CLAMP_STAGE].last) begin
+      trial_sweep <= SWEEP_W'(top_channel_delay[ctrl[CLAMP_STAGE].buffer]) + SWEEP_W'(delta2);
+    end
+  end
+
   // Form the window start
   always_ff @(posedge clk) begin
     position <= POS_W'(ctrl[CLAMP_STAGE].chunk * S2_LANES) + POS_W'(spread) + POS_W'(round_up[6]);
@@ -429,12 +446,16 @@ module chl_sb2
   assign odd_addr = subband_base + RAM_ADDR_W'(odd_idx);
 
   always_ff @(posedge clk) begin
-    word_odd[8]   <= word[0];
+    word_odd[8] <= word[0];
     word_shift[8] <= position[SHIFT_W-1:0];
-    word_odd[9]   <= word_odd[8];
+    word_odd[9] <= word_odd[8];
     word_shift[9] <= word_shift[8];
-    chunk_max[8]  <= delta2_max;
-    for (int i = 9; i <= PIPE_STAGES; i++) chunk_max[i] <= chunk_max[i-1];
+    chunk_max[8] <= delta2_max;
+    chunk_sweep[8] <= trial_sweep;
+    for (int i = 9; i <= PIPE_STAGES; i++) begin
+      chunk_max[i]   <= chunk_max[i-1];
+      chunk_sweep[i] <= chunk_sweep[i-1];
+    end
   end
 
   // Load one buffer while the other is read
@@ -491,6 +512,7 @@ module chl_sb2
       slot_info[slot_wr_ptr].fine <= ctrl[PIPE_STAGES].fine;
       slot_info[slot_wr_ptr].chunk <= ctrl[PIPE_STAGES].chunk;
       slot_info[slot_wr_ptr].error <= ctrl[PIPE_STAGES].error;
+      slot_info[slot_wr_ptr].sweep <= chunk_sweep[PIPE_STAGES];
       slot_info[slot_wr_ptr].limit <= $signed(
           {2'b0, chunk_max[PIPE_STAGES]}
       ) + LIMIT_W'(DELAY1_MAX) - $signed(
@@ -538,6 +560,7 @@ module chl_sb2
       time_offset = {info.chunk, drain_lane};
       flagged = info.error || $signed(LIMIT_W'(time_offset)) < info.limit;
       drained.dm <= {info.group, info.fine};
+      drained.sweep <= info.sweep;
       drained.time_offset <= time_offset;
       drained.value <= flagged ? '0 : slot_sums[slot_rd_ptr][drain_lane*S2_SUM_W+:S2_SUM_W];
       drained.flag <= flagged;

@@ -7,6 +7,7 @@ module chl_sb2_load
     parameter int NUM_COARSE = 64,
     localparam int NUM_SUBBANDS = NUM_CHANNELS / SUBBAND_CHANNELS,
     localparam int DELAY_BITS = $clog2(DELAY2_MAX + 1),
+    localparam int DELAY1_BITS = $clog2(DELAY1_MAX + 1),
     localparam int ROW_WORDS = (S2_WINDOW_BEATS * AXI_DATA_W / S1_SUM_W + S2_LANES - 1) / S2_LANES,
     localparam int BANK_WORDS = (ROW_WORDS + 1) / 2,
     localparam int RAM_ADDR_W = $clog2(NUM_SUBBANDS * BANK_WORDS),
@@ -21,6 +22,7 @@ module chl_sb2_load
     input logic [RING_POS_W-1:0] s1_block,
     input logic [RING_POS_W-1:0] s1_blocks,
     input logic [FACTOR_W-1:0] k2_cache[NUM_SUBBANDS],
+    input logic [FACTOR_W-1:0] k1_top,
     input logic release_valid,
     input logic release_buffer,
     input logic poison_valid,
@@ -30,10 +32,12 @@ module chl_sb2_load
     input logic poison_failed,
     chl_mem_rd_if.client s1_rd,
     chl_tbl_rd_if.reader dmf_rd,
+    chl_tbl_rd_if.reader dmc_sweep_rd,
     output logic [1:0] buffer_full,
     output logic [1:0] buffer_error,
     output logic [FACTOR_W-1:0] fine_dm[2][FINE_PER_COARSE],
     output logic [DELAY_BITS-1:0] top[2][NUM_SUBBANDS],
+    output logic [DELAY1_BITS-1:0] top_channel_delay[2],
     output logic write_valid,
     output logic write_error,
     output logic write_buffer,
@@ -58,6 +62,7 @@ module chl_sb2_load
   localparam int SCAN_STEP_W = $clog2(WINDOW_SLOTS);
   localparam int BACK_W = DELAY_BITS - BLOCK_W + 1;
   localparam int SPILL = S2_WINDOW_SAMPLES - BLOCK_SPECTRA;
+  localparam int SWEEP_STEPS = 5;
 
   typedef enum logic [2:0] {
     LD_IDLE,
@@ -80,6 +85,7 @@ module chl_sb2_load
   logic [FACTOR_W-1:0] top_factor;
   logic [FACTOR_W-1:0] top_dm;
   logic [FACTOR_W-1:0] top_raw;
+  logic [SWEEP_STEPS-1:0] sweep_valid;
   logic [LOAD_PENDING_W-1:0] load_pending;
   logic rd_req_valid;
   mem_req_t rd_req;
@@ -226,7 +232,21 @@ module chl_sb2_load
     if (fine_valid[1]) fine_dm[load_buffer][fine_slot[1]] <= dmf_rd.data;
   end
 
-  // Compute the top delay of every subband
+  // Read the coarse DM of the group for the stage-1 delay of the highest channel
+  assign dmc_sweep_rd.en   = load_state == LD_FINE && load_index == '0;
+  assign dmc_sweep_rd.bank = bank;
+  assign dmc_sweep_rd.addr = load_group[COARSE_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_valid <= '0;
+    end else begin
+      sweep_valid <= {sweep_valid[SWEEP_STEPS-2:0], dmc_sweep_rd.en};
+    end
+  end
+
+  // Compute the top delay of every subband. The multiplier first forms the highest channel's
+  // stage-1 delay, which is done before the fine DMs have settled.
   always_ff @(posedge clk) begin
     logic top_issue;
     top_issue = load_state == LD_TOP && load_index < SUBBAND_CNT_W'(NUM_SUBBANDS);
@@ -235,8 +255,17 @@ module chl_sb2_load
     end else begin
       top_valid <= {top_valid[1:0], top_issue};
     end
-    top_factor <= k2_cache[load_index[SUBBAND_IDX_W-1:0]];
-    top_dm <= fine_dm[load_buffer][FINE_PER_COARSE-1];
+    if (sweep_valid[1]) begin
+      top_factor <= k1_top;
+      top_dm <= dmc_sweep_rd.data;
+    end else begin
+      top_factor <= k2_cache[load_index[SUBBAND_IDX_W-1:0]];
+      top_dm <= fine_dm[load_buffer][FINE_PER_COARSE-1];
+    end
+    if (sweep_valid[SWEEP_STEPS-1]) begin
+      top_channel_delay[load_buffer] <= top_raw > FACTOR_W'(DELAY1_MAX) ?
+          DELAY1_BITS'(DELAY1_MAX) : top_raw[DELAY1_BITS-1:0];
+    end
     top_slot[0] <= SUBBAND_W'(load_index);
     top_slot[1] <= top_slot[0];
     top_slot[2] <= top_slot[1];

@@ -8,7 +8,8 @@ module chl_sb2_chk
     parameter int SUBBAND_BIT = 5,
     localparam int SLOT_CNT_W = $clog2(OUT_SLOTS) + 1,
     localparam int LOAD_PENDING_W = $clog2(S2_WINDOW_BEATS * MAX_SUBBANDS) + 1,
-    localparam int RAMS = 8
+    localparam int RAMS = 8,
+    localparam int NUM_COARSE = NUM_DMS / FINE_PER_COARSE
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,6 +30,7 @@ module chl_sb2_chk
     input logic out_valid,
     input logic out_ready,
     input dd_sample_t out_sample,
+    input logic sweep_read,
 
     // Internal state
     input logic [1:0] buffer_full,
@@ -82,6 +84,8 @@ module chl_sb2_chk
   logic [DM_W-1:0] next_dm;
   logic [BLOCK_W-1:0] next_time;
   logic transfer;
+  logic [SWEEP_W-1:0] trial_sweep;
+  logic [COARSE_W:0] sweep_reads;
 
   assign transfer = out_valid && out_ready;
 
@@ -100,6 +104,16 @@ module chl_sb2_chk
       next_time <= next_time + 1'b1;
       if (next_time == '1) next_dm <= next_dm + 1'b1;
     end
+  end
+
+  // Keep the sweep of the trial and count the coarse DM reads for it
+  always_ff @(posedge clk) begin
+    if (transfer) trial_sweep <= out_sample.sweep;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) sweep_reads <= '0;
+    else if (sweep_read) sweep_reads <= sweep_reads + 1'b1;
   end
 
   default clocking cb @(posedge clk);
@@ -175,6 +189,12 @@ module chl_sb2_chk
                    out_sample.block_last == (next_time == '1 && next_dm == DM_W'(NUM_DMS - 1)));
   flagged_is_zero :
   assert property (out_valid && out_sample.flag |-> out_sample.value == '0);
+  sweep_in_range :
+  assert property (out_valid |-> out_sample.sweep <= SWEEP_W'(SWEEP_MAX));
+  sweep_constant_in_trial :
+  assert property (transfer && !out_sample.dm_first |-> out_sample.sweep == trial_sweep);
+  sweep_read_once_per_group :
+  assert property (done |-> sweep_reads == (COARSE_W + 1)'(NUM_COARSE));
 
   // Masked-spectra fraction
   trial_setup_apart :
@@ -236,6 +256,7 @@ bind chl_sb2 chl_sb2_chk #(
     .out_valid(dd_out.valid),
     .out_ready(dd_out.ready),
     .out_sample(dd_out.sample),
+    .sweep_read(dmc_sweep_rd.en),
     .buffer_full(buffer_full),
     .load_busy(u_load.busy),
     .load_buffer(u_load.load_buffer),
