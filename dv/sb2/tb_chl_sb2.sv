@@ -33,6 +33,11 @@ module tb_chl_sb2
       .ADDR_W(DM_W),
       .DATA_W(FACTOR_W)
   ) dmf_rd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(COARSE_W),
+      .DATA_W(FACTOR_W)
+  ) dmc_sweep_rd ();
+  logic [FACTOR_W-1:0] k1_top[2];
 
   logic poison_valid = 1'b0;
   logic [RECENT_W-1:0] poison_block = '0;
@@ -52,6 +57,8 @@ module tb_chl_sb2
       .dd_out(dd),
       .k2_rd(k2_rd),
       .dmf_rd(dmf_rd),
+      .dmc_sweep_rd(dmc_sweep_rd),
+      .k1_top(k1_top),
       .poison_valid(poison_valid),
       .poison_block(poison_block),
       .poison_coarse(poison_coarse),
@@ -76,6 +83,16 @@ module tb_chl_sb2
 
   function automatic int unsigned rnd_range(int unsigned low, int unsigned high);
     return low + rnd() % (high - low + 1);
+  endfunction
+
+  // Second source for the stage-1 factors, so that the other tables keep their values
+  int unsigned sweep_rng_state = 32'h2545_f491;
+
+  function automatic int unsigned sweep_rnd_range(int unsigned low, int unsigned high);
+    sweep_rng_state ^= sweep_rng_state << 13;
+    sweep_rng_state ^= sweep_rng_state >> 17;
+    sweep_rng_state ^= sweep_rng_state << 5;
+    return low + sweep_rng_state % (high - low + 1);
   endfunction
 
   // Stage-1 ring contents, a hash of stream, beat and lane
@@ -117,6 +134,8 @@ module tb_chl_sb2
 
   logic [FACTOR_W-1:0] k2_table[2][NUM_SUBBANDS];
   logic [FACTOR_W-1:0] dmf_table[2][NUM_DMS];
+  logic [FACTOR_W-1:0] dmc_table[2][NUM_COARSE];
+  logic [FACTOR_W-1:0] k1_top_table[2];
   bit group_error[NUM_COARSE];
   bit group_poison[NUM_COARSE];
   bit last_poison[NUM_COARSE];
@@ -156,13 +175,19 @@ module tb_chl_sb2
   // Table reads with two cycles of latency
   logic [FACTOR_W-1:0] k2_stage;
   logic [FACTOR_W-1:0] dmf_stage;
+  logic [FACTOR_W-1:0] dmc_stage;
 
   always @(posedge clk) begin
     if (k2_rd.en) k2_stage <= k2_table[k2_rd.bank][k2_rd.addr];
     if (dmf_rd.en) dmf_stage <= dmf_table[dmf_rd.bank][dmf_rd.addr];
-    k2_rd.data  <= k2_stage;
+    if (dmc_sweep_rd.en) dmc_stage <= dmc_table[dmc_sweep_rd.bank][dmc_sweep_rd.addr];
+    k2_rd.data <= k2_stage;
     dmf_rd.data <= dmf_stage;
+    dmc_sweep_rd.data <= dmc_stage;
   end
+
+  // The highest channel's K1 entry of each bank, held in flops
+  always_comb k1_top = k1_top_table;
 
   // Read responder, beats returned out of order
   typedef struct {
@@ -271,6 +296,21 @@ module tb_chl_sb2
         dmf_table[bank][NUM_DMS-FINE_PER_COARSE+f] = FACTOR_W'(DELAY2_MAX - SPREAD_MAX + (SPREAD_MAX * f) / 15);
       end
     end
+
+    // Stage-1 factors of the highest channel. At the limit K1 is 0xffff, so the delay equals
+    // DMC, which steps across 511.
+    for (int d = 0; d < NUM_COARSE; d++) begin
+      case (mode)
+        TABLES_PLAIN: dmc_table[bank][d] = FACTOR_W'(sweep_rnd_range(0, 65535));
+        TABLES_LIMIT: dmc_table[bank][d] = FACTOR_W'(DELAY1_MAX - NUM_COARSE / 2 + d);
+        default: dmc_table[bank][d] = FACTOR_W'(sweep_rnd_range(20000, 65535));
+      endcase
+    end
+    case (mode)
+      TABLES_PLAIN: k1_top_table[bank] = FACTOR_W'(sweep_rnd_range(0, 500));
+      TABLES_LIMIT: k1_top_table[bank] = '1;
+      default: k1_top_table[bank] = FACTOR_W'(sweep_rnd_range(1000, 3000));
+    endcase
   endfunction
 
   // Reference delays of one DM trial
@@ -322,7 +362,26 @@ module tb_chl_sb2
     return s1_sum(stream, int'(beat), int'((rel + 65536) % 16));
   endfunction
 
+  // Expected sweep of a DM trial, and the trials seen with each term clamped
+  int sweep_delta1_clamps = 0;
+  int sweep_delta2_clamps = 0;
+  int sweep_errors;
+
+  function automatic int expected_sweep(bit bank, int dm, int top_delay);
+    int delta1;
+    int raw;
+    delta1 = raw_delay(k1_top_table[bank], dmc_table[bank][dm/FINE_PER_COARSE]);
+    if (delta1 > DELAY1_MAX) begin
+      delta1 = DELAY1_MAX;
+      sweep_delta1_clamps++;
+    end
+    raw = raw_delay(k2_table[bank][NUM_SUBBANDS-1], dmf_table[bank][dm]);
+    if (raw != top_delay) sweep_delta2_clamps++;
+    return delta1 + top_delay;
+  endfunction
+
   // Expected series of the DM trial in flight
+  int expect_sweep;
   logic signed [S2_SUM_W-1:0] expect_value[BLOCK_SPECTRA];
   bit expect_flag[BLOCK_SPECTRA];
   bit expect_masked[BLOCK_SPECTRA];
@@ -396,7 +455,8 @@ module tb_chl_sb2
     int largest;
     int group;
     if (trial_delays(current.bank, dm, delays)) block_clamp = 1'b1;
-    group   = dm / FINE_PER_COARSE;
+    expect_sweep = expected_sweep(current.bank, dm, delays[NUM_SUBBANDS-1]);
+    group = dm / FINE_PER_COARSE;
     largest = 0;
     for (int s = 0; s < subband_count; s++) if (delays[s] > largest) largest = delays[s];
     for (int t = 0; t < BLOCK_SPECTRA; t++) begin
@@ -436,6 +496,13 @@ module tb_chl_sb2
                    current.flush);
         end
         order_errors++;
+      end
+      if (sample.sweep !== SWEEP_W'(expect_sweep)) begin
+        if (sweep_errors < 5) begin
+          $display("  dm %0d t %0d: sweep %0d, expected %0d", expect_dm, expect_time, sample.sweep,
+                   expect_sweep);
+        end
+        sweep_errors++;
       end
       if (sample.value !== expect_value[expect_time] || sample.flag !== expect_flag[expect_time])
       begin
@@ -596,6 +663,50 @@ module tb_chl_sb2
           "%0d of %0d groups flagged in the last block", groups, NUM_COARSE));
   endtask
 
+  // Fail a time-major read of one subband in the first block of a run. Stage 1 then reports the
+  // runs of that subband failed for every coarse DM, and each group must be flagged in the blocks
+  // whose window of that subband reaches the first block's slot.
+  task automatic run_read_poisoned(string name, longint index, int s1_block, int base);
+    int first;
+    int leads;
+    int subband;
+    int flagged_blocks[NUM_COARSE];
+    int never_flagged;
+    int clean;
+    fill_tables(1'b0, TABLES_PLAIN, base);
+    plan_failed.delete();
+    // Take the subband of the largest factor, whose windows reach back over several blocks
+    subband = 0;
+    for (int k = 1; k < NUM_SUBBANDS; k++) if (k2_table[0][k] > k2_table[0][subband]) subband = k;
+    leads = 0;
+    for (int d = 0; d < NUM_COARSE; d++) begin
+      int top;
+      top = raw_delay(k2_table[0][subband], dmf_table[0][FINE_PER_COARSE*d+FINE_PER_COARSE-1]);
+      if (top > DELAY2_MAX) top = DELAY2_MAX;
+      if ((top + BLOCK_SPECTRA - 1) / BLOCK_SPECTRA > leads)
+        leads = (top + BLOCK_SPECTRA - 1) / BLOCK_SPECTRA;
+    end
+    first = blocks_started;
+    for (int d = 0; d < NUM_COARSE; d++) plan_failed[first][d*NUM_SUBBANDS+subband] = 1'b1;
+    $display("a time-major read of subband %0d fails in the first of %0d blocks", subband,
+             leads + 1);
+    foreach (flagged_blocks[d]) flagged_blocks[d] = 0;
+    clean = 0;
+    for (int k = 0; k <= leads; k++) begin
+      run_block($sformatf("%s, %0d of %0d", name, k + 1, leads + 1), index + BLOCK_SPECTRA * k, 0,
+                1'b0, (s1_block + k) % S1_BLOCKS, 1'b0, TABLES_PLAIN, base, 1'b0, '0, 1'b1);
+      foreach (last_poison[d]) begin
+        flagged_blocks[d] += int'(last_poison[d]);
+        clean += int'(!last_poison[d]);
+      end
+    end
+    never_flagged = 0;
+    foreach (flagged_blocks[d]) never_flagged += int'(flagged_blocks[d] == 0);
+    check(never_flagged == 0, $sformatf(
+          "%0d coarse groups never flagged for the failed read", never_flagged));
+    check(clean > 0, "some groups of these blocks are not flagged");
+  endtask
+
   // Run one block through the stage
   task automatic run_block(string name, longint index, longint history, bit bank, int s1_block,
                            bit fault, table_mode_e mode, int base, bit flush = 1'b0,
@@ -633,6 +744,7 @@ module tb_chl_sb2
     expect_time = 0;
     mismatches = 0;
     order_errors = 0;
+    sweep_errors = 0;
     samples = 0;
     block_clamp = 1'b0;
     $display("block %s: index %0d, history %0d, bank %0d, slot %0d, flush %0b, %0d masked spectra",
@@ -683,6 +795,7 @@ module tb_chl_sb2
     check(order_errors == 0, $sformatf("%0d samples out of order or with wrong fields", order_errors
           ));
     check(mismatches == 0, $sformatf("%0d dedispersed samples differ", mismatches));
+    check(sweep_errors == 0, $sformatf("%0d samples with a wrong sweep", sweep_errors));
     check(issue_cycles - issue_before == COMPUTE_CYCLES, "compute cycle count");
     check(fault_bits[FAULT_TABLE] == block_clamp, $sformatf(
           "table fault %0b, expected %0b", fault_bits[FAULT_TABLE], block_clamp));
@@ -808,6 +921,7 @@ module tb_chl_sb2
     expect_time = 0;
     mismatches = 0;
     order_errors = 0;
+    sweep_errors = 0;
     samples = 0;
     block_clamp = 1'b0;
     $display("blocks %s: index %0d and %0d, slot %0d, restart %0b", name, index,
@@ -852,6 +966,7 @@ module tb_chl_sb2
     check(order_errors == 0, $sformatf("%0d samples out of order or with wrong fields", order_errors
           ));
     check(mismatches == 0, $sformatf("%0d dedispersed samples differ", mismatches));
+    check(sweep_errors == 0, $sformatf("%0d samples with a wrong sweep", sweep_errors));
     check(issue_cycles - issue_before == 2 * COMPUTE_CYCLES, "compute cycle count");
     check(fault_bits[0][FAULT_TABLE] == first_clamp && fault_bits[1][FAULT_TABLE] == block_clamp,
           "table faults");
@@ -991,10 +1106,20 @@ module tb_chl_sb2
       out_ready_pct = 70;
       run_back_to_back("back to back, restart", 256 * 504, 14, 1'b1);
 
+      // A failed time-major read flags every group whose window reads its subband's slots
+      run_read_poisoned("failed time-major read", 256 * 520, 20, 1500);
+
       // Failed stage-1 runs flag the groups whose windows read them, until rewritten
       run_poisoned("failed stage-1 runs", 256 * 506, 16, 1500);
     end
 
+    if (!FULL_RUN) begin
+      $display(
+          "%0d trials with a clamped stage-1 term of the sweep, %0d with a clamped stage-2 term",
+          sweep_delta1_clamps, sweep_delta2_clamps);
+      check(sweep_delta1_clamps > 0, "some trials have their sweep's stage-1 delay clamped");
+      check(sweep_delta2_clamps > 0, "some trials have their sweep's stage-2 delay clamped");
+    end
     finish_test("tb_chl_sb2");
   end
 
