@@ -45,7 +45,11 @@ module chl_csr
     chl_tbl_rd_if.table_side dmc_rd,
     chl_tbl_rd_if.table_side k2_rd,
     chl_tbl_rd_if.table_side dmf_rd,
-    chl_tbl_rd_if.table_side thresh_rd
+    chl_tbl_rd_if.table_side thresh_rd,
+
+    // Sweep of each DM trial
+    chl_tbl_rd_if.table_side dmc_sweep_rd,
+    output logic [FACTOR_W-1:0] k1_top[2]
 );
 
   localparam int NUM_SUBBANDS = NUM_CHANNELS / SUBBAND_CHANNELS;
@@ -423,7 +427,9 @@ module chl_csr
       .dmc_rd(dmc_rd),
       .k2_rd(k2_rd),
       .dmf_rd(dmf_rd),
-      .thresh_rd(thresh_rd)
+      .thresh_rd(thresh_rd),
+      .dmc_sweep_rd(dmc_sweep_rd),
+      .k1_top(k1_top)
   );
 
   // Form the status

@@ -25,7 +25,11 @@ module chl_csr_tables
     chl_tbl_rd_if.table_side dmc_rd,
     chl_tbl_rd_if.table_side k2_rd,
     chl_tbl_rd_if.table_side dmf_rd,
-    chl_tbl_rd_if.table_side thresh_rd
+    chl_tbl_rd_if.table_side thresh_rd,
+
+    // Sweep of each DM trial
+    chl_tbl_rd_if.table_side dmc_sweep_rd,
+    output logic [FACTOR_W-1:0] k1_top[2]
 );
 
   localparam int NUM_BANKS = 2;
@@ -41,6 +45,7 @@ module chl_csr_tables
   localparam logic [GROUP_W:0] GROUP_LIMIT = (GROUP_W + 1)'(NUM_GROUPS);
   localparam logic [SUBBAND_W:0] K2_LIMIT = (SUBBAND_W + 1)'(NUM_SUBBANDS);
   localparam logic [COARSE_W:0] DMC_LIMIT = (COARSE_W + 1)'(NUM_COARSE);
+  localparam logic [K1_ADDR_W-1:0] K1_TOP_ADDR = K1_ADDR_W'(NUM_CHANNELS - 1);
 
   // Flop tables
   logic [GROUP_CHANNELS-1:0] chmask[NUM_BANKS][NUM_GROUPS];
@@ -134,21 +139,33 @@ module chl_csr_tables
     );
   end
 
+  // Keep the top channel's K1 entry in flops
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_k1_top
+    always_ff @(posedge clk) begin
+      if (k1_host_write[bank] && host_addr[K1_ADDR_W-1:0] == K1_TOP_ADDR) begin
+        k1_top[bank] <= host_wr_data;
+      end
+    end
+  end
+
   // Register stage requests
   logic chmask_en_q;
   logic k1_en_q;
   logic dmc_en_q;
+  logic dmc_sweep_en_q;
   logic k2_en_q;
   logic dmf_en_q;
   logic thresh_en_q;
   logic chmask_bank_q;
   logic k1_bank_q;
   logic dmc_bank_q;
+  logic dmc_sweep_bank_q;
   logic k2_bank_q;
   logic dmf_bank_q;
   logic thresh_bank_q;
   logic [GROUP_W-1:0] chmask_addr_q;
   logic [COARSE_W-1:0] dmc_addr_q;
+  logic [COARSE_W-1:0] dmc_sweep_addr_q;
   logic [SUBBAND_W-1:0] k2_addr_q;
   logic [WIDTH_CODE_W-1:0] thresh_addr_q;
 
@@ -157,6 +174,7 @@ module chl_csr_tables
       chmask_en_q <= 1'b0;
       k1_en_q <= 1'b0;
       dmc_en_q <= 1'b0;
+      dmc_sweep_en_q <= 1'b0;
       k2_en_q <= 1'b0;
       dmf_en_q <= 1'b0;
       thresh_en_q <= 1'b0;
@@ -164,6 +182,7 @@ module chl_csr_tables
       chmask_en_q <= chmask_rd.en;
       k1_en_q <= k1_rd.en;
       dmc_en_q <= dmc_rd.en;
+      dmc_sweep_en_q <= dmc_sweep_rd.en;
       k2_en_q <= k2_rd.en;
       dmf_en_q <= dmf_rd.en;
       thresh_en_q <= thresh_rd.en;
@@ -179,6 +198,10 @@ module chl_csr_tables
     if (dmc_rd.en) begin
       dmc_bank_q <= dmc_rd.bank;
       dmc_addr_q <= dmc_rd.addr;
+    end
+    if (dmc_sweep_rd.en) begin
+      dmc_sweep_bank_q <= dmc_sweep_rd.bank;
+      dmc_sweep_addr_q <= dmc_sweep_rd.addr;
     end
     if (k2_rd.en) begin
       k2_bank_q <= k2_rd.bank;
@@ -213,6 +236,10 @@ module chl_csr_tables
     if (k1_en_q) k1_rd.data <= k1_rd_data[k1_bank_q];
     if (dmc_en_q) begin
       dmc_rd.data <= ({1'b0, dmc_addr_q} < DMC_LIMIT) ? dmc[dmc_bank_q][dmc_addr_q[DMC_ADDR_W-1:0]] : '0;
+    end
+    if (dmc_sweep_en_q) begin
+      dmc_sweep_rd.data <= ({1'b0, dmc_sweep_addr_q} < DMC_LIMIT) ?
+          dmc[dmc_sweep_bank_q][dmc_sweep_addr_q[DMC_ADDR_W-1:0]] : '0;
     end
     if (k2_en_q)
       k2_rd.data <= ({1'b0, k2_addr_q} < K2_LIMIT) ? k2[k2_bank_q][k2_addr_q[K2_ADDR_W-1:0]] : '0;

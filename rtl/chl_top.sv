@@ -124,6 +124,13 @@ module chl_top
       .ADDR_W(WIDTH_CODE_W),
       .DATA_W(THRESH_W)
   ) thresh_rd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(COARSE_W),
+      .DATA_W(FACTOR_W)
+  ) dmc_sweep_rd ();
+
+  // Sweep of each DM trial
+  logic [FACTOR_W-1:0] k1_top[2];
 
   // Events and faults
   logic [NUM_EVENTS-1:0] ingest_events;
@@ -402,7 +409,17 @@ module chl_top
       .dmc_rd(dmc_rd),
       .k2_rd(k2_rd),
       .dmf_rd(dmf_rd),
-      .thresh_rd(thresh_rd)
+      .thresh_rd(thresh_rd),
+      .dmc_sweep_rd(dmc_sweep_rd),
+      .k1_top(k1_top)
   );
+
+  // Hold the sweep reader idle until stage 2 reads the sweep
+  assign dmc_sweep_rd.en   = 1'b0;
+  assign dmc_sweep_rd.bank = 1'b0;
+  assign dmc_sweep_rd.addr = '0;
+
+  (* maybe_unused *)
+  wire unused_sweep = ^{dmc_sweep_rd.data, k1_top[0], k1_top[1]};
 
 endmodule

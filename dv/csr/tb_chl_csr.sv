@@ -172,6 +172,11 @@ module tb_chl_csr;
       .ADDR_W(WIDTH_CODE_W),
       .DATA_W(THRESH_W)
   ) thresh_rd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(COARSE_W),
+      .DATA_W(FACTOR_W)
+  ) dmc_sweep_rd ();
+  logic [FACTOR_W-1:0] k1_top[2];
 
   chl_csr #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -208,7 +213,9 @@ module tb_chl_csr;
       .dmc_rd(dmc_rd),
       .k2_rd(k2_rd),
       .dmf_rd(dmf_rd),
-      .thresh_rd(thresh_rd)
+      .thresh_rd(thresh_rd),
+      .dmc_sweep_rd(dmc_sweep_rd),
+      .k1_top(k1_top)
   );
 
   // Pulses driven in the access cycle of the next APB transfer
@@ -647,6 +654,8 @@ module tb_chl_csr;
   endtask
 
   // Read a stage port, data two cycles after en
+  localparam int SWEEP_PORT = 6;
+
   task automatic stage_read(input int sel, input int bank, input int addr,
                             output logic [15:0] data);
     case (sel)
@@ -675,6 +684,11 @@ module tb_chl_csr;
         dmf_rd.bank <= 1'(bank);
         dmf_rd.addr <= DM_W'(addr);
       end
+      SWEEP_PORT: begin
+        dmc_sweep_rd.en   <= 1'b1;
+        dmc_sweep_rd.bank <= 1'(bank);
+        dmc_sweep_rd.addr <= COARSE_W'(addr);
+      end
       default: begin
         thresh_rd.en   <= 1'b1;
         thresh_rd.bank <= 1'(bank);
@@ -688,6 +702,7 @@ module tb_chl_csr;
     dmc_rd.en <= 1'b0;
     dmf_rd.en <= 1'b0;
     thresh_rd.en <= 1'b0;
+    dmc_sweep_rd.en <= 1'b0;
     repeat (2) @(posedge clk);
     case (sel)
       0: data = 16'(chmask_rd.data);
@@ -695,6 +710,7 @@ module tb_chl_csr;
       2: data = k2_rd.data;
       3: data = dmc_rd.data;
       4: data = dmf_rd.data;
+      SWEEP_PORT: data = dmc_sweep_rd.data;
       default: data = thresh_rd.data;
     endcase
   endtask
@@ -725,7 +741,33 @@ module tb_chl_csr;
               data,
               expected
               ));
+        if (sel == 3) begin
+          stage_read(SWEEP_PORT, bank, e, data);
+          check(data === expected, $sformatf(
+                "%s: sweep port of DMC, bank %0d, entry %0d: %h, expected %h",
+                what,
+                bank,
+                e,
+                data,
+                expected
+                ));
+        end
       end
+    end
+
+    // Sweep port past the last coarse DM, and the top K1 entry
+    if (loaded[bank][3]) begin
+      stage_read(SWEEP_PORT, bank, NUM_COARSE, data);
+      check(data === '0, $sformatf("%s: sweep port past the last coarse DM gave %h", what, data));
+    end
+    if (loaded[bank][1]) begin
+      check(k1_top[bank] === table_model[bank][1][NUM_CHANNELS-1], $sformatf(
+            "%s: k1_top of bank %0d %h, expected %h",
+            what,
+            bank,
+            k1_top[bank],
+            table_model[bank][1][NUM_CHANNELS-1]
+            ));
     end
   endtask
 
@@ -852,6 +894,15 @@ module tb_chl_csr;
     write_reg(A_TBL_ADDR, 7);
     write_reg(A_TBL_DATA, 32'h0042);
     table_model[1][1][7] = 16'h0042;
+
+    // A write of the top K1 entry reaches k1_top
+    write_reg(A_TBL_ADDR, NUM_CHANNELS - 1);
+    write_reg(A_TBL_DATA, 32'h5A5A_1357);
+    table_model[1][1][NUM_CHANNELS-1] = 16'h1357;
+    @(posedge clk);
+    check(k1_top[1] === 16'h1357, $sformatf(
+          "k1_top of bank 1 %h after one write, expected 1357", k1_top[1]));
+    expect_reg(A_TBL_ADDR, NUM_CHANNELS, "TBL_ADDR after the top K1 entry");
     swap_busy_cycles = 5;
     write_reg(A_CTRL, 32'h2);
     repeat (2) @(posedge clk);
@@ -1210,6 +1261,7 @@ module tb_chl_csr;
     dmc_rd.en = 1'b0;
     dmf_rd.en = 1'b0;
     thresh_rd.en = 1'b0;
+    dmc_sweep_rd.en = 1'b0;
     swap_busy_cycles = 0;
     swap_requests = 0;
     build_map();
