@@ -302,6 +302,8 @@ module chl_top
       .dd_out(dd),
       .k2_rd(k2_rd),
       .dmf_rd(dmf_rd),
+      .dmc_sweep_rd(dmc_sweep_rd),
+      .k1_top(k1_top),
       .poison_valid(poison_valid),
       .poison_block(poison_block),
       .poison_coarse(poison_coarse),
@@ -413,13 +415,5 @@ module chl_top
       .dmc_sweep_rd(dmc_sweep_rd),
       .k1_top(k1_top)
   );
-
-  // Hold the sweep reader idle until stage 2 reads the sweep
-  assign dmc_sweep_rd.en   = 1'b0;
-  assign dmc_sweep_rd.bank = 1'b0;
-  assign dmc_sweep_rd.addr = '0;
-
-  (* maybe_unused *)
-  wire unused_sweep = ^{dmc_sweep_rd.data, k1_top[0], k1_top[1]};
 
 endmodule
