@@ -124,7 +124,6 @@ module chl_sb1
   logic [RING_POS_W-1:0] load_pos;
   logic [LOAD_PENDING_W-1:0] load_pending;
   logic load_buffer;
-  logic load_start;
   logic load_step;
   logic load_finish;
   logic [1:0] load_failed;
@@ -299,8 +298,6 @@ module chl_sb1
 
   // Loader sequencing
   assign load_buffer = load_subband[0];
-  assign load_start = state == ST_RUN && !load_active &&
-      load_subband < SUBBAND_CNT_W'(NUM_SUBBANDS) && !buffer_full[load_buffer];
   assign load_step = load_active && load_tile < TILE_CNT_W'(TILES) &&
       (!rd_req_valid || tm_rd.req_ready);
   assign load_finish = load_active && load_tile == TILE_CNT_W'(TILES) && !rd_req_valid &&
@@ -311,6 +308,7 @@ module chl_sb1
       load_subband <= '0;
       load_active <= 1'b0;
       load_tile <= '0;
+      load_failed <= '0;
       rd_req_valid <= 1'b0;
       buffer_full <= '0;
     end else begin
@@ -318,10 +316,12 @@ module chl_sb1
       if (state == ST_GAP) begin
         load_subband <= '0;
         buffer_full  <= '0;
-      end else if (load_start) begin
+      end else if (state == ST_RUN && !load_active && load_subband < SUBBAND_CNT_W'(NUM_SUBBANDS)
+                   && !buffer_full[load_buffer]) begin
         load_active <= 1'b1;
         load_tile <= '0;
         load_pos <= first_pos;
+        load_failed[load_buffer] <= 1'b0;
       end
       if (load_step) begin
         rd_req_valid <= !zero_tiles_padded[load_tile[TILE_IDX_W-1:0]];
@@ -343,21 +343,14 @@ module chl_sb1
       if (ctrl[READ_STAGE].valid && ctrl[READ_STAGE].release_buffer) begin
         buffer_full[ctrl[READ_STAGE].buffer] <= 1'b0;
       end
+
+      // Mark a load with a failed beat, so that every series summed from it is poisoned
+      if (rsp_valid_q && rsp_error_q) load_failed[rsp_buffer_q] <= 1'b1;
     end
   end
 
   assign tm_rd.req_valid = rd_req_valid;
   assign tm_rd.req = rd_req;
-
-  // Mark a buffer whose load had a failed beat, so that every series summed from it is poisoned
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      load_failed <= '0;
-    end else begin
-      if (load_start) load_failed[load_buffer] <= 1'b0;
-      if (rsp_valid_q && rsp_error_q) load_failed[rsp_buffer_q] <= 1'b1;
-    end
-  end
 
   // Count beats still to come
   always_ff @(posedge clk) begin
