@@ -469,10 +469,10 @@ and its value is 0, when:
   them. A masked spectrum is a fill or a zero-DM spectrum, and spectra before
   the history start count as not masked.
 
-Every sample of trial *D*, flagged or not, carries the sweep of the trial
-(``sweep``), the total delay of the highest channel::
+Every sample of trial *D*, flagged or not, carries the sweep of the trial in
+its field ``sweep``. The sweep is the total delay of the highest channel::
 
-  S(D) = delta1(NUM_CHANNELS - 1, D / 16) + delta2(NUM_SUBBANDS - 1, D)
+  sweep(D) = delta1(NUM_CHANNELS - 1, D / 16) + delta2(NUM_SUBBANDS - 1, D)
 
 Both terms are formed with the tables of the block's bank and the clamps of
 the delay tables, so the sweep is at most 8,447. A clamp of the ``delta1`` term
