@@ -655,7 +655,7 @@ module chl_ingest
             newest_plus <= class_plus;
             newest_plus_full <= class_plus_full;
           end
-          if (completing || head[BLOCK_W-1:0] != '0) begin
+          if (!block_idle) begin
             completing <= 1'b1;
             jump_head  <= base;
             for (int s = 0; s < REORDER_SLOTS; s++) begin
@@ -710,7 +710,7 @@ module chl_ingest
 
       // Stop intake, completing the block in progress
       if (stop_request) begin
-        if (completing || head[BLOCK_W-1:0] != '0) begin
+        if (!block_idle) begin
           completing <= 1'b1;
           stop_after <= 1'b1;
           if (!completing) begin
