@@ -214,8 +214,7 @@ module chl_csr
 
   // Decode the access
   logic access;
-  logic complete;
-  logic [31:0] strobe_mask;
+  logic start;
   logic [NUM_RW-1:0] rw_hit;
   logic rw_any;
   logic ro_any;
@@ -227,13 +226,10 @@ module chl_csr
   logic tbl_range_error;
   logic tbl_busy_error;
   logic error;
-  logic tbl_read;
-  logic tbl_read_done;
-  logic tbl_reading;
-  logic write_ok;
+  logic write_accept;
+  logic tbl_read_start;
 
   assign access = psel && penable;
-  assign strobe_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
 
   for (genvar i = 0; i < NUM_RW; i++) begin : g_hit
     assign rw_hit[i] = paddr == RW_ADDR[i];
@@ -274,17 +270,89 @@ module chl_csr
   assign ring_refused = pwrite && |(rw_hit & RW_RING) && !status_idle;
   assign error = !defined || tbl_range_error || tbl_busy_error || ring_refused;
 
-  assign tbl_read = access && tbl_data_hit && !pwrite && !error;
-  // Serve an access from the first cycle in which reset is released
-  assign pready = rst_n && !(tbl_read && !tbl_read_done);
-  assign pslverr = access && pready && error;
-  assign complete = access && pready;
-  assign write_ok = complete && pwrite && !error;
+  // Take each access in its first access cycle and answer from flops in a later one, so that no
+  // path runs from an input port to an output port.
+  logic taken;
+  logic ready_q;
+  logic slverr_q;
+  logic [APB_DATA_W-1:0] prdata_q;
+  logic tbl_reading;
+  logic tbl_access_q;
+  logic tbl_read_done;
+  logic [FACTOR_W-1:0] tbl_rd_data;
+  logic [APB_DATA_W-1:0] read_word;
+
+  assign start = access && !taken;
+  assign write_accept = start && pwrite && !error;
+  assign tbl_read_start = start && tbl_data_hit && !pwrite && !error;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) tbl_reading <= 1'b0;
-    else tbl_reading <= tbl_read && !tbl_read_done;
+    if (!rst_n) begin
+      taken <= 1'b0;
+      ready_q <= 1'b0;
+      slverr_q <= 1'b0;
+      prdata_q <= '0;
+      tbl_reading <= 1'b0;
+      tbl_access_q <= 1'b0;
+    end else begin
+      if (start) taken <= 1'b1;
+      else if (ready_q) taken <= 1'b0;
+      ready_q  <= (start && !tbl_read_start) || (tbl_reading && tbl_read_done);
+      slverr_q <= start && error;
+      if (start && !pwrite && !error && !tbl_data_hit) prdata_q <= read_word;
+      else if (tbl_reading && tbl_read_done) prdata_q <= APB_DATA_W'(tbl_rd_data);
+      else prdata_q <= '0;
+      if (tbl_read_start) tbl_reading <= 1'b1;
+      else if (tbl_read_done) tbl_reading <= 1'b0;
+      if (start) tbl_access_q <= tbl_data_hit && !error;
+      else if (ready_q) tbl_access_q <= 1'b0;
+    end
   end
+
+  assign pready  = ready_q;
+  assign pslverr = slverr_q;
+  assign prdata  = prdata_q;
+
+  // Register the write before it is decoded
+  localparam int STROBES = APB_DATA_W / 8;
+
+  logic [NUM_RW-1:0] rw_write_q;
+  logic ctrl_write_q;
+  logic tbl_addr_write_q;
+  logic tbl_write_q;
+  logic [IRQ_W-1:0] irq_clear_q;
+  logic [FAULT_BITS-1:0] fault_clear_q;
+  logic [APB_DATA_W-1:0] wdata_q;
+  logic [STROBES-1:0] wstrb_q;
+  logic [31:0] strobe_mask;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rw_write_q <= '0;
+      ctrl_write_q <= 1'b0;
+      tbl_addr_write_q <= 1'b0;
+      tbl_write_q <= 1'b0;
+      irq_clear_q <= '0;
+      fault_clear_q <= '0;
+    end else begin
+      rw_write_q <= write_accept ? rw_hit : '0;
+      ctrl_write_q <= write_accept && paddr == ADDR_CTRL && pstrb[0];
+      tbl_addr_write_q <= write_accept && tbl_addr_hit;
+      tbl_write_q <= write_accept && tbl_data_hit;
+      irq_clear_q <= (write_accept && paddr == ADDR_IRQ_STATUS && pstrb[0]) ? pwdata[IRQ_W-1:0] : '0;
+      fault_clear_q <= (write_accept && paddr == ADDR_FAULTS && pstrb[0]) ?
+          pwdata[FAULT_BITS-1:0] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_accept) begin
+      wdata_q <= pwdata;
+      wstrb_q <= pstrb;
+    end
+  end
+
+  assign strobe_mask = {{8{wstrb_q[3]}}, {8{wstrb_q[2]}}, {8{wstrb_q[1]}}, {8{wstrb_q[0]}}};
 
   // Write the registers
   logic [31:0] rw_q[NUM_RW];
@@ -292,8 +360,8 @@ module chl_csr
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_RW; i++) begin
       if (!rst_n) rw_q[i] <= RW_RESET[i];
-      else if (write_ok && rw_hit[i]) begin
-        rw_q[i] <= (rw_q[i] & ~(RW_MASK[i] & strobe_mask)) | (pwdata & RW_MASK[i] & strobe_mask);
+      else if (rw_write_q[i]) begin
+        rw_q[i] <= (rw_q[i] & ~(RW_MASK[i] & strobe_mask)) | (wdata_q & RW_MASK[i] & strobe_mask);
       end
     end
   end
@@ -302,27 +370,25 @@ module chl_csr
   logic tbl_step;
 
   assign tbl_sel  = table_e'(rw_q[RW_TBL_SEL][2:0]);
-  assign tbl_step = complete && tbl_data_hit && !error;
+  assign tbl_step = ready_q && tbl_access_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tbl_addr <= '0;
-    end else if (write_ok && tbl_addr_hit) begin
-      if (pstrb[0]) tbl_addr[7:0] <= pwdata[7:0];
-      if (pstrb[1]) tbl_addr[TBL_ADDR_W-1:8] <= pwdata[TBL_ADDR_W-1:8];
+    end else if (tbl_addr_write_q) begin
+      if (wstrb_q[0]) tbl_addr[7:0] <= wdata_q[7:0];
+      if (wstrb_q[1]) tbl_addr[TBL_ADDR_W-1:8] <= wdata_q[TBL_ADDR_W-1:8];
     end else if (tbl_step) begin
       tbl_addr <= tbl_addr + 1'b1;
     end
   end
 
   // Decode control actions
-  logic ctrl_action;
   logic swap_request;
   logic clear_counters;
 
-  assign ctrl_action = write_ok && paddr == ADDR_CTRL && pstrb[0];
-  assign swap_request = ctrl_action && pwdata[CTRL_SWAP] && !swap_busy_status;
-  assign clear_counters = ctrl_action && pwdata[CTRL_CLEAR_COUNTERS];
+  assign swap_request   = ctrl_write_q && wdata_q[CTRL_SWAP] && !swap_busy_status;
+  assign clear_counters = ctrl_write_q && wdata_q[CTRL_CLEAR_COUNTERS];
 
   // Track the table swap
   logic swap_wait;
@@ -332,7 +398,7 @@ module chl_csr
   logic flush_pending;
   logic tbl_write;
 
-  assign tbl_write = write_ok && tbl_data_hit;
+  assign tbl_write = tbl_write_q;
   assign swap_done = swap_wait && !swap_busy;
   assign swap_busy_status = swap_req || swap_wait || swap_busy;
 
@@ -378,8 +444,8 @@ module chl_csr
     irq_set[IRQ_VETO] = events[int'(EV_VETO)];
   end
 
-  assign irq_clear = (write_ok && paddr == ADDR_IRQ_STATUS && pstrb[0]) ? pwdata[IRQ_W-1:0] : '0;
-  assign fault_clear = (write_ok && paddr == ADDR_FAULTS && pstrb[0]) ? pwdata[FAULT_BITS-1:0] : '0;
+  assign irq_clear   = irq_clear_q;
+  assign fault_clear = fault_clear_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -406,7 +472,6 @@ module chl_csr
   );
 
   // Hold the tables
-  logic [FACTOR_W-1:0] tbl_rd_data;
 
   chl_csr_tables #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -416,10 +481,10 @@ module chl_csr
       .rst_n(rst_n),
       .host_bank(!active_bank),
       .host_wr_en(tbl_write),
-      .host_rd_start(tbl_read && !tbl_reading),
+      .host_rd_start(tbl_read_start),
       .host_table(tbl_sel),
       .host_addr(tbl_addr),
-      .host_wr_data(pwdata[FACTOR_W-1:0]),
+      .host_wr_data(wdata_q[FACTOR_W-1:0]),
       .host_rd_valid(tbl_read_done),
       .host_rd_data(tbl_rd_data),
       .chmask_rd(chmask_rd),
@@ -445,7 +510,7 @@ module chl_csr
   logic enable_clearing;
   logic restart_hold;
 
-  assign enable_clearing = ctrl_action && rw_q[RW_CTRL][CTRL_ENABLE] && !pwdata[CTRL_ENABLE];
+  assign enable_clearing = ctrl_write_q && rw_q[RW_CTRL][CTRL_ENABLE] && !wdata_q[CTRL_ENABLE];
 
   always_ff @(posedge clk) begin
     if (!rst_n) restart_hold <= 1'b0;
@@ -462,24 +527,20 @@ module chl_csr
   end
 
   always_comb begin
-    prdata = '0;
-    if (complete && !pwrite && !error) begin
-      if (rw_any) prdata = rw_read;
-      else if (count_hit) prdata = count_value;
-      else if (tbl_data_hit) prdata = 32'(tbl_rd_data);
-      else if (tbl_addr_hit) prdata = 32'(tbl_addr);
-      else begin
-        case (paddr)
-          ADDR_ID: prdata = BLOCK_ID;
-          ADDR_CONFIG: prdata = {8'b0, 8'(NUM_COARSE), 16'(NUM_CHANNELS)};
-          ADDR_STATUS: prdata = status_word;
-          ADDR_IRQ_STATUS: prdata = 32'(irq_status);
-          ADDR_FAULTS: prdata = 32'(fault_status);
-          ADDR_CAND_WRITE_INDEX: prdata = 32'(cand_write_index);
-          ADDR_CAND_SEQUENCE: prdata = cand_sequence;
-          default: prdata = '0;
-        endcase
-      end
+    if (rw_any) read_word = rw_read;
+    else if (count_hit) read_word = count_value;
+    else if (tbl_addr_hit) read_word = 32'(tbl_addr);
+    else begin
+      case (paddr)
+        ADDR_ID: read_word = BLOCK_ID;
+        ADDR_CONFIG: read_word = {8'b0, 8'(NUM_COARSE), 16'(NUM_CHANNELS)};
+        ADDR_STATUS: read_word = status_word;
+        ADDR_IRQ_STATUS: read_word = 32'(irq_status);
+        ADDR_FAULTS: read_word = 32'(fault_status);
+        ADDR_CAND_WRITE_INDEX: read_word = 32'(cand_write_index);
+        ADDR_CAND_SEQUENCE: read_word = cand_sequence;
+        default: read_word = '0;
+      endcase
     end
   end
 

@@ -275,25 +275,24 @@ module chl_csr_tables
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      host_pending  <= 1'b0;
-      host_issued   <= 1'b0;
-      host_rd_valid <= 1'b0;
+      host_pending <= 1'b0;
+      host_issued  <= 1'b0;
     end else begin
-      host_rd_valid <= host_issued;
-      host_pending  <= host_want && !host_free;
-      host_issued   <= host_want && host_free;
+      host_pending <= host_want && !host_free;
+      host_issued  <= host_want && host_free;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (host_issued) begin
-      case (host_table)
-        TBL_K1: host_rd_data <= k1_rd_data[host_bank];
-        TBL_DMF: host_rd_data <= dmf_rd_data[host_bank];
-        TBL_CHMASK, TBL_K2, TBL_DMC, TBL_THRESH: host_rd_data <= host_flop_data;
-        default: host_rd_data <= host_flop_data;
-      endcase
-    end
+  // Return host data in the cycle after the issue, straight from the RAM or the flops
+  assign host_rd_valid = host_issued;
+
+  always_comb begin
+    case (host_table)
+      TBL_K1: host_rd_data = k1_rd_data[host_bank];
+      TBL_DMF: host_rd_data = dmf_rd_data[host_bank];
+      TBL_CHMASK, TBL_K2, TBL_DMC, TBL_THRESH: host_rd_data = host_flop_data;
+      default: host_rd_data = host_flop_data;
+    endcase
   end
 
   // Upper address bits are unused at the reduced size

@@ -12,6 +12,10 @@ module tb_chl_csr;
   localparam int WATCHDOG_CYCLES = 200_000;
   localparam int MAX_WAITS = 4;
 
+  // Access timing, from the specification
+  localparam int ACCESS_WAITS = 1;
+  localparam int TABLE_READ_WAITS = 2;
+
   // Register map, written from the specification
   localparam int A_ID = 'h000;
   localparam int A_CONFIG = 'h004;
@@ -20,6 +24,7 @@ module tb_chl_csr;
   localparam int A_IRQ_STATUS = 'h010;
   localparam int A_IRQ_ENABLE = 'h014;
   localparam int A_FAULTS = 'h018;
+  localparam int A_BEAM_ID = 'h01C;
   localparam int A_TM_BASE_LO = 'h038;
   localparam int A_TM_BASE_HI = 'h03C;
   localparam int A_TM_TILES = 'h040;
@@ -228,24 +233,14 @@ module tb_chl_csr;
 
   // APB requester
   int last_waits;
+  int last_access_cycle;
+  int access_pulse_cycle = 0;
+  bit back_to_back = 1'b0;
 
-  task automatic apb(input bit write, input int addr, input logic [31:0] wdata,
-                     input logic [3:0] strb, output logic [31:0] rdata, output bit err);
-    int stage_left;
-    // Start on the next edge, so that psel is never driven twice in one time step
-    @(posedge clk);
-    paddr <= APB_ADDR_W'(addr);
-    pwrite <= write;
-    pwdata <= wdata;
-    pstrb <= write ? strb : 4'b0;
-    psel <= 1'b1;
-    penable <= 1'b0;
-    @(posedge clk);
-    penable  <= 1'b1;
+  task automatic drive_pulses(input int stage_left);
     events   <= access_events;
     faults   <= access_faults;
     cand_irq <= access_cand_irq;
-    stage_left = access_stage_cycles;
     if (stage_left > 0 && access_stage_table == 1) begin
       k1_rd.en   <= 1'b1;
       k1_rd.bank <= access_stage_bank;
@@ -256,12 +251,37 @@ module tb_chl_csr;
       dmf_rd.bank <= access_stage_bank;
       dmf_rd.addr <= '0;
     end
+  endtask
+
+  task automatic apb(input bit write, input int addr, input logic [31:0] wdata,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    int stage_left;
+    int stage_cycles;
+    // Start on the next edge, so that psel is never driven twice in one time step, unless the
+    // setup phase must follow the last access at once
+    if (!back_to_back) @(posedge clk);
+    back_to_back = 1'b0;
+    paddr <= APB_ADDR_W'(addr);
+    pwrite <= write;
+    pwdata <= wdata;
+    pstrb <= write ? strb : 4'b0;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    @(posedge clk);
+    penable <= 1'b1;
+    stage_cycles = access_stage_cycles;
+    stage_left   = stage_cycles;
+    if (access_pulse_cycle == 0) drive_pulses(stage_left);
     last_waits = 0;
     forever begin
       @(posedge clk);
-      events   <= '0;
-      faults   <= '0;
-      cand_irq <= 1'b0;
+      if (access_pulse_cycle == last_waits + 1) begin
+        drive_pulses(stage_left);
+      end else begin
+        events   <= '0;
+        faults   <= '0;
+        cand_irq <= 1'b0;
+      end
       if (stage_left > 0) begin
         stage_left--;
         if (stage_left == 0) begin
@@ -274,7 +294,8 @@ module tb_chl_csr;
       if (last_waits > 50) break;
     end
     rdata = prdata;
-    err   = pslverr;
+    err = pslverr;
+    last_access_cycle = int'(cycle);
     psel <= 1'b0;
     penable <= 1'b0;
     access_events = '0;
@@ -282,7 +303,26 @@ module tb_chl_csr;
     access_cand_irq = 1'b0;
     access_stage_cycles = 0;
     access_stage_table = 1;
-    check(last_waits <= MAX_WAITS, $sformatf("%0d wait states at 0x%03h", last_waits, addr));
+    access_pulse_cycle = 0;
+
+    // Check the wait states of every access
+    if (addr == A_TBL_DATA && !write && !err) begin
+      if (stage_cycles > 0) begin
+        check(last_waits >= TABLE_READ_WAITS && last_waits <= MAX_WAITS, $sformatf(
+              "%0d wait states at 0x%03h behind stage reads", last_waits, addr));
+      end else begin
+        check(last_waits == TABLE_READ_WAITS, $sformatf(
+              "table read took %0d wait states, expected %0d", last_waits, TABLE_READ_WAITS));
+      end
+    end else begin
+      check(last_waits == ACCESS_WAITS, $sformatf(
+            "%s of 0x%03h took %0d wait states, expected %0d",
+            write ? "write" : "read",
+            addr,
+            last_waits,
+            ACCESS_WAITS
+            ));
+    end
   endtask
 
   task automatic write_reg(input int addr, input logic [31:0] data, input bit expect_err = 0,
@@ -504,15 +544,24 @@ module tb_chl_csr;
     @(posedge clk);
     check(!irq, "irq low after clear");
 
-    // New event wins over a clear in the same cycle
+    // New event wins over a clear in the completing cycle, and is cleared a cycle earlier
     access_faults = FAULT_W'(1) << FAULT_TABLE;
+    access_pulse_cycle = ACCESS_WAITS;
     write_reg(A_FAULTS, 32'h3F);
     expect_reg(A_FAULTS, 32'h10, "FAULTS bit set in the clear cycle stays set");
     access_cand_irq = 1'b1;
+    access_pulse_cycle = ACCESS_WAITS;
     write_reg(A_IRQ_STATUS, 32'h1);
     expect_reg(A_IRQ_STATUS, 32'h3, "IRQ_STATUS.CAND set in the clear cycle stays set");
     write_reg(A_IRQ_STATUS, 32'hF);
     write_reg(A_FAULTS, 32'h3F);
+    access_faults = FAULT_W'(1) << FAULT_TABLE;
+    write_reg(A_FAULTS, 32'h3F);
+    expect_reg(A_FAULTS, 32'h0, "FAULTS bit set in the first access cycle of a clear is cleared");
+    access_cand_irq = 1'b1;
+    write_reg(A_IRQ_STATUS, 32'h1);
+    expect_reg(A_IRQ_STATUS, 32'h2, "IRQ_STATUS.CAND set in the first access cycle is cleared");
+    write_reg(A_IRQ_STATUS, 32'hF);
 
     // Candidate and veto bits
     cand_irq <= 1'b1;
@@ -567,18 +616,28 @@ module tb_chl_csr;
     @(posedge clk);
     read_counters("random events");
 
-    // Read and increment in one cycle
+    // Read and increment in the first access cycle, then in the completing cycle
     k = int'(EV_HITS);
     access_events = NUM_EVENTS'(1) << k;
     expect_reg(A_COUNT + 4 * k, expected_count[k],
                "counter read returns the value before its increment");
     expected_count[k]++;
     expect_reg(A_COUNT + 4 * k, expected_count[k], "increment in the read cycle kept");
+    access_events = NUM_EVENTS'(1) << k;
+    access_pulse_cycle = ACCESS_WAITS;
+    expect_reg(A_COUNT + 4 * k, expected_count[k],
+               "counter read ignores an increment in its completing cycle");
+    expected_count[k]++;
+    expect_reg(A_COUNT + 4 * k, expected_count[k], "increment in the completing cycle kept");
 
-    // Clear and increment in one cycle
+    // Clear and increment in the completing cycle, and an increment a cycle earlier
     access_events = NUM_EVENTS'(1) << int'(EV_CRC_ERROR);
+    access_pulse_cycle = ACCESS_WAITS;
     write_reg(A_CTRL, 32'h4);
     expect_reg(A_COUNT, 0, "clear wins over an increment in the same cycle");
+    access_events = NUM_EVENTS'(1) << int'(EV_CRC_ERROR);
+    write_reg(A_CTRL, 32'h4);
+    expect_reg(A_COUNT, 0, "increment in the first access cycle of a clear is cleared");
     foreach (expected_count[j]) expected_count[j] = 0;
     read_counters("after clear");
     expect_reg(A_CTRL, 32'h0, "CLEAR_COUNTERS reads 0");
@@ -958,6 +1017,7 @@ module tb_chl_csr;
 
   // Stage reads of K1 and DMF in every cycle, checked two cycles later against the model
   bit stream_on = 1'b0;
+  int stream_addr = -1;
   bit stream_watch = 1'b0;
   logic stream_bank = 1'b0;
   int stream_reads = 0;
@@ -995,10 +1055,10 @@ module tb_chl_csr;
     if (stream_on) begin
       k1_rd.en <= 1'b1;
       k1_rd.bank <= stream_bank;
-      k1_rd.addr <= CHAN_W'($urandom_range(NUM_CHANNELS - 1));
+      k1_rd.addr <= CHAN_W'((stream_addr >= 0) ? stream_addr : $urandom_range(NUM_CHANNELS - 1));
       dmf_rd.en <= 1'b1;
       dmf_rd.bank <= stream_bank;
-      dmf_rd.addr <= DM_W'($urandom_range(NUM_DMS - 1));
+      dmf_rd.addr <= DM_W'((stream_addr >= 0) ? stream_addr : $urandom_range(NUM_DMS - 1));
     end
   end
 
@@ -1212,7 +1272,221 @@ module tb_chl_csr;
     check_cfg("after the enable hold test");
   endtask
 
-  // First access in the cycle after reset, and reset during a table read
+  // Drive one access and check the response in every access cycle
+  task automatic timed_access(input bit write, input int addr, input logic [31:0] wdata,
+                              input int waits, input logic [31:0] expected, input bit expect_err,
+                              input string what);
+    @(posedge clk);
+    paddr <= APB_ADDR_W'(addr);
+    pwrite <= write;
+    pwdata <= wdata;
+    pstrb <= write ? 4'hF : 4'h0;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    @(posedge clk);
+    penable <= 1'b1;
+    for (int n = 1; n <= waits; n++) begin
+      @(posedge clk);
+      check(pready === 1'b0, $sformatf("%s: pready high in access cycle %0d", what, n));
+    end
+    @(posedge clk);
+    check(pready === 1'b1, $sformatf("%s: pready low in access cycle %0d", what, waits + 1));
+    check(pslverr === expect_err, $sformatf(
+          "%s: PSLVERR %b, expected %0b", what, pslverr, expect_err));
+    if (!write && !expect_err) begin
+      check(prdata === expected, $sformatf(
+            "%s: read 0x%08h, expected 0x%08h", what, prdata, expected));
+    end
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic test_access_timing();
+    int host;
+    logic [31:0] data;
+    logic [15:0] entry;
+    $display("test: access timing in cycles");
+    read_reg(A_STATUS, data);
+    host = data[2] ? 0 : 1;
+    timed_access(1'b0, A_ID, '0, ACCESS_WAITS, 32'h43484C31, 0, "ID read");
+    timed_access(1'b1, A_BEAM_ID, 32'h0000_4321, ACCESS_WAITS, '0, 0, "BEAM_ID write");
+
+    // The write lands at the edge that ends its access
+    check(cfg.beam_id === 16'(model[A_BEAM_ID]), "BEAM_ID write seen before its access ends");
+    @(posedge clk);
+    check(cfg.beam_id === 16'h4321, $sformatf("cfg.beam_id %h after the write", cfg.beam_id));
+    model[A_BEAM_ID] = 32'h4321;
+    timed_access(1'b0, A_BEAM_ID, '0, ACCESS_WAITS, 32'h4321, 0, "BEAM_ID read");
+    timed_access(1'b0, A_COUNT + 4 * NUM_EVENTS, '0, ACCESS_WAITS, '0, 1, "undefined read");
+    timed_access(1'b1, 'h08C, '1, ACCESS_WAITS, '0, 1, "undefined write");
+
+    // Table accesses, RAM and flop tables
+    for (int sel = 0; sel < NUM_TABLES; sel++) begin
+      entry = 16'($urandom) & entry_mask(sel);
+      write_reg(A_TBL_SEL, sel);
+      write_reg(A_TBL_ADDR, 2);
+      timed_access(1'b1, A_TBL_DATA, 32'(entry), ACCESS_WAITS, '0, 0, $sformatf(
+                   "table %0d write", sel));
+      table_model[host][sel][2] = entry;
+
+      // First stage read that sees the entry, issued in the cycle after the write
+      if (sel == 1 || sel == 4) begin
+        stage_read(sel, host, 2, data[15:0]);
+        check(data[15:0] === entry, $sformatf(
+              "table %0d entry 2 on the stage port at once: %h, expected %h", sel, data[15:0], entry
+              ));
+      end
+      write_reg(A_TBL_ADDR, 2);
+      timed_access(1'b0, A_TBL_DATA, '0, TABLE_READ_WAITS, 32'(entry), 0, $sformatf(
+                   "table %0d read", sel));
+      write_reg(A_TBL_ADDR, table_entries(sel));
+      timed_access(1'b0, A_TBL_DATA, '0, ACCESS_WAITS, '0, 1, $sformatf(
+                   "table %0d read out of range", sel));
+    end
+  endtask
+
+  // Table reads following table writes with no idle cycle
+  task automatic test_write_then_read();
+    int host;
+    logic [31:0] data;
+    logic [15:0] first;
+    logic [15:0] second;
+    bit err;
+    int entry;
+    $display("test: table reads right after table writes");
+    read_reg(A_STATUS, data);
+    host = data[2] ? 0 : 1;
+    for (int sel = 0; sel < NUM_TABLES; sel++) begin
+      entry  = $urandom_range(table_entries(sel) - 2);
+      first  = 16'($urandom) & entry_mask(sel);
+      second = ~first & entry_mask(sel);
+      write_reg(A_TBL_SEL, sel);
+      write_reg(A_TBL_ADDR, entry + 1);
+      write_reg(A_TBL_DATA, 32'(second));
+      write_reg(A_TBL_ADDR, entry);
+      write_reg(A_TBL_DATA, 32'(first));
+      table_model[host][sel][entry] = first;
+      table_model[host][sel][entry+1] = second;
+
+      // Other entry, setup phase right after the write
+      back_to_back = 1'b1;
+      apb(1'b0, A_TBL_DATA, '0, '0, data, err);
+      check(!err && data === 32'(second), $sformatf(
+            "table %0d entry %0d read right after a write of entry %0d: %h, expected %h",
+            sel,
+            entry + 1,
+            entry,
+            data,
+            second
+            ));
+
+      // Same entry, rewritten and read with no idle cycle between the accesses
+      first = ~first & entry_mask(sel);
+      write_reg(A_TBL_ADDR, entry);
+      write_reg(A_TBL_DATA, 32'(first));
+      table_model[host][sel][entry] = first;
+      back_to_back = 1'b1;
+      write_reg(A_TBL_ADDR, entry);
+      back_to_back = 1'b1;
+      apb(1'b0, A_TBL_DATA, '0, '0, data, err);
+      check(
+          !err && data === 32'(first), $sformatf(
+          "table %0d entry %0d read right after its write: %h, expected %h", sel, entry, data, first
+          ));
+    end
+  endtask
+
+  // Registered table write beside stage reads of the same table, then a swap at once
+  int tbl_write_cycle;
+  int swap_req_cycle;
+  int write_beside_stage;
+
+  always @(posedge clk) begin
+    if (dut.tbl_write) tbl_write_cycle = int'(cycle);
+    if (swap_req) swap_req_cycle = int'(cycle);
+    if ((dut.u_tables.k1_host_write != '0 && dut.u_tables.k1_stage != '0) ||
+        (dut.u_tables.dmf_host_write != '0 && dut.u_tables.dmf_stage != '0))
+      write_beside_stage++;
+  end
+
+  task automatic test_write_meets_swap();
+    int active;
+    int host;
+    int entry;
+    int beside_before;
+    logic [31:0] data;
+    logic [15:0] k1_value;
+    logic [15:0] dmf_value;
+    logic [15:0] stage_data;
+    $display("test: table writes beside stage reads of the same table, swap right after");
+    read_reg(A_STATUS, data);
+    active = data[2] ? 1 : 0;
+    host   = 1 - active;
+    check(loaded[0][1] && loaded[1][1] && loaded[0][4] && loaded[1][4],
+          "K1 and DMF loaded in both banks");
+    entry = $urandom_range(NUM_CHANNELS - 2);
+    k1_value = 16'($urandom);
+    dmf_value = 16'($urandom);
+    write_reg(A_TBL_SEL, 4);
+    write_reg(A_TBL_ADDR, entry % NUM_DMS);
+    stream_reads = 0;
+    stream_checked = 0;
+    stream_errors = 0;
+    beside_before = write_beside_stage;
+    swap_req_cycle = 0;
+
+    // Stage reads of the active bank at the written entry in every cycle
+    stream_addr = entry % NUM_DMS;
+    stream_bank = 1'(active);
+    stream_on = 1'b1;
+    stream_watch = 1'b1;
+    table_model[host][4][entry%NUM_DMS] = dmf_value;
+    write_reg(A_TBL_DATA, 32'(dmf_value));
+    write_reg(A_TBL_SEL, 1);
+    write_reg(A_TBL_ADDR, entry % NUM_DMS);
+    table_model[host][1][entry%NUM_DMS] = k1_value;
+    write_reg(A_TBL_DATA, 32'(k1_value));
+
+    // Swap with no idle cycle, and follow it like the stages
+    swap_busy_cycles = 20;
+    back_to_back = 1'b1;
+    write_reg(A_CTRL, 32'h2);
+    stream_bank = 1'(host);
+    repeat (4) @(posedge clk);
+    check(swap_req_cycle > tbl_write_cycle, $sformatf(
+          "swap request in cycle %0d, last table write lands in cycle %0d",
+          swap_req_cycle,
+          tbl_write_cycle
+          ));
+    check(write_beside_stage - beside_before == 2, $sformatf(
+          "%0d table writes beside a stage read of the same table, expected 2",
+          write_beside_stage - beside_before
+          ));
+    repeat (30) @(posedge clk);
+    stream_on = 1'b0;
+    k1_rd.en  <= 1'b0;
+    dmf_rd.en <= 1'b0;
+    repeat (4) @(posedge clk);
+    stream_watch = 1'b0;
+    stream_addr  = -1;
+    check(stream_errors == 0 && stream_checked == stream_reads && stream_reads > 40, $sformatf(
+          "%0d stage reads beside the writes and across the swap, %0d checked, %0d wrong",
+          stream_reads,
+          stream_checked,
+          stream_errors
+          ));
+    $display("  stage reads beside the writes and across the swap: %0d checked, %0d wrong",
+             stream_checked, stream_errors);
+    stage_read(1, host, entry % NUM_DMS, stage_data);
+    check(stage_data === k1_value, $sformatf(
+          "K1 entry in the new active bank %h, expected %h", stage_data, k1_value));
+    read_reg(A_STATUS, data);
+    check(data[2] == 1'(host) && !data[1], $sformatf("STATUS %h after the swap", data));
+    swap_busy_cycles = 0;
+    write_reg(A_IRQ_STATUS, 32'h4);
+  endtask
+
+  // First access in the cycle after reset, and reset during accesses
   task automatic test_reset_access();
     logic [31:0] data;
     $display("test: access in the first cycle after reset");
@@ -1226,9 +1500,74 @@ module tb_chl_csr;
     @(posedge clk);
     penable <= 1'b1;
     @(posedge clk);
+    check(!pready, "pready low in the first cycle after reset");
+    @(posedge clk);
     check(pready && !pslverr && prdata == 32'h43484C31, "ID read in the first cycle after reset");
     psel <= 1'b0;
     penable <= 1'b0;
+    foreach (regs[i]) model[regs[i].addr] = regs[i].reset;
+
+    $display("test: write in the first cycle after reset");
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    paddr <= APB_ADDR_W'(A_BEAM_ID);
+    pwrite <= 1'b1;
+    pwdata <= 32'h0000_00A5;
+    pstrb <= 4'hF;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(posedge clk);
+    check(!pready, "pready low in the first cycle after reset, write");
+    @(posedge clk);
+    check(pready && !pslverr, "BEAM_ID write in the first cycle after reset");
+    psel <= 1'b0;
+    penable <= 1'b0;
+    expect_reg(A_BEAM_ID, 32'hA5, "BEAM_ID written in the first cycle after reset");
+
+    $display("test: reset while a write is registered");
+    paddr  <= APB_ADDR_W'(A_BEAM_ID);
+    pwrite <= 1'b1;
+    pwdata <= 32'h0000_1234;
+    pstrb  <= 4'hF;
+    psel   <= 1'b1;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    check(pready && !pslverr, "write completes in the first cycle of reset");
+    psel <= 1'b0;
+    penable <= 1'b0;
+    @(posedge clk);
+    check(!pready, "pready low from the first edge in reset");
+    rst_n <= 1'b1;
+    expect_reg(A_BEAM_ID, 32'h0, "write cut by reset leaves BEAM_ID at its reset value");
+
+    $display("test: access held across reset");
+    paddr  <= APB_ADDR_W'(A_BEAM_ID);
+    pwrite <= 1'b1;
+    pwdata <= 32'h0000_5678;
+    pstrb  <= 4'hF;
+    psel   <= 1'b1;
+    @(posedge clk);
+    penable <= 1'b1;
+    rst_n   <= 1'b0;
+    repeat (3) begin
+      @(posedge clk);
+      check(!pready, "pready low in reset with an access held");
+    end
+    rst_n <= 1'b1;
+    @(posedge clk);
+    check(!pready, "held access waits in the first cycle after reset");
+    @(posedge clk);
+    check(pready && !pslverr, "held access completes in the second cycle after reset");
+    psel <= 1'b0;
+    penable <= 1'b0;
+    expect_reg(A_BEAM_ID, 32'h5678, "held write taken after reset");
+    write_reg(A_BEAM_ID, 32'h0);
 
     $display("test: reset during a table read");
     write_reg(A_TBL_SEL, 4);
@@ -1247,7 +1586,10 @@ module tb_chl_csr;
     @(posedge clk);
     expect_reg(A_TBL_SEL, 0, "TBL_SEL reset");
     expect_reg(A_STATUS, 32'h1, "STATUS reset, bank 0 active");
-    read_reg(A_TBL_DATA, data);
+    expect_reg(A_TBL_ADDR, 0, "TBL_ADDR reset");
+    write_reg(A_TBL_DATA, 32'h1);
+    write_reg(A_TBL_ADDR, 0);
+    expect_reg(A_TBL_DATA, 32'h1, "channel mask entry 0 of bank 1 after reset");
   endtask
 
   initial begin
@@ -1277,6 +1619,9 @@ module tb_chl_csr;
     test_enable_hold();
     test_stage_full_rate();
     test_swap_crossing();
+    test_write_meets_swap();
+    test_access_timing();
+    test_write_then_read();
     test_reset_access();
 
     finish_test("tb_chl_csr");

@@ -11,6 +11,7 @@ module chl_csr_chk
     input logic [APB_ADDR_W-1:0] paddr,
     input logic [APB_DATA_W-1:0] pwdata,
     input logic pready,
+    input logic [APB_DATA_W-1:0] prdata,
     input logic pslverr,
     input logic irq,
     input logic [3:0] irq_status,
@@ -19,6 +20,8 @@ module chl_csr_chk
     input logic swap_busy_status,
     input logic swap_done,
     input logic active_bank,
+    input logic start,
+    input logic reg_write,
     input logic tbl_write,
     input logic tbl_read_start,
     input logic tbl_read_done,
@@ -73,9 +76,48 @@ module chl_csr_chk
   slverr_in_access :
   assert property (pslverr |-> psel && penable && pready);
 
+  // One wait state, taken in the first access cycle
+  ready_in_access :
+  assert property (pready |-> psel && penable);
+
+  first_cycle_waits :
+  assert property (start |-> !pready);
+
+  start_in_first_cycle :
+  assert property ($past(rst_n) && psel && penable && !$past(psel && penable) |-> start);
+
+  register_answer :
+  assert property (start && !tbl_read_start |=> pready);
+
+  ready_pulse :
+  assert property (pready |=> !pready);
+
+  // Responses only in the completing cycle
+  prdata_quiet :
+  assert property (!pready |-> prdata == '0);
+
+  error_without_data :
+  assert property (pslverr |-> prdata == '0);
+
+  write_without_data :
+  assert property (pready && pwrite |-> prdata == '0);
+
+  // Writes land in the completing cycle
+  reg_write_on_ready :
+  assert property (reg_write |-> pready && pwrite && !pslverr);
+
+  table_write_on_ready :
+  assert property (tbl_write |-> pready && pwrite && !pslverr);
+
   // Table reads
   read_start_once :
   assert property (tbl_read_start |-> !tbl_reading);
+
+  read_waits :
+  assert property (tbl_reading && !tbl_read_done |=> !pready);
+
+  read_answer :
+  assert property (tbl_reading && tbl_read_done |=> pready && !pslverr);
 
   read_done_in_access :
   assert property (tbl_read_done |-> psel && penable && !pwrite);
@@ -118,9 +160,9 @@ module chl_csr_chk
   dmf_host_alone :
   assert property ((dmf_host_read & dmf_host_write) == '0);
 
-  // No transfer accepted in reset
+  // No transfer accepted from the first edge in reset
   pready_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !pready);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !pready && !pslverr);
 
 endmodule
 
@@ -133,6 +175,7 @@ bind chl_csr chl_csr_chk u_chk (
     .paddr(paddr),
     .pwdata(pwdata),
     .pready(pready),
+    .prdata(prdata),
     .pslverr(pslverr),
     .irq(irq),
     .irq_status(irq_status),
@@ -141,8 +184,10 @@ bind chl_csr chl_csr_chk u_chk (
     .swap_busy_status(swap_busy_status),
     .swap_done(swap_done),
     .active_bank(active_bank),
+    .start(start),
+    .reg_write(|rw_write_q),
     .tbl_write(tbl_write),
-    .tbl_read_start(tbl_read && !tbl_reading),
+    .tbl_read_start(tbl_read_start),
     .tbl_read_done(tbl_read_done),
     .tbl_reading(tbl_reading),
     .ctrl_enable(rw_q[RW_CTRL][CTRL_ENABLE]),

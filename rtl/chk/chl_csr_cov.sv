@@ -15,7 +15,7 @@ module chl_csr_cov
     input logic ctrl_action,
     input logic swap_bit,
     input logic clear_counters,
-    input logic complete,
+    input logic decode,
     input logic tbl_range_error,
     input logic tbl_busy_error,
     input logic ring_refused
@@ -124,11 +124,11 @@ module chl_csr_cov
   counters_cleared :
   cover property (clear_counters);
   table_out_of_range :
-  cover property (complete && tbl_range_error);
+  cover property (decode && tbl_range_error);
   table_while_swapping :
-  cover property (complete && tbl_busy_error);
+  cover property (decode && tbl_busy_error);
   ring_register_while_running :
-  cover property (complete && ring_refused);
+  cover property (decode && ring_refused);
 
 endmodule
 
@@ -142,10 +142,10 @@ bind chl_csr chl_csr_cov u_cov (
     .swap_flush(swap_flush),
     .swap_busy(swap_busy),
     .swap_busy_status(swap_busy_status),
-    .ctrl_action(ctrl_action),
-    .swap_bit(pwdata[CTRL_SWAP]),
+    .ctrl_action(ctrl_write_q),
+    .swap_bit(wdata_q[CTRL_SWAP]),
     .clear_counters(clear_counters),
-    .complete(complete),
+    .decode(start),
     .tbl_range_error(tbl_range_error),
     .tbl_busy_error(tbl_busy_error),
     .ring_refused(ring_refused)
