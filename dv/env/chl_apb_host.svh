@@ -9,6 +9,7 @@ class chl_apb_host;
   int checks;
   int errors;
   int wait_states;
+  int max_wait_states;
   int timeout_waits = 64;
   int poll_interval = 4096;
 
@@ -63,21 +64,28 @@ class chl_apb_host;
     @(vif.cb);
     vif.penable <= 1'b1;
     @(vif.cb);
+
+    // Hold the access through any number of wait states, up to the timeout
     wait_states = 0;
-    while (!vif.cb.pready && wait_states <= timeout_waits) begin
+    while (vif.cb.pready !== 1'b1 && wait_states < timeout_waits) begin
+      check(vif.cb.pready === 1'b0, $sformatf("PREADY unknown in the access phase at 0x%03h", addr));
       wait_states++;
       @(vif.cb);
     end
+    check(vif.cb.pready === 1'b1, $sformatf("no PREADY at 0x%03h within %0d wait states", addr, timeout_waits));
     rdata = vif.cb.prdata;
     slverr = vif.cb.pslverr;
     vif.psel <= 1'b0;
     vif.penable <= 1'b0;
     lock.put();
 
-    // Check the wait-state limit
-    if (addr == REG_TBL_DATA)
-      check(wait_states <= 4, $sformatf("TBL_DATA access took %0d wait states", wait_states));
-    else check(wait_states == 0, $sformatf("access to 0x%03h took %0d wait states", addr, wait_states));
+    // Check the response of the completing cycle
+    if (vif.cb.pready === 1'b1) begin
+      check(!$isunknown(vif.cb.pslverr), $sformatf("PSLVERR unknown at 0x%03h", addr));
+      if (!is_write && vif.cb.pslverr === 1'b0)
+        check(!$isunknown(vif.cb.prdata), $sformatf("PRDATA 0x%08h unknown in the read of 0x%03h", vif.cb.prdata, addr));
+    end
+    max_wait_states = (wait_states > max_wait_states) ? wait_states : max_wait_states;
   endtask
 
   task write(bit [15:0] addr, bit [31:0] data, output bit slverr, input bit [3:0] strb = 4'hF);

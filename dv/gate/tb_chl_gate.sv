@@ -10,6 +10,10 @@ module tb_chl_gate;
   localparam int WATCH_CYCLES = 256;
   localparam int FULL_RATE_PERIOD = 2097;
 
+  // Access timing, from the specification
+  localparam int ACCESS_WAITS = 1;
+  localparam int TABLE_READ_WAITS = 2;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   longint unsigned cycle = 0;
@@ -302,6 +306,14 @@ module tb_chl_gate;
       host.expect_read(REG_SPECTRUM_PERIOD, patterns[i] & 32'hFF_FFFF);
     end
     host.expect_read_error(16'h08C);
+    check(host.wait_states == ACCESS_WAITS, $sformatf(
+          "refused read took %0d wait states, expected %0d", host.wait_states, ACCESS_WAITS));
+    host.write_ok(REG_BEAM_ID, 32'h0);
+    check(host.wait_states == ACCESS_WAITS, $sformatf(
+          "register write took %0d wait states, expected %0d", host.wait_states, ACCESS_WAITS));
+    host.expect_read(REG_ID, 32'h4348_4C31);
+    check(host.wait_states == ACCESS_WAITS, $sformatf(
+          "register read took %0d wait states, expected %0d", host.wait_states, ACCESS_WAITS));
     $display("[%0d] tb: register patterns written and read back", cycle);
 
     // Program the rings and tables, then stream spectra
@@ -311,6 +323,8 @@ module tb_chl_gate;
     host.reset_state();
     host.program_registers(settings);
     host.load_tables(tables);
+    check(host.wait_states == TABLE_READ_WAITS, $sformatf(
+          "table read took %0d wait states, expected %0d", host.wait_states, TABLE_READ_WAITS));
     host.swap_tables();
     $display("[%0d] tb: registers and tables loaded", cycle);
 
@@ -344,6 +358,10 @@ module tb_chl_gate;
     check(tm_unknown == 0, $sformatf("%0d time-major beats hold unknown bits", tm_unknown));
     $display("[%0d] tb: %0d packets counted, %0d time-major beats written", cycle, packets,
              tm_writes);
+    check(
+        host.max_wait_states == TABLE_READ_WAITS, $sformatf(
+        "at most %0d wait states in the test, expected %0d", host.max_wait_states, TABLE_READ_WAITS
+        ));
   endtask
 
   task automatic report_and_finish();
