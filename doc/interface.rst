@@ -130,13 +130,19 @@ of ``clk``.
 Reset
 -----
 
-While ``rst_n`` is low, no port accepts or offers a transfer:
-``s_axis_tready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``,
-``m_axi_bready``, ``m_axi_rready``, ``pready``, ``m_axis_trig_tvalid`` and
-``irq`` are low. The first cycle after reset is the first cycle in which
-``rst_n`` is high. In that cycle ``s_axis_tready``, ``m_axi_bready`` and
-``m_axi_rready`` are high, and an APB access whose access phase falls in it
-completes without a wait state.
+From the first rising edge of ``clk`` at which ``rst_n`` is low until reset
+ends, no port accepts or offers a transfer: ``s_axis_tready``,
+``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_bready``,
+``m_axi_rready``, ``pready``, ``m_axis_trig_tvalid`` and ``irq`` are low. The
+first cycle after reset is the first cycle in which ``rst_n`` is high. In that
+cycle ``s_axis_tready``, ``m_axi_bready`` and ``m_axi_rready`` are high. An
+APB access whose access phase starts in it, or is held through reset, is
+taken in that cycle and completes in the next one, as any access does (see
+Registers).
+
+Because ``pready`` is driven from a register, an access taken in the cycle
+before reset can still complete in the first cycle of reset. The registers
+then take their reset values all the same, so such a write is lost.
 
 Reset ends every activity at once. Registers take their reset values, every
 counter is zero, ``CTRL.ENABLE`` is 0, the active table bank is 0 and the
@@ -848,9 +854,42 @@ to read-only registers are ignored. An address with ``paddr[1:0]`` not 0
 completes with ``PSLVERR``. W1C writes and the ``CTRL`` actions take effect
 only with ``PSTRB[0]`` set. Ring and size registers can be written
 only while ``STATUS.IDLE`` is 1; otherwise the write completes with
-``PSLVERR`` and is ignored. ``PSTRB`` is honoured on RW registers. Register
-accesses complete in the access phase without wait states; ``TBL_DATA``
-accesses insert up to four.
+``PSLVERR`` and is ignored. ``PSTRB`` is honoured on RW registers.
+
+The block takes an access in the first cycle of its access phase, with
+``pready`` low, and answers from registers in a later cycle, so no path runs
+from an APB input to an APB output. A read returns the value that the
+register or counter holds in the first cycle of the access phase. A write,
+including a W1C clear, a ``CTRL`` action and a ``TBL_DATA`` write, takes
+effect at the rising edge that ends its access. ``prdata`` is 0 whenever
+``pready`` is low. The cycles below count the setup phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Wait states
+     - Cycles
+   * - Read of a register, a counter or ``TBL_ADDR``
+     - 1
+     - 3
+   * - Write of a register or ``TBL_ADDR``
+     - 1
+     - 3
+   * - ``TBL_DATA`` write
+     - 1
+     - 3
+   * - ``TBL_DATA`` read
+     - 2
+     - 4
+   * - Access that completes with ``PSLVERR``
+     - 1
+     - 3
+
+A stage read of the RAM that a ``TBL_DATA`` read needs delays the read by
+one cycle for each cycle it holds the RAM. This does not happen in operation
+(see Tables), but software must accept any number of wait states, as APB
+allows.
 
 .. list-table::
    :header-rows: 1
@@ -1073,7 +1112,25 @@ A ``TBL_DATA`` read or write while ``SWAP_BUSY`` is set completes with
 ``PSLVERR``, and a write writes nothing, because the stages that have switched
 already read the other bank. An access that completes with ``PSLVERR`` does not
 increment ``TBL_ADDR``. ``TBL_DATA`` writes the whole entry and ignores
-``PSTRB``. After reset bank 0 is active, so you load bank 1 and swap
+``PSTRB``.
+
+A ``TBL_DATA`` write is held in a register for one cycle and is written into
+the inactive bank at the rising edge that ends its access. Every later access
+sees the new entry, so a ``TBL_DATA`` read right after the write returns the
+next entry as loaded, and a read of the written entry, which needs a
+``TBL_ADDR`` write first, returns the new value. A stage read of the entry
+issued in the cycle after the write's access ends returns the new value. A
+swap is requested only by a later ``CTRL`` write, so every accepted table
+write has landed before the swap request and goes to the bank that the swap
+makes active. In the cycle in which the write lands, a stage read of the same
+table is served from the active bank as usual. Stages read the inactive bank
+only while a swap is pending, when table writes are refused, so a write never
+meets a stage read of the same bank's RAM. Should they meet, the stage read
+is served and the write is lost.
+
+Stage 2 also reads DMC through a second read port with the same timing, and
+takes K1 of channel ``NUM_CHANNELS - 1`` of each bank from a register that
+every write of that entry updates together with the table. After reset bank 0 is active, so you load bank 1 and swap
 before the first enable. The default tables for 131.072 µs and DM 0 to 1,000
 pc cm^-3 over 1.2 to 1.5 GHz, and reduced-size tables for DM 0 to 128, are
 generated by ``sw/gen_tables.py``.
@@ -1153,19 +1210,27 @@ Requests that meet
 
    * - Requests
      - Outcome
-   * - Counter read and its increment in one cycle
-     - The read returns the value before the increment; the increment is kept.
-   * - ``CLEAR_COUNTERS`` and an increment in one cycle
-     - The clear wins and that increment is lost.
-   * - ``CAND_READ_INDEX`` write and a record's ring-full check in one cycle
+   * - Counter read and an increment in the first cycle of its access phase
+     - The read returns the value before the increment, and the increment is
+       kept.
+   * - ``CLEAR_COUNTERS`` and an increment in the cycle in which the write
+       completes
+     - The clear wins and that increment is lost. An increment earlier in the
+       access is cleared too.
+   * - ``CAND_READ_INDEX`` write and a record's ring-full check in the cycle in
+       which the write completes
      - The check uses the old read index, so a record may be dropped that the
        new index would have admitted.
    * - ``CTRL.SWAP`` while ``SWAP_BUSY``
      - Ignored.
    * - ``TBL_DATA`` write while ``SWAP_BUSY``
      - ``PSLVERR``, nothing written.
-   * - W1C write to ``IRQ_STATUS`` or ``FAULTS`` and a new event on the same bit
-     - The bit stays set.
+   * - W1C write to ``IRQ_STATUS`` or ``FAULTS`` and a new event on the same
+       bit in the cycle in which the write completes
+     - The bit stays set. An event earlier in the access is cleared.
+   * - ``TBL_DATA`` write followed at once by a ``CTRL.SWAP`` write
+     - The entry is written before the swap is requested, so it is in the bank
+       that becomes active.
    * - ``CTRL.ENABLE`` cleared and set again before ``STATUS.IDLE``
      - The pipeline stays disabled from the clearing write until ingest, the
        memory port and the sequencer are idle, as for ``STATUS.IDLE``, which
