@@ -430,13 +430,18 @@ records and ages the oldest one not yet reported.
 Registers
 ---------
 
-``chl_csr`` decodes APB in the access phase without wait states and keeps the
-read-write registers in one table of address, mask and reset value. The 28
+``chl_csr`` takes an APB access in the first cycle of its access phase and
+answers from registers after one wait state (two for a ``TBL_DATA`` read), and
+registers every write for a cycle before its decode, so no path runs from an
+input port to an output port. It keeps the read-write registers in one table of
+address, mask and reset value. The 28
 saturating counters are in ``chl_csr_counters``. After a disable the
 register file holds the pipeline enable low until ingest, the memory engine
 and the sequencer are idle, so a quick re-enable waits for the drain. The
 tables are in ``chl_csr_tables``. K1 and DMF use one single-port RAM per bank,
-and the small tables are flops.
+and the small tables are flops. Stage 2 reads DMC through a second read port,
+and the K1 entry of the top channel of each bank is also held in flops, for
+the sweep of each DM trial.
 
 The host writes and reads back only the inactive bank, and every stage reads
 the bank its block was started with. A stage reads the inactive bank only
