@@ -306,7 +306,7 @@ module chl_tier
         .TIER(tier)
     ) u_map (
         .place(s1_place),
-        .channel(CHAN_W'({s1_channel[CHANNEL_W-1:BURST_W], BURST_W'(0)})),
+        .channel(CHAN_W'(s1_channel) & ~CHAN_W'(TIER_BURST - 1)),
         .tile_pos(s1_tier_pos[tier]),
         .part(part),
         .offset(beat_offset),
