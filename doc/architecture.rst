@@ -470,6 +470,75 @@ down-counters, loaded at the address handshake, detect timeouts one slot per
 direction per cycle, and events pass a pending counter that counts coincident
 events exactly.
 
+Tier unit
+---------
+
+``chl_tier`` forms the samples of the three downsampling tiers from the corner
+turn's readout and writes them into the tier time-major rings. It is not yet
+instantiated in ``chl_top``. Every readout beat (one channel of base tile *t*)
+is offered to the unit beside the base write and is taken only when both
+accept it. The beat carries its channel, the tile's place in its block
+(``t mod 8``), the tiers enabled for the block and, per tier, the slot of the
+tier tile that the base tile fills. The corner turn claims those slots, so the
+unit keeps no ring position and no state from one tile to the next.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Interface
+     - Function
+   * - ``beat_in``
+     - ``chl_tier_beat_if.tier``
+     - Readout beat with ``channel``, ``place``, ``enable`` and ``tier_pos``
+   * - ``tier1_wr``, ``tier2_wr``, ``tier3_wr``
+     - ``chl_tier_wr_if.client``
+     - One write client per tier: 8-beat bursts with ``WSTRB``
+   * - ``done_out``
+     - ``chl_tier_done_if.tier``
+     - Per tier, a written tier tile with its slot and fault bit
+
+The enables are taken from the first beat of a block (place 0, channel 0) and
+held for the block, so a tier tile is always written in all *D* of its parts
+or not at all. After reset every tier is off until the next block starts.
+
+The beat is registered, and one adder tree sums pairs, quads and octets of
+samples. Each tier adds half of its shift, shifts arithmetically and limits
+to -127 ... 127, and its ``32 / D`` bytes go into a queue of 16 lines (two
+bursts), with the part number ``t mod D``. When the eighth line of a group of
+8 channels is queued, a request is issued for the burst at beat offset
+``tier_pos * NUM_CHANNELS + c``, with the part and a tag. After the request
+is accepted, the lines are sent with their bytes shifted to
+``(t mod D) * 32 / D`` and ``strb`` set for those bytes only. The other bytes
+are 0. ``chl_tier_map`` computes both the offset and the strobe.
+
+A beat is taken only while every tier queue has room for it, and the first
+beat of a tile also needs a free entry in a table of 4 tiles that wait for
+acknowledgements. Two bursts per queue let the unit take one beat per cycle
+while memory accepts each tier's beats at that rate. The
+acknowledgements of each tier are counted per tile by tag. Tiles leave the
+table in order once every enabled tier has all ``NUM_CHANNELS`` beats
+acknowledged. At the last part of a tier tile the unit reports the tile's slot
+on ``done_out``, with ``fault`` set when any partial write of any part failed.
+
+The three write ports follow the rules of ``chl_mem_wr_if``: each request is
+one burst of 8 beats at an 8-aligned offset in the tier's ring, data beats
+follow in request order, and one acknowledgement comes per burst. ``req_part``
+lets the memory engine clear the tier tile's poison at part 0.
+
+Your unit test is ``make run-sim-tier`` or ``make run-vl-tier``. The checker
+``chl_tier_chk`` asserts the handshakes, the readout order and the write map:
+every byte of a tier tile is written once, by the parts in order, inside the
+tile's slot, and no other byte is written. The proofs in ``formal/tier_map``
+show the same map. The ``tierK_map_N`` jobs prove ``chl_tier_map`` for each
+tier at 1,024 and 768 channels, complete: the bytes of one tier tile's *D*
+parts are distinct, lie inside the tile, and cover all of it. The
+``tier_write`` job runs ``chl_tier`` at 8 channels with a slot ring of 3 and
+a free memory engine, and is bounded at 30 cycles, which covers the whole of
+the first tier-1 tile. Each write lands in its tile's slot, in channel order
+with the strobe of its part, and a watched byte is written exactly once when
+the tile closes.
+
 Verification
 ------------
 
