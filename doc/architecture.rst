@@ -503,8 +503,8 @@ held for the block, so a tier tile is always written in all *D* of its parts
 or not at all. After reset every tier is off until the next block starts.
 
 The beat is registered, and one adder tree sums pairs, quads and octets of
-samples. Each tier adds half of its shift, shifts arithmetically and limits
-to -127 ... 127, and its ``32 / D`` bytes go into a queue of 16 lines (two
+samples. Each tier adds ``2^(r - 1)`` for its shift *r*, shifts
+arithmetically and limits to -127 ... 127, and its ``32 / D`` bytes go into a queue of 16 lines (two
 bursts), with the part number ``t mod D``. When the eighth line of a group of
 8 channels is queued, a request is issued for the burst at beat offset
 ``tier_pos * NUM_CHANNELS + c``, with the part and a tag. After the request
@@ -534,10 +534,11 @@ show the same map. The ``tierK_map_N`` jobs prove ``chl_tier_map`` for each
 tier at 1,024 and 768 channels, complete: the bytes of one tier tile's *D*
 parts are distinct, lie inside the tile, and cover all of it. The
 ``tier_write`` job runs ``chl_tier`` at 8 channels with a slot ring of 3 and
-a free memory engine, and is bounded at 30 cycles, which covers the whole of
-the first tier-1 tile. Each write lands in its tile's slot, in channel order
-with the strobe of its part, and a watched byte is written exactly once when
-the tile closes.
+a free memory engine, and is bounded at 30 cycles. Each write lands in its
+tile's slot, in channel order with the strobe of its part, and a watched byte
+is written exactly once when the tile closes. The bound covers the whole of
+the first tier-1 tile, which can close in cycle 27, but only the first parts
+of a tier-2 or tier-3 tile.
 
 Verification
 ------------
