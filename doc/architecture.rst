@@ -492,3 +492,97 @@ bijection within a tile half with no bank conflict on either side) and the read 
 memory engine at four slots, bounded to depth 18 (no beat lost or delivered
 twice, none beyond its burst). The same properties run as concurrent
 assertions in the bound checkers.
+
+Downsampling tiers
+------------------
+
+The tiers are specified in the interface specification (Downsampling tiers)
+and are not yet part of the RTL. This section gives the structure they are
+built with and the budgets they must meet.
+
+A new unit, ``chl_tier``, sits on the corner turn's readout beside the base
+write. For each readout beat (one channel's 32 samples of base tile *t*) it
+forms ``32 / D`` tier samples of every enabled tier with one adder tree per
+tier, rounds, shifts and saturates them, and places them as part
+``t mod D`` of the channel's line. It collects the parts of 8 consecutive
+channels and issues one 8-beat partial burst per tier as a fourth write
+client of the memory engine, after the corner turn. It holds no state across
+tiles, and its buffer is 8 lines per tier. The tier tile slots and their
+poison bits are kept per tier in the sequencer, which claims the base slot and
+every tier slot before a readout starts.
+
+The sequencer issues up to four passes per block to every stage, each as a
+descriptor with its tier, the block's first index, bank and flags. A block's
+time-major slots, base and tier, are released only when stage 1 has finished
+the last pass of the block, so the base ring's condition binds first. Tier
+passes of stage 1 use the base loader and lanes with ``NUM_COARSE / 2``
+coarse DMs and one or two chunks of 64 outputs, the tier-3 pass with half its
+lanes idle. Its window of ``512 + 256 / D`` tier samples fits the 768-sample
+tile buffers. Stage 2 computes ``64 + 256 / D`` outputs per trial, and its
+tier windows of at most 21 beats fit the 400-sum window buffers. Each tier
+has its own stage-1 poison map of 64 slots per coarse group, indexed by slot
+use, because a tier window reaches back up to 250 blocks.
+
+The boxcar state RAM grows to 2,560 trials. Tier trials need no tail RAM,
+because the lead-in of each pass refills the boxcar history. Clustering
+saves the carried clusters and the short list of each pass into one of four
+contexts (the base and three tiers) in a single-port RAM, with the valid bits
+and resume stamps of the tier contexts in flops. The tier tables extend the
+table RAMs of each bank by 551 entries per tier.
+
+**Budgets.** At 32.768 µs and full size with all tiers enabled, per block of
+536,871 cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Base pass
+     - Tier passes 1, 2, 3
+     - Block
+     - Share
+   * - Stage-1 compute cycles
+     - 262,144
+     - 65,536, 32,768, 32,768
+     - 393,216
+     - 73.2%
+   * - Stage-2 and boxcar cycles
+     - 262,144
+     - 98,304, 65,536, 49,152
+     - 475,136
+     - 88.5%
+   * - Read beats
+     - 75,776
+     - 56,320 stage 1 and 54,272 stage 2
+     - 186,368
+     - 34.7%
+   * - Write beats
+     - 40,960
+     - 24,576 partial and 14,336 sums
+     - 79,872
+     - 14.9%
+
+Traffic rises from 445 to 1,016 MB/s (711 MB/s of reads and 305 MB/s of
+writes), so the read channel is 34.7% busy on average, above the quarter of
+the port that the base uses. With half the R cycles withheld the reads take
+69% of what remains. The reads are not spread evenly. To keep its lanes busy a
+stage-1 pass of tier 2 or 3 loads 0.56 or 0.53 beats per cycle (the base pass
+0.09), and a stage-2 pass of tier 3 loads 0.31 (the base 0.20). Under the
+rate target's withheld cycles those stage-1 passes are bound by memory and
+stage 1 is estimated to take about 91% of the block instead of 73%. This is
+an estimate, and the rate target with all tiers on must measure it.
+
+In order of the passes, stage 1 ends its tier passes about 188 spectra after
+a block is complete and stage 2 about 352, against 125 and 250 for the base
+pass. A tier's candidates therefore leave up to about 102 spectra after the
+base candidates of the same block. Added to the worst base latency of 672
+spectra and the 7 spectra by which a tier-3 sample can end after the pulse,
+the estimate for the worst tier candidate is about 780 spectra, within the
+limit of 1,280. The latency target with a pulse in each tier must measure it.
+
+The tiers add about 0.77 Mbit of SRAM: the boxcar state of 1,536 tier trials
+(480 Kbit), the tier stage-1 poison maps (192 Kbit), the tier tables in both
+banks (52 Kbit) and the clustering contexts (29 Kbit). The window buffers stay
+as they are. In external memory the minimum tier time-major rings take 1.25,
+0.88 and 0.69 MB beside the base ring's 2 MB, and each tier stage-1 ring of
+36 slots takes 18 MB.

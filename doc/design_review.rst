@@ -361,6 +361,177 @@ Findings
      - The checker is disabled on the sampled reset.
      - ``make run-sim-bxs SEED=7``.
 
+Downsampling tiers
+------------------
+
+The tier plan was reviewed by a reviewer who had no part in it and worked
+cases through it. Its first version ran each tier once per super-block of 256
+tier samples, staggered so that at most one tier pass followed a base block.
+Rows T1 to T5 are that review's findings, and rows T6 to T10 were found while
+the tiers were specified. Each fix is in the interface specification
+(Downsampling tiers). None of the tests named below has been run yet, because
+the tiers are not yet in the RTL or the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - T1
+     - After a gap of 1,000 spectra the corner turn runs 3 to 5 blocks ahead
+       of stage 1 and its tier writes land in tier slots that a pending tier
+       pass has still to read (tier 1 at 3 blocks ahead, tier 2 at 5), so the
+       pass sums fill zeros or newer samples without a flag.
+     - high
+     - The corner-turn readout also waits for every tier slot it writes. A
+       block's base and tier slots are released together when stage 1 has
+       finished all passes of the block, and each tier ring holds at least
+       ``16 + (8 / D)(TM_TILES / 8 - 2)`` tier tiles, so the base ring's
+       condition binds first.
+     - Top ``tier_gap`` (minimum rings, all tiers on, a gap just under the
+       resync limit, then a pulse in each tier, bit-exact against the
+       reference model). Not yet run.
+   * - T2
+     - With one pass per super-block, a tier-2 pulse at the start of a
+       super-block gives its record about 1,351 spectra after its
+       lowest-frequency end and tier 3 about 2,375, against the limit of
+       1,280.
+     - high
+     - Every tier runs on every block over its ``256 / D`` new samples with
+       a lead-in of 64 samples. Stage 2 and the boxcar search rise to 89% of
+       the block time at 32.768 µs.
+     - ``make target-tier-latency`` (a pulse in each tier at the start and
+       at the end of a block, full size, against 1,280 spectra). Not yet
+       run.
+   * - T3
+     - The clustering contexts sit in a RAM with no reset. At the first tier
+       pass after power-up, or after a tier is disabled and enabled again,
+       the restored context holds garbage or stale carried clusters, which
+       are released as up to 32 false records or an overflow veto.
+     - high
+     - Each context has a valid bit in flops and the sequence number of the
+       block that resumes it. The bit is cleared at reset, at enable and at
+       the tier's enable, and a context that is not valid or is stamped for
+       another block is dropped, never released.
+     - Tops ``tier_context`` (clustering RAM filled with random data at
+       enable, a tier disabled while it carries a cluster and enabled again)
+       and ``tier_reset`` (reset in mid-traffic with tiers on), with no
+       record without a pulse. Not yet run.
+   * - T4
+     - A tier tile is written in *D* partial beats from *D* base tiles. A
+       failed write of the first part poisons the slot, and the successful
+       write of the second clears the poison, so a pass sums stale bytes of
+       the tile that held the slot before.
+     - medium
+     - Poison is kept per tier tile, set by a failed write of any part and
+       cleared only by the first partial write of the next tile in the slot.
+     - Unit ``mem`` (partial-write poison); top ``tier_poison`` (SLVERR on
+       one partial write of a tier-3 tile, the tile read as zero and the
+       fault bit set, bit-exact against the model). Not yet run.
+   * - T5
+     - With one pass per super-block, a restart or disable in mid
+       super-block leaves the super-block without its pass, so up to 1,536
+       spectra are never searched at tier 3.
+     - medium
+     - Removed with T2: every tier pass belongs to one block, and a restart
+       completes its block with fills.
+     - Top ``tier_restart`` (restart in mid-block with a pulse just before it
+       in each tier, every pulse found). Not yet run.
+   * - T6
+     - A tier that is disabled and enabled again while the stream runs reads
+       tier tiles and stage-1 sums written before the disable, because the
+       plan set a tier's history start only at enable, restart and a DMC or
+       K1 swap.
+     - high
+     - The first block for which a tier is enabled after one in which it was
+       not starts the tier's stream: it sets the tier's history start, and
+       the statistics in use are not valid for the rest of the super-block.
+     - Top ``tier_reenable`` (tier 2 disabled for three blocks and enabled
+       again with stale data in its rings, bit-exact against the model). Not
+       yet run.
+   * - T7
+     - A tier stage-1 slot of 256 sums is written by *D* passes, so a later
+       pass's write clears the poison of an earlier failed one, as in T4.
+       The base poison map covers 64 blocks, while a tier window reaches back
+       8,000 tier samples, up to 250 blocks at tier 3.
+     - medium
+     - Poison is kept per tier stage-1 slot, set by a failed write of any
+       pass and cleared only by the pass that next starts the slot, and the
+       tier maps are indexed by slot rather than by block.
+     - Unit ``sb2`` (tier slot poison across passes); top ``tier_poison``
+       (SLVERR on the second pass of a tier-1 slot). Not yet run.
+   * - T8
+     - The plan clears a tier's context at a restart, so the clusters that a
+       tier carries out of the block completed by the restart are dropped,
+       while the base queues its own at the start of the new stream. A tier
+       pulse just before a gap over ``RESYNC_LIMIT`` gives no record.
+     - medium
+     - A context is resumed by the tier's pass of the next block that
+       ingest starts, whatever its index. At a block that starts the stream
+       its carried clusters are queued with the carried flag, as for the
+       base. Reset, enable and the tier's enable still clear the valid bit.
+     - Top ``tier_restart`` (a carried tier-1 cluster at the restart
+       released once). Not yet run.
+   * - T9
+     - The plan saves only the tier contexts, so the base pass's carried
+       clusters and short list, which stay in the cluster flops, are
+       overwritten by the tier passes that follow it.
+     - high
+     - The base keeps a context of its own across the tier passes.
+     - Top ``tier_carry`` (a base pulse at a block end carried over the tier
+       passes, one record). Not yet run.
+   * - T10
+     - The storm measure splits runs at 224 samples, which a tier pass of 32
+       to 128 samples never reaches, so a train of broadband impulses in a
+       tier pass counts far fewer events than in the base.
+     - low
+     - In a tier pass the run span is ``224 / D`` tier samples, 7/8 of the
+       pass as in the base.
+     - Top ``tier_storm`` (``storm_impulse`` with all tiers on, one veto per
+       pass that holds the impulses). Not yet run.
+   * - T11
+     - The plan gives the tier stage-2 window as 448 sums and adds deeper
+       window buffers. A pass of ``64 + 256 / D`` outputs with a spread of
+       128 needs 320, 256 and 224 sums, at most 21 beats, which the 400-sum
+       buffers of the base hold. The plan's own read budget counts these
+       windows.
+     - low
+     - The specification gives the window exactly. The SRAM budget drops the
+       deeper buffers and adds the tier poison maps of T7.
+     - Unit ``sb2`` (tier windows at the largest top delay); ``make cycles``
+       with tiers. Not yet run.
+   * - T12
+     - The clusters that a tier carries out of its last pass before the tier
+       is disabled, or before ``CTRL.ENABLE`` is cleared, are dropped, where
+       the base queues its own at the next start.
+     - low
+     - None. Keeping the context valid across a disable would release
+       clusters that T3 must drop after a tier is enabled again. The
+       specification states the loss.
+     - Top ``tier_context`` (no record from the dropped context). Not yet
+       run.
+   * - T13
+     - The plan's traffic budget is an average. A stage-1 pass of tier 2 or 3
+       must load 0.56 or 0.53 read beats per cycle to keep its lanes busy,
+       more than the half of the R cycles that the rate target leaves, so
+       those passes are bound by memory and stage 1 is estimated to take
+       about 91% of the block rather than 73%.
+     - medium
+     - None yet. The architecture states the estimate, and the rate target
+       with all tiers on decides whether the stage-1 loader needs a deeper
+       read queue.
+     - ``make target-rate`` with all tiers on (no overflow, no dropped
+       spectrum). Not yet run.
+
+The reviewer checked and found to hold: the tier tile and byte map, trial
+numbering and table sizes, tier noise within √2 of the base, the group spread
+of 512 tier trials within 128, no pass that mixes two banks, and the 36-slot
+tier stage-1 rings with the lead-in.
+
 Known issues
 ------------
 

@@ -1209,3 +1209,438 @@ place in a cycle in which ``valid`` and ``ready`` are both high.
        ``width_code`` and ``snr`` are 0. Every record carries the
        ``block_index`` and ``flush`` of its block, and ``fault`` is its sample's fault bit
        (for a marker, that of the trial's last sample).
+
+Downsampling tiers
+------------------
+
+Above the DM whose sweep fills the base limits, the base trials cannot follow
+a pulse, and its smearing within one channel is already wider than a sample.
+Three tiers extend the search at lower time resolution. Tier *k* (1, 2 or 3)
+has the factor ``D = 2^k`` and works on tier samples, each the sum of *D*
+consecutive base spectra. Its delay limits are those of the base counted in
+tier samples, so tier *k* reaches a sweep *D* times as long. Each tier has
+``NUM_COARSE / 2`` coarse DMs and ``NUM_TIER_DMS = 8 * NUM_COARSE`` DM
+trials, 16 fine DMs per coarse DM as in the base. Every rule of the base
+sections holds for a tier unless this section states otherwise.
+
+Tiers are enabled one by one in ``TIER_CTRL``. With every tier disabled the
+block behaves exactly as described in the sections above.
+
+Tier samples
+~~~~~~~~~~~~
+
+Tier sample *j* of channel *c* covers the base spectra ``D j`` to
+``D j + D - 1``. It is::
+
+  TMk(c, j) = sat127((sum over i = D j ... D j + D - 1 of TM(c, i) + 2^(r - 1)) >>> r)
+
+with the shift ``r`` = 1, 1 and 2 for tiers 1, 2 and 3. TM is the sample as
+the corner turn reads it out, with its tile and spectrum masks applied, so a
+masked base sample adds 0. ``>>>`` is an arithmetic shift and ``sat127``
+limits to -127 ... 127, as in the normalizer. With the normalizer's 16 units
+per standard deviation the noise of a tier sample is 11.3, 16 and 11.3 units
+for tiers 1, 2 and 3. A partly masked tier sample is not rescaled.
+
+A tier spectrum is masked when all *D* of its base spectra are masked
+spectra (fills or zero-DM spectra). Tier indices count from 0 at base index 0,
+so base index *i* lies in tier sample ``i / D``. A block at index *I* holds the
+``L = 256 / D`` tier samples ``J = I / D`` to ``J + L - 1`` of each tier
+(128, 64 and 32). Because blocks start at multiples of 256 and every block is
+completed at a restart or disable, a tier sample never spans two blocks.
+
+The tier samples are formed from the corner turn's readout, not read back from
+the time-major ring, so a failed base write does not change them.
+
+Tier time-major rings
+~~~~~~~~~~~~~~~~~~~~~
+
+Each tier has a time-major ring with the base layout. A tier tile holds 32
+tier samples of every channel and spans *D* base tiles. Tier tile slots are
+used in turn, from slot 0 after reset, one per tier tile, and wrap after
+``TIERk_TM_TILES`` slots. A disabled tier writes nothing and takes no slot.
+The line of channel *c* in tier tile slot *p* is the 32 bytes at
+``TIERk_TM_BASE + 32 (p * NUM_CHANNELS + c)``, and its byte *s* is tier sample
+*s* of the tier tile.
+
+Base tile *t* of a block fills part ``t mod D`` of its tier tile, that is
+bytes ``(t mod D) * 32 / D`` to ``(t mod D + 1) * 32 / D - 1`` of each line
+(16, 8 or 4 bytes). The part is written with a partial beat in which
+``WSTRB`` is set for those bytes only. With tiers enabled, the rule of the
+memory port that ``WSTRB`` is all ones holds for every other write. The beats
+of 8 consecutive channels, starting at a multiple of 8, form one burst of
+8 beats per tier, so every tier write burst is 256 bytes at a 256-byte
+aligned address.
+
+The corner turn reads out a tile only when its base slot and every tier slot
+that the tile writes are no longer needed by stage 1. A block's base and tier
+slots are released together, when stage 1 has finished every pass of the
+block (see Tier passes). ``TIERk_TM_TILES`` must be at least::
+
+  16 + (8 / D) (TM_TILES / 8 - 2)
+
+which gives 40, 28 and 22 tier tiles with the reset value of ``TM_TILES``
+(8 blocks). A tier pass of stage 1 reads the 16 tier tiles before its block
+and the ``8 / D`` tier tiles of the block, and the base ring lets the corner
+turn write at most ``TM_TILES / 8 - 3`` blocks beyond that block, so with this
+size the corner turn never waits for a tier slot. A smaller value is not
+allowed. ``TIERk_TM_TILES * NUM_CHANNELS`` must be below 2^24.
+
+Tier tables
+~~~~~~~~~~~
+
+Each tier has its own DMC (``NUM_COARSE / 2`` entries), DMF
+(``NUM_TIER_DMS`` entries) and threshold table (7 entries) in each of the
+banks 0 and 1, and uses the base channel mask, K1 and K2. The delays of
+tier *k* follow the formulas of Delay tables with the tier's DMC and DMF, in
+tier samples::
+
+  delta1k(c, d) = min(511, (DMCk[d] * K1[c] + 2^15) >> 16)
+  uk(s, D)      = min(7936, (DMFk[D] * K2[s] + 2^15) >> 16)
+  topk(s, d)    = uk(s, 16 d + 15)
+  delta2k(s, D) = min(topk(s, d), max(topk(s, d) - 128, uk(s, D)))
+
+Because the delays count tier samples, a tier table entry holds the DM
+divided by *D* in the units of the base tables. Clamps set the fault
+``TABLE`` and count in the tier's own ``TABLE_CLAMP`` counter, once per stage
+and pass.
+
+The default tables give tier *k* the DMs from ``M 2^(k - 1)`` to ``M 2^k``,
+where *M* is the top DM of the base tables (1,000 pc cm^-3 at full size and
+128 at the reduced size), at 131.072 µs over 1.2 to 1.5 GHz. At full size the
+tiers therefore reach DM 2,000, 4,000 and 8,000. Each tier's grid holds half
+the trials of the base over the same span in tier samples, so its group
+spread stays that of the base. The tables are generated by ``sw/gen_tables.py``,
+which checks that every channel keeps ``delta1 <= 511``,
+``delta1 + delta2 <= 8,191`` and a group spread of at most 128 tier samples.
+
+DM trials of a tier are numbered after the base trials. The global number of
+trial *i* of tier *k* is::
+
+  NUM_DMS + NUM_TIER_DMS (k - 1) + i = 16 NUM_COARSE + 8 NUM_COARSE (k - 1) + i
+
+that is ``1,024 + 512 (k - 1) + i`` at full size and ``128 + 64 (k - 1) + i``
+at the reduced size. Records, hits and ``DELTA_DM`` use the global number.
+
+Tier passes
+~~~~~~~~~~~
+
+Every block is processed in up to four passes: the base pass, then one pass
+of each tier enabled for the block, in the order tier 1, 2, 3. Stage 1,
+stage 2, the boxcar search, clustering and the output take the passes in
+that order, each with its tier, the 64-bit first index *I* of the block, the
+block's table bank and the block's flags. Every pass uses the bank that its
+block was started with.
+
+The tiers enabled for a block are those of ``TIER_CTRL.ENABLE`` when ingest
+starts the block, and ``TIER_CTRL.ACTIVE`` shows them for the latest block
+started. A change therefore takes effect at the next block start and never
+splits a block.
+
+**History start.** Tier *k* has its own history start ``Hk`` in tier
+samples. It is ``I / D`` of the block at which the tier starts its stream: the
+block that starts the base stream after enable or a restart, and the first
+block for which the tier is enabled after a block in which it was not. It is
+also set at a switch block when K1 or tier *k*'s DMC entries were written
+since the previous swap. ``TMk(c, j)`` reads as 0 for ``j < Hk``. A swap of
+tier tables alone does not move the base history start.
+
+Tier stage 1
+~~~~~~~~~~~~
+
+For the pass of tier *k* of the block at index *I*, with ``J = I / D``,
+coarse DM ``d = 0 ... NUM_COARSE / 2 - 1``, subband *s* and
+``t = 0 ... L - 1``::
+
+  S1k[d][s](J + t) = sum over the 32 channels c of s of TMk(c, J + t - delta1k(c, d))
+
+The sum is exact in 16-bit two's complement. The pass reads the
+``512 + L`` tier samples ``J - 512`` to ``J + L - 1`` of each channel, which
+are the 16 tier tiles before the block and the ``8 / D`` tier tiles of the
+block.
+
+Each tier has a stage-1 ring of ``NUM_COARSE / 2 * NUM_SUBBANDS`` streams,
+stream ``d * NUM_SUBBANDS + s`` at ``TIERk_S1_BASE + 512 q TIERk_S1_BLOCKS``,
+each a ring of ``256 TIERk_S1_BLOCKS`` sums in slots of 256 sums (16 beats).
+A tier's write position is 0 after reset and advances by *L* after every pass
+of the tier. The pass writes the sum of tier time ``J + t`` at position
+``P + t`` of every stream, with *P* the position at the start of the pass,
+into beat ``(P + t) / 16``, bits ``16 j + 15 : 16 j`` with
+``j = (P + t) mod 16``. A pass writes ``16 / D`` beats per stream (8, 4 or 2),
+so *D* passes fill one slot. ``TIERk_S1_BLOCKS`` must be at least 36.
+
+Tier stage 2
+~~~~~~~~~~~~
+
+For the same pass, tier trial ``D' = 0 ... NUM_TIER_DMS - 1`` and
+``t = -64 ... L - 1``::
+
+  DDk[D'](J + t) = sum over subbands s of S1k[D' / 16][s](J + t - delta2k(s, D'))
+
+The sum is exact in 18-bit two's complement. Each trial of a pass has
+``64 + L`` samples (192, 128 and 96). The first 64, the lead-in, repeat the
+last 64 samples of the previous pass and are computed again from the
+stage-1 ring with the bank of the current block. They take the place of the
+boxcar history of the base. A stage-1 sum of tier time *x* is read at position
+``P + x - J`` of its stream, modulo the ring.
+
+A tier sample is flagged, and its value is 0, by the rules of Stage 2 with
+``J + t`` for ``I + t``, ``Hk`` for *H*, ``delta2k`` for ``delta2`` and tier
+spectra for spectra:
+
+* ``J + t - max_s delta2k(s, D') - 511 < Hk``;
+* a read of its coarse group's window for the pass returned an error or timed
+  out, or the window reads a poisoned tier stage-1 slot;
+* ``256 M > MASK_FRAC (S + 1)``, with ``S = max_s delta2k(s, D')`` and *M* the
+  number of masked tier spectra among ``J + t - S`` to ``J + t``. Tier
+  spectra before ``Hk`` count as not masked.
+
+The window of subband *s* in coarse group *d* for the pass is the
+``192 + L`` sums from tier time ``J - 64 - topk(s, d)`` to
+``J + L + 127 - topk(s, d)`` (320, 256 and 224 sums). It reaches back at most
+8,000 tier samples, which 36 slots hold with the same lead of stage 1 over
+stage 2 as the base ring.
+
+Tier boxcar search
+~~~~~~~~~~~~~~~~~~
+
+A tier trial's samples arrive in time order, lead-in first. Lead-in samples
+enter the boxcar history with their flags, raise no hit and are not
+accumulated into the statistics. The boxcars, thresholds, hit selection and
+S/N follow Boxcar search, with the tier's threshold table and widths of 1 to
+64 tier samples. The base rule that the last 63 samples of the previous block
+continue the series does not apply to tier trials, because the lead-in
+supplies them.
+
+The statistics of a tier trial are taken over a super-block of 256 tier
+samples, tier times ``256 m`` to ``256 m + 255``, which are the *D* blocks
+with ``I / (256 D) = m``. Samples of the passes of super-block *m* are
+accumulated as in Boxcar search, and at the end of its last pass the next
+statistics are formed. They are in use for every pass of super-block
+``m + 1``. The clip is off for a super-block when the statistics in use are
+not valid or when the previous super-block had
+``256 n_out > OUT_FRAC (n + n_out)``.
+
+When the tier starts its stream (see History start), the statistics in use of
+every tier trial are not valid for the rest of that super-block, and the
+samples of the remaining passes of the super-block form its next statistics.
+A flushed switch block flags no tier sample, because the lead-in is computed
+with the new bank. Each hit is counted in the tier's ``HITS`` counter.
+
+Tier clustering
+~~~~~~~~~~~~~~~
+
+Clustering follows Clustering for each pass on its own, with times in tier
+samples, trials by global number and the pass's block spanning tier times
+*J* to ``J + L - 1``. A closing cluster is carried when its peak time is at
+least *J* and ``time_high + DELTA_T >= J + L``. In a tier pass the run span
+of the storm measure is ``224 / D`` tier samples (112, 56 and 28), 7/8 of the
+pass as in the base, and ``STORM_LIMIT`` applies to each pass. Clusters never
+merge across passes, so a pulse near the DM at which one tier hands over to
+the next can give a record in both.
+
+The carried clusters and the short list of a pass form the context of its
+tier. It is saved at the end of the pass and restored at the start of the
+tier's pass of the next block that ingest starts, with every carried cluster
+in the slot it had. The base keeps its own context in the same way while the
+tier passes run. A tier context has a valid bit and the sequence number of the
+block that resumes it. The valid bit is cleared at reset, when
+``CTRL.ENABLE`` rises and when the tier is enabled, and is set when a pass
+saves the context. A context that is not valid, or that is stamped for another
+block, is dropped at the start of the pass. Its clusters release no record
+and the pass starts with no carried cluster and an empty short list.
+
+When the block starts the base stream, a valid context is restored as the
+base restores its own: its carried clusters are queued at the start of the
+pass with the carried flag and are not opened again, and the short list is
+empty. A restart therefore releases the clusters carried into it, in every
+tier as in the base. The clusters that a tier carries out of its last pass
+before the tier is disabled, or before ``CTRL.ENABLE`` is cleared, are
+dropped.
+
+At a switch block that is flushed for tier *k* (K2 or tier *k*'s DMF entries
+were written since the previous swap), the tier's carried clusters are queued
+at the start of the pass with the carried flag and are not opened again, and
+its short list is kept, as for the base.
+
+Each pass that is vetoed gives one veto record of its tier, and the other
+passes of the block are not affected. The tier counts vetoes, released
+records, absorbed hits and passes in its own counters.
+
+Tier records
+~~~~~~~~~~~~
+
+A block's records are released pass by pass in pass order, each pass's
+records in the order they closed. Records of tier passes use the format of
+Candidate and trigger records with these differences.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Tier record
+   * - Peak index (bytes 0 to 7)
+     - ``D j + D - 1``, the last base spectrum of the peak tier sample *j*.
+       For a veto, the block's first index *I*.
+   * - DM trial, lowest and highest DM trial
+     - Global numbers
+   * - Width (byte 10)
+     - Width of the peak hit in tier samples (1 to 64), ``D`` times as many
+       base spectra
+   * - Flags (byte 11)
+     - Bits 0 to 4 as in the base, bits 6:5 the tier (0 for the base, 1 to 3)
+   * - Earliest and latest hit time (bytes 20 to 23)
+     - In base spectra, *D* times the offset in tier samples, saturating
+   * - Hit count of a veto
+     - The pass's hit count, absorbed hits included
+
+Bits 6:5 of byte 11 were reserved and are 0 in base records. The trigger
+record carries the flags byte, so its bits 29:28 of beat 1 give the tier.
+Every record takes the next sequence number, whatever its tier.
+
+Tier memory errors
+~~~~~~~~~~~~~~~~~~
+
+A tier write burst that fails poisons its tier tile. The poison is kept per
+tier tile: a failed write of any part sets it, and only the first partial
+write (part 0) of the tier tile that next takes the slot clears it, before
+that write's own result is known. Stage 1 reads every channel of a poisoned
+tier tile as 0 in every pass whose window reaches the tile, and the pass
+carries the memory fault, as the base does for a failed base tile.
+
+A tier stage-1 slot is written by *D* passes. A failed write of any of them
+poisons the slot of that stream, and only the write of the pass that next
+starts the slot (position a multiple of 256) clears it. Stage 2 then flags
+every sample of the group's 16 trials in each pass whose window reads the
+slot, as for the base. Read errors on tier rings follow the base rules.
+
+Tier latency
+~~~~~~~~~~~~
+
+Every candidate and trigger record, of every tier, is out within 1,280
+spectra of the spectrum that carries the pulse's lowest-frequency end.
+A tier pass of a block finishes each stage within the block time after the
+base pass, so the base latency does not change.
+
+Tier registers
+~~~~~~~~~~~~~~
+
+The tier registers lie in the free space of the register map. Ring and size
+registers follow the rules of the base ones, so they can be written only while
+``STATUS.IDLE`` is 1. Tier *k* has its ring registers at
+``0x090 + 0x18 (k - 1)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - parameters
+     - As in Registers, and bit 24 ``TIERS``, 1 when the tiers are built in
+   * - 0x080
+     - ``TBL_SEL``
+     - RW
+     - 0
+     - 2:0 table; 5:4 ``TIER``, 0 for the base tables, *k* for tier *k*
+   * - 0x08C
+     - ``TIER_CTRL``
+     - RW
+     - 0
+     - 2:0 ``ENABLE``, bit *k* - 1 for tier *k*; 10:8 ``ACTIVE`` (RO), the
+       tiers of the latest block that ingest started
+   * - 0x090, 0x094
+     - ``TIER1_TM_BASE_LO``, ``TIER1_TM_BASE_HI``
+     - RW
+     - 0
+     - As ``TM_BASE``
+   * - 0x098
+     - ``TIER1_TM_TILES``
+     - RW
+     - 40
+     - 15:0
+   * - 0x09C, 0x0A0
+     - ``TIER1_S1_BASE_LO``, ``TIER1_S1_BASE_HI``
+     - RW
+     - 0
+     - As ``TM_BASE``
+   * - 0x0A4
+     - ``TIER1_S1_BLOCKS``
+     - RW
+     - 36
+     - 15:0, slots of 256 tier sums
+   * - 0x0A8 to 0x0BC
+     - ``TIER2_...``
+     - RW
+     - as tier 1, ``TIER2_TM_TILES`` 28
+     - As tier 1
+   * - 0x0C0 to 0x0D4
+     - ``TIER3_...``
+     - RW
+     - as tier 1, ``TIER3_TM_TILES`` 22
+     - As tier 1
+
+With ``TBL_SEL.TIER`` not 0, tables 3 (DMC, ``NUM_COARSE / 2`` entries),
+4 (DMF, ``NUM_TIER_DMS`` entries) and 5 (thresholds, 7 entries) select the
+tier's own table, and a ``TBL_DATA`` access to any other table completes with
+``PSLVERR``, as for an entry out of range. Tier tables are written into the
+inactive bank and swap with the base tables at one ``CTRL.SWAP``.
+
+With tiers enabled, the base counters ``HITS``, ``ABSORBED``, ``VETO``,
+``CANDIDATES``, ``BLOCKS`` and ``TABLE_CLAMP`` count the base pass only. Each
+tier has its own six, ``COUNT[28 + 6 (k - 1) + n]`` at
+``0x170 + 0x18 (k - 1) + 4 n``. Every other counter counts the events of all
+passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - *n*
+     - Tier counter
+   * - 0
+     - ``HITS``
+   * - 1
+     - ``ABSORBED``
+   * - 2
+     - ``VETO``
+   * - 3
+     - ``CANDIDATES`` (records released)
+   * - 4
+     - ``BLOCKS`` (passes searched)
+   * - 5
+     - ``TABLE_CLAMP``
+
+Tier observation points
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``dd`` and ``hit`` streams carry every pass, with a ``tier`` field, and
+``dm`` holds the global trial number. In a tier pass ``time_offset`` counts
+from the first lead-in sample, so a sample's tier time is
+``block_index / D - 64 + time_offset``. ``dm_first`` marks offset 0 and
+``dm_last`` offset ``63 + L``. Hits have offsets of 64 and more. The markers
+DM_END and BLOCK_END are sent for each pass, and BLOCK_END carries the
+pass's last global trial.
+
+Tier requests that meet
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - ``TIER_CTRL`` write and a block start by ingest in one cycle
+     - The block takes the enables from before the write.
+   * - ``TIER_CTRL.ENABLE`` bit cleared and set again between two block
+       starts
+     - The tier stays enabled. Its stream does not start again and its
+       context stays valid.
+   * - A tier's write of part 0 of a tier tile and a failed write of its
+       previous tile in the same slot
+     - Never happens: the previous tile's parts are acknowledged before the
+       block that holds them is read by stage 1, and the slot is reused only
+       after that.
