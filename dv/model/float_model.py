@@ -17,6 +17,14 @@ DELAY2_MAX = 7936
 SPREAD_MAX = 128
 WARM_FULL = 64
 WIDTHS = [1, 2, 4, 8, 16, 32, 64]
+SWEEP_MAX = 8191
+
+# Tier k sums 2^k spectra and shifts the sum right by TIER_SHIFTS[k]
+TIERS = (1, 2, 3)
+TIER_SHIFTS = {1: 1, 2: 1, 3: 2}
+TIER_SELECT_SHIFT = 4
+TIER_LEAD = 64
+SUPER_BLOCK = 256
 
 DEFAULTS = {
     "num_channels": 256,
@@ -51,11 +59,21 @@ class Settings:
         self.k2 = np.zeros(channels // SUBBAND, dtype=np.int64)
         self.dmc = np.zeros(coarse, dtype=np.int64)
         self.dmf = np.zeros(FINE * coarse, dtype=np.int64)
+        self.tier_dmc = {k: np.zeros(coarse // 2, dtype=np.int64) for k in TIERS}
+        self.tier_dmf = {k: np.zeros(FINE * coarse // 2, dtype=np.int64) for k in TIERS}
         for table, entry, value in tables:
             target = [self.chmask, self.k1, self.k2, self.dmc, self.dmf, None][table] \
                 if table < 6 else None
             if target is not None and entry < len(target):
                 target[entry] = (value & 1) if table == 0 else (value & 0xFFFF)
+
+            # Tier tables carry the tier in bits 5:4 of the table number
+            tier = table >> TIER_SELECT_SHIFT
+            kind = table & 7
+            if tier in TIERS and kind in (3, 4):
+                target = self.tier_dmc[tier] if kind == 3 else self.tier_dmf[tier]
+                if entry < len(target):
+                    target[entry] = value & 0xFFFF
 
     @property
     def num_dms(self):
@@ -68,6 +86,32 @@ class Settings:
         raw = np.minimum(DELAY2_MAX, (self.dmf[dm] * self.k2 + 32768) >> 16)
         top = np.minimum(DELAY2_MAX,
                          (self.dmf[coarse * FINE + FINE - 1] * self.k2 + 32768) >> 16)
+        delta2 = np.minimum(top, np.maximum(top - SPREAD_MAX, raw))
+        return delta1 + np.repeat(delta2, SUBBAND), int(delta2.max())
+
+    @property
+    def tier_dms(self):
+        return FINE * self.num_coarse // 2
+
+    def has_tier(self, tier):
+        return bool(self.tier_dmf[tier].any())
+
+    def global_trial(self, tier, trial):
+        return self.num_dms + self.tier_dms * (tier - 1) + trial
+
+    def tier_of(self, global_trial):
+        """Tier and trial within it of a global trial number above the base trials."""
+        offset = global_trial - self.num_dms
+        return 1 + offset // self.tier_dms, offset % self.tier_dms
+
+    def tier_delays(self, tier, trial):
+        """Total delay of every channel in tier samples for one trial of a tier."""
+        dmc = self.tier_dmc[tier]
+        dmf = self.tier_dmf[tier]
+        coarse = trial // FINE
+        delta1 = np.minimum(DELAY1_MAX, (dmc[coarse] * self.k1 + 32768) >> 16)
+        raw = np.minimum(DELAY2_MAX, (dmf[trial] * self.k2 + 32768) >> 16)
+        top = np.minimum(DELAY2_MAX, (dmf[coarse * FINE + FINE - 1] * self.k2 + 32768) >> 16)
         delta2 = np.minimum(top, np.maximum(top - SPREAD_MAX, raw))
         return delta1 + np.repeat(delta2, SUBBAND), int(delta2.max())
 
@@ -404,10 +448,213 @@ class Search:
         return best
 
 
+class TierSearch:
+    """Search of one tier: tier samples, dedispersion, statistics per super-block, boxcars."""
+
+    def __init__(self, settings, tier, first, normalized, spectrum_mask, schedule):
+        self.settings = settings
+        self.schedule = schedule
+        self.tier = tier
+        self.factor = 1 << tier
+        factor = self.factor
+        stream_start = first - first % BLOCK
+        self.base_start = stream_start
+        self.history_start = stream_start // factor
+        offset = first - stream_start
+        channels = normalized.shape[1]
+
+        # Sum the base spectra of each tier sample; a partly masked one is not rescaled
+        length = (normalized.shape[0] + offset) // factor
+        base = np.zeros((length * factor, channels))
+        used = min(normalized.shape[0], length * factor - offset)
+        base[offset:offset + used] = normalized[:used]
+        self.samples = base.reshape(length, factor, channels).sum(axis=1).T \
+            / float(1 << TIER_SHIFTS[tier])
+        mask = np.zeros(length * factor, dtype=bool)
+        mask[offset:offset + used] = spectrum_mask[:used]
+        self.mask = mask.reshape(length, factor).all(axis=1)
+        self.length = length
+        self.cache = {}
+
+    def series(self, trial):
+        """Dedispersed tier series, its flags and the statistics in use per super-block."""
+        if trial in self.cache:
+            return self.cache[trial]
+        settings = self.settings
+        schedule = self.schedule
+        factor = self.factor
+        length = self.length
+        series = np.zeros(length)
+        flags = np.zeros(length, dtype=bool)
+        times = np.arange(length)
+        mask = self.mask.astype(np.float64)
+
+        # Each run of blocks with its tables, from its history start
+        cuts = sorted({0, length} | {(start - self.base_start) // factor
+                                     for start in schedule.starts
+                                     if 0 < (start - self.base_start) // factor < length})
+        for low_time, high_time in zip(cuts[:-1], cuts[1:]):
+            index = self.base_start + low_time * factor
+            delays, reach = schedule.sets[schedule.set_at(index)].tier_delays(self.tier, trial)
+            history = (schedule.history_start(index, self.base_start) - self.base_start) // factor
+            for channel, delay in enumerate(delays):
+                source_low = max(low_time - delay, history)
+                if source_low >= high_time - delay:
+                    continue
+                series[source_low + delay:high_time] += \
+                    self.samples[channel, source_low:high_time - delay]
+
+            # Flag samples whose sweep reaches before the history start or into masked tier spectra
+            part = times[low_time:high_time]
+            block_mask = np.where(times >= history, mask, 0.0)
+            running = np.concatenate(([0.0], np.cumsum(block_mask)))
+            masked = running[part + 1] - running[np.maximum(0, part - reach)]
+            flags[low_time:high_time] = (part - reach - DELAY1_MAX < history) | \
+                (256 * masked > settings.mask_frac * (reach + 1))
+        series[flags] = 0.0
+
+        # Statistics per super-block of 256 tier samples, each from the previous one
+        absolute = self.history_start + times
+        number = absolute // SUPER_BLOCK - self.history_start // SUPER_BLOCK
+        stats = [(0.0, 0.0, False)]
+        clip_off_next = False
+        for block in range(int(number[-1]) + 1 if length else 0):
+            mu, sigma, valid = stats[-1]
+            inside_block = number == block
+            values = series[inside_block & ~flags]
+            if valid and not clip_off_next:
+                inside = np.abs(values - mu) <= settings.bxs_clip / 16.0 * sigma
+            else:
+                inside = np.ones(values.shape, dtype=bool)
+            kept = values[inside]
+            outside = len(values) - len(kept)
+            clip_off_next = 256 * outside > settings.out_frac * len(values)
+            if len(kept) > 0 and len(kept) >= settings.bxs_min_count:
+                stats.append((kept.mean(), kept.std(), kept.std() > 0))
+            else:
+                stats.append((0.0, 0.0, False))
+        result = (series, flags, stats, number)
+        self.cache[trial] = result
+        return result
+
+    def best(self, trial, start, end):
+        """Largest boxcar S/N overlapping base spectra start to end, its peak index and width."""
+        series, flags, stats, number = self.series(trial)
+        factor = self.factor
+        start = start // factor - self.history_start
+        end = end // factor - self.history_start
+        best = None
+        prefix = np.concatenate(([0.0], np.cumsum(series)))
+        flagged = np.concatenate(([0], np.cumsum(flags)))
+        cuts = [(cut - self.base_start) // factor for cut in self.schedule.flushed()]
+        for width in WIDTHS:
+            for last in range(max(width - 1, start), min(len(series), end + width)):
+                first = last - width + 1
+                if flagged[last + 1] - flagged[first] != 0:
+                    continue
+                if any(first < cut <= last for cut in cuts):
+                    continue
+                mu, sigma, valid = stats[number[last]]
+                if not valid:
+                    continue
+                box = prefix[last + 1] - prefix[first]
+                snr = (box - width * mu) / (sigma * math.sqrt(width))
+                if best is None or snr > best[0]:
+                    peak = (last + self.history_start) * factor + factor - 1
+                    best = (snr, peak, width)
+        return best
+
+
+def self_check(args):
+    """Recover synthetic pulses at known tier trials with the expected float S/N."""
+    tables = read_table_file(args.tables) + read_table_file(args.tier_tables)
+    values = dict(DEFAULTS)
+    values["num_channels"] = args.channels or DEFAULTS["num_channels"]
+    values["num_coarse"] = args.coarse or DEFAULTS["num_coarse"]
+    settings = Settings(values, tables)
+    channels = settings.num_channels
+    passed = 0
+    failed = 0
+
+    def report(ok, text):
+        nonlocal passed, failed
+        if ok:
+            passed += 1
+        else:
+            failed += 1
+        log(f"{'pass' if ok else 'FAIL'}: {text}")
+
+    for tier in TIERS:
+        factor = 1 << tier
+        if not settings.has_tier(tier):
+            report(False, f"tier {tier} has no tables")
+            continue
+
+        # Pulse in a trial at three quarters of the tier, after one full super-block of statistics
+        trial = 3 * settings.tier_dms // 4 + 5
+        delays, reach = settings.tier_delays(tier, trial)
+        settled = reach + DELAY1_MAX + 2 * SUPER_BLOCK
+        start_tier = (settled // SUPER_BLOCK + 1) * SUPER_BLOCK + 40
+        length = (start_tier + 3 * SUPER_BLOCK) * factor
+        width = 4 * factor
+        start = start_tier * factor
+
+        # Noise of 16 units per sample and a pulse of S/N 30 spread over every channel
+        expected = 30.0
+        amplitude = expected * 16.0 / math.sqrt(channels * width)
+        for seed in (1, 2, 3):
+            rng = np.random.default_rng(seed)
+            data = rng.normal(0.0, 16.0, size=(length, channels))
+            clean = np.zeros((length, channels))
+            for channel, delay in enumerate(delays):
+                row = start - factor * int(delay)
+                clean[row:row + width, channel] = amplitude
+            mask = np.zeros(length, dtype=bool)
+            schedule = Schedule(settings, "")
+
+            # Noise-free series must peak at the pulse with the exact sum
+            if seed == 1:
+                exact = TierSearch(settings, tier, 0, clean, mask, schedule)
+                series, flags, stats, number = exact.series(trial)
+                peak = int(np.argmax(series))
+                height = amplitude * factor / (1 << TIER_SHIFTS[tier]) * channels
+                report(peak in range(start_tier, start_tier + width // factor)
+                       and abs(series[peak] - height) < 1e-6 and not flags[peak],
+                       f"tier {tier}: noise-free trial {trial} peaks at tier sample {peak} "
+                       f"with {series[peak]:.1f}, expected {start_tier} to "
+                       f"{start_tier + width // factor - 1} with {height:.1f}")
+                others = [exact.series(other)[0][start_tier - 64:start_tier + 64].max()
+                          for other in range(settings.tier_dms) if abs(other - trial) > 2]
+                report(max(others) < series[peak],
+                       f"tier {tier}: every trial more than 2 away peaks lower "
+                       f"({max(others):.1f} against {series[peak]:.1f})")
+
+            search = TierSearch(settings, tier, 0, data + clean, mask, schedule)
+            results = []
+            for other in range(settings.tier_dms):
+                found = search.best(other, start, start + width - 1)
+                if found is not None:
+                    results.append((found[0], other, found[1], found[2]))
+            snr, best_trial, peak, best_width = max(results)
+            global_trial = settings.global_trial(tier, best_trial)
+            log(f"tier {tier} seed {seed}: best trial {best_trial} (global {global_trial}), "
+                f"peak {peak}, width {best_width} tier samples, S/N {snr:.2f}, "
+                f"expected trial {trial}, peak {start + width - 1}, S/N {expected:.2f}")
+            report(abs(best_trial - trial) <= 1,
+                   f"tier {tier} seed {seed}: trial {best_trial} within 1 of {trial}")
+            report(abs(peak - (start + width - 1)) <= factor,
+                   f"tier {tier} seed {seed}: peak {peak} within {factor} of {start + width - 1}")
+            report(abs(snr - expected) <= args.self_check_tolerance * expected,
+                   f"tier {tier} seed {seed}: S/N {snr:.2f} within "
+                   f"{100 * args.self_check_tolerance:g}% of {expected:.2f}")
+    print(f"{passed} passed, {failed} failed", flush=True)
+    return 1 if failed else 0
+
+
 def matches(candidate, pulse, tolerance):
     reference = pulse["index"] + pulse["width"] - 1
     return (abs(candidate["dm"] - pulse["dm"]) <= 1
-            and abs(candidate["peak"] - reference) <= pulse["width"]
+            and abs(candidate["peak"] - reference) <= pulse["width"] + pulse.get("late", 0)
             and abs(candidate["snr"] - pulse["snr"]) <= tolerance * pulse["snr"])
 
 
@@ -419,10 +666,44 @@ def associated(candidate, pulse, settings):
             <= candidate["dm_high"] + settings.delta_dm and low <= reference <= high)
 
 
+def read_settings_tables(args):
+    """Base tables of a dump's settings, or of --tables."""
+    if args.tables:
+        return read_table_file(args.tables)
+    tables = []
+    with open(os.path.join(args.dump, "settings.txt")) as handle:
+        for line in handle:
+            words = line.split()
+            if words and words[0] == "table":
+                tables.append((int(words[1]), int(words[2]), int(words[3], 16)))
+    return tables
+
+
+def measure_tier(settings, tiers, pulse):
+    """Float S/N of a pulse injected at a global tier trial, over that trial and the two beside it."""
+    tier, trial = settings.tier_of(pulse["dm"])
+    if tier not in tiers:
+        return None
+    search = tiers[tier]
+    pulse["late"] = search.factor - 1
+    best = None
+    for other in range(max(0, trial - 1), min(settings.tier_dms, trial + 2)):
+        found = search.best(other, pulse["index"], pulse["index"] + pulse["width"] - 1)
+        if found is not None and (best is None or found[0] > best[0]):
+            best = found
+    return best
+
+
 def main():
+    root = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+    cases = os.path.join(root, "dv", "tests", "cases")
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("dump", help="folder written by the testbench's dump")
+    parser.add_argument("dump", nargs="?", help="folder written by the testbench's dump")
     parser.add_argument("--tables", help="table file, when the dump has no settings.txt")
+    parser.add_argument("--tier-tables", help="tier table file, added to the dump's tables")
+    parser.add_argument("--self-check", action="store_true",
+                        help="recover synthetic pulses in each tier instead of reading a dump")
+    parser.add_argument("--self-check-tolerance", type=float, default=0.10)
     parser.add_argument("--channels", type=int)
     parser.add_argument("--coarse", type=int)
     parser.add_argument("--min-snr", type=float, default=10.0)
@@ -434,7 +715,20 @@ def main():
                         help="fail when a pulse is below the minimum float S/N")
     args = parser.parse_args()
 
+    if args.self_check:
+        args.tables = args.tables or os.path.join(cases, "tables_reduced.txt")
+        args.tier_tables = args.tier_tables or os.path.join(cases, "tables_tiers_reduced.txt")
+        log(f"self-check with {os.path.basename(args.tables)} and "
+            f"{os.path.basename(args.tier_tables)}")
+        return self_check(args)
+    if not args.dump:
+        parser.error("a dump folder is needed unless --self-check is given")
+
     settings = read_settings(args.dump, args)
+    if args.tier_tables:
+        settings = Settings({key: value for key, value in settings.__dict__.items()
+                             if not isinstance(value, np.ndarray)},
+                            read_settings_tables(args) + read_table_file(args.tier_tables))
     log(f"{settings.num_channels} channels, {settings.num_dms} DM trials")
     first, data, present = read_spectra(os.path.join(args.dump, "spectra.txt"),
                                         settings.num_channels)
@@ -445,17 +739,31 @@ def main():
         f"{len(candidates)} records, {int(lost.sum())} samples lost")
 
     schedule = Schedule(settings, os.path.join(args.dump, "swaps.txt"))
+
+    # Give every later table set the tier tables when the dump has none of its own
+    for later in schedule.sets[1:]:
+        for tier in TIERS:
+            if not later.has_tier(tier):
+                later.tier_dmc[tier] = settings.tier_dmc[tier].copy()
+                later.tier_dmf[tier] = settings.tier_dmf[tier].copy()
     for start, history, flush in zip(schedule.starts, schedule.history, schedule.flush):
         log(f"switch block at {start}, history start {int(history)}, flush {int(flush)}")
 
     log("normalizing")
     normalized, spectrum_mask = normalize(settings, data, present, lost, first, schedule)
     search = Search(settings, first, normalized, spectrum_mask, schedule)
+    tiers = {tier: TierSearch(settings, tier, first, normalized, spectrum_mask, schedule)
+             for tier in TIERS if settings.has_tier(tier)}
+    if tiers:
+        log(f"tiers {', '.join(str(tier) for tier in tiers)}, "
+            f"{settings.tier_dms} trials each from global trial {settings.num_dms}")
 
     # Float S/N of every injected pulse, over its DM trial and the two beside it
     log("measuring injected pulses")
     for pulse in pulses:
         best = None
+        if pulse["dm"] >= settings.num_dms:
+            best = measure_tier(settings, tiers, pulse)
         for dm in range(max(0, pulse["dm"] - 1), min(settings.num_dms, pulse["dm"] + 2)):
             found = search.best(dm, pulse["index"], pulse["index"] + pulse["width"] - 1)
             if found is not None and (best is None or found[0] > best[0]):
