@@ -522,8 +522,9 @@ the tiers are not yet in the RTL or the reference model.
        about 91% of the block rather than 73%.
      - medium
      - None yet. The architecture states the estimate, and the rate target
-       with all tiers on decides whether the stage-1 loader needs a deeper
-       read queue.
+       with all tiers on decides. If stage 1 falls behind, it can run each
+       subband's base and tier work together, which brings the load to an
+       even 0.21 beats per cycle.
      - ``make target-rate`` with all tiers on (no overflow, no dropped
        spectrum). Not yet run.
 

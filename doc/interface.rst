@@ -1330,7 +1330,8 @@ of each tier enabled for the block, in the order tier 1, 2, 3. Stage 1,
 stage 2, the boxcar search, clustering and the output take the passes in
 that order, each with its tier, the 64-bit first index *I* of the block, the
 block's table bank and the block's flags. Every pass uses the bank that its
-block was started with.
+block was started with. Stage 1 starts the passes of a block only when every
+base and tier write of the block's tiles is acknowledged.
 
 The tiers enabled for a block are those of ``TIER_CTRL.ENABLE`` when ingest
 starts the block, and ``TIER_CTRL.ACTIVE`` shows them for the latest block
@@ -1426,6 +1427,7 @@ When the tier starts its stream (see History start), the statistics in use of
 every tier trial are not valid for the rest of that super-block, and the
 samples of the remaining passes of the super-block form its next statistics.
 An accumulation that a stream start interrupts is discarded.
+
 A flushed switch block flags no tier sample, because the lead-in is computed
 with the new bank. Each hit is counted in the tier's ``HITS`` counter.
 
@@ -1520,9 +1522,10 @@ Tier latency
 ~~~~~~~~~~~~
 
 Every candidate and trigger record, of every tier, is out within 1,280
-spectra of the spectrum that carries the pulse's lowest-frequency end.
-A tier pass of a block finishes each stage within the block time after the
-base pass, so the base latency does not change.
+spectra of the spectrum that carries the pulse's lowest-frequency end. Each
+stage finishes all passes of a block within one block time at 32.768 µs, so
+the base pass of the next block starts as it would without tiers and the
+latency of base records does not change.
 
 Tier registers
 ~~~~~~~~~~~~~~
@@ -1621,7 +1624,7 @@ Tier observation points
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The ``dd`` and ``hit`` streams carry every pass, with a ``tier`` field, and
-``dm`` holds the global trial number. In a tier pass ``time_offset`` counts
+``dm`` holds the global trial number, which is below ``40 NUM_COARSE``. In a tier pass ``time_offset`` counts
 from the first lead-in sample, so a sample's tier time is
 ``block_index / D - 64 + time_offset``. ``dm_first`` marks offset 0 and
 ``dm_last`` offset ``63 + L``. Hits have offsets of 64 and more. The markers

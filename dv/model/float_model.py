@@ -463,7 +463,7 @@ class TierSearch:
         offset = first - stream_start
         channels = normalized.shape[1]
 
-        # Sum the base spectra of each tier sample; a partly masked one is not rescaled
+        # Sum the base spectra of each tier sample, leaving partly masked ones unscaled
         length = (normalized.shape[0] + offset) // factor
         base = np.zeros((length * factor, channels))
         used = min(normalized.shape[0], length * factor - offset)
