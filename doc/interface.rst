@@ -1285,6 +1285,28 @@ turn write at most ``TM_TILES / 8 - 3`` blocks beyond that block, so with this
 size the corner turn never waits for a tier slot. A smaller value is not
 allowed. ``TIERk_TM_TILES * NUM_CHANNELS`` must be below 2^24.
 
+With every tier enabled the memory engine serves six more rings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ring of tier *k*
+     - Streams
+     - Stream size
+     - Writer
+     - Reader
+   * - Tier time-major
+     - 1, at ``TIERk_TM_BASE``
+     - ``TIERk_TM_TILES * NUM_CHANNELS`` beats
+     - Corner turn, in partial beats
+     - Stage 1
+   * - Tier stage-1 sums
+     - ``NUM_COARSE / 2 * NUM_SUBBANDS``, stream *q* at
+       ``TIERk_S1_BASE + 512 q TIERk_S1_BLOCKS``
+     - ``16 TIERk_S1_BLOCKS`` beats
+     - Stage 1
+     - Stage 2
+
 Tier tables
 ~~~~~~~~~~~
 
