@@ -568,9 +568,13 @@ the port that the base uses. With half the R cycles withheld the reads take
 69% of what remains. The reads are not spread evenly. To keep its lanes busy a
 stage-1 pass of tier 2 or 3 loads 0.56 or 0.53 beats per cycle (the base pass
 0.09), and a stage-2 pass of tier 3 loads 0.31 (the base 0.20). Under the
-rate target's withheld cycles those stage-1 passes are bound by memory and
-stage 1 is estimated to take about 91% of the block instead of 73%. This is
-an estimate, and the rate target with all tiers on must measure it.
+rate target's withheld cycles, with stage 2's base pass running beside them,
+about 0.30 beats per cycle are left for stage 1. Its tier passes are then
+bound by memory, take about 67,000, 60,000 and 57,000 cycles, and bring
+stage 1 to about 447,000 cycles (83%) instead of 73%. Stage 2 still finishes
+a block's passes 352 spectra after the block is complete, because it waits
+for its own base pass first. These are estimates, and the rate target with
+all tiers on must measure them.
 
 In order of the passes, stage 1 ends its tier passes about 188 spectra after
 a block is complete and stage 2 about 352, against 125 and 250 for the base

@@ -519,7 +519,7 @@ the tiers are not yet in the RTL or the reference model.
        must load 0.56 or 0.53 read beats per cycle to keep its lanes busy,
        more than the half of the R cycles that the rate target leaves, so
        those passes are bound by memory and stage 1 is estimated to take
-       about 91% of the block rather than 73%.
+       about 83% of the block rather than 73%.
      - medium
      - None yet. The architecture states the estimate, and the rate target
        with all tiers on decides. If stage 1 falls behind, it can run each
