@@ -34,7 +34,7 @@ VL_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint 
 HDL_SOURCES := $(wildcard rtl/*.sv rtl/chk/*.sv rtl/*.f dv/*/*.sv dv/*/*.svh dv/*/*.f)
 VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all ci lint test elab elab-reduced elab-full formal synth cycles clean help lint-verilator lint-slang \
+.PHONY: all ci lint test elab elab-reduced elab-full formal formal-long synth cycles clean help lint-verilator lint-slang \
 	test-units test-top test-model
 
 all: lint test elab
@@ -47,6 +47,7 @@ help:
 	@echo "make test     unit and top-level tests at the reduced size, in both simulators"
 	@echo "make elab     synthesis reads the design and refuses latches, loops, undriven nets and reads past an array end"
 	@echo "make formal   SymbiYosys proofs"
+	@echo "make formal-long  the bounded proof of the whole tier unit (several minutes)"
 	@echo "make coverage line and branch coverage per RTL file in Verilator"
 	@echo "make mutants  the mutation table against each unit test"
 	@echo "make synth    full-size synthesis and timing"
@@ -164,14 +165,23 @@ cycles:
 	$(call sim_run,dv/sb2/files.f,tb_chl_sb2_full,$(SEED),,)
 
 # ---------------------------------------------------------------- formal
-FORMAL_JOBS := $(wildcard formal/*/*.sby)
+# The bounded proof of the whole tier unit takes several minutes, so it runs outside CI
+FORMAL_LONG_JOBS := formal/tier_map/tier_write.sby
+FORMAL_JOBS := $(filter-out $(FORMAL_LONG_JOBS),$(wildcard formal/*/*.sby))
 
-formal:
-	@test -n "$(FORMAL_JOBS)" || (echo "formal: no proof jobs found"; exit 1)
-	@for job in $(FORMAL_JOBS); do \
+define formal_run
+	@test -n "$(1)" || (echo "formal: no proof jobs found"; exit 1)
+	@for job in $(1); do \
 		echo "formal: $$job"; \
 		sby -f -d $(BUILD)/formal/$$(basename $$job .sby) $$job || exit 1; \
 	done
+endef
+
+formal:
+	$(call formal_run,$(FORMAL_JOBS))
+
+formal-long:
+	$(call formal_run,$(FORMAL_LONG_JOBS))
 
 clean:
 	rm -rf $(BUILD)
