@@ -449,7 +449,9 @@ package chl_model_pkg;
     bit s1_stale;
     bit s1_memory_fault;
     bit tm_read_failed[longint unsigned];  // tile number * channels + channel
+    bit tm_poisoned[int];  // subbands whose stage-1 runs read a failed beat
     bit group_error[int];
+    bit group_poisoned[];
 
     // Stage 2 and search
     bit dd_done;
@@ -1658,6 +1660,21 @@ package chl_model_pkg;
       return 0;
     endfunction
 
+    // Tell whether a block's slot of a stage-1 stream was poisoned by a failed write or a failed time-major read
+    function bit slot_poisoned(chl_block block, int stream);
+      if (block.tm_poisoned.exists(stream % cfg.num_subbands())) return 1;
+      return block.s1_failed.size() > stream && block.s1_failed[stream];
+    endfunction
+
+    // A trial's samples and markers carry the block's descriptor fault, a failed read of the group's windows and
+    // a poisoned slot in them
+    function bit trial_fault(chl_block block, int dm);
+      int group;
+      group = dm / FINE_PER_COARSE;
+      if (block.fault || block.group_error.exists(group)) return 1;
+      return block.group_poisoned.size() > group && block.group_poisoned[group];
+    endfunction
+
     // Stage 2
 
     function void stage2(chl_block block);
@@ -1713,7 +1730,7 @@ package chl_model_pkg;
             int b;
             b = int'((longint'(block.index) - tau) / BLOCK_SPECTRA);
             if (b < 0 || b > MASK_REACH_BLOCKS || source[b] == null) continue;
-            if (source[b].s1_failed[d*subbands+s]) group_poisoned[d] = 1;
+            if (slot_poisoned(source[b], d * subbands + s)) group_poisoned[d] = 1;
           end
         end
       end
@@ -1763,6 +1780,7 @@ package chl_model_pkg;
           block.dd_flag[dm*BLOCK_SPECTRA+t]  = flag;
         end
       end
+      block.group_poisoned = group_poisoned;
       block.dd_received = 0;
       block.dd_done = 1;
     endfunction
@@ -1772,27 +1790,27 @@ package chl_model_pkg;
     // A stream start and a flushed switch block both flag the boxcar history
     function void search(chl_block block);
       bit stream_start;
-      bit trial_fault;
+      bit dm_fault;
       bit record_fault;
       if (block.searched) return;
       stream_start = block.restart || !any_searched ||
                      block.index != last_searched_index + BLOCK_SPECTRA;
       if (stream_start || block.flush) bxs.restart();
       block.hits.delete();
-      trial_fault = 0;
+      dm_fault = 0;
       record_fault = 0;
       for (int dm = 0; dm < cfg.num_dms(); dm++) begin
         hit_t marker;
-        trial_fault = block.fault || block.group_error.exists(dm / FINE_PER_COARSE);
-        record_fault = record_fault || trial_fault;
+        dm_fault = trial_fault(block, dm);
+        record_fault = record_fault || dm_fault;
         bxs.search_dm(dm, block.dd_value, block.dd_flag, dm * BLOCK_SPECTRA, block.tables.thresh,
-                      cfg.bxs_min_count, cfg.bxs_clip, cfg.out_frac, block.index, trial_fault,
+                      cfg.bxs_min_count, cfg.bxs_clip, cfg.out_frac, block.index, dm_fault,
                       block.hits);
         marker = '0;
         marker.kind = HIT_DM_END;
         marker.dm = DM_W'(dm);
         marker.block_index = block.index;
-        marker.fault = trial_fault;
+        marker.fault = dm_fault;
         block.hits.push_back(marker);
       end
       begin
@@ -1801,7 +1819,7 @@ package chl_model_pkg;
         marker.kind = HIT_BLOCK_END;
         marker.dm = DM_W'(cfg.num_dms() - 1);
         marker.block_index = block.index;
-        marker.fault = trial_fault;
+        marker.fault = dm_fault;
         block.hits.push_back(marker);
       end
       foreach (block.hits[k]) block.hits[k].flush = block.flush;
@@ -2087,7 +2105,7 @@ package chl_model_pkg;
       end
       expected_value = block.dd_value[dd_position];
       expected_flag  = block.dd_flag[dd_position];
-      expected_fault = block.fault || group_error;
+      expected_fault = trial_fault(block, dm);
       if (expected_flag) expected_value = 0;
       if (!pass(seen_value == expected_value && s.flag == expected_flag))
         fail("dd sample", $sformatf(
@@ -2263,9 +2281,11 @@ package chl_model_pkg;
       end
     endfunction
 
+    // A failed beat reads as zero in the block's sums and poisons the block's slots of its subband
     function void tm_read_lost(chl_block block, longint unsigned item);
       bump("TM_READ_FAILED");
       block.tm_read_failed[item] = 1;
+      block.tm_poisoned[int'(item % cfg.num_channels) / SUBBAND_CHANNELS] = 1;
       block.s1_memory_fault = 1;
       if (block.s1_done) block.s1_stale = 1;
       $display("model: time-major read failed for stage-1 block %0d, tile %0d channel %0d", block.index,

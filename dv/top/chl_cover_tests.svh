@@ -56,7 +56,7 @@ function automatic int candidates_near(longint unsigned index, int dm, int width
 endfunction
 
 `ifndef CHL_NO_MODEL
-// Tell whether a coarse group's window of a block reads a stage-1 slot poisoned by a failed write
+// Tell whether a coarse group's window of a block reads a poisoned stage-1 slot
 //
 // Only the slots of the block and of earlier blocks count, because a later slot is written after the
 // block has passed stage 2.
@@ -66,15 +66,13 @@ function automatic bit group_poisoned(chl_block by_index[longint], longint block
     longint first = block_index - by_index[block_index].tables.delta2(s, d * FINE_PER_COARSE + FINE_PER_COARSE - 1);
     longint last = first + S2_WINDOW_SAMPLES - 1;
     for (longint slot = first - first % BLOCK_SPECTRA; slot <= last && slot <= block_index; slot += BLOCK_SPECTRA)
-      if (by_index.exists(slot) && by_index[slot].s1_failed.size() > d * NUM_SUBBANDS + s &&
-          by_index[slot].s1_failed[d*NUM_SUBBANDS+s])
-        return 1;
+      if (by_index.exists(slot) && model.slot_poisoned(by_index[slot], d * NUM_SUBBANDS + s)) return 1;
   end
   return 0;
 endfunction
 `endif
 
-// Tell whether failed stage-1 writes leave no DM trial that may hold a pulse's candidate
+// Tell whether poisoned stage-1 slots leave no DM trial that may hold a pulse's candidate
 //
 // A poisoned slot flags all 16 trials of a coarse group in every block whose window of that group reads
 // it. A block with every sample of a trial flagged also leaves the trial's statistics for the next block
@@ -112,7 +110,8 @@ function automatic bit stage1_lost(longint unsigned index, int dm, int width, ou
   return flagged + unsettled > 0 && flagged + unsettled == last_group - first_group + 1;
 endfunction
 
-// Markers of a block that carry the fault bit, from its descriptor fault and the failed reads of its windows
+// Markers of a block that carry the fault bit, from its descriptor fault, the failed reads of its windows and
+// the poisoned slots they read
 //
 // A DM_END marker carries the fault of its trial, and the BLOCK_END marker that of the last trial.
 function automatic bit fault_markers_expected(longint unsigned block_index, output int count, output bit descriptor);
@@ -125,7 +124,7 @@ function automatic bit fault_markers_expected(longint unsigned block_index, outp
     if (block.index != block_index) continue;
     descriptor = model.descriptor_fault(block);
     for (int dm = 0; dm < NUM_DMS; dm++)
-      if (descriptor || block.group_error.exists(dm / FINE_PER_COARSE)) count += dm == NUM_DMS - 1 ? 2 : 1;
+      if (model.trial_fault(block, dm)) count += dm == NUM_DMS - 1 ? 2 : 1;
     return 1;
   end
 `endif
