@@ -309,6 +309,11 @@ package chl_model_pkg;
       if (value > top) value = top;
       return value;
     endfunction
+
+    // Delay of the top channel in a DM trial
+    function int sweep(int dm);
+      return delta1(num_channels - 1, dm / FINE_PER_COARSE) + delta2(num_subbands() - 1, dm);
+    endfunction
   endclass
 
   // Both table banks as the host wrote them through TBL_SEL, TBL_ADDR and TBL_DATA
@@ -581,7 +586,7 @@ package chl_model_pkg;
     // Search one DM trial of one block and form the next statistics
     function void search_dm(int dm, ref int value[], ref bit flag[], input int offset,
                             int thresh[7], int min_count, int bxs_clip, int out_frac,
-                            longint unsigned block_index, bit fault, ref hit_t hits[$]);
+                            longint unsigned block_index, bit fault, int sweep, ref hit_t hits[$]);
       int series_value[MAX_WIDTH - 1 + BLOCK_SPECTRA];
       bit series_flag[MAX_WIDTH - 1 + BLOCK_SPECTRA];
       longint prefix[MAX_WIDTH + BLOCK_SPECTRA];
@@ -656,6 +661,7 @@ package chl_model_pkg;
           hit = '0;
           hit.kind = HIT_HIT;
           hit.dm = DM_W'(dm);
+          hit.sweep = SWEEP_W'(sweep);
           hit.time_offset = BLOCK_W'(t);
           hit.width_code = WIDTH_CODE_W'(best);
           hit.snr = SNR_W'(snr);
@@ -1805,10 +1811,11 @@ package chl_model_pkg;
         record_fault = record_fault || dm_fault;
         bxs.search_dm(dm, block.dd_value, block.dd_flag, dm * BLOCK_SPECTRA, block.tables.thresh,
                       cfg.bxs_min_count, cfg.bxs_clip, cfg.out_frac, block.index, dm_fault,
-                      block.hits);
+                      block.tables.sweep(dm), block.hits);
         marker = '0;
         marker.kind = HIT_DM_END;
         marker.dm = DM_W'(dm);
+        marker.sweep = SWEEP_W'(block.tables.sweep(dm));
         marker.block_index = block.index;
         marker.fault = dm_fault;
         block.hits.push_back(marker);
@@ -1860,9 +1867,10 @@ package chl_model_pkg;
 
     function string hit_text(hit_t h);
       return $sformatf(
-          "kind %0d dm %0d t %0d code %0d snr %0d block %0d flush %0d fault %0d",
+          "kind %0d dm %0d sweep %0d t %0d code %0d snr %0d block %0d flush %0d fault %0d",
           h.kind,
           h.dm,
+          h.sweep,
           h.time_offset,
           h.width_code,
           h.snr,
@@ -1881,8 +1889,8 @@ package chl_model_pkg;
         expected = model_hits.pop_front();
         // Markers carry no time, width or S/N
         same = (seen.kind == expected.kind) && (seen.block_index == expected.block_index) &&
-               (seen.dm == expected.dm) && (seen.flush == expected.flush) &&
-               (seen.fault == expected.fault);
+               (seen.dm == expected.dm) && (seen.sweep == expected.sweep) &&
+               (seen.flush == expected.flush) && (seen.fault == expected.fault);
         if (expected.kind == HIT_HIT)
           same = same && (seen.time_offset == expected.time_offset) &&
                  (seen.width_code == expected.width_code) && (seen.snr == expected.snr);
@@ -2080,6 +2088,11 @@ package chl_model_pkg;
              s.dm_last,
              s.block_last
              ));
+
+      // Sweep of the trial, from the tables of the block's bank
+      if (!pass(int'(s.sweep) == block.tables.sweep(dm)))
+        fail("dd sweep", $sformatf("block %0d dm %0d t %0d expected sweep %0d seen %0d", block.index, dm, t,
+                                   block.tables.sweep(dm), s.sweep));
 
       // Bank and flush of the block
       if (!pass(s.bank == 1'(block.tables.bank) && s.flush == block.flush))

@@ -117,14 +117,14 @@ module tb_model_selftest;
     foreach (thresh[w]) thresh[w] = 1536;
     foreach (value[t]) value[t] = (t % 2 == 0) ? 4 : -4;
 
-    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 0, 0, hits);
+    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 0, 0, 0, hits);
     expect_equal("first block hits", hits.size(), 0);
     expect_equal("first block mu", bxs.mu[0], 0);
     expect_equal("first block sigma", bxs.sigma[0], 1024);
     expect_true("first block valid", bxs.valid[0]);
 
     value[100] = 40;
-    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 256, 0, hits);
+    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 256, 0, 0, hits);
     expect_equal("spike hits", hits.size(), 2);
     if (hits.size() == 2) begin
       expect_equal("spike hit 0 t", hits[0].time_offset, 100);
@@ -141,7 +141,7 @@ module tb_model_selftest;
     // Flag one sample and no boxcar over it may pass
     hits.delete();
     flag[100] = 1;
-    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 512, 0, hits);
+    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 512, 0, 0, hits);
     expect_equal("flagged spike hits", hits.size(), 0);
   endtask
 
@@ -721,6 +721,7 @@ module tb_model_selftest;
           end
           sample = '0;
           sample.dm = DM_W'(dm);
+          sample.sweep = SWEEP_W'(sweep[CHANNELS-1]);
           sample.time_offset = BLOCK_W'(t);
           sample.value = S2_SUM_W'(block.dd_value[dm*256+t]);
           sample.flag = block.dd_flag[dm*256+t];
