@@ -480,49 +480,65 @@ package chl_model_pkg;
     int count;
     bit carried;
     bit fault;
+    bit from_veto;
     int peak_dm;
     longint peak_time;
     int peak_code;
     int peak_snr;
+    int peak_sweep;
+    int sweep_high;
 
-    function new(int dm, longint hit_time, int code, int snr, bit fault = 0);
+    function new(int dm, longint hit_time, int code, int snr, int sweep = 0, bit fault = 0);
       dm_low = dm;
       dm_high = dm;
       time_low = hit_time;
       time_high = hit_time;
       count = 1;
       carried = 0;
+      from_veto = 0;
       this.fault = fault;
       peak_dm = dm;
       peak_time = hit_time;
       peak_code = code;
       peak_snr = snr;
+      peak_sweep = sweep;
+      sweep_high = sweep;
     endfunction
 
-    function bit contains(int dm, longint hit_time, int delta_dm, int delta_t);
-      return (dm >= dm_low - delta_dm) && (dm <= dm_high + delta_dm) &&
-             (hit_time >= time_low - delta_t) && (hit_time <= time_high + delta_t);
+    // Tell whether a hit lies in the widened DM range and in the sweep window of the peak
+    function bit covers(int dm, longint hit_time, int code, int sweep, int delta_dm, int delta_t);
+      longint width;
+      longint low;
+      longint high;
+      width = longint'(1) << (code > peak_code ? code : peak_code);
+      low = peak_time - (peak_sweep > sweep ? peak_sweep - sweep : 0) - delta_t - width;
+      high = peak_time + (sweep > peak_sweep ? sweep - peak_sweep : 0) + delta_t + width;
+      return (dm >= dm_low - delta_dm) && (dm <= dm_high + delta_dm) && (hit_time >= low) &&
+             (hit_time <= high);
     endfunction
 
-    // Take in an absorbed hit's time, without counting it or moving the DM range
-    function void widen(longint hit_time);
-      if (hit_time < time_low) time_low = hit_time;
-      if (hit_time > time_high) time_high = hit_time;
+    // Last time at which a hit of the top trial can fall in the window, plus the widest boxcar
+    function longint reach(int delta_t);
+      return peak_time + (sweep_high > peak_sweep ? sweep_high - peak_sweep : 0) + delta_t + MAX_WIDTH;
     endfunction
 
     // Keep the first peak to arrive on a tie in S/N
-    function void add(int dm, longint hit_time, int code, int snr, bit fault = 0);
+    function void add(int dm, longint hit_time, int code, int snr, int sweep = 0, bit fault = 0);
       this.fault = this.fault | fault;
       if (dm < dm_low) dm_low = dm;
-      if (dm > dm_high) dm_high = dm;
+      if (dm > dm_high) begin
+        dm_high = dm;
+        sweep_high = sweep;
+      end
       if (hit_time < time_low) time_low = hit_time;
       if (hit_time > time_high) time_high = hit_time;
       if (count < 16'hFFFF) count++;
       if (snr > peak_snr) begin
-        peak_dm   = dm;
-        peak_time = hit_time;
-        peak_code = code;
-        peak_snr  = snr;
+        peak_dm    = dm;
+        peak_time  = hit_time;
+        peak_code  = code;
+        peak_snr   = snr;
+        peak_sweep = sweep;
       end
     endfunction
   endclass
@@ -762,6 +778,11 @@ package chl_model_pkg;
       in_block = 1;
     endfunction
 
+    function int open_count();
+      open_count = 0;
+      foreach (open_slot[k]) if (open_slot[k] != null) open_count++;
+    endfunction
+
     // Count the clusters waiting for the next block's scan
     function int parked_count();
       parked_count = 0;
@@ -774,7 +795,7 @@ package chl_model_pkg;
       else overflow = 1;
     endfunction
 
-    // Tell whether a time range reaches within DELTA_T of the block end
+    // Tell whether a closing cluster's time range reaches within DELTA_T of the block end
     function bit reaches_end(chl_cluster cluster);
       return cluster.time_high + delta_t >= longint'(block_index) + BLOCK_SPECTRA;
     endfunction
@@ -817,22 +838,23 @@ package chl_model_pkg;
     endfunction
 
     // Count an event unless its hit is absorbed or joins a carried cluster, and every hit that opens a cluster
-    function void hit(int dm, longint hit_time, int code, int snr, bit fault = 0);
+    function void hit(int dm, longint hit_time, int code, int snr, int sweep = 0, bit fault = 0);
       int free_slot;
       bit is_event;
       block_hits++;
       is_event = storm_event(dm, hit_time, code);
       foreach (open_slot[k]) begin
-        if (open_slot[k] != null && open_slot[k].contains(dm, hit_time, delta_dm, delta_t)) begin
+        if (open_slot[k] != null && open_slot[k].covers(dm, hit_time, code, sweep, delta_dm, delta_t)) begin
           if (is_event && !open_slot[k].carried) events++;
-          open_slot[k].add(dm, hit_time, code, snr, fault);
+          open_slot[k].add(dm, hit_time, code, snr, sweep, fault);
           return;
         end
       end
+
+      // Absorb into the first covering entry, which does not change
       foreach (short_list[k]) begin
-        if (short_list[k].contains(dm, hit_time, delta_dm, delta_t)) begin
+        if (short_list[k].covers(dm, hit_time, code, sweep, delta_dm, delta_t)) begin
           absorbed++;
-          short_list[k].widen(hit_time);
           return;
         end
       end
@@ -846,7 +868,7 @@ package chl_model_pkg;
         end
       end
       if (free_slot < 0) overflow = 1;
-      else open_slot[free_slot] = new(dm, hit_time, code, snr, fault);
+      else open_slot[free_slot] = new(dm, hit_time, code, snr, sweep, fault);
     endfunction
 
     function void dm_end(int dm);
@@ -911,16 +933,24 @@ package chl_model_pkg;
       in_block = 0;
     endfunction
 
-    // Keep the queued clusters, the listed ones whose range still reaches the block end and, after a
-    // veto, the clusters that were to be carried
+    // Keep the queued clusters, the listed ones whose reach runs past the block end and, after a veto, the
+    // clusters that were to be carried
+    //
+    // Entries from a vetoed block stay for one block only, whatever their reach.
     function void next_short_list(bit vetoed);
       chl_cluster kept[$];
-      foreach (short_list[k]) if (reaches_end(short_list[k])) kept.push_back(short_list[k]);
+      foreach (short_list[k])
+        if (!short_list[k].from_veto && short_list[k].reach(delta_t) >= longint'(block_index) + BLOCK_SPECTRA)
+          kept.push_back(short_list[k]);
       short_list = queued_now;
+      foreach (short_list[k]) short_list[k].from_veto = vetoed;
       foreach (kept[k]) short_list.push_back(kept[k]);
       if (vetoed) begin
         foreach (parked[k]) begin
-          if (parked[k] != null) short_list.push_back(parked[k]);
+          if (parked[k] != null) begin
+            parked[k].from_veto = 1;
+            short_list.push_back(parked[k]);
+          end
           parked[k] = null;
         end
       end
@@ -1845,7 +1875,7 @@ package chl_model_pkg;
           h = block.hits[k];
           if (h.kind == HIT_HIT) begin
             bump("HITS");
-            clu.hit(h.dm, longint'(block.index) + h.time_offset, h.width_code, h.snr, h.fault);
+            clu.hit(h.dm, longint'(block.index) + h.time_offset, h.width_code, h.snr, h.sweep, h.fault);
           end else if (h.kind == HIT_DM_END) begin
             clu.dm_end(h.dm);
           end

@@ -71,6 +71,11 @@ class Settings:
         delta2 = np.minimum(top, np.maximum(top - SPREAD_MAX, raw))
         return delta1 + np.repeat(delta2, SUBBAND), int(delta2.max())
 
+    def sweep(self, dm):
+        """Delay of the top channel, which clustering follows."""
+        delays, _ = self.delays(dm)
+        return int(delays[-1])
+
 
 def read_table_file(path):
     tables = []
@@ -411,10 +416,14 @@ def matches(candidate, pulse, tolerance):
             and abs(candidate["snr"] - pulse["snr"]) <= tolerance * pulse["snr"])
 
 
-def associated(candidate, pulse, settings):
+def associated(candidate, pulse, settings, schedule):
+    """Tell whether the pulse lies in the sweep window of the candidate's peak, as a hit would join it."""
     reference = pulse["index"] + pulse["width"] - 1
-    low = candidate["peak"] + candidate["time_low"] - settings.delta_t - pulse["width"]
-    high = candidate["peak"] + candidate["time_high"] + settings.delta_t + pulse["width"]
+    peak_sweep = schedule.sets[schedule.set_at(candidate["peak"])].sweep(candidate["dm"])
+    pulse_sweep = schedule.sets[schedule.set_at(reference)].sweep(pulse["dm"])
+    width = max(candidate["width"], pulse["width"])
+    low = candidate["peak"] - max(0, peak_sweep - pulse_sweep) - settings.delta_t - width
+    high = candidate["peak"] + max(0, pulse_sweep - peak_sweep) + settings.delta_t + width
     return (candidate["dm_low"] - settings.delta_dm <= pulse["dm"]
             <= candidate["dm_high"] + settings.delta_dm and low <= reference <= high)
 
@@ -469,7 +478,7 @@ def main():
     found = 0
     for pulse in pulses:
         hits = [c for c in real if matches(c, pulse, args.snr_tolerance)]
-        near = [c for c in real if associated(c, pulse, settings)]
+        near = [c for c in real if associated(c, pulse, settings, schedule)]
         pulse["found"] = bool(hits)
         log(f"pulse at {pulse['index']} dm {pulse['dm']} width {pulse['width']}: "
             f"float snr {pulse['snr']:.2f}, "
@@ -481,7 +490,7 @@ def main():
             log(f"miss: pulse at {pulse['index']} dm {pulse['dm']} width {pulse['width']} "
                 f"float snr {pulse['snr']:.2f}; nearby: {seen or 'none'}")
     false = [c for c in real if c["snr"] > args.false_snr
-             and not any(associated(c, p, settings) for p in pulses)]
+             and not any(associated(c, p, settings, schedule) for p in pulses)]
     for candidate in false:
         log(f"unmatched: seq {candidate['sequence']} dm {candidate['dm']} "
             f"peak {candidate['peak']} snr {candidate['snr']:.2f}")

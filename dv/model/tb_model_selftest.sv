@@ -158,32 +158,33 @@ module tb_model_selftest;
     // Carry a cluster whose peak lies in the block and whose range reaches its end
     clu.start_block(0);
     for (int dm = 0; dm < 16; dm++) begin
-      if (dm == 5) clu.hit(5, 250, 0, 2000);
-      if (dm == 6) clu.hit(6, 252, 1, 2500);
+      if (dm == 5) clu.hit(5, 250, 0, 2000, 100);
+      if (dm == 6) clu.hit(6, 252, 1, 2500, 110);
       clu.dm_end(dm);
     end
     clu.block_end(0, next_sequence, records);
     expect_equal("carried block records", records.size(), 0);
     expect_equal("carried clusters", clu.parked_count(), 1);
 
-    // Carry it again, because its peak moved into the second block
+    // Carry it again, because its peak moved into the second block, with a later hit of its sweep
     clu.start_block(256);
     for (int dm = 0; dm < 16; dm++) begin
-      if (dm == 7) begin
-        clu.hit(7, 258, 0, 3000);
-        for (int k = 1; k <= 16; k++) clu.hit(7, 258 + 15 * k, 0, 1000);
-        clu.hit(7, 510, 0, 1000);
-      end
+      if (dm == 7) clu.hit(7, 258, 0, 3000, 120);
+      if (dm == 9) clu.hit(9, 500, 0, 1000, 380);
       clu.dm_end(dm);
     end
     clu.block_end(0, next_sequence, records);
     expect_equal("second block records", records.size(), 0);
     expect_equal("carried again with the peak", clu.parked_count(), 1);
 
-    // Queue it in the third block, where its range reaches the end but its peak stays behind
+    // Queue it in the third block, where its sweep reaches the end but its peak stays behind
     clu.start_block(512);
     for (int dm = 0; dm < 16; dm++) begin
-      if (dm == 7) for (int k = 0; k <= 16; k++) clu.hit(7, 515 + 15 * k, 0, 1000);
+      if (dm == 9) begin
+        clu.hit(9, 515, 0, 1000, 380);
+        clu.hit(9, 530, 0, 1000, 380);
+      end
+      if (dm == 12) clu.hit(12, 760, 0, 1000, 900);
       clu.dm_end(dm);
     end
     clu.block_end(0, next_sequence, records);
@@ -196,22 +197,22 @@ module tb_model_selftest;
       expect_equal("record width", record.width, 1);
       expect_equal("record flags", record.flags, 8'h02);
       expect_equal("record snr", record.snr, 3000);
-      expect_equal("record hits", record.hits, 37);
+      expect_equal("record hits", record.hits, 7);
       expect_equal("record dm low", record.dm_low, 5);
-      expect_equal("record dm high", record.dm_high, 7);
+      expect_equal("record dm high", record.dm_high, 12);
       expect_equal("record time low", $signed(record.time_low), -8);
-      expect_equal("record time high", $signed(record.time_high), 497);
+      expect_equal("record time high", $signed(record.time_high), 502);
       expect_equal("record sequence", record.sequence_number, 0);
     end
     expect_equal("short list after the queue", clu.short_list.size(), 1);
 
-    // Absorb a sweep up to the end of the fourth block, so the cluster stays listed
+    // Absorb the sweep of a higher trial up to the end of the fourth block, and keep the entry by its reach
     records.delete();
     clu.start_block(768);
     for (int dm = 0; dm < 32; dm++) begin
       if (dm == 14) begin
-        for (int k = 0; k <= 16; k++) clu.hit(14, 770 + 15 * k, 0, 900);
-        clu.hit(14, 1020, 0, 900);
+        for (int k = 0; k <= 16; k++) clu.hit(14, 770 + 15 * k, 0, 900, 950);
+        clu.hit(14, 1020, 0, 900, 950);
       end
       clu.dm_end(dm);
     end
@@ -219,14 +220,18 @@ module tb_model_selftest;
     expect_equal("fourth block records", records.size(), 0);
     expect_equal("sweep absorbed", clu.absorbed, 18);
     expect_equal("kept in the short list", clu.short_list.size(), 1);
+    if (clu.short_list.size() == 1) begin
+      expect_equal("entry unchanged by absorbing", clu.short_list[0].time_high, 760);
+      expect_equal("entry reach", clu.short_list[0].reach(16), 1118);
+    end
 
-    // Absorb on in the fifth block, the second hit by the widened time range
+    // Absorb on in the fifth block, and open clusters beyond the entry's DM range
     clu.start_block(1024);
     for (int dm = 0; dm < 32; dm++) begin
-      if (dm == 12) clu.hit(12, 1030, 0, 1500);
-      if (dm == 14) clu.hit(14, 1044, 0, 1500);
-      if (dm == 18) clu.hit(18, 1040, 0, 1200);
-      if (dm == 30) clu.hit(30, 1045, 2, 1800);
+      if (dm == 12) clu.hit(12, 1030, 0, 1500, 900);
+      if (dm == 14) clu.hit(14, 1044, 0, 1500, 950);
+      if (dm == 21) clu.hit(21, 1040, 0, 1200, 1100);
+      if (dm == 30) clu.hit(30, 1045, 2, 1800, 1300);
       clu.dm_end(dm);
     end
     clu.block_end(0, next_sequence, records);
@@ -234,13 +239,57 @@ module tb_model_selftest;
     expect_equal("fifth block records", records.size(), 2);
     if (records.size() == 2) begin
       record = records[0];
-      expect_equal("DM range not widened", record.dm, 18);
+      expect_equal("DM range not widened", record.dm, 21);
       record = records[1];
       expect_equal("new cluster peak", record.peak_index, 1045);
       expect_equal("new cluster width", record.width, 4);
       expect_equal("new cluster sequence", record.sequence_number, 2);
     end
-    expect_equal("listed cluster short of the end dropped", clu.short_list.size(), 2);
+    expect_equal("listed cluster short of its reach dropped", clu.short_list.size(), 2);
+
+    // Bound the sweep window on both sides of a peak at trial 20 with a sweep of 300
+    clu = new(8, 16, 4096);
+    clu.start_block(768);
+    clu.hit(20, 1000, 3, 2000, 300);
+    clu.hit(12, 775, 3, 900, 100);
+    expect_equal("one below the window ahead opens", clu.open_count(), 2);
+    clu.hit(12, 776, 3, 900, 100);
+    expect_equal("window ahead joins", clu.open_slot[0].count, 2);
+    clu.hit(26, 1124, 3, 900, 400);
+    expect_equal("window behind joins", clu.open_slot[0].count, 3);
+    expect_equal("raised top trial takes its sweep", clu.open_slot[0].sweep_high, 400);
+    clu.hit(27, 1125, 3, 900, 400);
+    expect_equal("one past the window behind opens", clu.open_count(), 3);
+    clu.hit(28, 1070, 6, 900, 300);
+    expect_equal("wider hit widens the window", clu.open_slot[0].count, 4);
+
+    // Keep an entry whose reach is the end of the block and drop one a sample short
+    for (int short_by = 0; short_by <= 1; short_by++) begin
+      chl_cluster entry;
+      clu = new(8, 16, 4096);
+      records.delete();
+      entry = new(40, 600, 0, 2000, 200);
+      entry.add(44, 610, 0, 900, 200 + 344 - short_by);
+      clu.short_list.push_back(entry);
+      clu.start_block(768);
+      clu.block_end(0, next_sequence, records);
+      expect_equal($sformatf("entry reaching the end less %0d kept", short_by), clu.short_list.size(), 1 - short_by);
+    end
+
+    // Keep an entry from a vetoed block for one block only, whatever its reach
+    clu = new(8, 16, 0);
+    records.delete();
+    clu.start_block(256);
+    clu.hit(3, 300, 0, 900, 10);
+    clu.hit(3, 306, 0, 900, 10);
+    clu.dm_end(12);
+    clu.block_end(0, next_sequence, records);
+    expect_equal("vetoed block records", records.size(), 1);
+    expect_equal("queued cluster of the vetoed block listed", clu.short_list.size(), 1);
+    if (clu.short_list.size() == 1) clu.short_list[0].sweep_high = 8000;
+    clu.start_block(512);
+    clu.block_end(0, next_sequence, records);
+    expect_equal("entry of the vetoed block dropped after one block", clu.short_list.size(), 0);
 
     // Saturate the earliest hit time of a record that reaches far back
     clu = new(8, 16, 4096);
@@ -295,7 +344,7 @@ module tb_model_selftest;
     clu.hit(14, 1050, 0, 900);
     clu.dm_end(14);
     expect_equal("narrow hit 20 after the last narrow one", clu.events, 4);
-    for (int k = 0; k <= 30; k++) clu.hit(20, 1030 + 8 * k, 6, 900);
+    for (int k = 0; k <= 30; k++) clu.hit(20, 1030 + 8 * k, 6, 901 + k);
     clu.dm_end(20);
     expect_equal("run split at 224", clu.events, 5);
     clu.hit(30, 1030, 0, 900);
@@ -314,13 +363,13 @@ module tb_model_selftest;
     clu.block_end(0, next_sequence, records);
     expect_equal("cluster carried for the event case", clu.parked_count(), 1);
     clu.start_block(256);
-    clu.hit(49, 258, 6, 900);
+    clu.hit(49, 258, 6, 950);
     clu.hit(49, 270, 6, 900);
     clu.dm_end(49);
     clu.hit(50, 258, 0, 900);
     clu.hit(50, 280, 0, 900);
     expect_equal("event joining a carried cluster", clu.events, 0);
-    clu.hit(50, 300, 0, 900);
+    clu.hit(50, 340, 0, 900);
     expect_equal("event opening a cluster", clu.events, 1);
 
     // Allow two events at a limit of 2
@@ -366,8 +415,8 @@ module tb_model_selftest;
       expect_equal("veto dm", record.dm, 0);
     end
     expect_equal("no carry from a vetoed block", clu.parked_count(), 0);
-    expect_equal("short list after the veto", clu.short_list.size(), 6);
-    if (clu.short_list.size() == 6) expect_equal("uncarried cluster listed last", clu.short_list[5].time_high, 1014);
+    expect_equal("short list after the veto", clu.short_list.size(), 5);
+    if (clu.short_list.size() == 5) expect_equal("uncarried cluster listed last", clu.short_list[4].time_high, 1014);
 
     // Absorb its hit in the next block rather than open a cluster
     records.delete();
@@ -395,7 +444,7 @@ module tb_model_selftest;
     clu = new(8, 16, 2);
     records.delete();
     clu.start_block(1280);
-    for (int dm = 40; dm < 44; dm++) for (int k = 0; k < 125; k++) clu.hit(dm, 1300 + k, 0, 900);
+    for (int dm = 40; dm < 44; dm++) for (int k = 0; k < 125; k++) clu.hit(dm, 1300 + k, 6, 900 + (k < 62 ? k : 62));
     clu.block_end(0, next_sequence, records);
     expect_equal("one bright cluster records", records.size(), 1);
     if (records.size() == 1) begin
@@ -864,8 +913,8 @@ module tb_model_selftest;
     clu = new(8, 16, 16384);
     seq_number = 0;
     clu.start_block(0);
-    clu.hit(10, 100, 2, 3000, 1);
-    clu.hit(90, 30, 1, 2000, 0);
+    clu.hit(10, 100, 2, 3000, 0, 1);
+    clu.hit(90, 30, 1, 2000, 0, 0);
     clu.block_end(0, seq_number, records);
     expect_equal("fault records", records.size(), 2);
     record = records[0];
