@@ -22,6 +22,8 @@ package chl_model_pkg;
   localparam int BOX_RT[NUM_WIDTHS] = '{4096, 5793, 8192, 11585, 16384, 23170, 32768};
   localparam int BOX_IRT[NUM_WIDTHS] = '{65536, 46341, 32768, 23170, 16384, 11585, 8192};
 
+  typedef bit flag_row_t[];
+
   // Arithmetic helpers
 
   function automatic logic [15:0] crc16_byte(logic [15:0] crc, logic [7:0] value);
@@ -1127,6 +1129,10 @@ package chl_model_pkg;
     int messages[string];
     int bad_tiles[longint unsigned];
 
+    // Sample flags of each searched block, kept when a test asks for them
+    bit keep_flags;
+    flag_row_t kept_flags[longint unsigned];
+
     function new(chl_model_cfg cfg, chl_table_mirror mirror = null);
       int channels;
       this.cfg = cfg;
@@ -1863,6 +1869,7 @@ package chl_model_pkg;
       block.searched = 1;
       any_searched = 1;
       last_searched_index = block.index;
+      if (keep_flags) kept_flags[block.index] = block.dd_flag;
       block.dd_value.delete();
       block.dd_flag.delete();
 
@@ -1893,6 +1900,19 @@ package chl_model_pkg;
       compare_hits();
       bump("BLOCKS");
       if (mirror != null && !started && !pipeline_busy()) mirror.busy = 0;
+    endfunction
+
+    // Tell whether a searched sample was flagged, and whether its block was searched
+    function bit sample_flagged(longint unsigned index, int dm, output bit known);
+      longint unsigned block_index;
+      int position;
+      flag_row_t row;
+      block_index = index - index % BLOCK_SPECTRA;
+      position = dm * BLOCK_SPECTRA + int'(index % BLOCK_SPECTRA);
+      known = kept_flags.exists(block_index);
+      if (!known) return 0;
+      row = kept_flags[block_index];
+      return row[position];
     endfunction
 
     function string hit_text(hit_t h);

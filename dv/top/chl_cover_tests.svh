@@ -436,6 +436,115 @@ task automatic test_vetoes();
   detach_model(1);
 endtask
 
+// Answer the time-major read that builds the stage-1 sums of a pulse with SLVERR
+//
+// The error range is the beat of one channel in the middle subband, in the tile slot that holds the
+// pulse there. It opens once stage 1 has finished the block before, so the read that fails is the one
+// of the block whose sums carry the pulse. A pulse four blocks later in the same coarse group must be
+// found.
+task automatic test_s1_read_error();
+  chl_error_range range = new();
+  int dm = NUM_DMS / 2 + FINE_PER_COARSE / 2;
+  int width = 8;
+  int subband = NUM_SUBBANDS / 2;
+  int channel = subband * SUBBAND_CHANNELS + SUBBAND_CHANNELS / 2;
+  int tolerance = detection_tolerance(width);
+  longint unsigned read_block;
+  longint unsigned pulse_index;
+  longint unsigned later_index;
+  longint unsigned arrival;
+  int slot;
+  int candidates;
+  int faulted;
+  int unflagged = 0;
+  int checked_records = 0;
+  bit [31:0] faults;
+  bit known;
+  bit read_seen = 0;
+
+  prepare(254);
+  apply_reset(8);
+  configure();
+
+  // Place the pulse's sums in that subband in the middle of a stage-1 block
+  read_block = search_start + BLOCK_SPECTRA;
+  pulse_index = read_block + BLOCK_SPECTRA / 2 + tables.delta2(subband, dm);
+  arrival = pulse_index - tables.delay(channel, dm);
+  slot = int'((arrival / TILE_SPECTRA) % settings.tm_tiles);
+  later_index = read_block + 4 * BLOCK_SPECTRA + 100;
+  range.low = settings.tm_base + longint'(BEAT_BYTES) * (longint'(slot) * NUM_CHANNELS + channel);
+  range.high = range.low + BEAT_BYTES - 1;
+  range.reads = 1;
+  range.remaining = 1;
+  range.after = 64'hFFFF_FFFF_FFFF_FFFF;
+  u_mem.error_ranges.push_back(range);
+  $display("tb: channel %0d of the pulse reaches spectrum %0d, tile slot %0d, read by stage-1 block %0d", channel,
+           arrival, slot, read_block);
+  add_pulse(pulse_index, dm, width, 20.0, 0);
+  add_pulse(later_index, dm + 2, width, 12.0, 1);
+
+  start_stream();
+`ifndef CHL_NO_MODEL
+  if (model != null) model.keep_flags = 1;
+`endif
+  fork
+    begin
+      while (source.next_index < read_block + 64) @(posedge clk);
+      range.after = u_mem.cycle;
+      $display("[%0d] tb: time-major read error range open", cycle);
+    end
+  join_none
+  source.run(0, int'((later_index / BLOCK_SPECTRA + 2) * BLOCK_SPECTRA));
+  stop_stream();
+
+  // Check the error was taken by the planned read and counted
+  $display("[%0d] tb: %0d read beats answered with SLVERR", cycle, u_mem.read_error_beats);
+  check(range.remaining == 0, "the time-major read error range was never read");
+  host.read_ok(REG_FAULTS, faults);
+  check(faults[FAULT_RRESP] && !faults[FAULT_BRESP] && !faults[FAULT_TIMEOUT] && !faults[FAULT_QUARANTINE],
+        $sformatf("FAULTS 0x%08h, expected RRESP alone", faults));
+  expect_counter(EV_RRESP_ERROR, u_mem.read_error_beats);
+`ifndef CHL_NO_MODEL
+  if (model != null) begin
+    foreach (model.blocks[n])
+      if (model.blocks[n].index == read_block &&
+          model.blocks[n].tm_read_failed.exists((arrival / TILE_SPECTRA) * NUM_CHANNELS + channel))
+        read_seen = 1;
+
+    // Check the model flagged the pulse in every DM trial that could hold its candidate
+    for (int d = dm - tolerance; d <= dm + tolerance; d++) begin
+      for (longint unsigned t = pulse_index; t < pulse_index + width; t++) begin
+        bit flagged = model.sample_flagged(t, d, known);
+        if (!known || !flagged) unflagged++;
+      end
+    end
+
+    // Check no record has its peak on a flagged sample
+    foreach (records_seen[r]) begin
+      cand_record_t record = cand_record_t'(records_seen[r]);
+      bit flagged;
+      if (record.flags[CAND_FLAG_VETO]) continue;
+      flagged = model.sample_flagged(record.peak_index, int'(record.dm), known);
+      check(known, $sformatf("record %0d peaks at %0d, in a block the model did not search", record.sequence_number,
+                             record.peak_index));
+      check(!flagged, $sformatf("record %0d peaks at %0d in DM trial %0d, on a flagged sample",
+                                record.sequence_number, record.peak_index, record.dm));
+      checked_records++;
+    end
+  end
+`endif
+  check(read_seen, $sformatf("the model saw no failed read of tile slot %0d, channel %0d by stage-1 block %0d", slot,
+                             channel, read_block));
+  $display("tb: %0d samples of the pulse in DM trials %0d to %0d left unflagged, %0d records checked", unflagged,
+           dm - tolerance, dm + tolerance, checked_records);
+  check(unflagged == 0, $sformatf("%0d samples of the pulse at %0d left unflagged by the failed read", unflagged,
+                                  pulse_index));
+  candidates = candidates_near(pulse_index, dm, width, faulted);
+  check(candidates == 0, $sformatf("%0d candidates for the pulse whose sums failed", candidates));
+  check_detections();
+  detach_model(1);
+endtask
+
 task automatic run_cover_test(string name, output bit known);
   known = 1;
   case (name)
@@ -443,6 +552,7 @@ task automatic run_cover_test(string name, output bit known);
     "quarantine": test_quarantine();
     "timeouts": test_timeouts();
     "vetoes": test_vetoes();
+    "s1_read_error": test_s1_read_error();
     default: known = 0;
   endcase
 endtask
