@@ -7,6 +7,7 @@ localparam int CORNER_LATENCY_LIMIT = 1280;
 localparam int CORNER_STEP_RECORDS = 4;
 localparam real CORNER_NOISE_STEP = 3.0;
 localparam int CORNER_SLOW_ALPHA = 12;
+localparam int CORNER_AHEAD_OFFSET = 16;
 
 typedef struct {
   longint unsigned cycle;
@@ -311,15 +312,12 @@ task automatic corner_run_bright(bit slow_alpha, output longint unsigned index, 
   stop_stream();
 endtask
 
-task automatic corner_check_bright(bit slow_alpha);
-  longint unsigned index;
-  longint unsigned pulse_end;
+// Require one record in the run, for the pulse, with its trigger within the latency limit
+task automatic corner_check_single(longint unsigned pulse_end);
   cand_record_t record;
   bit found;
   int trigger;
   longint latency;
-
-  corner_run_bright(slow_alpha, index, pulse_end);
 
   check_delivery(0);
   check_detections();
@@ -341,6 +339,14 @@ task automatic corner_check_bright(bit slow_alpha);
             "trigger arrived after the source stopped, so its latency is not measured");
     end
   end
+endtask
+
+task automatic corner_check_bright(bit slow_alpha);
+  longint unsigned index;
+  longint unsigned pulse_end;
+
+  corner_run_bright(slow_alpha, index, pulse_end);
+  corner_check_single(pulse_end);
   detach_model(1);
 endtask
 
@@ -450,9 +456,54 @@ task automatic test_outage();
   detach_model(1);
 endtask
 
+// Send an S/N 100 pulse in a high DM trial just after a block start, so that its sweep ahead of it in
+// the lower trials lies in the block before
+//
+// The slow ALPHA_SHIFT keeps the normalizer's dip out of the next blocks, as in bright_alpha12, and the
+// storm limit is raised as in bright.
+task automatic test_sweep_ahead();
+  int dm = NUM_DMS - FINE_PER_COARSE / 2;
+  longint unsigned block_index;
+  longint unsigned index;
+  longint unsigned pulse_end;
+  int ahead = 0;
+  int lowest = dm;
+
+  prepare(254);
+  settings.alpha_shift = CORNER_SLOW_ALPHA;
+  settings.storm_limit = 16'hFFFF;
+  apply_reset(8);
+  configure();
+
+  block_index = search_start + BLOCK_SPECTRA;
+  index = block_index + CORNER_AHEAD_OFFSET;
+  pulse_end = index + MAX_WIDTH - 1;
+  add_pulse(index, dm, MAX_WIDTH, 100.0, 1);
+  $display("tb: sweep of DM trial %0d is %0d samples, pulse %0d samples into its block", dm, tables.max_delay(dm),
+           CORNER_AHEAD_OFFSET);
+
+  start_stream();
+  source.run(0, int'(((pulse_end + CORNER_LATENCY_LIMIT) / BLOCK_SPECTRA + 1) * BLOCK_SPECTRA));
+  stop_stream();
+
+  // Check the sweep ahead raised hits in lower trials of the block before
+  foreach (corner_hits[h]) begin
+    if (corner_hits[h].block_index + BLOCK_SPECTRA == block_index && int'(corner_hits[h].dm) < dm) begin
+      ahead++;
+      if (int'(corner_hits[h].dm) < lowest) lowest = int'(corner_hits[h].dm);
+    end
+  end
+  $display("[%0d] tb: %0d hits in the block before the pulse, DM trials %0d to %0d", cycle, ahead, lowest, dm - 1);
+  check(ahead > 0, "the sweep ahead of the pulse raised no hit in the block before");
+
+  corner_check_single(pulse_end);
+  detach_model(1);
+endtask
+
 // Run a corner case by name, or report that the name is not one
 task automatic run_corner_test(string name, output bit known);
-  string names[$] = '{"topdm", "straddle", "wrap", "bright", "bright_alpha12", "noise_step", "outage"};
+  string names[$] = '{"topdm", "straddle", "wrap", "bright", "bright_alpha12", "noise_step", "outage",
+                        "sweep_ahead"};
 
   known = 1'b0;
   foreach (names[i]) if (names[i] == name) known = 1'b1;
@@ -475,6 +526,7 @@ task automatic run_corner_test(string name, output bit known);
     "bright": test_bright();
     "bright_alpha12": test_bright_alpha12();
     "noise_step": test_noise_step();
+    "sweep_ahead": test_sweep_ahead();
     default: test_outage();
   endcase
 endtask
