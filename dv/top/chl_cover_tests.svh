@@ -448,7 +448,7 @@ task automatic test_s1_read_error();
   int width = 8;
   int subband = NUM_SUBBANDS / 2;
   int channel = subband * SUBBAND_CHANNELS + SUBBAND_CHANNELS / 2;
-  int tolerance = detection_tolerance(width);
+  int tolerance;
   longint unsigned read_block;
   longint unsigned pulse_index;
   longint unsigned later_index;
@@ -465,6 +465,7 @@ task automatic test_s1_read_error();
   prepare(254);
   apply_reset(8);
   configure();
+  tolerance = detection_tolerance(width);
 
   // Place the pulse's sums in that subband in the middle of a stage-1 block
   read_block = search_start + BLOCK_SPECTRA;
