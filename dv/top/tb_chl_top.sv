@@ -345,6 +345,21 @@ module tb;
   endfunction
 `endif
 
+  // Every hit stream record, markers included, to the file given by +hit_log
+  int hit_log;
+
+  initial begin
+    string path;
+    if ($value$plusargs("hit_log=%s", path)) hit_log = $fopen(path, "w");
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && hit_log != 0 && u_dut.hit.valid && u_dut.hit.ready)
+      $fdisplay(hit_log, "%0d %0d %0d %0d %0d %0d %0d %0d", u_dut.hit.hit.kind, u_dut.hit.hit.block_index,
+                u_dut.hit.hit.dm, u_dut.hit.hit.sweep, u_dut.hit.hit.time_offset, u_dut.hit.hit.width_code,
+                u_dut.hit.hit.snr, u_dut.hit.hit.fault);
+  end
+
   // Observation streams
   always @(posedge clk) begin
     if (rst_n && u_dut.dd.valid && u_dut.dd.ready) begin
@@ -537,6 +552,7 @@ module tb;
     total_errors++;
 `endif
     $display("%0d passed, %0d failed", total_checks - total_errors, total_errors);
+    if (hit_log != 0) $fclose(hit_log);
     if (total_errors > 0) $fatal(1, "test %s failed", test_name);
     $finish;
   endtask
