@@ -143,6 +143,24 @@ module tb_model_selftest;
     flag[100] = 1;
     bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 512, 0, 0, hits);
     expect_equal("flagged spike hits", hits.size(), 0);
+
+    // Turn the clip off only for outliers on both sides, each above half of OUT_FRAC
+    for (int c = 0; c < 3; c++) begin
+      int high_count;
+      int low_count;
+      high_count = c == 0 ? 30 : 15;
+      low_count  = c == 0 ? 0 : (c == 1 ? 15 : 12);
+      bxs = new(1);
+      foreach (value[t]) value[t] = (t % 2 == 0) ? 4 : -4;
+      foreach (flag[t]) flag[t] = 0;
+      hits.delete();
+      bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 0, 0, 0, hits);
+      for (int k = 0; k < high_count; k++) value[8*k+2] = 40;
+      for (int k = 0; k < low_count; k++) value[8*k+6] = -40;
+      bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 256, 0, 0, hits);
+      expect_equal($sformatf("clip off after %0d high and %0d low outliers", high_count, low_count),
+                   bxs.clip_off_next[0], c == 1);
+    end
   endtask
 
   // A cluster carried into the next block, a long chain and an absorbed hit
