@@ -182,11 +182,12 @@ task automatic test_memfault();
 
   // Place a pulse before the faults, one in the faulted block and one after the quarantine
   //
-  // The third pulse goes two blocks after the faulted one, because the faulted block leaves the next one
-  // without statistics for the poisoned groups. The fourth pulse ends within DELTA_T of the end of the
-  // block before the faulted one. Its cluster is carried into the faulted block, which raises no hit, so
-  // that block releases it with the fault flag.
-  pulse_index = '{search_start + 100, search_start + 256 + 110, search_start + 768 + 120, search_start + 246};
+  // The third pulse goes three blocks after the faulted one. The time-major reads that fail at once
+  // poison the faulted block's slots of every subband, so the windows of the next block read them too and
+  // the block after that has no statistics for those groups. The fourth pulse ends within DELTA_T of the
+  // end of the block before the faulted one. Its cluster is carried into the faulted block, which raises
+  // no hit, so that block releases it with the fault flag.
+  pulse_index = '{search_start + 100, search_start + 256 + 110, search_start + 1024 + 120, search_start + 246};
   pulse_dm = '{20, 90, 60, 40};
   pulse_width = '{4, 16, 8, 4};
   foreach (pulse_index[p]) add_pulse(pulse_index[p], pulse_dm[p], pulse_width[p], 12.0, 0);
@@ -198,7 +199,7 @@ task automatic test_memfault();
     memfault_watch_hits();
   join_none
   start_stream();
-  source.run(0, int'(search_start) + 5 * BLOCK_SPECTRA);
+  source.run(0, int'(search_start) + 6 * BLOCK_SPECTRA);
   stop_stream();
 
   // Check every planned fault took place and was counted
