@@ -776,9 +776,10 @@ package chl_model_pkg;
       queued_now.delete();
       foreach (open_slot[k]) open_slot[k] = null;
       if (stream_start) short_list.delete();
+      // Leave the clusters of the stream before out of the next short list
       foreach (parked[k]) begin
         if (parked[k] != null) begin
-          if (stream_start || flush) enqueue(parked[k]);
+          if (stream_start || flush) enqueue(parked[k], !stream_start);
           else open_slot[k] = parked[k];
           parked[k] = null;
         end
@@ -797,8 +798,8 @@ package chl_model_pkg;
       foreach (parked[k]) if (parked[k] != null) parked_count++;
     endfunction
 
-    function void enqueue(chl_cluster cluster);
-      queued_now.push_back(cluster);
+    function void enqueue(chl_cluster cluster, bit listed = 1);
+      if (listed) queued_now.push_back(cluster);
       if (queue.size() < CAND_QUEUE_DEPTH) queue.push_back(cluster);
       else overflow = 1;
     endfunction
