@@ -263,7 +263,7 @@ task automatic test_reset();
   source.abort = 1;
   repeat (8) @(apb_bus.cb);
 
-  // Serve an access in the first cycle after reset
+  // Start an access in the first cycle after reset, which completes after one wait state
   apb_bus.psel <= 1'b1;
   apb_bus.penable <= 1'b0;
   apb_bus.pwrite <= 1'b0;
@@ -272,7 +272,9 @@ task automatic test_reset();
   rst_n <= 1'b1;
   apb_bus.penable <= 1'b1;
   @(apb_bus.cb);
-  check(apb_bus.cb.pready === 1'b1, "APB access not served in the first cycle after reset");
+  check(apb_bus.cb.pready === 1'b0, "APB access completed in the first cycle after reset, where it is taken");
+  @(apb_bus.cb);
+  check(apb_bus.cb.pready === 1'b1, "APB access taken after reset not completed in the next cycle");
 
   // Hold the transfer until it completes, so a late PREADY is seen as one error only
   for (int i = 0; i < 16 && apb_bus.cb.pready !== 1'b1; i++) @(apb_bus.cb);
