@@ -309,6 +309,23 @@ module tb_model_selftest;
     clu.block_end(0, next_sequence, records);
     expect_equal("entry of the vetoed block dropped after one block", clu.short_list.size(), 0);
 
+    // Queue a cluster carried into a stream start without listing it, and list one carried into a flushed block
+    for (int flushed = 0; flushed <= 1; flushed++) begin
+      clu = new(8, 16, 4096);
+      records.delete();
+      clu.start_block(0);
+      clu.hit(5, 250, 0, 2000, 100);
+      clu.hit(5, 252, 0, 1000, 100);
+      clu.block_end(0, next_sequence, records);
+      expect_equal($sformatf("carried before the %s block", flushed ? "flushed" : "restart"), clu.parked_count(), 1);
+      if (flushed) clu.start_block(256, 0, 1);
+      else clu.start_block(1024, 1, 0);
+      clu.block_end(0, next_sequence, records);
+      expect_equal($sformatf("records of the %s block", flushed ? "flushed" : "restart"), records.size(), 1);
+      expect_equal($sformatf("short list after the %s block", flushed ? "flushed" : "restart"), clu.short_list.size(),
+                   flushed);
+    end
+
     // Saturate the earliest hit time of a record that reaches far back
     clu = new(8, 16, 4096);
     records.delete();
