@@ -478,6 +478,8 @@ task automatic test_s1_read_error();
   range.high = range.low + BEAT_BYTES - 1;
   range.reads = 1;
   range.remaining = 1;
+
+  // Keep the range shut until the source reaches the block
   range.after = 64'hFFFF_FFFF_FFFF_FFFF;
   u_mem.error_ranges.push_back(range);
   $display("tb: channel %0d of the pulse reaches spectrum %0d, tile slot %0d, read by stage-1 block %0d", channel,
@@ -489,6 +491,10 @@ task automatic test_s1_read_error();
 `ifndef CHL_NO_MODEL
   if (model != null) model.keep_flags = 1;
 `endif
+
+  // Open the range 64 spectra into the block. Stage 1 has then finished the block before, and the next
+  // read of the slot is the one for this block, because the tile it held before lies outside every later
+  // window.
   fork
     begin
       while (source.next_index < read_block + 64) @(posedge clk);
