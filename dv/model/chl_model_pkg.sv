@@ -22,6 +22,8 @@ package chl_model_pkg;
   localparam int BOX_RT[NUM_WIDTHS] = '{4096, 5793, 8192, 11585, 16384, 23170, 32768};
   localparam int BOX_IRT[NUM_WIDTHS] = '{65536, 46341, 32768, 23170, 16384, 11585, 8192};
 
+  typedef bit flag_row_t[];
+
   // Arithmetic helpers
 
   function automatic logic [15:0] crc16_byte(logic [15:0] crc, logic [7:0] value);
@@ -309,6 +311,11 @@ package chl_model_pkg;
       if (value > top) value = top;
       return value;
     endfunction
+
+    // Delay of the top channel in a DM trial
+    function int sweep(int dm);
+      return delta1(num_channels - 1, dm / FINE_PER_COARSE) + delta2(num_subbands() - 1, dm);
+    endfunction
   endclass
 
   // Both table banks as the host wrote them through TBL_SEL, TBL_ADDR and TBL_DATA
@@ -449,7 +456,9 @@ package chl_model_pkg;
     bit s1_stale;
     bit s1_memory_fault;
     bit tm_read_failed[longint unsigned];  // tile number * channels + channel
+    bit tm_poisoned[int];  // subbands whose stage-1 runs read a failed beat
     bit group_error[int];
+    bit group_poisoned[];
 
     // Stage 2 and search
     bit dd_done;
@@ -473,49 +482,65 @@ package chl_model_pkg;
     int count;
     bit carried;
     bit fault;
+    bit from_veto;
     int peak_dm;
     longint peak_time;
     int peak_code;
     int peak_snr;
+    int peak_sweep;
+    int sweep_high;
 
-    function new(int dm, longint hit_time, int code, int snr, bit fault = 0);
+    function new(int dm, longint hit_time, int code, int snr, int sweep = 0, bit fault = 0);
       dm_low = dm;
       dm_high = dm;
       time_low = hit_time;
       time_high = hit_time;
       count = 1;
       carried = 0;
+      from_veto = 0;
       this.fault = fault;
       peak_dm = dm;
       peak_time = hit_time;
       peak_code = code;
       peak_snr = snr;
+      peak_sweep = sweep;
+      sweep_high = sweep;
     endfunction
 
-    function bit contains(int dm, longint hit_time, int delta_dm, int delta_t);
-      return (dm >= dm_low - delta_dm) && (dm <= dm_high + delta_dm) &&
-             (hit_time >= time_low - delta_t) && (hit_time <= time_high + delta_t);
+    // Tell whether a hit lies in the widened DM range and in the sweep window of the peak
+    function bit covers(int dm, longint hit_time, int code, int sweep, int delta_dm, int delta_t);
+      longint width;
+      longint low;
+      longint high;
+      width = longint'(1) << (code > peak_code ? code : peak_code);
+      low = peak_time - (peak_sweep > sweep ? peak_sweep - sweep : 0) - delta_t - width;
+      high = peak_time + (sweep > peak_sweep ? sweep - peak_sweep : 0) + delta_t + width;
+      return (dm >= dm_low - delta_dm) && (dm <= dm_high + delta_dm) && (hit_time >= low) &&
+             (hit_time <= high);
     endfunction
 
-    // Take in an absorbed hit's time, without counting it or moving the DM range
-    function void widen(longint hit_time);
-      if (hit_time < time_low) time_low = hit_time;
-      if (hit_time > time_high) time_high = hit_time;
+    // Last time at which a hit of the top trial can fall in the window, plus the widest boxcar
+    function longint reach(int delta_t);
+      return peak_time + (sweep_high > peak_sweep ? sweep_high - peak_sweep : 0) + delta_t + MAX_WIDTH;
     endfunction
 
     // Keep the first peak to arrive on a tie in S/N
-    function void add(int dm, longint hit_time, int code, int snr, bit fault = 0);
+    function void add(int dm, longint hit_time, int code, int snr, int sweep = 0, bit fault = 0);
       this.fault = this.fault | fault;
       if (dm < dm_low) dm_low = dm;
-      if (dm > dm_high) dm_high = dm;
+      if (dm > dm_high) begin
+        dm_high = dm;
+        sweep_high = sweep;
+      end
       if (hit_time < time_low) time_low = hit_time;
       if (hit_time > time_high) time_high = hit_time;
       if (count < 16'hFFFF) count++;
       if (snr > peak_snr) begin
-        peak_dm   = dm;
-        peak_time = hit_time;
-        peak_code = code;
-        peak_snr  = snr;
+        peak_dm    = dm;
+        peak_time  = hit_time;
+        peak_code  = code;
+        peak_snr   = snr;
+        peak_sweep = sweep;
       end
     endfunction
   endclass
@@ -579,12 +604,12 @@ package chl_model_pkg;
     // Search one DM trial of one block and form the next statistics
     function void search_dm(int dm, ref int value[], ref bit flag[], input int offset,
                             int thresh[7], int min_count, int bxs_clip, int out_frac,
-                            longint unsigned block_index, bit fault, ref hit_t hits[$]);
+                            longint unsigned block_index, bit fault, int sweep, ref hit_t hits[$]);
       int series_value[MAX_WIDTH - 1 + BLOCK_SPECTRA];
       bit series_flag[MAX_WIDTH - 1 + BLOCK_SPECTRA];
       longint prefix[MAX_WIDTH + BLOCK_SPECTRA];
       int flagged_prefix[MAX_WIDTH + BLOCK_SPECTRA];
-      longint n, n_out, sum1, sum2;
+      longint n, n_low, n_high, n_all, sum1, sum2;
       bit clip_off;
       longint div_w[NUM_WIDTHS];
       longint th_w[NUM_WIDTHS];
@@ -615,7 +640,8 @@ package chl_model_pkg;
 
       clip_off = !valid[dm] || clip_off_next[dm];
       n = 0;
-      n_out = 0;
+      n_low = 0;
+      n_high = 0;
       sum1 = 0;
       sum2 = 0;
 
@@ -654,6 +680,7 @@ package chl_model_pkg;
           hit = '0;
           hit.kind = HIT_HIT;
           hit.dm = DM_W'(dm);
+          hit.sweep = SWEEP_W'(sweep);
           hit.time_offset = BLOCK_W'(t);
           hit.width_code = WIDTH_CODE_W'(best);
           hit.snr = SNR_W'(snr);
@@ -673,14 +700,19 @@ package chl_model_pkg;
             n++;
             sum1 += x;
             sum2 += x * x;
+          end else if (256 * x < mu[dm]) begin
+            n_low++;
           end else begin
-            n_out++;
+            n_high++;
           end
         end
       end
 
       // Form the statistics for the next block
-      clip_off_next[dm] = (256 * n_out > longint'(out_frac) * (n + n_out));
+      // Turn the clip off only for outliers on both sides, as after a noise step
+      n_all = n + n_low + n_high;
+      clip_off_next[dm] = (512 * n_low > longint'(out_frac) * n_all) &&
+                          (512 * n_high > longint'(out_frac) * n_all);
       if (n > 0 && n >= min_count) begin
         longint magnitude;
         longint variance;
@@ -744,14 +776,20 @@ package chl_model_pkg;
       queued_now.delete();
       foreach (open_slot[k]) open_slot[k] = null;
       if (stream_start) short_list.delete();
+      // Leave the clusters of the stream before out of the next short list
       foreach (parked[k]) begin
         if (parked[k] != null) begin
-          if (stream_start || flush) enqueue(parked[k]);
+          if (stream_start || flush) enqueue(parked[k], !stream_start);
           else open_slot[k] = parked[k];
           parked[k] = null;
         end
       end
       in_block = 1;
+    endfunction
+
+    function int open_count();
+      open_count = 0;
+      foreach (open_slot[k]) if (open_slot[k] != null) open_count++;
     endfunction
 
     // Count the clusters waiting for the next block's scan
@@ -760,13 +798,13 @@ package chl_model_pkg;
       foreach (parked[k]) if (parked[k] != null) parked_count++;
     endfunction
 
-    function void enqueue(chl_cluster cluster);
-      queued_now.push_back(cluster);
+    function void enqueue(chl_cluster cluster, bit listed = 1);
+      if (listed) queued_now.push_back(cluster);
       if (queue.size() < CAND_QUEUE_DEPTH) queue.push_back(cluster);
       else overflow = 1;
     endfunction
 
-    // Tell whether a time range reaches within DELTA_T of the block end
+    // Tell whether a closing cluster's time range reaches within DELTA_T of the block end
     function bit reaches_end(chl_cluster cluster);
       return cluster.time_high + delta_t >= longint'(block_index) + BLOCK_SPECTRA;
     endfunction
@@ -809,22 +847,23 @@ package chl_model_pkg;
     endfunction
 
     // Count an event unless its hit is absorbed or joins a carried cluster, and every hit that opens a cluster
-    function void hit(int dm, longint hit_time, int code, int snr, bit fault = 0);
+    function void hit(int dm, longint hit_time, int code, int snr, int sweep = 0, bit fault = 0);
       int free_slot;
       bit is_event;
       block_hits++;
       is_event = storm_event(dm, hit_time, code);
       foreach (open_slot[k]) begin
-        if (open_slot[k] != null && open_slot[k].contains(dm, hit_time, delta_dm, delta_t)) begin
+        if (open_slot[k] != null && open_slot[k].covers(dm, hit_time, code, sweep, delta_dm, delta_t)) begin
           if (is_event && !open_slot[k].carried) events++;
-          open_slot[k].add(dm, hit_time, code, snr, fault);
+          open_slot[k].add(dm, hit_time, code, snr, sweep, fault);
           return;
         end
       end
+
+      // Absorb into the first covering entry, which does not change
       foreach (short_list[k]) begin
-        if (short_list[k].contains(dm, hit_time, delta_dm, delta_t)) begin
+        if (short_list[k].covers(dm, hit_time, code, sweep, delta_dm, delta_t)) begin
           absorbed++;
-          short_list[k].widen(hit_time);
           return;
         end
       end
@@ -838,7 +877,7 @@ package chl_model_pkg;
         end
       end
       if (free_slot < 0) overflow = 1;
-      else open_slot[free_slot] = new(dm, hit_time, code, snr, fault);
+      else open_slot[free_slot] = new(dm, hit_time, code, snr, sweep, fault);
     endfunction
 
     function void dm_end(int dm);
@@ -903,16 +942,24 @@ package chl_model_pkg;
       in_block = 0;
     endfunction
 
-    // Keep the queued clusters, the listed ones whose range still reaches the block end and, after a
-    // veto, the clusters that were to be carried
+    // Keep the queued clusters, the listed ones whose reach runs past the block end and, after a veto, the
+    // clusters that were to be carried
+    //
+    // Entries from a vetoed block stay for one block only, whatever their reach.
     function void next_short_list(bit vetoed);
       chl_cluster kept[$];
-      foreach (short_list[k]) if (reaches_end(short_list[k])) kept.push_back(short_list[k]);
+      foreach (short_list[k])
+        if (!short_list[k].from_veto && short_list[k].reach(delta_t) >= longint'(block_index) + BLOCK_SPECTRA)
+          kept.push_back(short_list[k]);
       short_list = queued_now;
+      foreach (short_list[k]) short_list[k].from_veto = vetoed;
       foreach (kept[k]) short_list.push_back(kept[k]);
       if (vetoed) begin
         foreach (parked[k]) begin
-          if (parked[k] != null) short_list.push_back(parked[k]);
+          if (parked[k] != null) begin
+            parked[k].from_veto = 1;
+            short_list.push_back(parked[k]);
+          end
           parked[k] = null;
         end
       end
@@ -1088,6 +1135,10 @@ package chl_model_pkg;
     longint unsigned next_host;
     int messages[string];
     int bad_tiles[longint unsigned];
+
+    // Sample flags of each searched block, kept when a test asks for them
+    bit keep_flags;
+    flag_row_t kept_flags[longint unsigned];
 
     function new(chl_model_cfg cfg, chl_table_mirror mirror = null);
       int channels;
@@ -1658,6 +1709,21 @@ package chl_model_pkg;
       return 0;
     endfunction
 
+    // Tell whether a block's slot of a stage-1 stream was poisoned by a failed write or a failed time-major read
+    function bit slot_poisoned(chl_block block, int stream);
+      if (block.tm_poisoned.exists(stream % cfg.num_subbands())) return 1;
+      return block.s1_failed.size() > stream && block.s1_failed[stream];
+    endfunction
+
+    // A trial's samples and markers carry the block's descriptor fault, a failed read of the group's windows and
+    // a poisoned slot in them
+    function bit trial_fault(chl_block block, int dm);
+      int group;
+      group = dm / FINE_PER_COARSE;
+      if (block.fault || block.group_error.exists(group)) return 1;
+      return block.group_poisoned.size() > group && block.group_poisoned[group];
+    endfunction
+
     // Stage 2
 
     function void stage2(chl_block block);
@@ -1713,7 +1779,7 @@ package chl_model_pkg;
             int b;
             b = int'((longint'(block.index) - tau) / BLOCK_SPECTRA);
             if (b < 0 || b > MASK_REACH_BLOCKS || source[b] == null) continue;
-            if (source[b].s1_failed[d*subbands+s]) group_poisoned[d] = 1;
+            if (slot_poisoned(source[b], d * subbands + s)) group_poisoned[d] = 1;
           end
         end
       end
@@ -1763,6 +1829,7 @@ package chl_model_pkg;
           block.dd_flag[dm*BLOCK_SPECTRA+t]  = flag;
         end
       end
+      block.group_poisoned = group_poisoned;
       block.dd_received = 0;
       block.dd_done = 1;
     endfunction
@@ -1772,27 +1839,28 @@ package chl_model_pkg;
     // A stream start and a flushed switch block both flag the boxcar history
     function void search(chl_block block);
       bit stream_start;
-      bit trial_fault;
+      bit dm_fault;
       bit record_fault;
       if (block.searched) return;
       stream_start = block.restart || !any_searched ||
                      block.index != last_searched_index + BLOCK_SPECTRA;
       if (stream_start || block.flush) bxs.restart();
       block.hits.delete();
-      trial_fault = 0;
+      dm_fault = 0;
       record_fault = 0;
       for (int dm = 0; dm < cfg.num_dms(); dm++) begin
         hit_t marker;
-        trial_fault = block.fault || block.group_error.exists(dm / FINE_PER_COARSE);
-        record_fault = record_fault || trial_fault;
+        dm_fault = trial_fault(block, dm);
+        record_fault = record_fault || dm_fault;
         bxs.search_dm(dm, block.dd_value, block.dd_flag, dm * BLOCK_SPECTRA, block.tables.thresh,
-                      cfg.bxs_min_count, cfg.bxs_clip, cfg.out_frac, block.index, trial_fault,
-                      block.hits);
+                      cfg.bxs_min_count, cfg.bxs_clip, cfg.out_frac, block.index, dm_fault,
+                      block.tables.sweep(dm), block.hits);
         marker = '0;
         marker.kind = HIT_DM_END;
         marker.dm = DM_W'(dm);
+        marker.sweep = SWEEP_W'(block.tables.sweep(dm));
         marker.block_index = block.index;
-        marker.fault = trial_fault;
+        marker.fault = dm_fault;
         block.hits.push_back(marker);
       end
       begin
@@ -1801,13 +1869,14 @@ package chl_model_pkg;
         marker.kind = HIT_BLOCK_END;
         marker.dm = DM_W'(cfg.num_dms() - 1);
         marker.block_index = block.index;
-        marker.fault = trial_fault;
+        marker.fault = dm_fault;
         block.hits.push_back(marker);
       end
       foreach (block.hits[k]) block.hits[k].flush = block.flush;
       block.searched = 1;
       any_searched = 1;
       last_searched_index = block.index;
+      if (keep_flags) kept_flags[block.index] = block.dd_flag;
       block.dd_value.delete();
       block.dd_flag.delete();
 
@@ -1820,7 +1889,7 @@ package chl_model_pkg;
           h = block.hits[k];
           if (h.kind == HIT_HIT) begin
             bump("HITS");
-            clu.hit(h.dm, longint'(block.index) + h.time_offset, h.width_code, h.snr, h.fault);
+            clu.hit(h.dm, longint'(block.index) + h.time_offset, h.width_code, h.snr, h.sweep, h.fault);
           end else if (h.kind == HIT_DM_END) begin
             clu.dm_end(h.dm);
           end
@@ -1840,11 +1909,25 @@ package chl_model_pkg;
       if (mirror != null && !started && !pipeline_busy()) mirror.busy = 0;
     endfunction
 
+    // Tell whether a searched sample was flagged, and whether its block was searched
+    function bit sample_flagged(longint unsigned index, int dm, output bit known);
+      longint unsigned block_index;
+      int position;
+      flag_row_t row;
+      block_index = index - index % BLOCK_SPECTRA;
+      position = dm * BLOCK_SPECTRA + int'(index % BLOCK_SPECTRA);
+      known = kept_flags.exists(block_index);
+      if (!known) return 0;
+      row = kept_flags[block_index];
+      return row[position];
+    endfunction
+
     function string hit_text(hit_t h);
       return $sformatf(
-          "kind %0d dm %0d t %0d code %0d snr %0d block %0d flush %0d fault %0d",
+          "kind %0d dm %0d sweep %0d t %0d code %0d snr %0d block %0d flush %0d fault %0d",
           h.kind,
           h.dm,
+          h.sweep,
           h.time_offset,
           h.width_code,
           h.snr,
@@ -1863,8 +1946,8 @@ package chl_model_pkg;
         expected = model_hits.pop_front();
         // Markers carry no time, width or S/N
         same = (seen.kind == expected.kind) && (seen.block_index == expected.block_index) &&
-               (seen.dm == expected.dm) && (seen.flush == expected.flush) &&
-               (seen.fault == expected.fault);
+               (seen.dm == expected.dm) && (seen.sweep == expected.sweep) &&
+               (seen.flush == expected.flush) && (seen.fault == expected.fault);
         if (expected.kind == HIT_HIT)
           same = same && (seen.time_offset == expected.time_offset) &&
                  (seen.width_code == expected.width_code) && (seen.snr == expected.snr);
@@ -2063,6 +2146,11 @@ package chl_model_pkg;
              s.block_last
              ));
 
+      // Sweep of the trial, from the tables of the block's bank
+      if (!pass(int'(s.sweep) == block.tables.sweep(dm)))
+        fail("dd sweep", $sformatf("block %0d dm %0d t %0d expected sweep %0d seen %0d", block.index, dm, t,
+                                   block.tables.sweep(dm), s.sweep));
+
       // Bank and flush of the block
       if (!pass(s.bank == 1'(block.tables.bank) && s.flush == block.flush))
         fail("dd bank", $sformatf(
@@ -2087,7 +2175,7 @@ package chl_model_pkg;
       end
       expected_value = block.dd_value[dd_position];
       expected_flag  = block.dd_flag[dd_position];
-      expected_fault = block.fault || group_error;
+      expected_fault = trial_fault(block, dm);
       if (expected_flag) expected_value = 0;
       if (!pass(seen_value == expected_value && s.flag == expected_flag))
         fail("dd sample", $sformatf(
@@ -2263,9 +2351,11 @@ package chl_model_pkg;
       end
     endfunction
 
+    // A failed beat reads as zero in the block's sums and poisons the block's slots of its subband
     function void tm_read_lost(chl_block block, longint unsigned item);
       bump("TM_READ_FAILED");
       block.tm_read_failed[item] = 1;
+      block.tm_poisoned[int'(item % cfg.num_channels) / SUBBAND_CHANNELS] = 1;
       block.s1_memory_fault = 1;
       if (block.s1_done) block.s1_stale = 1;
       $display("model: time-major read failed for stage-1 block %0d, tile %0d channel %0d", block.index,

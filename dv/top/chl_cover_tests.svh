@@ -56,7 +56,7 @@ function automatic int candidates_near(longint unsigned index, int dm, int width
 endfunction
 
 `ifndef CHL_NO_MODEL
-// Tell whether a coarse group's window of a block reads a stage-1 slot poisoned by a failed write
+// Tell whether a coarse group's window of a block reads a poisoned stage-1 slot
 //
 // Only the slots of the block and of earlier blocks count, because a later slot is written after the
 // block has passed stage 2.
@@ -66,15 +66,13 @@ function automatic bit group_poisoned(chl_block by_index[longint], longint block
     longint first = block_index - by_index[block_index].tables.delta2(s, d * FINE_PER_COARSE + FINE_PER_COARSE - 1);
     longint last = first + S2_WINDOW_SAMPLES - 1;
     for (longint slot = first - first % BLOCK_SPECTRA; slot <= last && slot <= block_index; slot += BLOCK_SPECTRA)
-      if (by_index.exists(slot) && by_index[slot].s1_failed.size() > d * NUM_SUBBANDS + s &&
-          by_index[slot].s1_failed[d*NUM_SUBBANDS+s])
-        return 1;
+      if (by_index.exists(slot) && model.slot_poisoned(by_index[slot], d * NUM_SUBBANDS + s)) return 1;
   end
   return 0;
 endfunction
 `endif
 
-// Tell whether failed stage-1 writes leave no DM trial that may hold a pulse's candidate
+// Tell whether poisoned stage-1 slots leave no DM trial that may hold a pulse's candidate
 //
 // A poisoned slot flags all 16 trials of a coarse group in every block whose window of that group reads
 // it. A block with every sample of a trial flagged also leaves the trial's statistics for the next block
@@ -112,7 +110,8 @@ function automatic bit stage1_lost(longint unsigned index, int dm, int width, ou
   return flagged + unsettled > 0 && flagged + unsettled == last_group - first_group + 1;
 endfunction
 
-// Markers of a block that carry the fault bit, from its descriptor fault and the failed reads of its windows
+// Markers of a block that carry the fault bit, from its descriptor fault, the failed reads of its windows and
+// the poisoned slots they read
 //
 // A DM_END marker carries the fault of its trial, and the BLOCK_END marker that of the last trial.
 function automatic bit fault_markers_expected(longint unsigned block_index, output int count, output bit descriptor);
@@ -125,7 +124,7 @@ function automatic bit fault_markers_expected(longint unsigned block_index, outp
     if (block.index != block_index) continue;
     descriptor = model.descriptor_fault(block);
     for (int dm = 0; dm < NUM_DMS; dm++)
-      if (descriptor || block.group_error.exists(dm / FINE_PER_COARSE)) count += dm == NUM_DMS - 1 ? 2 : 1;
+      if (model.trial_fault(block, dm)) count += dm == NUM_DMS - 1 ? 2 : 1;
     return 1;
   end
 `endif
@@ -183,11 +182,12 @@ task automatic test_memfault();
 
   // Place a pulse before the faults, one in the faulted block and one after the quarantine
   //
-  // The third pulse goes two blocks after the faulted one, because the faulted block leaves the next one
-  // without statistics for the poisoned groups. The fourth pulse ends within DELTA_T of the end of the
-  // block before the faulted one. Its cluster is carried into the faulted block, which raises no hit, so
-  // that block releases it with the fault flag.
-  pulse_index = '{search_start + 100, search_start + 256 + 110, search_start + 768 + 120, search_start + 246};
+  // The third pulse goes three blocks after the faulted one. The time-major reads that fail at once
+  // poison the faulted block's slots of every subband, so the windows of the next block read them too and
+  // the block after that has no statistics for those groups. The fourth pulse ends within DELTA_T of the
+  // end of the block before the faulted one. Its cluster is carried into the faulted block, which raises
+  // no hit, so that block releases it with the fault flag.
+  pulse_index = '{search_start + 100, search_start + 256 + 110, search_start + 1024 + 120, search_start + 246};
   pulse_dm = '{20, 90, 60, 40};
   pulse_width = '{4, 16, 8, 4};
   foreach (pulse_index[p]) add_pulse(pulse_index[p], pulse_dm[p], pulse_width[p], 12.0, 0);
@@ -199,7 +199,7 @@ task automatic test_memfault();
     memfault_watch_hits();
   join_none
   start_stream();
-  source.run(0, int'(search_start) + 5 * BLOCK_SPECTRA);
+  source.run(0, int'(search_start) + 6 * BLOCK_SPECTRA);
   stop_stream();
 
   // Check every planned fault took place and was counted
@@ -437,6 +437,122 @@ task automatic test_vetoes();
   detach_model(1);
 endtask
 
+// Answer the time-major read that builds the stage-1 sums of a pulse with SLVERR
+//
+// The error range is the beat of one channel in the middle subband, in the tile slot that holds the
+// pulse there. It opens once stage 1 has finished the block before, so the read that fails is the one
+// of the block whose sums carry the pulse. A pulse four blocks later in the same coarse group must be
+// found.
+task automatic test_s1_read_error();
+  chl_error_range range = new();
+  int dm = NUM_DMS / 2 + FINE_PER_COARSE / 2;
+  int width = 8;
+  int subband = NUM_SUBBANDS / 2;
+  int channel = subband * SUBBAND_CHANNELS + SUBBAND_CHANNELS / 2;
+  int tolerance;
+  longint unsigned read_block;
+  longint unsigned pulse_index;
+  longint unsigned later_index;
+  longint unsigned arrival;
+  int slot;
+  int candidates;
+  int faulted;
+  int unflagged = 0;
+  int checked_records = 0;
+  bit [31:0] faults;
+  bit known;
+  bit read_seen = 0;
+
+  prepare(254);
+  apply_reset(8);
+  configure();
+  tolerance = detection_tolerance(width);
+
+  // Place the pulse's sums in that subband in the middle of a stage-1 block
+  read_block = search_start + BLOCK_SPECTRA;
+  pulse_index = read_block + BLOCK_SPECTRA / 2 + tables.delta2(subband, dm);
+  arrival = pulse_index - tables.delay(channel, dm);
+  slot = int'((arrival / TILE_SPECTRA) % settings.tm_tiles);
+  later_index = read_block + 4 * BLOCK_SPECTRA + 100;
+  range.low = settings.tm_base + longint'(BEAT_BYTES) * (longint'(slot) * NUM_CHANNELS + channel);
+  range.high = range.low + BEAT_BYTES - 1;
+  range.reads = 1;
+  range.remaining = 1;
+
+  // Keep the range shut until the source reaches the block
+  range.after = 64'hFFFF_FFFF_FFFF_FFFF;
+  u_mem.error_ranges.push_back(range);
+  $display("tb: channel %0d of the pulse reaches spectrum %0d, tile slot %0d, read by stage-1 block %0d", channel,
+           arrival, slot, read_block);
+  add_pulse(pulse_index, dm, width, 20.0, 0);
+  add_pulse(later_index, dm + 2, width, 12.0, 1);
+
+  start_stream();
+`ifndef CHL_NO_MODEL
+  if (model != null) model.keep_flags = 1;
+`endif
+
+  // Open the range 64 spectra into the block. Stage 1 has then finished the block before, and the next
+  // read of the slot is the one for this block, because the tile it held before lies outside every later
+  // window.
+  fork
+    begin
+      while (source.next_index < read_block + 64) @(posedge clk);
+      range.after = u_mem.cycle;
+      $display("[%0d] tb: time-major read error range open", cycle);
+    end
+  join_none
+  source.run(0, int'((later_index / BLOCK_SPECTRA + 2) * BLOCK_SPECTRA));
+  stop_stream();
+
+  // Check the error was taken by the planned read and counted
+  $display("[%0d] tb: %0d read beats answered with SLVERR", cycle, u_mem.read_error_beats);
+  check(range.remaining == 0, "the time-major read error range was never read");
+  host.read_ok(REG_FAULTS, faults);
+  check(faults[FAULT_RRESP] && !faults[FAULT_BRESP] && !faults[FAULT_TIMEOUT] && !faults[FAULT_QUARANTINE],
+        $sformatf("FAULTS 0x%08h, expected RRESP alone", faults));
+  expect_counter(EV_RRESP_ERROR, u_mem.read_error_beats);
+`ifndef CHL_NO_MODEL
+  if (model != null) begin
+    foreach (model.blocks[n])
+      if (model.blocks[n].index == read_block &&
+          model.blocks[n].tm_read_failed.exists((arrival / TILE_SPECTRA) * NUM_CHANNELS + channel))
+        read_seen = 1;
+
+    // Check the model flagged the pulse in every DM trial that could hold its candidate
+    for (int d = dm - tolerance; d <= dm + tolerance; d++) begin
+      for (longint unsigned t = pulse_index; t < pulse_index + width; t++) begin
+        bit flagged = model.sample_flagged(t, d, known);
+        if (!known || !flagged) unflagged++;
+      end
+    end
+
+    // Check no record has its peak on a flagged sample
+    foreach (records_seen[r]) begin
+      cand_record_t record = cand_record_t'(records_seen[r]);
+      bit flagged;
+      if (record.flags[CAND_FLAG_VETO]) continue;
+      flagged = model.sample_flagged(record.peak_index, int'(record.dm), known);
+      check(known, $sformatf("record %0d peaks at %0d, in a block the model did not search", record.sequence_number,
+                             record.peak_index));
+      check(!flagged, $sformatf("record %0d peaks at %0d in DM trial %0d, on a flagged sample",
+                                record.sequence_number, record.peak_index, record.dm));
+      checked_records++;
+    end
+  end
+`endif
+  check(read_seen, $sformatf("the model saw no failed read of tile slot %0d, channel %0d by stage-1 block %0d", slot,
+                             channel, read_block));
+  $display("tb: %0d samples of the pulse in DM trials %0d to %0d left unflagged, %0d records checked", unflagged,
+           dm - tolerance, dm + tolerance, checked_records);
+  check(unflagged == 0, $sformatf("%0d samples of the pulse at %0d left unflagged by the failed read", unflagged,
+                                  pulse_index));
+  candidates = candidates_near(pulse_index, dm, width, faulted);
+  check(candidates == 0, $sformatf("%0d candidates for the pulse whose sums failed", candidates));
+  check_detections();
+  detach_model(1);
+endtask
+
 task automatic run_cover_test(string name, output bit known);
   known = 1;
   case (name)
@@ -444,6 +560,7 @@ task automatic run_cover_test(string name, output bit known);
     "quarantine": test_quarantine();
     "timeouts": test_timeouts();
     "vetoes": test_vetoes();
+    "s1_read_error": test_s1_read_error();
     default: known = 0;
   endcase
 endtask
