@@ -89,7 +89,8 @@ It runs `make lint test elab coverage formal mutants`.
 | `make lint` | Verilator `-Wall` and slang on the design at the reduced and full sizes |
 | `make test` | Unit and top-level tests at the reduced size (256 channels, 8 coarse DMs), in the simulator and in Verilator |
 | `make elab` | Synthesis reads the whole design and refuses latches, combinational loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs of the corner-turn map (complete), the memory engine's read and write trackers (bounded at 18 cycles) and its run splitter (bounded at 12 cycles) |
+| `make formal` | SymbiYosys proofs of the corner-turn map and the tier write map (complete), the memory engine's read and write trackers (bounded at 18 cycles) and its run splitter (bounded at 12 cycles) |
+| `make formal-long` | The bounded proof of the whole tier unit (30 cycles, several minutes, outside CI) |
 | `make coverage` | Line and branch coverage per RTL file in Verilator against 90%, and every cover point of the test plan hit or waived with its reason, report in `build/coverage/` |
 | `make mutants` | The mutation table (`dv/mutants/mutants.txt`) against each unit test |
 | `make cycles` | Compute cycles per block of both dedispersion stages at full size |
