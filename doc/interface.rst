@@ -497,6 +497,11 @@ and ``irt = {65536, 46341, 32768, 23170, 16384, 11585, 8192}``
 A DM trial whose statistics are not valid raises no hit. Each hit is counted
 (``HITS``).
 
+Every hit carries the sweep of its DM trial (``sweep``), which stage 2 gives
+with each of the trial's samples, so that clustering can follow a pulse along
+its sweep. A DM_END record carries the sweep of the trial that ends, and a
+BLOCK_END record carries 0.
+
 **Statistics.** During a block each unflagged sample is accumulated into
 ``n``, ``S1 = sum x`` and ``S2 = sum x^2`` when the clip is off, or when
 ``16 |256 x - mu| <= BXS_CLIP * sigma`` (``BXS_CLIP`` is Q4.4). An unflagged

@@ -70,6 +70,7 @@ module chl_bxs
   typedef struct packed {
     hit_kind_e kind;
     logic [DM_W-1:0] dm;
+    logic [SWEEP_W-1:0] sweep;
     logic [BLOCK_W-1:0] time_offset;
     logic [WIDTH_CODE_W-1:0] code;
     logic fault;
@@ -81,6 +82,7 @@ module chl_bxs
   typedef struct packed {
     op_e op;
     logic [DM_W-1:0] dm;
+    logic [SWEEP_W-1:0] sweep;
     logic [BLOCK_W-1:0] time_offset;
     logic [WIDTH_CODE_W-1:0] code;
     logic fault;
@@ -175,6 +177,7 @@ module chl_bxs
   logic marker_dm_end;
   logic marker_block_end;
   logic [DM_W-1:0] marker_dm;
+  logic [SWEEP_W-1:0] marker_sweep;
   logic marker_fault;
   logic marker_slot;
 
@@ -206,6 +209,7 @@ module chl_bxs
   logic [STAGES:1] stage_fault;
   logic [STAGES:1] stage_slot;
   logic [DM_W-1:0] stage_dm[1:STAGES];
+  logic [SWEEP_W-1:0] stage_sweep[1:STAGES];
   logic [BLOCK_W-1:0] stage_time[1:STAGES];
   logic signed [X_W-1:0] s1_x;
   logic s1_flag;
@@ -395,6 +399,7 @@ module chl_bxs
       s1_x <= dd_in.sample.value;
       s1_flag <= dd_in.sample.flag;
       stage_dm[1] <= dd_in.sample.dm;
+      stage_sweep[1] <= dd_in.sample.sweep;
       stage_time[1] <= dd_in.sample.time_offset;
       stage_first[1] <= expect_dm_first;
       stage_last[1] <= dd_in.sample.dm_last;
@@ -406,6 +411,7 @@ module chl_bxs
     if (advance) begin
       for (int i = 2; i <= STAGES; i++) begin
         stage_dm[i] <= stage_dm[i-1];
+        stage_sweep[i] <= stage_sweep[i-1];
         stage_time[i] <= stage_time[i-1];
         stage_first[i] <= stage_first[i-1];
         stage_last[i] <= stage_last[i-1];
@@ -541,6 +547,7 @@ module chl_bxs
       hit_push = 1'b1;
       hit_entry.kind = HIT_HIT;
       hit_entry.dm = stage_dm[STAGES];
+      hit_entry.sweep = stage_sweep[STAGES];
       hit_entry.time_offset = stage_time[STAGES];
       hit_entry.code = best.code;
       hit_entry.fault = stage_fault[STAGES];
@@ -551,6 +558,7 @@ module chl_bxs
       hit_push = 1'b1;
       hit_entry.kind = marker_dm_end ? HIT_DM_END : HIT_BLOCK_END;
       hit_entry.dm = marker_dm;
+      hit_entry.sweep = marker_dm_end ? marker_sweep : '0;
       hit_entry.fault = marker_fault;
       hit_entry.slot = marker_slot;
     end
@@ -573,6 +581,7 @@ module chl_bxs
   always_ff @(posedge clk) begin
     if (advance && stage_valid[STAGES] && stage_last[STAGES]) begin
       marker_dm <= stage_dm[STAGES];
+      marker_sweep <= stage_sweep[STAGES];
       marker_fault <= stage_fault[STAGES];
       marker_slot <= stage_slot[STAGES];
     end
@@ -617,6 +626,7 @@ module chl_bxs
         default: div_in_tag.op = OP_HIT;
       endcase
       div_in_tag.dm = hit_head.dm;
+      div_in_tag.sweep = hit_head.sweep;
       div_in_tag.time_offset = hit_head.time_offset;
       div_in_tag.code = hit_head.code;
       div_in_tag.fault = hit_head.fault;
@@ -689,6 +699,7 @@ module chl_bxs
   always_comb begin
     out_record = '0;
     out_record.dm = div_out_tag.dm;
+    out_record.sweep = div_out_tag.sweep;
     out_record.block_index = slot_index[div_out_tag.slot];
     out_record.flush = slot_flush[div_out_tag.slot];
     out_record.fault = div_out_tag.fault;

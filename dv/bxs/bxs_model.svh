@@ -73,10 +73,10 @@ class bxs_model;
     return table_irt[k];
   endfunction
 
-  // Search one block; value and flag hold [dm][t]. A flushed block flags the tails and keeps the
-  // statistics.
+  // Search one block; value and flag hold [dm][t] and sweep holds [dm]. A flushed block flags the
+  // tails and keeps the statistics.
   function void run_block(longint index, bit fault, bit flush, int threshold[WIDTHS],
-                          ref int value[][], ref bit flag[][]);
+                          ref int value[][], ref bit flag[][], ref int sweep[]);
     if (!have_previous || index != previous_index + 256) begin
       for (int d = 0; d < num_dms; d++) forget(d);
     end else if (flush) begin
@@ -87,14 +87,14 @@ class bxs_model;
     have_previous  = 1;
     previous_index = index;
     for (int d = 0; d < num_dms; d++) begin
-      run_dm(d, index, fault, flush, threshold, value[d], flag[d]);
+      run_dm(d, sweep[d], index, fault, flush, threshold, value[d], flag[d]);
     end
-    records.push_back('{kind: HIT_BLOCK_END, dm: DM_W'(num_dms - 1), time_offset: 0,
+    records.push_back('{kind: HIT_BLOCK_END, dm: DM_W'(num_dms - 1), sweep: 0, time_offset: 0,
                       width_code: 0, snr: 0, block_index: index, fault: fault, flush: flush});
   endfunction
 
-  function void run_dm(int d, longint index, bit fault, bit flush, int threshold[WIDTHS],
-                       int value[], bit flag[]);
+  function void run_dm(int d, int trial_sweep, longint index, bit fault, bit flush,
+                       int threshold[WIDTHS], int value[], bit flag[]);
     int series[TAIL+256];
     bit series_flag[TAIL+256];
     longint div[WIDTHS];
@@ -147,9 +147,9 @@ class bxs_model;
         end
         hits++;
         if (flush) flush_hits++;
-        records.push_back('{kind: HIT_HIT, dm: DM_W'(d), time_offset: BLOCK_W'(t),
-                          width_code: WIDTH_CODE_W'(best_k), snr: SNR_W'(snr),
-                          block_index: index, fault: fault, flush: flush});
+        records.push_back('{kind: HIT_HIT, dm: DM_W'(d), sweep: SWEEP_W'(trial_sweep),
+                          time_offset: BLOCK_W'(t), width_code: WIDTH_CODE_W'(best_k),
+                          snr: SNR_W'(snr), block_index: index, fault: fault, flush: flush});
       end
 
       // Accumulate the next statistics
@@ -165,8 +165,9 @@ class bxs_model;
         end
       end
     end
-    records.push_back('{kind: HIT_DM_END, dm: DM_W'(d), time_offset: 0, width_code: 0, snr: 0,
-                      block_index: index, fault: fault, flush: flush});
+    records.push_back('{kind: HIT_DM_END, dm: DM_W'(d), sweep: SWEEP_W'(trial_sweep),
+                      time_offset: 0, width_code: 0, snr: 0, block_index: index, fault: fault,
+                      flush: flush});
     outliers += int'(n_out);
 
     // Form the statistics for the next block

@@ -82,6 +82,7 @@ module tb_chl_bxs #(
   // Stimulus
   int value[NUM_BLOCKS][][];
   bit flag[NUM_BLOCKS][][];
+  int sweep[NUM_BLOCKS][];
   int series[NUM_DMS][SAMPLES];
   bit series_flag[NUM_DMS][SAMPLES];
   longint block_index[NUM_BLOCKS];
@@ -194,7 +195,12 @@ module tb_chl_bxs #(
       block_flush[b] = b == 3;
       value[b] = new[NUM_DMS];
       flag[b] = new[NUM_DMS];
+      sweep[b] = new[NUM_DMS];
       for (int d = 0; d < NUM_DMS; d++) begin
+        // Draw a new sweep for every trial in some blocks, over the whole field
+        if (b == 0 || draw(0, 3) == 0) sweep[b][d] = d == 0 ? 0 : draw(1, (1 << SWEEP_W) - 1);
+        else sweep[b][d] = sweep[b-1][d];
+        if (d == NUM_DMS - 1) sweep[b][d] = (1 << SWEEP_W) - 1;
         value[b][d] = new[BLOCK_SPECTRA];
         flag[b][d]  = new[BLOCK_SPECTRA];
         for (int t = 0; t < BLOCK_SPECTRA; t++) begin
@@ -262,6 +268,7 @@ module tb_chl_bxs #(
           end
           dd.valid <= 1'b1;
           dd.sample.dm <= DM_W'(d);
+          dd.sample.sweep <= SWEEP_W'(sweep[b][d]);
           dd.sample.time_offset <= BLOCK_W'(t);
           dd.sample.value <= S2_SUM_W'(value[b][d][t]);
           dd.sample.flag <= flag[b][d][t];
@@ -341,10 +348,11 @@ module tb_chl_bxs #(
       if (record_index < model.records.size()) begin
         expected = model.records[record_index];
         check(hit.hit == expected, $sformatf(
-              "record %0d: got kind %0d dm %0d t %0d code %0d snr %0d index 0x%0h fault %0d flush %0d, expected kind %0d dm %0d t %0d code %0d snr %0d index 0x%0h fault %0d flush %0d",
+              "record %0d: got kind %0d dm %0d sweep %0d t %0d code %0d snr %0d index 0x%0h fault %0d flush %0d, expected kind %0d dm %0d sweep %0d t %0d code %0d snr %0d index 0x%0h fault %0d flush %0d",
               record_index,
               hit.hit.kind,
               hit.hit.dm,
+              hit.hit.sweep,
               hit.hit.time_offset,
               hit.hit.width_code,
               hit.hit.snr,
@@ -353,6 +361,7 @@ module tb_chl_bxs #(
               hit.hit.flush,
               expected.kind,
               expected.dm,
+              expected.sweep,
               expected.time_offset,
               expected.width_code,
               expected.snr,
@@ -404,7 +413,8 @@ module tb_chl_bxs #(
     first_block = first;
     for (int b = first; b < first + blocks; b++) begin
       for (int k = 0; k < NUM_WIDTHS; k++) threshold[k] = threshold_table[block_bank_of[b]][k];
-      model.run_block(block_index[b], block_fault[b], block_flush[b], threshold, value[b], flag[b]);
+      model.run_block(block_index[b], block_fault[b], block_flush[b], threshold, value[b], flag[b],
+                      sweep[b]);
     end
     expected_records = model.records.size();
     expected_states  = model.state_dm.size();
@@ -424,7 +434,7 @@ module tb_chl_bxs #(
     plain.out_frac = cfg.bxs_out_frac;
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       for (int k = 0; k < NUM_WIDTHS; k++) threshold[k] = threshold_table[block_bank_of[b]][k];
-      plain.run_block(block_index[b], block_fault[b], 1'b0, threshold, value[b], flag[b]);
+      plain.run_block(block_index[b], block_fault[b], 1'b0, threshold, value[b], flag[b], sweep[b]);
     end
     foreach (plain.records[i]) begin
       for (int b = 0; b < NUM_BLOCKS; b++) begin

@@ -22,6 +22,7 @@ module chl_bxs_chk
     input logic expect_block_first,
     input logic [BLOCK_W-1:0] last_time,
     input logic [DM_W-1:0] last_dm,
+    input logic [SWEEP_W-1:0] last_sweep,
     input logic [2:0] prep_state,
     input logic [$clog2(MAX_WIDTH):0] fetch_count,
     input logic active_sel,
@@ -81,6 +82,11 @@ module chl_bxs_chk
   dd_dm_order :
   assert property (dd_valid && dd_ready && !expect_dm_first |-> sample.dm == last_dm);
 
+  // Compare with the identity operator, because stage 2 may leave the sweep unknown for a
+  // whole trial
+  dd_sweep_constant :
+  assert property (dd_valid && dd_ready && !expect_dm_first |-> sample.sweep === last_sweep);
+
   dd_block_first_dm :
   assert property (dd_valid && dd_ready && expect_block_first |-> sample.dm == '0);
 
@@ -91,6 +97,9 @@ module chl_bxs_chk
   // Hit stream
   hit_held :
   assert property (hit_valid && !hit_ready |=> hit_valid && $stable(hit));
+
+  hit_block_end_sweep :
+  assert property (hit_valid && hit.kind == HIT_BLOCK_END |-> hit.sweep == '0);
 
   hit_quiet_in_reset :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !hit_valid);
@@ -153,6 +162,7 @@ bind chl_bxs chl_bxs_chk #(
     .expect_block_first(expect_block_first),
     .last_time(stage_time[1]),
     .last_dm(stage_dm[1]),
+    .last_sweep(stage_sweep[1]),
     .prep_state(u_prep.prep_state),
     .fetch_count(u_prep.fetch_count),
     .active_sel(active_sel),
