@@ -27,7 +27,8 @@ module chl_bxs_fin
     input logic push,
     input logic [DM_AW-1:0] push_dm,
     input logic [COUNT_W-1:0] push_count,
-    input logic [COUNT_W-1:0] push_outliers,
+    input logic [COUNT_W-1:0] push_low,
+    input logic [COUNT_W-1:0] push_high,
     input logic signed [SUM1_W-1:0] push_sum1,
     input logic [SUM2_W-1:0] push_sum2,
     output logic [LEVEL_W-1:0] level,
@@ -70,7 +71,8 @@ module chl_bxs_fin
   typedef struct packed {
     logic [DM_AW-1:0] dm;
     logic [COUNT_W-1:0] count;
-    logic [COUNT_W-1:0] outliers;
+    logic [COUNT_W-1:0] low;
+    logic [COUNT_W-1:0] high;
     logic [COUNT_W-1:0] total;
     logic negative;
     logic [ABS1_W-1:0] sum1_abs;
@@ -122,9 +124,10 @@ module chl_bxs_fin
   logic [SIGMA_W-1:0] root;
   logic [RAD_W-1:0] radicand;
   logic stats_ok;
-  logic [COUNT_W+7:0] outlier_scaled;
-  logic [COUNT_W+7:0] outlier_limit;
-  logic heavy_tail;
+  logic [COUNT_W+8:0] low_scaled;
+  logic [COUNT_W+8:0] high_scaled;
+  logic [COUNT_W+7:0] side_limit;
+  logic noise_step;
 
   // Queue finished DM trials
   always_ff @(posedge clk) begin
@@ -142,8 +145,9 @@ module chl_bxs_fin
   always_comb begin
     push_record.dm = push_dm;
     push_record.count = push_count;
-    push_record.outliers = push_outliers;
-    push_record.total = push_count + push_outliers;
+    push_record.low = push_low;
+    push_record.high = push_high;
+    push_record.total = push_count + push_low + push_high;
     push_record.negative = push_sum1[SUM1_W-1];
     push_record.sum1_abs = push_sum1[SUM1_W-1] ? ABS1_W'(-push_sum1) : ABS1_W'(push_sum1);
     push_record.sum2 = push_sum2;
@@ -248,21 +252,26 @@ module chl_bxs_fin
 
   // Write the statistics for the next block
   assign stats_ok = head.count != '0 && head.count >= cfg.bxs_min_count && root != '0;
-  assign outlier_scaled = {head.outliers, 8'd0};
+  assign low_scaled = {head.low, 9'd0};
+  assign high_scaled = {head.high, 9'd0};
 
   chl_bxs_mul #(
       .A_W(COUNT_W),
       .B_W(8)
-  ) u_outlier_limit (
+  ) u_side_limit (
       .clk(clk),
       .enable(1'b1),
       .a(head.total),
       .b(cfg.bxs_out_frac),
-      .product(outlier_limit)
+      .product(side_limit)
   );
 
+  // Take a noise step only from outliers on both sides, because a dip or a pulse gives them on one
   always_ff @(posedge clk) begin
-    if (state == FIN_FORM) heavy_tail <= outlier_scaled > outlier_limit;
+    if (state == FIN_FORM) begin
+      noise_step <= low_scaled > (COUNT_W + 9)'(side_limit) &&
+          high_scaled > (COUNT_W + 9)'(side_limit);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -273,7 +282,7 @@ module chl_bxs_fin
   always_ff @(posedge clk) begin
     if (pop) begin
       state_wr_addr <= head.dm;
-      state_wr_data[STATE_W-1] <= !stats_ok || heavy_tail;
+      state_wr_data[STATE_W-1] <= !stats_ok || noise_step;
       state_wr_data[STATE_W-2] <= stats_ok;
       state_wr_data[MU_W+:SIGMA_W] <= stats_ok ? root : '0;
       state_wr_data[MU_W-1:0] <= !stats_ok ? '0 :
