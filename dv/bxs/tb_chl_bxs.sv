@@ -11,6 +11,10 @@ module tb_chl_bxs #(
   localparam longint WATCHDOG_CYCLES = 3_000_000 * longint'(NUM_COARSE) / 8;
   localparam int WRITE_WAIT_CYCLES = 400;
   localparam int MAX_X = (1 << (S2_SUM_W - 1)) - 1;
+  localparam int RULE_BLOCK = 2;
+  localparam int RULE_TRIALS = 7;
+  localparam int RULE_FIRST_DM = 40;
+  localparam int OUTLIER = 1000;
 
   `include "bxs_model.svh"
 
@@ -90,6 +94,29 @@ module tb_chl_bxs #(
   bit block_fault[NUM_BLOCKS];
   bit block_flush[NUM_BLOCKS];
   logic [THRESH_W-1:0] threshold_table[2][NUM_WIDTHS];
+
+  // Outliers below and above the clip, flagged samples and the expected clip of the next block in
+  // the trials that test the noise-step rule
+  typedef struct {
+    string name;
+    int low;
+    int high;
+    int flagged;
+    bit contiguous;
+    bit clip_off;
+  } rule_case_t;
+
+  // Alternating samples of +-50 give mu 0 and sigma 50, so the clip passes |x| <= 150. Of 256
+  // unflagged samples a side needs more than 13 outside the clip, of 200 more than 10.
+  rule_case_t rule_cases[RULE_TRIALS] = '{
+      '{"one-sided dip", 60, 0, 0, 1, 0},
+      '{"two-sided step", 30, 30, 0, 0, 1},
+      '{"low side at its share", 13, 40, 0, 0, 0},
+      '{"high side at its share", 40, 13, 0, 0, 0},
+      '{"both sides one above", 14, 14, 0, 0, 1},
+      '{"both sides above with flags", 11, 11, 56, 0, 1},
+      '{"low side at its share with flags", 10, 11, 56, 0, 0}
+  };
   int gap_pct;
   int ready_pct;
 
@@ -177,6 +204,31 @@ module tb_chl_bxs #(
         series[11][t0] = 1000 + 2 * p;
         series[11][t0+10] = 150;
         series[11][t0+11] = -150;
+      end
+    end
+
+    // Trials for the noise-step rule, outliers placed from sample 60 of the rule block
+    for (int c = 0; c < RULE_TRIALS; c++) begin
+      int d = RULE_FIRST_DM + c;
+      int low_left = rule_cases[c].low;
+      int high_left = rule_cases[c].high;
+      for (int i = 0; i < SAMPLES; i++) begin
+        series[d][i] = i % 2 == 0 ? 50 : -50;
+        series_flag[d][i] = 0;
+      end
+      for (int i = 0; i < rule_cases[c].flagged; i++) begin
+        series_flag[d][RULE_BLOCK*BLOCK_SPECTRA+i] = 1;
+        series[d][RULE_BLOCK*BLOCK_SPECTRA+i] = 0;
+      end
+      for (int t = 60; low_left > 0 || high_left > 0; t++) begin
+        int i = RULE_BLOCK * BLOCK_SPECTRA + t;
+        if (low_left > 0 && (rule_cases[c].contiguous || t % 2 == 0 || high_left == 0)) begin
+          series[d][i] = -OUTLIER;
+          low_left--;
+        end else begin
+          series[d][i] = OUTLIER;
+          high_left--;
+        end
       end
     end
 
@@ -308,6 +360,8 @@ module tb_chl_bxs #(
   bit checking = 1;
   int first_block = 0;
   bit ready_bursts = 0;
+  int rule_writes[RULE_TRIALS];
+  int rule_checked = 0;
   int ready_hold = 0;
 
   // Hold the hit stream off for a while in some trials, as their tail samples arrive
@@ -394,6 +448,30 @@ module tb_chl_bxs #(
       end
       state_index++;
     end
+    if (rst_n && checking && u_dut.state_wr_en) begin
+      int d;
+      d = int'(u_dut.state_wr_addr);
+      if (d >= RULE_FIRST_DM && d < RULE_FIRST_DM + RULE_TRIALS) begin
+        // Check only runs that search the block before with valid statistics
+        if (first_block == 0 && rule_writes[d-RULE_FIRST_DM] == RULE_BLOCK) begin
+          rule_case_t rule;
+          rule = rule_cases[d-RULE_FIRST_DM];
+          check(u_dut.state_wr_data[$bits(u_dut.state_wr_data)-1] == rule.clip_off, $sformatf(
+                "%s (%0d below, %0d above, %0d flagged): clip off %0d, expected %0d",
+                rule.name,
+                rule.low,
+                rule.high,
+                rule.flagged,
+                u_dut.state_wr_data[$bits(
+                    u_dut.state_wr_data
+                )-1],
+                rule.clip_off
+                ));
+          rule_checked++;
+        end
+        rule_writes[d-RULE_FIRST_DM]++;
+      end
+    end
     if (rst_n && checking && block_start) begin
       check(block_bank == block_bank_of[first_block+block_starts], $sformatf(
             "bank of block %0d", first_block + block_starts));
@@ -448,6 +526,7 @@ module tb_chl_bxs #(
   endfunction
 
   task automatic clear_counts();
+    foreach (rule_writes[c]) rule_writes[c] = 0;
     record_index = 0;
     state_index  = 0;
     block_starts = 0;
@@ -503,6 +582,8 @@ module tb_chl_bxs #(
     check(model.hits > 200, "stimulus raises hits");
     check(model.saturated > 0, "stimulus saturates an S/N");
     check(model.outliers > 0, "stimulus clips samples");
+    check(model.one_sided > 0, "stimulus puts one side alone over its share");
+    check(model.two_sided > 0, "stimulus puts both sides over their share");
     check(model.flush_hits > 0, "statistics stay in use at the flushed block");
     check(unflushed_hits() > model.flush_hits, "the flush removes hits across the block start");
 
@@ -512,6 +593,8 @@ module tb_chl_bxs #(
     drive(0, NUM_BLOCKS);
     $display("[%0d] all samples sent", cycle);
     settle(NUM_BLOCKS);
+    check(rule_checked == RULE_TRIALS, $sformatf(
+          "%0d noise-step rule trials checked, expected %0d", rule_checked, RULE_TRIALS));
 
     // Reset in the middle of traffic, then start again
     checking = 0;
