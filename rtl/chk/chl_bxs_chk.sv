@@ -7,7 +7,9 @@ module chl_bxs_chk
     localparam int STAGES = 7,
     localparam int HIT_DEPTH = 8,
     localparam int OUT_DEPTH = 4,
-    localparam int FIN_DEPTH = 4
+    localparam int FIN_DEPTH = 4,
+    localparam int COUNT_W = 9,
+    localparam int STATE_W = 55
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,7 +44,14 @@ module chl_bxs_chk
     input logic tail_wr,
     input logic state_rd,
     input logic state_wr,
-    input logic seen_update
+    input logic seen_update,
+    input logic [7:0] out_frac,
+    input logic fin_pop,
+    input logic fin_stats_ok,
+    input logic [COUNT_W-1:0] fin_low,
+    input logic [COUNT_W-1:0] fin_high,
+    input logic [COUNT_W-1:0] fin_total,
+    input logic [STATE_W-1:0] state_word
 );
 
   localparam int NUM_DMS = FINE_PER_COARSE * NUM_COARSE;
@@ -51,6 +60,11 @@ module chl_bxs_chk
   localparam int LANE_W = 3;
 
   logic old_bank_busy;
+  logic both_sides;
+
+  // Recount the noise-step rule from the queue head
+  assign both_sides = 512 * int'(fin_low) > int'(out_frac) * int'(fin_total) &&
+      512 * int'(fin_high) > int'(out_frac) * int'(fin_total);
 
   always_comb begin
     old_bank_busy = 1'b0;
@@ -138,6 +152,14 @@ module chl_bxs_chk
   tail_write_apart :
   assert property (tail_wr |-> !(prep_state == PREP_FETCH && fetch_count[LANE_W-1:0] == '0));
 
+  // Statistics written with the clip off only when invalid or after outliers on both sides
+  clip_off_rule :
+  assert property (fin_pop |=> state_word[STATE_W-1] == $past(!fin_stats_ok || both_sides));
+
+  outliers_within_block :
+  assert property (fin_pop |-> int'(fin_low) + int'(fin_high) <= int'(fin_total) &&
+                   int'(fin_total) <= BLOCK_SPECTRA);
+
   state_port_shared :
   assert property (!(state_rd && state_wr));
 
@@ -182,5 +204,12 @@ bind chl_bxs chl_bxs_chk #(
     .tail_wr(u_prep.tail_wr_en),
     .state_rd(u_prep.state_rd_en),
     .state_wr(u_prep.state_wr_en),
-    .seen_update(u_prep.seen_set || u_prep.seen_clear)
+    .seen_update(u_prep.seen_set || u_prep.seen_clear),
+    .out_frac(cfg.bxs_out_frac),
+    .fin_pop(u_fin.pop),
+    .fin_stats_ok(u_fin.stats_ok),
+    .fin_low(u_fin.head.low),
+    .fin_high(u_fin.head.high),
+    .fin_total(u_fin.head.total),
+    .state_word(u_fin.state_wr_data)
 );
