@@ -515,8 +515,9 @@ statistics of the block after it then follow the new noise. A pulse, or the
 dip that the normalizer's running mean leaves after a bright pulse, pushes
 samples out on one side only, and the clip stays on. Each side is held to
 half of ``OUT_FRAC``, so a symmetric noise step turns the clip off once more
-than ``OUT_FRAC / 256`` of the samples lie outside it. Note that most of the dip lies inside the
-clip, so the rule does not remove its effect on the mean (see Normalization).
+than ``OUT_FRAC / 256`` of the samples lie outside it. Note that most of the
+dip lies inside the clip, so the rule does not remove its effect on the mean
+(see Normalization).
 
 At the end of the DM trial's block the next statistics are:
 
