@@ -515,17 +515,40 @@ statistics of the block after it then follow the new noise. A pulse, or the
 dip that the normalizer's running mean leaves after a bright pulse, pushes
 samples out on one side only, and the clip stays on. Each side is held to
 half of ``OUT_FRAC``, so a symmetric noise step turns the clip off once more
-than ``OUT_FRAC / 256`` of the samples lie outside it. Note that most of the
-dip lies inside the clip, so the rule does not remove its effect on the mean
-(see Normalization).
+than ``OUT_FRAC / 256`` of the samples lie outside it. Most of the dip lies
+inside the clip, and its effect on the mean is limited as described below.
 
-At the end of the DM trial's block the next statistics are:
+At the end of the DM trial's block the block's own statistics are:
 
-* ``mu = sgn(S1) floor((256 |S1| + floor(n / 2)) / n)``;
+* ``mu_b = sgn(S1) floor((256 |S1| + floor(n / 2)) / n)``;
 * ``var = floor(16 (n S2 - S1^2) / n^2)``;
 * ``sigma = floor(sqrt(4096 var))``;
 * valid when ``n > 0``, ``n >= BXS_MIN_COUNT`` and ``sigma > 0``. With a smaller count no
   mean or sigma is formed.
+
+The next statistics take this sigma and valid bit as they are. Their mean is
+``mu_b`` when the statistics in use are not valid. When they are valid, the
+next mean is ``mu_b`` held to a range that runs from zero to the mean in use
+``mu`` and is widened on both sides by a quarter of the sigma in use:
+
+* ``L = floor(sigma / 4)``, with sigma in use;
+* ``hi = max(mu, 0) + L`` and ``lo = min(mu, 0) - L``;
+* ``mu_next = min(max(mu_b, lo), hi)``.
+
+All values are integers in Q.8, so a mean exactly at ``hi`` or ``lo`` is taken
+as it is. When the block's statistics are not valid, the next mean and sigma
+are 0 and not valid. The quarter is fixed, and no register changes it.
+
+The normalizer removes the baseline of every channel, so the mean of a DM
+trial stays close to zero. The dip that the normalizer leaves after a bright
+pulse (see Normalization), or the sweep of the pulse in other trials, moves
+the block mean away from zero for one block only, by up to 1.3 sigma at the
+reset value of ``ALPHA_SHIFT``. Taken whole, such a mean lifts every width-64
+boxcar of the next block by up to 6.8 in S/N, and the range keeps the lift to
+about 2. A mean that returns towards zero is taken at once, so statistics that
+a storm or a pulse has pushed away from zero recover with the first block
+whose mean is back. Sigma is not limited and still follows a rise in the noise
+within one block.
 
 Clustering
 ----------
