@@ -665,6 +665,8 @@ module chl_bxs
 
   assign div_out_tag = div_out_bits;
 
+  // Finalize each trial's statistics against those in use. The width-1 divisor equals sigma in
+  // use, because its root factor is exactly 4096.
   chl_bxs_fin #(
       .DM_AW(DM_AW),
       .COUNT_W(COUNT_W),
@@ -687,6 +689,9 @@ module chl_bxs
       .push_high(next_high),
       .push_sum1(next_sum1),
       .push_sum2(next_sum2),
+      .push_use_valid(bank_valid[stage_sel[3]]),
+      .push_use_mu(bank_mu[stage_sel[3]]),
+      .push_use_sigma(SIGMA_W'(bank_divisor[stage_sel[3]][0])),
       .level(fin_level),
       .request(fin_request),
       .request_var(fin_request_var),

@@ -31,6 +31,9 @@ module chl_bxs_fin
     input logic [COUNT_W-1:0] push_high,
     input logic signed [SUM1_W-1:0] push_sum1,
     input logic [SUM2_W-1:0] push_sum2,
+    input logic push_use_valid,
+    input logic signed [MU_W-1:0] push_use_mu,
+    input logic [SIGMA_W-1:0] push_use_sigma,
     output logic [LEVEL_W-1:0] level,
 
     // Shared divider
@@ -58,6 +61,8 @@ module chl_bxs_fin
   localparam int MOMENT_SEGMENT_W = 13;
   localparam int MOMENT_SEGMENTS = (MOMENT_W + MOMENT_SEGMENT_W - 1) / MOMENT_SEGMENT_W;
   localparam int MOMENT_PADDED_W = MOMENT_SEGMENTS * MOMENT_SEGMENT_W;
+  localparam int STEP_W = MU_W + 1;
+  localparam int LIMIT_SHIFT = 2;
 
   typedef enum logic [2:0] {
     FIN_IDLE,
@@ -77,6 +82,9 @@ module chl_bxs_fin
     logic negative;
     logic [ABS1_W-1:0] sum1_abs;
     logic [SUM2_W-1:0] sum2;
+    logic use_valid;
+    logic signed [MU_W-1:0] use_mu;
+    logic [SIGMA_W-1:0] use_sigma;
   } record_t;
 
   // Subtract in segments of 13 bits that form the difference both with and without a borrow
@@ -128,6 +136,12 @@ module chl_bxs_fin
   logic [COUNT_W+8:0] high_scaled;
   logic [COUNT_W+7:0] side_limit;
   logic noise_step;
+  logic signed [MU_W-1:0] use_mu;
+  logic signed [MU_W-1:0] block_mu;
+  logic signed [STEP_W-1:0] mean_limit;
+  logic signed [STEP_W-1:0] mu_upper;
+  logic signed [STEP_W-1:0] mu_lower;
+  logic signed [MU_W-1:0] next_mu;
 
   // Queue finished DM trials
   always_ff @(posedge clk) begin
@@ -151,6 +165,9 @@ module chl_bxs_fin
     push_record.negative = push_sum1[SUM1_W-1];
     push_record.sum1_abs = push_sum1[SUM1_W-1] ? ABS1_W'(-push_sum1) : ABS1_W'(push_sum1);
     push_record.sum2 = push_sum2;
+    push_record.use_valid = push_use_valid;
+    push_record.use_mu = push_use_mu;
+    push_record.use_sigma = push_use_sigma;
   end
 
   always_ff @(posedge clk) begin
@@ -236,6 +253,22 @@ module chl_bxs_fin
     if (mean_valid) mean_abs <= quotient[MU_W-2:0];
   end
 
+  // Limit the mean to the range from zero to the mean in use, widened by a quarter of sigma
+  // These stages run free. The quotient of the mean is held until the pop, which comes only
+  // after the square root, so they settle long before the write.
+  assign use_mu = head.use_mu;
+  assign mean_limit = STEP_W'(head.use_sigma >> LIMIT_SHIFT);
+
+  always_ff @(posedge clk) begin
+    block_mu <= head.negative ? MU_W'(-MU_W'(mean_abs)) : MU_W'(mean_abs);
+    mu_upper <= (use_mu > 0 ? STEP_W'(use_mu) : STEP_W'(0)) + mean_limit;
+    mu_lower <= (use_mu < 0 ? STEP_W'(use_mu) : STEP_W'(0)) - mean_limit;
+    if (!head.use_valid) next_mu <= block_mu;
+    else if (STEP_W'(block_mu) > mu_upper) next_mu <= MU_W'(mu_upper);
+    else if (STEP_W'(block_mu) < mu_lower) next_mu <= MU_W'(mu_lower);
+    else next_mu <= block_mu;
+  end
+
   // Take sigma from 4096 var
   assign radicand = RAD_W'({quotient, SQRT_SHIFT'(0)});
 
@@ -285,8 +318,7 @@ module chl_bxs_fin
       state_wr_data[STATE_W-1] <= !stats_ok || noise_step;
       state_wr_data[STATE_W-2] <= stats_ok;
       state_wr_data[MU_W+:SIGMA_W] <= stats_ok ? root : '0;
-      state_wr_data[MU_W-1:0] <= !stats_ok ? '0 :
-          head.negative ? MU_W'(-MU_W'(mean_abs)) : MU_W'(mean_abs);
+      state_wr_data[MU_W-1:0] <= stats_ok ? next_mu : '0;
     end
   end
 

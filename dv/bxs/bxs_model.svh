@@ -30,6 +30,8 @@ class bxs_model;
   int outliers;
   int one_sided;
   int two_sided;
+  int limited_up;
+  int limited_down;
   int valid_blocks;
   int flush_hits;
 
@@ -190,6 +192,20 @@ class bxs_model;
       if (!next_valid) begin
         next_mu = 0;
         next_sigma = 0;
+      end
+
+      // Limit the mean to the range from zero to the mean in use, widened by a quarter of sigma
+      if (next_valid && stats_valid[d]) begin
+        longint limit = sigma[d] / 4;
+        longint upper = (mu[d] > 0 ? mu[d] : 0) + limit;
+        longint lower = (mu[d] < 0 ? mu[d] : 0) - limit;
+        if (next_mu > upper) begin
+          next_mu = upper;
+          limited_up++;
+        end else if (next_mu < lower) begin
+          next_mu = lower;
+          limited_down++;
+        end
       end
       mu[d] = next_mu;
       sigma[d] = next_sigma;
