@@ -15,6 +15,11 @@ module tb_chl_bxs #(
   localparam int RULE_TRIALS = 7;
   localparam int RULE_FIRST_DM = 40;
   localparam int OUTLIER = 1000;
+  localparam int MEAN_TRIALS = 9;
+  localparam int MEAN_FIRST_DM = 50;
+  localparam int ANY = -(1 << 30);
+  localparam int MEAN_MU_W = 27;
+  localparam int MEAN_SIGMA_W = 26;
 
   `include "bxs_model.svh"
 
@@ -117,8 +122,117 @@ module tb_chl_bxs #(
       '{"both sides above with flags", 11, 11, 56, 0, 1},
       '{"low side at its share with flags", 10, 11, 56, 0, 0}
   };
+  // Trials for the limit on the mean. Every block alternates amplitude + high and -amplitude + low,
+  // so its mean is 128 (high + low) and its sigma 128 (2 amplitude + high - low) in Q.8. The
+  // expected mean and sigma written after each block keep the mean within the range from zero to
+  // the mean in use, widened by a quarter of sigma in use (ANY is not checked). Block 6 restarts
+  // the stream.
+  typedef struct {
+    string name;
+    int amplitude[NUM_BLOCKS];
+    int high[NUM_BLOCKS];
+    int low[NUM_BLOCKS];
+    bit flagged[NUM_BLOCKS];
+    int mu[NUM_BLOCKS];
+    int sigma[NUM_BLOCKS];
+  } mean_case_t;
+
+  mean_case_t mean_cases[MEAN_TRIALS] = '{
+      '{
+          "one-sigma dip limited to a quarter",
+          '{50, 50, 50, 50, 50, 50, 50},
+          '{0, 0, -50, 0, 0, 0, 0},
+          '{0, 0, -50, 0, 0, 0, 0},
+          '{0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, -3200, 0, 0, 0, 0},
+          '{12800, 12800, 12800, 12800, ANY, ANY, ANY}
+      },
+      '{
+          "noise step followed in one block",
+          '{50, 50, 120, 120, 120, 120, 120},
+          '{0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 0, 0, ANY, ANY, ANY},
+          '{12800, 12800, 30720, 30720, ANY, ANY, ANY}
+      },
+      '{
+          "mean step followed over two blocks",
+          '{50, 50, 50, 50, 50, 50, 50},
+          '{0, 0, 20, 20, 20, 20, 20},
+          '{0, 0, 20, 20, 20, 20, 20},
+          '{0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 3200, 5120, ANY, ANY, ANY},
+          '{12800, 12800, 12800, 12800, ANY, ANY, ANY}
+      },
+      '{
+          "step up equal to the limit",
+          '{50, 50, 50, 50, 50, 50, 50},
+          '{0, 0, 13, 0, 0, 0, 0},
+          '{0, 0, 12, 0, 0, 0, 0},
+          '{0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 3200, 0, ANY, ANY, ANY},
+          '{12800, 12800, 12928, 12800, ANY, ANY, ANY}
+      },
+      '{
+          "step down one past the limit",
+          '{49, 49, 49, 49, 49, 49, 49},
+          '{0, 0, -12, 0, 0, 0, 0},
+          '{0, 0, -13, 0, 0, 0, 0},
+          '{0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, -3136, 0, ANY, ANY, ANY},
+          '{12544, 12544, 12672, 12544, ANY, ANY, ANY}
+      },
+      '{
+          "first valid block taken whole",
+          '{50, 50, 50, 50, 50, 50, 50},
+          '{100, 100, 100, 100, 100, 100, 100},
+          '{100, 100, 100, 100, 100, 100, 100},
+          '{1, 1, 0, 0, 0, 0, 0},
+          '{0, 0, 25600, 25600, ANY, ANY, ANY},
+          '{0, 0, 12800, 12800, ANY, ANY, ANY}
+      },
+      '{
+          "return to zero taken whole",
+          '{50, 50, 50, 50, 50, 50, 50},
+          '{100, 0, 0, 0, 0, 0, 0},
+          '{100, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 0, 0, 0, 0, 0},
+          '{25600, 0, 0, 0, ANY, ANY, ANY},
+          '{12800, 12800, 12800, 12800, ANY, ANY, ANY}
+      },
+      '{
+          "step past zero limited",
+          '{50, 50, 50, 50, 50, 50, 50},
+          '{50, -20, 0, 0, 0, 0, 0},
+          '{50, -20, 0, 0, 0, 0, 0},
+          '{0, 0, 0, 0, 0, 0, 0},
+          '{12800, -3200, 0, 0, ANY, ANY, ANY},
+          '{12800, 12800, 12800, 12800, ANY, ANY, ANY}
+      },
+      '{
+          "block after a restart taken whole",
+          '{50, 50, 50, 50, 50, 50, 50},
+          '{0, 0, 0, 0, 0, 0, 100},
+          '{0, 0, 0, 0, 0, 0, 100},
+          '{0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 0, 0, ANY, ANY, 25600},
+          '{12800, 12800, 12800, 12800, ANY, ANY, 12800}
+      }
+  };
   int gap_pct;
   int ready_pct;
+
+  function automatic int mean_expected_checks();
+    int count = 0;
+    foreach (mean_cases[c]) begin
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        if (mean_cases[c].mu[b] != ANY) count++;
+        if (mean_cases[c].sigma[b] != ANY) count++;
+      end
+    end
+    return count;
+  endfunction
 
   function automatic int clamp_x(longint v);
     if (v > MAX_X) return MAX_X;
@@ -229,6 +343,18 @@ module tb_chl_bxs #(
           series[d][i] = OUTLIER;
           high_left--;
         end
+      end
+    end
+
+    // Trials for the limit on the mean
+    for (int c = 0; c < MEAN_TRIALS; c++) begin
+      int d = MEAN_FIRST_DM + c;
+      for (int i = 0; i < SAMPLES; i++) begin
+        int b = i / BLOCK_SPECTRA;
+        series_flag[d][i] = mean_cases[c].flagged[b];
+        if (series_flag[d][i]) series[d][i] = 0;
+        else if (i % 2 == 0) series[d][i] = mean_cases[c].amplitude[b] + mean_cases[c].high[b];
+        else series[d][i] = -mean_cases[c].amplitude[b] + mean_cases[c].low[b];
       end
     end
 
@@ -362,6 +488,8 @@ module tb_chl_bxs #(
   bit ready_bursts = 0;
   int rule_writes[RULE_TRIALS];
   int rule_checked = 0;
+  int mean_writes[MEAN_TRIALS];
+  int mean_checked = 0;
   int ready_hold = 0;
 
   // Hold the hit stream off for a while in some trials, as their tail samples arrive
@@ -471,6 +599,38 @@ module tb_chl_bxs #(
         end
         rule_writes[d-RULE_FIRST_DM]++;
       end
+      if (d >= MEAN_FIRST_DM && d < MEAN_FIRST_DM + MEAN_TRIALS && first_block == 0 &&
+          mean_writes[d-MEAN_FIRST_DM] < NUM_BLOCKS) begin
+        mean_case_t mean_case;
+        int b;
+        longint mu;
+        longint sigma;
+        mean_case = mean_cases[d-MEAN_FIRST_DM];
+        b = mean_writes[d-MEAN_FIRST_DM];
+        mu = longint'(signed'(u_dut.state_wr_data[MEAN_MU_W-1:0]));
+        sigma = longint'(u_dut.state_wr_data[MEAN_MU_W+:MEAN_SIGMA_W]);
+        if (mean_case.mu[b] != ANY) begin
+          check(mu == mean_case.mu[b], $sformatf(
+                "%s: mean after block %0d is %0d, expected %0d",
+                mean_case.name,
+                b,
+                mu,
+                mean_case.mu[b]
+                ));
+          mean_checked++;
+        end
+        if (mean_case.sigma[b] != ANY) begin
+          check(sigma == mean_case.sigma[b], $sformatf(
+                "%s: sigma after block %0d is %0d, expected %0d",
+                mean_case.name,
+                b,
+                sigma,
+                mean_case.sigma[b]
+                ));
+          mean_checked++;
+        end
+        mean_writes[d-MEAN_FIRST_DM]++;
+      end
     end
     if (rst_n && checking && block_start) begin
       check(block_bank == block_bank_of[first_block+block_starts], $sformatf(
@@ -527,6 +687,7 @@ module tb_chl_bxs #(
 
   task automatic clear_counts();
     foreach (rule_writes[c]) rule_writes[c] = 0;
+    foreach (mean_writes[c]) mean_writes[c] = 0;
     record_index = 0;
     state_index  = 0;
     block_starts = 0;
@@ -584,6 +745,8 @@ module tb_chl_bxs #(
     check(model.outliers > 0, "stimulus clips samples");
     check(model.one_sided > 0, "stimulus puts one side alone over its share");
     check(model.two_sided > 0, "stimulus puts both sides over their share");
+    check(model.limited_up > 0, "stimulus limits a rise of the mean");
+    check(model.limited_down > 0, "stimulus limits a fall of the mean");
     check(model.flush_hits > 0, "statistics stay in use at the flushed block");
     check(unflushed_hits() > model.flush_hits, "the flush removes hits across the block start");
 
@@ -595,6 +758,8 @@ module tb_chl_bxs #(
     settle(NUM_BLOCKS);
     check(rule_checked == RULE_TRIALS, $sformatf(
           "%0d noise-step rule trials checked, expected %0d", rule_checked, RULE_TRIALS));
+    check(mean_checked == mean_expected_checks(), $sformatf(
+          "%0d mean-limit values checked, expected %0d", mean_checked, mean_expected_checks()));
 
     // Reset in the middle of traffic, then start again
     checking = 0;
