@@ -9,6 +9,8 @@ module chl_bxs_chk
     localparam int OUT_DEPTH = 4,
     localparam int FIN_DEPTH = 4,
     localparam int COUNT_W = 9,
+    localparam int MU_W = 27,
+    localparam int SIGMA_W = 26,
     localparam int STATE_W = 55
 ) (
     input logic clk,
@@ -51,6 +53,11 @@ module chl_bxs_chk
     input logic [COUNT_W-1:0] fin_low,
     input logic [COUNT_W-1:0] fin_high,
     input logic [COUNT_W-1:0] fin_total,
+    input logic fin_use_valid,
+    input logic signed [MU_W-1:0] fin_use_mu,
+    input logic [SIGMA_W-1:0] fin_use_sigma,
+    input logic fin_negative,
+    input logic [MU_W-2:0] fin_mean_abs,
     input logic [STATE_W-1:0] state_word
 );
 
@@ -59,8 +66,37 @@ module chl_bxs_chk
   localparam logic [2:0] PREP_TABLE = 3'd2;
   localparam int LANE_W = 3;
 
-  logic old_bank_busy;
-  logic both_sides;
+  logic   old_bank_busy;
+  logic   both_sides;
+  longint block_mean;
+  longint mean_limit;
+  longint mean_upper;
+  longint mean_lower;
+  longint limited_mean;
+  longint written_mean;
+  longint popped_upper;
+  longint popped_lower;
+
+  // Recount the limit on the mean from the queue head and the held quotient
+  always_comb begin
+    block_mean   = fin_negative ? -longint'(fin_mean_abs) : longint'(fin_mean_abs);
+    mean_limit   = longint'(fin_use_sigma) >>> 2;
+    mean_upper   = (fin_use_mu > 0 ? longint'(fin_use_mu) : 0) + mean_limit;
+    mean_lower   = (fin_use_mu < 0 ? longint'(fin_use_mu) : 0) - mean_limit;
+    limited_mean = block_mean;
+    if (fin_use_valid && block_mean > mean_upper) limited_mean = mean_upper;
+    if (fin_use_valid && block_mean < mean_lower) limited_mean = mean_lower;
+  end
+
+  assign written_mean = longint'(signed'(state_word[MU_W-1:0]));
+
+  // Hold the range of the trial being written
+  always_ff @(posedge clk) begin
+    if (fin_pop) begin
+      popped_upper <= mean_upper;
+      popped_lower <= mean_lower;
+    end
+  end
 
   // Recount the noise-step rule from the queue head
   assign both_sides = 512 * int'(fin_low) > int'(out_frac) * int'(fin_total) &&
@@ -156,6 +192,14 @@ module chl_bxs_chk
   clip_off_rule :
   assert property (fin_pop |=> state_word[STATE_W-1] == $past(!fin_stats_ok || both_sides));
 
+  // Mean written as the block mean limited to its range, or 0 when invalid
+  mean_limit_rule :
+  assert property (fin_pop |=> written_mean == $past(fin_stats_ok ? limited_mean : 0));
+
+  mean_within_range :
+  assert property (fin_pop && fin_stats_ok && fin_use_valid |=>
+                   written_mean <= popped_upper && written_mean >= popped_lower);
+
   outliers_within_block :
   assert property (fin_pop |-> int'(fin_low) + int'(fin_high) <= int'(fin_total) &&
                    int'(fin_total) <= BLOCK_SPECTRA);
@@ -211,5 +255,10 @@ bind chl_bxs chl_bxs_chk #(
     .fin_low(u_fin.head.low),
     .fin_high(u_fin.head.high),
     .fin_total(u_fin.head.total),
+    .fin_use_valid(u_fin.head.use_valid),
+    .fin_use_mu(u_fin.head.use_mu),
+    .fin_use_sigma(u_fin.head.use_sigma),
+    .fin_negative(u_fin.head.negative),
+    .fin_mean_abs(u_fin.mean_abs),
     .state_word(u_fin.state_wr_data)
 );
