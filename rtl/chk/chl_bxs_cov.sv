@@ -2,7 +2,10 @@
 
 module chl_bxs_cov
   import chl_pkg::*;
-(
+#(
+    localparam int MU_W   = 27,
+    localparam int STEP_W = MU_W + 1
+) (
     input logic clk,
     input logic rst_n,
     input logic dd_valid,
@@ -10,7 +13,12 @@ module chl_bxs_cov
     input dd_sample_t dd_sample,
     input logic hit_valid,
     input logic hit_ready,
-    input hit_t hit
+    input hit_t hit,
+    input logic state_write,
+    input logic use_valid,
+    input logic signed [MU_W-1:0] block_mu,
+    input logic signed [STEP_W-1:0] mu_upper,
+    input logic signed [STEP_W-1:0] mu_lower
 );
 
   logic dd_fire;
@@ -53,6 +61,16 @@ module chl_bxs_cov
   hit_width_64 :
   cover property (hit_fire && hit.width_code == WIDTH_CODE_W'(6));
 
+  // Block means held to their range, or on its edge
+  mean_held_high :
+  cover property (state_write && use_valid && STEP_W'(block_mu) > mu_upper);
+  mean_held_low :
+  cover property (state_write && use_valid && STEP_W'(block_mu) < mu_lower);
+  mean_on_upper_edge :
+  cover property (state_write && use_valid && STEP_W'(block_mu) == mu_upper);
+  mean_on_lower_edge :
+  cover property (state_write && use_valid && STEP_W'(block_mu) == mu_lower);
+
   // Hits in a flushed or faulty block
   hit_in_flushed_block :
   cover property (hit_fire && hit.flush);
@@ -69,5 +87,10 @@ bind chl_bxs chl_bxs_cov u_cov (
     .dd_sample(dd_in.sample),
     .hit_valid(hit_out.valid),
     .hit_ready(hit_out.ready),
-    .hit(hit_out.hit)
+    .hit(hit_out.hit),
+    .state_write(u_fin.pop),
+    .use_valid(u_fin.head.use_valid),
+    .block_mu(u_fin.block_mu),
+    .mu_upper(u_fin.mu_upper),
+    .mu_lower(u_fin.mu_lower)
 );
