@@ -505,18 +505,12 @@ BLOCK_END record carries 0.
 **Statistics.** During a block each unflagged sample is accumulated into
 ``n``, ``S1 = sum x`` and ``S2 = sum x^2`` when the clip is off, or when
 ``16 |256 x - mu| <= BXS_CLIP * sigma`` (``BXS_CLIP`` is Q4.4). An unflagged
-sample outside the clip increments ``n_low`` instead when ``256 x < mu``, and
-``n_high`` otherwise. With ``n_all = n + n_low + n_high``, the clip is off for
-a block when the statistics in use are not valid, or when the previous block
-had both ``512 n_low > OUT_FRAC * n_all`` and ``512 n_high > OUT_FRAC * n_all``.
-
-A rise in the noise pushes samples out of the clip on both sides, and the
-statistics of the block after it then follow the new noise. A pulse, or the
-dip that the normalizer's running mean leaves after a bright pulse, pushes
-samples out on one side only, and the clip stays on. Each side is held to
-half of ``OUT_FRAC``, so a symmetric noise step turns the clip off once more
-than ``OUT_FRAC / 256`` of the samples lie outside it. Most of the dip lies
-inside the clip, and its effect on the mean is limited as described below.
+sample outside the clip increments ``n_out`` instead. The clip is off for a
+block when the statistics in use are not valid, or when the previous block
+had ``256 n_out > OUT_FRAC * (n + n_out)``. A rise in the noise pushes samples
+out of the clip, and the statistics of the block after it then follow the new
+noise. The dip after a bright pulse can turn the clip off as well, and the
+range below then holds its mean.
 
 At the end of the DM trial's block the block's own statistics are:
 

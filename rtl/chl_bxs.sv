@@ -222,7 +222,6 @@ module chl_bxs
   logic signed [X_W-1:0] s3_x;
   logic s3_flag;
   logic s3_in_clip;
-  logic s3_below;
   logic [NUM_WIDTHS-1:0] s3_pass;
   logic signed [EXCESS_W-1:0] s3_excess[NUM_WIDTHS];
   logic [SQUARE_W-1:0] s3_square;
@@ -245,18 +244,15 @@ module chl_bxs
 
   // Accumulators
   logic [COUNT_W-1:0] acc_count;
-  logic [COUNT_W-1:0] acc_low;
-  logic [COUNT_W-1:0] acc_high;
+  logic [COUNT_W-1:0] acc_outliers;
   logic signed [SUM1_W-1:0] acc_sum1;
   logic [SUM2_W-1:0] acc_sum2;
   logic [COUNT_W-1:0] next_count;
-  logic [COUNT_W-1:0] next_low;
-  logic [COUNT_W-1:0] next_high;
+  logic [COUNT_W-1:0] next_outliers;
   logic signed [SUM1_W-1:0] next_sum1;
   logic [SUM2_W-1:0] next_sum2;
   logic take;
-  logic reject_low;
-  logic reject_high;
+  logic reject;
   logic fin_push;
   logic [FIN_LEVEL_W-1:0] fin_level;
 
@@ -466,7 +462,6 @@ module chl_bxs
       end
       s3_in_clip <= bank_clip_off[stage_sel[2]] ||
           CLIP_W'({s2_dev[DEV_W-1] ? s2_dev_negated : s2_dev, 4'd0}) <= bank_clip[stage_sel[2]];
-      s3_below <= s2_dev[DEV_W-1];
       s3_x <= s2_x;
       s3_flag <= s2_flag;
     end
@@ -474,11 +469,9 @@ module chl_bxs
 
   // Accumulate the statistics
   assign take = stage_valid[3] && !s3_flag && s3_in_clip;
-  assign reject_low = stage_valid[3] && !s3_flag && !s3_in_clip && s3_below;
-  assign reject_high = stage_valid[3] && !s3_flag && !s3_in_clip && !s3_below;
+  assign reject = stage_valid[3] && !s3_flag && !s3_in_clip;
   assign next_count = (stage_first[3] ? '0 : acc_count) + COUNT_W'(take);
-  assign next_low = (stage_first[3] ? '0 : acc_low) + COUNT_W'(reject_low);
-  assign next_high = (stage_first[3] ? '0 : acc_high) + COUNT_W'(reject_high);
+  assign next_outliers = (stage_first[3] ? '0 : acc_outliers) + COUNT_W'(reject);
   assign next_sum1 = (stage_first[3] ? '0 : acc_sum1) + (take ? SUM1_W'(s3_x) : '0);
   assign next_sum2 = add_sum2(stage_first[3] ? '0 : acc_sum2, take ? SUM2_W'(s3_square) : '0);
   assign fin_push = advance && stage_valid[3] && stage_last[3];
@@ -486,10 +479,9 @@ module chl_bxs
   always_ff @(posedge clk) begin
     if (advance && stage_valid[3]) begin
       acc_count <= next_count;
-      acc_low   <= next_low;
-      acc_high  <= next_high;
-      acc_sum1  <= next_sum1;
-      acc_sum2  <= next_sum2;
+      acc_outliers <= next_outliers;
+      acc_sum1 <= next_sum1;
+      acc_sum2 <= next_sum2;
     end
   end
 
@@ -685,8 +677,7 @@ module chl_bxs
       .push(fin_push),
       .push_dm(stage_dm[3][DM_AW-1:0]),
       .push_count(next_count),
-      .push_low(next_low),
-      .push_high(next_high),
+      .push_outliers(next_outliers),
       .push_sum1(next_sum1),
       .push_sum2(next_sum2),
       .push_use_valid(bank_valid[stage_sel[3]]),

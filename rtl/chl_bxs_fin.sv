@@ -27,8 +27,7 @@ module chl_bxs_fin
     input logic push,
     input logic [DM_AW-1:0] push_dm,
     input logic [COUNT_W-1:0] push_count,
-    input logic [COUNT_W-1:0] push_low,
-    input logic [COUNT_W-1:0] push_high,
+    input logic [COUNT_W-1:0] push_outliers,
     input logic signed [SUM1_W-1:0] push_sum1,
     input logic [SUM2_W-1:0] push_sum2,
     input logic push_use_valid,
@@ -76,8 +75,7 @@ module chl_bxs_fin
   typedef struct packed {
     logic [DM_AW-1:0] dm;
     logic [COUNT_W-1:0] count;
-    logic [COUNT_W-1:0] low;
-    logic [COUNT_W-1:0] high;
+    logic [COUNT_W-1:0] outliers;
     logic [COUNT_W-1:0] total;
     logic negative;
     logic [ABS1_W-1:0] sum1_abs;
@@ -132,10 +130,9 @@ module chl_bxs_fin
   logic [SIGMA_W-1:0] root;
   logic [RAD_W-1:0] radicand;
   logic stats_ok;
-  logic [COUNT_W+8:0] low_scaled;
-  logic [COUNT_W+8:0] high_scaled;
-  logic [COUNT_W+7:0] side_limit;
-  logic noise_step;
+  logic [COUNT_W+7:0] outlier_scaled;
+  logic [COUNT_W+7:0] outlier_limit;
+  logic heavy_tail;
   logic signed [MU_W-1:0] use_mu;
   logic signed [MU_W-1:0] block_mu;
   logic signed [STEP_W-1:0] mean_limit;
@@ -159,9 +156,8 @@ module chl_bxs_fin
   always_comb begin
     push_record.dm = push_dm;
     push_record.count = push_count;
-    push_record.low = push_low;
-    push_record.high = push_high;
-    push_record.total = push_count + push_low + push_high;
+    push_record.outliers = push_outliers;
+    push_record.total = push_count + push_outliers;
     push_record.negative = push_sum1[SUM1_W-1];
     push_record.sum1_abs = push_sum1[SUM1_W-1] ? ABS1_W'(-push_sum1) : ABS1_W'(push_sum1);
     push_record.sum2 = push_sum2;
@@ -285,26 +281,21 @@ module chl_bxs_fin
 
   // Write the statistics for the next block
   assign stats_ok = head.count != '0 && head.count >= cfg.bxs_min_count && root != '0;
-  assign low_scaled = {head.low, 9'd0};
-  assign high_scaled = {head.high, 9'd0};
+  assign outlier_scaled = {head.outliers, 8'd0};
 
   chl_bxs_mul #(
       .A_W(COUNT_W),
       .B_W(8)
-  ) u_side_limit (
+  ) u_outlier_limit (
       .clk(clk),
       .enable(1'b1),
       .a(head.total),
       .b(cfg.bxs_out_frac),
-      .product(side_limit)
+      .product(outlier_limit)
   );
 
-  // Take a noise step only from outliers on both sides, because a dip or a pulse gives them on one
   always_ff @(posedge clk) begin
-    if (state == FIN_FORM) begin
-      noise_step <= low_scaled > (COUNT_W + 9)'(side_limit) &&
-          high_scaled > (COUNT_W + 9)'(side_limit);
-    end
+    if (state == FIN_FORM) heavy_tail <= outlier_scaled > outlier_limit;
   end
 
   always_ff @(posedge clk) begin
@@ -315,7 +306,7 @@ module chl_bxs_fin
   always_ff @(posedge clk) begin
     if (pop) begin
       state_wr_addr <= head.dm;
-      state_wr_data[STATE_W-1] <= !stats_ok || noise_step;
+      state_wr_data[STATE_W-1] <= !stats_ok || heavy_tail;
       state_wr_data[STATE_W-2] <= stats_ok;
       state_wr_data[MU_W+:SIGMA_W] <= stats_ok ? root : '0;
       state_wr_data[MU_W-1:0] <= stats_ok ? next_mu : '0;

@@ -28,8 +28,6 @@ class bxs_model;
   int hits;
   int saturated;
   int outliers;
-  int one_sided;
-  int two_sided;
   int limited_up;
   int limited_down;
   int valid_blocks;
@@ -103,7 +101,7 @@ class bxs_model;
     bit series_flag[TAIL+256];
     longint div[WIDTHS];
     longint th[WIDTHS];
-    longint n = 0, n_low = 0, n_high = 0, s1 = 0, s2 = 0;
+    longint n = 0, n_out = 0, s1 = 0, s2 = 0;
     for (int i = 0; i < TAIL; i++) begin
       series[i] = tail_value[d][i];
       series_flag[i] = tail_flag[d][i];
@@ -159,23 +157,20 @@ class bxs_model;
       // Accumulate the next statistics
       if (!flag[t]) begin
         longint deviation = 256 * longint'(value[t]) - mu[d];
-        bit below = deviation < 0;
         if (deviation < 0) deviation = -deviation;
         if (clip_off[d] || 16 * deviation <= longint'(clip) * sigma[d]) begin
           n++;
           s1 += value[t];
           s2 += longint'(value[t]) * value[t];
-        end else if (below) begin
-          n_low++;
         end else begin
-          n_high++;
+          n_out++;
         end
       end
     end
     records.push_back('{kind: HIT_DM_END, dm: DM_W'(d), sweep: SWEEP_W'(trial_sweep),
                       time_offset: 0, width_code: 0, snr: 0, block_index: index, fault: fault,
                       flush: flush});
-    outliers += int'(n_low + n_high);
+    outliers += int'(n_out);
 
     // Form the statistics for the next block
     begin
@@ -210,14 +205,7 @@ class bxs_model;
       mu[d] = next_mu;
       sigma[d] = next_sigma;
       stats_valid[d] = next_valid;
-      begin
-        longint total = n + n_low + n_high;
-        bit low_heavy = 512 * n_low > longint'(out_frac) * total;
-        bit high_heavy = 512 * n_high > longint'(out_frac) * total;
-        if (low_heavy != high_heavy) one_sided++;
-        if (low_heavy && high_heavy) two_sided++;
-        clip_off[d] = !next_valid || (low_heavy && high_heavy);
-      end
+      clip_off[d] = !next_valid || 256 * n_out > longint'(out_frac) * (n + n_out);
       state_dm.push_back(d);
       state_word.push_back(
           (longint'(clip_off[d]) << 54) | (longint'(next_valid) << 53) |

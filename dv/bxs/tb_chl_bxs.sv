@@ -112,15 +112,15 @@ module tb_chl_bxs #(
   } rule_case_t;
 
   // Alternating samples of +-50 give mu 0 and sigma 50, so the clip passes |x| <= 150. Of 256
-  // unflagged samples a side needs more than 13 outside the clip, of 200 more than 10.
+  // unflagged samples more than 26 must lie outside the clip, of 200 more than 20.
   rule_case_t rule_cases[RULE_TRIALS] = '{
-      '{"one-sided dip", 60, 0, 0, 1, 0},
+      '{"one-sided dip", 60, 0, 0, 1, 1},
       '{"two-sided step", 30, 30, 0, 0, 1},
-      '{"low side at its share", 13, 40, 0, 0, 0},
-      '{"high side at its share", 40, 13, 0, 0, 0},
-      '{"both sides one above", 14, 14, 0, 0, 1},
-      '{"both sides above with flags", 11, 11, 56, 0, 1},
-      '{"low side at its share with flags", 10, 11, 56, 0, 0}
+      '{"outliers at the share", 13, 13, 0, 0, 0},
+      '{"outliers one above the share", 14, 13, 0, 0, 1},
+      '{"one side one above the share", 27, 0, 0, 1, 1},
+      '{"outliers above the share with flags", 11, 10, 56, 0, 1},
+      '{"outliers at the share with flags", 10, 10, 56, 0, 0}
   };
   // Trials for the limit on the mean. Every block alternates amplitude + high and -amplitude + low,
   // so its mean is 128 (high + low) and its sigma 128 (2 amplitude + high - low) in Q.8. The
@@ -743,8 +743,6 @@ module tb_chl_bxs #(
     check(model.hits > 200, "stimulus raises hits");
     check(model.saturated > 0, "stimulus saturates an S/N");
     check(model.outliers > 0, "stimulus clips samples");
-    check(model.one_sided > 0, "stimulus puts one side alone over its share");
-    check(model.two_sided > 0, "stimulus puts both sides over their share");
     check(model.limited_up > 0, "stimulus limits a rise of the mean");
     check(model.limited_down > 0, "stimulus limits a fall of the mean");
     check(model.flush_hits > 0, "statistics stay in use at the flushed block");

@@ -50,8 +50,7 @@ module chl_bxs_chk
     input logic [7:0] out_frac,
     input logic fin_pop,
     input logic fin_stats_ok,
-    input logic [COUNT_W-1:0] fin_low,
-    input logic [COUNT_W-1:0] fin_high,
+    input logic [COUNT_W-1:0] fin_outliers,
     input logic [COUNT_W-1:0] fin_total,
     input logic fin_use_valid,
     input logic signed [MU_W-1:0] fin_use_mu,
@@ -67,7 +66,7 @@ module chl_bxs_chk
   localparam int LANE_W = 3;
 
   logic   old_bank_busy;
-  logic   both_sides;
+  logic   heavy_tail;
   longint block_mean;
   longint mean_limit;
   longint mean_upper;
@@ -99,8 +98,7 @@ module chl_bxs_chk
   end
 
   // Recount the noise-step rule from the queue head
-  assign both_sides = 512 * int'(fin_low) > int'(out_frac) * int'(fin_total) &&
-      512 * int'(fin_high) > int'(out_frac) * int'(fin_total);
+  assign heavy_tail = 256 * int'(fin_outliers) > int'(out_frac) * int'(fin_total);
 
   always_comb begin
     old_bank_busy = 1'b0;
@@ -188,9 +186,9 @@ module chl_bxs_chk
   tail_write_apart :
   assert property (tail_wr |-> !(prep_state == PREP_FETCH && fetch_count[LANE_W-1:0] == '0));
 
-  // Statistics written with the clip off only when invalid or after outliers on both sides
+  // Statistics written with the clip off only when invalid or after too many outliers
   clip_off_rule :
-  assert property (fin_pop |=> state_word[STATE_W-1] == $past(!fin_stats_ok || both_sides));
+  assert property (fin_pop |=> state_word[STATE_W-1] == $past(!fin_stats_ok || heavy_tail));
 
   // Mean written as the block mean limited to its range, or 0 when invalid
   mean_limit_rule :
@@ -201,7 +199,7 @@ module chl_bxs_chk
                    written_mean <= popped_upper && written_mean >= popped_lower);
 
   outliers_within_block :
-  assert property (fin_pop |-> int'(fin_low) + int'(fin_high) <= int'(fin_total) &&
+  assert property (fin_pop |-> int'(fin_outliers) <= int'(fin_total) &&
                    int'(fin_total) <= BLOCK_SPECTRA);
 
   state_port_shared :
@@ -252,8 +250,7 @@ bind chl_bxs chl_bxs_chk #(
     .out_frac(cfg.bxs_out_frac),
     .fin_pop(u_fin.pop),
     .fin_stats_ok(u_fin.stats_ok),
-    .fin_low(u_fin.head.low),
-    .fin_high(u_fin.head.high),
+    .fin_outliers(u_fin.head.outliers),
     .fin_total(u_fin.head.total),
     .fin_use_valid(u_fin.head.use_valid),
     .fin_use_mu(u_fin.head.use_mu),
