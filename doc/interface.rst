@@ -514,20 +514,52 @@ and ``irt = {65536, 46341, 32768, 23170, 16384, 11585, 8192}``
 A DM trial whose statistics are not valid raises no hit. Each hit is counted
 (``HITS``).
 
+Every hit carries the sweep of its DM trial (``sweep``), which stage 2 gives
+with each of the trial's samples, so that clustering can follow a pulse along
+its sweep. A DM_END record carries the sweep of the trial that ends, and a
+BLOCK_END record carries 0.
+
 **Statistics.** During a block each unflagged sample is accumulated into
 ``n``, ``S1 = sum x`` and ``S2 = sum x^2`` when the clip is off, or when
 ``16 |256 x - mu| <= BXS_CLIP * sigma`` (``BXS_CLIP`` is Q4.4). An unflagged
 sample outside the clip increments ``n_out`` instead. The clip is off for a
 block when the statistics in use are not valid, or when the previous block
-had ``256 n_out > OUT_FRAC * (n + n_out)``.
+had ``256 n_out > OUT_FRAC * (n + n_out)``. A rise in the noise pushes samples
+out of the clip, and the statistics of the block after it then follow the new
+noise. The dip after a bright pulse can turn the clip off as well, and the
+range below then holds its mean.
 
-At the end of the DM trial's block the next statistics are:
+At the end of the DM trial's block the block's own statistics are:
 
-* ``mu = sgn(S1) floor((256 |S1| + floor(n / 2)) / n)``;
+* ``mu_b = sgn(S1) floor((256 |S1| + floor(n / 2)) / n)``;
 * ``var = floor(16 (n S2 - S1^2) / n^2)``;
 * ``sigma = floor(sqrt(4096 var))``;
 * valid when ``n > 0``, ``n >= BXS_MIN_COUNT`` and ``sigma > 0``. With a smaller count no
   mean or sigma is formed.
+
+The next statistics take this sigma and valid bit as they are. Their mean is
+``mu_b`` when the statistics in use are not valid. When they are valid, the
+next mean is ``mu_b`` held to a range that runs from zero to the mean in use
+``mu`` and is widened on both sides by a quarter of the sigma in use:
+
+* ``L = floor(sigma / 4)``, with sigma in use;
+* ``hi = max(mu, 0) + L`` and ``lo = min(mu, 0) - L``;
+* ``mu_next = min(max(mu_b, lo), hi)``.
+
+All values are integers in Q.8, so a mean exactly at ``hi`` or ``lo`` is taken
+as it is. When the block's statistics are not valid, the next mean and sigma
+are 0 and not valid. The quarter is fixed, and no register changes it.
+
+The normalizer removes the baseline of every channel, so the mean of a DM
+trial stays close to zero. The dip that the normalizer leaves after a bright
+pulse (see Normalization), or the sweep of the pulse in other trials, moves
+the block mean away from zero for one block only, by up to 1.3 sigma at the
+reset value of ``ALPHA_SHIFT``. Taken whole, such a mean lifts every width-64
+boxcar of the next block by up to 6.8 in S/N, and the range keeps the lift to
+about 2. A mean that returns towards zero is taken at once, so statistics that
+a storm or a pulse has pushed away from zero recover with the first block
+whose mean is back. Sigma is not limited and still follows a rise in the noise
+within one block.
 
 Clustering
 ----------

@@ -11,6 +11,15 @@ module tb_chl_bxs #(
   localparam longint WATCHDOG_CYCLES = 3_000_000 * longint'(NUM_COARSE) / 8;
   localparam int WRITE_WAIT_CYCLES = 400;
   localparam int MAX_X = (1 << (S2_SUM_W - 1)) - 1;
+  localparam int RULE_BLOCK = 2;
+  localparam int RULE_TRIALS = 7;
+  localparam int RULE_FIRST_DM = 40;
+  localparam int OUTLIER = 1000;
+  localparam int MEAN_TRIALS = 9;
+  localparam int MEAN_FIRST_DM = 50;
+  localparam int ANY = -(1 << 30);
+  localparam int MEAN_MU_W = 27;
+  localparam int MEAN_SIGMA_W = 26;
 
   `include "bxs_model.svh"
 
@@ -82,6 +91,7 @@ module tb_chl_bxs #(
   // Stimulus
   int value[NUM_BLOCKS][][];
   bit flag[NUM_BLOCKS][][];
+  int sweep[NUM_BLOCKS][];
   int series[NUM_DMS][SAMPLES];
   bit series_flag[NUM_DMS][SAMPLES];
   longint block_index[NUM_BLOCKS];
@@ -89,8 +99,140 @@ module tb_chl_bxs #(
   bit block_fault[NUM_BLOCKS];
   bit block_flush[NUM_BLOCKS];
   logic [THRESH_W-1:0] threshold_table[2][NUM_WIDTHS];
+
+  // Outliers below and above the clip, flagged samples and the expected clip of the next block in
+  // the trials that test the noise-step rule
+  typedef struct {
+    string name;
+    int low;
+    int high;
+    int flagged;
+    bit contiguous;
+    bit clip_off;
+  } rule_case_t;
+
+  // Alternating samples of +-50 give mu 0 and sigma 50, so the clip passes |x| <= 150. Of 256
+  // unflagged samples more than 26 must lie outside the clip, of 200 more than 20.
+  rule_case_t rule_cases[RULE_TRIALS] = '{
+      '{"one-sided dip", 60, 0, 0, 1, 1},
+      '{"two-sided step", 30, 30, 0, 0, 1},
+      '{"outliers at the share", 13, 13, 0, 0, 0},
+      '{"outliers one above the share", 14, 13, 0, 0, 1},
+      '{"one side one above the share", 27, 0, 0, 1, 1},
+      '{"outliers above the share with flags", 11, 10, 56, 0, 1},
+      '{"outliers at the share with flags", 10, 10, 56, 0, 0}
+  };
+  // Trials for the limit on the mean. Every block alternates amplitude + high and -amplitude + low,
+  // so its mean is 128 (high + low) and its sigma 128 (2 amplitude + high - low) in Q.8. The
+  // expected mean and sigma written after each block keep the mean within the range from zero to
+  // the mean in use, widened by a quarter of sigma in use (ANY is not checked). Block 6 restarts
+  // the stream.
+  typedef struct {
+    string name;
+    int amplitude[NUM_BLOCKS];
+    int high[NUM_BLOCKS];
+    int low[NUM_BLOCKS];
+    bit flagged[NUM_BLOCKS];
+    int mu[NUM_BLOCKS];
+    int sigma[NUM_BLOCKS];
+  } mean_case_t;
+
+  mean_case_t mean_cases[MEAN_TRIALS] = '{
+      '{
+          "one-sigma dip limited to a quarter",
+          '{50, 50, 50, 50, 50, 50, 50},
+          '{0, 0, -50, 0, 0, 0, 0},
+          '{0, 0, -50, 0, 0, 0, 0},
+          '{0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, -3200, 0, 0, 0, 0},
+          '{12800, 12800, 12800, 12800, ANY, ANY, ANY}
+      },
+      '{
+          "noise step followed in one block",
+          '{50, 50, 120, 120, 120, 120, 120},
+          '{0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 0, 0, ANY, ANY, ANY},
+          '{12800, 12800, 30720, 30720, ANY, ANY, ANY}
+      },
+      '{
+          "mean step followed over two blocks",
+          '{50, 50, 50, 50, 50, 50, 50},
+          '{0, 0, 20, 20, 20, 20, 20},
+          '{0, 0, 20, 20, 20, 20, 20},
+          '{0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 3200, 5120, ANY, ANY, ANY},
+          '{12800, 12800, 12800, 12800, ANY, ANY, ANY}
+      },
+      '{
+          "step up equal to the limit",
+          '{50, 50, 50, 50, 50, 50, 50},
+          '{0, 0, 13, 0, 0, 0, 0},
+          '{0, 0, 12, 0, 0, 0, 0},
+          '{0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 3200, 0, ANY, ANY, ANY},
+          '{12800, 12800, 12928, 12800, ANY, ANY, ANY}
+      },
+      '{
+          "step down one past the limit",
+          '{49, 49, 49, 49, 49, 49, 49},
+          '{0, 0, -12, 0, 0, 0, 0},
+          '{0, 0, -13, 0, 0, 0, 0},
+          '{0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, -3136, 0, ANY, ANY, ANY},
+          '{12544, 12544, 12672, 12544, ANY, ANY, ANY}
+      },
+      '{
+          "first valid block taken whole",
+          '{50, 50, 50, 50, 50, 50, 50},
+          '{100, 100, 100, 100, 100, 100, 100},
+          '{100, 100, 100, 100, 100, 100, 100},
+          '{1, 1, 0, 0, 0, 0, 0},
+          '{0, 0, 25600, 25600, ANY, ANY, ANY},
+          '{0, 0, 12800, 12800, ANY, ANY, ANY}
+      },
+      '{
+          "return to zero taken whole",
+          '{50, 50, 50, 50, 50, 50, 50},
+          '{100, 0, 0, 0, 0, 0, 0},
+          '{100, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 0, 0, 0, 0, 0},
+          '{25600, 0, 0, 0, ANY, ANY, ANY},
+          '{12800, 12800, 12800, 12800, ANY, ANY, ANY}
+      },
+      '{
+          "step past zero limited",
+          '{50, 50, 50, 50, 50, 50, 50},
+          '{50, -20, 0, 0, 0, 0, 0},
+          '{50, -20, 0, 0, 0, 0, 0},
+          '{0, 0, 0, 0, 0, 0, 0},
+          '{12800, -3200, 0, 0, ANY, ANY, ANY},
+          '{12800, 12800, 12800, 12800, ANY, ANY, ANY}
+      },
+      '{
+          "block after a restart taken whole",
+          '{50, 50, 50, 50, 50, 50, 50},
+          '{0, 0, 0, 0, 0, 0, 100},
+          '{0, 0, 0, 0, 0, 0, 100},
+          '{0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 0, 0, ANY, ANY, 25600},
+          '{12800, 12800, 12800, 12800, ANY, ANY, 12800}
+      }
+  };
   int gap_pct;
   int ready_pct;
+
+  function automatic int mean_expected_checks();
+    int count = 0;
+    foreach (mean_cases[c]) begin
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        if (mean_cases[c].mu[b] != ANY) count++;
+        if (mean_cases[c].sigma[b] != ANY) count++;
+      end
+    end
+    return count;
+  endfunction
 
   function automatic int clamp_x(longint v);
     if (v > MAX_X) return MAX_X;
@@ -179,6 +321,43 @@ module tb_chl_bxs #(
       end
     end
 
+    // Trials for the noise-step rule, outliers placed from sample 60 of the rule block
+    for (int c = 0; c < RULE_TRIALS; c++) begin
+      int d = RULE_FIRST_DM + c;
+      int low_left = rule_cases[c].low;
+      int high_left = rule_cases[c].high;
+      for (int i = 0; i < SAMPLES; i++) begin
+        series[d][i] = i % 2 == 0 ? 50 : -50;
+        series_flag[d][i] = 0;
+      end
+      for (int i = 0; i < rule_cases[c].flagged; i++) begin
+        series_flag[d][RULE_BLOCK*BLOCK_SPECTRA+i] = 1;
+        series[d][RULE_BLOCK*BLOCK_SPECTRA+i] = 0;
+      end
+      for (int t = 60; low_left > 0 || high_left > 0; t++) begin
+        int i = RULE_BLOCK * BLOCK_SPECTRA + t;
+        if (low_left > 0 && (rule_cases[c].contiguous || t % 2 == 0 || high_left == 0)) begin
+          series[d][i] = -OUTLIER;
+          low_left--;
+        end else begin
+          series[d][i] = OUTLIER;
+          high_left--;
+        end
+      end
+    end
+
+    // Trials for the limit on the mean
+    for (int c = 0; c < MEAN_TRIALS; c++) begin
+      int d = MEAN_FIRST_DM + c;
+      for (int i = 0; i < SAMPLES; i++) begin
+        int b = i / BLOCK_SPECTRA;
+        series_flag[d][i] = mean_cases[c].flagged[b];
+        if (series_flag[d][i]) series[d][i] = 0;
+        else if (i % 2 == 0) series[d][i] = mean_cases[c].amplitude[b] + mean_cases[c].high[b];
+        else series[d][i] = -mean_cases[c].amplitude[b] + mean_cases[c].low[b];
+      end
+    end
+
     // Exactly the minimum count of unflagged samples in the first block
     for (int i = 0; i < SAMPLES; i++) begin
       series_flag[13][i] = i % BLOCK_SPECTRA >= 128;
@@ -194,7 +373,12 @@ module tb_chl_bxs #(
       block_flush[b] = b == 3;
       value[b] = new[NUM_DMS];
       flag[b] = new[NUM_DMS];
+      sweep[b] = new[NUM_DMS];
       for (int d = 0; d < NUM_DMS; d++) begin
+        // Draw a new sweep for every trial in some blocks, over the whole field
+        if (b == 0 || draw(0, 3) == 0) sweep[b][d] = d == 0 ? 0 : draw(1, (1 << SWEEP_W) - 1);
+        else sweep[b][d] = sweep[b-1][d];
+        if (d == NUM_DMS - 1) sweep[b][d] = (1 << SWEEP_W) - 1;
         value[b][d] = new[BLOCK_SPECTRA];
         flag[b][d]  = new[BLOCK_SPECTRA];
         for (int t = 0; t < BLOCK_SPECTRA; t++) begin
@@ -262,6 +446,7 @@ module tb_chl_bxs #(
           end
           dd.valid <= 1'b1;
           dd.sample.dm <= DM_W'(d);
+          dd.sample.sweep <= SWEEP_W'(sweep[b][d]);
           dd.sample.time_offset <= BLOCK_W'(t);
           dd.sample.value <= S2_SUM_W'(value[b][d][t]);
           dd.sample.flag <= flag[b][d][t];
@@ -301,6 +486,10 @@ module tb_chl_bxs #(
   bit checking = 1;
   int first_block = 0;
   bit ready_bursts = 0;
+  int rule_writes[RULE_TRIALS];
+  int rule_checked = 0;
+  int mean_writes[MEAN_TRIALS];
+  int mean_checked = 0;
   int ready_hold = 0;
 
   // Hold the hit stream off for a while in some trials, as their tail samples arrive
@@ -341,10 +530,11 @@ module tb_chl_bxs #(
       if (record_index < model.records.size()) begin
         expected = model.records[record_index];
         check(hit.hit == expected, $sformatf(
-              "record %0d: got kind %0d dm %0d t %0d code %0d snr %0d index 0x%0h fault %0d flush %0d, expected kind %0d dm %0d t %0d code %0d snr %0d index 0x%0h fault %0d flush %0d",
+              "record %0d: got kind %0d dm %0d sweep %0d t %0d code %0d snr %0d index 0x%0h fault %0d flush %0d, expected kind %0d dm %0d sweep %0d t %0d code %0d snr %0d index 0x%0h fault %0d flush %0d",
               record_index,
               hit.hit.kind,
               hit.hit.dm,
+              hit.hit.sweep,
               hit.hit.time_offset,
               hit.hit.width_code,
               hit.hit.snr,
@@ -353,6 +543,7 @@ module tb_chl_bxs #(
               hit.hit.flush,
               expected.kind,
               expected.dm,
+              expected.sweep,
               expected.time_offset,
               expected.width_code,
               expected.snr,
@@ -385,6 +576,62 @@ module tb_chl_bxs #(
       end
       state_index++;
     end
+    if (rst_n && checking && u_dut.state_wr_en) begin
+      int d;
+      d = int'(u_dut.state_wr_addr);
+      if (d >= RULE_FIRST_DM && d < RULE_FIRST_DM + RULE_TRIALS) begin
+        // Check only runs that search the block before with valid statistics
+        if (first_block == 0 && rule_writes[d-RULE_FIRST_DM] == RULE_BLOCK) begin
+          rule_case_t rule;
+          rule = rule_cases[d-RULE_FIRST_DM];
+          check(u_dut.state_wr_data[$bits(u_dut.state_wr_data)-1] == rule.clip_off, $sformatf(
+                "%s (%0d below, %0d above, %0d flagged): clip off %0d, expected %0d",
+                rule.name,
+                rule.low,
+                rule.high,
+                rule.flagged,
+                u_dut.state_wr_data[$bits(
+                    u_dut.state_wr_data
+                )-1],
+                rule.clip_off
+                ));
+          rule_checked++;
+        end
+        rule_writes[d-RULE_FIRST_DM]++;
+      end
+      if (d >= MEAN_FIRST_DM && d < MEAN_FIRST_DM + MEAN_TRIALS && first_block == 0 &&
+          mean_writes[d-MEAN_FIRST_DM] < NUM_BLOCKS) begin
+        mean_case_t mean_case;
+        int b;
+        longint mu;
+        longint sigma;
+        mean_case = mean_cases[d-MEAN_FIRST_DM];
+        b = mean_writes[d-MEAN_FIRST_DM];
+        mu = longint'(signed'(u_dut.state_wr_data[MEAN_MU_W-1:0]));
+        sigma = longint'(u_dut.state_wr_data[MEAN_MU_W+:MEAN_SIGMA_W]);
+        if (mean_case.mu[b] != ANY) begin
+          check(mu == mean_case.mu[b], $sformatf(
+                "%s: mean after block %0d is %0d, expected %0d",
+                mean_case.name,
+                b,
+                mu,
+                mean_case.mu[b]
+                ));
+          mean_checked++;
+        end
+        if (mean_case.sigma[b] != ANY) begin
+          check(sigma == mean_case.sigma[b], $sformatf(
+                "%s: sigma after block %0d is %0d, expected %0d",
+                mean_case.name,
+                b,
+                sigma,
+                mean_case.sigma[b]
+                ));
+          mean_checked++;
+        end
+        mean_writes[d-MEAN_FIRST_DM]++;
+      end
+    end
     if (rst_n && checking && block_start) begin
       check(block_bank == block_bank_of[first_block+block_starts], $sformatf(
             "bank of block %0d", first_block + block_starts));
@@ -404,7 +651,8 @@ module tb_chl_bxs #(
     first_block = first;
     for (int b = first; b < first + blocks; b++) begin
       for (int k = 0; k < NUM_WIDTHS; k++) threshold[k] = threshold_table[block_bank_of[b]][k];
-      model.run_block(block_index[b], block_fault[b], block_flush[b], threshold, value[b], flag[b]);
+      model.run_block(block_index[b], block_fault[b], block_flush[b], threshold, value[b], flag[b],
+                      sweep[b]);
     end
     expected_records = model.records.size();
     expected_states  = model.state_dm.size();
@@ -424,7 +672,7 @@ module tb_chl_bxs #(
     plain.out_frac = cfg.bxs_out_frac;
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       for (int k = 0; k < NUM_WIDTHS; k++) threshold[k] = threshold_table[block_bank_of[b]][k];
-      plain.run_block(block_index[b], block_fault[b], 1'b0, threshold, value[b], flag[b]);
+      plain.run_block(block_index[b], block_fault[b], 1'b0, threshold, value[b], flag[b], sweep[b]);
     end
     foreach (plain.records[i]) begin
       for (int b = 0; b < NUM_BLOCKS; b++) begin
@@ -438,6 +686,8 @@ module tb_chl_bxs #(
   endfunction
 
   task automatic clear_counts();
+    foreach (rule_writes[c]) rule_writes[c] = 0;
+    foreach (mean_writes[c]) mean_writes[c] = 0;
     record_index = 0;
     state_index  = 0;
     block_starts = 0;
@@ -493,6 +743,8 @@ module tb_chl_bxs #(
     check(model.hits > 200, "stimulus raises hits");
     check(model.saturated > 0, "stimulus saturates an S/N");
     check(model.outliers > 0, "stimulus clips samples");
+    check(model.limited_up > 0, "stimulus limits a rise of the mean");
+    check(model.limited_down > 0, "stimulus limits a fall of the mean");
     check(model.flush_hits > 0, "statistics stay in use at the flushed block");
     check(unflushed_hits() > model.flush_hits, "the flush removes hits across the block start");
 
@@ -502,6 +754,10 @@ module tb_chl_bxs #(
     drive(0, NUM_BLOCKS);
     $display("[%0d] all samples sent", cycle);
     settle(NUM_BLOCKS);
+    check(rule_checked == RULE_TRIALS, $sformatf(
+          "%0d noise-step rule trials checked, expected %0d", rule_checked, RULE_TRIALS));
+    check(mean_checked == mean_expected_checks(), $sformatf(
+          "%0d mean-limit values checked, expected %0d", mean_checked, mean_expected_checks()));
 
     // Reset in the middle of traffic, then start again
     checking = 0;

@@ -7,7 +7,11 @@ module chl_bxs_chk
     localparam int STAGES = 7,
     localparam int HIT_DEPTH = 8,
     localparam int OUT_DEPTH = 4,
-    localparam int FIN_DEPTH = 4
+    localparam int FIN_DEPTH = 4,
+    localparam int COUNT_W = 9,
+    localparam int MU_W = 27,
+    localparam int SIGMA_W = 26,
+    localparam int STATE_W = 55
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,6 +26,7 @@ module chl_bxs_chk
     input logic expect_block_first,
     input logic [BLOCK_W-1:0] last_time,
     input logic [DM_W-1:0] last_dm,
+    input logic [SWEEP_W-1:0] last_sweep,
     input logic [2:0] prep_state,
     input logic [$clog2(MAX_WIDTH):0] fetch_count,
     input logic active_sel,
@@ -41,7 +46,18 @@ module chl_bxs_chk
     input logic tail_wr,
     input logic state_rd,
     input logic state_wr,
-    input logic seen_update
+    input logic seen_update,
+    input logic [7:0] out_frac,
+    input logic fin_pop,
+    input logic fin_stats_ok,
+    input logic [COUNT_W-1:0] fin_outliers,
+    input logic [COUNT_W-1:0] fin_total,
+    input logic fin_use_valid,
+    input logic signed [MU_W-1:0] fin_use_mu,
+    input logic [SIGMA_W-1:0] fin_use_sigma,
+    input logic fin_negative,
+    input logic [MU_W-2:0] fin_mean_abs,
+    input logic [STATE_W-1:0] state_word
 );
 
   localparam int NUM_DMS = FINE_PER_COARSE * NUM_COARSE;
@@ -49,7 +65,40 @@ module chl_bxs_chk
   localparam logic [2:0] PREP_TABLE = 3'd2;
   localparam int LANE_W = 3;
 
-  logic old_bank_busy;
+  logic   old_bank_busy;
+  logic   heavy_tail;
+  longint block_mean;
+  longint mean_limit;
+  longint mean_upper;
+  longint mean_lower;
+  longint limited_mean;
+  longint written_mean;
+  longint popped_upper;
+  longint popped_lower;
+
+  // Recount the limit on the mean from the queue head and the held quotient
+  always_comb begin
+    block_mean   = fin_negative ? -longint'(fin_mean_abs) : longint'(fin_mean_abs);
+    mean_limit   = longint'(fin_use_sigma) >>> 2;
+    mean_upper   = (fin_use_mu > 0 ? longint'(fin_use_mu) : 0) + mean_limit;
+    mean_lower   = (fin_use_mu < 0 ? longint'(fin_use_mu) : 0) - mean_limit;
+    limited_mean = block_mean;
+    if (fin_use_valid && block_mean > mean_upper) limited_mean = mean_upper;
+    if (fin_use_valid && block_mean < mean_lower) limited_mean = mean_lower;
+  end
+
+  assign written_mean = longint'(signed'(state_word[MU_W-1:0]));
+
+  // Hold the range of the trial being written
+  always_ff @(posedge clk) begin
+    if (fin_pop) begin
+      popped_upper <= mean_upper;
+      popped_lower <= mean_lower;
+    end
+  end
+
+  // Recount the noise-step rule from the queue head
+  assign heavy_tail = 256 * int'(fin_outliers) > int'(out_frac) * int'(fin_total);
 
   always_comb begin
     old_bank_busy = 1'b0;
@@ -81,6 +130,11 @@ module chl_bxs_chk
   dd_dm_order :
   assert property (dd_valid && dd_ready && !expect_dm_first |-> sample.dm == last_dm);
 
+  // Compare with the identity operator, because stage 2 may leave the sweep unknown for a
+  // whole trial
+  dd_sweep_constant :
+  assert property (dd_valid && dd_ready && !expect_dm_first |-> sample.sweep === last_sweep);
+
   dd_block_first_dm :
   assert property (dd_valid && dd_ready && expect_block_first |-> sample.dm == '0);
 
@@ -91,6 +145,9 @@ module chl_bxs_chk
   // Hit stream
   hit_held :
   assert property (hit_valid && !hit_ready |=> hit_valid && $stable(hit));
+
+  hit_block_end_sweep :
+  assert property (hit_valid && hit.kind == HIT_BLOCK_END |-> hit.sweep == '0);
 
   hit_quiet_in_reset :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !hit_valid);
@@ -129,6 +186,22 @@ module chl_bxs_chk
   tail_write_apart :
   assert property (tail_wr |-> !(prep_state == PREP_FETCH && fetch_count[LANE_W-1:0] == '0));
 
+  // Statistics written with the clip off only when invalid or after too many outliers
+  clip_off_rule :
+  assert property (fin_pop |=> state_word[STATE_W-1] == $past(!fin_stats_ok || heavy_tail));
+
+  // Mean written as the block mean limited to its range, or 0 when invalid
+  mean_limit_rule :
+  assert property (fin_pop |=> written_mean == $past(fin_stats_ok ? limited_mean : 0));
+
+  mean_within_range :
+  assert property (fin_pop && fin_stats_ok && fin_use_valid |=>
+                   written_mean <= popped_upper && written_mean >= popped_lower);
+
+  outliers_within_block :
+  assert property (fin_pop |-> int'(fin_outliers) <= int'(fin_total) &&
+                   int'(fin_total) <= BLOCK_SPECTRA);
+
   state_port_shared :
   assert property (!(state_rd && state_wr));
 
@@ -153,6 +226,7 @@ bind chl_bxs chl_bxs_chk #(
     .expect_block_first(expect_block_first),
     .last_time(stage_time[1]),
     .last_dm(stage_dm[1]),
+    .last_sweep(stage_sweep[1]),
     .prep_state(u_prep.prep_state),
     .fetch_count(u_prep.fetch_count),
     .active_sel(active_sel),
@@ -172,5 +246,16 @@ bind chl_bxs chl_bxs_chk #(
     .tail_wr(u_prep.tail_wr_en),
     .state_rd(u_prep.state_rd_en),
     .state_wr(u_prep.state_wr_en),
-    .seen_update(u_prep.seen_set || u_prep.seen_clear)
+    .seen_update(u_prep.seen_set || u_prep.seen_clear),
+    .out_frac(cfg.bxs_out_frac),
+    .fin_pop(u_fin.pop),
+    .fin_stats_ok(u_fin.stats_ok),
+    .fin_outliers(u_fin.head.outliers),
+    .fin_total(u_fin.head.total),
+    .fin_use_valid(u_fin.head.use_valid),
+    .fin_use_mu(u_fin.head.use_mu),
+    .fin_use_sigma(u_fin.head.use_sigma),
+    .fin_negative(u_fin.head.negative),
+    .fin_mean_abs(u_fin.mean_abs),
+    .state_word(u_fin.state_wr_data)
 );
