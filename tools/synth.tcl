@@ -79,6 +79,8 @@ report_tns >> $out_dir/wns.rpt
 report_wns -min >> $out_dir/wns.rpt
 report_checks -path_delay max -group_path_count 20 -format end > $out_dir/timing_end.rpt
 report_checks -path_delay max -path_count 5 > $out_dir/timing.rpt
+report_checks -from [all_inputs] -to [all_outputs] -path_delay max -group_path_count 100 -format end \
+    > $out_dir/port_paths.rpt
 report_checks -path_delay min -path_count 5 > $out_dir/timing_hold.rpt
 report_check_types -max_slew -max_capacitance -violators > $out_dir/drv.rpt
 puts "synth: reports in $out_dir"
