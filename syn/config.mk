@@ -20,6 +20,12 @@ export TNS_END_PERCENT = 100
 # of that margin (stage 2, repaired to 0.4 ns, ended at 0.18 ns).
 export HOLD_SLACK_MARGIN = 0.5
 
+# Repair stage 2 and the boxcar search to 0.7 ns. Routing took 0.30 and 0.41 ns from
+# their input-port paths at 0.5 ns (stage 2 ended at 0.1995 ns, the boxcar search at 0.09 ns).
+ifneq ($(filter chl_sb2 chl_bxs,$(DESIGN_NAME)),)
+export HOLD_SLACK_MARGIN = 0.7
+endif
+
 # Keep hold repair on after the clock tree and after global routing
 export SKIP_INCREMENTAL_REPAIR = 0
 export SKIP_CTS_REPAIR_TIMING = 0
