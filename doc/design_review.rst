@@ -360,6 +360,86 @@ Findings
      - low
      - The checker is disabled on the sampled reset.
      - ``make run-sim-bxs SEED=7``.
+   * - The register read multiplexer ran from ``paddr`` to ``prdata`` without
+       a register, so the block had a path from an input port to an output
+       port. The ideal-clock report gave -1.06 ns on it at full size, and
+       under the block's port constraints of 4 ns in and 4 ns out it cannot
+       meet 64 MHz once the top is placed.
+     - high
+     - ``pready``, ``prdata`` and ``pslverr`` come from registers after one
+       wait state, and every write is registered before its decode.
+     - Unit ``csr`` (cycles of every access type, an access in the first
+       cycle after reset, reset in mid-access); tops ``reset``, ``regs``;
+       ``make synth`` (``port_paths.rpt``).
+   * - At the reduced size, where the tables are flops, the APB address and
+       data reached the write decode of every DMF flop in the access cycle,
+       and synthesis missed 64 MHz by 0.52 ns there.
+     - medium
+     - The host table write (table, bank, address, data and enable) is
+       registered before it is decoded.
+     - Unit ``csr`` (a read after a write of every table, a write beside a
+       stage read and a swap); ``make synth-reduced``.
+   * - A stage-1 sum built from a time-major read that failed reached stage 2
+       as valid data, and only the block's fault bit showed it.
+     - high
+     - Stage 1 marks a tile load with a failed beat, and the slots of that
+       block for every coarse DM of the subband are poisoned as after a
+       failed stage-1 write, so stage 2 flags exactly the samples that read
+       them.
+     - Units ``sb1``, ``sb2``; top ``s1_read_error`` (SLVERR in mid-pulse,
+       the pulse found again four blocks later).
+   * - At full size the sweep of an S/N 100 pulse ahead of it, in lower DM
+       trials, broke into pieces released as records of their own, because
+       the next piece started 30 to 70 samples after the carried cluster
+       ended, more than ``DELTA_T``.
+     - high
+     - Clustering follows the dispersion sweep. Stage 2 carries the sweep of
+       each DM trial to clustering, and a hit joins a cluster when its time
+       lies in the sweep window of the cluster's peak.
+     - Unit ``clu`` (window edges on both sides of the peak); top
+       ``sweep_ahead``; ``make target-latency``, ``make target-bright``.
+   * - The sweep window alone, anchored on the peak, split a pulse whose hits
+       in one DM trial ran without a gap past the window, and the early hits
+       of a sweep ahead of a pulse. Top ``bright_alpha12``, which passed
+       before, gave three records. The reference model and an independent
+       replay of the logged hits agreed with the design, so the rule was at
+       fault.
+     - high
+     - A cluster and a short-list entry also cover a hit that lies within
+       ``DELTA_T`` of their time range, as before the sweep window.
+     - Unit ``clu`` (hits running past the window without a gap); tops
+       ``bright_alpha12``, ``sweep_ahead``.
+   * - A short-list entry widened its time range with every hit it absorbed,
+       so after a storm of broadband impulses the impulse cluster stayed in
+       the list for four blocks and absorbed a real pulse three blocks later.
+     - high
+     - An entry never grows, and it is kept while its sweep window can still
+       reach the next block. An entry from a vetoed block is kept for one
+       block only, because its window spans every trial for as long as the
+       storm's sweep lasts.
+     - Unit ``clu`` (an impulse storm and a later pulse); top
+       ``storm_impulse``; ``make target-bright``.
+   * - After a pulse of S/N 100 the normalizer's dip moved the boxcar mean of
+       the next block by up to 1.3 sigma, mostly inside the clip, and that
+       mean lifted every width-64 boxcar of the block after it by up to 6.8
+       in S/N. Top ``bright`` gave six extra candidates and ``bright_dm``
+       seven and a storm veto. Counting the samples outside the clip on each
+       side apart removed only one record and was not kept.
+     - high
+     - The next mean is the block's mean held to a range from zero to the
+       mean in use, widened by a quarter of sigma, so a one-block excursion
+       lifts the next block by about 2 in S/N and a mean returning to zero
+       is taken at once.
+     - Unit ``bxs`` (a dip held, a step followed, the range edges); tops
+       ``bright``, ``bright_dm``, ``noise_step``, ``storm_impulse``;
+       ``make target-detect``.
+   * - Routing took 0.30 ns and 0.41 ns of hold slack from input-port paths
+       of stage 2 and the boxcar search repaired to 0.5 ns, which left
+       0.1995 ns and 0.09 ns where 0.2 ns are needed. A second router seed
+       gave stage 2 the same figure.
+     - medium
+     - Those two units repair hold to 0.7 ns.
+     - ``make pnr PNR_UNITS="sb2 bxs"``.
 
 Downsampling tiers
 ------------------
