@@ -515,22 +515,44 @@ At the end of the DM trial's block the next statistics are:
 Clustering
 ----------
 
-Hits arrive in DM order and in time order within a DM, each with its DM
-trial, absolute time ``i`` (index of the last sample of its boxcar), width
-and S/N. A cluster keeps its DM range, time range, hit count and peak hit
-(the hit with the largest S/N, the first to arrive on a tie). At most 32 clusters are
-open. ``DELTA_DM`` and ``DELTA_T`` widen the ranges when hits are compared.
+Hits arrive in DM order and in time order within a DM. Each hit carries its
+DM trial *d*, its time *i* (the index of the last sample of its boxcar), its
+width *w* in samples, its S/N and the sweep of its trial::
+
+  S(d) = delta1(NUM_CHANNELS - 1, d / 16) + delta2(NUM_SUBBANDS - 1, d)
+
+``S(d)`` is the delay of the trial's top channel and is at most 8,447. A
+pulse at trial *p* whose lowest-frequency end arrives at *t* is smeared in a
+lower trial *d* < *p* from ``t - (S(p) - S(d))`` to *t*, and in a higher trial
+*d* > *p* from *t* to ``t + (S(d) - S(p))``. Clustering follows this sweep.
+
+A cluster keeps its peak hit (the hit with the largest S/N, the first to
+arrive on a tie) with its trial *p*, time ``tp``, width ``wp`` and sweep
+``Sp``. It also keeps its DM range, its time range, its hit count and
+``sweep_high``, the sweep of the hit that opened the cluster or last raised
+``dm_high``. At most 32 clusters are open. The sweep window of a cluster for
+a hit, with ``W = max(w, wp)``, is::
+
+  lo = tp - max(0, Sp - S(d)) - DELTA_T - W
+  hi = tp + max(0, S(d) - Sp) + DELTA_T + W
+
+A cluster covers a hit when ``dm_low - DELTA_DM <= d <= dm_high + DELTA_DM``
+and ``lo <= i <= hi``. The time range is kept for the record and the carry
+only, and it does not decide which cluster a hit joins.
 
 For each hit of block *N* at index *I*:
 
-1. It joins the lowest-numbered open cluster whose DM range widened by
-   ``DELTA_DM`` and time range widened by ``DELTA_T`` contain it.
-2. Otherwise, when it lies in the widened ranges of a cluster in the short
-   list, it is absorbed and counted (``ABSORBED``). The first such cluster in
-   the order of the short list widens its time range to include the hit. Its
-   DM range, hit count and peak do not change.
-3. Otherwise it opens a cluster in the lowest free slot. With none free the
-   block is vetoed for overflow.
+1. It joins the lowest-numbered open cluster that covers it. The hit widens
+   the cluster's DM and time ranges and is counted in its hits. When its S/N
+   is larger than the peak's, it becomes the peak. When it raises
+   ``dm_high``, ``sweep_high`` becomes ``S(d)``.
+2. Otherwise, when an entry of the short list covers it, it is absorbed and
+   counted (``ABSORBED``). The first such entry in the order of the short list
+   absorbs it. Absorbing changes nothing in the entry, so an entry never
+   grows.
+3. Otherwise it opens a cluster in the lowest free slot, with the hit as its
+   peak and both ranges on the hit. With no slot free the block is vetoed for
+   overflow.
 
 After the hits of each DM trial *D*, every open cluster with
 ``D > dm_high + DELTA_DM`` closes, and at the end of the block's scan every
@@ -564,51 +586,73 @@ or is absorbed, is also followed to find two more kinds of event:
 
 Such an event is counted unless its hit is absorbed or joins a carried
 cluster, because that hit continues an event that began in an earlier block.
-A hit counts once, even when it is an event in more than one way. A vetoed block carries no cluster. The
-clusters that it would carry go to the short list of the next block instead.
-The candidate fault flag is set when one of its hits, or any
-record of the releasing block, had ``fault`` set, and a veto record carries the
-block's fault. While the previous block is still releasing, clustering stalls
-rather than vetoes. Each
-veto is counted (``VETO``). The short list during block *N* + 1 holds the
-clusters queued in block *N*, in the order they were queued, followed by the
-clusters of block *N*'s short list whose time range, widened by the hits they
-absorbed, reaches within ``DELTA_T`` of the end of block *N*, in their order,
-and, when block *N* is vetoed, by the clusters it would have carried, in slot
-order. It holds at most 32 clusters, and the ones past the 32nd are dropped. A bright pulse keeps
-raising hits in DM trials far from its own after its cluster has been
-released, along a sweep that can be longer than ``DELTA_T``. Each absorbed hit
-widens the time range of the short-list cluster, so the sweep is absorbed hit
-by hit rather than opening a new cluster, and a short-list cluster whose
-sweep runs on into the next block stays in the list for that block. The DM
-range stays as it was, because a cluster that followed the sweep in DM as
-well could reach the peak of the pulse itself and absorb it.
+A hit counts once, even when it is an event in more than one way. A vetoed
+block carries no cluster. The clusters that it would carry go to the short
+list of the next block instead. The candidate fault flag is set when one of
+its hits, or any record of the releasing block, had ``fault`` set, and a veto
+record carries the block's fault. While the previous block is still
+releasing, clustering stalls rather than vetoes. Each veto is counted
+(``VETO``).
 
-The sweep also runs ahead of the pulse. In a DM trial below the pulse's, its
-high-frequency channels add up before the pulse's own index, up to the
-difference of the two sweeps earlier. These hits rise in S/N towards the
-pulse and reach it across blocks. A cluster is therefore carried for as long
-as its peak moves into each new block, so the sweep ahead of a pulse stays
-open until the pulse joins it, and one candidate is released with the pulse
-as its peak. Because every carry needs a new peak, no cluster is carried
+**Short list.** The short list during block *N* + 1 holds, in this order:
+
+1. the clusters queued in block *N*, in the order they were queued;
+2. the entries of block *N*'s short list whose reach
+   ``tp + max(0, sweep_high - Sp) + DELTA_T + 64`` is ``I + 256`` or more,
+   in their order, leaving out the entries that came from a vetoed block;
+3. when block *N* is vetoed, the clusters it would have carried, in slot
+   order.
+
+It holds at most 32 entries, and the ones past the 32nd are dropped. An entry
+that comes from a vetoed block, that is a cluster queued in it or one it
+would have carried, stays in the short list of the next block only, whatever
+its reach.
+
+The reach is the last time at which a hit of the cluster's top trial,
+``dm_high``, can still fall in its window, plus the widest boxcar. A bright
+pulse keeps raising hits in DM trials above its own after its cluster has
+been released, up to ``S(d) - Sp`` after its peak, which can be many blocks
+at full size. Its short-list entry absorbs them for as long as its reach
+runs, and because an entry never grows, it cannot drift towards a later
+pulse. The sweep also runs ahead of the pulse. In a DM trial below the
+pulse's, its high-frequency channels add up before the pulse's own index, up
+to ``Sp - S(d)`` earlier. These hits rise in S/N towards the pulse and reach
+it across blocks. A cluster is therefore carried for as long as its peak
+moves into each new block, and the window of each new peak takes in the
+earlier part of the sweep, so one candidate is released with the pulse as
+its peak. Because every carry needs a new peak, no cluster is carried
 without end, but one whose S/N keeps rising slowly can reach back further
 than the 16-bit earliest hit time of its record, which then saturates.
+
+A train of broadband impulses is a pulse at DM 0 whose sweep fills the
+higher trials of the following blocks, by up to ``S(d)`` after each impulse.
+Its clusters, from a vetoed block, absorb that sweep in the next block. They
+are not kept longer, because their windows span every trial for as long as
+the sweep lasts and would absorb a real pulse placed there.
+
+**Offsets.** Clustering holds times as signed offsets from *I*, the first
+index of the block being scanned, in 16 bits. The peak of a short-list entry
+lies at most 8,766 samples before *I* (a reach of 8,447 + 255 + 64), the
+peak of an open cluster at most 256 before it, and window bounds lie between
+-17,532 and 9,021, so no offset the rule forms saturates, and the comparisons
+are exact. Only the earliest hit time of a cluster has a floor, 65,536
+samples before *I*, which lies beyond the reach of its 16-bit record field.
 
 The storm measure counts separate events in each DM trial, not hits or
 clusters. One pulse of S/N 100 and width 64 raises over 12,000 hits in a block
 at full size, while a block whose noise is twice the sigma of its statistics
-raises only a few hundred, so no hit count separates them. Clusters grow as
-boxes in DM and time, so the scattered hits of a noisy block join a few large
-clusters, and such a block opens only 10 to 12 clusters. A sparse storm, with
-one hit in each of many trials, still opens many clusters. A dense one raises
-short hits, mostly of width 8 or less, scattered in time within each trial,
-and each of them is an event. A pulse crosses each DM trial
-once. Its hits near the threshold break into several runs, but these are wide
-where the pulse is wide, and a narrow pulse gives few of them (8 events for
-six pulses of S/N 12 in the top DM trials, 11 with the clusters they open).
-Its runs in one trial last at most about 190 samples. A train of broadband impulses raises runs that last the
-whole block in every trial, and the run span splits each of them once. The
-default limit of 16 lies between the two groups.
+raises only a few hundred, so no hit count separates them. The scattered hits
+of a noisy block join a few clusters, and such a block opens only 10 to 12
+clusters. A sparse storm, with one hit in each of many trials, still opens
+many clusters. A dense one raises short hits, mostly of width 8 or less,
+scattered in time within each trial, and each of them is an event. A pulse
+crosses each DM trial once. Its hits near the threshold break into several
+runs, but these are wide where the pulse is wide, and a narrow pulse gives few
+of them (8 events for six pulses of S/N 12 in the top DM trials, 11 with the
+clusters they open). Its runs in one trial last at most about 190 samples. A
+train of broadband impulses raises runs that last the whole block in every
+trial, and the run span splits each of them once. The default limit of 16
+lies between the two groups.
 
 The figures below are the events counted on the hit stream of the top-level
 tests, at seeds 1 and 2 at the reduced size (256 channels, 128 DM trials) and
@@ -647,9 +691,7 @@ At full size the sweep of a bright pulse in the DM trials above its own runs
 on into the next block, where its hits join the carried cluster and break into
 runs of up to a whole block (20 of them split at the run span in the block
 after the pulse in DM trial 2). Hits that continue an earlier event are
-therefore not counted. For the same reason the impulses, which are dispersed
-into the higher DM trials of the four following blocks, do not repeat the
-veto: the short list absorbs those hits.
+therefore not counted.
 
 Candidate and trigger records
 -----------------------------
