@@ -31,6 +31,7 @@ module chl_clu
   localparam int STEP_SEGMENTS = INDEX_HIGH_W / STEP_SEGMENT_W;
   localparam int RUN_SPAN = 224;
   localparam int NARROW_CODE = 3;
+  localparam int WINDOW_W = 16;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -53,11 +54,31 @@ module chl_clu
     logic signed [REL_W-1:0] time_high;
   } range_t;
 
+  typedef logic signed [WINDOW_W-1:0] offset_t;
+
+  // Sweep window of a peak, by its own width and without the hit's: the peak time, and the peak
+  // time less the peak's sweep, each also widened by the peak width
   typedef struct packed {
-    logic signed [WIDE_DM_W-1:0]  dm_down;
-    logic signed [WIDE_DM_W-1:0]  dm_up;
-    logic signed [WIDE_REL_W-1:0] time_down;
-    logic signed [WIDE_REL_W-1:0] time_up;
+    offset_t peak;
+    offset_t peak_up;
+    offset_t peak_down;
+    offset_t base;
+    offset_t base_up;
+    offset_t base_down;
+  } window_t;
+
+  // Bounds of a hit against a window, each found from the hit alone
+  typedef struct packed {
+    logic signed [WIDE_DM_W-1:0] dm_down;
+    logic signed [WIDE_DM_W-1:0] dm_up;
+    offset_t own_late;
+    offset_t own_early;
+    offset_t own_late_base;
+    offset_t own_early_base;
+    offset_t late;
+    offset_t early;
+    offset_t late_base;
+    offset_t early_base;
   } reach_t;
 
   typedef struct packed {
@@ -69,7 +90,17 @@ module chl_clu
     logic signed [REL_W-1:0] peak_time;
     logic [WIDTH_CODE_W-1:0] peak_code;
     logic [SNR_W-1:0] peak_snr;
+    logic [SWEEP_W-1:0] peak_sweep;
+    logic [SWEEP_W-1:0] sweep_high;
+    window_t window;
   } cluster_t;
+
+  typedef struct packed {
+    logic [DM_W-1:0] dm_low;
+    logic [DM_W-1:0] dm_high;
+    window_t window;
+    offset_t reach;
+  } entry_t;
 
   typedef struct packed {
     logic [QUEUE_W:0] count;
@@ -118,16 +149,31 @@ module chl_clu
     return result;
   endfunction
 
-  // The hit side carries the widening, so each cluster needs compares only
-  function automatic logic covers(input range_t range, input reach_t reach);
-    logic signed [ WIDE_DM_W-1:0] dm_low;
-    logic signed [ WIDE_DM_W-1:0] dm_high;
-    logic signed [WIDE_REL_W-1:0] time_high;
-    dm_low = WIDE_DM_W'({1'b0, range.dm_low});
-    dm_high = WIDE_DM_W'({1'b0, range.dm_high});
-    time_high = WIDE_REL_W'(range.time_high);
-    return dm_low <= reach.dm_up && dm_high >= reach.dm_down &&
-        range.time_low <= EARLY_W'(reach.time_up) && time_high >= reach.time_down;
+  // The hit side carries the widening and the sweep, so each cluster needs compares only. The
+  // window of the larger width is the union of the windows of both widths, and each bound of a
+  // window is the larger or smaller of two, one without the sweep difference and one with it.
+  function automatic logic covers(input logic [DM_W-1:0] dm_low, input logic [DM_W-1:0] dm_high,
+                                  input window_t window, input reach_t reach);
+    logic in_dm;
+    logic own_width;
+    logic peak_width;
+    in_dm = signed'(WIDE_DM_W'({1'b0, dm_low})) <= reach.dm_up &&
+        signed'(WIDE_DM_W'({1'b0, dm_high})) >= reach.dm_down;
+    own_width = (reach.own_late <= window.peak || reach.own_late_base <= window.base) &&
+        (reach.own_early >= window.peak || reach.own_early_base >= window.base);
+    peak_width = (reach.late <= window.peak_up || reach.late_base <= window.base_up) &&
+        (reach.early >= window.peak_down || reach.early_base >= window.base_down);
+    return in_dm && (own_width || peak_width);
+  endfunction
+
+  // Move a window one block back
+  function automatic window_t shifted(input window_t window);
+    shifted.peak = window.peak - WINDOW_W'(BLOCK_SPECTRA);
+    shifted.peak_up = window.peak_up - WINDOW_W'(BLOCK_SPECTRA);
+    shifted.peak_down = window.peak_down - WINDOW_W'(BLOCK_SPECTRA);
+    shifted.base = window.base - WINDOW_W'(BLOCK_SPECTRA);
+    shifted.base_up = window.base_up - WINDOW_W'(BLOCK_SPECTRA);
+    shifted.base_down = window.base_down - WINDOW_W'(BLOCK_SPECTRA);
   endfunction
 
   // A cluster carried over many blocks can start further back than a record offset reaches
@@ -151,6 +197,11 @@ module chl_clu
   logic in_valid;
   hit_t in_hit;
   reach_t in_reach;
+  window_t in_window;
+  offset_t arriving_time;
+  offset_t arriving_width;
+  offset_t arriving_base;
+  offset_t delta_t;
   logic consume;
   logic scan_open;
   logic have_previous;
@@ -185,10 +236,13 @@ module chl_clu
   logic [MAX_CLUSTERS-1:0] open_mask;
   logic [MAX_CLUSTERS-1:0] parked_mask;
   cluster_t cluster[MAX_CLUSTERS];
-  range_t short_list[MAX_CLUSTERS];
+  entry_t short_list[MAX_CLUSTERS];
   logic [MAX_CLUSTERS-1:0] short_valid;
-  range_t next_short[MAX_CLUSTERS];
+  logic [MAX_CLUSTERS-1:0] short_vetoed;
+  entry_t next_short[MAX_CLUSTERS];
   logic [MAX_CLUSTERS-1:0] next_valid;
+  logic [MAX_CLUSTERS-1:0] next_vetoed;
+  entry_t written_entry;
   logic [MAX_CLUSTERS-1:0] close_mask;
   logic [MAX_CLUSTERS-1:0] reaching_end;
   logic [MAX_CLUSTERS-1:0] keep_mask;
@@ -210,7 +264,6 @@ module chl_clu
   logic [MAX_CLUSTERS-1:0] free_mask;
   logic [MAX_CLUSTERS-1:0] join_hot;
   logic [MAX_CLUSTERS-1:0] open_hot;
-  logic [MAX_CLUSTERS-1:0] absorb_hot;
   logic take_hit;
   logic absorbed;
   logic opens;
@@ -221,6 +274,8 @@ module chl_clu
   logic close_step;
   logic park;
   logic signed [WIDE_REL_W-1:0] carry_edge;
+  offset_t reach_edge;
+  logic [MAX_CLUSTERS-1:0] peak_early;
   logic queue_room;
   logic queue_full;
   cand_t closing_cand;
@@ -255,15 +310,34 @@ module chl_clu
     else if (hit_in.ready) in_valid <= hit_in.valid;
   end
 
+  // Form the bounds and the window of the arriving hit
+  assign arriving_time = WINDOW_W'(hit_in.hit.time_offset);
+  assign arriving_width = WINDOW_W'(1) << hit_in.hit.width_code;
+  assign arriving_base = arriving_time - WINDOW_W'(hit_in.hit.sweep);
+  assign delta_t = WINDOW_W'(cfg.clu_delta_t);
+
   always_ff @(posedge clk) begin
     if (hit_in.valid && hit_in.ready) begin
       in_hit <= hit_in.hit;
       in_reach.dm_down <= WIDE_DM_W'(hit_in.hit.dm) - WIDE_DM_W'(cfg.clu_delta_dm);
       in_reach.dm_up <= WIDE_DM_W'(hit_in.hit.dm) + WIDE_DM_W'(cfg.clu_delta_dm);
-      in_reach.time_down <= WIDE_REL_W'(hit_in.hit.time_offset) - WIDE_REL_W'(cfg.clu_delta_t);
-      in_reach.time_up <= WIDE_REL_W'(hit_in.hit.time_offset) + WIDE_REL_W'(cfg.clu_delta_t);
+      in_reach.own_late <= arriving_time - delta_t - arriving_width;
+      in_reach.own_early <= arriving_time + delta_t + arriving_width;
+      in_reach.own_late_base <= arriving_base - delta_t - arriving_width;
+      in_reach.own_early_base <= arriving_base + delta_t + arriving_width;
+      in_reach.late <= arriving_time - delta_t;
+      in_reach.early <= arriving_time + delta_t;
+      in_reach.late_base <= arriving_base - delta_t;
+      in_reach.early_base <= arriving_base + delta_t;
+      in_window.peak <= arriving_time;
+      in_window.peak_up <= arriving_time + arriving_width;
+      in_window.peak_down <= arriving_time - arriving_width;
+      in_window.base <= arriving_base;
+      in_window.base_up <= arriving_base + arriving_width;
+      in_window.base_down <= arriving_base - arriving_width;
     end
     carry_edge <= WIDE_REL_W'(BLOCK_SPECTRA) - WIDE_REL_W'(cfg.clu_delta_t);
+    reach_edge <= WINDOW_W'(BLOCK_SPECTRA) - delta_t;
   end
 
   // Compare the hit with every open cluster and the short list
@@ -273,16 +347,18 @@ module chl_clu
 
   always_comb begin
     for (int k = 0; k < MAX_CLUSTERS; k++) begin
-      match[k] = open_mask[k] && covers(cluster[k].range, in_reach);
-      short_match[k] = short_valid[k] && covers(short_list[k], in_reach);
+      match[k] = open_mask[k] &&
+          covers(cluster[k].range.dm_low, cluster[k].range.dm_high, cluster[k].window, in_reach);
+      short_match[k] = short_valid[k] &&
+          covers(short_list[k].dm_low, short_list[k].dm_high, short_list[k].window, in_reach);
       dm_passed[k] = in_reach.dm_down > signed'(WIDE_DM_W'({1'b0, cluster[k].range.dm_high}));
-      reaching_end[k] = WIDE_REL_W'(short_list[k].time_high) >= carry_edge;
+      reaching_end[k] = short_list[k].reach >= reach_edge;
+      peak_early[k] = cluster[k].peak_time[REL_W-1];
     end
   end
 
   assign join_hot = first(match);
   assign open_hot = first(free_mask);
-  assign absorb_hot = first(short_match);
   assign take_hit = state == ST_IDLE && in_valid && scan_open && in_hit.kind == HIT_HIT;
   assign absorbed = take_hit && match == '0 && short_match != '0;
   assign opens = take_hit && match == '0 && short_match == '0;
@@ -292,7 +368,7 @@ module chl_clu
   // Pick the next cluster to close
   assign close_slot = lowest(close_mask);
   assign closing = cluster[close_slot];
-  assign park = close_mode != CLOSE_RESTART && !closing.peak_time[REL_W-1] &&
+  assign park = close_mode != CLOSE_RESTART && !peak_early[close_slot] &&
       WIDE_REL_W'(closing.range.time_high) >= carry_edge;
   assign queue_full = queue_level == (QUEUE_W + 1)'(CAND_QUEUE_DEPTH);
   assign queue_room = !queue_full || block_queued == (QUEUE_W + 1)'(CAND_QUEUE_DEPTH);
@@ -518,7 +594,7 @@ module chl_clu
       drop_mask <= '0;
       keep_slot <= '0;
     end else if (state == ST_CLOSE && close_mask == '0 && close_mode == CLOSE_BLOCK_END) begin
-      keep_mask <= short_valid & reaching_end;
+      keep_mask <= short_valid & reaching_end & ~short_vetoed;
       drop_mask <= block_vetoed ? parked_mask : '0;
       keep_slot <= block_queued;
     end else if (keep_write) begin
@@ -556,6 +632,7 @@ module chl_clu
           cluster[k].range.time_low <= earlier(cluster[k].range.time_low);
           cluster[k].range.time_high <= cluster[k].range.time_high - REL_W'(BLOCK_SPECTRA);
           cluster[k].peak_time <= cluster[k].peak_time - REL_W'(BLOCK_SPECTRA);
+          cluster[k].window <= shifted(cluster[k].window);
         end
       end
     end else if (take_hit) begin
@@ -563,7 +640,10 @@ module chl_clu
       for (int k = 0; k < MAX_CLUSTERS; k++) begin
         if (join_hot[k]) begin
           if (hit_dm < WIDE_DM_W'(cluster[k].range.dm_low)) cluster[k].range.dm_low <= in_hit.dm;
-          if (hit_dm > WIDE_DM_W'(cluster[k].range.dm_high)) cluster[k].range.dm_high <= in_hit.dm;
+          if (hit_dm > WIDE_DM_W'(cluster[k].range.dm_high)) begin
+            cluster[k].range.dm_high <= in_hit.dm;
+            cluster[k].sweep_high <= in_hit.sweep;
+          end
           if (EARLY_W'(hit_time) < cluster[k].range.time_low) begin
             cluster[k].range.time_low <= EARLY_W'(hit_time);
           end
@@ -573,10 +653,12 @@ module chl_clu
           if (cluster[k].hits != '1) cluster[k].hits <= cluster[k].hits + 1'b1;
           if (in_hit.fault) cluster[k].fault <= 1'b1;
           if (in_hit.snr > cluster[k].peak_snr) begin
-            cluster[k].peak_dm   <= in_hit.dm;
+            cluster[k].peak_dm <= in_hit.dm;
             cluster[k].peak_time <= REL_W'(hit_time);
             cluster[k].peak_code <= in_hit.width_code;
-            cluster[k].peak_snr  <= in_hit.snr;
+            cluster[k].peak_snr <= in_hit.snr;
+            cluster[k].peak_sweep <= in_hit.sweep;
+            cluster[k].window <= in_window;
           end
         end else if (match == '0 && short_match == '0 && open_hot[k]) begin
           cluster[k].range.dm_low <= in_hit.dm;
@@ -590,49 +672,71 @@ module chl_clu
           cluster[k].peak_time <= REL_W'(hit_time);
           cluster[k].peak_code <= in_hit.width_code;
           cluster[k].peak_snr <= in_hit.snr;
+          cluster[k].peak_sweep <= in_hit.sweep;
+          cluster[k].sweep_high <= in_hit.sweep;
+          cluster[k].window <= in_window;
         end
       end
     end
   end
 
-  // Rotate the short lists at the start of a scan, one block earlier in time, and widen the
-  // time range of the entry that absorbs a hit
+  // Rotate the short lists at the start of a scan. Clusters queued at the start of a scan that
+  // starts the stream are left out, because their times are those of another stream.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      short_valid <= '0;
-      next_valid  <= '0;
+      short_valid  <= '0;
+      short_vetoed <= '0;
+      next_valid   <= '0;
+      next_vetoed  <= '0;
     end else if (state == ST_START) begin
-      short_valid <= contiguous ? next_valid : '0;
-      next_valid  <= '0;
+      short_valid  <= contiguous ? next_valid : '0;
+      short_vetoed <= next_vetoed;
+      next_valid   <= '0;
+      next_vetoed  <= '0;
     end else begin
-      if (push && close_mode != CLOSE_RESTART) next_valid[block_queued[QUEUE_W-1:0]] <= 1'b1;
+      if (push && (close_mode != CLOSE_RESTART || contiguous)) begin
+        next_valid[block_queued[QUEUE_W-1:0]] <= 1'b1;
+      end
       if (keep_write || drop_write) next_valid[keep_slot[QUEUE_W-1:0]] <= 1'b1;
+      if (state == ST_CLOSE && close_mask == '0 && close_mode == CLOSE_BLOCK_END) begin
+        for (int k = 0; k < MAX_CLUSTERS; k++) begin
+          next_vetoed[k] <= block_vetoed && (QUEUE_W + 1)'(k) < block_queued;
+        end
+      end
+      if (drop_write) next_vetoed[keep_slot[QUEUE_W-1:0]] <= 1'b1;
     end
+  end
+
+  // Form the entry of a queued cluster with its reach, one block later for a cluster queued at
+  // the start of a flushed block, whose times are still those of the block before
+  always_comb begin
+    logic signed [SWEEP_W:0] rise;
+    written_entry.dm_low = written.range.dm_low;
+    written_entry.dm_high = written.range.dm_high;
+    written_entry.window = written_restart ? shifted(written.window) : written.window;
+    rise = (SWEEP_W + 1)'(written.sweep_high) - (SWEEP_W + 1)'(written.peak_sweep);
+    if (rise < 0) rise = '0;
+    written_entry.reach = written_entry.window.peak + WINDOW_W'(rise) + WINDOW_W'(MAX_WIDTH);
   end
 
   always_ff @(posedge clk) begin
     if (state == ST_START) begin
       for (int k = 0; k < MAX_CLUSTERS; k++) begin
-        short_list[k].dm_low <= next_short[k].dm_low;
+        short_list[k].dm_low  <= next_short[k].dm_low;
         short_list[k].dm_high <= next_short[k].dm_high;
-        short_list[k].time_low <= earlier(next_short[k].time_low);
-        short_list[k].time_high <= next_short[k].time_high - REL_W'(BLOCK_SPECTRA);
-      end
-    end else if (take_hit && match == '0) begin
-      for (int k = 0; k < MAX_CLUSTERS; k++) begin
-        if (absorb_hot[k]) begin
-          if (EARLY_W'(hit_time) < short_list[k].time_low) begin
-            short_list[k].time_low <= EARLY_W'(hit_time);
-          end
-          if (hit_time > WIDE_REL_W'(short_list[k].time_high)) begin
-            short_list[k].time_high <= REL_W'(hit_time);
-          end
-        end
+        short_list[k].window  <= shifted(next_short[k].window);
+        short_list[k].reach   <= next_short[k].reach - WINDOW_W'(BLOCK_SPECTRA);
       end
     end
-    if (write_valid) next_short[written_slot] <= written.range;
+    if (write_valid) next_short[written_slot] <= written_entry;
     if (keep_write) next_short[keep_slot[QUEUE_W-1:0]] <= short_list[keep_source];
-    if (drop_write) next_short[keep_slot[QUEUE_W-1:0]] <= cluster[drop_source].range;
+    if (drop_write) begin
+      next_short[keep_slot[QUEUE_W-1:0]].dm_low  <= cluster[drop_source].range.dm_low;
+      next_short[keep_slot[QUEUE_W-1:0]].dm_high <= cluster[drop_source].range.dm_high;
+      next_short[keep_slot[QUEUE_W-1:0]].window  <= cluster[drop_source].window;
+      // Entries of a vetoed block are not kept by their reach, which is left unset
+      next_short[keep_slot[QUEUE_W-1:0]].reach   <= cluster[drop_source].window.peak;
+    end
   end
 
   // Candidate queue and release
