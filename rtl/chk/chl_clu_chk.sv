@@ -5,7 +5,37 @@ module chl_clu_chk
 #(
     localparam int QUEUE_W = $clog2(CAND_QUEUE_DEPTH),
     localparam int BLOCK_HITS_W = 20,
-    localparam int INDEX_SPLIT = 16
+    localparam int INDEX_SPLIT = 16,
+    localparam int WINDOW_W = 16,
+    localparam int REL_W = 12,
+    localparam int EARLY_W = 17,
+    localparam int HITS_W = 16,
+    localparam int ENTRY_W = 2 * DM_W + 7 * WINDOW_W,
+    // The cluster record of clustering, field by field
+    localparam type window_t = struct packed {
+      logic signed [WINDOW_W-1:0] peak;
+      logic signed [WINDOW_W-1:0] peak_up;
+      logic signed [WINDOW_W-1:0] peak_down;
+      logic signed [WINDOW_W-1:0] base;
+      logic signed [WINDOW_W-1:0] base_up;
+      logic signed [WINDOW_W-1:0] base_down;
+    },
+    localparam type cluster_t = struct packed {
+      logic [DM_W-1:0] dm_low;
+      logic [DM_W-1:0] dm_high;
+      logic signed [EARLY_W-1:0] time_low;
+      logic signed [REL_W-1:0] time_high;
+      logic carried;
+      logic fault;
+      logic [HITS_W-1:0] hits;
+      logic [DM_W-1:0] peak_dm;
+      logic signed [REL_W-1:0] peak_time;
+      logic [WIDTH_CODE_W-1:0] peak_code;
+      logic [SNR_W-1:0] peak_snr;
+      logic [SWEEP_W-1:0] peak_sweep;
+      logic [SWEEP_W-1:0] sweep_high;
+      window_t window;
+    }
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,7 +76,14 @@ module chl_clu_chk
     input logic [BLOCK_HITS_W-1:0] block_hits,
     input logic [BLOCK_HITS_W-1:0] block_events,
     input logic opens,
-    input logic absorbed
+    input logic absorbed,
+    input logic [MAX_CLUSTERS-1:0] short_valid,
+    input logic [MAX_CLUSTERS-1:0] short_vetoed,
+    input logic [MAX_CLUSTERS-1:0] keep_mask,
+    input logic [MAX_CLUSTERS-1:0] peak_early,
+    input logic [MAX_CLUSTERS-1:0] carried_mask,
+    input logic [ENTRY_W-1:0] short_list[MAX_CLUSTERS],
+    input cluster_t clusters[MAX_CLUSTERS]
 );
 
   localparam logic [2:0] ST_START = 3'd1;
@@ -147,6 +184,49 @@ module chl_clu_chk
   opens_or_absorbs :
   assert property (!(opens && absorbed));
 
+  // An absorbed hit changes no short-list entry, and the list changes only at a scan start
+  logic [MAX_CLUSTERS*ENTRY_W-1:0] short_bits;
+
+  for (genvar k = 0; k < MAX_CLUSTERS; k++) begin : g_short
+    assign short_bits[k*ENTRY_W+:ENTRY_W] = short_list[k];
+  end
+
+  absorbed_changes_nothing :
+  assert property (absorbed |=> $stable(short_bits) && $stable(short_valid));
+
+  short_list_held_in_scan :
+  assert property (!$past(state == ST_START) |-> $stable(short_bits));
+
+  // An entry of a vetoed block is never kept for a second block
+  vetoed_entry_not_kept :
+  assert property ((keep_mask & short_vetoed) == '0);
+
+  // No cluster outlives its carry rule: only a carried cluster has its peak before the block, and
+  // a parked cluster has its peak in the block just scanned
+  early_peak_carried :
+  assert property ((peak_early & open_mask & ~carried_mask) == '0);
+
+  parked_peak_in_block :
+  assert property (state == ST_RELEASE |-> (parked_mask & peak_early) == '0);
+
+  // Every window follows its own peak: the peak offset matches the peak time, and both widened
+  // bounds lie one peak width from it
+  for (genvar k = 0; k < MAX_CLUSTERS; k++) begin : g_window
+    window_t window;
+    logic signed [WINDOW_W-1:0] width;
+    logic signed [WINDOW_W-1:0] sweep;
+
+    assign window = clusters[k].window;
+    assign width  = WINDOW_W'(1) << clusters[k].peak_code;
+    assign sweep  = WINDOW_W'(clusters[k].peak_sweep);
+
+    window_follows_peak :
+    assert property (open_mask[k] |-> window.peak == WINDOW_W'(clusters[k].peak_time) &&
+                     window.base == window.peak - sweep && window.peak_up == window.peak + width &&
+                     window.peak_down == window.peak - width && window.base_up == window.base + width &&
+                     window.base_down == window.base - width);
+  end
+
 endmodule
 
 bind chl_clu chl_clu_chk u_chk (
@@ -189,5 +269,12 @@ bind chl_clu chl_clu_chk u_chk (
     .block_hits(block_hits),
     .block_events(block_events),
     .opens(opens),
-    .absorbed(absorbed)
+    .absorbed(absorbed),
+    .short_valid(short_valid),
+    .short_vetoed(short_vetoed),
+    .keep_mask(keep_mask),
+    .peak_early(peak_early),
+    .carried_mask(carried_mask),
+    .short_list(short_list),
+    .clusters(cluster)
 );
