@@ -21,13 +21,18 @@ class clu_model;
     longint peak_time;
     longint peak_code;
     longint peak_snr;
+    longint peak_sweep;
+    longint sweep_high;
   } cluster_t;
 
   typedef struct {
     longint dm_low;
     longint dm_high;
-    longint time_low;
-    longint time_high;
+    longint peak_time;
+    longint peak_code;
+    longint peak_sweep;
+    longint sweep_high;
+    bit vetoed;
     int kept;
   } range_t;
 
@@ -71,6 +76,13 @@ class clu_model;
   int short_dropped;
   int vetoed_parked;
   int overflow_alone;
+  int vetoed_expired;
+  int absorbed_vetoed;
+  int kept_by_sweep;
+  int swept_before;
+  int swept_after;
+  int edge_inside[2][2];
+  int edge_outside[2][2];
 
   function new();
     foreach (slot[k]) begin
@@ -89,10 +101,48 @@ class clu_model;
   endfunction
 
   function range_t range_of(int k);
-    return '{slot[k].dm_low, slot[k].dm_high, slot[k].time_low, slot[k].time_high, 0};
+    return
+    '{
+        slot[k].dm_low,
+        slot[k].dm_high,
+        slot[k].peak_time,
+        slot[k].peak_code,
+        slot[k].peak_sweep,
+        slot[k].sweep_high,
+        0,
+        0
+    }
+    ;
   endfunction
 
-  function void close(int k, bit restart);
+  static function longint larger(longint a, longint b);
+    return a > b ? a : b;
+  endfunction
+
+  // Tell whether a hit lies in the DM range and the sweep window of a peak
+  function automatic bit covers(longint dm, longint time_abs, longint code, longint sweep,
+                                longint dm_low, longint dm_high, longint peak_time,
+                                longint peak_code, longint peak_sweep);
+    longint width = longint'(1) << larger(code, peak_code);
+    longint low = peak_time - larger(0, peak_sweep - sweep) - delta_t - width;
+    longint high = peak_time + larger(0, sweep - peak_sweep) + delta_t + width;
+    int side = sweep < peak_sweep ? 0 : 1;
+    if (dm < dm_low - delta_dm || dm > dm_high + delta_dm) return 0;
+
+    // Note hits on the window edges and one sample beyond, by the side of the peak trial
+    if (sweep != peak_sweep) begin
+      if (time_abs == low) edge_inside[side][0]++;
+      if (time_abs == low - 1) edge_outside[side][0]++;
+      if (time_abs == high) edge_inside[side][1]++;
+      if (time_abs == high + 1) edge_outside[side][1]++;
+    end
+    if (time_abs < low || time_abs > high) return 0;
+    if (time_abs < peak_time - delta_t - width) swept_before++;
+    if (time_abs > peak_time + delta_t + width) swept_after++;
+    return 1;
+  endfunction
+
+  function void close(int k, bit restart, bit listed = 1);
     cand_t c;
     if (!restart && slot[k].peak_time >= index && slot[k].time_high + delta_t >= index + 256) begin
       slot[k].open   = 0;
@@ -122,7 +172,7 @@ class clu_model;
     c.time_high = relative(slot[k].time_high, slot[k].peak_time);
     if (c.flags[CAND_FLAG_CARRIED]) carried++;
     queue.push_back(c);
-    next_short.push_back(range_of(k));
+    if (listed) next_short.push_back(range_of(k));
   endfunction
 
   // A flushed block queues the carried clusters as a stream start does, but keeps its short list
@@ -148,17 +198,11 @@ class clu_model;
           slot[k].carried = 1;
         end else begin
           if (contiguous) flush_queued++;
-          close(k, 1);
+          close(k, 1, contiguous);
         end
       end
     end
     scan_open = 1;
-  endfunction
-
-  static function bit inside_range(longint dm, longint time_abs, longint dm_low, longint dm_high,
-                                   longint time_low, longint time_high, int ddm, int dt);
-    return dm >= dm_low - ddm && dm <= dm_high + ddm && time_abs >= time_low - dt &&
-        time_abs <= time_high + dt;
   endfunction
 
   function void hit(hit_t h);
@@ -190,49 +234,54 @@ class clu_model;
 
     // Join the lowest open cluster
     for (int k = 0; k < SLOTS; k++) begin
-      if (slot[k].open && inside_range(
+      if (slot[k].open && covers(
               dm,
               time_abs,
+              h.width_code,
+              h.sweep,
               slot[k].dm_low,
               slot[k].dm_high,
-              slot[k].time_low,
-              slot[k].time_high,
-              delta_dm,
-              delta_t
+              slot[k].peak_time,
+              slot[k].peak_code,
+              slot[k].peak_sweep
           )) begin
         if (dm < slot[k].dm_low) slot[k].dm_low = dm;
-        if (dm > slot[k].dm_high) slot[k].dm_high = dm;
+        if (dm > slot[k].dm_high) begin
+          slot[k].dm_high = dm;
+          slot[k].sweep_high = h.sweep;
+        end
         if (time_abs < slot[k].time_low) slot[k].time_low = time_abs;
         if (time_abs > slot[k].time_high) slot[k].time_high = time_abs;
         slot[k].hits++;
         if (h.fault) slot[k].fault = 1;
         if (h.snr > slot[k].peak_snr) begin
-          slot[k].peak_dm   = dm;
+          slot[k].peak_dm = dm;
           slot[k].peak_time = time_abs;
           slot[k].peak_code = h.width_code;
-          slot[k].peak_snr  = h.snr;
+          slot[k].peak_snr = h.snr;
+          slot[k].peak_sweep = h.sweep;
         end
         if (new_run && !slot[k].carried) events++;
         return;
       end
     end
 
-    // Absorb into the short list
+    // Absorb into the short list, which changes no entry
     foreach (short_list[j]) begin
-      if (inside_range(
+      if (covers(
               dm,
               time_abs,
+              h.width_code,
+              h.sweep,
               short_list[j].dm_low,
               short_list[j].dm_high,
-              short_list[j].time_low,
-              short_list[j].time_high,
-              delta_dm,
-              delta_t
+              short_list[j].peak_time,
+              short_list[j].peak_code,
+              short_list[j].peak_sweep
           )) begin
         absorbed++;
         if (block_flush) flush_absorbed++;
-        if (time_abs < short_list[j].time_low) short_list[j].time_low = time_abs;
-        if (time_abs > short_list[j].time_high) short_list[j].time_high = time_abs;
+        if (short_list[j].vetoed) absorbed_vetoed++;
         return;
       end
     end
@@ -256,7 +305,9 @@ class clu_model;
             dm,
             time_abs,
             h.width_code,
-            h.snr
+            h.snr,
+            h.sweep,
+            h.sweep
         };
         return;
       end
@@ -286,9 +337,20 @@ class clu_model;
     bit storm = events > storm_limit;
     string note = "";
 
-    // Keep the short-list entries that reach the block end after the queued clusters
+    // A vetoed block lists its queued clusters for the next block only
+    if (storm || overflow) foreach (next_short[j]) next_short[j].vetoed = 1;
+
+    // Keep the short-list entries whose reach passes the block end after the queued clusters
     foreach (short_list[j]) begin
-      if (short_list[j].time_high + delta_t >= index + 256) begin
+      longint reach = short_list[j].peak_time + larger(
+          0, short_list[j].sweep_high - short_list[j].peak_sweep
+      ) + delta_t + 64;
+      if (short_list[j].vetoed) begin
+        if (reach >= index + 256) vetoed_expired++;
+        continue;
+      end
+      if (reach >= index + 256) begin
+        if (short_list[j].peak_time + delta_t + 64 < index + 256) kept_by_sweep++;
         if (next_short.size() < QUEUE) begin
           range_t entry = short_list[j];
           if (entry.kept > 0) kept_again++;
@@ -307,7 +369,11 @@ class clu_model;
         if (slot[k].parked) begin
           slot[k].parked = 0;
           vetoed_parked++;
-          if (next_short.size() < QUEUE) next_short.push_back(range_of(k));
+          if (next_short.size() < QUEUE) begin
+            range_t entry = range_of(k);
+            entry.vetoed = 1;
+            next_short.push_back(entry);
+          end
         end
       end
     end

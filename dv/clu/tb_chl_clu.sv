@@ -4,7 +4,7 @@ module tb_chl_clu;
   import chl_pkg::*;
 
   localparam int NUM_DMS = 128;
-  localparam int NUM_BLOCKS = 22;
+  localparam int NUM_BLOCKS = 30;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
   localparam int STORM_LIMIT = 24;
 
@@ -82,10 +82,28 @@ module tb_chl_clu;
   longint block_index[NUM_BLOCKS];
   bit block_fault[NUM_BLOCKS];
   bit block_flush[NUM_BLOCKS];
+  bit block_dense[NUM_BLOCKS];
   string block_name[NUM_BLOCKS];
   hit_t stream[$];
   int gap_pct;
   int ready_pct;
+
+  // Sweep of a DM trial: rising slowly, falling for a block of non-monotone tables, and as steep
+  // as at full size in blocks 18 to 21 and from block 24 on
+  function automatic int sweep_of(int b, int dm);
+    if (b == 23) return 400 - 3 * dm;
+    if (b >= 24 || (b >= 18 && b <= 21)) return 66 * dm;
+    return 2 * dm;
+  endfunction
+
+  // Window edge of a peak for a hit, from the rule: 0 for the low edge, 1 for the high one
+  function automatic longint window_edge(int b, int peak_dm, longint peak_time, int peak_code,
+                                         int dm, int code, bit high);
+    longint width = longint'(1) << (code > peak_code ? code : peak_code);
+    longint difference = longint'(sweep_of(b, dm) - sweep_of(b, peak_dm));
+    if (high) return peak_time + (difference > 0 ? difference : 0) + cfg.clu_delta_t + width;
+    return peak_time - (difference < 0 ? -difference : 0) - cfg.clu_delta_t - width;
+  endfunction
 
   function automatic void put(int b, int dm, longint time_abs, int snr, int code = -1);
     longint t = time_abs - longint'(b) * BLOCK_SPECTRA;
@@ -113,8 +131,9 @@ module tb_chl_clu;
 
   // Lay one cluster: a wide row to the block end in the first trial, which splits once at the run
   // span, narrow hits apart in the next two, the last of them with the given number of hits, and
-  // two wide hits further apart than the run span, which are no event. It opens one cluster and
-  // gives 13 events besides its last trial.
+  // two wide hits further apart than the run span, which are no event. The row opens a cluster
+  // wherever it leaves the window of the one before, and the lattice gives 16 events besides its
+  // last trial.
   function automatic void lattice(int b, int last_runs, int dm = 0);
     for (int t = 24; t < BLOCK_SPECTRA; t += 4) put(b, dm, b * BLOCK_SPECTRA + t, 3000, 6);
     put(b, dm + 3, b * BLOCK_SPECTRA + 24, 2000, 6);
@@ -132,6 +151,7 @@ module tb_chl_clu;
       if (b >= 11) block_index[b] += 64 * BLOCK_SPECTRA;
       block_fault[b] = b == 3;
       block_flush[b] = b == 2 || b == 6;
+      block_dense[b] = b == 22;
       block_name[b]  = "random hits and pulses";
     end
 
@@ -151,31 +171,34 @@ module tb_chl_clu;
       end
     end
 
-    // Pulses across block boundaries and at the top DM trials
+    // Pulses across block boundaries and at the top DM trials, and a hit in the window of a
+    // cluster queued just before a flushed block
     pulse(1, 40, 50, 2 * BLOCK_SPECTRA - 6, 4, 2, 8000);
     pulse(2, 100, 110, 3 * BLOCK_SPECTRA - 3, 2, 1, 7000);
     pulse(2, NUM_DMS - 8, NUM_DMS - 1, 2 * BLOCK_SPECTRA + 120, 3, 2, 9000);
     pulse(4, NUM_DMS - 4, NUM_DMS - 1, 5 * BLOCK_SPECTRA - 4, 2, 2, 9000);
+    put(1, 90, 1 * BLOCK_SPECTRA + 240, 5000, 6);
+    put(2, 92, 2 * BLOCK_SPECTRA + 40, 2000, 6);
     block_name[1] = "pulse into the next block";
     block_name[2] = "top trials, flushed";
 
-    // A bright wide pulse over three blocks, brightest in the first, is carried once, then
-    // absorbed along a sweep that runs past the short-list cluster by more than DELTA_T
+    // A bright wide pulse over a block end, brightest in the first block, is carried once. Its
+    // entry then never grows, so hits past its window open clusters of their own.
     for (int dm = 60; dm <= 70; dm++) begin
-      for (longint t = 4 * BLOCK_SPECTRA + 200; t < 6 * BLOCK_SPECTRA; t++) begin
-        put(4, dm, t, (t < 5 * BLOCK_SPECTRA ? 20000 : 14000) + draw(0, 5000));
+      for (longint t = 4 * BLOCK_SPECTRA + 200; t < 5 * BLOCK_SPECTRA + 40; t++) begin
+        put(4, dm, t, (t < 5 * BLOCK_SPECTRA ? 20000 : 14000) + draw(0, 5000), 6);
       end
       for (longint t = 6 * BLOCK_SPECTRA; t < 6 * BLOCK_SPECTRA + 3 + 2 * (dm - 60); t++) begin
         put(6, dm, t, 9000);
       end
     end
     block_name[4] = "bright wide pulse";
-    block_name[6] = "absorbed after the wide pulse, flushed";
+    block_name[6] = "hits past the wide pulse's window, flushed";
 
     // One cluster of separate events, one past the storm limit, then the limit exactly
-    lattice(7, 12);
+    lattice(7, 9);
     block_name[7] = "storm";
-    lattice(12, 11);
+    lattice(12, 8);
     block_name[12] = "events at the storm limit";
 
     // A track whose S/N rises over three blocks is carried while its peak moves, and a track
@@ -191,7 +214,7 @@ module tb_chl_clu;
     block_name[13] = "rising track, track carried once, events at the storm limit";
 
     // Runs that join the cluster carried from block 12 are no events, so the limit holds
-    lattice(13, 9, 70);
+    lattice(13, 4, 70);
     for (int t = 0; t <= 100; t += 4) put(13, 0, 13 * BLOCK_SPECTRA + t, 2000, 6);
     put(13, 1, 13 * BLOCK_SPECTRA + 10, 2000, 0);
     put(13, 1, 13 * BLOCK_SPECTRA + 60, 2000, 0);
@@ -206,24 +229,22 @@ module tb_chl_clu;
     block_name[17] = "sweep absorbed, events at the storm limit";
 
     // A run that the short list absorbs is no event, so the limit holds
-    lattice(17, 11);
+    lattice(17, 8);
     put(17, 113, 17 * BLOCK_SPECTRA + 2, 2000, 0);
     put(17, 113, 17 * BLOCK_SPECTRA + 14, 2000, 0);
 
-    // Thirteen tracks carried, queued and absorbed over the block end, behind 22 new clusters,
-    // so three entries fall off the short list
-    for (int k = 0; k < 13; k++) begin
-      for (longint t = 18 * BLOCK_SPECTRA + 240; t < 21 * BLOCK_SPECTRA + 20; t += 4) begin
-        int snr = t < 19 * BLOCK_SPECTRA ? 6000 : t < 20 * BLOCK_SPECTRA ? 3000 : 2000;
-        put(18, 10 * k, t, snr + k, 6);
-      end
+    // Twelve clusters queued whose top trial's sweep keeps them over the next block end, behind 22
+    // new clusters, so two entries fall off the short list. Each new cluster lies before the
+    // window of the one in the trial below.
+    for (int k = 0; k < 12; k++) begin
+      put(19, 10 * k, 19 * BLOCK_SPECTRA + 240, 6000 + k, 6);
+      put(19, 10 * k + 4, 19 * BLOCK_SPECTRA + 240, 3000, 6);
     end
-    for (int k = 0; k < 22; k++) begin
-      put(20, 5 + 10 * (k % 12), 20 * BLOCK_SPECTRA + (k < 12 ? 50 : 150), 2500 + k);
-    end
-    block_name[18] = "thirteen tracks carried";
-    block_name[19] = "thirteen tracks queued";
-    block_name[20] = "thirteen entries kept behind 22 new clusters";
+    for (int n = 0; n < 22; n++)
+      put(20, 120 + n / 3, 20 * BLOCK_SPECTRA + 240 - 10 * n, 2500 + n, 0);
+    block_name[18] = "quiet";
+    block_name[19] = "twelve clusters with long sweeps queued";
+    block_name[20] = "twelve entries kept behind 22 new clusters";
     block_name[21] = "short list past its end";
 
     // Clusters that end on the edge of the carry window and one short of it
@@ -233,7 +254,7 @@ module tb_chl_clu;
 
     // Too many clusters at once, after hits that the storm's cluster absorbs instead of being
     // carried, then too many queued without a storm: 20 clusters carried and 13 opened
-    for (int i = 0; i < 36; i++) put(8, 20, 8 * BLOCK_SPECTRA + 7 * i, 1000 + i);
+    for (int i = 0; i < 36; i++) put(8, 20, 8 * BLOCK_SPECTRA + 7 * i, 1000 + i, 0);
     for (int t = 0; t < 8; t += 2) put(8, 1, 8 * BLOCK_SPECTRA + t, 2500);
     block_name[8] = "cluster overflow";
     for (int k = 0; k < 20; k++) put(9, 5 * k, 9 * BLOCK_SPECTRA + 253, 1500 + k, 6);
@@ -242,22 +263,70 @@ module tb_chl_clu;
     block_name[10] = "queue overflow";
     block_name[11] = "restart";
 
+    // Peaks with one hit just inside or just outside each edge of their sweep window, in a trial
+    // above the peak's whose sweep is longer, then shorter, in records that follow each other
+    // without a gap
+    for (int b = 22; b <= 23; b++) begin
+      for (int k = 0; k < 4; k++) begin
+        longint peak_time = b * BLOCK_SPECTRA + 70 + 56 * k;
+        bit high = k >= 2;
+        longint bound = window_edge(b, 60, peak_time, 2, 63, 0, high);
+        put(b, 60, peak_time, 9000, 2);
+        put(b, 61, peak_time, 3000, 2);
+        put(b, 63, bound + (k % 2 == 0 ? 0 : (high ? 1 : -1)), 2500, 0);
+      end
+    end
+
+    // A peak that moves on consecutive hits, each next hit inside the window of the new peak
+    // only, the last by the new peak's width
+    put(22, 80, 22 * BLOCK_SPECTRA + 10, 5000, 0);
+    put(22, 80, 22 * BLOCK_SPECTRA + 16, 6000, 0);
+    put(22, 80, 22 * BLOCK_SPECTRA + 22, 7000, 4);
+    put(22, 80, 22 * BLOCK_SPECTRA + 43, 3000, 0);
+    put(22, 80, 22 * BLOCK_SPECTRA + 44, 3000, 0);
+    block_name[22] = "window edges above the peak, a peak moving on consecutive hits";
+    block_name[23] = "window edges with a shorter sweep above the peak";
+
+    // A short-list entry kept over two block ends by the sweep of its top trial, absorbing
+    // along that sweep up to the edge of its window and no further
+    for (int dm = 2; dm <= 10; dm++)
+      put(24, dm, 24 * BLOCK_SPECTRA + 200 + 2 * (dm - 2), 9000 - dm, 3);
+    put(25, 9, 24 * BLOCK_SPECTRA + 500, 2000, 0);
+    put(26, 9, window_edge(24, 2, 24 * BLOCK_SPECTRA + 200, 3, 9, 0, 1), 2000, 0);
+    put(26, 9, window_edge(24, 2, 24 * BLOCK_SPECTRA + 200, 3, 9, 0, 1) + 1, 2000, 0);
+    put(26, 10, window_edge(24, 2, 24 * BLOCK_SPECTRA + 200, 3, 10, 0, 1) + 1, 2000, 0);
+    block_name[24] = "cluster with a long sweep above its peak";
+    block_name[25] = "its sweep absorbed";
+    block_name[26] = "its sweep absorbed to the window edge, past it opened";
+
+    // A storm with an impulse whose sweep runs on: the impulse's entry absorbs its sweep in the
+    // next block only, and a pulse inside its window a block later is found
+    lattice(27, 12, 40);
+    put(27, 0, 27 * BLOCK_SPECTRA + 100, 20000, 0);
+    for (int dm = 1; dm <= 20; dm++) put(27, dm, 27 * BLOCK_SPECTRA + 100 + 3 * dm, 6000, 0);
+    for (int dm = 3; dm <= 6; dm++)
+      put(28, dm, 27 * BLOCK_SPECTRA + 100 + sweep_of(28, dm) - 20, 3000, 0);
+    for (int dm = 11; dm <= 13; dm++) put(29, dm, 29 * BLOCK_SPECTRA + 88, 4000 + 100 * dm, 3);
+    block_name[27] = "storm with an impulse";
+    block_name[28] = "impulse sweep absorbed";
+    block_name[29] = "pulse in the impulse window found";
+
     // Build the record stream
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       for (int d = 0; d < NUM_DMS; d++) begin
         for (int t = 0; t < BLOCK_SPECTRA; t++) begin
           if (grid[b][d][t]) begin
-            stream.push_back('{kind: HIT_HIT, dm: DM_W'(d), time_offset: BLOCK_W'(t),
-                             width_code: grid_code[b][d][t], snr: grid_snr[b][d][t],
-                             block_index: block_index[b], fault: block_fault[b],
-                             flush: block_flush[b]});
+            stream.push_back('{kind: HIT_HIT, dm: DM_W'(d), sweep: SWEEP_W'(sweep_of(b, d)),
+                             time_offset: BLOCK_W'(t), width_code: grid_code[b][d][t],
+                             snr: grid_snr[b][d][t], block_index: block_index[b],
+                             fault: block_fault[b], flush: block_flush[b]});
           end
         end
-        stream.push_back('{kind: HIT_DM_END, dm: DM_W'(d), time_offset: 0, width_code: 0,
-                         snr: 0, block_index: block_index[b], fault: block_fault[b],
-                         flush: block_flush[b]});
+        stream.push_back('{kind: HIT_DM_END, dm: DM_W'(d), sweep: 0, time_offset: 0,
+                         width_code: 0, snr: 0, block_index: block_index[b],
+                         fault: block_fault[b], flush: block_flush[b]});
       end
-      stream.push_back('{kind: HIT_BLOCK_END, dm: DM_W'(NUM_DMS - 1), time_offset: 0,
+      stream.push_back('{kind: HIT_BLOCK_END, dm: DM_W'(NUM_DMS - 1), sweep: 0, time_offset: 0,
                        width_code: 0, snr: 0, block_index: block_index[b],
                        fault: block_fault[b], flush: block_flush[b]});
     end
@@ -285,7 +354,7 @@ module tb_chl_clu;
         $display("[%0d] block %0d at index 0x%0h: %s", cycle, b, block_index[b], block_name[b]);
         b++;
       end
-      while (draw(
+      while (!block_dense[b-1] && draw(
           0, 99
       ) < gap_pct) begin
         hit.valid <= 1'b0;
@@ -342,10 +411,20 @@ module tb_chl_clu;
     if (rst_n) cand.ready <= draw(0, 99) < ready_pct;
   end
 
+  // Pulses that the rule must release as candidates of their own
+  longint after_storm_index;
+  longint past_edge_index;
+  int after_storm_found = 0;
+  int past_edge_found = 0;
+
   // Compare the candidates
   always @(posedge clk) begin
     cand_t expected;
     if (rst_n && checking && cand.valid && cand.ready) begin
+      if (!cand.cand.flags[CAND_FLAG_VETO] && cand.cand.peak_index == after_storm_index)
+        after_storm_found++;
+      if (!cand.cand.flags[CAND_FLAG_VETO] && cand.cand.peak_index == past_edge_index)
+        past_edge_found++;
       if (cand_index < model.released.size()) begin
         expected = model.released[cand_index];
         check(cand.cand == expected, $sformatf(
@@ -402,6 +481,8 @@ module tb_chl_clu;
     cand.ready = 1'b0;
 
     build_stimulus();
+    after_storm_index = block_index[29] + 88;
+    past_edge_index   = block_index[24] + window_edge(24, 2, 200, 3, 9, 0, 1) + 1;
     run_model(NUM_BLOCKS);
 
     // Check the stimulus reaches the cases it is meant to
@@ -416,6 +497,22 @@ module tb_chl_clu;
     check(model.short_dropped > 0, "stimulus drops entries past the end of the short list");
     check(model.vetoed_parked > 0, "stimulus vetoes a block with a cluster to carry");
     check(model.overflow_alone > 0, "stimulus vetoes a block for overflow alone");
+    check(model.swept_before > 0, "stimulus joins a hit before the peak by the sweep difference");
+    check(model.swept_after > 0, "stimulus joins a hit after the peak by the sweep difference");
+    for (int side = 0; side < 2; side++) begin
+      for (int bound = 0; bound < 2; bound++) begin
+        check(model.edge_inside[side][bound] > 0 && model.edge_outside[side][bound] > 0, $sformatf(
+              "stimulus puts hits on and past the %s window edge with a %s sweep",
+              bound ? "high" : "low",
+              side ? "longer" : "shorter"
+              ));
+      end
+    end
+    check(model.kept_by_sweep > 0,
+          "stimulus keeps a short-list entry by the sweep of its top trial");
+    check(model.absorbed_vetoed > 0, "stimulus absorbs hits in an entry of a vetoed block");
+    check(model.vetoed_expired > 0,
+          "stimulus drops an entry of a vetoed block that its reach would keep");
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -423,6 +520,14 @@ module tb_chl_clu;
     drive(NUM_BLOCKS);
     $display("[%0d] all records sent", cycle);
     settle(NUM_BLOCKS);
+    check(after_storm_found == 1, $sformatf(
+          "%0d candidates for the pulse inside the window of a vetoed block's entry, expected one",
+          after_storm_found
+          ));
+    check(past_edge_found == 1, $sformatf(
+          "%0d candidates for the hit past the window edge of a kept entry, expected one",
+          past_edge_found
+          ));
 
     // Reset in the middle of traffic, then start again
     checking = 0;
