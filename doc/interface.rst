@@ -606,7 +606,8 @@ releasing, clustering stalls rather than vetoes. Each veto is counted
 It holds at most 32 entries, and the ones past the 32nd are dropped. An entry
 that comes from a vetoed block, that is a cluster queued in it or one it
 would have carried, stays in the short list of the next block only, whatever
-its reach.
+its reach. The clusters queued at the start of a block that starts the stream
+belong to the stream before it and are not listed.
 
 The reach is the last time at which a hit of the cluster's top trial,
 ``dm_high``, can still fall in its window, plus the widest boxcar. A bright
