@@ -96,8 +96,9 @@ module chl_sb1
   } ctrl_t;
 
   typedef struct packed {
-    logic [COARSE_IDX_W-1:0]  coarse;
+    logic [COARSE_IDX_W-1:0] coarse;
     logic [SUBBAND_IDX_W-1:0] subband;
+    logic read_failed;
   } series_t;
 
 
@@ -125,6 +126,7 @@ module chl_sb1
   logic load_buffer;
   logic load_step;
   logic load_finish;
+  logic [1:0] load_failed;
   logic rd_req_valid;
   mem_req_t rd_req;
 
@@ -306,6 +308,7 @@ module chl_sb1
       load_subband <= '0;
       load_active <= 1'b0;
       load_tile <= '0;
+      load_failed <= '0;
       rd_req_valid <= 1'b0;
       buffer_full <= '0;
     end else begin
@@ -318,6 +321,7 @@ module chl_sb1
         load_active <= 1'b1;
         load_tile <= '0;
         load_pos <= first_pos;
+        load_failed[load_buffer] <= 1'b0;
       end
       if (load_step) begin
         rd_req_valid <= !zero_tiles_padded[load_tile[TILE_IDX_W-1:0]];
@@ -339,6 +343,9 @@ module chl_sb1
       if (ctrl[READ_STAGE].valid && ctrl[READ_STAGE].release_buffer) begin
         buffer_full[ctrl[READ_STAGE].buffer] <= 1'b0;
       end
+
+      // Mark a load with a failed beat, so that every series summed from it is poisoned
+      if (rsp_valid_q && rsp_error_q) load_failed[rsp_buffer_q] <= 1'b1;
     end
   end
 
@@ -598,8 +605,9 @@ module chl_sb1
 
   always_ff @(posedge clk) begin
     if (issue && series_start) begin
-      req_fifo[req_wr_ptr].coarse  <= cp_coarse[COARSE_IDX_W-1:0];
+      req_fifo[req_wr_ptr].coarse <= cp_coarse[COARSE_IDX_W-1:0];
       req_fifo[req_wr_ptr].subband <= cp_subband[SUBBAND_IDX_W-1:0];
+      req_fifo[req_wr_ptr].read_failed <= load_failed[cp_buffer];
     end
   end
 
@@ -646,10 +654,11 @@ module chl_sb1
     end else begin
       poison_valid <= run_close;
     end
-    poison_block   <= block_number - 1'b1;
-    poison_coarse  <= run_series[s1_wr.ack_tag[RUN_SLOT_W-1:0]].coarse;
+    poison_block <= block_number - 1'b1;
+    poison_coarse <= run_series[s1_wr.ack_tag[RUN_SLOT_W-1:0]].coarse;
     poison_subband <= run_series[s1_wr.ack_tag[RUN_SLOT_W-1:0]].subband;
-    poison_failed  <= run_failed[s1_wr.ack_tag[RUN_SLOT_W-1:0]] || s1_wr.ack_error;
+    poison_failed  <= run_failed[s1_wr.ack_tag[RUN_SLOT_W-1:0]] || s1_wr.ack_error ||
+        run_series[s1_wr.ack_tag[RUN_SLOT_W-1:0]].read_failed;
   end
 
   // Count beats awaiting acknowledgement

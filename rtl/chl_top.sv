@@ -124,6 +124,13 @@ module chl_top
       .ADDR_W(WIDTH_CODE_W),
       .DATA_W(THRESH_W)
   ) thresh_rd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(COARSE_W),
+      .DATA_W(FACTOR_W)
+  ) dmc_sweep_rd ();
+
+  // Sweep of each DM trial
+  logic [FACTOR_W-1:0] k1_top[2];
 
   // Events and faults
   logic [NUM_EVENTS-1:0] ingest_events;
@@ -295,6 +302,8 @@ module chl_top
       .dd_out(dd),
       .k2_rd(k2_rd),
       .dmf_rd(dmf_rd),
+      .dmc_sweep_rd(dmc_sweep_rd),
+      .k1_top(k1_top),
       .poison_valid(poison_valid),
       .poison_block(poison_block),
       .poison_coarse(poison_coarse),
@@ -402,7 +411,9 @@ module chl_top
       .dmc_rd(dmc_rd),
       .k2_rd(k2_rd),
       .dmf_rd(dmf_rd),
-      .thresh_rd(thresh_rd)
+      .thresh_rd(thresh_rd),
+      .dmc_sweep_rd(dmc_sweep_rd),
+      .k1_top(k1_top)
   );
 
 endmodule
