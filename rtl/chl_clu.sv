@@ -98,6 +98,12 @@ module chl_clu
   typedef struct packed {
     logic [DM_W-1:0] dm_low;
     logic [DM_W-1:0] dm_high;
+    offset_t reach;
+  } span_t;
+
+  typedef struct packed {
+    logic [DM_W-1:0] dm_low;
+    logic [DM_W-1:0] dm_high;
     window_t window;
     offset_t reach;
   } entry_t;
@@ -239,7 +245,8 @@ module chl_clu
   entry_t short_list[MAX_CLUSTERS];
   logic [MAX_CLUSTERS-1:0] short_valid;
   logic [MAX_CLUSTERS-1:0] short_vetoed;
-  entry_t next_short[MAX_CLUSTERS];
+  window_t next_window[MAX_CLUSTERS];
+  span_t next_span[MAX_CLUSTERS];
   logic [MAX_CLUSTERS-1:0] next_valid;
   logic [MAX_CLUSTERS-1:0] next_vetoed;
   entry_t written_entry;
@@ -719,23 +726,34 @@ module chl_clu
     written_entry.reach = written_entry.window.peak + WINDOW_W'(rise) + WINDOW_W'(MAX_WIDTH);
   end
 
+  // Hold the next short list as two arrays, each small enough to stay in flops
   always_ff @(posedge clk) begin
     if (state == ST_START) begin
       for (int k = 0; k < MAX_CLUSTERS; k++) begin
-        short_list[k].dm_low  <= next_short[k].dm_low;
-        short_list[k].dm_high <= next_short[k].dm_high;
-        short_list[k].window  <= shifted(next_short[k].window);
-        short_list[k].reach   <= next_short[k].reach - WINDOW_W'(BLOCK_SPECTRA);
+        short_list[k].dm_low  <= next_span[k].dm_low;
+        short_list[k].dm_high <= next_span[k].dm_high;
+        short_list[k].window  <= shifted(next_window[k]);
+        short_list[k].reach   <= next_span[k].reach - WINDOW_W'(BLOCK_SPECTRA);
       end
     end
-    if (write_valid) next_short[written_slot] <= written_entry;
-    if (keep_write) next_short[keep_slot[QUEUE_W-1:0]] <= short_list[keep_source];
+    if (write_valid) begin
+      next_window[written_slot] <= written_entry.window;
+      next_span[written_slot].dm_low <= written_entry.dm_low;
+      next_span[written_slot].dm_high <= written_entry.dm_high;
+      next_span[written_slot].reach <= written_entry.reach;
+    end
+    if (keep_write) begin
+      next_window[keep_slot[QUEUE_W-1:0]] <= short_list[keep_source].window;
+      next_span[keep_slot[QUEUE_W-1:0]].dm_low <= short_list[keep_source].dm_low;
+      next_span[keep_slot[QUEUE_W-1:0]].dm_high <= short_list[keep_source].dm_high;
+      next_span[keep_slot[QUEUE_W-1:0]].reach <= short_list[keep_source].reach;
+    end
     if (drop_write) begin
-      next_short[keep_slot[QUEUE_W-1:0]].dm_low  <= cluster[drop_source].range.dm_low;
-      next_short[keep_slot[QUEUE_W-1:0]].dm_high <= cluster[drop_source].range.dm_high;
-      next_short[keep_slot[QUEUE_W-1:0]].window  <= cluster[drop_source].window;
+      next_window[keep_slot[QUEUE_W-1:0]] <= cluster[drop_source].window;
+      next_span[keep_slot[QUEUE_W-1:0]].dm_low <= cluster[drop_source].range.dm_low;
+      next_span[keep_slot[QUEUE_W-1:0]].dm_high <= cluster[drop_source].range.dm_high;
       // Entries of a vetoed block are not kept by their reach, which is left unset
-      next_short[keep_slot[QUEUE_W-1:0]].reach   <= cluster[drop_source].window.peak;
+      next_span[keep_slot[QUEUE_W-1:0]].reach <= cluster[drop_source].window.peak;
     end
   end
 
