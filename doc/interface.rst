@@ -625,8 +625,8 @@ would have carried, stays in the short list of the next block only, whatever
 its reach. The clusters queued at the start of a block that starts the stream
 belong to the stream before it and are not listed.
 
-The reach is the last time at which a hit of the cluster's top trial,
-``dm_high``, can still fall in its window, plus the widest boxcar. A bright
+The reach is the high end of the cluster's window in its top trial,
+``dm_high``, for the widest boxcar. A bright
 pulse keeps raising hits in DM trials above its own after its cluster has
 been released, up to ``S(d) - Sp`` after its peak, which can be many blocks
 at full size. Its short-list entry absorbs them for as long as its reach
@@ -635,9 +635,10 @@ pulse. The sweep also runs ahead of the pulse. In a DM trial below the
 pulse's, its high-frequency channels add up before the pulse's own index, up
 to ``Sp - S(d)`` earlier. These hits rise in S/N towards the pulse and reach
 it across blocks. A cluster is therefore carried for as long as its peak
-moves into each new block, and the window of each new peak takes in the
-earlier part of the sweep, so one candidate is released with the pulse as
-its peak. Because every carry needs a new peak, no cluster is carried
+moves into each new block, and because its window reaches later in each
+trial above the peak's by the longer sweep of that trial, the part of the
+sweep that falls into the next block joins it. One candidate is released
+with the pulse as its peak. Because every carry needs a new peak, no cluster is carried
 without end, but one whose S/N keeps rising slowly can reach back further
 than the 16-bit earliest hit time of its record, which then saturates.
 
