@@ -553,8 +553,11 @@ a hit, with ``W = max(w, wp)``, is::
   hi = tp + max(0, S(d) - Sp) + DELTA_T + W
 
 A cluster covers a hit when ``dm_low - DELTA_DM <= d <= dm_high + DELTA_DM``
-and ``lo <= i <= hi``. The time range is kept for the record and the carry
-only, and it does not decide which cluster a hit joins.
+and the hit lies in the sweep window or near the time range, that is when
+``lo <= i <= hi`` or ``time_low - DELTA_T <= i <= time_high + DELTA_T``. The
+time range keeps the hits of a trial together when they run without a gap
+past the window of the peak, as the hits of a bright pulse do, and the window
+adds the sweep of the trials on either side of the peak's.
 
 For each hit of block *N* at index *I*:
 
@@ -564,8 +567,9 @@ For each hit of block *N* at index *I*:
    ``dm_high``, ``sweep_high`` becomes ``S(d)``.
 2. Otherwise, when an entry of the short list covers it, it is absorbed and
    counted (``ABSORBED``). The first such entry in the order of the short list
-   absorbs it. Absorbing changes nothing in the entry, so an entry never
-   grows.
+   absorbs it. An entry covers a hit as a cluster does, with the DM range,
+   time range and peak that its cluster had when it closed. Absorbing changes
+   nothing in the entry, so an entry never grows.
 3. Otherwise it opens a cluster in the lowest free slot, with the hit as its
    peak and both ranges on the hit. With no slot free the block is vetoed for
    overflow.
@@ -637,10 +641,18 @@ to ``Sp - S(d)`` earlier. These hits rise in S/N towards the pulse and reach
 it across blocks. A cluster is therefore carried for as long as its peak
 moves into each new block, and because its window reaches later in each
 trial above the peak's by the longer sweep of that trial, the part of the
-sweep that falls into the next block joins it. One candidate is released
-with the pulse as its peak. Because every carry needs a new peak, no cluster is carried
+sweep that falls into the next block joins it. In each trial below the
+pulse's, the hits ahead of it run without a gap from the start of that
+trial's sweep to the block end. They join one cluster by its time range even
+where they lie far before its peak, so its time range reaches the block end
+and it is carried. One candidate is released with the pulse as its peak. Because every carry needs a new peak, no cluster is carried
 without end, but one whose S/N keeps rising slowly can reach back further
 than the 16-bit earliest hit time of its record, which then saturates.
+
+The reach follows the window only. The time range of an entry lies before
+the block in which the entry is listed and covers hits only in the first
+``DELTA_T`` samples of that block. Every cluster queued in a block is listed
+in the next one, so the time range needs no reach of its own.
 
 A train of broadband impulses is a pulse at DM 0 whose sweep fills the
 higher trials of the following blocks, by up to ``S(d)`` after each impulse.
