@@ -98,6 +98,7 @@ module chl_clu
   typedef struct packed {
     logic [DM_W-1:0] dm_low;
     logic [DM_W-1:0] dm_high;
+    offset_t time_high;
     offset_t reach;
   } span_t;
 
@@ -105,6 +106,7 @@ module chl_clu
     logic [DM_W-1:0] dm_low;
     logic [DM_W-1:0] dm_high;
     window_t window;
+    offset_t time_high;
     offset_t reach;
   } entry_t;
 
@@ -159,7 +161,8 @@ module chl_clu
   // window of the larger width is the union of the windows of both widths, and each bound of a
   // window is the larger or smaller of two, one without the sweep difference and one with it.
   function automatic logic covers(input logic [DM_W-1:0] dm_low, input logic [DM_W-1:0] dm_high,
-                                  input window_t window, input reach_t reach);
+                                  input window_t window, input reach_t reach,
+                                  input logic near_range);
     logic in_dm;
     logic own_width;
     logic peak_width;
@@ -169,7 +172,7 @@ module chl_clu
         (reach.own_early >= window.peak || reach.own_early_base >= window.base);
     peak_width = (reach.late <= window.peak_up || reach.late_base <= window.base_up) &&
         (reach.early >= window.peak_down || reach.early_base >= window.base_down);
-    return in_dm && (own_width || peak_width);
+    return in_dm && (near_range || own_width || peak_width);
   endfunction
 
   // Move a window one block back
@@ -203,6 +206,8 @@ module chl_clu
   logic in_valid;
   hit_t in_hit;
   reach_t in_reach;
+  offset_t in_time_down;
+  offset_t in_time_up;
   window_t in_window;
   offset_t arriving_time;
   offset_t arriving_width;
@@ -268,6 +273,8 @@ module chl_clu
   logic signed [WIDE_REL_W-1:0] hit_time;
   logic [MAX_CLUSTERS-1:0] match;
   logic [MAX_CLUSTERS-1:0] short_match;
+  logic [MAX_CLUSTERS-1:0] cluster_near;
+  logic [MAX_CLUSTERS-1:0] short_near;
   logic [MAX_CLUSTERS-1:0] free_mask;
   logic [MAX_CLUSTERS-1:0] join_hot;
   logic [MAX_CLUSTERS-1:0] open_hot;
@@ -336,6 +343,8 @@ module chl_clu
       in_reach.early <= arriving_time + delta_t;
       in_reach.late_base <= arriving_base - delta_t;
       in_reach.early_base <= arriving_base + delta_t;
+      in_time_down <= arriving_time - delta_t;
+      in_time_up <= arriving_time + delta_t;
       in_window.peak <= arriving_time;
       in_window.peak_up <= arriving_time + arriving_width;
       in_window.peak_down <= arriving_time - arriving_width;
@@ -354,10 +363,19 @@ module chl_clu
 
   always_comb begin
     for (int k = 0; k < MAX_CLUSTERS; k++) begin
-      match[k] = open_mask[k] &&
-          covers(cluster[k].range.dm_low, cluster[k].range.dm_high, cluster[k].window, in_reach);
-      short_match[k] = short_valid[k] &&
-          covers(short_list[k].dm_low, short_list[k].dm_high, short_list[k].window, in_reach);
+      cluster_near[k] = cluster[k].range.time_low <= EARLY_W'(in_time_up) &&
+          offset_t'(cluster[k].range.time_high) >= in_time_down;
+      // The time range of an entry lies before the block, so its low end always holds
+      short_near[k] = short_list[k].time_high >= in_time_down;
+      match[k] = open_mask[k] && covers(
+        cluster[k].range.dm_low,
+        cluster[k].range.dm_high,
+        cluster[k].window,
+        in_reach,
+        cluster_near[k]
+      );
+      short_match[k] = short_valid[k] && covers(short_list[k].dm_low, short_list[k].dm_high,
+                                                short_list[k].window, in_reach, short_near[k]);
       dm_passed[k] = in_reach.dm_down > signed'(WIDE_DM_W'({1'b0, cluster[k].range.dm_high}));
       reaching_end[k] = short_list[k].reach >= reach_edge;
       peak_early[k] = cluster[k].peak_time[REL_W-1];
@@ -721,6 +739,8 @@ module chl_clu
     written_entry.dm_low = written.range.dm_low;
     written_entry.dm_high = written.range.dm_high;
     written_entry.window = written_restart ? shifted(written.window) : written.window;
+    written_entry.time_high = offset_t'(written.range.time_high);
+    if (written_restart) written_entry.time_high -= WINDOW_W'(BLOCK_SPECTRA);
     rise = (SWEEP_W + 1)'(written.sweep_high) - (SWEEP_W + 1)'(written.peak_sweep);
     if (rise < 0) rise = '0;
     written_entry.reach = written_entry.window.peak + WINDOW_W'(rise) + WINDOW_W'(MAX_WIDTH);
@@ -730,28 +750,32 @@ module chl_clu
   always_ff @(posedge clk) begin
     if (state == ST_START) begin
       for (int k = 0; k < MAX_CLUSTERS; k++) begin
-        short_list[k].dm_low  <= next_span[k].dm_low;
+        short_list[k].dm_low <= next_span[k].dm_low;
         short_list[k].dm_high <= next_span[k].dm_high;
-        short_list[k].window  <= shifted(next_window[k]);
-        short_list[k].reach   <= next_span[k].reach - WINDOW_W'(BLOCK_SPECTRA);
+        short_list[k].window <= shifted(next_window[k]);
+        short_list[k].time_high <= next_span[k].time_high - WINDOW_W'(BLOCK_SPECTRA);
+        short_list[k].reach <= next_span[k].reach - WINDOW_W'(BLOCK_SPECTRA);
       end
     end
     if (write_valid) begin
       next_window[written_slot] <= written_entry.window;
       next_span[written_slot].dm_low <= written_entry.dm_low;
       next_span[written_slot].dm_high <= written_entry.dm_high;
+      next_span[written_slot].time_high <= written_entry.time_high;
       next_span[written_slot].reach <= written_entry.reach;
     end
     if (keep_write) begin
       next_window[keep_slot[QUEUE_W-1:0]] <= short_list[keep_source].window;
       next_span[keep_slot[QUEUE_W-1:0]].dm_low <= short_list[keep_source].dm_low;
       next_span[keep_slot[QUEUE_W-1:0]].dm_high <= short_list[keep_source].dm_high;
+      next_span[keep_slot[QUEUE_W-1:0]].time_high <= short_list[keep_source].time_high;
       next_span[keep_slot[QUEUE_W-1:0]].reach <= short_list[keep_source].reach;
     end
     if (drop_write) begin
       next_window[keep_slot[QUEUE_W-1:0]] <= cluster[drop_source].window;
       next_span[keep_slot[QUEUE_W-1:0]].dm_low <= cluster[drop_source].range.dm_low;
       next_span[keep_slot[QUEUE_W-1:0]].dm_high <= cluster[drop_source].range.dm_high;
+      next_span[keep_slot[QUEUE_W-1:0]].time_high <= offset_t'(cluster[drop_source].range.time_high);
       // Entries of a vetoed block are not kept by their reach, which is left unset
       next_span[keep_slot[QUEUE_W-1:0]].reach <= cluster[drop_source].window.peak;
     end

@@ -10,7 +10,7 @@ module chl_clu_chk
     localparam int REL_W = 12,
     localparam int EARLY_W = 17,
     localparam int HITS_W = 16,
-    localparam int ENTRY_W = 2 * DM_W + 7 * WINDOW_W,
+    localparam int ENTRY_W = 2 * DM_W + 8 * WINDOW_W,
     // The cluster record of clustering, field by field
     localparam type window_t = struct packed {
       logic signed [WINDOW_W-1:0] peak;
@@ -196,6 +196,13 @@ module chl_clu_chk
 
   short_list_held_in_scan :
   assert property (!$past(state == ST_START) |-> $stable(short_bits));
+
+  // Clustering compares only the high end of an entry's time range, which holds because the whole
+  // range lies before the block: its high end is negative
+  for (genvar k = 0; k < MAX_CLUSTERS; k++) begin : g_entry_before
+    entry_before_block :
+    assert property (short_valid[k] |-> short_list[k][2*WINDOW_W-1]);
+  end
 
   // An entry of a vetoed block is never kept for a second block
   vetoed_entry_not_kept :
