@@ -28,6 +28,8 @@ class clu_model;
   typedef struct {
     longint dm_low;
     longint dm_high;
+    longint time_low;
+    longint time_high;
     longint peak_time;
     longint peak_code;
     longint peak_sweep;
@@ -81,6 +83,8 @@ class clu_model;
   int kept_by_sweep;
   int swept_before;
   int swept_after;
+  int near_only;
+  int near_only_short;
   int edge_inside[2][2];
   int edge_outside[2][2];
 
@@ -105,6 +109,8 @@ class clu_model;
     '{
         slot[k].dm_low,
         slot[k].dm_high,
+        slot[k].time_low,
+        slot[k].time_high,
         slot[k].peak_time,
         slot[k].peak_code,
         slot[k].peak_sweep,
@@ -119,14 +125,17 @@ class clu_model;
     return a > b ? a : b;
   endfunction
 
-  // Tell whether a hit lies in the DM range and the sweep window of a peak
+  // Tell whether a hit lies in the DM range and either in the sweep window of a peak or within
+  // DELTA_T of the time range
   function automatic bit covers(longint dm, longint time_abs, longint code, longint sweep,
-                                longint dm_low, longint dm_high, longint peak_time,
-                                longint peak_code, longint peak_sweep);
+                                longint dm_low, longint dm_high, longint time_low,
+                                longint time_high, longint peak_time, longint peak_code,
+                                longint peak_sweep, bit listed = 0);
     longint width = longint'(1) << larger(code, peak_code);
     longint low = peak_time - larger(0, peak_sweep - sweep) - delta_t - width;
     longint high = peak_time + larger(0, sweep - peak_sweep) + delta_t + width;
     int side = sweep < peak_sweep ? 0 : 1;
+    bit near = time_abs >= time_low - delta_t && time_abs <= time_high + delta_t;
     if (dm < dm_low - delta_dm || dm > dm_high + delta_dm) return 0;
 
     // Note hits on the window edges and one sample beyond, by the side of the peak trial
@@ -136,7 +145,12 @@ class clu_model;
       if (time_abs == high) edge_inside[side][1]++;
       if (time_abs == high + 1) edge_outside[side][1]++;
     end
-    if (time_abs < low || time_abs > high) return 0;
+    if (time_abs < low || time_abs > high) begin
+      if (!near) return 0;
+      if (listed) near_only_short++;
+      else near_only++;
+      return 1;
+    end
     if (time_abs < peak_time - delta_t - width) swept_before++;
     if (time_abs > peak_time + delta_t + width) swept_after++;
     return 1;
@@ -241,6 +255,8 @@ class clu_model;
               h.sweep,
               slot[k].dm_low,
               slot[k].dm_high,
+              slot[k].time_low,
+              slot[k].time_high,
               slot[k].peak_time,
               slot[k].peak_code,
               slot[k].peak_sweep
@@ -275,9 +291,12 @@ class clu_model;
               h.sweep,
               short_list[j].dm_low,
               short_list[j].dm_high,
+              short_list[j].time_low,
+              short_list[j].time_high,
               short_list[j].peak_time,
               short_list[j].peak_code,
-              short_list[j].peak_sweep
+              short_list[j].peak_sweep,
+              1
           )) begin
         absorbed++;
         if (block_flush) flush_absorbed++;

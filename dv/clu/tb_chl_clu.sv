@@ -4,9 +4,15 @@ module tb_chl_clu;
   import chl_pkg::*;
 
   localparam int NUM_DMS = 128;
-  localparam int NUM_BLOCKS = 30;
+  localparam int NUM_BLOCKS = 33;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
   localparam int STORM_LIMIT = 24;
+  localparam int SWEEP_STEP = 8;
+  localparam int AHEAD_DM = 60;
+  localparam int AHEAD_LOW = 40;
+  localparam int AHEAD_HIGH = 70;
+  localparam int RUN_DM = 40;
+  localparam int AHEAD_OFFSET = 10;
 
   `include "clu_model.svh"
 
@@ -88,10 +94,11 @@ module tb_chl_clu;
   int gap_pct;
   int ready_pct;
 
-  // Sweep of a DM trial: rising slowly, falling for a block of non-monotone tables, and as steep
-  // as at full size in blocks 18 to 21 and from block 24 on
+  // Sweep of a DM trial: rising slowly, falling for a block of non-monotone tables, as steep as
+  // at full size in blocks 18 to 21 and 24 to 29, and in between from block 30 on
   function automatic int sweep_of(int b, int dm);
     if (b == 23) return 400 - 3 * dm;
+    if (b >= 30) return SWEEP_STEP * dm;
     if (b >= 24 || (b >= 18 && b <= 21)) return 66 * dm;
     return 2 * dm;
   endfunction
@@ -311,6 +318,28 @@ module tb_chl_clu;
     block_name[28] = "impulse sweep absorbed";
     block_name[29] = "pulse in the impulse window found";
 
+    // A narrow pulse whose hits in one trial run without a gap well past its peak's window on
+    // both sides
+    for (int t = 60; t <= 200; t += 2) begin
+      put(30, RUN_DM, 30 * BLOCK_SPECTRA + t, 12000 - 40 * (t > 120 ? t - 120 : 120 - t), 2);
+    end
+    block_name[30] = "trial whose hits run past the peak's window";
+
+    // A wide pulse just after a block start, whose sweep ahead of it in the lower trials runs
+    // from the start of each trial's sweep to the block end, rising towards the pulse
+    for (int dm = AHEAD_LOW; dm <= AHEAD_HIGH; dm++) begin
+      longint peak_time = 32 * BLOCK_SPECTRA + AHEAD_OFFSET;
+      longint first = peak_time - (dm < AHEAD_DM ? SWEEP_STEP * (AHEAD_DM - dm) : 0);
+      longint last = peak_time + (dm > AHEAD_DM ? SWEEP_STEP * (dm - AHEAD_DM) : 0);
+      int off_peak = 100 * (dm < AHEAD_DM ? AHEAD_DM - dm : dm - AHEAD_DM);
+      for (longint t = first; t <= last; t += 2) begin
+        int apart = int'(t < peak_time ? peak_time - t : t - peak_time);
+        put(31, dm, t, 20000 - off_peak - 30 * apart, 6);
+      end
+    end
+    block_name[31] = "sweep ahead of a pulse to the block end";
+    block_name[32] = "pulse just after the block start";
+
     // Build the record stream
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       for (int d = 0; d < NUM_DMS; d++) begin
@@ -416,6 +445,17 @@ module tb_chl_clu;
   longint past_edge_index;
   int after_storm_found = 0;
   int past_edge_found = 0;
+  int run_found = 0;
+  int ahead_found = 0;
+  int ahead_at_peak = 0;
+
+  function automatic longint ahead_index();
+    return block_index[32] + AHEAD_OFFSET;
+  endfunction
+
+  function automatic bit in_blocks(longint index, int first, int last);
+    return index >= block_index[first] && index < block_index[last] + BLOCK_SPECTRA;
+  endfunction
 
   // Compare the candidates
   always @(posedge clk) begin
@@ -425,6 +465,17 @@ module tb_chl_clu;
         after_storm_found++;
       if (!cand.cand.flags[CAND_FLAG_VETO] && cand.cand.peak_index == past_edge_index)
         past_edge_found++;
+      if (!cand.cand.flags[CAND_FLAG_VETO] && in_blocks(
+              cand.cand.peak_index, 30, 30
+          ) && cand.cand.dm_low <= DM_W'(RUN_DM) && cand.cand.dm_high >= DM_W'(RUN_DM))
+        run_found++;
+      if (!cand.cand.flags[CAND_FLAG_VETO] && in_blocks(
+              cand.cand.peak_index, 31, 32
+          ) && cand.cand.dm_low <= DM_W'(AHEAD_HIGH) && cand.cand.dm_high >= DM_W'(AHEAD_LOW)) begin
+        ahead_found++;
+        if (cand.cand.peak_index == ahead_index() && cand.cand.dm == DM_W'(AHEAD_DM))
+          ahead_at_peak++;
+      end
       if (cand_index < model.released.size()) begin
         expected = model.released[cand_index];
         check(cand.cand == expected, $sformatf(
@@ -513,6 +564,9 @@ module tb_chl_clu;
     check(model.absorbed_vetoed > 0, "stimulus absorbs hits in an entry of a vetoed block");
     check(model.vetoed_expired > 0,
           "stimulus drops an entry of a vetoed block that its reach would keep");
+    check(model.near_only > 0, "stimulus joins a hit by the time range outside the sweep window");
+    check(model.near_only_short > 0,
+          "stimulus absorbs a hit by an entry's time range outside its sweep window");
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -527,6 +581,15 @@ module tb_chl_clu;
     check(past_edge_found == 1, $sformatf(
           "%0d candidates for the hit past the window edge of a kept entry, expected one",
           past_edge_found
+          ));
+    check(run_found == 1, $sformatf(
+          "%0d candidates for the trial whose hits run past the peak's window, expected one",
+          run_found
+          ));
+    check(ahead_found == 1 && ahead_at_peak == 1, $sformatf(
+          "%0d candidates for the pulse with its sweep ahead, %0d at the pulse, expected one",
+          ahead_found,
+          ahead_at_peak
           ));
 
     // Reset in the middle of traffic, then start again
