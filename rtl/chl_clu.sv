@@ -69,8 +69,6 @@ module chl_clu
 
   // Bounds of a hit against a window, each found from the hit alone
   typedef struct packed {
-    logic signed [WIDE_DM_W-1:0] dm_down;
-    logic signed [WIDE_DM_W-1:0] dm_up;
     offset_t own_late;
     offset_t own_early;
     offset_t own_late_base;
@@ -79,7 +77,23 @@ module chl_clu
     offset_t early;
     offset_t late_base;
     offset_t early_base;
+  } sweep_t;
+
+  typedef struct packed {
+    logic signed [WIDE_DM_W-1:0] dm_down;
+    logic signed [WIDE_DM_W-1:0] dm_up;
+    sweep_t sweep;
   } reach_t;
+
+  // Cover terms of a hit against one cluster, kept apart so that the cluster a hit has just
+  // changed can be judged from them and from the same terms against that hit
+  typedef struct packed {
+    logic dm_low;
+    logic dm_high;
+    logic near_low;
+    logic near_high;
+    logic window;
+  } cover_t;
 
   typedef struct packed {
     range_t range;
@@ -126,8 +140,12 @@ module chl_clu
     return '0;
   endfunction
 
+  // Keep the lowest set bit, from a prefix OR in log depth
   function automatic logic [MAX_CLUSTERS-1:0] first(input logic [MAX_CLUSTERS-1:0] mask);
-    return mask & (~mask + MAX_CLUSTERS'(1));
+    logic [MAX_CLUSTERS-1:0] below;
+    below = mask << 1;
+    for (int span = 1; span < MAX_CLUSTERS; span *= 2) below = below | (below << span);
+    return mask & ~below;
   endfunction
 
   // Step by one in segments, each one taking the carry or borrow of those below from a compare
@@ -160,19 +178,28 @@ module chl_clu
   // The hit side carries the widening and the sweep, so each cluster needs compares only. The
   // window of the larger width is the union of the windows of both widths, and each bound of a
   // window is the larger or smaller of two, one without the sweep difference and one with it.
-  function automatic logic covers(input logic [DM_W-1:0] dm_low, input logic [DM_W-1:0] dm_high,
-                                  input window_t window, input reach_t reach,
-                                  input logic near_range);
-    logic in_dm;
+  function automatic logic within_sweep(input window_t window, input sweep_t reach);
     logic own_width;
     logic peak_width;
-    in_dm = signed'(WIDE_DM_W'({1'b0, dm_low})) <= reach.dm_up &&
-        signed'(WIDE_DM_W'({1'b0, dm_high})) >= reach.dm_down;
     own_width = (reach.own_late <= window.peak || reach.own_late_base <= window.base) &&
         (reach.own_early >= window.peak || reach.own_early_base >= window.base);
     peak_width = (reach.late <= window.peak_up || reach.late_base <= window.base_up) &&
         (reach.early >= window.peak_down || reach.early_base >= window.base_down);
-    return in_dm && (near_range || own_width || peak_width);
+    return own_width || peak_width;
+  endfunction
+
+  function automatic logic dm_above(input logic [DM_W-1:0] dm_low,
+                                    input logic signed [WIDE_DM_W-1:0] dm_up);
+    return signed'(WIDE_DM_W'({1'b0, dm_low})) <= dm_up;
+  endfunction
+
+  function automatic logic dm_below(input logic [DM_W-1:0] dm_high,
+                                    input logic signed [WIDE_DM_W-1:0] dm_down);
+    return signed'(WIDE_DM_W'({1'b0, dm_high})) >= dm_down;
+  endfunction
+
+  function automatic logic covered(input cover_t parts);
+    return parts.dm_low && parts.dm_high && (parts.near_low && parts.near_high || parts.window);
   endfunction
 
   // Move a window one block back
@@ -203,6 +230,15 @@ module chl_clu
   // Scan state
   state_e state;
   close_e close_mode;
+  logic pre_valid;
+  hit_t pre_hit;
+  reach_t pre_reach;
+  offset_t pre_time_down;
+  offset_t pre_time_up;
+  window_t pre_window;
+  logic advance;
+  logic stale;
+  logic refresh;
   logic in_valid;
   hit_t in_hit;
   reach_t in_reach;
@@ -273,8 +309,21 @@ module chl_clu
   logic signed [WIDE_REL_W-1:0] hit_time;
   logic [MAX_CLUSTERS-1:0] match;
   logic [MAX_CLUSTERS-1:0] short_match;
-  logic [MAX_CLUSTERS-1:0] cluster_near;
-  logic [MAX_CLUSTERS-1:0] short_near;
+  reach_t compare_reach;
+  offset_t compare_time_down;
+  offset_t compare_time_up;
+  cover_t cover_next[MAX_CLUSTERS];
+  cover_t terms[MAX_CLUSTERS];
+  cover_t pair_next;
+  cover_t pair;
+  logic [MAX_CLUSTERS-1:0] short_next;
+  logic [MAX_CLUSTERS-1:0] short_cover;
+  logic [MAX_CLUSTERS-1:0] changed_hot;
+  logic changed_opened;
+  logic changed_peak;
+  logic [MAX_CLUSTERS-1:0] take_hot;
+  logic take_peak;
+  logic [MAX_CLUSTERS-1:0] peak_raised;
   logic [MAX_CLUSTERS-1:0] free_mask;
   logic [MAX_CLUSTERS-1:0] join_hot;
   logic [MAX_CLUSTERS-1:0] open_hot;
@@ -316,12 +365,19 @@ module chl_clu
   logic skip;
   logic storm;
 
-  // Hold one record
-  assign hit_in.ready = rst_n && (!in_valid || consume);
+  // Hold one record in each of the compare and scan stages
+  assign advance = pre_valid && (!in_valid || consume);
+  assign hit_in.ready = rst_n && (!pre_valid || advance);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) in_valid <= 1'b0;
-    else if (hit_in.ready) in_valid <= hit_in.valid;
+    if (!rst_n) begin
+      pre_valid <= 1'b0;
+      in_valid  <= 1'b0;
+    end else begin
+      if (hit_in.ready) pre_valid <= hit_in.valid;
+      if (advance) in_valid <= 1'b1;
+      else if (consume) in_valid <= 1'b0;
+    end
   end
 
   // Form the bounds and the window of the arriving hit
@@ -332,25 +388,32 @@ module chl_clu
 
   always_ff @(posedge clk) begin
     if (hit_in.valid && hit_in.ready) begin
-      in_hit <= hit_in.hit;
-      in_reach.dm_down <= WIDE_DM_W'(hit_in.hit.dm) - WIDE_DM_W'(cfg.clu_delta_dm);
-      in_reach.dm_up <= WIDE_DM_W'(hit_in.hit.dm) + WIDE_DM_W'(cfg.clu_delta_dm);
-      in_reach.own_late <= arriving_time - delta_t - arriving_width;
-      in_reach.own_early <= arriving_time + delta_t + arriving_width;
-      in_reach.own_late_base <= arriving_base - delta_t - arriving_width;
-      in_reach.own_early_base <= arriving_base + delta_t + arriving_width;
-      in_reach.late <= arriving_time - delta_t;
-      in_reach.early <= arriving_time + delta_t;
-      in_reach.late_base <= arriving_base - delta_t;
-      in_reach.early_base <= arriving_base + delta_t;
-      in_time_down <= arriving_time - delta_t;
-      in_time_up <= arriving_time + delta_t;
-      in_window.peak <= arriving_time;
-      in_window.peak_up <= arriving_time + arriving_width;
-      in_window.peak_down <= arriving_time - arriving_width;
-      in_window.base <= arriving_base;
-      in_window.base_up <= arriving_base + arriving_width;
-      in_window.base_down <= arriving_base - arriving_width;
+      pre_hit <= hit_in.hit;
+      pre_reach.dm_down <= WIDE_DM_W'(hit_in.hit.dm) - WIDE_DM_W'(cfg.clu_delta_dm);
+      pre_reach.dm_up <= WIDE_DM_W'(hit_in.hit.dm) + WIDE_DM_W'(cfg.clu_delta_dm);
+      pre_reach.sweep.own_late <= arriving_time - delta_t - arriving_width;
+      pre_reach.sweep.own_early <= arriving_time + delta_t + arriving_width;
+      pre_reach.sweep.own_late_base <= arriving_base - delta_t - arriving_width;
+      pre_reach.sweep.own_early_base <= arriving_base + delta_t + arriving_width;
+      pre_reach.sweep.late <= arriving_time - delta_t;
+      pre_reach.sweep.early <= arriving_time + delta_t;
+      pre_reach.sweep.late_base <= arriving_base - delta_t;
+      pre_reach.sweep.early_base <= arriving_base + delta_t;
+      pre_time_down <= arriving_time - delta_t;
+      pre_time_up <= arriving_time + delta_t;
+      pre_window.peak <= arriving_time;
+      pre_window.peak_up <= arriving_time + arriving_width;
+      pre_window.peak_down <= arriving_time - arriving_width;
+      pre_window.base <= arriving_base;
+      pre_window.base_up <= arriving_base + arriving_width;
+      pre_window.base_down <= arriving_base - arriving_width;
+    end
+    if (advance) begin
+      in_hit <= pre_hit;
+      in_reach <= pre_reach;
+      in_time_down <= pre_time_down;
+      in_time_up <= pre_time_up;
+      in_window <= pre_window;
     end
     carry_edge <= WIDE_REL_W'(BLOCK_SPECTRA) - WIDE_REL_W'(cfg.clu_delta_t);
     reach_edge <= WINDOW_W'(BLOCK_SPECTRA) - delta_t;
@@ -361,21 +424,85 @@ module chl_clu
   assign hit_time = WIDE_REL_W'(in_hit.time_offset);
   assign free_mask = ~open_mask & ~parked_mask;
 
+  // Compare the next record, or after a block start the scanned one again, because the start
+  // moves every cluster and the short list one block back
+  assign refresh = stale && state != ST_START;
+  assign compare_reach = stale ? in_reach : pre_reach;
+  assign compare_time_down = stale ? in_time_down : pre_time_down;
+  assign compare_time_up = stale ? in_time_up : pre_time_up;
+
   always_comb begin
     for (int k = 0; k < MAX_CLUSTERS; k++) begin
-      cluster_near[k] = cluster[k].range.time_low <= EARLY_W'(in_time_up) &&
-          offset_t'(cluster[k].range.time_high) >= in_time_down;
+      cover_next[k].dm_low = dm_above(cluster[k].range.dm_low, compare_reach.dm_up);
+      cover_next[k].dm_high = dm_below(cluster[k].range.dm_high, compare_reach.dm_down);
+      cover_next[k].near_low = cluster[k].range.time_low <= EARLY_W'(compare_time_up);
+      cover_next[k].near_high = offset_t'(cluster[k].range.time_high) >= compare_time_down;
+      cover_next[k].window = within_sweep(cluster[k].window, compare_reach.sweep);
+
       // The time range of an entry lies before the block, so its low end always holds
-      short_near[k] = short_list[k].time_high >= in_time_down;
-      match[k] = open_mask[k] && covers(
-        cluster[k].range.dm_low,
-        cluster[k].range.dm_high,
-        cluster[k].window,
-        in_reach,
-        cluster_near[k]
-      );
-      short_match[k] = short_valid[k] && covers(short_list[k].dm_low, short_list[k].dm_high,
-                                                short_list[k].window, in_reach, short_near[k]);
+      short_next[k] = short_valid[k] && dm_above(short_list[k].dm_low, compare_reach.dm_up) &&
+          dm_below(short_list[k].dm_high, compare_reach.dm_down) &&
+          (short_list[k].time_high >= compare_time_down ||
+           within_sweep(short_list[k].window, compare_reach.sweep));
+    end
+  end
+
+  // Compare the next record with the scanned hit as a cluster of its own
+  always_comb begin
+    pair_next.dm_low = dm_above(in_hit.dm, pre_reach.dm_up);
+    pair_next.dm_high = dm_below(in_hit.dm, pre_reach.dm_down);
+    pair_next.near_low = in_window.peak <= pre_time_up;
+    pair_next.near_high = in_window.peak >= pre_time_down;
+    pair_next.window = within_sweep(in_window, pre_reach.sweep);
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance || refresh) begin
+      terms <= cover_next;
+      short_cover <= short_next;
+      pair <= pair_next;
+    end
+  end
+
+  // Note the cluster that the scanned hit changes as the next record moves up
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale <= 1'b0;
+      changed_hot <= '0;
+      changed_opened <= 1'b0;
+      changed_peak <= 1'b0;
+    end else begin
+      if (state == ST_START) stale <= 1'b1;
+      else if (refresh) stale <= 1'b0;
+      if (refresh || advance) begin
+        changed_hot <= advance && take_hit ? take_hot : '0;
+        changed_opened <= opens;
+        changed_peak <= take_peak;
+      end
+    end
+  end
+
+  // Judge the cluster changed by the hit before from the terms of both, which holds because a
+  // cluster's ranges only widen and its window is that of the old peak or of that hit
+  always_comb begin
+    for (int k = 0; k < MAX_CLUSTERS; k++) begin
+      cover_t joined;
+      joined.dm_low = terms[k].dm_low || pair.dm_low;
+      joined.dm_high = terms[k].dm_high || pair.dm_high;
+      joined.near_low = terms[k].near_low || pair.near_low;
+      joined.near_high = terms[k].near_high || pair.near_high;
+      joined.window = changed_peak ? pair.window : terms[k].window;
+      if (!changed_hot[k]) match[k] = open_mask[k] && covered(terms[k]);
+      else if (changed_opened) match[k] = open_mask[k] && covered(pair);
+      else match[k] = open_mask[k] && covered(joined);
+    end
+  end
+
+  assign short_match = short_cover;
+
+  always_comb begin
+    for (int k = 0; k < MAX_CLUSTERS; k++) begin
+      peak_raised[k] = in_hit.snr > cluster[k].peak_snr;
       dm_passed[k] = in_reach.dm_down > signed'(WIDE_DM_W'({1'b0, cluster[k].range.dm_high}));
       reaching_end[k] = short_list[k].reach >= reach_edge;
       peak_early[k] = cluster[k].peak_time[REL_W-1];
@@ -384,7 +511,9 @@ module chl_clu
 
   assign join_hot = first(match);
   assign open_hot = first(free_mask);
-  assign take_hit = state == ST_IDLE && in_valid && scan_open && in_hit.kind == HIT_HIT;
+  assign take_hit = state == ST_IDLE && in_valid && scan_open && !stale && in_hit.kind == HIT_HIT;
+  assign take_hot = opens ? open_hot : join_hot;
+  assign take_peak = opens || (join_hot & peak_raised) != '0;
   assign absorbed = take_hit && match == '0 && short_match != '0;
   assign opens = take_hit && match == '0 && short_match == '0;
   assign consume = take_hit || (state == ST_CLOSE && close_mask == '0 && close_mode == CLOSE_DM_END) ||
@@ -677,7 +806,7 @@ module chl_clu
           end
           if (cluster[k].hits != '1) cluster[k].hits <= cluster[k].hits + 1'b1;
           if (in_hit.fault) cluster[k].fault <= 1'b1;
-          if (in_hit.snr > cluster[k].peak_snr) begin
+          if (peak_raised[k]) begin
             cluster[k].peak_dm <= in_hit.dm;
             cluster[k].peak_time <= REL_W'(hit_time);
             cluster[k].peak_code <= in_hit.width_code;
