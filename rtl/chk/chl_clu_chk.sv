@@ -83,7 +83,12 @@ module chl_clu_chk
     input logic [MAX_CLUSTERS-1:0] peak_early,
     input logic [MAX_CLUSTERS-1:0] carried_mask,
     input logic [ENTRY_W-1:0] short_list[MAX_CLUSTERS],
-    input cluster_t clusters[MAX_CLUSTERS]
+    input cluster_t clusters[MAX_CLUSTERS],
+    input logic take_hit,
+    input hit_t scanned,
+    input logic [MAX_CLUSTERS-1:0] match,
+    input logic [7:0] delta_t,
+    input logic [7:0] delta_dm
 );
 
   localparam logic [2:0] ST_START = 3'd1;
@@ -234,6 +239,40 @@ module chl_clu_chk
                      window.base_down == window.base - width);
   end
 
+  // Every hit is matched as the rule reads on the clusters as they stand when it is taken, also
+  // right after the hit before it changed one of them
+  logic [MAX_CLUSTERS-1:0] rule_match;
+
+  always_comb begin
+    for (int k = 0; k < MAX_CLUSTERS; k++) begin
+      int   dm;
+      int   time_rel;
+      int   width;
+      int   sweep_difference;
+      int   low;
+      int   high;
+      logic in_dm;
+      logic near;
+      dm = int'(scanned.dm);
+      time_rel = int'(scanned.time_offset);
+      width = 1 << (scanned.width_code > clusters[k].peak_code ?
+                    scanned.width_code : clusters[k].peak_code);
+      sweep_difference = int'(scanned.sweep) - int'(clusters[k].peak_sweep);
+      low = int'(clusters[k].peak_time) - (sweep_difference < 0 ? -sweep_difference : 0) -
+          int'(delta_t) - width;
+      high = int'(clusters[k].peak_time) + (sweep_difference > 0 ? sweep_difference : 0) +
+          int'(delta_t) + width;
+      in_dm = dm >= int'(clusters[k].dm_low) - int'(delta_dm) &&
+          dm <= int'(clusters[k].dm_high) + int'(delta_dm);
+      near = time_rel >= int'(clusters[k].time_low) - int'(delta_t) &&
+          time_rel <= int'(clusters[k].time_high) + int'(delta_t);
+      rule_match[k] = open_mask[k] && in_dm && (near || time_rel >= low && time_rel <= high);
+    end
+  end
+
+  match_follows_rule :
+  assert property (take_hit |-> match == rule_match);
+
 endmodule
 
 bind chl_clu chl_clu_chk u_chk (
@@ -283,5 +322,10 @@ bind chl_clu chl_clu_chk u_chk (
     .peak_early(peak_early),
     .carried_mask(carried_mask),
     .short_list(short_list),
-    .clusters(cluster)
+    .clusters(cluster),
+    .take_hit(take_hit),
+    .scanned(in_hit),
+    .match(match),
+    .delta_t(cfg.clu_delta_t),
+    .delta_dm(cfg.clu_delta_dm)
 );
