@@ -34,7 +34,10 @@ module chl_clu_cov
     input logic opens,
     input logic continues,
     input logic run_split,
-    input logic narrow_break
+    input logic narrow_break,
+    input logic [MAX_CLUSTERS-1:0] changed_hot,
+    input logic changed_opened,
+    input logic changed_peak
 );
 
   localparam logic [2:0] ST_KEEP = 3'd4;
@@ -87,6 +90,16 @@ module chl_clu_cov
   cover property (take_hit && narrow_break && !run_split && !continues && !opens);
   storm_event_continued :
   cover property (take_hit && (run_split || narrow_break) && continues);
+
+  // Hit after a hit that changed a cluster
+  joins_cluster_just_joined :
+  cover property (take_hit && (changed_hot & match) != '0 && !changed_opened && !changed_peak);
+  joins_cluster_with_new_peak :
+  cover property (take_hit && (changed_hot & match) != '0 && !changed_opened && changed_peak);
+  joins_cluster_just_opened :
+  cover property (take_hit && (changed_hot & match) != '0 && changed_opened);
+  misses_cluster_just_changed :
+  cover property (take_hit && changed_hot != '0 && (changed_hot & match) == '0);
 
   // Overflow causes
   all_slots_open :
@@ -142,5 +155,8 @@ bind chl_clu chl_clu_cov u_cov (
     .opens(opens),
     .continues(continues),
     .run_split(run_split),
-    .narrow_break(narrow_break)
+    .narrow_break(narrow_break),
+    .changed_hot(changed_hot),
+    .changed_opened(changed_opened),
+    .changed_peak(changed_peak)
 );
