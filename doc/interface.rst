@@ -650,9 +650,9 @@ without end, but one whose S/N keeps rising slowly can reach back further
 than the 16-bit earliest hit time of its record, which then saturates.
 
 The reach follows the window only. The time range of an entry lies before
-the block in which the entry is listed and covers hits only in the first
-``DELTA_T`` samples of that block. Every cluster queued in a block is listed
-in the next one, so the time range needs no reach of its own.
+every block in which the entry is listed, so it covers hits only in the first
+``DELTA_T`` samples of the first block that lists it, and it needs no reach of
+its own.
 
 A train of broadband impulses is a pulse at DM 0 whose sweep fills the
 higher trials of the following blocks, by up to ``S(d)`` after each impulse.
