@@ -31,6 +31,7 @@ module chl_clu
   localparam int STEP_SEGMENTS = INDEX_HIGH_W / STEP_SEGMENT_W;
   localparam int RUN_SPAN = 224;
   localparam int NARROW_CODE = 3;
+  localparam int WINDOW_W = 16;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -53,12 +54,46 @@ module chl_clu
     logic signed [REL_W-1:0] time_high;
   } range_t;
 
+  typedef logic signed [WINDOW_W-1:0] offset_t;
+
+  // Sweep window of a peak, by its own width and without the hit's: the peak time, and the peak
+  // time less the peak's sweep, each also widened by the peak width
   typedef struct packed {
-    logic signed [WIDE_DM_W-1:0]  dm_down;
-    logic signed [WIDE_DM_W-1:0]  dm_up;
-    logic signed [WIDE_REL_W-1:0] time_down;
-    logic signed [WIDE_REL_W-1:0] time_up;
+    offset_t peak;
+    offset_t peak_up;
+    offset_t peak_down;
+    offset_t base;
+    offset_t base_up;
+    offset_t base_down;
+  } window_t;
+
+  // Bounds of a hit against a window, each found from the hit alone
+  typedef struct packed {
+    offset_t own_late;
+    offset_t own_early;
+    offset_t own_late_base;
+    offset_t own_early_base;
+    offset_t late;
+    offset_t early;
+    offset_t late_base;
+    offset_t early_base;
+  } sweep_t;
+
+  typedef struct packed {
+    logic signed [WIDE_DM_W-1:0] dm_down;
+    logic signed [WIDE_DM_W-1:0] dm_up;
+    sweep_t sweep;
   } reach_t;
+
+  // Cover terms of a hit against one cluster, kept apart so that the cluster a hit has just
+  // changed can be judged from them and from the same terms against that hit
+  typedef struct packed {
+    logic dm_low;
+    logic dm_high;
+    logic near_low;
+    logic near_high;
+    logic window;
+  } cover_t;
 
   typedef struct packed {
     range_t range;
@@ -69,7 +104,25 @@ module chl_clu
     logic signed [REL_W-1:0] peak_time;
     logic [WIDTH_CODE_W-1:0] peak_code;
     logic [SNR_W-1:0] peak_snr;
+    logic [SWEEP_W-1:0] peak_sweep;
+    logic [SWEEP_W-1:0] sweep_high;
+    window_t window;
   } cluster_t;
+
+  typedef struct packed {
+    logic [DM_W-1:0] dm_low;
+    logic [DM_W-1:0] dm_high;
+    offset_t time_high;
+    offset_t reach;
+  } span_t;
+
+  typedef struct packed {
+    logic [DM_W-1:0] dm_low;
+    logic [DM_W-1:0] dm_high;
+    window_t window;
+    offset_t time_high;
+    offset_t reach;
+  } entry_t;
 
   typedef struct packed {
     logic [QUEUE_W:0] count;
@@ -87,8 +140,12 @@ module chl_clu
     return '0;
   endfunction
 
+  // Keep the lowest set bit, from a prefix OR in log depth
   function automatic logic [MAX_CLUSTERS-1:0] first(input logic [MAX_CLUSTERS-1:0] mask);
-    return mask & (~mask + MAX_CLUSTERS'(1));
+    logic [MAX_CLUSTERS-1:0] below;
+    below = mask << 1;
+    for (int span = 1; span < MAX_CLUSTERS; span *= 2) below = below | (below << span);
+    return mask & ~below;
   endfunction
 
   // Step by one in segments, each one taking the carry or borrow of those below from a compare
@@ -118,16 +175,41 @@ module chl_clu
     return result;
   endfunction
 
-  // The hit side carries the widening, so each cluster needs compares only
-  function automatic logic covers(input range_t range, input reach_t reach);
-    logic signed [ WIDE_DM_W-1:0] dm_low;
-    logic signed [ WIDE_DM_W-1:0] dm_high;
-    logic signed [WIDE_REL_W-1:0] time_high;
-    dm_low = WIDE_DM_W'({1'b0, range.dm_low});
-    dm_high = WIDE_DM_W'({1'b0, range.dm_high});
-    time_high = WIDE_REL_W'(range.time_high);
-    return dm_low <= reach.dm_up && dm_high >= reach.dm_down &&
-        range.time_low <= EARLY_W'(reach.time_up) && time_high >= reach.time_down;
+  // The hit side carries the widening and the sweep, so each cluster needs compares only. The
+  // window of the larger width is the union of the windows of both widths, and each bound of a
+  // window is the larger or smaller of two, one without the sweep difference and one with it.
+  function automatic logic within_sweep(input window_t window, input sweep_t reach);
+    logic own_width;
+    logic peak_width;
+    own_width = (reach.own_late <= window.peak || reach.own_late_base <= window.base) &&
+        (reach.own_early >= window.peak || reach.own_early_base >= window.base);
+    peak_width = (reach.late <= window.peak_up || reach.late_base <= window.base_up) &&
+        (reach.early >= window.peak_down || reach.early_base >= window.base_down);
+    return own_width || peak_width;
+  endfunction
+
+  function automatic logic dm_above(input logic [DM_W-1:0] dm_low,
+                                    input logic signed [WIDE_DM_W-1:0] dm_up);
+    return signed'(WIDE_DM_W'({1'b0, dm_low})) <= dm_up;
+  endfunction
+
+  function automatic logic dm_below(input logic [DM_W-1:0] dm_high,
+                                    input logic signed [WIDE_DM_W-1:0] dm_down);
+    return signed'(WIDE_DM_W'({1'b0, dm_high})) >= dm_down;
+  endfunction
+
+  function automatic logic covered(input cover_t parts);
+    return parts.dm_low && parts.dm_high && (parts.near_low && parts.near_high || parts.window);
+  endfunction
+
+  // Move a window one block back
+  function automatic window_t shifted(input window_t window);
+    shifted.peak = window.peak - WINDOW_W'(BLOCK_SPECTRA);
+    shifted.peak_up = window.peak_up - WINDOW_W'(BLOCK_SPECTRA);
+    shifted.peak_down = window.peak_down - WINDOW_W'(BLOCK_SPECTRA);
+    shifted.base = window.base - WINDOW_W'(BLOCK_SPECTRA);
+    shifted.base_up = window.base_up - WINDOW_W'(BLOCK_SPECTRA);
+    shifted.base_down = window.base_down - WINDOW_W'(BLOCK_SPECTRA);
   endfunction
 
   // A cluster carried over many blocks can start further back than a record offset reaches
@@ -148,9 +230,25 @@ module chl_clu
   // Scan state
   state_e state;
   close_e close_mode;
+  logic pre_valid;
+  hit_t pre_hit;
+  reach_t pre_reach;
+  offset_t pre_time_down;
+  offset_t pre_time_up;
+  window_t pre_window;
+  logic advance;
+  logic stale;
+  logic refresh;
   logic in_valid;
   hit_t in_hit;
   reach_t in_reach;
+  offset_t in_time_down;
+  offset_t in_time_up;
+  window_t in_window;
+  offset_t arriving_time;
+  offset_t arriving_width;
+  offset_t arriving_base;
+  offset_t delta_t;
   logic consume;
   logic scan_open;
   logic have_previous;
@@ -185,10 +283,14 @@ module chl_clu
   logic [MAX_CLUSTERS-1:0] open_mask;
   logic [MAX_CLUSTERS-1:0] parked_mask;
   cluster_t cluster[MAX_CLUSTERS];
-  range_t short_list[MAX_CLUSTERS];
+  entry_t short_list[MAX_CLUSTERS];
   logic [MAX_CLUSTERS-1:0] short_valid;
-  range_t next_short[MAX_CLUSTERS];
+  logic [MAX_CLUSTERS-1:0] short_vetoed;
+  window_t next_window[MAX_CLUSTERS];
+  span_t next_span[MAX_CLUSTERS];
   logic [MAX_CLUSTERS-1:0] next_valid;
+  logic [MAX_CLUSTERS-1:0] next_vetoed;
+  entry_t written_entry;
   logic [MAX_CLUSTERS-1:0] close_mask;
   logic [MAX_CLUSTERS-1:0] reaching_end;
   logic [MAX_CLUSTERS-1:0] keep_mask;
@@ -207,10 +309,24 @@ module chl_clu
   logic signed [WIDE_REL_W-1:0] hit_time;
   logic [MAX_CLUSTERS-1:0] match;
   logic [MAX_CLUSTERS-1:0] short_match;
+  reach_t compare_reach;
+  offset_t compare_time_down;
+  offset_t compare_time_up;
+  cover_t cover_next[MAX_CLUSTERS];
+  cover_t terms[MAX_CLUSTERS];
+  cover_t pair_next;
+  cover_t pair;
+  logic [MAX_CLUSTERS-1:0] short_next;
+  logic [MAX_CLUSTERS-1:0] short_cover;
+  logic [MAX_CLUSTERS-1:0] changed_hot;
+  logic changed_opened;
+  logic changed_peak;
+  logic [MAX_CLUSTERS-1:0] take_hot;
+  logic take_peak;
+  logic [MAX_CLUSTERS-1:0] peak_raised;
   logic [MAX_CLUSTERS-1:0] free_mask;
   logic [MAX_CLUSTERS-1:0] join_hot;
   logic [MAX_CLUSTERS-1:0] open_hot;
-  logic [MAX_CLUSTERS-1:0] absorb_hot;
   logic take_hit;
   logic absorbed;
   logic opens;
@@ -221,6 +337,8 @@ module chl_clu
   logic close_step;
   logic park;
   logic signed [WIDE_REL_W-1:0] carry_edge;
+  offset_t reach_edge;
+  logic [MAX_CLUSTERS-1:0] peak_early;
   logic queue_room;
   logic queue_full;
   cand_t closing_cand;
@@ -247,23 +365,58 @@ module chl_clu
   logic skip;
   logic storm;
 
-  // Hold one record
-  assign hit_in.ready = rst_n && (!in_valid || consume);
+  // Hold one record in each of the compare and scan stages
+  assign advance = pre_valid && (!in_valid || consume);
+  assign hit_in.ready = rst_n && (!pre_valid || advance);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) in_valid <= 1'b0;
-    else if (hit_in.ready) in_valid <= hit_in.valid;
+    if (!rst_n) begin
+      pre_valid <= 1'b0;
+      in_valid  <= 1'b0;
+    end else begin
+      if (hit_in.ready) pre_valid <= hit_in.valid;
+      if (advance) in_valid <= 1'b1;
+      else if (consume) in_valid <= 1'b0;
+    end
   end
+
+  // Form the bounds and the window of the arriving hit
+  assign arriving_time = WINDOW_W'(hit_in.hit.time_offset);
+  assign arriving_width = WINDOW_W'(1) << hit_in.hit.width_code;
+  assign arriving_base = arriving_time - WINDOW_W'(hit_in.hit.sweep);
+  assign delta_t = WINDOW_W'(cfg.clu_delta_t);
 
   always_ff @(posedge clk) begin
     if (hit_in.valid && hit_in.ready) begin
-      in_hit <= hit_in.hit;
-      in_reach.dm_down <= WIDE_DM_W'(hit_in.hit.dm) - WIDE_DM_W'(cfg.clu_delta_dm);
-      in_reach.dm_up <= WIDE_DM_W'(hit_in.hit.dm) + WIDE_DM_W'(cfg.clu_delta_dm);
-      in_reach.time_down <= WIDE_REL_W'(hit_in.hit.time_offset) - WIDE_REL_W'(cfg.clu_delta_t);
-      in_reach.time_up <= WIDE_REL_W'(hit_in.hit.time_offset) + WIDE_REL_W'(cfg.clu_delta_t);
+      pre_hit <= hit_in.hit;
+      pre_reach.dm_down <= WIDE_DM_W'(hit_in.hit.dm) - WIDE_DM_W'(cfg.clu_delta_dm);
+      pre_reach.dm_up <= WIDE_DM_W'(hit_in.hit.dm) + WIDE_DM_W'(cfg.clu_delta_dm);
+      pre_reach.sweep.own_late <= arriving_time - delta_t - arriving_width;
+      pre_reach.sweep.own_early <= arriving_time + delta_t + arriving_width;
+      pre_reach.sweep.own_late_base <= arriving_base - delta_t - arriving_width;
+      pre_reach.sweep.own_early_base <= arriving_base + delta_t + arriving_width;
+      pre_reach.sweep.late <= arriving_time - delta_t;
+      pre_reach.sweep.early <= arriving_time + delta_t;
+      pre_reach.sweep.late_base <= arriving_base - delta_t;
+      pre_reach.sweep.early_base <= arriving_base + delta_t;
+      pre_time_down <= arriving_time - delta_t;
+      pre_time_up <= arriving_time + delta_t;
+      pre_window.peak <= arriving_time;
+      pre_window.peak_up <= arriving_time + arriving_width;
+      pre_window.peak_down <= arriving_time - arriving_width;
+      pre_window.base <= arriving_base;
+      pre_window.base_up <= arriving_base + arriving_width;
+      pre_window.base_down <= arriving_base - arriving_width;
+    end
+    if (advance) begin
+      in_hit <= pre_hit;
+      in_reach <= pre_reach;
+      in_time_down <= pre_time_down;
+      in_time_up <= pre_time_up;
+      in_window <= pre_window;
     end
     carry_edge <= WIDE_REL_W'(BLOCK_SPECTRA) - WIDE_REL_W'(cfg.clu_delta_t);
+    reach_edge <= WINDOW_W'(BLOCK_SPECTRA) - delta_t;
   end
 
   // Compare the hit with every open cluster and the short list
@@ -271,19 +424,96 @@ module chl_clu
   assign hit_time = WIDE_REL_W'(in_hit.time_offset);
   assign free_mask = ~open_mask & ~parked_mask;
 
+  // Compare the next record, or after a block start the scanned one again, because the start
+  // moves every cluster and the short list one block back
+  assign refresh = stale && state != ST_START;
+  assign compare_reach = stale ? in_reach : pre_reach;
+  assign compare_time_down = stale ? in_time_down : pre_time_down;
+  assign compare_time_up = stale ? in_time_up : pre_time_up;
+
   always_comb begin
     for (int k = 0; k < MAX_CLUSTERS; k++) begin
-      match[k] = open_mask[k] && covers(cluster[k].range, in_reach);
-      short_match[k] = short_valid[k] && covers(short_list[k], in_reach);
+      cover_next[k].dm_low = dm_above(cluster[k].range.dm_low, compare_reach.dm_up);
+      cover_next[k].dm_high = dm_below(cluster[k].range.dm_high, compare_reach.dm_down);
+      cover_next[k].near_low = cluster[k].range.time_low <= EARLY_W'(compare_time_up);
+      cover_next[k].near_high = offset_t'(cluster[k].range.time_high) >= compare_time_down;
+      cover_next[k].window = within_sweep(cluster[k].window, compare_reach.sweep);
+
+      // The time range of an entry lies before the block, so its low end always holds
+      short_next[k] = short_valid[k] && dm_above(short_list[k].dm_low, compare_reach.dm_up) &&
+          dm_below(short_list[k].dm_high, compare_reach.dm_down) &&
+          (short_list[k].time_high >= compare_time_down ||
+           within_sweep(short_list[k].window, compare_reach.sweep));
+    end
+  end
+
+  // Compare the next record with the scanned hit as a cluster of its own
+  always_comb begin
+    pair_next.dm_low = dm_above(in_hit.dm, pre_reach.dm_up);
+    pair_next.dm_high = dm_below(in_hit.dm, pre_reach.dm_down);
+    pair_next.near_low = in_window.peak <= pre_time_up;
+    pair_next.near_high = in_window.peak >= pre_time_down;
+    pair_next.window = within_sweep(in_window, pre_reach.sweep);
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance || refresh) begin
+      terms <= cover_next;
+      short_cover <= short_next;
+      pair <= pair_next;
+    end
+  end
+
+  // Note the cluster that the scanned hit changes as the next record moves up
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale <= 1'b0;
+      changed_hot <= '0;
+      changed_opened <= 1'b0;
+      changed_peak <= 1'b0;
+    end else begin
+      if (state == ST_START) stale <= 1'b1;
+      else if (refresh) stale <= 1'b0;
+      if (refresh || advance) begin
+        changed_hot <= advance && take_hit ? take_hot : '0;
+        changed_opened <= opens;
+        changed_peak <= take_peak;
+      end
+    end
+  end
+
+  // Judge the cluster changed by the hit before from the terms of both, which holds because a
+  // cluster's ranges only widen and its window is that of the old peak or of that hit
+  always_comb begin
+    for (int k = 0; k < MAX_CLUSTERS; k++) begin
+      cover_t joined;
+      joined.dm_low = terms[k].dm_low || pair.dm_low;
+      joined.dm_high = terms[k].dm_high || pair.dm_high;
+      joined.near_low = terms[k].near_low || pair.near_low;
+      joined.near_high = terms[k].near_high || pair.near_high;
+      joined.window = changed_peak ? pair.window : terms[k].window;
+      if (!changed_hot[k]) match[k] = open_mask[k] && covered(terms[k]);
+      else if (changed_opened) match[k] = open_mask[k] && covered(pair);
+      else match[k] = open_mask[k] && covered(joined);
+    end
+  end
+
+  assign short_match = short_cover;
+
+  always_comb begin
+    for (int k = 0; k < MAX_CLUSTERS; k++) begin
+      peak_raised[k] = in_hit.snr > cluster[k].peak_snr;
       dm_passed[k] = in_reach.dm_down > signed'(WIDE_DM_W'({1'b0, cluster[k].range.dm_high}));
-      reaching_end[k] = WIDE_REL_W'(short_list[k].time_high) >= carry_edge;
+      reaching_end[k] = short_list[k].reach >= reach_edge;
+      peak_early[k] = cluster[k].peak_time[REL_W-1];
     end
   end
 
   assign join_hot = first(match);
   assign open_hot = first(free_mask);
-  assign absorb_hot = first(short_match);
-  assign take_hit = state == ST_IDLE && in_valid && scan_open && in_hit.kind == HIT_HIT;
+  assign take_hit = state == ST_IDLE && in_valid && scan_open && !stale && in_hit.kind == HIT_HIT;
+  assign take_hot = opens ? open_hot : join_hot;
+  assign take_peak = opens || (join_hot & peak_raised) != '0;
   assign absorbed = take_hit && match == '0 && short_match != '0;
   assign opens = take_hit && match == '0 && short_match == '0;
   assign consume = take_hit || (state == ST_CLOSE && close_mask == '0 && close_mode == CLOSE_DM_END) ||
@@ -292,7 +522,7 @@ module chl_clu
   // Pick the next cluster to close
   assign close_slot = lowest(close_mask);
   assign closing = cluster[close_slot];
-  assign park = close_mode != CLOSE_RESTART && !closing.peak_time[REL_W-1] &&
+  assign park = close_mode != CLOSE_RESTART && !peak_early[close_slot] &&
       WIDE_REL_W'(closing.range.time_high) >= carry_edge;
   assign queue_full = queue_level == (QUEUE_W + 1)'(CAND_QUEUE_DEPTH);
   assign queue_room = !queue_full || block_queued == (QUEUE_W + 1)'(CAND_QUEUE_DEPTH);
@@ -518,7 +748,7 @@ module chl_clu
       drop_mask <= '0;
       keep_slot <= '0;
     end else if (state == ST_CLOSE && close_mask == '0 && close_mode == CLOSE_BLOCK_END) begin
-      keep_mask <= short_valid & reaching_end;
+      keep_mask <= short_valid & reaching_end & ~short_vetoed;
       drop_mask <= block_vetoed ? parked_mask : '0;
       keep_slot <= block_queued;
     end else if (keep_write) begin
@@ -556,6 +786,7 @@ module chl_clu
           cluster[k].range.time_low <= earlier(cluster[k].range.time_low);
           cluster[k].range.time_high <= cluster[k].range.time_high - REL_W'(BLOCK_SPECTRA);
           cluster[k].peak_time <= cluster[k].peak_time - REL_W'(BLOCK_SPECTRA);
+          cluster[k].window <= shifted(cluster[k].window);
         end
       end
     end else if (take_hit) begin
@@ -563,7 +794,10 @@ module chl_clu
       for (int k = 0; k < MAX_CLUSTERS; k++) begin
         if (join_hot[k]) begin
           if (hit_dm < WIDE_DM_W'(cluster[k].range.dm_low)) cluster[k].range.dm_low <= in_hit.dm;
-          if (hit_dm > WIDE_DM_W'(cluster[k].range.dm_high)) cluster[k].range.dm_high <= in_hit.dm;
+          if (hit_dm > WIDE_DM_W'(cluster[k].range.dm_high)) begin
+            cluster[k].range.dm_high <= in_hit.dm;
+            cluster[k].sweep_high <= in_hit.sweep;
+          end
           if (EARLY_W'(hit_time) < cluster[k].range.time_low) begin
             cluster[k].range.time_low <= EARLY_W'(hit_time);
           end
@@ -572,11 +806,13 @@ module chl_clu
           end
           if (cluster[k].hits != '1) cluster[k].hits <= cluster[k].hits + 1'b1;
           if (in_hit.fault) cluster[k].fault <= 1'b1;
-          if (in_hit.snr > cluster[k].peak_snr) begin
-            cluster[k].peak_dm   <= in_hit.dm;
+          if (peak_raised[k]) begin
+            cluster[k].peak_dm <= in_hit.dm;
             cluster[k].peak_time <= REL_W'(hit_time);
             cluster[k].peak_code <= in_hit.width_code;
-            cluster[k].peak_snr  <= in_hit.snr;
+            cluster[k].peak_snr <= in_hit.snr;
+            cluster[k].peak_sweep <= in_hit.sweep;
+            cluster[k].window <= in_window;
           end
         end else if (match == '0 && short_match == '0 && open_hot[k]) begin
           cluster[k].range.dm_low <= in_hit.dm;
@@ -590,49 +826,88 @@ module chl_clu
           cluster[k].peak_time <= REL_W'(hit_time);
           cluster[k].peak_code <= in_hit.width_code;
           cluster[k].peak_snr <= in_hit.snr;
+          cluster[k].peak_sweep <= in_hit.sweep;
+          cluster[k].sweep_high <= in_hit.sweep;
+          cluster[k].window <= in_window;
         end
       end
     end
   end
 
-  // Rotate the short lists at the start of a scan, one block earlier in time, and widen the
-  // time range of the entry that absorbs a hit
+  // Rotate the short lists at the start of a scan. Clusters queued at the start of a scan that
+  // starts the stream are left out, because their times are those of another stream.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      short_valid <= '0;
-      next_valid  <= '0;
+      short_valid  <= '0;
+      short_vetoed <= '0;
+      next_valid   <= '0;
+      next_vetoed  <= '0;
     end else if (state == ST_START) begin
-      short_valid <= contiguous ? next_valid : '0;
-      next_valid  <= '0;
+      short_valid  <= contiguous ? next_valid : '0;
+      short_vetoed <= next_vetoed;
+      next_valid   <= '0;
+      next_vetoed  <= '0;
     end else begin
-      if (push && close_mode != CLOSE_RESTART) next_valid[block_queued[QUEUE_W-1:0]] <= 1'b1;
+      if (push && (close_mode != CLOSE_RESTART || contiguous)) begin
+        next_valid[block_queued[QUEUE_W-1:0]] <= 1'b1;
+      end
       if (keep_write || drop_write) next_valid[keep_slot[QUEUE_W-1:0]] <= 1'b1;
+      if (state == ST_CLOSE && close_mask == '0 && close_mode == CLOSE_BLOCK_END) begin
+        for (int k = 0; k < MAX_CLUSTERS; k++) begin
+          next_vetoed[k] <= block_vetoed && (QUEUE_W + 1)'(k) < block_queued;
+        end
+      end
+      if (drop_write) next_vetoed[keep_slot[QUEUE_W-1:0]] <= 1'b1;
     end
   end
 
+  // Form the entry of a queued cluster with its reach, one block later for a cluster queued at
+  // the start of a flushed block, whose times are still those of the block before
+  always_comb begin
+    logic signed [SWEEP_W:0] rise;
+    written_entry.dm_low = written.range.dm_low;
+    written_entry.dm_high = written.range.dm_high;
+    written_entry.window = written_restart ? shifted(written.window) : written.window;
+    written_entry.time_high = offset_t'(written.range.time_high);
+    if (written_restart) written_entry.time_high -= WINDOW_W'(BLOCK_SPECTRA);
+    rise = (SWEEP_W + 1)'(written.sweep_high) - (SWEEP_W + 1)'(written.peak_sweep);
+    if (rise < 0) rise = '0;
+    written_entry.reach = written_entry.window.peak + WINDOW_W'(rise) + WINDOW_W'(MAX_WIDTH);
+  end
+
+  // Hold the next short list as two arrays, each small enough to stay in flops
   always_ff @(posedge clk) begin
     if (state == ST_START) begin
       for (int k = 0; k < MAX_CLUSTERS; k++) begin
-        short_list[k].dm_low <= next_short[k].dm_low;
-        short_list[k].dm_high <= next_short[k].dm_high;
-        short_list[k].time_low <= earlier(next_short[k].time_low);
-        short_list[k].time_high <= next_short[k].time_high - REL_W'(BLOCK_SPECTRA);
-      end
-    end else if (take_hit && match == '0) begin
-      for (int k = 0; k < MAX_CLUSTERS; k++) begin
-        if (absorb_hot[k]) begin
-          if (EARLY_W'(hit_time) < short_list[k].time_low) begin
-            short_list[k].time_low <= EARLY_W'(hit_time);
-          end
-          if (hit_time > WIDE_REL_W'(short_list[k].time_high)) begin
-            short_list[k].time_high <= REL_W'(hit_time);
-          end
-        end
+        short_list[k].dm_low <= next_span[k].dm_low;
+        short_list[k].dm_high <= next_span[k].dm_high;
+        short_list[k].window <= shifted(next_window[k]);
+        short_list[k].time_high <= next_span[k].time_high - WINDOW_W'(BLOCK_SPECTRA);
+        short_list[k].reach <= next_span[k].reach - WINDOW_W'(BLOCK_SPECTRA);
       end
     end
-    if (write_valid) next_short[written_slot] <= written.range;
-    if (keep_write) next_short[keep_slot[QUEUE_W-1:0]] <= short_list[keep_source];
-    if (drop_write) next_short[keep_slot[QUEUE_W-1:0]] <= cluster[drop_source].range;
+    if (write_valid) begin
+      next_window[written_slot] <= written_entry.window;
+      next_span[written_slot].dm_low <= written_entry.dm_low;
+      next_span[written_slot].dm_high <= written_entry.dm_high;
+      next_span[written_slot].time_high <= written_entry.time_high;
+      next_span[written_slot].reach <= written_entry.reach;
+    end
+    if (keep_write) begin
+      next_window[keep_slot[QUEUE_W-1:0]] <= short_list[keep_source].window;
+      next_span[keep_slot[QUEUE_W-1:0]].dm_low <= short_list[keep_source].dm_low;
+      next_span[keep_slot[QUEUE_W-1:0]].dm_high <= short_list[keep_source].dm_high;
+      next_span[keep_slot[QUEUE_W-1:0]].time_high <= short_list[keep_source].time_high;
+      next_span[keep_slot[QUEUE_W-1:0]].reach <= short_list[keep_source].reach;
+    end
+    if (drop_write) begin
+      next_window[keep_slot[QUEUE_W-1:0]] <= cluster[drop_source].window;
+      next_span[keep_slot[QUEUE_W-1:0]].dm_low <= cluster[drop_source].range.dm_low;
+      next_span[keep_slot[QUEUE_W-1:0]].dm_high <= cluster[drop_source].range.dm_high;
+      next_span[keep_slot[QUEUE_W-1:0]].time_high <= offset_t'(cluster[drop_source].range.time_high);
+      // Entries of a vetoed block are not kept by their reach, which is left unset
+      next_span[keep_slot[QUEUE_W-1:0]].reach <= cluster[drop_source].window.peak;
+    end
   end
 
   // Candidate queue and release

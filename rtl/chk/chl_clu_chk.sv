@@ -5,7 +5,37 @@ module chl_clu_chk
 #(
     localparam int QUEUE_W = $clog2(CAND_QUEUE_DEPTH),
     localparam int BLOCK_HITS_W = 20,
-    localparam int INDEX_SPLIT = 16
+    localparam int INDEX_SPLIT = 16,
+    localparam int WINDOW_W = 16,
+    localparam int REL_W = 12,
+    localparam int EARLY_W = 17,
+    localparam int HITS_W = 16,
+    localparam int ENTRY_W = 2 * DM_W + 8 * WINDOW_W,
+    // The cluster record of clustering, field by field
+    localparam type window_t = struct packed {
+      logic signed [WINDOW_W-1:0] peak;
+      logic signed [WINDOW_W-1:0] peak_up;
+      logic signed [WINDOW_W-1:0] peak_down;
+      logic signed [WINDOW_W-1:0] base;
+      logic signed [WINDOW_W-1:0] base_up;
+      logic signed [WINDOW_W-1:0] base_down;
+    },
+    localparam type cluster_t = struct packed {
+      logic [DM_W-1:0] dm_low;
+      logic [DM_W-1:0] dm_high;
+      logic signed [EARLY_W-1:0] time_low;
+      logic signed [REL_W-1:0] time_high;
+      logic carried;
+      logic fault;
+      logic [HITS_W-1:0] hits;
+      logic [DM_W-1:0] peak_dm;
+      logic signed [REL_W-1:0] peak_time;
+      logic [WIDTH_CODE_W-1:0] peak_code;
+      logic [SNR_W-1:0] peak_snr;
+      logic [SWEEP_W-1:0] peak_sweep;
+      logic [SWEEP_W-1:0] sweep_high;
+      window_t window;
+    }
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,7 +76,19 @@ module chl_clu_chk
     input logic [BLOCK_HITS_W-1:0] block_hits,
     input logic [BLOCK_HITS_W-1:0] block_events,
     input logic opens,
-    input logic absorbed
+    input logic absorbed,
+    input logic [MAX_CLUSTERS-1:0] short_valid,
+    input logic [MAX_CLUSTERS-1:0] short_vetoed,
+    input logic [MAX_CLUSTERS-1:0] keep_mask,
+    input logic [MAX_CLUSTERS-1:0] peak_early,
+    input logic [MAX_CLUSTERS-1:0] carried_mask,
+    input logic [ENTRY_W-1:0] short_list[MAX_CLUSTERS],
+    input cluster_t clusters[MAX_CLUSTERS],
+    input logic take_hit,
+    input hit_t scanned,
+    input logic [MAX_CLUSTERS-1:0] match,
+    input logic [7:0] delta_t,
+    input logic [7:0] delta_dm
 );
 
   localparam logic [2:0] ST_START = 3'd1;
@@ -147,6 +189,90 @@ module chl_clu_chk
   opens_or_absorbs :
   assert property (!(opens && absorbed));
 
+  // An absorbed hit changes no short-list entry, and the list changes only at a scan start
+  logic [MAX_CLUSTERS*ENTRY_W-1:0] short_bits;
+
+  for (genvar k = 0; k < MAX_CLUSTERS; k++) begin : g_short
+    assign short_bits[k*ENTRY_W+:ENTRY_W] = short_list[k];
+  end
+
+  absorbed_changes_nothing :
+  assert property (absorbed |=> $stable(short_bits) && $stable(short_valid));
+
+  short_list_held_in_scan :
+  assert property (!$past(state == ST_START) |-> $stable(short_bits));
+
+  // Clustering compares only the high end of an entry's time range, which holds because the whole
+  // range lies before the block: its high end is negative
+  for (genvar k = 0; k < MAX_CLUSTERS; k++) begin : g_entry_before
+    entry_before_block :
+    assert property (short_valid[k] |-> short_list[k][2*WINDOW_W-1]);
+  end
+
+  // An entry of a vetoed block is never kept for a second block
+  vetoed_entry_not_kept :
+  assert property ((keep_mask & short_vetoed) == '0);
+
+  // No cluster outlives its carry rule: only a carried cluster has its peak before the block, and
+  // a parked cluster has its peak in the block just scanned
+  early_peak_carried :
+  assert property ((peak_early & open_mask & ~carried_mask) == '0);
+
+  parked_peak_in_block :
+  assert property (state == ST_RELEASE |-> (parked_mask & peak_early) == '0);
+
+  // Every window follows its own peak: the peak offset matches the peak time, and both widened
+  // bounds lie one peak width from it
+  for (genvar k = 0; k < MAX_CLUSTERS; k++) begin : g_window
+    window_t window;
+    logic signed [WINDOW_W-1:0] width;
+    logic signed [WINDOW_W-1:0] sweep;
+
+    assign window = clusters[k].window;
+    assign width  = WINDOW_W'(1) << clusters[k].peak_code;
+    assign sweep  = WINDOW_W'(clusters[k].peak_sweep);
+
+    window_follows_peak :
+    assert property (open_mask[k] |-> window.peak == WINDOW_W'(clusters[k].peak_time) &&
+                     window.base == window.peak - sweep && window.peak_up == window.peak + width &&
+                     window.peak_down == window.peak - width && window.base_up == window.base + width &&
+                     window.base_down == window.base - width);
+  end
+
+  // Every hit is matched as the rule reads on the clusters as they stand when it is taken, also
+  // right after the hit before it changed one of them
+  logic [MAX_CLUSTERS-1:0] rule_match;
+
+  always_comb begin
+    for (int k = 0; k < MAX_CLUSTERS; k++) begin
+      int   dm;
+      int   time_rel;
+      int   width;
+      int   sweep_difference;
+      int   low;
+      int   high;
+      logic in_dm;
+      logic near;
+      dm = int'(scanned.dm);
+      time_rel = int'(scanned.time_offset);
+      width = 1 << (scanned.width_code > clusters[k].peak_code ?
+                    scanned.width_code : clusters[k].peak_code);
+      sweep_difference = int'(scanned.sweep) - int'(clusters[k].peak_sweep);
+      low = int'(clusters[k].peak_time) - (sweep_difference < 0 ? -sweep_difference : 0) -
+          int'(delta_t) - width;
+      high = int'(clusters[k].peak_time) + (sweep_difference > 0 ? sweep_difference : 0) +
+          int'(delta_t) + width;
+      in_dm = dm >= int'(clusters[k].dm_low) - int'(delta_dm) &&
+          dm <= int'(clusters[k].dm_high) + int'(delta_dm);
+      near = time_rel >= int'(clusters[k].time_low) - int'(delta_t) &&
+          time_rel <= int'(clusters[k].time_high) + int'(delta_t);
+      rule_match[k] = open_mask[k] && in_dm && (near || time_rel >= low && time_rel <= high);
+    end
+  end
+
+  match_follows_rule :
+  assert property (take_hit |-> match == rule_match);
+
 endmodule
 
 bind chl_clu chl_clu_chk u_chk (
@@ -189,5 +315,17 @@ bind chl_clu chl_clu_chk u_chk (
     .block_hits(block_hits),
     .block_events(block_events),
     .opens(opens),
-    .absorbed(absorbed)
+    .absorbed(absorbed),
+    .short_valid(short_valid),
+    .short_vetoed(short_vetoed),
+    .keep_mask(keep_mask),
+    .peak_early(peak_early),
+    .carried_mask(carried_mask),
+    .short_list(short_list),
+    .clusters(cluster),
+    .take_hit(take_hit),
+    .scanned(in_hit),
+    .match(match),
+    .delta_t(cfg.clu_delta_t),
+    .delta_dm(cfg.clu_delta_dm)
 );
