@@ -933,11 +933,15 @@ module chl_clu
       .release_block(release_block)
   );
 
-  // Count absorbed hits and vetoes
-  always_comb begin
-    events = '0;
-    events[int'(EV_ABSORBED)] = absorbed;
-    events[int'(EV_VETO)] = skip;
+  // Count absorbed hits and vetoes a cycle late, so the hit compare stays off the counter inputs
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      events <= '0;
+    end else begin
+      events <= '0;
+      events[int'(EV_ABSORBED)] <= absorbed;
+      events[int'(EV_VETO)] <= skip;
+    end
   end
 
 endmodule
