@@ -610,6 +610,8 @@ package chl_model_pkg;
       longint prefix[MAX_WIDTH + BLOCK_SPECTRA];
       int flagged_prefix[MAX_WIDTH + BLOCK_SPECTRA];
       longint n, n_low, n_high, n_all, sum1, sum2;
+      longint block_mu, block_sigma;
+      bit block_valid;
       bit clip_off;
       longint div_w[NUM_WIDTHS];
       longint th_w[NUM_WIDTHS];
@@ -713,18 +715,39 @@ package chl_model_pkg;
       n_all = n + n_low + n_high;
       clip_off_next[dm] = (512 * n_low > longint'(out_frac) * n_all) &&
                           (512 * n_high > longint'(out_frac) * n_all);
+      block_valid = 0;
+      block_mu = 0;
+      block_sigma = 0;
       if (n > 0 && n >= min_count) begin
         longint magnitude;
         longint variance;
         magnitude = sum1 < 0 ? -sum1 : sum1;
-        mu[dm] = (256 * magnitude + n / 2) / n;
-        if (sum1 < 0) mu[dm] = -mu[dm];
-        variance  = (16 * (n * sum2 - sum1 * sum1)) / (n * n);
-        sigma[dm] = longint'(isqrt(longint'(4096) * variance));
-        valid[dm] = sigma[dm] > 0;
-      end else begin
-        valid[dm] = 0;
+        block_mu = (256 * magnitude + n / 2) / n;
+        if (sum1 < 0) block_mu = -block_mu;
+        variance    = (16 * (n * sum2 - sum1 * sum1)) / (n * n);
+        block_sigma = longint'(isqrt(longint'(4096) * variance));
+        block_valid = block_sigma > 0;
       end
+
+      // Hold the next mean between zero and the mean in use, widened by sigma / 4
+      if (!block_valid) begin
+        mu[dm] = 0;
+        sigma[dm] = 0;
+      end else begin
+        if (valid[dm]) begin
+          longint margin;
+          longint low_bound;
+          longint high_bound;
+          margin = sigma[dm] / 4;
+          high_bound = (mu[dm] > 0 ? mu[dm] : 0) + margin;
+          low_bound  = (mu[dm] < 0 ? mu[dm] : 0) - margin;
+          if (block_mu < low_bound) block_mu = low_bound;
+          if (block_mu > high_bound) block_mu = high_bound;
+        end
+        mu[dm] = block_mu;
+        sigma[dm] = block_sigma;
+      end
+      valid[dm] = block_valid;
 
       // Keep the tail for the next block
       for (int k = 0; k < history; k++) begin

@@ -161,6 +161,39 @@ module tb_model_selftest;
       expect_equal($sformatf("clip off after %0d high and %0d low outliers", high_count, low_count),
                    bxs.clip_off_next[0], c == 1);
     end
+
+    // Hold the block mean to zero and the mean in use, widened by sigma / 4
+    bxs = new(1);
+    foreach (flag[t]) flag[t] = 0;
+    hits.delete();
+    foreach (value[t]) value[t] = (t % 2 == 0) ? 6 : -2;
+    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 0, 0, 0, hits);
+    expect_equal("mean taken whole without statistics", bxs.mu[0], 512);
+    bxs = new(1);
+    foreach (value[t]) value[t] = (t % 2 == 0) ? 4 : -4;
+    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 0, 0, 0, hits);
+    foreach (value[t]) value[t] = (t % 2 == 0) ? 6 : -2;
+    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 256, 0, 0, hits);
+    expect_equal("mean held above zero", bxs.mu[0], 256);
+    expect_equal("sigma kept whole", bxs.sigma[0], 1024);
+    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 512, 0, 0, hits);
+    expect_equal("mean inside the widened range", bxs.mu[0], 512);
+    foreach (value[t]) value[t] = (t % 2 == 0) ? 4 : -4;
+    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 768, 0, 0, hits);
+    expect_equal("mean back to zero", bxs.mu[0], 0);
+    foreach (value[t]) value[t] = (t % 2 == 0) ? 2 : -6;
+    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 1024, 0, 0, hits);
+    expect_equal("negative mean held", bxs.mu[0], -256);
+    foreach (value[t]) value[t] = (t % 2 == 0) ? 5 : -3;
+    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 1280, 0, 0, hits);
+    expect_equal("mean at the high bound", bxs.mu[0], 256);
+
+    // Clear the statistics after a block without enough samples
+    foreach (flag[t]) flag[t] = t >= 100;
+    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 1536, 0, 0, hits);
+    expect_true("short block not valid", !bxs.valid[0]);
+    expect_equal("short block mu", bxs.mu[0], 0);
+    expect_equal("short block sigma", bxs.sigma[0], 0);
   endtask
 
   // A cluster carried into the next block, a long chain and an absorbed hit
