@@ -591,6 +591,16 @@ package chl_model_pkg;
       restart();
     endfunction
 
+    // Drop the statistics in use, as at a stream start
+    function void drop_statistics();
+      for (int d = 0; d < num_dms; d++) begin
+        mu[d] = 0;
+        sigma[d] = 0;
+        valid[d] = 0;
+        clip_off_next[d] = 0;
+      end
+    endfunction
+
     // Flag the whole history, as at start and restart
     function void restart();
       for (int d = 0; d < num_dms; d++) begin
@@ -1868,6 +1878,7 @@ package chl_model_pkg;
       stream_start = block.restart || !any_searched ||
                      block.index != last_searched_index + BLOCK_SPECTRA;
       if (stream_start || block.flush) bxs.restart();
+      if (stream_start) bxs.drop_statistics();
       block.hits.delete();
       dm_fault = 0;
       record_fault = 0;
