@@ -350,6 +350,28 @@ def normalize(settings, data, present, lost, first, schedule):
     return output, spectrum_mask
 
 
+def next_statistics(settings, values, stats, clip_off):
+    """Statistics of the next block and its clip state, from one block's unflagged samples."""
+    mu, sigma, valid = stats
+    if valid and not clip_off:
+        inside = np.abs(values - mu) <= settings.bxs_clip / 16.0 * sigma
+    else:
+        inside = np.ones(values.shape, dtype=bool)
+    kept = values[inside]
+    low = int(np.sum(~inside & (values < mu)))
+    high = int(np.sum(~inside)) - low
+    clip_off_next = (512 * low > settings.out_frac * len(values)) and \
+        (512 * high > settings.out_frac * len(values))
+    if len(kept) == 0 or len(kept) < settings.bxs_min_count or kept.std() <= 0:
+        return (0.0, 0.0, False), clip_off_next
+
+    # Hold the mean between zero and the mean in use, widened by a quarter of sigma
+    next_mu = kept.mean()
+    if valid:
+        next_mu = min(max(next_mu, min(mu, 0.0) - sigma / 4), max(mu, 0.0) + sigma / 4)
+    return (next_mu, kept.std(), True), clip_off_next
+
+
 class Search:
     def __init__(self, settings, first, normalized, spectrum_mask, schedule):
         self.settings = settings
@@ -406,23 +428,10 @@ class Search:
         stats = [(0.0, 0.0, False)]
         clip_off_next = False
         for block in range(blocks):
-            mu, sigma, valid = stats[-1]
             chunk = series[block * BLOCK:(block + 1) * BLOCK]
             usable = ~flags[block * BLOCK:(block + 1) * BLOCK]
-            values = chunk[usable]
-            if valid and not clip_off_next:
-                inside = np.abs(values - mu) <= settings.bxs_clip / 16.0 * sigma
-            else:
-                inside = np.ones(values.shape, dtype=bool)
-            kept = values[inside]
-            outside = len(values) - len(kept)
-            clip_off_next = 256 * outside > settings.out_frac * len(values)
-            if len(kept) > 0 and len(kept) >= settings.bxs_min_count:
-                next_mu = kept.mean()
-                next_sigma = kept.std()
-                stats.append((next_mu, next_sigma, next_sigma > 0))
-            else:
-                stats.append((0.0, 0.0, False))
+            following, clip_off_next = next_statistics(settings, chunk[usable], stats[-1], clip_off_next)
+            stats.append(following)
         result = (series, flags, stats)
         self.cache[dm] = result
         return result
@@ -524,20 +533,9 @@ class TierSearch:
         stats = [(0.0, 0.0, False)]
         clip_off_next = False
         for block in range(int(number[-1]) + 1 if length else 0):
-            mu, sigma, valid = stats[-1]
-            inside_block = number == block
-            values = series[inside_block & ~flags]
-            if valid and not clip_off_next:
-                inside = np.abs(values - mu) <= settings.bxs_clip / 16.0 * sigma
-            else:
-                inside = np.ones(values.shape, dtype=bool)
-            kept = values[inside]
-            outside = len(values) - len(kept)
-            clip_off_next = 256 * outside > settings.out_frac * len(values)
-            if len(kept) > 0 and len(kept) >= settings.bxs_min_count:
-                stats.append((kept.mean(), kept.std(), kept.std() > 0))
-            else:
-                stats.append((0.0, 0.0, False))
+            values = series[(number == block) & ~flags]
+            following, clip_off_next = next_statistics(settings, values, stats[-1], clip_off_next)
+            stats.append(following)
         result = (series, flags, stats, number)
         self.cache[trial] = result
         return result
