@@ -507,16 +507,20 @@ package chl_model_pkg;
       sweep_high = sweep;
     endfunction
 
-    // Tell whether a hit lies in the widened DM range and in the sweep window of the peak
+    // Tell whether a hit lies in the widened DM range, and in the sweep window of the peak or
+    // within DELTA_T of the time range
     function bit covers(int dm, longint hit_time, int code, int sweep, int delta_dm, int delta_t);
       longint width;
       longint low;
       longint high;
+      bit in_window;
+      bit near_range;
       width = longint'(1) << (code > peak_code ? code : peak_code);
       low = peak_time - (peak_sweep > sweep ? peak_sweep - sweep : 0) - delta_t - width;
       high = peak_time + (sweep > peak_sweep ? sweep - peak_sweep : 0) + delta_t + width;
-      return (dm >= dm_low - delta_dm) && (dm <= dm_high + delta_dm) && (hit_time >= low) &&
-             (hit_time <= high);
+      in_window = hit_time >= low && hit_time <= high;
+      near_range = hit_time >= time_low - delta_t && hit_time <= time_high + delta_t;
+      return (dm >= dm_low - delta_dm) && (dm <= dm_high + delta_dm) && (in_window || near_range);
     endfunction
 
     // Last time at which a hit of the top trial can fall in the window, plus the widest boxcar

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Cluster a logged hit stream by the sweep-window rule and print the records."""
+"""Cluster a logged hit stream by the sweep window and time range rule and print the records."""
 
 import argparse
 
@@ -23,7 +23,8 @@ class Cluster:
         span = max(width, peak_width)
         low = peak_time - max(0, peak_sweep - sweep) - delta_t - span
         high = peak_time + max(0, sweep - peak_sweep) + delta_t + span
-        return self.dm_low - delta_dm <= dm <= self.dm_high + delta_dm and low <= time <= high
+        near = self.time_low - delta_t <= time <= self.time_high + delta_t
+        return self.dm_low - delta_dm <= dm <= self.dm_high + delta_dm and (low <= time <= high or near)
 
     def add(self, dm, time, width, snr, sweep):
         self.dm_low = min(self.dm_low, dm)

@@ -662,15 +662,17 @@ def matches(candidate, pulse, tolerance):
 
 
 def associated(candidate, pulse, settings, schedule):
-    """Tell whether the pulse lies in the sweep window of the candidate's peak, as a hit would join it."""
+    """Tell whether the pulse would join the candidate's cluster as a hit, by its window or time range."""
     reference = pulse["index"] + pulse["width"] - 1
     peak_sweep = schedule.sets[schedule.set_at(candidate["peak"])].sweep(candidate["dm"])
     pulse_sweep = schedule.sets[schedule.set_at(reference)].sweep(pulse["dm"])
     width = max(candidate["width"], pulse["width"])
     low = candidate["peak"] - max(0, peak_sweep - pulse_sweep) - settings.delta_t - width
     high = candidate["peak"] + max(0, pulse_sweep - peak_sweep) + settings.delta_t + width
+    near = (candidate["peak"] + candidate["time_low"] - settings.delta_t <= reference
+            <= candidate["peak"] + candidate["time_high"] + settings.delta_t)
     return (candidate["dm_low"] - settings.delta_dm <= pulse["dm"]
-            <= candidate["dm_high"] + settings.delta_dm and low <= reference <= high)
+            <= candidate["dm_high"] + settings.delta_dm and (low <= reference <= high or near))
 
 
 def read_settings_tables(args):

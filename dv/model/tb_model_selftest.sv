@@ -309,10 +309,27 @@ module tb_model_selftest;
     clu.hit(26, 1124, 3, 900, 400);
     expect_equal("window behind joins", clu.open_slot[0].count, 3);
     expect_equal("raised top trial takes its sweep", clu.open_slot[0].sweep_high, 400);
-    clu.hit(27, 1125, 3, 900, 400);
+    clu.hit(27, 1225, 3, 900, 500);
     expect_equal("one past the window behind opens", clu.open_count(), 3);
-    clu.hit(28, 1070, 6, 900, 300);
+    clu.hit(28, 1270, 6, 900, 500);
     expect_equal("wider hit widens the window", clu.open_slot[0].count, 4);
+
+    // Join a hit past the window of the peak when it lies within DELTA_T of the time range
+    clu = new(8, 16, 4096);
+    clu.start_block(768);
+    clu.hit(10, 900, 0, 2000, 100);
+    clu.hit(10, 917, 0, 900, 100);
+    expect_equal("last sample of the window joins", clu.open_slot[0].count, 2);
+    clu.hit(10, 933, 0, 900, 100);
+    expect_equal("hit near the time range joins", clu.open_slot[0].count, 3);
+    expect_equal("time range follows the run", clu.open_slot[0].time_high, 933);
+    clu.hit(10, 950, 0, 900, 100);
+    expect_equal("hit past the window and the range opens", clu.open_count(), 2);
+    clu.hit(11, 890, 0, 900, 100);
+    clu.hit(11, 880, 0, 900, 100);
+    expect_equal("hit before the window joins by the range", clu.open_slot[0].count, 5);
+    clu.hit(12, 863, 0, 900, 100);
+    expect_equal("hit before the window and the range opens", clu.open_count(), 3);
 
     // Keep an entry whose reach is the end of the block and drop one a sample short
     for (int short_by = 0; short_by <= 1; short_by++) begin
