@@ -623,7 +623,7 @@ package chl_model_pkg;
       bit series_flag[MAX_WIDTH - 1 + BLOCK_SPECTRA];
       longint prefix[MAX_WIDTH + BLOCK_SPECTRA];
       int flagged_prefix[MAX_WIDTH + BLOCK_SPECTRA];
-      longint n, n_low, n_high, n_all, sum1, sum2;
+      longint n, n_out, sum1, sum2;
       longint block_mu, block_sigma;
       bit block_valid;
       bit clip_off;
@@ -656,8 +656,7 @@ package chl_model_pkg;
 
       clip_off = !valid[dm] || clip_off_next[dm];
       n = 0;
-      n_low = 0;
-      n_high = 0;
+      n_out = 0;
       sum1 = 0;
       sum2 = 0;
 
@@ -716,19 +715,14 @@ package chl_model_pkg;
             n++;
             sum1 += x;
             sum2 += x * x;
-          end else if (256 * x < mu[dm]) begin
-            n_low++;
           end else begin
-            n_high++;
+            n_out++;
           end
         end
       end
 
       // Form the statistics for the next block
-      // Turn the clip off only for outliers on both sides, as after a noise step
-      n_all = n + n_low + n_high;
-      clip_off_next[dm] = (512 * n_low > longint'(out_frac) * n_all) &&
-                          (512 * n_high > longint'(out_frac) * n_all);
+      clip_off_next[dm] = 256 * n_out > longint'(out_frac) * (n + n_out);
       block_valid = 0;
       block_mu = 0;
       block_sigma = 0;

@@ -358,10 +358,7 @@ def next_statistics(settings, values, stats, clip_off):
     else:
         inside = np.ones(values.shape, dtype=bool)
     kept = values[inside]
-    low = int(np.sum(~inside & (values < mu)))
-    high = int(np.sum(~inside)) - low
-    clip_off_next = (512 * low > settings.out_frac * len(values)) and \
-        (512 * high > settings.out_frac * len(values))
+    clip_off_next = 256 * (len(values) - len(kept)) > settings.out_frac * len(values)
     if len(kept) == 0 or len(kept) < settings.bxs_min_count or kept.std() <= 0:
         return (0.0, 0.0, False), clip_off_next
 

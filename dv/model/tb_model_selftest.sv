@@ -144,12 +144,12 @@ module tb_model_selftest;
     bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 512, 0, 0, hits);
     expect_equal("flagged spike hits", hits.size(), 0);
 
-    // Turn the clip off only for outliers on both sides, each above half of OUT_FRAC
+    // Turn the clip off once more than OUT_FRAC / 256 of the samples lie outside, on either side
     for (int c = 0; c < 3; c++) begin
       int high_count;
       int low_count;
-      high_count = c == 0 ? 30 : 15;
-      low_count  = c == 0 ? 0 : (c == 1 ? 15 : 12);
+      high_count = c == 0 ? 27 : (c == 1 ? 13 : 14);
+      low_count  = c == 0 ? 0 : 13;
       bxs = new(1);
       foreach (value[t]) value[t] = (t % 2 == 0) ? 4 : -4;
       foreach (flag[t]) flag[t] = 0;
@@ -159,7 +159,7 @@ module tb_model_selftest;
       for (int k = 0; k < low_count; k++) value[8*k+6] = -40;
       bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 256, 0, 0, hits);
       expect_equal($sformatf("clip off after %0d high and %0d low outliers", high_count, low_count),
-                   bxs.clip_off_next[0], c == 1);
+                   bxs.clip_off_next[0], c != 1);
     end
 
     // Hold the block mean to zero and the mean in use, widened by sigma / 4
