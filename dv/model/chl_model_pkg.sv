@@ -507,16 +507,20 @@ package chl_model_pkg;
       sweep_high = sweep;
     endfunction
 
-    // Tell whether a hit lies in the widened DM range and in the sweep window of the peak
+    // Tell whether a hit lies in the widened DM range, and in the sweep window of the peak or
+    // within DELTA_T of the time range
     function bit covers(int dm, longint hit_time, int code, int sweep, int delta_dm, int delta_t);
       longint width;
       longint low;
       longint high;
+      bit in_window;
+      bit near_range;
       width = longint'(1) << (code > peak_code ? code : peak_code);
       low = peak_time - (peak_sweep > sweep ? peak_sweep - sweep : 0) - delta_t - width;
       high = peak_time + (sweep > peak_sweep ? sweep - peak_sweep : 0) + delta_t + width;
-      return (dm >= dm_low - delta_dm) && (dm <= dm_high + delta_dm) && (hit_time >= low) &&
-             (hit_time <= high);
+      in_window = hit_time >= low && hit_time <= high;
+      near_range = hit_time >= time_low - delta_t && hit_time <= time_high + delta_t;
+      return (dm >= dm_low - delta_dm) && (dm <= dm_high + delta_dm) && (in_window || near_range);
     endfunction
 
     // Last time at which a hit of the top trial can fall in the window, plus the widest boxcar
@@ -591,6 +595,16 @@ package chl_model_pkg;
       restart();
     endfunction
 
+    // Drop the statistics in use, as at a stream start
+    function void drop_statistics();
+      for (int d = 0; d < num_dms; d++) begin
+        mu[d] = 0;
+        sigma[d] = 0;
+        valid[d] = 0;
+        clip_off_next[d] = 0;
+      end
+    endfunction
+
     // Flag the whole history, as at start and restart
     function void restart();
       for (int d = 0; d < num_dms; d++) begin
@@ -609,7 +623,9 @@ package chl_model_pkg;
       bit series_flag[MAX_WIDTH - 1 + BLOCK_SPECTRA];
       longint prefix[MAX_WIDTH + BLOCK_SPECTRA];
       int flagged_prefix[MAX_WIDTH + BLOCK_SPECTRA];
-      longint n, n_low, n_high, n_all, sum1, sum2;
+      longint n, n_out, sum1, sum2;
+      longint block_mu, block_sigma;
+      bit block_valid;
       bit clip_off;
       longint div_w[NUM_WIDTHS];
       longint th_w[NUM_WIDTHS];
@@ -640,8 +656,7 @@ package chl_model_pkg;
 
       clip_off = !valid[dm] || clip_off_next[dm];
       n = 0;
-      n_low = 0;
-      n_high = 0;
+      n_out = 0;
       sum1 = 0;
       sum2 = 0;
 
@@ -700,31 +715,47 @@ package chl_model_pkg;
             n++;
             sum1 += x;
             sum2 += x * x;
-          end else if (256 * x < mu[dm]) begin
-            n_low++;
           end else begin
-            n_high++;
+            n_out++;
           end
         end
       end
 
       // Form the statistics for the next block
-      // Turn the clip off only for outliers on both sides, as after a noise step
-      n_all = n + n_low + n_high;
-      clip_off_next[dm] = (512 * n_low > longint'(out_frac) * n_all) &&
-                          (512 * n_high > longint'(out_frac) * n_all);
+      clip_off_next[dm] = 256 * n_out > longint'(out_frac) * (n + n_out);
+      block_valid = 0;
+      block_mu = 0;
+      block_sigma = 0;
       if (n > 0 && n >= min_count) begin
         longint magnitude;
         longint variance;
         magnitude = sum1 < 0 ? -sum1 : sum1;
-        mu[dm] = (256 * magnitude + n / 2) / n;
-        if (sum1 < 0) mu[dm] = -mu[dm];
-        variance  = (16 * (n * sum2 - sum1 * sum1)) / (n * n);
-        sigma[dm] = longint'(isqrt(longint'(4096) * variance));
-        valid[dm] = sigma[dm] > 0;
-      end else begin
-        valid[dm] = 0;
+        block_mu = (256 * magnitude + n / 2) / n;
+        if (sum1 < 0) block_mu = -block_mu;
+        variance    = (16 * (n * sum2 - sum1 * sum1)) / (n * n);
+        block_sigma = longint'(isqrt(longint'(4096) * variance));
+        block_valid = block_sigma > 0;
       end
+
+      // Hold the next mean between zero and the mean in use, widened by sigma / 4
+      if (!block_valid) begin
+        mu[dm] = 0;
+        sigma[dm] = 0;
+      end else begin
+        if (valid[dm]) begin
+          longint margin;
+          longint low_bound;
+          longint high_bound;
+          margin = sigma[dm] / 4;
+          high_bound = (mu[dm] > 0 ? mu[dm] : 0) + margin;
+          low_bound  = (mu[dm] < 0 ? mu[dm] : 0) - margin;
+          if (block_mu < low_bound) block_mu = low_bound;
+          if (block_mu > high_bound) block_mu = high_bound;
+        end
+        mu[dm] = block_mu;
+        sigma[dm] = block_sigma;
+      end
+      valid[dm] = block_valid;
 
       // Keep the tail for the next block
       for (int k = 0; k < history; k++) begin
@@ -1845,6 +1876,7 @@ package chl_model_pkg;
       stream_start = block.restart || !any_searched ||
                      block.index != last_searched_index + BLOCK_SPECTRA;
       if (stream_start || block.flush) bxs.restart();
+      if (stream_start) bxs.drop_statistics();
       block.hits.delete();
       dm_fault = 0;
       record_fault = 0;

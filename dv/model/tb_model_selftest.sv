@@ -144,12 +144,12 @@ module tb_model_selftest;
     bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 512, 0, 0, hits);
     expect_equal("flagged spike hits", hits.size(), 0);
 
-    // Turn the clip off only for outliers on both sides, each above half of OUT_FRAC
+    // Turn the clip off once more than OUT_FRAC / 256 of the samples lie outside, on either side
     for (int c = 0; c < 3; c++) begin
       int high_count;
       int low_count;
-      high_count = c == 0 ? 30 : 15;
-      low_count  = c == 0 ? 0 : (c == 1 ? 15 : 12);
+      high_count = c == 0 ? 27 : (c == 1 ? 13 : 14);
+      low_count  = c == 0 ? 0 : 13;
       bxs = new(1);
       foreach (value[t]) value[t] = (t % 2 == 0) ? 4 : -4;
       foreach (flag[t]) flag[t] = 0;
@@ -159,8 +159,41 @@ module tb_model_selftest;
       for (int k = 0; k < low_count; k++) value[8*k+6] = -40;
       bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 256, 0, 0, hits);
       expect_equal($sformatf("clip off after %0d high and %0d low outliers", high_count, low_count),
-                   bxs.clip_off_next[0], c == 1);
+                   bxs.clip_off_next[0], c != 1);
     end
+
+    // Hold the block mean to zero and the mean in use, widened by sigma / 4
+    bxs = new(1);
+    foreach (flag[t]) flag[t] = 0;
+    hits.delete();
+    foreach (value[t]) value[t] = (t % 2 == 0) ? 6 : -2;
+    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 0, 0, 0, hits);
+    expect_equal("mean taken whole without statistics", bxs.mu[0], 512);
+    bxs = new(1);
+    foreach (value[t]) value[t] = (t % 2 == 0) ? 4 : -4;
+    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 0, 0, 0, hits);
+    foreach (value[t]) value[t] = (t % 2 == 0) ? 6 : -2;
+    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 256, 0, 0, hits);
+    expect_equal("mean held above zero", bxs.mu[0], 256);
+    expect_equal("sigma kept whole", bxs.sigma[0], 1024);
+    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 512, 0, 0, hits);
+    expect_equal("mean inside the widened range", bxs.mu[0], 512);
+    foreach (value[t]) value[t] = (t % 2 == 0) ? 4 : -4;
+    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 768, 0, 0, hits);
+    expect_equal("mean back to zero", bxs.mu[0], 0);
+    foreach (value[t]) value[t] = (t % 2 == 0) ? 2 : -6;
+    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 1024, 0, 0, hits);
+    expect_equal("negative mean held", bxs.mu[0], -256);
+    foreach (value[t]) value[t] = (t % 2 == 0) ? 5 : -3;
+    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 1280, 0, 0, hits);
+    expect_equal("mean at the high bound", bxs.mu[0], 256);
+
+    // Clear the statistics after a block without enough samples
+    foreach (flag[t]) flag[t] = t >= 100;
+    bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 1536, 0, 0, hits);
+    expect_true("short block not valid", !bxs.valid[0]);
+    expect_equal("short block mu", bxs.mu[0], 0);
+    expect_equal("short block sigma", bxs.sigma[0], 0);
   endtask
 
   // A cluster carried into the next block, a long chain and an absorbed hit
@@ -276,10 +309,27 @@ module tb_model_selftest;
     clu.hit(26, 1124, 3, 900, 400);
     expect_equal("window behind joins", clu.open_slot[0].count, 3);
     expect_equal("raised top trial takes its sweep", clu.open_slot[0].sweep_high, 400);
-    clu.hit(27, 1125, 3, 900, 400);
+    clu.hit(27, 1225, 3, 900, 500);
     expect_equal("one past the window behind opens", clu.open_count(), 3);
-    clu.hit(28, 1070, 6, 900, 300);
+    clu.hit(28, 1270, 6, 900, 500);
     expect_equal("wider hit widens the window", clu.open_slot[0].count, 4);
+
+    // Join a hit past the window of the peak when it lies within DELTA_T of the time range
+    clu = new(8, 16, 4096);
+    clu.start_block(768);
+    clu.hit(10, 900, 0, 2000, 100);
+    clu.hit(10, 917, 0, 900, 100);
+    expect_equal("last sample of the window joins", clu.open_slot[0].count, 2);
+    clu.hit(10, 933, 0, 900, 100);
+    expect_equal("hit near the time range joins", clu.open_slot[0].count, 3);
+    expect_equal("time range follows the run", clu.open_slot[0].time_high, 933);
+    clu.hit(10, 950, 0, 900, 100);
+    expect_equal("hit past the window and the range opens", clu.open_count(), 2);
+    clu.hit(11, 890, 0, 900, 100);
+    clu.hit(11, 880, 0, 900, 100);
+    expect_equal("hit before the window joins by the range", clu.open_slot[0].count, 5);
+    clu.hit(12, 863, 0, 900, 100);
+    expect_equal("hit before the window and the range opens", clu.open_count(), 3);
 
     // Keep an entry whose reach is the end of the block and drop one a sample short
     for (int short_by = 0; short_by <= 1; short_by++) begin
