@@ -384,8 +384,17 @@ Clustering
 ----------
 
 ``chl_clu`` holds 32 clusters in flops with block-relative 12-bit times and
-compares each hit against all clusters and the 32-entry short list in one
-cycle. Closing clusters are parked when they are carried, or written one per
+takes one hit per cycle. Each cluster and short-list entry keeps its peak with
+its sweep, and the sweep windows are held as 16-bit offsets from the block.
+The bounds of a hit are formed from the hit alone, so each cluster needs
+compares only. The cover terms of a hit against every cluster and entry are
+registered one cycle before the pick, together with the same terms against
+the hit ahead of it, so that the cluster which that hit joined or opened is
+judged from both without a stall. This holds because a cluster's ranges only
+widen and its window is that of the old peak or of the new hit. The first
+match is picked by a prefix OR of log depth. After a block start the record
+in the pick stage is compared once more, because the start moves every time
+one block back. Closing clusters are parked when they are carried, or written one per
 cycle into a 32-entry candidate queue, which a release engine
 (``chl_clu_release``) drains in closing order or replaces with one veto record. A closing cluster is copied into a register
 and its record is written to the queue in the next cycle. The release engine
@@ -403,7 +412,7 @@ many times. Its record offset saturates at 16 bits.
 The next short list is built in the entry order of the queue. Each push writes
 its range at the entry of its queue position. After the block's last cluster
 has closed, a walk of one entry per cycle appends the short-list entries whose
-range reaches the carry edge, lowest entry first, until the list holds 32.
+reach is at or past the block end, lowest entry first, until the list holds 32.
 The walk takes at most 32 cycles per block and ends before the block is handed
 to the release engine, so the list is complete before the next scan rotates
 it in. When the block is vetoed, the walk goes on over the parked clusters and

@@ -362,11 +362,12 @@ than after ``2^A``.
 The reset value of ``ALPHA_SHIFT`` is 6, a time constant of 64 spectra. A
 running mean follows part of every pulse and gives it back as a dip of the
 same area after it. At this setting a 64-sample pulse at S/N 100 puts 37% of
-its area as a dip into the following block, whose boxcar statistics then set
-the mean of the block after that 1.2 sigma too low and raise false candidates
-of S/N 6 to 8 there. A slower setting spreads the dip over many blocks, and at
-12 the same pulse gives one candidate, but the mean then no longer takes out
-the slow part of the sweep of a pulse in other DM trials. With 100 pulses of
+its area as a dip into the following block, which moves that block's boxcar
+mean by up to 1.3 sigma. The boxcar search holds the mean it takes from a block
+to a range near zero (see Statistics), so the dip lifts the block after it by
+about 2 in S/N at most, and raises no false candidate there. A slower setting
+spreads the dip over many blocks, but the mean then no longer takes out the
+slow part of the sweep of a pulse in other DM trials. With 100 pulses of
 S/N 10 or more at full size, settings of 8, 9, 10 and 12 gave 3, 4, 4 and 6
 candidates above S/N 8 that match no pulse, against 0 at 6 and the limit of 2.
 The reset value therefore keeps the search within that limit. Set 12 where
