@@ -250,7 +250,9 @@ read it.
 Each run is written with a tag that indexes a table of 16 open runs. The table
 adds up the acknowledged beats and errors of a run's two bursts, and when the
 run is complete stage 1 reports its block number (modulo 64), coarse DM,
-subband and result to the stage-2 poison map. New runs wait while all 16
+subband and result to the stage-2 poison map. A tile load with an error beat
+marks its buffer, and every series summed from that buffer is reported as
+failed, whatever the result of its own write. New runs wait while all 16
 entries are open.
 
 Each cycle one channel's delay comes from a table read and a two-stage
@@ -274,7 +276,10 @@ Stage 2
 
 Stage 2 caches K2 once per block. For each coarse group its loader
 (``chl_sb2_load``) reads the 16 fine DMs, computes every subband's top delay
-with a second multiplier, and issues 25-beat window requests into one of two
+with a second multiplier, and forms the stage-1 delay of the highest channel
+from DMC through a second table port and the top K1 entry on the same
+multiplier while it is idle. Added to the top subband's stage-2 delay, it is
+the sweep that every sample of the trial carries. The loader then issues 25-beat window requests into one of two
 window buffers of 32 subbands by 400 sums. The compute side adds one subband
 per cycle into 32 lanes of 18 bits through the same double buffer, banks and
 funnel as stage 1. A word holds 32 sums, so each subband takes seven words in
