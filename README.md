@@ -43,22 +43,35 @@ SystemVerilog for one 64 MHz clock, with IHP SG13G2 as the reference flow.
   8,447 samples, a history start after every restart, and a flag for samples
   whose sweep is mostly masked spectra.
 - Boxcars of 1 to 64 samples with robust per-DM statistics from the previous
-  block (3-sigma clip, recovery from invalid statistics and noise steps), and a
-  shared pipelined divider for S/N.
-- Clustering over DM, time and width, with a cluster carried across a block
-  boundary while its peak moves into each new block, a short list of
-  just-closed clusters that absorbs the later hits of a released pulse and
-  keeps those whose sweep runs on into the next block, a storm veto counted
-  in events per block (opened clusters, narrow hits apart in a DM trial and
-  long runs), and an overflow veto.
+  block (3-sigma clip, recovery from invalid statistics and noise steps, a mean
+  held near zero so that the normalizer's dip after a bright pulse raises no
+  false candidate), and a shared pipelined divider for S/N.
+- Clustering that follows the dispersion sweep: stage 2 carries the sweep of
+  each DM trial to clustering, and a hit joins a cluster when it lies in the
+  sweep window of the cluster's peak or near its time range. A cluster is
+  carried across a block boundary while its peak moves into each new block,
+  a short list of released clusters that never grow absorbs the later sweep
+  of a released pulse for as long as its window reaches, a storm veto is
+  counted in events per block (opened clusters, narrow hits apart in a DM
+  trial and long runs), and an overflow veto.
+- Stage-1 sums built from a failed time-major read are poisoned like a failed
+  stage-1 write, so stage 2 flags exactly the samples that read them.
 - 32-byte candidate records in a host ring, trigger records on AXI4-Stream,
   and interrupt coalescing by count and time.
 - APB4 registers with A/B table banks that switch at a block boundary,
-  saturating counters and sticky faults.
+  saturating counters and sticky faults. Every access is answered from
+  registers after one wait state and every write is registered before its
+  decode, so no path runs from an input port to an output port.
 - RAM wrappers that map arrays over 4,096 bits to the IHP SG13G2 SRAM macros,
   with one-port macros wherever reads and writes take turns: the corner-turn
   halves, both stage double buffers, the table banks and the boxcar tail and
   statistics RAMs.
+
+The downsampling tiers, the first item of the later work, are specified in
+`doc/interface.rst` (Downsampling tiers) with their design review. Their
+tier unit `chl_tier` is built, with its own testbench and formal proofs of its
+write map, but it is not yet part of `chl_top`: the block searches the base
+DM trials only, and the tier registers and tables do not exist yet.
 
 ## Documents
 
