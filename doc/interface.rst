@@ -1405,6 +1405,11 @@ sections holds for a tier unless this section states otherwise.
 Tiers are enabled one by one in ``TIER_CTRL``. With every tier disabled the
 block behaves exactly as described in the sections above.
 
+This section specifies the tiers ahead of their RTL. The block as built has
+only the tier unit, outside ``chl_top``, so it has none of the tier registers,
+tables, rings or records below, ``CONFIG.TIERS`` reads 0, and it behaves as
+described in the sections above.
+
 Tier samples
 ~~~~~~~~~~~~
 
