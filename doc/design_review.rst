@@ -620,39 +620,14 @@ Each line below is a test that fails, a target that is missed, a check that
 could not be run or a weakness found by reasoning, with its reason. Test runs
 that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
 
-* Top ``bright`` fails at the reset value of ``ALPHA_SHIFT`` (6): a 64-sample
-  pulse at S/N 100 gives its candidate and six more at S/N 6 to 8 in higher
-  DM trials two blocks later. The normalizer's running mean takes in part of
-  the pulse and gives it back as a dip in the next block, which lowers the
-  boxcar mean of the block after it. At ``ALPHA_SHIFT`` 12 the same pulse
-  gives one candidate (top ``bright_alpha12`` passes), but at full size the
-  slow mean no longer takes out the slow part of the sweep of other pulses.
-  ``make target-detect`` then found 6 candidates above S/N 8 that match no
-  pulse (8, 9 and 10 gave 3, 4 and 4, and 6 gave 0, against a limit of 2),
-  so the reset value stays 6. Two attempts were made at this target (a
-  slower mean, and exact accumulators with a slower reset value); the miss
-  stays listed. A boxcar S/N that allows for the error of a mean taken from
-  256 samples (``Div_w = sigma sqrt(w (1 + w/256))``, a change of the
-  ``rt`` and ``irt`` tables) and clustering that follows the sweep in DM and
-  time are the next steps, and neither has been tried in the design.
-* At full size the sweep of an S/N 100 pulse ahead of it, in lower DM
-  trials, still breaks into pieces that are released on their own, because
-  the next piece starts 30 to 70 samples after the carried cluster ends,
-  more than ``DELTA_T``. ``make target-latency`` and ``make target-bright``
-  count these records (see the README's measured results).
-* After 200 broadband impulses at full size, the impulse cluster, which
-  spans every DM trial, stays in the short list while the impulses' sweep
-  runs through the higher DM trials of the next four blocks, and absorbs an
-  S/N 12 pulse placed three blocks later (``make target-bright``,
-  ``storm_impulse``).
-* At full size the block with three times the input noise is vetoed as a
-  storm, but the block after it gives 6 candidates of S/N 6.0 to 6.4, where
-  4 are allowed (``make target-bright``, ``storm_sigma``).
-* Top ``bright_dm`` fails at the reduced size: besides the three pulses'
-  candidates it gives six more records, and the block after the first pulse
-  is vetoed as a storm, so one dispersed S/N 100 pulse can trip the storm
-  veto at the reset value of ``ALPHA_SHIFT``. The reference model gives the
-  same records.
+* ``make target-latency`` finds the 64-sample pulse of S/N 100 once, at
+  S/N 99.1 with its trigger 672 spectra after its lowest-frequency end, but
+  three records of S/N 6.1 to 6.9 in lower DM trials of its sweep (trials 287
+  to 343), 1,300 to 1,700 spectra ahead of it, are released on their own.
+  Version 1.0 released nine. Two attempts were made in this change (the sweep
+  window, then the sweep window with the time range), and the miss stays
+  listed with this best figure.
+@@BRIGHT@@
 * At ``ALPHA_SHIFT`` 12, a block with three times the input noise from a
   block start gave 15 to 21 candidates and only 6 storm events, so it was
   not vetoed (top ``noise_step`` run at that setting). At the reset value
@@ -663,9 +638,6 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   records (1 of 15 at 6). The reference model and the floating-point model
   give the same records, and pulse-free runs of 60 blocks give no record
   (``probe_smoke``). Smoke runs at seed 1 in ``make test``, where it passes.
-* In top ``storm_impulse`` the check pulse after the impulses gives a second
-  candidate, a fragment in lower DM trials that the cluster boxes do not
-  merge.
 * A cluster carried for many blocks can start further back than the 16-bit
   earliest hit time of its record, which then saturates.
 * A restart packet that arrives while an earlier restart still completes
@@ -684,8 +656,6 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   that fail at once are reached only by the model self-test.
 * The reference model does not model reorder-window overflow. Top
   ``overflow`` runs without the model and checks the counters and the pulse.
-* Stage-2 samples built from stage-1 sums whose time-major read failed carry
-  the block's fault bit but are not flagged.
 * A write response whose ID is that of a burst in its AW handshake cycle is
   taken as that burst's response. Only a slave that breaks AXI ordering can
   send it, and the formal job assumes it away.
@@ -693,16 +663,40 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   12 cycles). Induction did not close: ``abc pdr`` gave no answer in 10 and
   20 minutes, and k-induction of the read tracker fails its step from an
   unreachable state.
-* ``make synth-reduced`` misses 64 MHz by 0.52 ns, on the host write decode
-  of the DMF table flops in ``chl_csr_tables`` (best figure 0.27 ns, before
-  the stage failed-write changes). Two attempts were made, and the miss stays
-  listed. The reduced-size top is not laid out, because its small RAMs become
-  flops.
-* ``make synth`` meets 64 MHz with 0.03 ns to spare on its layout estimate,
-  on a path from the ``rst_n`` input through the reset logic of stage 2, and
-  its ideal-clock report gives -1.06 ns from ``paddr`` to ``prdata``. Every
-  unit meets the clock after routing, and the top is not laid out as a
-  whole.
+* ``make synth-reduced`` misses 64 MHz by 0.39 ns, on a path from ``paddr``
+  through the request of a ``TBL_DATA`` read into the enable of the K1 flops
+  of ``chl_csr_tables`` (0.52 ns at version 1.0, on the host write decode,
+  which is gone). Registering the read request would cost a third wait state
+  on ``TBL_DATA`` reads and is not done. The reduced-size top is not laid
+  out, because its small RAMs become flops.
+* ``make synth`` meets 64 MHz with 0.006 ns to spare on its layout estimate
+  (0.16 ns on an earlier run of nearly the same RTL). Its ``port_paths.rpt``
+  holds no APB path, but three paths from ``rst_n`` to ``s_axis_tready``,
+  ``m_axi_rready`` and ``m_axi_bready``, which the specification holds low
+  while ``rst_n`` is low. Taking them from registers changes the reset timing
+  of the three ports and is not done. Every unit meets the clock after
+  routing, and the top is not laid out as a whole.
+* ``chl_clu`` grew from 53,315 to 121,844 cells for the sweep-window compares
+  of its 32 clusters and 32 short-list entries, and ``chl_clu.sv`` holds about
+  950 lines, past the split at about 600 lines of logic. Sharing the compare
+  terms and splitting the storm measure into a module of its own are not
+  done.
+* The downsampling tiers are specified, and ``chl_tier`` is built with its
+  testbench and proofs, but it is not part of ``chl_top``. The tier changes of
+  the memory engine, the sequencer, both stages, the boxcar search,
+  clustering, the output and the register file are not built, so no tier test
+  of the review table (T1 to T13) has run, and the line and branch coverage of
+  ``chl_tier`` is not measured, because coverage reads the files of
+  ``chl_top``. The tier budgets are calculations, and finding T13 (memory-bound
+  stage-1 tier passes) has no fix yet.
+* The floating-point model's detection check on the dump of top
+  ``bright_alpha12`` (``make float-top-bright_alpha12``) finds the S/N 100
+  pulse of width 64 at DM trial 61 where it lies at 64, more than one trial
+  away. The same holds with the floating-point model of version 1.0. This run
+  is not part of ``make test``.
+* The clustering testbench fails one stimulus check at seed 11 (a flushed
+  block whose short list should absorb hits), as it did before the sweep
+  rule. ``make test`` runs seed 1.
 * 10 cover points are waived with their reasons
   (``dv/coverage/cover_waivers.txt``). Three of them (short-list entries
   kept and dropped at a block end, and an abandoned restart packet in the
