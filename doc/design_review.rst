@@ -627,7 +627,19 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   Version 1.0 released nine. Two attempts were made in this change (the sweep
   window, then the sweep window with the time range), and the miss stays
   listed with this best figure.
-@@BRIGHT@@
+* ``make target-bright`` at full size: each of the three S/N 100 pulses of
+  ``bright_dm`` is found once (S/N 62 to 68) with five more records of S/N
+  6.2 to 6.6 and no veto (14 more at version 1.0). After 200 broadband
+  impulses, the storm block and three of the next four blocks are vetoed as
+  storms, and the S/N 12 pulse three blocks later lies in a vetoed block and
+  gives no candidate. The clusters of the vetoed block stay in the short list
+  for one block only, so the impulses' sweep through the higher DM trials of
+  the following blocks counts as storm events there. The run also gave
+  375,300 mismatches against the reference model, which was one change
+  behind the design's noise-step rule, so they are not yet resolved.
+  ``storm_sigma`` passes at full size (one veto, then the pulse and two more
+  candidates, four allowed). Two attempts were made in this change, and the
+  miss stays listed with these figures.
 * At ``ALPHA_SHIFT`` 12, a block with three times the input noise from a
   block start gave 15 to 21 candidates and only 6 storm events, so it was
   not vetoed (top ``noise_step`` run at that setting). At the reset value

@@ -123,46 +123,39 @@ stands are listed in `dv/known_failures.txt`, with the known issues in
 
 ## Release
 
-This is version 1.0 of Chilwa-SPS. Every feature of the requirements is in
-the design and tested, every unit is laid out and proved equivalent to its
-RTL at this version, and the known issues hold no data corruption and no
-hang. Two targets are missed after two attempts each and stay listed in
-`doc/design_review.rst`. The first is the bright-pulse and storm target. At
-the reset value of `ALPHA_SHIFT` an S/N 100 pulse leaves extra records of
-S/N 6 to 8 from the normalizer's dip and can trip the storm veto at the
-reduced size, and at full size the pieces of its sweep are released as
-records of their own. After a full-size impulse storm a pulse three blocks
-later is absorbed, and a noise storm leaves 6 candidates in its block and the
-next where 4 are allowed. The second is the clock at the reduced size, which
-synthesis misses by 0.52 ns. The measured results below are those of version
-1.0.
+Version 1.0 of Chilwa-SPS was released with every feature of the
+requirements. This tree adds to it: APB accesses answered from registers, a
+failed time-major read flagged in stage 2, clustering that follows the
+dispersion sweep, a boxcar mean held near zero, and the first part of the
+downsampling tiers. It is not a new release. The units whose RTL changed
+(ingest, sb1, sb2, bxs, clu and csr) are laid out and proved equivalent to
+their RTL again, and the others are unchanged since 1.0. Misses and open
+faults are listed under Known issues in `doc/design_review.rst`.
 
 ## Measured results
 
 Each figure names the make target that measured it. The requirements are the
 customer's targets and the specification's, at full size (1,024 channels, 64
-coarse DMs) unless stated.
+coarse DMs) unless stated. A figure marked 1.0 was measured at version 1.0 and
+not again, and every other figure was measured on the design as it stands.
 
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
-| Full rate at 32.768 µs over 2,048 spectra, read latency 0.5 to 2 µs, half the AXI ready cycles withheld | no overflow, no dropped spectrum | `OVERFLOW` 0, `MISSING` 0, every tile bit-exact | `make target-rate` |
-| Detection of 100 dispersed pulses of float S/N 10 or more over 64 blocks, with RFI, impulses, loss, duplication and reordering | at least 95 found | 97 of 100 found within one DM trial, one width and 5% of the float S/N; the three misses are width-64 pulses found two to six trials away | `make target-detect` |
+| Full rate at 32.768 µs over 2,048 spectra, read latency 0.5 to 2 µs, half the AXI ready cycles withheld | no overflow, no dropped spectrum | 1.0: `OVERFLOW` 0, `MISSING` 0, every tile bit-exact | `make target-rate` |
+| Detection of 100 dispersed pulses of float S/N 10 or more over 64 blocks, with RFI, impulses, loss, duplication and reordering | at least 95 found | 97 of 100 found within one DM trial, one width and 5% of the float S/N | `make target-detect` |
 | Candidates above 8 sigma matching no pulse, same run | at most 2 | 0, and no veto | `make target-detect` |
 | Candidate and trigger latency from the pulse's lowest-frequency end | within 1,280 spectra | worst 672 spectra over eight pulses, for the 64-sample pulse at S/N 100 | `make target-latency` |
-| One candidate for a 64-sample pulse at S/N 100, and no other record in its sweep | one record | not met: the pulse is found once at S/N 99.1, and nine records of S/N 6.0 to 8.4 lie in its sweep (known issues) | `make target-latency` |
-| One candidate for each of three S/N 100 pulses, and a storm veto for a block of three times the noise and for 200 broadband impulses | one record per pulse, one veto per storm | not met: each pulse found once (S/N 62 to 68) with 14 more records and no veto; the impulses give one storm veto but the S/N 12 pulse three blocks later is absorbed; the tripled noise gives one storm veto and 6 candidates in that block and the next, 4 allowed (known issues) | `make target-bright` |
-| One candidate for the S/N 100 pulse of `bright` at `ALPHA_SHIFT` 12 | one record | not met: the pulse is found once at S/N 103.0 with its trigger 846 spectra after the pulse, and 25 more records of its sweep (at the reduced size, top `bright_alpha12` gives the one record) | `make target-bright-alpha12` |
+| One candidate for a 64-sample pulse at S/N 100, and no other record in its sweep | one record | not met: the pulse is found once at S/N 99.1, and three records of S/N 6.1 to 6.9 lie in its sweep ahead of it (nine at 1.0) | `make target-latency` |
+| One candidate for each of three S/N 100 pulses, and a storm veto for a block of three times the noise and for 200 broadband impulses | one record per pulse, one veto per storm | not met: each pulse found once (S/N 62 to 68) with five more records and no veto (14 at 1.0); the tripled noise gives one veto and passes; the impulses give four vetoes and the S/N 12 pulse three blocks later falls in a vetoed block (known issues) | `make target-bright` |
+| One candidate for the S/N 100 pulse of `bright` at `ALPHA_SHIFT` 12 | one record | 1.0: not met at full size (25 more records of its sweep); top `bright_alpha12` gives the one record at the reduced size | `make target-bright-alpha12` |
 | Stage 1 compute cycles per block | 262,144 | 262,144 (263,049 from start to done) | `make cycles` |
 | Stage 2 compute cycles per block | 262,144 | 262,144 (263,146 from start to done) | `make cycles` |
-| Synthesis, slow corner | 64 MHz | 467,656 cells (84,868 registers), 26.60 mm² with 176 SRAM macros (18.97 mm²), clock met by 0.03 ns on the layout estimate | `make synth` |
-| Synthesis at the reduced size, slow corner | 64 MHz | missed by 0.52 ns on the layout estimate (1,076,229 cells), on the host write decode of the table flops | `make synth-reduced` |
-| Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all eleven units routed with no DRC, worst setup +2.01 ns and worst hold +0.27 ns over both corners (`chl_sb2`) | `make pnr` |
-| Equivalence of each routed unit | proved | all eleven proved, through the synthesized netlist | `make equiv` |
+| Synthesis, slow corner | 64 MHz | 550,460 cells (97,637 registers), 27.88 mm², clock met by 0.006 ns on the layout estimate; no path from an APB input to an APB output, three from `rst_n` to the AXI ready outputs | `make synth` |
+| Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 0.39 ns on the layout estimate (1,150,274 cells), from `paddr` through a table read request into the K1 flops (0.52 ns at 1.0) | `make synth-reduced` |
+| Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all eleven units routed with no DRC, worst setup +2.22 ns (`chl_sb1`) and worst hold +0.35 ns (`chl_bxs`) over both corners, five units at 1.0 | `make pnr` |
+| Equivalence of each routed unit | proved | all eleven proved through the synthesized netlist, five at 1.0 | `make equiv` |
 | Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | both pass | `make gate-xreset`, `make gate-test` |
-| Line and branch coverage per RTL file | 90% | every measured RTL file passes: lines 95.4% to 100%, branches 91.2% to 100%, with interfaces, packages and assignment-only files excluded for stated reasons | `make coverage` |
-| Cover points of the test plan | every point hit or waived with its reason | 261 points, 251 hit, 10 waived with their reasons (`dv/coverage/cover_waivers.txt`) | `make coverage` |
-| Mutants caught | 30, at most two waived | 28 of 30 killed by their unit tests, 2 waived with their reasons (`dv/mutants/mutants.txt`) | `make mutants` |
+@@COVROWS@@
+| Mutants caught | 30, at most two waived | 30 of 32 killed by their unit tests, 2 waived with their reasons (`dv/mutants/mutants.txt`) | `make mutants` |
 
-The detection figures were measured on the final design. Per-unit synthesis
-and layout figures are in `tools/README.rst`. Misses and open faults are
-listed under Known issues in `doc/design_review.rst`.
+Per-unit synthesis and layout figures are in `tools/README.rst`.
