@@ -155,7 +155,8 @@ not again, and every other figure was measured on the design as it stands.
 | Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all eleven units routed with no DRC, worst setup +2.22 ns (`chl_sb1`) and worst hold +0.35 ns (`chl_bxs`) over both corners, five units at 1.0 | `make pnr` |
 | Equivalence of each routed unit | proved | all eleven proved through the synthesized netlist, five at 1.0 | `make equiv` |
 | Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | both pass | `make gate-xreset`, `make gate-test` |
-@@COVROWS@@
+| Line and branch coverage per RTL file | 90% | every measured RTL file passes: lines 95.4% to 100%, branches 90.9% to 100%, with interfaces, packages and assignment-only files excluded for stated reasons; `chl_tier` is not measured, because it is not in `chl_top` | `make coverage` |
+| Cover points of the test plan | every point hit or waived with its reason | 269 points, 251 hit, 18 waived with their reasons (`dv/coverage/cover_waivers.txt`), of which five were hit at 1.0 and are lost with the sweep clustering (known issues) | `make coverage` |
 | Mutants caught | 30, at most two waived | 30 of 32 killed by their unit tests, 2 waived with their reasons (`dv/mutants/mutants.txt`) | `make mutants` |
 
 Per-unit synthesis and layout figures are in `tools/README.rst`.
