@@ -79,15 +79,18 @@ class Settings:
     def num_dms(self):
         return FINE * self.num_coarse
 
-    def delays(self, dm):
-        """Total delay of every channel for one DM trial, as the tables give it."""
-        coarse = dm // FINE
-        delta1 = np.minimum(DELAY1_MAX, (self.dmc[coarse] * self.k1 + 32768) >> 16)
-        raw = np.minimum(DELAY2_MAX, (self.dmf[dm] * self.k2 + 32768) >> 16)
-        top = np.minimum(DELAY2_MAX,
-                         (self.dmf[coarse * FINE + FINE - 1] * self.k2 + 32768) >> 16)
+    def table_delays(self, dmc, dmf, trial):
+        """Total delay of every channel for one trial of the given DMC and DMF tables."""
+        coarse = trial // FINE
+        delta1 = np.minimum(DELAY1_MAX, (dmc[coarse] * self.k1 + 32768) >> 16)
+        raw = np.minimum(DELAY2_MAX, (dmf[trial] * self.k2 + 32768) >> 16)
+        top = np.minimum(DELAY2_MAX, (dmf[coarse * FINE + FINE - 1] * self.k2 + 32768) >> 16)
         delta2 = np.minimum(top, np.maximum(top - SPREAD_MAX, raw))
         return delta1 + np.repeat(delta2, SUBBAND), int(delta2.max())
+
+    def delays(self, dm):
+        """Total delay of every channel for one DM trial, as the tables give it."""
+        return self.table_delays(self.dmc, self.dmf, dm)
 
     @property
     def tier_dms(self):
@@ -106,14 +109,7 @@ class Settings:
 
     def tier_delays(self, tier, trial):
         """Total delay of every channel in tier samples for one trial of a tier."""
-        dmc = self.tier_dmc[tier]
-        dmf = self.tier_dmf[tier]
-        coarse = trial // FINE
-        delta1 = np.minimum(DELAY1_MAX, (dmc[coarse] * self.k1 + 32768) >> 16)
-        raw = np.minimum(DELAY2_MAX, (dmf[trial] * self.k2 + 32768) >> 16)
-        top = np.minimum(DELAY2_MAX, (dmf[coarse * FINE + FINE - 1] * self.k2 + 32768) >> 16)
-        delta2 = np.minimum(top, np.maximum(top - SPREAD_MAX, raw))
-        return delta1 + np.repeat(delta2, SUBBAND), int(delta2.max())
+        return self.table_delays(self.tier_dmc[tier], self.tier_dmf[tier], trial)
 
     def sweep(self, dm):
         """Delay of the top channel, which clustering follows."""
