@@ -562,6 +562,23 @@ a storm or a pulse has pushed away from zero recover with the first block
 whose mean is back. Sigma is not limited and still follows a rise in the noise
 within one block.
 
+**After a storm veto.** The spectra of a block that clustering vetoes for a
+storm (see Veto span) keep reaching the series of DM trial *d* until
+``E + S(d)``, where ``E`` is the last index of that block. Broadband
+impulses leave a plateau there, which the held mean cannot follow. The boxcar
+search therefore keeps the span of the last storm veto, ``E`` and a valid bit,
+which it learns when clustering releases the vetoed block. Stage 2 starts a
+block only after clustering has released the block before it (see
+Sequencing), so the span of a storm veto of block *N* is known from block
+*N* + 1 on. In every later block *M* of the same stream whose samples of
+trial *d* reach a vetoed spectrum, that is when ``I_M - S(d) <= E``, the next
+mean of trial *d* is ``mu_b`` as it is, not held to the range. The sigma,
+the valid bit and the clip rules do not change. The statistics formed from
+the vetoed block itself are held as usual, because the veto is not known while
+they are formed. A later storm veto moves ``E``. A block that starts the
+stream clears the span, and so does reset. An overflow veto leaves it as it
+is.
+
 Clustering
 ----------
 
@@ -693,6 +710,36 @@ higher trials of the following blocks, by up to ``S(d)`` after each impulse.
 Its clusters, from a vetoed block, absorb that sweep in the next block. They
 are not kept longer, because their windows span every trial for as long as
 the sweep lasts and would absorb a real pulse placed there.
+
+**Veto span.** A block vetoed for a storm keeps raising hits after its end,
+in every DM trial whose sweep reaches back into it, until the boxcar
+statistics have followed the plateau (see Boxcar search). Clustering
+therefore keeps the span of the last storm veto: ``E``, the last index of the
+vetoed block, and the number of absorbing blocks left. A block is vetoed for
+a storm when its event count passes ``STORM_LIMIT``, also when it overflows
+as well. Its veto sets ``E`` and makes the next two blocks of the stream the
+absorbing blocks. A storm veto of an absorbing block moves ``E`` to its own
+end and starts two absorbing blocks again. A block that starts the stream
+clears the span, and so does reset. An overflow veto alone sets no span and
+leaves a span already set as it is.
+
+In an absorbing block, a hit at trial *d*, time *i* and width *w* is a span
+hit when its boxcar holds a vetoed spectrum::
+
+  i - S(d) - w + 1 <= E
+
+The span test comes before every other step. A span hit is absorbed and
+counted (``SPAN``). It joins no cluster and no short-list entry, opens no
+cluster, never becomes a peak, is not counted in ``ABSORBED`` and is not
+followed for storm events: the event tracking of its trial sees the trial's
+later hits as if the span hit had not arrived. It counts in the block's hit
+count of a veto record, and its ``fault`` bit counts for the block's fault as
+any record's does. Hits of a trial arrive in time order, so a trial's span
+hits come before its other hits. In a block that is not absorbing, no hit is
+a span hit. Two absorbing blocks suffice because the statistics in use for
+the second block after the veto are formed unheld from the first (see Boxcar
+search), so a pulse three blocks after a storm is searched on statistics that
+have followed the plateau, whatever its trial's sweep.
 
 **Offsets.** Clustering holds times as signed offsets from *I*, the first
 index of the block being scanned, in 16 bits. The peak of a short-list entry
@@ -928,7 +975,10 @@ Sequencing
 
 Blocks pass the stages in index order. A stage starts a block only when its
 input is complete and acknowledged by memory and its output space is free, so
-no ring slot is read while it is written. Stage 1 reads time-major tiles of
+no ring slot is read while it is written. Stage 2 also starts block *N* + 1 only
+after clustering has released block *N*, so that the boxcar search knows
+whether block *N* was vetoed for a storm before it forms any statistics of
+block *N* + 1. Stage 1 reads time-major tiles of
 blocks *N* - 2 to *N*. Stage 2's window for block *N* reaches back at most 31
 blocks, so ``S1_BLOCKS`` must be at least 36. ``TM_TILES`` must be a multiple
 of 8 and at least 24, and ``TM_TILES * NUM_CHANNELS`` must be below 2^24. With
@@ -1315,6 +1365,10 @@ Counters
      - ``RESEED``
      - 27
      - ``TABLE_CLAMP``
+   * -
+     -
+     - 28
+     - ``SPAN`` (hits absorbed by the veto span)
 
 Requests that meet
 ------------------
@@ -1677,6 +1731,13 @@ Each pass that is vetoed gives one veto record of its tier, and the other
 passes of the block are not affected. The tier counts vetoes, released
 records, absorbed hits and passes in its own counters.
 
+Each tier keeps a veto span of its own, in tier samples, with the rules of
+Veto span and Boxcar search applied to its passes and its statistics periods.
+A storm veto of a tier pass sets that tier's span. A storm veto of the base
+pass sets the span of every enabled tier as well, with ``E`` at the last tier
+sample of the block, and the tier's next two passes are its absorbing passes.
+Span hits of every pass count in ``SPAN``.
+
 Tier records
 ~~~~~~~~~~~~
 
@@ -1804,8 +1865,8 @@ inactive bank and swap with the base tables at one ``CTRL.SWAP``.
 
 With tiers enabled, the base counters ``HITS``, ``ABSORBED``, ``VETO``,
 ``CANDIDATES``, ``BLOCKS`` and ``TABLE_CLAMP`` count the base pass only. Each
-tier has its own six, ``COUNT[28 + 6 (k - 1) + n]`` at
-``0x170 + 0x18 (k - 1) + 4 n``. Every other counter counts the events of all
+tier has its own six, ``COUNT[29 + 6 (k - 1) + n]`` at
+``0x174 + 0x18 (k - 1) + 4 n``. Every other counter counts the events of all
 passes.
 
 .. list-table::
