@@ -293,10 +293,11 @@ package chl_pkg;
     EV_RING_FULL      = 6'd24,
     EV_TRIGGER_DROP   = 6'd25,
     EV_BLOCKS         = 6'd26,
-    EV_TABLE_CLAMP    = 6'd27
+    EV_TABLE_CLAMP    = 6'd27,
+    EV_SPAN           = 6'd28
   } event_e;
 
-  localparam int NUM_EVENTS = 28;
+  localparam int NUM_EVENTS = 29;
 
   // Sticky faults
   localparam int FAULT_W = 8;

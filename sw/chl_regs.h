@@ -191,7 +191,8 @@
 #define CHL_CNT_TRIGGER_DROP             25
 #define CHL_CNT_BLOCKS                   26
 #define CHL_CNT_TABLE_CLAMP              27
-#define CHL_NUM_COUNTERS                 28
+#define CHL_CNT_SPAN                     28
+#define CHL_NUM_COUNTERS                 29
 
 /* Candidate record in the host ring, little-endian byte offsets */
 #define CHL_RECORD_BYTES                 32u
