@@ -1,15 +1,18 @@
 #!/usr/bin/env python3
-"""Run test jobs in parallel and report one closing line."""
+"""Test runner"""
 
 import argparse
-import concurrent.futures
 import os
 import re
+import shutil
 import subprocess
 import sys
+import tempfile
+import threading
 import time
 
 CLOSING = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed", re.MULTILINE)
+LONGEST = 10
 
 
 def read_known(path):
@@ -26,37 +29,131 @@ def read_known(path):
     return known
 
 
-def run_job(name, target, log_dir, timeout):
-    log_path = os.path.join(log_dir, name + ".log")
+def read_times(path):
+    """Processor seconds of each run from the time list, for the order of the runs."""
+    times = {}
+    if not path or not os.path.exists(path):
+        return times
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split("#")[0].split()
+            if len(fields) >= 2:
+                times[fields[0]] = float(fields[1])
+    return times
+
+
+def make_flags(extra):
+    """MAKEFLAGS of the caller without its job slots, so that variables given on the command line still reach
+    the runs, and with extra in their place."""
+    words = os.environ.get("MAKEFLAGS", "").split(" -- ", 1)
+    options = [word for word in words[0].split()
+               if not word.startswith("-j") and not word.startswith("--jobserver")]
+    flags = " ".join(options + extra)
+    if len(words) > 1:
+        flags += " -- " + words[1]
+    return flags.strip()
+
+
+class JobServer:
+    """A make job server on a named pipe, shared by the runs and the compile jobs of each build.
+
+    Every run and every build takes one token before it starts. A build is a make that joins the server, so its
+    compile jobs take further tokens, and the sum of both never exceeds the core count."""
+
+    def __init__(self, slots):
+        self.folder = tempfile.mkdtemp(prefix="regress-")
+        self.path = os.path.join(self.folder, "jobs")
+        os.mkfifo(self.path)
+        self.fd = os.open(self.path, os.O_RDWR)
+        os.write(self.fd, b"+" * slots)
+        self.slots = slots
+
+    def take(self):
+        while True:
+            try:
+                return os.read(self.fd, 1)
+            except InterruptedError:
+                continue
+
+    def give(self, token):
+        os.write(self.fd, token)
+
+    def environment(self, join):
+        env = dict(os.environ)
+        extra = [f"-j{self.slots}", f"--jobserver-auth=fifo:{self.path}"] if join else []
+        env["MAKEFLAGS"] = make_flags(extra)
+        env.pop("MFLAGS", None)
+        return env
+
+    def close(self):
+        os.close(self.fd)
+        shutil.rmtree(self.folder, ignore_errors=True)
+
+
+class Job:
+    def __init__(self, name, target, needs=None, build=False, expected=0.0):
+        self.name = name
+        self.target = target
+        self.needs = needs
+        self.build = build
+        self.expected = expected
+        self.state = "waiting"
+        self.ok = False
+        self.code = None
+        self.passed = 0
+        self.failed = 0
+        self.seconds = 0.0
+        self.cpu = 0.0
+        self.log = ""
+
+
+def execute(job, server, log_dir, timeout):
+    """Run one make target with its output in a log, and take its wall and processor time."""
+    job.log = os.path.join(log_dir, job.name + ".log")
     start = time.time()
-    try:
-        result = subprocess.run(
-            ["make", "--no-print-directory", "-s", target],
-            stdout=subprocess.PIPE,
-            stderr=subprocess.STDOUT,
-            timeout=timeout,
-            text=True,
-            errors="replace",
-        )
-        output, code = result.stdout, result.returncode
-    except subprocess.TimeoutExpired as error:
-        output = (error.stdout or "") if isinstance(error.stdout, str) else ""
-        output += f"\nwall-clock time-out after {timeout} s\n"
-        code = -1
-    with open(log_path, "w") as handle:
-        handle.write(output)
-    closing = CLOSING.findall(output)
-    checks_passed = int(closing[-1][0]) if closing else 0
-    checks_failed = int(closing[-1][1]) if closing else 0
+    with open(job.log, "w") as handle:
+        process = subprocess.Popen(["make", "--no-print-directory", "-s", job.target], stdout=handle,
+                                   stderr=subprocess.STDOUT, env=server.environment(job.build),
+                                   start_new_session=True)
+        expired = threading.Event()
+
+        # Stop the whole process group at the wall-clock limit
+        def stop():
+            expired.set()
+            try:
+                os.killpg(process.pid, 9)
+            except ProcessLookupError:
+                pass
+
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+        if expired.is_set():
+            handle.write(f"\nwall-clock time-out after {timeout} s\n")
+    job.seconds = time.time() - start
+    job.cpu = usage.ru_utime + usage.ru_stime
+    job.code = -1 if expired.is_set() else process.returncode
+    if job.build:
+        job.ok = job.code == 0
+        return
+    with open(job.log, errors="replace") as handle:
+        closing = CLOSING.findall(handle.read())
+    job.passed = int(closing[-1][0]) if closing else 0
+    job.failed = int(closing[-1][1]) if closing else 0
+
     # A run passes only with a zero exit code, a closing line and no failed check
-    ok = code == 0 and bool(closing) and checks_failed == 0 and checks_passed > 0
-    return name, ok, code, checks_passed, checks_failed, time.time() - start, log_path
+    job.ok = job.code == 0 and bool(closing) and job.failed == 0 and job.passed > 0
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("jobs", nargs="+", help="name=make-target pairs")
+    parser = argparse.ArgumentParser(description="Run test jobs in parallel and report one closing line.")
+    parser.add_argument("jobs", nargs="*", help="name=make-target, or name=make-target@build for a run that "
+                        "needs a build")
+    parser.add_argument("--build", action="append", default=[], help="name=make-target of a build")
     parser.add_argument("--known", default="dv/known_failures.txt")
+    parser.add_argument("--times", default="dv/run_times.txt")
     parser.add_argument("--logs", default="build/logs")
     parser.add_argument("--parallel", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1200)
@@ -64,26 +161,125 @@ def main():
 
     os.makedirs(args.logs, exist_ok=True)
     known = read_known(args.known)
-    jobs = [job.split("=", 1) for job in args.jobs]
-    print(f"running {len(jobs)} test runs, {args.parallel} at a time", flush=True)
+    times = read_times(args.times)
+    builds = {}
+    for spec in args.build:
+        name, target = spec.split("=", 1)
+        builds[name] = Job(name, target, build=True)
+    runs = []
+    for spec in args.jobs:
+        name, target = spec.split("=", 1)
+        target, _, needs = target.partition("@")
+        if needs and needs not in builds:
+            parser.error(f"{name} needs the build {needs}, which is not given")
+        # A run missing from the time list goes first, as if it were the longest
+        runs.append(Job(name, target, needs or None, expected=times.get(name, float("inf"))))
+    if not runs:
+        parser.error("no runs given")
+    runs.sort(key=lambda job: -job.expected)
+    needed = {job.needs for job in runs}
+    builds = {name: job for name, job in builds.items() if name in needed}
+    print(f"running {len(builds)} builds and {len(runs)} test runs on {args.parallel} job slots, "
+          f"longest first", flush=True)
 
+    server = JobServer(args.parallel)
+    lock = threading.Condition()
+    order = list(builds.values()) + runs
     passed = failed = known_failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        futures = [pool.submit(run_job, n, t, args.logs, args.timeout) for n, t in jobs]
-        for future in concurrent.futures.as_completed(futures):
-            name, ok, code, good, bad, seconds, log = future.result()
-            detail = f"{good} checks passed, {bad} failed, exit {code}, {seconds:.0f} s"
-            if ok:
-                passed += 1
-                note = " (listed as a known failure, now passes)" if name in known else ""
-                print(f"PASS  {name}: {detail}{note}", flush=True)
-            elif name in known:
-                known_failed += 1
-                print(f"KNOWN {name}: {detail}; {known[name]} (log {log})", flush=True)
-            else:
-                failed += 1
-                print(f"FAIL  {name}: {detail} (log {log})", flush=True)
+    start = time.time()
 
+    def finish(job, token):
+        nonlocal passed, failed, known_failed
+        server.give(token)
+        with lock:
+            job.state = "done"
+            if job.build:
+                status = "BUILT" if job.ok else "FAIL "
+                print(f"{status} {job.name}: exit {job.code}, {job.seconds:.0f} s, {job.cpu:.0f} s processor"
+                      + ("" if job.ok else f" (log {job.log})"), flush=True)
+                if not job.ok:
+                    failed += 1
+            else:
+                report(job)
+            lock.notify_all()
+
+    def report(job):
+        nonlocal passed, failed, known_failed
+        detail = (f"{job.passed} checks passed, {job.failed} failed, exit {job.code}, {job.seconds:.0f} s, "
+                  f"{job.cpu:.0f} s processor")
+        if job.ok:
+            passed += 1
+            note = " (listed as a known failure, now passes)" if job.name in known else ""
+            print(f"PASS  {job.name}: {detail}{note}", flush=True)
+            result = "pass"
+        elif job.name in known:
+            known_failed += 1
+            print(f"KNOWN {job.name}: {detail}; {known[job.name]} (log {job.log})", flush=True)
+            result = "known"
+        else:
+            failed += 1
+            print(f"FAIL  {job.name}: {detail} (log {job.log})", flush=True)
+            result = "fail"
+        with open(os.path.join(args.logs, job.name + ".result"), "w") as handle:
+            handle.write(f"{result} {job.seconds:.1f} {job.cpu:.1f}\n")
+
+    def work(job, token):
+        try:
+            execute(job, server, args.logs, args.timeout)
+        except Exception as error:  # a runner fault fails the run, never passes it
+            job.ok = False
+            job.code = None
+            with open(job.log or os.path.join(args.logs, job.name + ".log"), "a") as handle:
+                handle.write(f"\nrunner error: {error}\n")
+        finish(job, token)
+
+    def first_ready():
+        for job in order:
+            if job.state != "waiting":
+                continue
+            need = builds.get(job.needs) if job.needs else None
+            if need is None or need.state == "done":
+                return job
+        return None
+
+    # Wait for a job whose build is done, then take a slot for it
+    threads = []
+    while True:
+        with lock:
+            while not first_ready() and any(job.state == "waiting" for job in order):
+                lock.wait()
+            ready = first_ready()
+            if ready is None:
+                break
+            need = builds.get(ready.needs) if ready.needs else None
+            if need is not None and not need.ok:
+                # A run whose model did not build fails without running
+                ready.state = "done"
+                ready.log = need.log
+                report(ready)
+                continue
+        token = server.take()
+        with lock:
+            ready.state = "running"
+        thread = threading.Thread(target=work, args=(ready, token))
+        thread.start()
+        threads.append(thread)
+    for thread in threads:
+        thread.join()
+    server.close()
+    wall = time.time() - start
+
+    # Times of this run, for the time list and the longest runs
+    with open(os.path.join(args.logs, "run_times.txt"), "w") as handle:
+        for job in sorted(runs, key=lambda job: -job.cpu):
+            handle.write(f"{job.name} {job.cpu:.0f}\n")
+    print(f"longest {min(LONGEST, len(runs))} runs (wall and processor seconds):")
+    for job in sorted(runs, key=lambda job: -job.seconds)[:LONGEST]:
+        print(f"  {job.name:32} {job.seconds:6.0f} {job.cpu:6.0f}")
+    run_cpu = sum(job.cpu for job in runs)
+    build_cpu = sum(job.cpu for job in builds.values())
+    print(f"time: {wall:.0f} s wall, {run_cpu / 60:.1f} processor minutes in runs and {build_cpu / 60:.1f} in "
+          f"builds, on {args.parallel} job slots")
     if known_failed:
         print(f"{known_failed} known failures, listed in {args.known}")
     print(f"{passed} passed, {failed} failed")
