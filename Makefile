@@ -29,8 +29,12 @@ TOP_TESTS ?= smoke impair gap reset errors regs swap masked resync topdm straddl
 	restart_start restart_start_other paced_release alpha_limit s1_read_error sweep_ahead
 
 VERILATOR := verilator
-VL_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -j 2
+VL_COMMON_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique
+# A build on its own takes every core; the test builds share the job slots of make and the test runner
+VL_FLAGS := $(VL_COMMON_FLAGS) -j $(JOBS)
+COV_FLAGS := --coverage-line --coverage-user
+VL_TEST_FLAGS := $(VL_COMMON_FLAGS) $(COV_FLAGS)
 HDL_SOURCES := $(wildcard rtl/*.sv rtl/chk/*.sv rtl/*.f dv/*/*.sv dv/*/*.svh dv/*/*.f)
 VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
@@ -100,37 +104,51 @@ elab-full:
 	$(call elab_run,$(RTL_LIST),$(FULL),full)
 
 # ---------------------------------------------------------------- tests
-UNIT_JOBS := $(foreach u,$(UNIT_DIRS),sim-$(u)=run-sim-$(u) vl-$(u)=run-vl-$(u))
-MODEL_JOBS := sim-model=run-sim-model vl-model=run-vl-model
-TOP_JOBS := $(foreach t,$(TOP_TESTS),sim-top-$(t)=run-sim-top-$(t) vl-top-$(t)=run-vl-top-$(t))
+# Every Verilator model is built with coverage, and each run leaves its data file for make coverage
+COV_DIR := $(BUILD)/coverage
+COV_DATA = +verilator+coverage+file+$(COV_DIR)/dat/$(1).dat
+VL_MODELS := $(UNIT_DIRS) model top
+VL_BUILDS := $(foreach m,$(VL_MODELS),--build build-$(m)=$(BUILD)/vl/$(m)/sim)
+UNIT_JOBS := $(foreach u,$(UNIT_DIRS),sim-$(u)=run-sim-$(u) vl-$(u)=run-vl-$(u)@build-$(u))
+MODEL_JOBS := sim-model=run-sim-model vl-model=run-vl-model@build-model
+TOP_JOBS := $(foreach t,$(TOP_TESTS),sim-top-$(t)=run-sim-top-$(t) vl-top-$(t)=run-vl-top-$(t)@build-top)
+REGRESS = python3 dv/regress.py --parallel $(JOBS) --logs $(BUILD)/logs $(VL_BUILDS)
 
 test:
 	@echo "test: $(words $(UNIT_DIRS)) unit testbenches, the model self-test and $(words $(TOP_TESTS)) top-level tests, seed $(SEED)"
-	@echo "test: building the Verilator models"
-	-@$(MAKE) --no-print-directory -s -k -j$(JOBS) vl-build-all
-	python3 dv/regress.py --parallel $(JOBS) --logs $(BUILD)/logs $(UNIT_JOBS) $(MODEL_JOBS) $(TOP_JOBS)
+	$(REGRESS) $(UNIT_JOBS) $(MODEL_JOBS) $(TOP_JOBS)
 
 test-units:
-	python3 dv/regress.py --parallel $(JOBS) --logs $(BUILD)/logs $(UNIT_JOBS)
+	$(REGRESS) $(UNIT_JOBS)
 
 test-top:
-	python3 dv/regress.py --parallel $(JOBS) --logs $(BUILD)/logs $(TOP_JOBS)
+	$(REGRESS) $(TOP_JOBS)
 
 test-model:
-	python3 dv/regress.py --parallel $(JOBS) --logs $(BUILD)/logs $(MODEL_JOBS)
+	$(REGRESS) $(MODEL_JOBS)
 
-# Build every Verilator model first, so that test runs do not race on one build
-vl-build-all: $(foreach u,$(UNIT_DIRS),$(BUILD)/vl/$(u)/sim) $(BUILD)/vl/model/sim $(BUILD)/vl/top/sim
+# Build every Verilator model, for a run started by hand
+vl-build-all: $(foreach m,$(VL_MODELS),$(BUILD)/vl/$(m)/sim)
 
 run-sim-%:
 	$(call sim_run,dv/$*/files.f,$(call UNIT_TOP,$*),$(SEED),,)
 
-run-vl-%: | $(BUILD)/vl/%/sim
-	$(BUILD)/vl/$*/sim $(VL_RUN_FLAGS) +seed=$(SEED)
+# Keep the run's plusargs beside its data, so that make coverage takes only data of the same run
+define vl_run
+@mkdir -p $(COV_DIR)/dat
+@rm -f $(COV_DIR)/dat/$(1).dat
+@echo "$(2)" > $(COV_DIR)/dat/$(1).args
+$(BUILD)/vl/$(3)/sim $(2) $(call COV_DATA,$(1))
+endef
 
+run-vl-%: | $(BUILD)/vl/%/sim
+	$(call vl_run,$*,$(VL_RUN_FLAGS) +seed=$(SEED),$*)
+
+# The job slots of the caller reach the compile jobs through the leading +
 $(BUILD)/vl/%/sim: dv/%/files.f $(HDL_SOURCES)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VL_FLAGS) -f dv/$*/files.f --top-module $(call UNIT_TOP,$*) \
+	@rm -f $@
+	+$(VERILATOR) $(VL_TEST_FLAGS) -f dv/$*/files.f --top-module $(call UNIT_TOP,$*) \
 		-Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 MODEL_TABLES = +tables_out=$(BUILD)/model/selftest_tables.txt
@@ -141,20 +159,20 @@ run-sim-model:
 
 run-vl-model: | $(BUILD)/vl/model/sim
 	@mkdir -p $(BUILD)/model
-	$(BUILD)/vl/model/sim $(VL_RUN_FLAGS) $(MODEL_TABLES)
+	$(BUILD)/vl/model/sim $(VL_RUN_FLAGS) $(MODEL_TABLES) +verilator+coverage+file+$(BUILD)/model/coverage.dat
 
 run-sim-top-%:
 	$(call sim_run,$(SIM_LIST) -f $(TOP_TB_LIST),tb,$(SEED),$(SIZE),+test=$*)
 
 run-vl-top-%: | $(BUILD)/vl/top/sim
-	$(BUILD)/vl/top/sim $(VL_RUN_FLAGS) +seed=$(SEED) +test=$*
+	$(call vl_run,top-$*,$(VL_RUN_FLAGS) +seed=$(SEED) +test=$*,top)
 
 $(BUILD)/vl/top/sim: $(HDL_SOURCES)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VL_FLAGS) -f $(SIM_LIST) -f $(TOP_TB_LIST) --top-module tb \
+	@rm -f $@
+	+$(VERILATOR) $(VL_TEST_FLAGS) -f $(SIM_LIST) -f $(TOP_TB_LIST) --top-module tb \
 		$(foreach p,$(SIZE),-G$(p)) -Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 \
 		|| (tail -40 $(@D)/build.log; exit 1)
-
 
 # ---------------------------------------------------------------- measurements
 # Compute cycles per block of both dedispersion stages at full size
@@ -167,15 +185,33 @@ cycles:
 # ---------------------------------------------------------------- formal
 # The bounded proof of the whole tier unit takes several minutes, so it runs outside CI
 FORMAL_LONG_JOBS := formal/tier_map/tier_write.sby
-FORMAL_JOBS := $(filter-out $(FORMAL_LONG_JOBS),$(wildcard formal/*/*.sby))
+# The longest jobs go first, so that the short ones fill the other cores
+FORMAL_FIRST := formal/mem_tracker/mem_tracker.sby formal/mem_write/mem_write.sby formal/mem_split/mem_split.sby
+FORMAL_ALL := $(filter-out $(FORMAL_LONG_JOBS),$(wildcard formal/*/*.sby))
+FORMAL_JOBS := $(filter $(FORMAL_ALL),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_ALL))
+FORMAL_NAMES = $(basename $(notdir $(1)))
 
+# Run the jobs side by side, one job slot each, then count the status that each job wrote
 define formal_run
-	@test -n "$(1)" || (echo "formal: no proof jobs found"; exit 1)
-	@for job in $(1); do \
-		echo "formal: $$job"; \
-		sby -f -d $(BUILD)/formal/$$(basename $$job .sby) $$job || exit 1; \
-	done
+@test -n "$(1)" || (echo "formal: no proof jobs found"; echo "0 passed, 1 failed"; exit 1)
+@echo "formal: $(words $(1)) proof jobs, $(JOBS) at a time"
+-@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach n,$(call FORMAL_NAMES,$(1)),formal-job-$(n))
+@passed=0; failed=0; \
+for name in $(call FORMAL_NAMES,$(1)); do \
+	status=$$(cat $(BUILD)/formal/$$name/status 2>/dev/null | cut -d' ' -f1); \
+	if [ "$$status" = PASS ]; then passed=$$((passed + 1)); \
+	else failed=$$((failed + 1)); echo "formal: $$name did not pass ($${status:-no status}), log $(BUILD)/formal/$$name.log"; fi; \
+done; \
+echo "$$passed passed, $$failed failed"; test $$failed -eq 0
 endef
+
+formal-job-%:
+	@mkdir -p $(BUILD)/formal
+	@rm -rf $(BUILD)/formal/$*
+	@start=$$(date +%s); \
+	sby -f -d $(BUILD)/formal/$* $(filter %/$*.sby,$(FORMAL_JOBS) $(FORMAL_LONG_JOBS)) > $(BUILD)/formal/$*.log 2>&1; \
+	status=$$?; echo "formal: $* $$(tail -1 $(BUILD)/formal/$*.log | sed 's/.*DONE/DONE/'), $$(($$(date +%s) - start)) s"; \
+	exit $$status
 
 formal:
 	$(call formal_run,$(FORMAL_JOBS))

@@ -82,6 +82,8 @@ def run_job(name, binary, plusargs, data_dir, log_dir, timeout):
         os.remove(data)
     if not os.path.exists(binary):
         return name, False, "testbench did not build", None
+    with open(os.path.join(data_dir, name + ".args"), "w") as handle:
+        handle.write(" ".join(plusargs) + "\n")
     start = time.time()
     command = [binary] + plusargs + [f"+verilator+coverage+file+{data}"]
     try:
@@ -96,7 +98,33 @@ def run_job(name, binary, plusargs, data_dir, log_dir, timeout):
     good, bad = (int(closing[-1][0]), int(closing[-1][1])) if closing else (0, 0)
     ok = code == 0 and bool(closing) and bad == 0 and good > 0
     detail = f"{good} checks passed, {bad} failed, exit {code}, {time.time() - start:.0f} s"
-    return name, ok, detail, data if os.path.exists(data) else None
+    return name, ok, detail, data if ok and os.path.exists(data) else None
+
+
+def earlier_run(name, binary, plusargs, data_dir, results):
+    """Result of the run that make test left for this model and these plusargs, or None.
+
+    The plusargs must be newer than the model, and the data and the test runner's result newer than the
+    plusargs, so that a rebuilt model or a run of this script in between is not taken for the test run."""
+    data = os.path.join(data_dir, name + ".dat")
+    args_file = os.path.join(data_dir, name + ".args")
+    result_file = os.path.join(results, "vl-" + name + ".result")
+    if not results or not all(os.path.exists(path) for path in (binary, args_file, result_file)):
+        return None
+    with open(args_file) as handle:
+        if handle.read().split() != plusargs:
+            return None
+    built = os.path.getmtime(binary)
+    written = os.path.getmtime(args_file)
+    if written < built or os.path.getmtime(result_file) < written:
+        return None
+    with open(result_file) as handle:
+        status = (handle.read().split() or ["none"])[0]
+    if status == "pass":
+        if not os.path.exists(data) or os.path.getmtime(data) < written:
+            return None
+        return True, data
+    return False, result_file
 
 
 HEADER = "# SystemC::Coverage-3"
@@ -237,6 +265,10 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--plan", default="dv/coverage/plan.rst")
     parser.add_argument("--waivers", default="dv/coverage/cover_waivers.txt")
+    parser.add_argument("--models", default=os.path.join(REPO, "build", "vl"),
+                        help="folder of the Verilator models, one folder per testbench")
+    parser.add_argument("--results", default="",
+                        help="result files of the test runner, whose passed runs are taken as they are")
     parser.add_argument("--no-run", action="store_true",
                         help="report on the data files of an earlier run instead of running")
     args = parser.parse_args()
@@ -246,6 +278,7 @@ def main():
     os.makedirs(data_dir, exist_ok=True)
     os.makedirs(log_dir, exist_ok=True)
     failed_runs = []
+    failed_logs = {}
 
     entries, problems = read_exclusions(os.path.join(REPO, args.exclusions))
     plan, plan_problems = read_plan(os.path.join(REPO, args.plan))
@@ -258,8 +291,8 @@ def main():
 
     # Run every testbench with the fixed seed
     base = args.run_flags.split() + [f"+seed={args.seed}"]
-    jobs = [(unit, os.path.join(args.dir, "vl", unit, "sim"), base) for unit in args.units.split()]
-    jobs += [(f"top-{test}", os.path.join(args.dir, "vl", "top", "sim"), base + [f"+test={test}"])
+    jobs = [(unit, os.path.join(args.models, unit, "sim"), base) for unit in args.units.split()]
+    jobs += [(f"top-{test}", os.path.join(args.models, "top", "sim"), base + [f"+test={test}"])
              for test in args.top_tests.split()]
     print(f"coverage: {len(jobs)} runs, seed {args.seed}, {args.jobs} at a time", flush=True)
     data_files = []
@@ -275,9 +308,25 @@ def main():
                 print(f"FAIL  {name}: no data file from an earlier run")
                 failed_runs.append(name)
     else:
+        # Take what make test left, and run the rest
+        pending = []
+        for name, binary, plusargs in jobs:
+            earlier = earlier_run(name, binary, plusargs, data_dir, args.results)
+            if earlier is None:
+                pending.append((name, binary, plusargs))
+            elif earlier[0]:
+                print(f"TAKEN {name}: passed in the test run", flush=True)
+                data_files.append(earlier[1])
+                run_data[name] = earlier[1]
+            else:
+                print(f"FAIL  {name}: failed in the test run ({earlier[1]})", flush=True)
+                failed_runs.append(name)
+                failed_logs[name] = os.path.join(args.results, "vl-" + name + ".log")
+        print(f"coverage: {len(jobs) - len(pending)} runs taken from the test run, {len(pending)} to run",
+              flush=True)
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             futures = [pool.submit(run_job, name, binary, plusargs, data_dir, log_dir, args.timeout)
-                       for name, binary, plusargs in jobs]
+                       for name, binary, plusargs in pending]
             for future in concurrent.futures.as_completed(futures):
                 name, ok, detail, data = future.result()
                 print(f"{'RAN ' if ok else 'FAIL'}  {name}: {detail}", flush=True)
@@ -406,7 +455,8 @@ def main():
           f"{os.path.relpath(annotated, REPO)}")
 
     for name in failed_runs:
-        print(f"coverage: run {name} failed or did not build, see {log_dir}/{name}.log")
+        log = failed_logs.get(name, os.path.join(log_dir, name + ".log"))
+        print(f"coverage: run {name} failed or did not build, see {log}")
     for problem in problems[reported:]:
         print(f"coverage: {problem}")
     passed += cover_passed
