@@ -197,10 +197,12 @@ def main():
     # Check each unit unmutated
     print(f"mutants: {len(rows)} rows for {len(units)} units, {args.jobs} at a time", flush=True)
     ready = {}
-    for unit in units:
-        ok, note = check_baseline(args.work, unit, args.timeout)
-        ready[unit] = ok
-        print(f"{'BASE ' if ok else 'NOBASE'} {unit}: {note}", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        baselines = {unit: pool.submit(check_baseline, args.work, unit, args.timeout) for unit in units}
+        for unit in units:
+            ok, note = baselines[unit].result()
+            ready[unit] = ok
+            print(f"{'BASE ' if ok else 'NOBASE'} {unit}: {note}", flush=True)
 
     skipped = [row for row in rows if not ready[row["test"]]]
     if args.only_passing:
