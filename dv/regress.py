@@ -30,7 +30,7 @@ def read_known(path):
 
 
 def read_times(path):
-    """Processor seconds of each run from the time list, for the order of the runs."""
+    """Seconds of each run from the time list, for the order of the runs."""
     times = {}
     if not path or not os.path.exists(path):
         return times
@@ -271,8 +271,9 @@ def main():
 
     # Times of this run, for the time list and the longest runs
     with open(os.path.join(args.logs, "run_times.txt"), "w") as handle:
-        for job in sorted(runs, key=lambda job: -job.cpu):
-            handle.write(f"{job.name} {job.cpu:.0f}\n")
+        handle.write("# run, wall seconds, processor seconds\n")
+        for job in sorted(runs, key=lambda job: -job.seconds):
+            handle.write(f"{job.name} {job.seconds:.0f} {job.cpu:.0f}\n")
     print(f"longest {min(LONGEST, len(runs))} runs (wall and processor seconds):")
     for job in sorted(runs, key=lambda job: -job.seconds)[:LONGEST]:
         print(f"  {job.name:32} {job.seconds:6.0f} {job.cpu:6.0f}")
