@@ -207,6 +207,8 @@ def main():
         nonlocal passed, failed, known_failed
         detail = (f"{job.passed} checks passed, {job.failed} failed, exit {job.code}, {job.seconds:.0f} s, "
                   f"{job.cpu:.0f} s processor")
+        if job.state == "done" and job.code is None and job.needs and not builds[job.needs].ok:
+            detail = f"not run, because {job.needs} failed"
         if job.ok:
             passed += 1
             note = " (listed as a known failure, now passes)" if job.name in known else ""
