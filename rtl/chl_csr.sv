@@ -471,6 +471,26 @@ module chl_csr
       .rd_value(count_value)
   );
 
+  // Register the table read request, so that the decode of paddr reaches no table RAM or flop
+  // array in the cycle of the access that it decodes
+  logic tbl_read_req;
+  table_e tbl_read_table;
+  logic tbl_read_bank;
+  logic [TBL_ADDR_W-1:0] tbl_read_addr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tbl_read_req <= 1'b0;
+    else tbl_read_req <= tbl_read_start;
+  end
+
+  always_ff @(posedge clk) begin
+    if (tbl_read_start) begin
+      tbl_read_table <= tbl_sel;
+      tbl_read_bank <= !active_bank;
+      tbl_read_addr <= tbl_addr;
+    end
+  end
+
   // Hold the tables
 
   chl_csr_tables #(
@@ -479,12 +499,15 @@ module chl_csr
   ) u_tables (
       .clk(clk),
       .rst_n(rst_n),
-      .host_bank(!active_bank),
       .host_wr_en(tbl_write),
-      .host_rd_start(tbl_read_start),
-      .host_table(tbl_sel),
-      .host_addr(tbl_addr),
+      .host_wr_table(tbl_sel),
+      .host_wr_bank(!active_bank),
+      .host_wr_addr(tbl_addr),
       .host_wr_data(wdata_q[FACTOR_W-1:0]),
+      .host_rd_en(tbl_read_req),
+      .host_rd_table(tbl_read_table),
+      .host_rd_bank(tbl_read_bank),
+      .host_rd_addr(tbl_read_addr),
       .host_rd_valid(tbl_read_done),
       .host_rd_data(tbl_rd_data),
       .chmask_rd(chmask_rd),

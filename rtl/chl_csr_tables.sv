@@ -9,13 +9,18 @@ module chl_csr_tables
     input logic clk,
     input logic rst_n,
 
-    // Register side, always on the inactive bank
-    input logic host_bank,
+    // Register side writes, always on the inactive bank
     input logic host_wr_en,
-    input logic host_rd_start,
-    input table_e host_table,
-    input logic [CHAN_W-1:0] host_addr,
+    input table_e host_wr_table,
+    input logic host_wr_bank,
+    input logic [CHAN_W-1:0] host_wr_addr,
     input logic [FACTOR_W-1:0] host_wr_data,
+
+    // Register side reads, requested from flops
+    input logic host_rd_en,
+    input table_e host_rd_table,
+    input logic host_rd_bank,
+    input logic [CHAN_W-1:0] host_rd_addr,
     output logic host_rd_valid,
     output logic [FACTOR_W-1:0] host_rd_data,
 
@@ -54,30 +59,43 @@ module chl_csr_tables
   logic [THRESH_W-1:0] thresh[NUM_BANKS][NUM_WIDTHS];
 
   // Write from the host
-  logic [GROUP_ADDR_W-1:0] host_group;
-  logic [GROUP_SEL_W-1:0] host_lane;
-  logic [K2_ADDR_W-1:0] host_k2_addr;
-  logic [DMC_ADDR_W-1:0] host_dmc_addr;
-  logic [WIDTH_CODE_W-1:0] host_thresh_addr;
+  logic [GROUP_ADDR_W-1:0] wr_group;
+  logic [GROUP_SEL_W-1:0] wr_lane;
+  logic [K2_ADDR_W-1:0] wr_k2_addr;
+  logic [DMC_ADDR_W-1:0] wr_dmc_addr;
+  logic [WIDTH_CODE_W-1:0] wr_thresh_addr;
 
-  assign host_group = host_addr[GROUP_SEL_W+:GROUP_ADDR_W];
-  assign host_lane = host_addr[GROUP_SEL_W-1:0];
-  assign host_k2_addr = host_addr[K2_ADDR_W-1:0];
-  assign host_dmc_addr = host_addr[DMC_ADDR_W-1:0];
-  assign host_thresh_addr = host_addr[WIDTH_CODE_W-1:0];
+  assign wr_group = host_wr_addr[GROUP_SEL_W+:GROUP_ADDR_W];
+  assign wr_lane = host_wr_addr[GROUP_SEL_W-1:0];
+  assign wr_k2_addr = host_wr_addr[K2_ADDR_W-1:0];
+  assign wr_dmc_addr = host_wr_addr[DMC_ADDR_W-1:0];
+  assign wr_thresh_addr = host_wr_addr[WIDTH_CODE_W-1:0];
 
   always_ff @(posedge clk) begin
     if (host_wr_en) begin
-      case (host_table)
-        TBL_CHMASK: chmask[host_bank][host_group][host_lane] <= host_wr_data[0];
-        TBL_K2: k2[host_bank][host_k2_addr] <= host_wr_data;
-        TBL_DMC: dmc[host_bank][host_dmc_addr] <= host_wr_data;
-        TBL_THRESH: thresh[host_bank][host_thresh_addr] <= host_wr_data;
+      case (host_wr_table)
+        TBL_CHMASK: chmask[host_wr_bank][wr_group][wr_lane] <= host_wr_data[0];
+        TBL_K2: k2[host_wr_bank][wr_k2_addr] <= host_wr_data;
+        TBL_DMC: dmc[host_wr_bank][wr_dmc_addr] <= host_wr_data;
+        TBL_THRESH: thresh[host_wr_bank][wr_thresh_addr] <= host_wr_data;
         TBL_K1, TBL_DMF: ;
         default: ;
       endcase
     end
   end
+
+  // Split the read address
+  logic [GROUP_ADDR_W-1:0] rd_group;
+  logic [GROUP_SEL_W-1:0] rd_lane;
+  logic [K2_ADDR_W-1:0] rd_k2_addr;
+  logic [DMC_ADDR_W-1:0] rd_dmc_addr;
+  logic [WIDTH_CODE_W-1:0] rd_thresh_addr;
+
+  assign rd_group = host_rd_addr[GROUP_SEL_W+:GROUP_ADDR_W];
+  assign rd_lane = host_rd_addr[GROUP_SEL_W-1:0];
+  assign rd_k2_addr = host_rd_addr[K2_ADDR_W-1:0];
+  assign rd_dmc_addr = host_rd_addr[DMC_ADDR_W-1:0];
+  assign rd_thresh_addr = host_rd_addr[WIDTH_CODE_W-1:0];
 
   // RAM tables, one single-port RAM per table and bank
   logic host_k1_free;
@@ -86,6 +104,7 @@ module chl_csr_tables
   logic host_dmf_issue;
   logic host_pending;
   logic host_want;
+  logic [CHAN_W-1:0] host_ram_addr;
   logic [FACTOR_W-1:0] k1_rd_data[NUM_BANKS];
   logic [FACTOR_W-1:0] dmf_rd_data[NUM_BANKS];
   logic [NUM_BANKS-1:0] k1_stage;
@@ -97,21 +116,24 @@ module chl_csr_tables
 
   // A stage read of the host bank wins the RAM port, and the host read retries next cycle.
   // Stages read the host bank only while a swap is pending, when table accesses are refused.
-  assign host_k1_free = !(k1_rd.en && k1_rd.bank == host_bank);
-  assign host_dmf_free = !(dmf_rd.en && dmf_rd.bank == host_bank);
-  assign host_want = host_rd_start || host_pending;
-  assign host_k1_issue = host_want && host_table == TBL_K1 && host_k1_free;
-  assign host_dmf_issue = host_want && host_table == TBL_DMF && host_dmf_free;
+  assign host_k1_free = !(k1_rd.en && k1_rd.bank == host_rd_bank);
+  assign host_dmf_free = !(dmf_rd.en && dmf_rd.bank == host_rd_bank);
+  assign host_want = host_rd_en || host_pending;
+  assign host_k1_issue = host_want && host_rd_table == TBL_K1 && host_k1_free;
+  assign host_dmf_issue = host_want && host_rd_table == TBL_DMF && host_dmf_free;
+
+  // Select the host address by the request flops alone, since a read and a write never overlap
+  assign host_ram_addr = host_want ? host_rd_addr : host_wr_addr;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     localparam logic THIS_BANK = bank == 1;
 
     assign k1_stage[bank] = k1_rd.en && k1_rd.bank == THIS_BANK;
     assign dmf_stage[bank] = dmf_rd.en && dmf_rd.bank == THIS_BANK;
-    assign k1_host_read[bank] = host_k1_issue && host_bank == THIS_BANK;
-    assign dmf_host_read[bank] = host_dmf_issue && host_bank == THIS_BANK;
-    assign k1_host_write[bank] = host_wr_en && host_table == TBL_K1 && host_bank == THIS_BANK;
-    assign dmf_host_write[bank] = host_wr_en && host_table == TBL_DMF && host_bank == THIS_BANK;
+    assign k1_host_read[bank] = host_k1_issue && host_rd_bank == THIS_BANK;
+    assign dmf_host_read[bank] = host_dmf_issue && host_rd_bank == THIS_BANK;
+    assign k1_host_write[bank] = host_wr_en && host_wr_table == TBL_K1 && host_wr_bank == THIS_BANK;
+    assign dmf_host_write[bank] = host_wr_en && host_wr_table == TBL_DMF && host_wr_bank == THIS_BANK;
 
     // A host write gives way to a stage read too, which the checker rules out
     chl_ram_1p #(
@@ -121,7 +143,7 @@ module chl_csr_tables
         .clk(clk),
         .en(k1_stage[bank] || k1_host_read[bank] || k1_host_write[bank]),
         .we(k1_host_write[bank] && !k1_stage[bank]),
-        .addr(k1_stage[bank] ? k1_rd.addr[K1_ADDR_W-1:0] : host_addr[K1_ADDR_W-1:0]),
+        .addr(k1_stage[bank] ? k1_rd.addr[K1_ADDR_W-1:0] : host_ram_addr[K1_ADDR_W-1:0]),
         .wdata(host_wr_data),
         .rdata(k1_rd_data[bank])
     );
@@ -133,7 +155,7 @@ module chl_csr_tables
         .clk(clk),
         .en(dmf_stage[bank] || dmf_host_read[bank] || dmf_host_write[bank]),
         .we(dmf_host_write[bank] && !dmf_stage[bank]),
-        .addr(dmf_stage[bank] ? dmf_rd.addr[DMF_ADDR_W-1:0] : host_addr[DMF_ADDR_W-1:0]),
+        .addr(dmf_stage[bank] ? dmf_rd.addr[DMF_ADDR_W-1:0] : host_ram_addr[DMF_ADDR_W-1:0]),
         .wdata(host_wr_data),
         .rdata(dmf_rd_data[bank])
     );
@@ -142,7 +164,7 @@ module chl_csr_tables
   // Keep the top channel's K1 entry in flops
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_k1_top
     always_ff @(posedge clk) begin
-      if (k1_host_write[bank] && host_addr[K1_ADDR_W-1:0] == K1_TOP_ADDR) begin
+      if (k1_host_write[bank] && host_wr_addr[K1_ADDR_W-1:0] == K1_TOP_ADDR) begin
         k1_top[bank] <= host_wr_data;
       end
     end
@@ -223,7 +245,7 @@ module chl_csr_tables
     thresh_host_entry  = '0;
     for (int width = 0; width < NUM_WIDTHS; width++) begin
       if (thresh_addr_q == WIDTH_CODE_W'(width)) thresh_stage_entry = thresh[thresh_bank_q][width];
-      if (host_thresh_addr == WIDTH_CODE_W'(width)) thresh_host_entry = thresh[host_bank][width];
+      if (rd_thresh_addr == WIDTH_CODE_W'(width)) thresh_host_entry = thresh[host_rd_bank][width];
     end
   end
 
@@ -254,10 +276,10 @@ module chl_csr_tables
 
   always_comb begin
     host_flop_data = '0;
-    case (host_table)
-      TBL_CHMASK: host_flop_data = FACTOR_W'(chmask[host_bank][host_group][host_lane]);
-      TBL_K2: host_flop_data = k2[host_bank][host_k2_addr];
-      TBL_DMC: host_flop_data = dmc[host_bank][host_dmc_addr];
+    case (host_rd_table)
+      TBL_CHMASK: host_flop_data = FACTOR_W'(chmask[host_rd_bank][rd_group][rd_lane]);
+      TBL_K2: host_flop_data = k2[host_rd_bank][rd_k2_addr];
+      TBL_DMC: host_flop_data = dmc[host_rd_bank][rd_dmc_addr];
       TBL_THRESH: host_flop_data = thresh_host_entry;
       TBL_K1, TBL_DMF: ;
       default: ;
@@ -265,7 +287,7 @@ module chl_csr_tables
   end
 
   always_comb begin
-    case (host_table)
+    case (host_rd_table)
       TBL_K1: host_free = host_k1_free;
       TBL_DMF: host_free = host_dmf_free;
       TBL_CHMASK, TBL_K2, TBL_DMC, TBL_THRESH: host_free = 1'b1;
@@ -287,9 +309,9 @@ module chl_csr_tables
   assign host_rd_valid = host_issued;
 
   always_comb begin
-    case (host_table)
-      TBL_K1: host_rd_data = k1_rd_data[host_bank];
-      TBL_DMF: host_rd_data = dmf_rd_data[host_bank];
+    case (host_rd_table)
+      TBL_K1: host_rd_data = k1_rd_data[host_rd_bank];
+      TBL_DMF: host_rd_data = dmf_rd_data[host_rd_bank];
       TBL_CHMASK, TBL_K2, TBL_DMC, TBL_THRESH: host_rd_data = host_flop_data;
       default: host_rd_data = host_flop_data;
     endcase
@@ -297,6 +319,6 @@ module chl_csr_tables
 
   // Upper address bits are unused at the reduced size
   (* maybe_unused *)
-  wire unused_addr = ^{host_addr, k1_rd.addr, dmf_rd.addr};
+  wire unused_addr = ^{host_wr_addr, host_rd_addr, host_ram_addr, k1_rd.addr, dmf_rd.addr};
 
 endmodule

@@ -24,6 +24,7 @@ module chl_csr_chk
     input logic reg_write,
     input logic tbl_write,
     input logic tbl_read_start,
+    input logic tbl_read_req,
     input logic tbl_read_done,
     input logic tbl_reading,
     input logic ctrl_enable,
@@ -40,7 +41,7 @@ module chl_csr_chk
     input logic [1:0] dmf_host_write
 );
 
-  localparam int MAX_WAITS = 4;
+  localparam int MAX_WAITS = 5;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -122,6 +123,16 @@ module chl_csr_chk
   read_done_in_access :
   assert property (tbl_read_done |-> psel && penable && !pwrite);
 
+  // Table read request from flops, a cycle after the decode
+  read_request_registered :
+  assert property ($past(rst_n) |-> tbl_read_req == $past(tbl_read_start));
+
+  read_not_answered_at_once :
+  assert property (tbl_read_start |=> !tbl_read_done);
+
+  ram_read_after_decode :
+  assert property ((k1_host_read | dmf_host_read) != '0 |-> tbl_reading && !tbl_read_start);
+
   // Swap handshake and bank
   swap_pulse :
   assert property (swap_req |=> !swap_req);
@@ -188,6 +199,7 @@ bind chl_csr chl_csr_chk u_chk (
     .reg_write(|rw_write_q),
     .tbl_write(tbl_write),
     .tbl_read_start(tbl_read_start),
+    .tbl_read_req(tbl_read_req),
     .tbl_read_done(tbl_read_done),
     .tbl_reading(tbl_reading),
     .ctrl_enable(rw_q[RW_CTRL][CTRL_ENABLE]),
