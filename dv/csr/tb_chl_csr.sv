@@ -10,11 +10,12 @@ module tb_chl_csr;
   localparam int NUM_DMS = NUM_COARSE * FINE_PER_COARSE;
   localparam int NUM_TABLES = 6;
   localparam int WATCHDOG_CYCLES = 200_000;
-  localparam int MAX_WAITS = 4;
+  localparam int MAX_WAITS = 5;
 
   // Access timing, from the specification
   localparam int ACCESS_WAITS = 1;
-  localparam int TABLE_READ_WAITS = 2;
+  localparam int TABLE_READ_WAITS = 3;
+  localparam int TABLE_ISSUE_CYCLE = 2;
 
   // Register map, written from the specification
   localparam int A_ID = 'h000;
@@ -324,6 +325,11 @@ module tb_chl_csr;
             ));
     end
   endtask
+
+  // Wait states of a table read whose RAM is held by stage reads from the first access cycle
+  function automatic int stage_delayed_waits(input int held);
+    return TABLE_READ_WAITS + ((held >= TABLE_ISSUE_CYCLE) ? held - TABLE_ISSUE_CYCLE + 1 : 0);
+  endfunction
 
   task automatic write_reg(input int addr, input logic [31:0] data, input bit expect_err = 0,
                            input logic [3:0] strb = 4'hF);
@@ -667,6 +673,7 @@ module tb_chl_csr;
   endtask
 
   // Tables
+  localparam int RESET_TABLES[4] = '{1, 4, 3, 0};
   logic [15:0] table_model[2][NUM_TABLES][1024];
   bit loaded[2][NUM_TABLES];
   bit history_expected;
@@ -864,22 +871,34 @@ module tb_chl_csr;
     for (int sel = 0; sel < NUM_TABLES; sel++) verify_table(1, sel, "bank 1 read-back");
     expect_reg(A_STATUS, 32'h1, "STATUS before the first swap");
 
-    // Stage reads of the host bank take the RAM port first
-    write_reg(A_TBL_SEL, 1);
-    write_reg(A_TBL_ADDR, 5);
-    access_stage_cycles = 2;
-    access_stage_bank   = 1'b1;
-    expect_reg(A_TBL_DATA, 32'(table_model[1][1][5]), "K1 read-back behind a stage read");
-    check(last_waits == MAX_WAITS, $sformatf(
-          "K1 read-back behind a stage read took %0d wait states", last_waits));
-    write_reg(A_TBL_SEL, 4);
-    write_reg(A_TBL_ADDR, 9);
-    access_stage_cycles = 2;
-    access_stage_bank   = 1'b1;
-    access_stage_table  = 4;
-    expect_reg(A_TBL_DATA, 32'(table_model[1][4][9]), "DMF read-back behind a stage read");
-    check(last_waits == MAX_WAITS, $sformatf(
-          "DMF read-back behind a stage read took %0d wait states", last_waits));
+    // Stage reads of the host bank take the RAM port first, from the issue cycle on
+    for (int held = 1; held <= 3; held++) begin
+      write_reg(A_TBL_SEL, 1);
+      write_reg(A_TBL_ADDR, 5);
+      access_stage_cycles = held;
+      access_stage_bank   = 1'b1;
+      expect_reg(A_TBL_DATA, 32'(table_model[1][1][5]), $sformatf(
+                 "K1 read-back behind %0d stage reads", held));
+      check(last_waits == stage_delayed_waits(held), $sformatf(
+            "K1 read-back behind %0d stage reads took %0d wait states, expected %0d",
+            held,
+            last_waits,
+            stage_delayed_waits(held)
+            ));
+      write_reg(A_TBL_SEL, 4);
+      write_reg(A_TBL_ADDR, 9);
+      access_stage_cycles = held;
+      access_stage_bank   = 1'b1;
+      access_stage_table  = 4;
+      expect_reg(A_TBL_DATA, 32'(table_model[1][4][9]), $sformatf(
+                 "DMF read-back behind %0d stage reads", held));
+      check(last_waits == stage_delayed_waits(held), $sformatf(
+            "DMF read-back behind %0d stage reads took %0d wait states, expected %0d",
+            held,
+            last_waits,
+            stage_delayed_waits(held)
+            ));
+    end
 
     // Out of range and undefined tables
     write_reg(A_TBL_SEL, 2);
@@ -1592,6 +1611,71 @@ module tb_chl_csr;
     expect_reg(A_TBL_DATA, 32'h1, "channel mask entry 0 of bank 1 after reset");
   endtask
 
+  // Reset in each cycle of a table read, from a RAM table and from a flop table
+  task automatic reset_in_table_read(input int sel, input int low_cycle);
+    logic [15:0] value;
+    logic [15:0] after;
+    bit completes;
+    string what;
+    what = $sformatf("table %0d read with reset in access cycle %0d", sel, low_cycle);
+    value = 16'($urandom) & entry_mask(sel);
+    write_reg(A_TBL_SEL, sel);
+    write_reg(A_TBL_ADDR, 1);
+    write_reg(A_TBL_DATA, 32'(value));
+    write_reg(A_TBL_ADDR, 1);
+
+    // Drive reset low for the edge that ends the chosen access cycle
+    @(posedge clk);
+    paddr <= APB_ADDR_W'(A_TBL_DATA);
+    pwrite <= 1'b0;
+    pstrb <= 4'h0;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    @(posedge clk);
+    penable <= 1'b1;
+    repeat (low_cycle - 1) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    completes = low_cycle == TABLE_READ_WAITS + 1;
+    check(pready === completes, $sformatf("%s: pready %b in that cycle", what, pready));
+    if (completes) begin
+      check(!pslverr && prdata === 32'(value), $sformatf(
+            "%s: read 0x%08h, expected 0x%08h", what, prdata, 32'(value)));
+    end
+    psel <= 1'b0;
+    penable <= 1'b0;
+    repeat (3) begin
+      @(posedge clk);
+      check(!pready && prdata === '0, $sformatf("%s: pready or prdata in reset", what));
+    end
+
+    // Leave reset with no access, and see no late answer
+    rst_n <= 1'b1;
+    repeat (TABLE_READ_WAITS + 2) begin
+      @(posedge clk);
+      check(!pready && prdata === '0, $sformatf("%s: late answer after reset", what));
+    end
+
+    // A read after reset keeps its own timing and data
+    after = ~value & entry_mask(sel);
+    write_reg(A_TBL_SEL, sel);
+    write_reg(A_TBL_ADDR, 1);
+    write_reg(A_TBL_DATA, 32'(after));
+    write_reg(A_TBL_ADDR, 1);
+    timed_access(1'b0, A_TBL_DATA, '0, TABLE_READ_WAITS, 32'(after), 0, {what, ", next read"});
+    expect_reg(A_TBL_ADDR, 2, {what, ", TBL_ADDR after the next read"});
+    foreach (regs[i]) model[regs[i].addr] = regs[i].reset;
+  endtask
+
+  task automatic test_reset_table_read();
+    $display("test: reset in each cycle of a table read");
+    foreach (RESET_TABLES[i]) begin
+      for (int low_cycle = 1; low_cycle <= TABLE_READ_WAITS + 1; low_cycle++) begin
+        reset_in_table_read(RESET_TABLES[i], low_cycle);
+      end
+    end
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1623,6 +1707,7 @@ module tb_chl_csr;
     test_access_timing();
     test_write_then_read();
     test_reset_access();
+    test_reset_table_read();
 
     finish_test("tb_chl_csr");
   end

@@ -12,7 +12,7 @@ module tb_chl_gate;
 
   // Access timing, from the specification
   localparam int ACCESS_WAITS = 1;
-  localparam int TABLE_READ_WAITS = 2;
+  localparam int TABLE_READ_WAITS = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
