@@ -445,10 +445,12 @@ Registers
 ---------
 
 ``chl_csr`` takes an APB access in the first cycle of its access phase and
-answers from registers after one wait state (two for a ``TBL_DATA`` read), and
-registers every write for a cycle before its decode, so no path runs from an
-input port to an output port. It keeps the read-write registers in one table of
-address, mask and reset value. The 28
+answers from registers after one wait state (three for a ``TBL_DATA`` read),
+and registers every write for a cycle before its decode, so no path runs from
+an input port to an output port. A ``TBL_DATA`` read takes its table, bank and
+entry into a request register in its first access cycle, and only that
+register reaches the table RAMs and flop arrays. It keeps the read-write
+registers in one table of address, mask and reset value. The 28
 saturating counters are in ``chl_csr_counters``. After a disable the
 register file holds the pipeline enable low until ingest, the memory engine
 and the sequencer are idle, so a quick re-enable waits for the drain. The
