@@ -14,6 +14,8 @@ SYN_UNIT_PARAMS ?=
 SYN_UNIT_RUN ?= unit_$(UNIT)
 EQUIV_BUDGET_S ?= 1800
 EQUIV_THREADS ?= 2
+# Paths from an input port to an output port that a synthesis run of the top may hold
+SYN_PORT_PATHS := syn/port_paths_allowed.txt
 
 # Keep the design sources of a list, drop the testbench and checkers, and add the macro tiling.
 # $(1) source list, $(2) output list
@@ -37,6 +39,7 @@ define syn_run
 		|| (tail -30 $(SYN_BUILD)/$(3)/synth.log; exit 1)
 	@grep -h -e 'FLOW-040' -e 'FLOW-042' -e 'FLOW-046' $(SYN_BUILD)/$(3)/synth.log || true
 	@cat $(SYN_BUILD)/$(3)/wns.rpt
+	$(if $(filter chl_top,$(1)),python3 tools/check_synth.py $(SYN_BUILD)/$(3) $(SYN_PORT_PATHS))
 endef
 
 .PHONY: synth synth-reduced synth-unit pnr equiv equiv-run

@@ -79,8 +79,23 @@ report_tns >> $out_dir/wns.rpt
 report_wns -min >> $out_dir/wns.rpt
 report_checks -path_delay max -group_path_count 20 -format end > $out_dir/timing_end.rpt
 report_checks -path_delay max -path_count 5 > $out_dir/timing.rpt
-report_checks -from [all_inputs] -to [all_outputs] -path_delay max -group_path_count 100 -format end \
-    > $out_dir/port_paths.rpt
+
+# Report port-to-port paths from each input port on its own, because report_checks keeps one path
+# per endpoint and a path from a second input to the same output would stay hidden. The bits of a
+# bus are reported together, since one query takes seconds on the whole top.
+set port_report $out_dir/port_paths.rpt
+set port_groups [dict create]
+foreach port [all_inputs -no_clocks] {
+  dict lappend port_groups [regsub {\[[0-9]+\]$} [get_full_name $port] ""] $port
+}
+close [open $port_report w]
+dict for {name ports} $port_groups {
+  set handle [open $port_report a]
+  puts $handle "# from $name"
+  close $handle
+  report_checks -from $ports -to [all_outputs] -path_delay max -group_path_count 100000 -format end \
+      >> $port_report
+}
 report_checks -path_delay min -path_count 5 > $out_dir/timing_hold.rpt
 report_check_types -max_slew -max_capacitance -violators > $out_dir/drv.rpt
 puts "synth: reports in $out_dir"
