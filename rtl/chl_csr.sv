@@ -486,8 +486,8 @@ module chl_csr
   always_ff @(posedge clk) begin
     if (tbl_read_start) begin
       tbl_read_table <= tbl_sel;
-      tbl_read_bank <= !active_bank;
-      tbl_read_addr <= tbl_addr;
+      tbl_read_bank  <= !active_bank;
+      tbl_read_addr  <= tbl_addr;
     end
   end
 

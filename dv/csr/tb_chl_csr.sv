@@ -864,6 +864,7 @@ module tb_chl_csr;
     logic [31:0] data;
     bit err;
     int requests_before;
+    int expected_waits;
     $display("test: table load and read-back, bank 1");
     history_expected = 1'b0;
     flush_expected   = 1'b0;
@@ -876,14 +877,15 @@ module tb_chl_csr;
       write_reg(A_TBL_SEL, 1);
       write_reg(A_TBL_ADDR, 5);
       access_stage_cycles = held;
-      access_stage_bank   = 1'b1;
+      access_stage_bank = 1'b1;
+      expected_waits = stage_delayed_waits(held);
       expect_reg(A_TBL_DATA, 32'(table_model[1][1][5]), $sformatf(
                  "K1 read-back behind %0d stage reads", held));
-      check(last_waits == stage_delayed_waits(held), $sformatf(
+      check(last_waits == expected_waits, $sformatf(
             "K1 read-back behind %0d stage reads took %0d wait states, expected %0d",
             held,
             last_waits,
-            stage_delayed_waits(held)
+            expected_waits
             ));
       write_reg(A_TBL_SEL, 4);
       write_reg(A_TBL_ADDR, 9);
@@ -892,11 +894,11 @@ module tb_chl_csr;
       access_stage_table  = 4;
       expect_reg(A_TBL_DATA, 32'(table_model[1][4][9]), $sformatf(
                  "DMF read-back behind %0d stage reads", held));
-      check(last_waits == stage_delayed_waits(held), $sformatf(
+      check(last_waits == expected_waits, $sformatf(
             "DMF read-back behind %0d stage reads took %0d wait states, expected %0d",
             held,
             last_waits,
-            stage_delayed_waits(held)
+            expected_waits
             ));
     end
 
@@ -1617,7 +1619,7 @@ module tb_chl_csr;
     logic [15:0] after;
     bit completes;
     string what;
-    what = $sformatf("table %0d read with reset in access cycle %0d", sel, low_cycle);
+    what  = $sformatf("table %0d read with reset in access cycle %0d", sel, low_cycle);
     value = 16'($urandom) & entry_mask(sel);
     write_reg(A_TBL_SEL, sel);
     write_reg(A_TBL_ADDR, 1);
