@@ -1,6 +1,10 @@
 rtl/chl_pkg.sv
 rtl/chl_norm_gain_pkg.sv
+rtl/chl_clu_pkg.sv
 rtl/chl_cand_if.sv
+rtl/chl_clu_cluster_if.sv
+rtl/chl_clu_scan_if.sv
+rtl/chl_clu_short_if.sv
 rtl/chl_dd_if.sv
 rtl/chl_hit_if.sv
 rtl/chl_mem_rd_if.sv
@@ -16,7 +20,11 @@ rtl/chl_bxs_fin.sv
 rtl/chl_bxs_mul.sv
 rtl/chl_bxs_prep.sv
 rtl/chl_bxs_sqrt.sv
+rtl/chl_clu_close.sv
+rtl/chl_clu_match.sv
 rtl/chl_clu_release.sv
+rtl/chl_clu_slots.sv
+rtl/chl_clu_storm.sv
 rtl/chl_clu.sv
 rtl/chl_csr.sv
 rtl/chl_csr_counters.sv

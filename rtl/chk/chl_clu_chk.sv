@@ -2,41 +2,8 @@
 
 module chl_clu_chk
   import chl_pkg::*;
-#(
-    localparam int QUEUE_W = $clog2(CAND_QUEUE_DEPTH),
-    localparam int BLOCK_HITS_W = 20,
-    localparam int INDEX_SPLIT = 16,
-    localparam int WINDOW_W = 16,
-    localparam int REL_W = 12,
-    localparam int EARLY_W = 17,
-    localparam int HITS_W = 16,
-    localparam int ENTRY_W = 2 * DM_W + 8 * WINDOW_W,
-    // The cluster record of clustering, field by field
-    localparam type window_t = struct packed {
-      logic signed [WINDOW_W-1:0] peak;
-      logic signed [WINDOW_W-1:0] peak_up;
-      logic signed [WINDOW_W-1:0] peak_down;
-      logic signed [WINDOW_W-1:0] base;
-      logic signed [WINDOW_W-1:0] base_up;
-      logic signed [WINDOW_W-1:0] base_down;
-    },
-    localparam type cluster_t = struct packed {
-      logic [DM_W-1:0] dm_low;
-      logic [DM_W-1:0] dm_high;
-      logic signed [EARLY_W-1:0] time_low;
-      logic signed [REL_W-1:0] time_high;
-      logic carried;
-      logic fault;
-      logic [HITS_W-1:0] hits;
-      logic [DM_W-1:0] peak_dm;
-      logic signed [REL_W-1:0] peak_time;
-      logic [WIDTH_CODE_W-1:0] peak_code;
-      logic [SNR_W-1:0] peak_snr;
-      logic [SWEEP_W-1:0] peak_sweep;
-      logic [SWEEP_W-1:0] sweep_high;
-      window_t window;
-    }
-) (
+  import chl_clu_pkg::*;
+(
     input logic clk,
     input logic rst_n,
     input logic hit_valid,
@@ -45,7 +12,7 @@ module chl_clu_chk
     input logic cand_valid,
     input logic cand_ready,
     input cand_t cand,
-    input logic [2:0] state,
+    input state_e state,
     input logic [MAX_CLUSTERS-1:0] open_mask,
     input logic [MAX_CLUSTERS-1:0] parked_mask,
     input logic close_step,
@@ -80,20 +47,26 @@ module chl_clu_chk
     input logic [MAX_CLUSTERS-1:0] short_valid,
     input logic [MAX_CLUSTERS-1:0] short_vetoed,
     input logic [MAX_CLUSTERS-1:0] keep_mask,
-    input logic [MAX_CLUSTERS-1:0] peak_early,
-    input logic [MAX_CLUSTERS-1:0] carried_mask,
-    input logic [ENTRY_W-1:0] short_list[MAX_CLUSTERS],
+    input entry_t short_list[MAX_CLUSTERS],
     input cluster_t clusters[MAX_CLUSTERS],
     input logic take_hit,
+    input logic scan_valid,
     input hit_t scanned,
     input logic [MAX_CLUSTERS-1:0] match,
+    input logic [MAX_CLUSTERS-1:0] dm_passed,
     input logic [7:0] delta_t,
     input logic [7:0] delta_dm
 );
 
-  localparam logic [2:0] ST_START = 3'd1;
-  localparam logic [2:0] ST_RELEASE = 3'd3;
-  localparam logic [2:0] ST_KEEP = 3'd4;
+  logic [MAX_CLUSTERS-1:0] peak_early;
+  logic [MAX_CLUSTERS-1:0] carried_mask;
+
+  always_comb begin
+    for (int k = 0; k < MAX_CLUSTERS; k++) begin
+      peak_early[k]   = clusters[k].peak_time[REL_W-1];
+      carried_mask[k] = clusters[k].carried;
+    end
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -190,10 +163,10 @@ module chl_clu_chk
   assert property (!(opens && absorbed));
 
   // An absorbed hit changes no short-list entry, and the list changes only at a scan start
-  logic [MAX_CLUSTERS*ENTRY_W-1:0] short_bits;
+  logic [MAX_CLUSTERS*$bits(entry_t)-1:0] short_bits;
 
   for (genvar k = 0; k < MAX_CLUSTERS; k++) begin : g_short
-    assign short_bits[k*ENTRY_W+:ENTRY_W] = short_list[k];
+    assign short_bits[k*$bits(entry_t)+:$bits(entry_t)] = short_list[k];
   end
 
   absorbed_changes_nothing :
@@ -206,7 +179,7 @@ module chl_clu_chk
   // range lies before the block: its high end is negative
   for (genvar k = 0; k < MAX_CLUSTERS; k++) begin : g_entry_before
     entry_before_block :
-    assert property (short_valid[k] |-> short_list[k][2*WINDOW_W-1]);
+    assert property (short_valid[k] |-> short_list[k].time_high[WINDOW_W-1]);
   end
 
   // An entry of a vetoed block is never kept for a second block
@@ -262,16 +235,30 @@ module chl_clu_chk
           int'(delta_t) - width;
       high = int'(clusters[k].peak_time) + (sweep_difference > 0 ? sweep_difference : 0) +
           int'(delta_t) + width;
-      in_dm = dm >= int'(clusters[k].dm_low) - int'(delta_dm) &&
-          dm <= int'(clusters[k].dm_high) + int'(delta_dm);
-      near = time_rel >= int'(clusters[k].time_low) - int'(delta_t) &&
-          time_rel <= int'(clusters[k].time_high) + int'(delta_t);
+      in_dm = dm >= int'(clusters[k].range.dm_low) - int'(delta_dm) &&
+          dm <= int'(clusters[k].range.dm_high) + int'(delta_dm);
+      near = time_rel >= int'(clusters[k].range.time_low) - int'(delta_t) &&
+          time_rel <= int'(clusters[k].range.time_high) + int'(delta_t);
       rule_match[k] = open_mask[k] && in_dm && (near || time_rel >= low && time_rel <= high);
     end
   end
 
   match_follows_rule :
   assert property (take_hit |-> match == rule_match);
+
+  // A DM_END record closes exactly the clusters whose DM range it has passed by more than
+  // DELTA_DM, found here from the clusters as they stand
+  logic [MAX_CLUSTERS-1:0] rule_passed;
+
+  always_comb begin
+    for (int k = 0; k < MAX_CLUSTERS; k++) begin
+      rule_passed[k] = int'(scanned.dm) - int'(delta_dm) > int'(clusters[k].range.dm_high);
+    end
+  end
+
+  dm_end_closes_passed :
+  assert property (state == ST_IDLE && scan_valid && scanned.kind == HIT_DM_END |->
+                   (dm_passed & open_mask) == (rule_passed & open_mask));
 
 endmodule
 
@@ -285,47 +272,47 @@ bind chl_clu chl_clu_chk u_chk (
     .cand_ready(cand_out.ready),
     .cand(cand_out.cand),
     .state(state),
-    .open_mask(open_mask),
-    .parked_mask(parked_mask),
+    .open_mask(clusters.open_mask),
+    .parked_mask(clusters.parked_mask),
     .close_step(close_step),
     .park(park),
-    .closing_peak_early(closing.peak_time[$bits(closing.peak_time)-1]),
-    .keep_write(keep_write),
-    .keep_slot(keep_slot),
+    .closing_peak_early(picked.peak_time[$bits(picked.peak_time)-1]),
+    .keep_write(u_close.keep_write),
+    .keep_slot(u_close.keep_slot),
     .block_done(block_done),
     .block_vetoed(block_vetoed),
-    .drop_write(drop_write),
-    .queue_level(queue_level),
-    .block_queued(block_queued),
-    .push(push),
-    .write_valid(write_valid),
-    .write_addr(write_addr),
-    .written_base(written_base),
-    .written_high_up(written_high_up),
-    .written_high_down(written_high_down),
-    .rd_en(u_release.rd_en),
-    .rd_ptr(u_release.rd_ptr),
+    .drop_write(u_close.drop_write),
+    .queue_level(u_close.queue_level),
+    .block_queued(u_close.block_queued),
+    .push(u_close.push),
+    .write_valid(u_close.write_valid),
+    .write_addr(u_close.write_addr),
+    .written_base(u_close.written_base),
+    .written_high_up(u_close.written_high_up),
+    .written_high_down(u_close.written_high_down),
+    .rd_en(u_close.u_release.rd_en),
+    .rd_ptr(u_close.u_release.rd_ptr),
     .have_previous(have_previous),
     .previous_index(previous_index),
     .next_index(next_index),
-    .pop(u_release.pop),
+    .pop(u_close.u_release.pop),
     .skip(skip),
-    .skip_count(u_release.active_count),
+    .skip_count(u_close.u_release.active_count),
     .release_block(release_block),
     .block_hits(block_hits),
-    .block_events(block_events),
+    .block_events(u_storm.block_events),
     .opens(opens),
     .absorbed(absorbed),
-    .short_valid(short_valid),
-    .short_vetoed(short_vetoed),
-    .keep_mask(keep_mask),
-    .peak_early(peak_early),
-    .carried_mask(carried_mask),
-    .short_list(short_list),
-    .clusters(cluster),
+    .short_valid(short_list.valid),
+    .short_vetoed(u_close.short_vetoed),
+    .keep_mask(u_close.keep_mask),
+    .short_list(short_list.entry),
+    .clusters(clusters.cluster),
     .take_hit(take_hit),
-    .scanned(in_hit),
-    .match(match),
+    .scan_valid(scan.valid),
+    .scanned(scan.hit),
+    .match(scan.match),
+    .dm_passed(scan.dm_passed),
     .delta_t(cfg.clu_delta_t),
     .delta_dm(cfg.clu_delta_dm)
 );

@@ -1,0 +1,326 @@
+// Close, keep and release path of clustering
+
+module chl_clu_close
+  import chl_pkg::*;
+  import chl_clu_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [7:0] delta_t,
+    input state_e state,
+    input close_e close_mode,
+    input logic [MAX_CLUSTERS-1:0] close_mask,
+    input logic [MAX_CLUSTERS-1:0] parked_mask,
+    input logic [CLUSTER_W-1:0] pick_slot,
+    input cluster_t picked,
+    input logic contiguous,
+    input logic storm,
+    input logic lost_hit,
+    input logic record_fault,
+    input logic [INDEX_W-1:0] current_index,
+    input logic [INDEX_W-1:0] previous_index,
+    input logic [BLOCK_HITS_W-1:0] block_hits,
+    chl_clu_short_if.store short_list,
+    chl_cand_if.source cand_out,
+    output logic [MAX_CLUSTERS-1:0] pick_mask,
+    output logic close_step,
+    output logic park,
+    output logic block_done,
+    output logic block_vetoed,
+    output logic skip,
+    output logic release_block
+);
+
+  logic signed [WIDE_REL_W-1:0] carry_edge;
+  offset_t reach_edge;
+  logic queue_room;
+  logic queue_full;
+  logic push;
+  logic close_end;
+  logic [INDEX_W-1:0] close_base;
+  logic block_overflow;
+  logic block_fault;
+  logic [QUEUE_W:0] block_queued;
+
+  logic write_valid;
+  logic [QUEUE_W-1:0] write_addr;
+  logic [QUEUE_W-1:0] written_slot;
+  cluster_t written;
+  logic [INDEX_W-1:0] written_base;
+  logic [INDEX_HIGH_W-1:0] written_high_up;
+  logic [INDEX_HIGH_W-1:0] written_high_down;
+  logic written_restart;
+  logic [INDEX_SPLIT:0] peak_low;
+  logic [INDEX_HIGH_W-1:0] peak_high;
+  cand_t closing_cand;
+
+  logic [MAX_CLUSTERS-1:0] reaching_end;
+  logic [MAX_CLUSTERS-1:0] short_vetoed;
+  logic [MAX_CLUSTERS-1:0] next_valid;
+  logic [MAX_CLUSTERS-1:0] next_vetoed;
+  window_t next_window[MAX_CLUSTERS];
+  bounds_t next_bounds[MAX_CLUSTERS];
+  logic [MAX_CLUSTERS-1:0] keep_mask;
+  logic [MAX_CLUSTERS-1:0] drop_mask;
+  logic [QUEUE_W:0] keep_slot;
+  logic [CLUSTER_W-1:0] keep_source;
+  logic keep_write;
+  logic keep_done;
+  logic drop_write;
+  logic list_write;
+  logic [QUEUE_W-1:0] list_slot;
+  offset_t list_distance;
+  entry_t list_source;
+  entry_t list_entry;
+
+  logic pending_valid;
+  logic [QUEUE_W:0] pending_count;
+  logic pending_storm;
+  logic pending_overflow;
+  logic pending_fault;
+  logic [INDEX_W-1:0] pending_index;
+  logic [BLOCK_HITS_W-1:0] pending_hits;
+  logic hand_over;
+  logic [QUEUE_W-1:0] wr_ptr;
+  logic [QUEUE_W:0] queue_level;
+
+  always_ff @(posedge clk) begin
+    carry_edge <= WIDE_REL_W'(BLOCK_SPECTRA) - WIDE_REL_W'(delta_t);
+    reach_edge <= WINDOW_W'(BLOCK_SPECTRA) - WINDOW_W'(delta_t);
+  end
+
+  // Close the lowest cluster of the close mask, or drop the lowest of the drop mask
+  assign pick_mask = state == ST_KEEP ? drop_mask : close_mask;
+  assign park = close_mode != CLOSE_RESTART && !picked.peak_time[REL_W-1] &&
+      WIDE_REL_W'(picked.range.time_high) >= carry_edge;
+  assign queue_full = queue_level == (QUEUE_W + 1)'(CAND_QUEUE_DEPTH);
+  assign queue_room = !queue_full || block_queued == (QUEUE_W + 1)'(CAND_QUEUE_DEPTH);
+  assign close_step = state == ST_CLOSE && close_mask != '0 && (park || queue_room);
+  assign push = close_step && !park && block_queued != (QUEUE_W + 1)'(CAND_QUEUE_DEPTH);
+  assign close_base = close_mode == CLOSE_RESTART ? previous_index : current_index;
+  assign close_end = state == ST_CLOSE && close_mask == '0 && close_mode == CLOSE_BLOCK_END;
+
+  // Hold the closing cluster for a cycle and write its record and short-list entry from the
+  // copy. The queue is read no earlier than two cycles after the last push of a block, and the
+  // short list is rotated no earlier than three, so both writes may trail the push.
+  always_ff @(posedge clk) begin
+    if (!rst_n) write_valid <= 1'b0;
+    else write_valid <= push;
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      written <= picked;
+      written_base <= close_base;
+      written_high_up <= step_up(close_base[INDEX_W-1:INDEX_SPLIT]);
+      written_high_down <= step_down(close_base[INDEX_W-1:INDEX_SPLIT]);
+      written_restart <= close_mode == CLOSE_RESTART;
+      write_addr <= wr_ptr;
+      written_slot <= block_queued[QUEUE_W-1:0];
+    end
+  end
+
+  // Add the peak time to the low part of the base and pick the high part by the carry and sign
+  assign peak_low = {1'b0, written_base[INDEX_SPLIT-1:0]} + {1'b0, INDEX_SPLIT'(written.peak_time)};
+
+  always_comb begin
+    peak_high = written_base[INDEX_W-1:INDEX_SPLIT];
+    if (peak_low[INDEX_SPLIT] && !written.peak_time[REL_W-1]) peak_high = written_high_up;
+    if (!peak_low[INDEX_SPLIT] && written.peak_time[REL_W-1]) peak_high = written_high_down;
+  end
+
+  always_comb begin
+    closing_cand = '0;
+    closing_cand.peak_index = {peak_high, peak_low[INDEX_SPLIT-1:0]};
+    closing_cand.dm = written.peak_dm;
+    closing_cand.width_code = written.peak_code;
+    closing_cand.snr = written.peak_snr;
+    closing_cand.flags[CAND_FLAG_CARRIED] = written.carried || written_restart;
+    closing_cand.flags[CAND_FLAG_FAULT] = written.fault;
+    closing_cand.hits = written.hits;
+    closing_cand.dm_low = written.range.dm_low;
+    closing_cand.dm_high = written.range.dm_high;
+    closing_cand.time_low = offset(written.range.time_low, written.peak_time);
+    closing_cand.time_high = offset(EARLY_W'(written.range.time_high), written.peak_time);
+  end
+
+  // Count the block's overflow, fault and queued candidates
+  assign block_vetoed = storm || block_overflow;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_overflow <= 1'b0;
+      block_fault <= 1'b0;
+      block_queued <= '0;
+    end else if (state == ST_START) begin
+      block_overflow <= 1'b0;
+      block_fault <= 1'b0;
+      block_queued <= '0;
+    end else begin
+      if (lost_hit) block_overflow <= 1'b1;
+      if (close_step && !park && block_queued == (QUEUE_W + 1)'(CAND_QUEUE_DEPTH)) begin
+        block_overflow <= 1'b1;
+      end
+      if (push) block_queued <= block_queued + 1'b1;
+      if (record_fault) block_fault <= 1'b1;
+    end
+  end
+
+  // Follow the queued clusters in the next short list with the entries whose range reaches the
+  // block end, one per cycle in list order, and then with the clusters that a vetoed block would
+  // carry, in slot order
+  always_comb begin
+    for (int k = 0; k < MAX_CLUSTERS; k++)
+    reaching_end[k] = short_list.entry[k].reach >= reach_edge;
+  end
+
+  assign keep_source = lowest(keep_mask);
+  assign keep_done = (keep_mask == '0 && drop_mask == '0) ||
+      keep_slot == (QUEUE_W + 1)'(MAX_CLUSTERS);
+  assign keep_write = state == ST_KEEP && !keep_done && keep_mask != '0;
+  assign drop_write = state == ST_KEEP && !keep_done && keep_mask == '0;
+  assign block_done = state == ST_KEEP && keep_done && !pending_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      keep_mask <= '0;
+      drop_mask <= '0;
+      keep_slot <= '0;
+    end else if (close_end) begin
+      keep_mask <= short_list.valid & reaching_end & ~short_vetoed;
+      drop_mask <= block_vetoed ? parked_mask : '0;
+      keep_slot <= block_queued;
+    end else if (keep_write) begin
+      keep_mask[keep_source] <= 1'b0;
+      keep_slot <= keep_slot + 1'b1;
+    end else if (drop_write) begin
+      drop_mask[pick_slot] <= 1'b0;
+      keep_slot <= keep_slot + 1'b1;
+    end
+  end
+
+  // Rotate the short lists at the start of a scan. Clusters queued at the start of a scan that
+  // starts the stream are left out, because their times are those of another stream.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      short_list.valid <= '0;
+      short_vetoed <= '0;
+      next_valid <= '0;
+      next_vetoed <= '0;
+    end else if (state == ST_START) begin
+      short_list.valid <= contiguous ? next_valid : '0;
+      short_vetoed <= next_vetoed;
+      next_valid <= '0;
+      next_vetoed <= '0;
+    end else begin
+      if (push && (close_mode != CLOSE_RESTART || contiguous)) begin
+        next_valid[block_queued[QUEUE_W-1:0]] <= 1'b1;
+      end
+      if (keep_write || drop_write) next_valid[keep_slot[QUEUE_W-1:0]] <= 1'b1;
+      if (close_end) begin
+        for (int k = 0; k < MAX_CLUSTERS; k++) begin
+          next_vetoed[k] <= block_vetoed && (QUEUE_W + 1)'(k) < block_queued;
+        end
+      end
+      if (drop_write) next_vetoed[keep_slot[QUEUE_W-1:0]] <= 1'b1;
+    end
+  end
+
+  // Write the next short list through one port: a queued cluster with its reach, a kept entry,
+  // or a dropped cluster of a vetoed block. Each is written one block back, ready for the
+  // rotation, and a cluster queued at the start of a flushed block two, because its times are
+  // still those of the block before.
+  assign list_write = write_valid || keep_write || drop_write;
+  assign list_slot = write_valid ? written_slot : keep_slot[QUEUE_W-1:0];
+  assign list_distance = write_valid && written_restart ? WINDOW_W'(2 * BLOCK_SPECTRA) :
+      WINDOW_W'(BLOCK_SPECTRA);
+
+  always_comb begin
+    logic signed [SWEEP_W:0] rise;
+    rise = (SWEEP_W + 1)'(written.sweep_high) - (SWEEP_W + 1)'(written.peak_sweep);
+    if (rise < 0) rise = '0;
+    if (write_valid) begin
+      list_source.dm_low = written.range.dm_low;
+      list_source.dm_high = written.range.dm_high;
+      list_source.window = written.window;
+      list_source.time_high = offset_t'(written.range.time_high);
+      list_source.reach = written.window.peak + WINDOW_W'(rise) + WINDOW_W'(MAX_WIDTH);
+    end else if (keep_write) begin
+      list_source = short_list.entry[keep_source];
+    end else begin
+      list_source.dm_low = picked.range.dm_low;
+      list_source.dm_high = picked.range.dm_high;
+      list_source.window = picked.window;
+      list_source.time_high = offset_t'(picked.range.time_high);
+      // Entries of a vetoed block are not kept by their reach, which is left unset
+      list_source.reach = picked.window.peak;
+    end
+    list_entry.dm_low = list_source.dm_low;
+    list_entry.dm_high = list_source.dm_high;
+    list_entry.window = shifted(list_source.window, list_distance);
+    list_entry.time_high = list_source.time_high - list_distance;
+    list_entry.reach = list_source.reach - list_distance;
+  end
+
+  // Hold the next short list as two arrays, each small enough to stay in flops
+  always_ff @(posedge clk) begin
+    if (state == ST_START) begin
+      for (int k = 0; k < MAX_CLUSTERS; k++) begin
+        short_list.entry[k].dm_low <= next_bounds[k].dm_low;
+        short_list.entry[k].dm_high <= next_bounds[k].dm_high;
+        short_list.entry[k].window <= next_window[k];
+        short_list.entry[k].time_high <= next_bounds[k].time_high;
+        short_list.entry[k].reach <= next_bounds[k].reach;
+      end
+    end
+    if (list_write) begin
+      next_window[list_slot] <= list_entry.window;
+      next_bounds[list_slot].dm_low <= list_entry.dm_low;
+      next_bounds[list_slot].dm_high <= list_entry.dm_high;
+      next_bounds[list_slot].time_high <= list_entry.time_high;
+      next_bounds[list_slot].reach <= list_entry.reach;
+    end
+  end
+
+  // Hand the block over to the release engine
+  always_ff @(posedge clk) begin
+    if (!rst_n) pending_valid <= 1'b0;
+    else if (block_done) pending_valid <= 1'b1;
+    else if (hand_over) pending_valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (block_done) begin
+      pending_count <= block_queued;
+      pending_storm <= storm;
+      pending_overflow <= block_overflow;
+      pending_fault <= block_fault;
+      pending_index <= current_index;
+      pending_hits <= block_hits;
+    end
+  end
+
+  // Candidate queue and release
+  chl_clu_release u_release (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(push),
+      .write_valid(write_valid),
+      .write_addr(write_addr),
+      .write_cand(closing_cand),
+      .pending_valid(pending_valid),
+      .pending_count(pending_count),
+      .pending_storm(pending_storm),
+      .pending_overflow(pending_overflow),
+      .pending_fault(pending_fault),
+      .pending_index(pending_index),
+      .pending_hits(pending_hits),
+      .hand_over(hand_over),
+      .wr_ptr(wr_ptr),
+      .queue_level(queue_level),
+      .skip(skip),
+      .cand_out(cand_out),
+      .release_block(release_block)
+  );
+
+endmodule

@@ -1,0 +1,89 @@
+// Storm measure of clustering
+
+module chl_clu_storm
+  import chl_pkg::*;
+  import chl_clu_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [7:0] delta_t,
+    input logic [15:0] storm_limit,
+    input logic block_start,
+    input logic marker,
+    input logic [BLOCK_W-1:0] time_offset,
+    input logic [WIDTH_CODE_W-1:0] width_code,
+    input logic take_hit,
+    input logic opens,
+    input logic continues,
+    output logic storm,
+    output logic [BLOCK_HITS_W-1:0] block_hits
+);
+
+  logic [BLOCK_HITS_W-1:0] block_events;
+  logic run_split;
+  logic narrow_break;
+  logic trial_seen;
+  logic [BLOCK_W-1:0] run_last;
+  logic [BLOCK_W-1:0] run_first;
+  logic [BLOCK_W-1:0] run_gap;
+  logic [BLOCK_W-1:0] run_length;
+  logic run_break;
+  logic narrow;
+  logic narrow_seen;
+  logic [BLOCK_W-1:0] narrow_last;
+  logic [BLOCK_W-1:0] narrow_gap;
+  logic new_event;
+
+  // Find the storm events of a DM trial besides opened clusters: a run of hits split at RUN_SPAN
+  // samples, and a narrow hit more than DELTA_T after the previous narrow hit. Hits that continue
+  // a carried cluster or the short list began in an earlier block and are not counted.
+
+  assign run_gap = time_offset - run_last;
+  assign run_length = time_offset - run_first;
+  assign run_break = !trial_seen || run_gap > BLOCK_W'(delta_t);
+  assign run_split = !run_break && run_length >= BLOCK_W'(RUN_SPAN);
+  assign narrow = width_code <= WIDTH_CODE_W'(NARROW_CODE);
+  assign narrow_gap = time_offset - narrow_last;
+  assign narrow_break = narrow && narrow_seen && narrow_gap > BLOCK_W'(delta_t);
+  assign new_event = run_split || narrow_break;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trial_seen  <= 1'b0;
+      narrow_seen <= 1'b0;
+    end else if (block_start || marker) begin
+      trial_seen  <= 1'b0;
+      narrow_seen <= 1'b0;
+    end else if (take_hit) begin
+      trial_seen <= 1'b1;
+      if (narrow) narrow_seen <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_hit) begin
+      run_last <= time_offset;
+      if (run_break || run_split) run_first <= time_offset;
+      if (narrow) narrow_last <= time_offset;
+    end
+  end
+
+  // Count the block's hits and events
+  assign storm = block_events > BLOCK_HITS_W'(storm_limit);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_hits   <= '0;
+      block_events <= '0;
+    end else if (block_start) begin
+      block_hits   <= '0;
+      block_events <= '0;
+    end else begin
+      if (take_hit && block_hits != '1) block_hits <= block_hits + 1'b1;
+      if ((opens || (take_hit && new_event && !continues)) && block_events != '1) begin
+        block_events <= block_events + 1'b1;
+      end
+    end
+  end
+
+endmodule
