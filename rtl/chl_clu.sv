@@ -44,8 +44,9 @@ module chl_clu
 
   // Slots, storm measure and close path
   logic [MAX_CLUSTERS-1:0] pick_mask;
-  logic [CLUSTER_W-1:0] pick_slot;
+  logic [MAX_CLUSTERS-1:0] pick_hot;
   cluster_t picked;
+  logic pick_carries;
   logic close_step;
   logic park;
   logic block_done;
@@ -119,7 +120,7 @@ module chl_clu
           end
         end
         ST_CLOSE: begin
-          if (close_step) close_mask[pick_slot] <= 1'b0;
+          if (close_step) close_mask <= close_mask & ~pick_hot;
           if (close_mask == '0) begin
             if (close_mode == CLOSE_BLOCK_END) state <= ST_KEEP;
             else state <= ST_IDLE;
@@ -156,6 +157,7 @@ module chl_clu
   chl_clu_slots u_slots (
       .clk(clk),
       .rst_n(rst_n),
+      .delta_t(cfg.clu_delta_t),
       .reopen_start(state == ST_START && reopen),
       .close_step(close_step),
       .park(park),
@@ -163,8 +165,9 @@ module chl_clu
       .pick_mask(pick_mask),
       .scan(scan.update),
       .clusters(clusters.store),
-      .pick_slot(pick_slot),
+      .pick_hot(pick_hot),
       .picked(picked),
+      .pick_carries(pick_carries),
       .free_none(free_none),
       .joins_carried(joins_carried)
   );
@@ -195,8 +198,9 @@ module chl_clu
       .close_mode(close_mode),
       .close_mask(close_mask),
       .parked_mask(clusters.parked_mask),
-      .pick_slot(pick_slot),
+      .pick_hot(pick_hot),
       .picked(picked),
+      .pick_carries(pick_carries),
       .contiguous(contiguous),
       .storm(storm),
       .lost_hit(opens && free_none),

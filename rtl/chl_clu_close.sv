@@ -11,8 +11,9 @@ module chl_clu_close
     input close_e close_mode,
     input logic [MAX_CLUSTERS-1:0] close_mask,
     input logic [MAX_CLUSTERS-1:0] parked_mask,
-    input logic [CLUSTER_W-1:0] pick_slot,
+    input logic [MAX_CLUSTERS-1:0] pick_hot,
     input cluster_t picked,
+    input logic pick_carries,
     input logic contiguous,
     input logic storm,
     input logic lost_hit,
@@ -31,7 +32,6 @@ module chl_clu_close
     output logic release_block
 );
 
-  logic signed [WIDE_REL_W-1:0] carry_edge;
   offset_t reach_edge;
   logic queue_room;
   logic queue_full;
@@ -69,8 +69,8 @@ module chl_clu_close
   logic drop_write;
   logic list_write;
   logic [QUEUE_W-1:0] list_slot;
-  offset_t list_distance;
-  entry_t list_source;
+  offset_t written_distance;
+  entry_t moved_source;
   entry_t list_entry;
 
   logic pending_valid;
@@ -84,15 +84,12 @@ module chl_clu_close
   logic [QUEUE_W-1:0] wr_ptr;
   logic [QUEUE_W:0] queue_level;
 
-  always_ff @(posedge clk) begin
-    carry_edge <= WIDE_REL_W'(BLOCK_SPECTRA) - WIDE_REL_W'(delta_t);
-    reach_edge <= WINDOW_W'(BLOCK_SPECTRA) - WINDOW_W'(delta_t);
-  end
+  always_ff @(posedge clk) reach_edge <= WINDOW_W'(BLOCK_SPECTRA) - WINDOW_W'(delta_t);
 
-  // Close the lowest cluster of the close mask, or drop the lowest of the drop mask
-  assign pick_mask = state == ST_KEEP ? drop_mask : close_mask;
-  assign park = close_mode != CLOSE_RESTART && !picked.peak_time[REL_W-1] &&
-      WIDE_REL_W'(picked.range.time_high) >= carry_edge;
+  // Close the lowest cluster of the close mask, or drop the lowest of the drop mask. The close
+  // mask is empty during the keep walk, and the drop mask is cleared when the walk ends.
+  assign pick_mask = close_mask | drop_mask;
+  assign park = close_mode != CLOSE_RESTART && pick_carries;
   assign queue_full = queue_level == (QUEUE_W + 1)'(CAND_QUEUE_DEPTH);
   assign queue_room = !queue_full || block_queued == (QUEUE_W + 1)'(CAND_QUEUE_DEPTH);
   assign close_step = state == ST_CLOSE && close_mask != '0 && (park || queue_room);
@@ -194,8 +191,10 @@ module chl_clu_close
       keep_mask[keep_source] <= 1'b0;
       keep_slot <= keep_slot + 1'b1;
     end else if (drop_write) begin
-      drop_mask[pick_slot] <= 1'b0;
+      drop_mask <= drop_mask & ~pick_hot;
       keep_slot <= keep_slot + 1'b1;
+    end else if (block_done) begin
+      drop_mask <= '0;
     end
   end
 
@@ -229,37 +228,40 @@ module chl_clu_close
   // Write the next short list through one port: a queued cluster with its reach, a kept entry,
   // or a dropped cluster of a vetoed block. Each is written one block back, ready for the
   // rotation, and a cluster queued at the start of a flushed block two, because its times are
-  // still those of the block before.
+  // still those of the block before. The move of the reach is folded into its constant.
   assign list_write = write_valid || keep_write || drop_write;
   assign list_slot = write_valid ? written_slot : keep_slot[QUEUE_W-1:0];
-  assign list_distance = write_valid && written_restart ? WINDOW_W'(2 * BLOCK_SPECTRA) :
+  assign written_distance = written_restart ? WINDOW_W'(2 * BLOCK_SPECTRA) :
       WINDOW_W'(BLOCK_SPECTRA);
 
   always_comb begin
     logic signed [SWEEP_W:0] rise;
     rise = (SWEEP_W + 1)'(written.sweep_high) - (SWEEP_W + 1)'(written.peak_sweep);
     if (rise < 0) rise = '0;
-    if (write_valid) begin
-      list_source.dm_low = written.range.dm_low;
-      list_source.dm_high = written.range.dm_high;
-      list_source.window = written.window;
-      list_source.time_high = offset_t'(written.range.time_high);
-      list_source.reach = written.window.peak + WINDOW_W'(rise) + WINDOW_W'(MAX_WIDTH);
-    end else if (keep_write) begin
-      list_source = short_list.entry[keep_source];
+    if (keep_write) begin
+      moved_source = short_list.entry[keep_source];
     end else begin
-      list_source.dm_low = picked.range.dm_low;
-      list_source.dm_high = picked.range.dm_high;
-      list_source.window = picked.window;
-      list_source.time_high = offset_t'(picked.range.time_high);
+      moved_source.dm_low = picked.range.dm_low;
+      moved_source.dm_high = picked.range.dm_high;
+      moved_source.window = picked.window;
+      moved_source.time_high = offset_t'(picked.range.time_high);
       // Entries of a vetoed block are not kept by their reach, which is left unset
-      list_source.reach = picked.window.peak;
+      moved_source.reach = picked.window.peak;
     end
-    list_entry.dm_low = list_source.dm_low;
-    list_entry.dm_high = list_source.dm_high;
-    list_entry.window = shifted(list_source.window, list_distance);
-    list_entry.time_high = list_source.time_high - list_distance;
-    list_entry.reach = list_source.reach - list_distance;
+    if (write_valid) begin
+      list_entry.dm_low = written.range.dm_low;
+      list_entry.dm_high = written.range.dm_high;
+      list_entry.window = shifted(written.window, written_distance);
+      list_entry.time_high = offset_t'(written.range.time_high) - written_distance;
+      list_entry.reach = written.window.peak + WINDOW_W'(rise) +
+          (WINDOW_W'(MAX_WIDTH) - written_distance);
+    end else begin
+      list_entry.dm_low = moved_source.dm_low;
+      list_entry.dm_high = moved_source.dm_high;
+      list_entry.window = shifted(moved_source.window, WINDOW_W'(BLOCK_SPECTRA));
+      list_entry.time_high = moved_source.time_high - WINDOW_W'(BLOCK_SPECTRA);
+      list_entry.reach = moved_source.reach - WINDOW_W'(BLOCK_SPECTRA);
+    end
   end
 
   // Hold the next short list as two arrays, each small enough to stay in flops

@@ -6,6 +6,7 @@ module chl_clu_slots
 (
     input logic clk,
     input logic rst_n,
+    input logic [7:0] delta_t,
     input logic reopen_start,
     input logic close_step,
     input logic park,
@@ -13,8 +14,9 @@ module chl_clu_slots
     input logic [MAX_CLUSTERS-1:0] pick_mask,
     chl_clu_scan_if.update scan,
     chl_clu_cluster_if.store clusters,
-    output logic [CLUSTER_W-1:0] pick_slot,
+    output logic [MAX_CLUSTERS-1:0] pick_hot,
     output cluster_t picked,
+    output logic pick_carries,
     output logic free_none,
     output logic joins_carried
 );
@@ -26,6 +28,8 @@ module chl_clu_slots
   logic [MAX_CLUSTERS-1:0] open_hot;
   logic [MAX_CLUSTERS-1:0] peak_raised;
   logic [MAX_CLUSTERS-1:0] carried_mask;
+  logic signed [WIDE_REL_W-1:0] carry_edge;
+  logic [MAX_CLUSTERS-1:0] carry_mask;
 
   assign hit_dm = WIDE_DM_W'(scan.hit.dm);
   assign hit_time = WIDE_REL_W'(scan.hit.time_offset);
@@ -47,9 +51,29 @@ module chl_clu_slots
 
   assign joins_carried = (join_hot & carried_mask) != '0;
 
-  // Pick one cluster for a close or a drop, which never fall in the same cycle
-  assign pick_slot = lowest(pick_mask);
-  assign picked = clusters.cluster[pick_slot];
+  // Pick one cluster for a close or a drop, which never fall in the same cycle. The pick is kept
+  // one-hot, because an encoded slot put a ripple encoder and a decoder on the park decision.
+  assign pick_hot = first(pick_mask);
+
+  // Find every cluster whose peak lies in the block and whose time range reaches within DELTA_T
+  // of its end, so the park decision needs no compare after the pick
+  always_ff @(posedge clk) carry_edge <= WIDE_REL_W'(BLOCK_SPECTRA) - WIDE_REL_W'(delta_t);
+
+  always_comb begin
+    for (int k = 0; k < MAX_CLUSTERS; k++) begin
+      carry_mask[k] = !clusters.cluster[k].peak_time[REL_W-1] &&
+          WIDE_REL_W'(clusters.cluster[k].range.time_high) >= carry_edge;
+    end
+  end
+
+  assign pick_carries = (pick_hot & carry_mask) != '0;
+
+  always_comb begin
+    picked = '0;
+    for (int k = 0; k < MAX_CLUSTERS; k++) begin
+      picked = picked | (clusters.cluster[k] & {$bits(cluster_t) {pick_hot[k]}});
+    end
+  end
 
   // Update the open and parked slots
   always_ff @(posedge clk) begin
@@ -60,8 +84,9 @@ module chl_clu_slots
       clusters.open_mask   <= clusters.open_mask | clusters.parked_mask;
       clusters.parked_mask <= '0;
     end else if (close_step) begin
-      clusters.open_mask[pick_slot]   <= 1'b0;
-      clusters.parked_mask[pick_slot] <= park;
+      clusters.open_mask <= clusters.open_mask & ~pick_hot;
+      clusters.parked_mask <= park ? clusters.parked_mask | pick_hot :
+          clusters.parked_mask & ~pick_hot;
     end else if (vetoed_done) begin
       clusters.parked_mask <= '0;
     end else if (scan.opens) begin
