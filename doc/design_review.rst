@@ -706,6 +706,12 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   pulse of width 64 at DM trial 61 where it lies at 64, more than one trial
   away. The same holds with the floating-point model of version 1.0. This run
   is not part of ``make test``.
+* The clustering testbench fails at seed 1 since the veto span was built. Its
+  block 29 places a pulse in the sweep of the impulses two blocks after the
+  storm veto of block 27, and the span absorbs its three hits, as the
+  specification asks, while the testbench's model still expects its candidate.
+  The span checker, which applies the span rule to every hit in absolute
+  indices, agrees with the design on every hit of the run.
 * The clustering testbench fails one stimulus check at seed 11 (a flushed
   block whose short list should absorb hits), as it did before the sweep
   rule. ``make test`` runs seed 1.

@@ -13,6 +13,8 @@ module chl_clu
     chl_hit_if.sink hit_in,
     chl_cand_if.source cand_out,
     output logic release_block,
+    output logic release_storm,
+    output logic [INDEX_W-1:0] release_index,
     output logic [NUM_EVENTS-1:0] events
 );
 
@@ -35,6 +37,8 @@ module chl_clu
   logic marker;
 
   // Hit decisions
+  logic scan_hit;
+  logic span_hit;
   logic take_hit;
   logic absorbed;
   logic opens;
@@ -54,22 +58,28 @@ module chl_clu
   logic storm;
   logic skip;
   logic [BLOCK_HITS_W-1:0] block_hits;
+  offset_t span_end;
+  logic span_absorbing;
 
-  // Compare each hit with the clusters and the short list
+  // Compare each hit with the clusters, the short list and the veto span
   chl_clu_match u_match (
       .clk(clk),
       .rst_n(rst_n),
       .delta_t(cfg.clu_delta_t),
       .delta_dm(cfg.clu_delta_dm),
+      .span_end(span_end),
+      .span_absorbing(span_absorbing),
       .hit_in(hit_in),
       .clusters(clusters.view),
       .short_list(short_list.view),
       .scan(scan.compare)
   );
 
-  // Take the scanned hit
-  assign take_hit = state == ST_IDLE && scan.valid && scan_open && !scan.stale &&
+  // Take the scanned hit. A span hit is taken only to be counted, before every compare.
+  assign scan_hit = state == ST_IDLE && scan.valid && scan_open && !scan.stale &&
       scan.hit.kind == HIT_HIT;
+  assign span_hit = scan_hit && scan.span;
+  assign take_hit = scan_hit && !scan.span;
   assign absorbed = take_hit && scan.match == '0 && scan.short_match != '0;
   assign opens = take_hit && scan.match == '0 && scan.short_match == '0;
   assign continues = absorbed || joins_carried;
@@ -78,7 +88,7 @@ module chl_clu
   assign scan.take_hit = take_hit;
   assign scan.opens = opens;
   assign scan.block_start = state == ST_START;
-  assign scan.consume = take_hit ||
+  assign scan.consume = scan_hit ||
       (state == ST_CLOSE && close_mask == '0 && close_mode == CLOSE_DM_END) || state == ST_RELEASE;
 
   // Step through records
@@ -172,21 +182,26 @@ module chl_clu
       .joins_carried(joins_carried)
   );
 
-  // Count the storm events
+  // Count the storm events and keep the veto span
   chl_clu_storm u_storm (
       .clk(clk),
       .rst_n(rst_n),
       .delta_t(cfg.clu_delta_t),
       .storm_limit(cfg.storm_limit),
       .block_start(state == ST_START),
+      .contiguous(contiguous),
       .marker(marker),
       .time_offset(scan.hit.time_offset),
       .width_code(scan.hit.width_code),
+      .scan_hit(scan_hit),
       .take_hit(take_hit),
       .opens(opens),
       .continues(continues),
+      .block_done(block_done),
       .storm(storm),
-      .block_hits(block_hits)
+      .block_hits(block_hits),
+      .span_end(span_end),
+      .span_absorbing(span_absorbing)
   );
 
   // Close, keep and release
@@ -216,10 +231,13 @@ module chl_clu
       .block_done(block_done),
       .block_vetoed(block_vetoed),
       .skip(skip),
-      .release_block(release_block)
+      .release_block(release_block),
+      .release_storm(release_storm),
+      .release_index(release_index)
   );
 
-  // Count absorbed hits and vetoes a cycle late, so the hit compare stays off the counter inputs
+  // Count absorbed hits, span hits and vetoes a cycle late, so the hit compare stays off the
+  // counter inputs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       events <= '0;
@@ -227,6 +245,7 @@ module chl_clu
       events <= '0;
       events[int'(EV_ABSORBED)] <= absorbed;
       events[int'(EV_VETO)] <= skip;
+      events[int'(EV_SPAN)] <= span_hit;
     end
   end
 

@@ -29,7 +29,9 @@ module chl_clu_close
     output logic block_done,
     output logic block_vetoed,
     output logic skip,
-    output logic release_block
+    output logic release_block,
+    output logic release_storm,
+    output logic [INDEX_W-1:0] release_index
 );
 
   offset_t reach_edge;
@@ -322,7 +324,9 @@ module chl_clu_close
       .queue_level(queue_level),
       .skip(skip),
       .cand_out(cand_out),
-      .release_block(release_block)
+      .release_block(release_block),
+      .release_storm(release_storm),
+      .release_index(release_index)
   );
 
 endmodule

@@ -8,6 +8,8 @@ module chl_clu_match
     input logic rst_n,
     input logic [7:0] delta_t,
     input logic [7:0] delta_dm,
+    input offset_t span_end,
+    input logic span_absorbing,
     chl_hit_if.sink hit_in,
     chl_clu_cluster_if.view clusters,
     chl_clu_short_if.view short_list,
@@ -30,6 +32,7 @@ module chl_clu_match
   offset_t delta_time;
 
   reach_t compare_reach;
+  offset_t compare_base_down;
   cover_t cover_next[MAX_CLUSTERS];
   cover_t terms[MAX_CLUSTERS];
   cover_t current[MAX_CLUSTERS];
@@ -37,6 +40,8 @@ module chl_clu_match
   cover_t pair;
   logic [MAX_CLUSTERS-1:0] short_next;
   logic [MAX_CLUSTERS-1:0] short_cover;
+  logic span_next;
+  logic span_cover;
   logic stale;
   logic [MAX_CLUSTERS-1:0] changed_hot;
   logic changed_opened;
@@ -91,9 +96,14 @@ module chl_clu_match
   end
 
   // Compare the next record, or after a block start the scanned one again, because the start
-  // moves every cluster and the short list one block back
+  // moves every cluster, the short list and the veto span one block back
   assign refresh = stale && !scan.block_start;
   assign compare_reach = stale ? in_reach : pre_reach;
+  assign compare_base_down = stale ? in_window.base_down : pre_window.base_down;
+
+  // Test the veto span on the base of the hit's boxcar, i - S(d) - w, which lies before E exactly
+  // when the boxcar holds a vetoed spectrum
+  assign span_next = span_absorbing && compare_base_down < span_end;
 
   always_comb begin
     for (int k = 0; k < MAX_CLUSTERS; k++) begin
@@ -128,6 +138,7 @@ module chl_clu_match
       terms <= cover_next;
       short_cover <= short_next;
       pair <= pair_next;
+      span_cover <= span_next;
     end
   end
 
@@ -173,5 +184,6 @@ module chl_clu_match
   assign scan.window = in_window;
   assign scan.stale = stale;
   assign scan.short_match = short_cover;
+  assign scan.span = span_cover;
 
 endmodule

@@ -20,6 +20,8 @@ package chl_clu_pkg;
   localparam int RUN_SPAN = 224;
   localparam int NARROW_CODE = 3;
   localparam int WINDOW_W = 16;
+  localparam int SPAN_BLOCKS = 2;
+  localparam int SPAN_COUNT_W = $clog2(SPAN_BLOCKS + 1);
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -36,6 +38,9 @@ package chl_clu_pkg;
   } close_e;
 
   typedef logic signed [WINDOW_W-1:0] offset_t;
+
+  // A veto span end this far back lies before the base of every hit
+  localparam offset_t SPAN_FLOOR = {1'b1, {(WINDOW_W - 1) {1'b0}}};
 
   typedef struct packed {
     logic [DM_W-1:0] dm_low;

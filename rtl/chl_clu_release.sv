@@ -24,7 +24,9 @@ module chl_clu_release
     output logic [QUEUE_W:0] queue_level,
     output logic skip,
     chl_cand_if.source cand_out,
-    output logic release_block
+    output logic release_block,
+    output logic release_storm,
+    output logic [INDEX_W-1:0] release_index
 );
 
   localparam int CAND_W = $bits(cand_t);
@@ -45,6 +47,7 @@ module chl_clu_release
   cand_t queued;
   out_state_e out_state;
   logic active_fault;
+  logic active_storm;
   logic [QUEUE_W:0] sent;
   logic out_valid;
   cand_t out_cand;
@@ -133,8 +136,10 @@ module chl_clu_release
 
   always_ff @(posedge clk) begin
     if (hand_over) begin
-      active_count <= pending_count;
-      active_fault <= pending_fault;
+      active_count  <= pending_count;
+      active_fault  <= pending_fault;
+      active_storm  <= pending_storm;
+      release_index <= pending_index;
     end
     if (out_state == OUT_SEND && !out_valid) begin
       out_cand <= queued;
@@ -149,6 +154,9 @@ module chl_clu_release
       out_cand.hits <= pending_hits > BLOCK_HITS_W'(16'hFFFF) ? 16'hFFFF : HITS_W'(pending_hits);
     end
   end
+
+  // Tell the boxcar search which released block was vetoed for a storm
+  assign release_storm = release_block && active_storm;
 
   assign queued = rd_data;
   assign cand_out.valid = out_valid;

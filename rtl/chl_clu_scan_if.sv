@@ -12,6 +12,7 @@ interface chl_clu_scan_if;
   logic [MAX_CLUSTERS-1:0] match;
   logic [MAX_CLUSTERS-1:0] short_match;
   logic [MAX_CLUSTERS-1:0] dm_passed;
+  logic span;
 
   // What the scan did with it
   logic consume;
@@ -29,6 +30,7 @@ interface chl_clu_scan_if;
       output match,
       output short_match,
       output dm_passed,
+      output span,
       input consume,
       input block_start,
       input take_hit,
@@ -44,6 +46,7 @@ interface chl_clu_scan_if;
       input match,
       input short_match,
       input dm_passed,
+      input span,
       output consume,
       output block_start,
       output take_hit,
@@ -70,6 +73,7 @@ interface chl_clu_scan_if;
       input match,
       input short_match,
       input dm_passed,
+      input span,
       input consume,
       input block_start,
       input take_hit,

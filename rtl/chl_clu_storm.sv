@@ -1,4 +1,4 @@
-// Storm measure of clustering
+// Storm measure and veto span of clustering
 
 module chl_clu_storm
   import chl_pkg::*;
@@ -9,14 +9,19 @@ module chl_clu_storm
     input logic [7:0] delta_t,
     input logic [15:0] storm_limit,
     input logic block_start,
+    input logic contiguous,
     input logic marker,
     input logic [BLOCK_W-1:0] time_offset,
     input logic [WIDTH_CODE_W-1:0] width_code,
+    input logic scan_hit,
     input logic take_hit,
     input logic opens,
     input logic continues,
+    input logic block_done,
     output logic storm,
-    output logic [BLOCK_HITS_W-1:0] block_hits
+    output logic [BLOCK_HITS_W-1:0] block_hits,
+    output offset_t span_end,
+    output logic span_absorbing
 );
 
   logic [BLOCK_HITS_W-1:0] block_events;
@@ -33,11 +38,12 @@ module chl_clu_storm
   logic [BLOCK_W-1:0] narrow_last;
   logic [BLOCK_W-1:0] narrow_gap;
   logic new_event;
+  logic [SPAN_COUNT_W-1:0] span_left;
 
   // Find the storm events of a DM trial besides opened clusters: a run of hits split at RUN_SPAN
   // samples, and a narrow hit more than DELTA_T after the previous narrow hit. Hits that continue
-  // a carried cluster or the short list began in an earlier block and are not counted.
-
+  // a carried cluster or the short list began in an earlier block and are not counted. Span hits
+  // are not taken, so the trial's later hits are followed as if they had not arrived.
   assign run_gap = time_offset - run_last;
   assign run_length = time_offset - run_first;
   assign run_break = !trial_seen || run_gap > BLOCK_W'(delta_t);
@@ -68,7 +74,7 @@ module chl_clu_storm
     end
   end
 
-  // Count the block's hits and events
+  // Count the block's hits, span hits included, and its events
   assign storm = block_events > BLOCK_HITS_W'(storm_limit);
 
   always_ff @(posedge clk) begin
@@ -79,10 +85,32 @@ module chl_clu_storm
       block_hits   <= '0;
       block_events <= '0;
     end else begin
-      if (take_hit && block_hits != '1) block_hits <= block_hits + 1'b1;
+      if (scan_hit && block_hits != '1) block_hits <= block_hits + 1'b1;
       if ((opens || (take_hit && new_event && !continues)) && block_events != '1) begin
         block_events <= block_events + 1'b1;
       end
+    end
+  end
+
+  // Keep the span of the last storm veto. Its end E is held from the block being scanned and
+  // moves one block back at each start, and the next two blocks of the stream absorb.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      span_end <= SPAN_FLOOR;
+      span_left <= '0;
+      span_absorbing <= 1'b0;
+    end else if (block_done && storm) begin
+      span_end  <= offset_t'(BLOCK_SPECTRA - 1);
+      span_left <= SPAN_COUNT_W'(SPAN_BLOCKS);
+    end else if (block_start && !contiguous) begin
+      span_end <= SPAN_FLOOR;
+      span_left <= '0;
+      span_absorbing <= 1'b0;
+    end else if (block_start) begin
+      if (span_end < SPAN_FLOOR + offset_t'(BLOCK_SPECTRA)) span_end <= SPAN_FLOOR;
+      else span_end <= span_end - offset_t'(BLOCK_SPECTRA);
+      if (span_left != '0) span_left <= span_left - 1'b1;
+      span_absorbing <= span_left != '0;
     end
   end
 

@@ -167,6 +167,8 @@ module chl_top
   logic bxs_block_start;
   logic bxs_bank;
   logic clu_release;
+  logic clu_release_storm;
+  logic [INDEX_W-1:0] clu_release_index;
   logic mem_idle;
   logic seq_idle;
   logic [RING_POS_W-1:0] cand_write_index;
@@ -334,6 +336,8 @@ module chl_top
       .hit_in(hit),
       .cand_out(cand),
       .release_block(clu_release),
+      .release_storm(clu_release_storm),
+      .release_index(clu_release_index),
       .events(clu_events)
   );
 

@@ -3,6 +3,7 @@
 -f rtl/chl_top.f
 rtl/chk/chl_bxs_chk.sv
 rtl/chk/chl_clu_chk.sv
+rtl/chk/chl_clu_span_chk.sv
 rtl/chk/chl_csr_chk.sv
 rtl/chk/chl_ctt_chk.sv
 rtl/chk/chl_ingest_chk.sv

@@ -13,5 +13,6 @@ rtl/chl_clu_slots.sv
 rtl/chl_clu_storm.sv
 rtl/chl_clu.sv
 rtl/chk/chl_clu_chk.sv
+rtl/chk/chl_clu_span_chk.sv
 +incdir+dv/clu
 dv/clu/tb_chl_clu.sv

@@ -1,0 +1,159 @@
+// Veto span checker of clustering
+
+module chl_clu_span_chk
+  import chl_pkg::*;
+  import chl_clu_pkg::*;
+#(
+    localparam int WIDE_INDEX_W = INDEX_W + 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input state_e state,
+    input logic block_done,
+    input logic storm,
+    input logic [INDEX_W-1:0] current_index,
+    input hit_t scanned,
+    input logic scan_hit,
+    input logic span_hit,
+    input logic [BLOCK_HITS_W-1:0] block_events,
+    input logic [NUM_EVENTS-1:0] events,
+    input cluster_t clusters[MAX_CLUSTERS],
+    input logic [MAX_CLUSTERS-1:0] open_mask,
+    input logic [MAX_CLUSTERS-1:0] parked_mask,
+    input entry_t short_list[MAX_CLUSTERS],
+    input logic [MAX_CLUSTERS-1:0] short_valid,
+    input logic release_block,
+    input logic release_storm,
+    input logic [INDEX_W-1:0] release_index
+);
+
+  logic signed [WIDE_INDEX_W-1:0] model_end;
+  logic [1:0] model_left;
+  logic model_absorbing;
+  logic model_previous_valid;
+  logic [INDEX_W-1:0] model_previous;
+  logic model_continues;
+  logic signed [WIDE_INDEX_W-1:0] hit_first;
+  logic rule_span;
+  logic [MAX_CLUSTERS*$bits(cluster_t)-1:0] cluster_bits;
+  logic [MAX_CLUSTERS*$bits(entry_t)-1:0] short_bits;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!$sampled(
+      rst_n
+  ));
+
+  // Follow the span in absolute indices: a storm veto ends at I + 255, and the next two blocks
+  // of the same stream absorb
+  assign model_continues = model_previous_valid &&
+      scanned.block_index == model_previous + INDEX_W'(BLOCK_SPECTRA);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_left <= '0;
+      model_absorbing <= 1'b0;
+      model_previous_valid <= 1'b0;
+    end else if (block_done) begin
+      model_previous_valid <= 1'b1;
+      model_previous <= current_index;
+      if (storm) begin
+        model_end  <= WIDE_INDEX_W'(current_index) + WIDE_INDEX_W'(BLOCK_SPECTRA - 1);
+        model_left <= 2'd2;
+      end
+    end else if (state == ST_START) begin
+      model_absorbing <= model_continues && model_left != '0;
+      if (!model_continues || model_left == '0) model_left <= '0;
+      else model_left <= model_left - 1'b1;
+    end
+  end
+
+  // Find the first spectrum of the hit's boxcar, i - S(d) - w + 1
+  assign hit_first = WIDE_INDEX_W'(current_index) + WIDE_INDEX_W'(scanned.time_offset) -
+      WIDE_INDEX_W'(scanned.sweep) - (WIDE_INDEX_W'(1) << scanned.width_code) + WIDE_INDEX_W'(1);
+  assign rule_span = model_absorbing && hit_first <= model_end;
+
+  span_follows_rule :
+  assert property (scan_hit |-> span_hit == rule_span);
+
+  span_only_absorbing :
+  assert property (span_hit |-> model_absorbing);
+
+  // A span hit changes no cluster, no short-list entry and no event count
+  for (genvar k = 0; k < MAX_CLUSTERS; k++) begin : g_bits
+    assign cluster_bits[k*$bits(cluster_t)+:$bits(cluster_t)] = clusters[k];
+    assign short_bits[k*$bits(entry_t)+:$bits(entry_t)] = short_list[k];
+  end
+
+  span_changes_no_cluster :
+  assert property (span_hit |=> $stable(
+      cluster_bits
+  ) && $stable(
+      open_mask
+  ) && $stable(
+      parked_mask
+  ));
+
+  span_changes_no_entry :
+  assert property (span_hit |=> $stable(short_bits) && $stable(short_valid));
+
+  span_counts_no_event :
+  assert property (span_hit |=> $stable(block_events) && !events[int'(EV_ABSORBED)]);
+
+  span_counted :
+  assert property (events[int'(EV_SPAN)] == $past(span_hit));
+
+  // Every release names its block and its storm veto, in block order
+  logic [INDEX_W-1:0] done_index[2];
+  logic done_storm[2];
+  logic done_write;
+  logic done_read;
+  logic [1:0] done_level;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_write <= 1'b0;
+      done_read  <= 1'b0;
+      done_level <= '0;
+    end else begin
+      if (block_done) begin
+        done_index[done_write] <= current_index;
+        done_storm[done_write] <= storm;
+        done_write <= !done_write;
+      end
+      if (release_block) done_read <= !done_read;
+      done_level <= done_level + 2'(block_done) - 2'(release_block);
+    end
+  end
+
+  release_in_order :
+  assert property (release_block |-> done_level != '0 && release_index == done_index[done_read] &&
+                   release_storm == done_storm[done_read]);
+
+  release_storm_with_release :
+  assert property (release_storm |-> release_block);
+
+endmodule
+
+bind chl_clu chl_clu_span_chk u_span_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .state(state),
+    .block_done(block_done),
+    .storm(storm),
+    .current_index(current_index),
+    .scanned(scan.hit),
+    .scan_hit(scan_hit),
+    .span_hit(span_hit),
+    .block_events(u_storm.block_events),
+    .events(events),
+    .clusters(clusters.cluster),
+    .open_mask(clusters.open_mask),
+    .parked_mask(clusters.parked_mask),
+    .short_list(short_list.entry),
+    .short_valid(short_list.valid),
+    .release_block(release_block),
+    .release_storm(release_storm),
+    .release_index(release_index)
+);
