@@ -34,6 +34,10 @@ module chl_seq
     input logic bxs_block_start,
     input logic bxs_bank,
     input logic clu_release,
+    input logic clu_release_storm,
+    input logic [INDEX_W-1:0] clu_release_index,
+    output logic bxs_span_set,
+    output logic [INDEX_W-1:0] bxs_span_index,
     output logic idle
 );
 
@@ -99,6 +103,7 @@ module chl_seq
   logic s1_done;
   logic s2_start;
   logic s2_done;
+  logic s2_unreleased;
   logic s1_memory_fault;
 
   // Table swap
@@ -206,8 +211,16 @@ module chl_seq
 
   assign sb1_stage.avail = (s1_started != blocks_formed) && (s1_lead <= s1_lead_max);
   assign sb1_stage.desc = desc_queue[s1_started[DESC_PTR_W-1:0]];
-  assign sb2_stage.avail = s2_started != s1_finished;
+  assign sb2_stage.avail = (s2_started != s1_finished) && !s2_unreleased;
   assign sb2_stage.desc = desc_queue[s2_started[DESC_PTR_W-1:0]];
+
+  // Hold stage 2 until clustering has released its last block, so that the boxcar search knows
+  // the storm veto of block N before it forms any statistics of block N + 1
+  always_ff @(posedge clk) begin
+    if (!rst_n) s2_unreleased <= 1'b0;
+    else if (s2_start) s2_unreleased <= 1'b1;
+    else if (block_released) s2_unreleased <= 1'b0;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -238,10 +251,17 @@ module chl_seq
     if (!rst_n) begin
       block_started  <= 1'b0;
       block_released <= 1'b0;
+      bxs_span_set   <= 1'b0;
     end else begin
       block_started  <= ingest_block_start;
       block_released <= clu_release;
+      bxs_span_set   <= clu_release && clu_release_storm;
     end
+  end
+
+  // Pass the first index of a storm-vetoed block to the boxcar search with the release
+  always_ff @(posedge clk) begin
+    if (clu_release && clu_release_storm) bxs_span_index <= clu_release_index;
   end
 
   always_comb begin

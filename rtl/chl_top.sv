@@ -167,6 +167,10 @@ module chl_top
   logic bxs_block_start;
   logic bxs_bank;
   logic clu_release;
+  logic clu_release_storm;
+  logic [INDEX_W-1:0] clu_release_index;
+  logic bxs_span_set;
+  logic [INDEX_W-1:0] bxs_span_index;
   logic mem_idle;
   logic seq_idle;
   logic [RING_POS_W-1:0] cand_write_index;
@@ -337,6 +341,10 @@ module chl_top
       .events(clu_events)
   );
 
+  // Clustering does not yet report the storm veto of a released block
+  assign clu_release_storm = 1'b0;
+  assign clu_release_index = '0;
+
   chl_out u_out (
       .clk(clk),
       .rst_n(rst_n),
@@ -373,6 +381,10 @@ module chl_top
       .bxs_block_start(bxs_block_start),
       .bxs_bank(bxs_bank),
       .clu_release(clu_release),
+      .clu_release_storm(clu_release_storm),
+      .clu_release_index(clu_release_index),
+      .bxs_span_set(bxs_span_set),
+      .bxs_span_index(bxs_span_index),
       .idle(seq_idle)
   );
 

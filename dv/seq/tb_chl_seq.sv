@@ -76,6 +76,10 @@ module tb_chl_seq;
       .bxs_block_start(bxs_block_start),
       .bxs_bank(bxs_bank),
       .clu_release(clu_release),
+      .clu_release_storm(1'b0),
+      .clu_release_index('0),
+      .bxs_span_set(),
+      .bxs_span_index(),
       .idle(idle)
   );
 

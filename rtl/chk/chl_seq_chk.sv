@@ -31,6 +31,10 @@ module chl_seq_chk
     input logic swap_busy,
     input logic next_bank,
     input logic clu_release,
+    input logic clu_release_storm,
+    input logic [INDEX_W-1:0] clu_release_index,
+    input logic bxs_span_set,
+    input logic [INDEX_W-1:0] bxs_span_index,
 
     // Internal state
     input logic [2:0] tile_in_block,
@@ -128,6 +132,40 @@ module chl_seq_chk
   blocks_empty_exact :
   assert property (blocks_empty == (blocks_model == '0));
 
+  // Stage-2 blocks not yet released by clustering, counted here from the pulses themselves
+  logic [COUNT_W-1:0] s2_starts_model;
+  logic [COUNT_W-1:0] releases_model;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_starts_model <= '0;
+      releases_model  <= '0;
+    end else begin
+      s2_starts_model <= s2_starts_model + COUNT_W'(s2_start);
+      releases_model  <= releases_model + COUNT_W'(clu_release);
+    end
+  end
+
+  // Stage 2 starts a block only once clustering has released every block it started before
+  s2_start_after_release :
+  assert property (s2_start |-> releases_model == s2_starts_model);
+  s2_avail_after_release :
+  assert property (s2_avail |-> releases_model == s2_starts_model);
+
+  // Nothing else holds stage 2 back
+  s2_offered_once_released :
+  assert property (s2_started != s1_finished && releases_model == s2_starts_model &&
+                   !block_released |-> s2_avail);
+
+  release_after_s2_start :
+  assert property (clu_release |-> releases_model != s2_starts_model);
+
+  // Storm releases reach the boxcar search one cycle later, with the block's first index
+  span_set_follows_release :
+  assert property ($past(rst_n) |-> bxs_span_set == $past(clu_release && clu_release_storm));
+  span_index_follows_release :
+  assert property (bxs_span_set |-> bxs_span_index == $past(clu_release_index));
+
   // Table swap
   swap_ignored_while_busy :
   assert property (swap_req && swap_busy |=> $stable(next_bank));
@@ -159,6 +197,10 @@ bind chl_seq chl_seq_chk u_chk (
     .swap_busy(swap_busy),
     .next_bank(next_bank),
     .clu_release(clu_release),
+    .clu_release_storm(clu_release_storm),
+    .clu_release_index(clu_release_index),
+    .bxs_span_set(bxs_span_set),
+    .bxs_span_index(bxs_span_index),
     .tile_in_block(tile_in_block),
     .blocks_formed(blocks_formed),
     .s1_started(s1_started),
