@@ -13,6 +13,11 @@ module chl_bxs
     chl_tbl_rd_if.reader thresh_rd,
     output logic block_start,
     output logic block_bank,
+    input logic span_set,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The span is kept as a block count, which the first index of the vetoed block does not change
+    input logic [INDEX_W-1:0] span_index,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [NUM_EVENTS-1:0] events
 );
 
@@ -51,6 +56,7 @@ module chl_bxs
   localparam int FIN_DEPTH = 4;
   localparam int FIN_LEVEL_W = $clog2(FIN_DEPTH + 1);
   localparam int STAGES = 7;
+  localparam int SPAN_GAP_W = SWEEP_W - BLOCK_W + 1;
 
   typedef enum logic [2:0] {
     OP_HIT,
@@ -180,6 +186,14 @@ module chl_bxs
   logic [SWEEP_W-1:0] marker_sweep;
   logic marker_fault;
   logic marker_slot;
+
+  // Veto span
+  logic stream_start;
+  logic span_valid;
+  logic [SPAN_GAP_W-1:0] span_gap;
+  logic [1:0] slot_span_valid;
+  logic [SPAN_GAP_W-1:0] slot_span_gap[2];
+  logic push_span;
 
   // Next trial and its thresholds
   logic prep_ready;
@@ -323,6 +337,39 @@ module chl_bxs
 
   assign block_start = accept && expect_block_first;
 
+  // Keep the span of the last storm veto as the number of blocks between the vetoed block and the
+  // next one to start. Stage 2 starts a block only after clustering has released the block before
+  // it, so the vetoed block is the last one started here, and I_M - S(d) <= E becomes
+  // S(d) > 256 gap. A release in the cycle of a block start counts for that block, and one that
+  // coincides with a stream start belongs to the stream before it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      span_valid <= 1'b0;
+      span_gap   <= '0;
+    end else if (block_start && stream_start) begin
+      span_valid <= 1'b0;
+    end else if (span_set) begin
+      span_valid <= 1'b1;
+      span_gap   <= SPAN_GAP_W'(block_start);
+    end else if (block_start && span_valid && span_gap != '1) begin
+      span_gap <= span_gap + 1'b1;
+    end
+  end
+
+  // Take the span of each block as it starts
+  always_ff @(posedge clk) begin
+    if (!rst_n) slot_span_valid <= '0;
+    else if (block_start) slot_span_valid[!block_slot] <= (span_valid || span_set) && !stream_start;
+  end
+
+  always_ff @(posedge clk) begin
+    if (block_start) slot_span_gap[!block_slot] <= span_set ? '0 : span_gap;
+  end
+
+  // Test each trial's sweep against its block's span as the trial ends
+  assign push_span = slot_span_valid[stage_slot[3]] &&
+      {1'b0, stage_sweep[3]} > {slot_span_gap[stage_slot[3]], BLOCK_W'(0)};
+
   // Extend the prefix sums by the new sample. They wrap at 24 bits, which never shows because
   // only differences over at most 64 samples are used.
   always_comb begin
@@ -374,6 +421,7 @@ module chl_bxs
       .old_in_flight(old_in_flight),
       .ready(prep_ready),
       .block_bank(block_bank),
+      .stream_start(stream_start),
       .state_wr_en(state_wr_en),
       .state_wr_addr(state_wr_addr),
       .state_wr_data(state_wr_data),
@@ -683,6 +731,7 @@ module chl_bxs
       .push_use_valid(bank_valid[stage_sel[3]]),
       .push_use_mu(bank_mu[stage_sel[3]]),
       .push_use_sigma(SIGMA_W'(bank_divisor[stage_sel[3]][0])),
+      .push_span(push_span),
       .level(fin_level),
       .request(fin_request),
       .request_var(fin_request_var),

@@ -33,6 +33,7 @@ module chl_bxs_fin
     input logic push_use_valid,
     input logic signed [MU_W-1:0] push_use_mu,
     input logic [SIGMA_W-1:0] push_use_sigma,
+    input logic push_span,
     output logic [LEVEL_W-1:0] level,
 
     // Shared divider
@@ -83,6 +84,7 @@ module chl_bxs_fin
     logic use_valid;
     logic signed [MU_W-1:0] use_mu;
     logic [SIGMA_W-1:0] use_sigma;
+    logic span;
   } record_t;
 
   // Subtract in segments of 13 bits that form the difference both with and without a borrow
@@ -164,6 +166,7 @@ module chl_bxs_fin
     push_record.use_valid = push_use_valid;
     push_record.use_mu = push_use_mu;
     push_record.use_sigma = push_use_sigma;
+    push_record.span = push_span;
   end
 
   always_ff @(posedge clk) begin
@@ -249,7 +252,8 @@ module chl_bxs_fin
     if (mean_valid) mean_abs <= quotient[MU_W-2:0];
   end
 
-  // Limit the mean to the range from zero to the mean in use, widened by a quarter of sigma
+  // Limit the mean to the range from zero to the mean in use, widened by a quarter of sigma,
+  // except in the span of a storm veto
   // These stages run free. The quotient of the mean is held until the pop, which comes only
   // after the square root, so they settle long before the write.
   assign use_mu = head.use_mu;
@@ -259,7 +263,7 @@ module chl_bxs_fin
     block_mu <= head.negative ? MU_W'(-MU_W'(mean_abs)) : MU_W'(mean_abs);
     mu_upper <= (use_mu > 0 ? STEP_W'(use_mu) : STEP_W'(0)) + mean_limit;
     mu_lower <= (use_mu < 0 ? STEP_W'(use_mu) : STEP_W'(0)) - mean_limit;
-    if (!head.use_valid) next_mu <= block_mu;
+    if (!head.use_valid || head.span) next_mu <= block_mu;
     else if (STEP_W'(block_mu) > mu_upper) next_mu <= MU_W'(mu_upper);
     else if (STEP_W'(block_mu) < mu_lower) next_mu <= MU_W'(mu_lower);
     else next_mu <= block_mu;

@@ -33,6 +33,7 @@ module chl_bxs_prep
     input logic old_in_flight,
     output logic ready,
     output logic block_bank,
+    output logic stream_start,
 
     // Statistics write-back
     input logic state_wr_en,
@@ -313,6 +314,12 @@ module chl_bxs_prep
       previous_index <= sample.block_index;
       block_bank <= sample.bank;
     end
+  end
+
+  // Keep whether the block starts the stream until its first sample is accepted
+  always_ff @(posedge clk) begin
+    if (!rst_n) stream_start <= 1'b1;
+    else if (table_start) stream_start <= restart;
   end
 
   // Hold the previous block index for one more cycle, as the base of the next one

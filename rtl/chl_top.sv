@@ -328,6 +328,8 @@ module chl_top
       .thresh_rd(thresh_rd),
       .block_start(bxs_block_start),
       .block_bank(bxs_bank),
+      .span_set(bxs_span_set),
+      .span_index(bxs_span_index),
       .events(bxs_events)
   );
 

@@ -49,6 +49,8 @@ module tb_chl_bxs #(
       .thresh_rd(thresh_rd),
       .block_start(block_start),
       .block_bank(block_bank),
+      .span_set(1'b0),
+      .span_index('0),
       .events(events)
   );
 

@@ -57,16 +57,22 @@ module chl_bxs_chk
     input logic [SIGMA_W-1:0] fin_use_sigma,
     input logic fin_negative,
     input logic [MU_W-2:0] fin_mean_abs,
-    input logic [STATE_W-1:0] state_word
+    input logic fin_span,
+    input logic [STATE_W-1:0] state_word,
+    input logic span_set,
+    input logic [INDEX_W-1:0] span_index
 );
 
   localparam int NUM_DMS = FINE_PER_COARSE * NUM_COARSE;
   localparam logic [2:0] PREP_FETCH = 3'd0;
   localparam logic [2:0] PREP_TABLE = 3'd2;
   localparam int LANE_W = 3;
+  localparam int SPAN_QUEUE_DEPTH = 8;
+  localparam int SPAN_PTR_W = $clog2(SPAN_QUEUE_DEPTH);
+  localparam int WIDE_W = INDEX_W + 2;
 
-  logic   old_bank_busy;
-  logic   heavy_tail;
+  logic old_bank_busy;
+  logic heavy_tail;
   longint block_mean;
   longint mean_limit;
   longint mean_upper;
@@ -75,6 +81,84 @@ module chl_bxs_chk
   longint written_mean;
   longint popped_upper;
   longint popped_lower;
+  longint expected_mean;
+
+  // Veto span, kept here as the last index E of the vetoed block
+  logic accept_block_first;
+  logic have_block;
+  logic [INDEX_W-1:0] last_block_index;
+  logic stream_start;
+  logic span_model_valid;
+  logic signed [WIDE_W-1:0] span_model_end;
+  logic span_taken_valid;
+  logic signed [WIDE_W-1:0] span_taken_end;
+  logic block_span_valid;
+  logic signed [WIDE_W-1:0] block_span_end;
+  logic signed [WIDE_W-1:0] block_first;
+  logic signed [WIDE_W-1:0] trial_reach;
+  logic trial_in_span;
+  logic span_queue[SPAN_QUEUE_DEPTH];
+  logic [SPAN_PTR_W-1:0] span_wr_ptr;
+  logic [SPAN_PTR_W-1:0] span_rd_ptr;
+  logic [SPAN_PTR_W:0] span_level;
+  logic span_expected;
+
+  assign accept_block_first = dd_valid && dd_ready && expect_block_first;
+  assign stream_start = !have_block ||
+      sample.block_index != last_block_index + INDEX_W'(BLOCK_SPECTRA);
+
+  // A release in the cycle of a block start counts for that block, unless the block starts the
+  // stream
+  assign span_taken_valid = span_set || span_model_valid;
+  assign span_taken_end = span_set ?
+      WIDE_W'(span_index) + WIDE_W'(BLOCK_SPECTRA - 1) : span_model_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      have_block <= 1'b0;
+      span_model_valid <= 1'b0;
+      block_span_valid <= 1'b0;
+    end else begin
+      if (accept_block_first) begin
+        have_block <= 1'b1;
+        block_span_valid <= span_taken_valid && !stream_start;
+      end
+      if (accept_block_first && stream_start) span_model_valid <= 1'b0;
+      else if (span_set) span_model_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept_block_first) begin
+      last_block_index <= sample.block_index;
+      block_first <= WIDE_W'(sample.block_index);
+      block_span_end <= span_taken_end;
+    end
+    if (span_set) span_model_end <= span_taken_end;
+  end
+
+  // Decide each trial's rule from its block's first index and its sweep, in full width
+  assign trial_reach   = block_first - WIDE_W'(sample.sweep);
+  assign trial_in_span = block_span_valid && trial_reach <= block_span_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      span_wr_ptr <= '0;
+      span_rd_ptr <= '0;
+      span_level  <= '0;
+    end else begin
+      if (dd_valid && dd_ready && sample.dm_last) span_wr_ptr <= span_wr_ptr + 1'b1;
+      if (fin_pop) span_rd_ptr <= span_rd_ptr + 1'b1;
+      span_level <= span_level + (SPAN_PTR_W + 1)'(dd_valid && dd_ready && sample.dm_last) -
+          (SPAN_PTR_W + 1)'(fin_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dd_valid && dd_ready && sample.dm_last) span_queue[span_wr_ptr] <= trial_in_span;
+  end
+
+  assign span_expected = span_queue[span_rd_ptr];
 
   // Recount the limit on the mean from the queue head and the held quotient
   always_comb begin
@@ -87,7 +171,8 @@ module chl_bxs_chk
     if (fin_use_valid && block_mean < mean_lower) limited_mean = mean_lower;
   end
 
-  assign written_mean = longint'(signed'(state_word[MU_W-1:0]));
+  assign written_mean  = longint'(signed'(state_word[MU_W-1:0]));
+  assign expected_mean = !fin_stats_ok ? 0 : span_expected ? block_mean : limited_mean;
 
   // Hold the range of the trial being written
   always_ff @(posedge clk) begin
@@ -190,13 +275,31 @@ module chl_bxs_chk
   clip_off_rule :
   assert property (fin_pop |=> state_word[STATE_W-1] == $past(!fin_stats_ok || heavy_tail));
 
-  // Mean written as the block mean limited to its range, or 0 when invalid
+  // Mean written as the block mean, limited to its range outside the span of a storm veto, or 0
+  // when invalid
   mean_limit_rule :
-  assert property (fin_pop |=> written_mean == $past(fin_stats_ok ? limited_mean : 0));
+  assert property (fin_pop |=> written_mean == $past(expected_mean));
 
   mean_within_range :
-  assert property (fin_pop && fin_stats_ok && fin_use_valid |=>
+  assert property (fin_pop && fin_stats_ok && fin_use_valid && !span_expected |=>
                    written_mean <= popped_upper && written_mean >= popped_lower);
+
+  mean_unheld_in_span :
+  assert property (fin_pop && fin_stats_ok && span_expected |=> written_mean == $past(block_mean));
+
+  // The span is kept as a count of blocks, which holds only while each storm release names the
+  // block that was started last
+  span_of_last_block :
+  assert property (span_set |-> have_block && span_index == last_block_index);
+
+  span_flag_rule :
+  assert property (fin_pop |-> fin_span == span_expected);
+
+  span_queue_no_overflow :
+  assert property (int'(span_level) <= SPAN_QUEUE_DEPTH);
+
+  span_queue_no_underflow :
+  assert property (fin_pop |-> span_level != '0);
 
   outliers_within_block :
   assert property (fin_pop |-> int'(fin_outliers) <= int'(fin_total) &&
@@ -257,5 +360,8 @@ bind chl_bxs chl_bxs_chk #(
     .fin_use_sigma(u_fin.head.use_sigma),
     .fin_negative(u_fin.head.negative),
     .fin_mean_abs(u_fin.mean_abs),
-    .state_word(u_fin.state_wr_data)
+    .fin_span(u_fin.head.span),
+    .state_word(u_fin.state_wr_data),
+    .span_set(span_set),
+    .span_index(span_index)
 );
