@@ -232,6 +232,16 @@ the fault bit of the block's descriptor before stage 2 takes it. The
 descriptor also carries one bit per tile of the block, set when the corner
 turn saw a failed write for that tile.
 
+Stage 2 is offered a block only after clustering has released the block that
+stage 2 started before it. A flag is set by stage 2's ``start`` and cleared by
+the release, which is registered first because it arrives late in the cycle,
+so the next block is offered two cycles after the release. In the same
+registered cycle a release whose block was vetoed for a storm is passed to the
+boxcar search as ``bxs_span_set``, with the block's first index. The hold adds
+the tail of each block in the boxcar search and clustering to stage 2's block
+time. Every block that stage 2 starts is released, also at a restart, a flush
+and a disable, so the hold cannot stop the pipeline.
+
 Stage 1
 -------
 
@@ -378,6 +388,20 @@ set and clear are registered before they reach the vector, and the block index
 that continues the stream is formed ahead of the next block start, so neither
 the sample port nor the index compare drives the whole vector. No prefetch
 starts in the cycle after a set or a clear.
+
+The span of the last storm veto is kept as a valid bit and a 7-bit count of
+the blocks between the vetoed block and the next block to start, saturating at
+127. Because stage 2 starts a block only after the block before it has been
+released, the vetoed block is always the last one that the boxcar search
+started. The test ``I_M - S(d) <= E`` with ``E = I_N + 255`` and
+``I_M = I_N + 256 (gap + 1)`` therefore becomes ``S(d) > 256 gap``, a 15-bit
+compare in place of a 64-bit subtraction, and the first index that comes with
+the release is not used. Each block takes the span when its first sample is
+accepted. A release in that same cycle counts for the block, unless the block
+starts the stream, which clears the span. The compare is made on the trial's
+sweep when its last sample leaves the accumulation stage, and its result is
+queued with the trial's sums, so the finalization unit writes ``mu_b`` without
+the range where it is set.
 
 Hits and markers go in order through an eight-entry queue into one shared
 40-stage restoring divider (``chl_bxs_div``), which also serves the mean and
