@@ -169,6 +169,8 @@ module chl_top
   logic clu_release;
   logic clu_release_storm;
   logic [INDEX_W-1:0] clu_release_index;
+  logic bxs_span_set;
+  logic [INDEX_W-1:0] bxs_span_index;
   logic mem_idle;
   logic seq_idle;
   logic [RING_POS_W-1:0] cand_write_index;
@@ -326,6 +328,8 @@ module chl_top
       .thresh_rd(thresh_rd),
       .block_start(bxs_block_start),
       .block_bank(bxs_bank),
+      .span_set(bxs_span_set),
+      .span_index(bxs_span_index),
       .events(bxs_events)
   );
 
@@ -340,6 +344,10 @@ module chl_top
       .release_index(clu_release_index),
       .events(clu_events)
   );
+
+  // Clustering does not yet report the storm veto of a released block
+  assign clu_release_storm = 1'b0;
+  assign clu_release_index = '0;
 
   chl_out u_out (
       .clk(clk),
@@ -377,6 +385,10 @@ module chl_top
       .bxs_block_start(bxs_block_start),
       .bxs_bank(bxs_bank),
       .clu_release(clu_release),
+      .clu_release_storm(clu_release_storm),
+      .clu_release_index(clu_release_index),
+      .bxs_span_set(bxs_span_set),
+      .bxs_span_index(bxs_span_index),
       .idle(seq_idle)
   );
 
