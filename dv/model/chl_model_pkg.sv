@@ -14,6 +14,7 @@ package chl_model_pkg;
   localparam int RUN_SPAN = 224;
   localparam int NARROW_WIDTH = 8;
   localparam int MESSAGE_LIMIT = 20;
+  localparam int SPAN_BLOCKS = 2;
 
   // Blocks back from a block that its masked-spectrum window can reach
   localparam int MASK_REACH_BLOCKS = (DELAY1_MAX + DELAY2_MAX + 2 * BLOCK_SPECTRA - 1) / BLOCK_SPECTRA;
@@ -580,6 +581,10 @@ package chl_model_pkg;
     int tail_value[][];
     bit tail_flag[][];
 
+    // Span of the last storm veto, learnt when clustering releases the vetoed block
+    bit span_valid;
+    longint span_end;
+
     function new(int num_dms);
       this.num_dms = num_dms;
       mu = new[num_dms];
@@ -592,11 +597,14 @@ package chl_model_pkg;
         tail_value[d] = new[MAX_WIDTH - 1];
         tail_flag[d]  = new[MAX_WIDTH - 1];
       end
+      span_valid = 0;
+      span_end = 0;
       restart();
     endfunction
 
-    // Drop the statistics in use, as at a stream start
+    // Drop the statistics in use and the veto span, as at a stream start
     function void drop_statistics();
+      span_valid = 0;
       for (int d = 0; d < num_dms; d++) begin
         mu[d] = 0;
         sigma[d] = 0;
@@ -613,6 +621,17 @@ package chl_model_pkg;
           tail_value[d][k] = 0;
         end
       end
+    endfunction
+
+    // Set the span of a storm veto when clustering releases the vetoed block
+    function void span_set(longint unsigned index);
+      span_valid = 1;
+      span_end = longint'(index) + BLOCK_SPECTRA - 1;
+    endfunction
+
+    // Tell whether the samples of a trial with this sweep reach the last vetoed spectrum
+    function bit span_reaches(longint unsigned block_index, int sweep);
+      return span_valid && longint'(block_index) - sweep <= span_end;
     endfunction
 
     // Search one DM trial of one block and form the next statistics
@@ -737,12 +756,13 @@ package chl_model_pkg;
         block_valid = block_sigma > 0;
       end
 
-      // Hold the next mean between zero and the mean in use, widened by sigma / 4
+      // Hold the next mean between zero and the mean in use, widened by sigma / 4, unless the trial reaches a
+      // storm-vetoed spectrum
       if (!block_valid) begin
         mu[dm] = 0;
         sigma[dm] = 0;
       end else begin
-        if (valid[dm]) begin
+        if (valid[dm] && !span_reaches(block_index, sweep)) begin
           longint margin;
           longint low_bound;
           longint high_bound;
@@ -787,12 +807,26 @@ package chl_model_pkg;
     bit overflow;
     bit in_block;
 
+    // Veto span: last index of the last storm-vetoed block and the absorbing blocks left
+    longint span_end;
+    int span_blocks;
+    bit absorbing;
+    int span_hits;
+    bit storm;
+    bit vetoed;
+
     function new(int delta_dm, int delta_t, int storm_limit);
       this.delta_dm = delta_dm;
       this.delta_t = delta_t;
       this.storm_limit = storm_limit;
       in_block = 0;
       absorbed = 0;
+      span_end = 0;
+      span_blocks = 0;
+      absorbing = 0;
+      span_hits = 0;
+      storm = 0;
+      vetoed = 0;
     endfunction
 
     // Reopen the carried clusters in their own slots, or queue them in slot order when the
@@ -803,6 +837,10 @@ package chl_model_pkg;
       events = 0;
       run_open = 0;
       overflow = 0;
+      storm = 0;
+      vetoed = 0;
+      if (stream_start) span_blocks = 0;
+      absorbing = span_blocks > 0;
       queue.delete();
       queued_now.delete();
       foreach (open_slot[k]) open_slot[k] = null;
@@ -877,11 +915,23 @@ package chl_model_pkg;
       end
     endfunction
 
+    // Tell whether a hit of an absorbing block has a vetoed spectrum in its boxcar
+    function bit span_hit(longint hit_time, int code, int sweep);
+      return absorbing && hit_time - sweep - (longint'(1) << code) + 1 <= span_end;
+    endfunction
+
     // Count an event unless its hit is absorbed or joins a carried cluster, and every hit that opens a cluster
+    //
+    // A span hit is taken out before the storm tracking, so the trial's later hits see the runs as if it had
+    // not arrived.
     function void hit(int dm, longint hit_time, int code, int snr, int sweep = 0, bit fault = 0);
       int free_slot;
       bit is_event;
       block_hits++;
+      if (span_hit(hit_time, code, sweep)) begin
+        span_hits++;
+        return;
+      end
       is_event = storm_event(dm, hit_time, code);
       foreach (open_slot[k]) begin
         if (open_slot[k] != null && open_slot[k].covers(dm, hit_time, code, sweep, delta_dm, delta_t)) begin
@@ -927,11 +977,18 @@ package chl_model_pkg;
     // Close the scan and return the block's records in release order
     function void block_end(bit fault, ref longint unsigned seq_number,
                             ref logic [255:0] records[$]);
-      bit storm;
       int flags;
       foreach (open_slot[k]) if (open_slot[k] != null) close(k);
       storm = events > storm_limit;
-      if (storm || overflow) begin
+      vetoed = storm || overflow;
+
+      // Count down the absorbing blocks, and start the span again at a storm veto
+      if (span_blocks > 0) span_blocks--;
+      if (storm) begin
+        span_end = longint'(block_index) + BLOCK_SPECTRA - 1;
+        span_blocks = SPAN_BLOCKS;
+      end
+      if (vetoed) begin
         flags = (1 << CAND_FLAG_VETO) | (int'(fault) << CAND_FLAG_FAULT) |
                 (int'(storm) << CAND_FLAG_STORM) | (int'(overflow) << CAND_FLAG_OVERFLOW);
         records.push_back(make_record(
@@ -1915,6 +1972,9 @@ package chl_model_pkg;
       // Cluster the block's hits
       begin
         logic [255:0] records[$];
+        int absorbed_before;
+        absorbed_before = clu.absorbed;
+        clu.span_hits = 0;
         clu.start_block(block.index, stream_start, block.flush);
         foreach (block.hits[k]) begin
           hit_t h;
@@ -1927,6 +1987,11 @@ package chl_model_pkg;
           end
         end
         clu.block_end(record_fault, next_sequence, records);
+        bump("ABSORBED", clu.absorbed - absorbed_before);
+        bump("SPAN", clu.span_hits);
+
+        // The boxcar search learns the span when the storm-vetoed block is released
+        if (clu.storm) bxs.span_set(block.index);
         foreach (records[k]) begin
           cand_record_t record;
           record = records[k];

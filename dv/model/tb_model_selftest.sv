@@ -196,6 +196,198 @@ module tb_model_selftest;
     expect_equal("short block sigma", bxs.sigma[0], 0);
   endtask
 
+  // Absorb the span hits of a storm veto in the next two blocks, before every other clustering step
+  task automatic test_span();
+    chl_clu_model clu;
+    longint unsigned next_sequence;
+    logic [255:0] records[$];
+    cand_record_t record;
+    clu = new(8, 16, 2);
+    next_sequence = 0;
+
+    // Veto block 768 for a storm of three opened clusters, which sets E to 1023
+    clu.start_block(768);
+    clu.hit(1, 770, 0, 900, 10);
+    clu.hit(40, 780, 0, 900, 10);
+    clu.hit(80, 1014, 0, 900, 10);
+    clu.block_end(0, next_sequence, records);
+    expect_equal("span storm records", records.size(), 1);
+    if (records.size() == 1) begin
+      record = records[0];
+      expect_equal("span storm flags", record.flags, 8'h09);
+    end
+    expect_equal("span end after the storm", clu.span_end, 1023);
+    expect_equal("absorbing blocks after the storm", clu.span_blocks, 2);
+    expect_equal("short list after the storm", clu.short_list.size(), 3);
+
+    // Take the bound exactly: a boxcar of 8 ending at 1130 in a trial of sweep 100 holds spectrum 1023
+    records.delete();
+    clu.storm_limit = 4096;
+    clu.start_block(1024);
+    expect_true("first block after the storm absorbing", clu.absorbing);
+    clu.hit(20, 1130, 3, 900, 100);
+    expect_equal("span hit on the bound", clu.span_hits, 1);
+    expect_equal("span hit opens no cluster", clu.open_count(), 0);
+    expect_equal("span hit is no event", clu.events, 0);
+    clu.hit(20, 1131, 3, 900, 100);
+    expect_equal("hit one past the bound not a span hit", clu.span_hits, 1);
+    expect_equal("hit one past the bound opens", clu.open_count(), 1);
+    clu.dm_end(20);
+
+    // Keep a brighter span hit inside a cluster's window out of the cluster and its peak
+    clu.hit(50, 1200, 0, 1000, 150);
+    clu.hit(51, 1183, 0, 5000, 160);
+    expect_equal("span hit in the window", clu.span_hits, 2);
+    clu.hit(51, 1184, 0, 900, 160);
+    expect_equal("span hit joins no cluster", clu.open_slot[1].count, 2);
+    expect_equal("span hit never the peak", clu.open_slot[1].peak_snr, 1000);
+    expect_equal("span hit leaves the time range", clu.open_slot[1].time_low, 1184);
+    clu.dm_end(51);
+
+    // Test the span ahead of the short list, and count a span hit apart from ABSORBED
+    clu.hit(80, 1026, 0, 900, 10);
+    expect_equal("span hit ahead of the short list", clu.span_hits, 3);
+    expect_equal("span hit not absorbed", clu.absorbed, 0);
+    clu.hit(80, 1027, 0, 900, 0);
+    expect_equal("hit past the span absorbed by the list", clu.absorbed, 1);
+    clu.dm_end(80);
+
+    // Follow a trial's events as if its span hit had not arrived
+    clu.hit(100, 1030, 0, 900, 10);
+    clu.hit(100, 1100, 6, 900, 10);
+    clu.hit(100, 1150, 0, 900, 10);
+    expect_equal("span hits of the first absorbing block", clu.span_hits, 4);
+    expect_equal("narrow hit after a span hit no event", clu.events, 3);
+    clu.block_end(0, next_sequence, records);
+    expect_equal("records of the first absorbing block", records.size(), 3);
+    expect_equal("one absorbing block left", clu.span_blocks, 1);
+
+    // Veto the second absorbing block for a storm, which moves E to 1535 and counts its span hit
+    records.delete();
+    clu.storm_limit = 2;
+    clu.start_block(1280);
+    expect_true("second block after the storm absorbing", clu.absorbing);
+    clu.span_hits = 0;
+    clu.hit(10, 1300, 0, 900, 277);
+    clu.hit(10, 1301, 0, 900, 277);
+    expect_equal("span hit of the second absorbing block", clu.span_hits, 1);
+    clu.hit(30, 1400, 0, 900, 10);
+    clu.hit(60, 1400, 0, 900, 10);
+    clu.hit(90, 1400, 0, 900, 10);
+    clu.block_end(0, next_sequence, records);
+    expect_equal("second storm records", records.size(), 1);
+    if (records.size() == 1) begin
+      record = records[0];
+      expect_equal("second storm flags", record.flags, 8'h09);
+      expect_equal("second storm hits with the span hits", record.hits, 5);
+    end
+    expect_equal("span end moved by the second storm", clu.span_end, 1535);
+    expect_equal("absorbing blocks started again", clu.span_blocks, 2);
+
+    // Absorb on the moved bound for two blocks, then no more in the third
+    clu.storm_limit = 4096;
+    for (int block = 1; block <= 3; block++) begin
+      longint unsigned index;
+      index = 1280 + 256 * block;
+      records.delete();
+      clu.span_hits = 0;
+      clu.start_block(index);
+      expect_equal($sformatf("block %0d after the second storm absorbing", block), clu.absorbing, block < 3);
+      clu.hit(120, index + 100, 2, 900, index + 100 - 1535 - 3);
+      clu.hit(121, index + 101, 2, 900, index + 100 - 1535 - 3);
+      expect_equal($sformatf("span hits of block %0d after the second storm", block), clu.span_hits, block < 3);
+      clu.block_end(0, next_sequence, records);
+    end
+
+    // Set no span at an overflow veto, and leave the span of a storm as it is
+    for (int storm_first = 0; storm_first <= 1; storm_first++) begin
+      clu = new(8, 16, storm_first ? 2 : 4096);
+      records.delete();
+      clu.start_block(0);
+      if (storm_first) begin
+        for (int k = 0; k < 3; k++) clu.hit(20 * k, 10, 0, 900, 0);
+        clu.block_end(0, next_sequence, records);
+        clu.storm_limit = 4096;
+        clu.start_block(256);
+      end
+      for (int k = 0; k < 34; k++) clu.hit(20 * k + 5, 300, 0, 900, 0);
+      clu.block_end(0, next_sequence, records);
+      record = records[records.size()-1];
+      expect_equal($sformatf("overflow flags, storm before %0d", storm_first), record.flags, 8'h11);
+      expect_equal($sformatf("span end after the overflow, storm before %0d", storm_first), clu.span_end,
+                   storm_first ? 255 : 0);
+      expect_equal($sformatf("absorbing blocks after the overflow, storm before %0d", storm_first), clu.span_blocks,
+                   storm_first);
+    end
+
+    // Set the span at a storm that overflows as well
+    clu = new(8, 16, 2);
+    records.delete();
+    clu.start_block(512);
+    for (int k = 0; k < 34; k++) clu.hit(20 * k, 600, 0, 900, 0);
+    clu.block_end(0, next_sequence, records);
+    if (records.size() == 1) begin
+      record = records[0];
+      expect_equal("storm and overflow flags", record.flags, 8'h19);
+    end
+    expect_equal("span end after storm and overflow", clu.span_end, 767);
+    expect_equal("absorbing blocks after storm and overflow", clu.span_blocks, 2);
+
+    // Clear the span at a block that starts the stream
+    clu.storm_limit = 4096;
+    records.delete();
+    clu.start_block(4096, 1);
+    expect_true("stream start not absorbing", !clu.absorbing);
+    clu.hit(3, 700, 0, 900, 8000);
+    expect_equal("stream start span hits", clu.span_hits, 0);
+    expect_equal("stream start clears the span", clu.span_blocks, 0);
+  endtask
+
+  // Take the next mean unheld exactly when the trial's samples reach the last storm-vetoed spectrum
+  task automatic test_span_mean();
+    chl_bxs_model bxs;
+    int value[];
+    bit flag[];
+    int thresh[7];
+    hit_t hits[$];
+    value = new[BLOCK_SPECTRA];
+    flag  = new[BLOCK_SPECTRA];
+    foreach (thresh[w]) thresh[w] = 1536;
+
+    // A block of mean 2 after one of mean 0: held to 256 below the span, 512 within it
+    for (int c = 0; c < 6; c++) begin
+      longint unsigned index;
+      int sweep;
+      bit set_span;
+      bit unheld;
+      bxs = new(1);
+      hits.delete();
+      foreach (value[t]) value[t] = (t % 2 == 0) ? 4 : -4;
+      bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 0, 0, 0, hits);
+      set_span = c != 0;
+      if (set_span) bxs.span_set(0);
+      if (c == 5) bxs.drop_statistics();
+      index = c < 3 ? 256 : 768;
+      sweep = c == 1 ? 0 : (c == 2 ? 1 : (c == 3 ? 512 : 513));
+      if (c == 0) sweep = 8000;
+      if (c == 5) sweep = 300;
+      unheld = c == 2 || c == 4;
+      foreach (value[t]) value[t] = (t % 2 == 0) ? 6 : -2;
+      if (c == 5) begin
+        // Form the statistics again from a stream start
+        bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 0, 0, 0, hits);
+        foreach (value[t]) value[t] = (t % 2 == 0) ? 4 : -4;
+        bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, 256, 0, 0, hits);
+        foreach (value[t]) value[t] = (t % 2 == 0) ? 6 : -2;
+        index = 512;
+      end
+      bxs.search_dm(0, value, flag, 0, thresh, 128, 48, 26, index, 0, sweep, hits);
+      expect_equal($sformatf("mean at block %0d, sweep %0d, span set %0d, stream start %0d", index, sweep, set_span,
+                             c == 5), bxs.mu[0], unheld ? 512 : 256);
+      expect_equal($sformatf("sigma at block %0d, sweep %0d unchanged by the span", index, sweep), bxs.sigma[0], 1024);
+    end
+  endtask
+
   // A cluster carried into the next block, a long chain and an absorbed hit
   task automatic test_clustering();
     chl_clu_model clu;
@@ -1359,6 +1551,8 @@ module tb_model_selftest;
     test_delays();
     test_boxcar();
     test_clustering();
+    test_span();
+    test_span_mean();
     test_normalizer();
     test_ingest();
     test_stale_run();
