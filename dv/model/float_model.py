@@ -18,6 +18,9 @@ SPREAD_MAX = 128
 WARM_FULL = 64
 WIDTHS = [1, 2, 4, 8, 16, 32, 64]
 SWEEP_MAX = 8191
+SPAN_BLOCKS = 2
+FLAG_VETO = 0x01
+FLAG_STORM = 0x08
 
 # Tier k sums 2^k spectra and shifts the sum right by TIER_SHIFTS[k]
 TIERS = (1, 2, 3)
@@ -346,7 +349,7 @@ def normalize(settings, data, present, lost, first, schedule):
     return output, spectrum_mask
 
 
-def next_statistics(settings, values, stats, clip_off):
+def next_statistics(settings, values, stats, clip_off, hold=True):
     """Statistics of the next block and its clip state, from one block's unflagged samples."""
     mu, sigma, valid = stats
     if valid and not clip_off:
@@ -360,15 +363,38 @@ def next_statistics(settings, values, stats, clip_off):
 
     # Hold the mean between zero and the mean in use, widened by a quarter of sigma
     next_mu = kept.mean()
-    if valid:
+    if valid and hold:
         next_mu = min(max(next_mu, min(mu, 0.0) - sigma / 4), max(mu, 0.0) + sigma / 4)
     return (next_mu, kept.std(), True), clip_off_next
 
 
+class VetoSpan:
+    """Span of the last storm veto before each block, from the veto records of the run."""
+
+    def __init__(self, candidates):
+        self.storms = sorted({c["peak"] for c in candidates
+                              if c["flags"] & (FLAG_VETO | FLAG_STORM) == FLAG_VETO | FLAG_STORM})
+
+    def end_before(self, block_index):
+        """Last index of the last storm-vetoed block before a block, or None."""
+        earlier = [storm for storm in self.storms if storm < block_index]
+        return earlier[-1] + BLOCK - 1 if earlier else None
+
+    def absorbing(self, block_index):
+        """Tell whether a block is one of the absorbing blocks after a storm veto."""
+        end = self.end_before(block_index)
+        return end is not None and block_index - (end + 1) < SPAN_BLOCKS * BLOCK
+
+    def holds(self, block_index, time, width, sweep):
+        """Tell whether a boxcar of an absorbing block holds a vetoed spectrum, so its hit is a span hit."""
+        return self.absorbing(block_index) and time - sweep - width + 1 <= self.end_before(block_index)
+
+
 class Search:
-    def __init__(self, settings, first, normalized, spectrum_mask, schedule):
+    def __init__(self, settings, first, normalized, spectrum_mask, schedule, span=None):
         self.settings = settings
         self.schedule = schedule
+        self.span = span or VetoSpan([])
         self.first = first
         self.history_start = first - first % BLOCK
         self.offset = first - self.history_start
@@ -416,18 +442,26 @@ class Search:
                 (256 * masked > settings.mask_frac * (span + 1))
         series[flags] = 0.0
 
-        # Statistics per block, each from the previous one
+        # Statistics per block, each from the previous one, with the mean unheld where the trial reaches a
+        # storm-vetoed spectrum
         blocks = length // BLOCK
         stats = [(0.0, 0.0, False)]
         clip_off_next = False
         for block in range(blocks):
             chunk = series[block * BLOCK:(block + 1) * BLOCK]
             usable = ~flags[block * BLOCK:(block + 1) * BLOCK]
-            following, clip_off_next = next_statistics(settings, chunk[usable], stats[-1], clip_off_next)
+            index = self.history_start + block * BLOCK
+            end = self.span.end_before(index)
+            hold = end is None or index - self.sweep(dm, index) > end
+            following, clip_off_next = next_statistics(settings, chunk[usable], stats[-1], clip_off_next, hold)
             stats.append(following)
         result = (series, flags, stats)
         self.cache[dm] = result
         return result
+
+    def sweep(self, dm, index):
+        """Sweep of a trial with the tables of the block at an index."""
+        return self.schedule.sets[self.schedule.set_at(index)].sweep(dm)
 
     def best(self, dm, start, end):
         """Largest boxcar S/N whose boxcar overlaps spectra start to end."""
@@ -579,6 +613,24 @@ def self_check(args):
         else:
             failed += 1
         log(f"{'pass' if ok else 'FAIL'}: {text}")
+
+    # Veto span: storm vetoes of blocks 768 and 1280, an overflow veto of block 2048
+    span = VetoSpan([{"peak": 768, "flags": FLAG_VETO | FLAG_STORM},
+                     {"peak": 1280, "flags": FLAG_VETO | FLAG_STORM | 0x10},
+                     {"peak": 2048, "flags": FLAG_VETO | 0x10}])
+    report(span.storms == [768, 1280], f"storm vetoes {span.storms}, the overflow veto left out")
+    report(span.end_before(1024) == 1023 and span.end_before(1280) == 1023 and span.end_before(1536) == 1535,
+           "a later storm veto moves E")
+    report([span.absorbing(index) for index in (768, 1024, 1280, 1536, 1792, 2048, 2304)]
+           == [False, True, True, True, True, False, False], "two absorbing blocks after each storm veto")
+    report(span.holds(1024, 1130, 8, 100) and not span.holds(1024, 1131, 8, 100),
+           "span hit on both sides of the bound")
+    report(not span.holds(2048, 2100, 1, 8000), "no span hit in the third block after a veto")
+    kept = np.array([6.0, -2.0] * 128)
+    held, _ = next_statistics(settings, kept, (0.0, 4.0, True), False)
+    unheld, _ = next_statistics(settings, kept, (0.0, 4.0, True), False, hold=False)
+    report(held[0] == 1.0 and unheld[0] == 2.0 and held[1] == unheld[1] == 4.0,
+           f"mean held to {held[0]}, unheld {unheld[0]}, sigma {held[1]} and {unheld[1]}")
 
     for tier in TIERS:
         factor = 1 << tier
@@ -753,7 +805,10 @@ def main():
 
     log("normalizing")
     normalized, spectrum_mask = normalize(settings, data, present, lost, first, schedule)
-    search = Search(settings, first, normalized, spectrum_mask, schedule)
+    span = VetoSpan(candidates)
+    for storm in span.storms:
+        log(f"storm veto of block {storm}, absorbing blocks {storm + BLOCK} and {storm + 2 * BLOCK}")
+    search = Search(settings, first, normalized, spectrum_mask, schedule, span)
     tiers = {tier: TierSearch(settings, tier, first, normalized, spectrum_mask, schedule)
              for tier in TIERS if settings.has_tier(tier)}
     if tiers:
@@ -761,20 +816,31 @@ def main():
             f"{settings.tier_dms} trials each from global trial {settings.num_dms}")
 
     # Float S/N of every injected pulse, over its DM trial and the two beside it
+    #
+    # A pulse whose best boxcar lies in an absorbing block and holds a vetoed spectrum is a span hit, which
+    # clustering absorbs, so it is left out of the detection count.
     log("measuring injected pulses")
     for pulse in pulses:
         best = None
+        best_dm = None
         if pulse["dm"] >= settings.num_dms:
             best = measure_tier(settings, tiers, pulse)
         for dm in range(max(0, pulse["dm"] - 1), min(settings.num_dms, pulse["dm"] + 2)):
             found = search.best(dm, pulse["index"], pulse["index"] + pulse["width"] - 1)
             if found is not None and (best is None or found[0] > best[0]):
                 best = found
+                best_dm = dm
         pulse["snr"] = best[0] if best else float("nan")
+        pulse["absorbed"] = False
+        if best is not None and best_dm is not None:
+            _, last, width = best
+            block = last - last % BLOCK
+            pulse["absorbed"] = span.holds(block, last, width, search.sweep(best_dm, block))
 
-    real = [c for c in candidates if not c["flags"] & 1]
+    real = [c for c in candidates if not c["flags"] & FLAG_VETO]
     vetoes = len(candidates) - len(real)
-    eligible = [p for p in pulses if p["snr"] >= args.min_snr]
+    absorbed = [p for p in pulses if p["absorbed"]]
+    eligible = [p for p in pulses if p["snr"] >= args.min_snr and not p["absorbed"]]
     weak = [p for p in pulses if not p["snr"] >= args.min_snr]
     found = 0
     for pulse in pulses:
@@ -809,6 +875,9 @@ def main():
         log(f"{'pass' if ok else 'FAIL'}: {text}")
 
     report(len(pulses) > 0, f"{len(pulses)} injected pulses in the dump")
+    for pulse in absorbed:
+        log(f"absorbed: pulse at {pulse['index']} dm {pulse['dm']} lies in the veto span and is left out "
+            f"of the detection count")
     for pulse in weak:
         log(f"weak: pulse at {pulse['index']} dm {pulse['dm']} has float snr {pulse['snr']:.2f} "
             f"and is left out of the detection count")
