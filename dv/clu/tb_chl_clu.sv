@@ -168,18 +168,22 @@ module tb_chl_clu;
       for (int i = 0; i < 12; i++) begin
         int dm = draw(0, NUM_DMS - 1);
         if (b >= 4 && b <= 6 && dm > 45 && dm < 80) dm -= 40;
+        if (b >= 1 && b <= 2 && dm > 80 && dm < 100) dm -= 40;
         put(b, dm, b * BLOCK_SPECTRA + draw(0, 255), draw(1500, 2500));
       end
       for (int p = 0; p < 4; p++) begin
         int dm_low = draw(0, NUM_DMS - 10);
         if (b >= 4 && b <= 6 && dm_low > 45 && dm_low < 80) dm_low -= 40;
+        if (b >= 1 && b <= 2 && dm_low > 70 && dm_low < 100) dm_low -= 40;
         pulse(b, dm_low, dm_low + draw(0, 9), b * BLOCK_SPECTRA + draw(0, 230), draw(-8, 8), draw(
               0, 3), draw(2000, 9000));
       end
     end
 
     // Pulses across block boundaries and at the top DM trials, and a hit in the window of a
-    // cluster queued just before a flushed block
+    // cluster queued just before a flushed block. Random hits and pulses of blocks 1 and 2 keep
+    // clear of trials 81 to 99, because one that joins the queued cluster moves its peak and
+    // window away from the hit.
     pulse(1, 40, 50, 2 * BLOCK_SPECTRA - 6, 4, 2, 8000);
     pulse(2, 100, 110, 3 * BLOCK_SPECTRA - 3, 2, 1, 7000);
     pulse(2, NUM_DMS - 8, NUM_DMS - 1, 2 * BLOCK_SPECTRA + 120, 3, 2, 9000);
