@@ -5,6 +5,17 @@ class clu_model;
   localparam int QUEUE = 32;
   localparam int RUN_SPAN = 224;
   localparam int NARROW_CODE = 3;
+  localparam int SPAN_BLOCKS = 2;
+
+  // Outcome of each hit, kept by time and trial
+  typedef enum byte {
+    FATE_ANY = 0,
+    FATE_SPAN = 1,
+    FATE_ABSORBED = 2,
+    FATE_JOINED = 3,
+    FATE_OPENED = 4,
+    FATE_NO_SLOT = 5
+  } fate_e;
 
   typedef struct {
     bit open;
@@ -63,8 +74,18 @@ class clu_model;
   bit block_fault;
   bit block_flush;
 
+  // Veto span: end of the last storm-vetoed block and absorbing blocks left
+  longint span_end;
+  int span_left;
+  bit absorbing;
+
   // Expected output
   cand_t released[$];
+  bit release_storm[$];
+  longint release_index[$];
+  int span_hits;
+  fate_e fate[longint];
+  int block_events[longint];
   int absorbed;
   int vetoes;
   int blocks;
@@ -95,6 +116,12 @@ class clu_model;
     end
     scan_open = 0;
     have_previous = 0;
+    span_left = 0;
+    absorbing = 0;
+  endfunction
+
+  static function longint fate_key(longint time_abs, longint dm);
+    return time_abs * 1024 + dm;
   endfunction
 
   static function logic signed [15:0] relative(longint value, longint peak);
@@ -201,6 +228,12 @@ class clu_model;
     block_fault = 0;
     block_flush = flush;
     queue.delete();
+
+    // Count down the absorbing blocks of the stream, and clear the span at a stream start
+    if (!contiguous) span_left = 0;
+    absorbing = span_left > 0;
+    if (absorbing) span_left--;
+
     if (contiguous) short_list = next_short;
     else short_list.delete();
     next_short.delete();
@@ -225,6 +258,14 @@ class clu_model;
     bit new_run;
     block_hits++;
     if (h.fault) block_fault = 1;
+
+    // Absorb a hit whose boxcar holds a spectrum of the storm-vetoed block, before any other step
+    if (absorbing && time_abs - longint'(h.sweep) - (longint'(1) << h.width_code) + 1 <= span_end)
+    begin
+      span_hits++;
+      fate[fate_key(time_abs, dm)] = FATE_SPAN;
+      return;
+    end
 
     // Find a run split at the run span, or a narrow hit apart from the previous narrow hit
     new_run = 0;
@@ -278,6 +319,7 @@ class clu_model;
           slot[k].peak_sweep = h.sweep;
         end
         if (new_run && !slot[k].carried) events++;
+        fate[fate_key(time_abs, dm)] = FATE_JOINED;
         return;
       end
     end
@@ -299,6 +341,7 @@ class clu_model;
               1
           )) begin
         absorbed++;
+        fate[fate_key(time_abs, dm)] = FATE_ABSORBED;
         if (block_flush) flush_absorbed++;
         if (short_list[j].vetoed) absorbed_vetoed++;
         return;
@@ -308,8 +351,10 @@ class clu_model;
     // Open a cluster in the lowest free slot
     opened++;
     events++;
+    fate[fate_key(time_abs, dm)] = FATE_NO_SLOT;
     for (int k = 0; k < SLOTS; k++) begin
       if (!slot[k].open && !slot[k].parked) begin
+        fate[fate_key(time_abs, dm)] = FATE_OPENED;
         slot[k] = '{
             1,
             0,
@@ -398,8 +443,19 @@ class clu_model;
     end
 
     if (overflow && !storm) overflow_alone++;
+
+    // A storm veto sets the span for the next blocks of the stream, an overflow alone does not
+    if (storm) begin
+      span_end  = index + BLOCK_SPECTRA - 1;
+      span_left = SPAN_BLOCKS;
+    end
+    release_storm.push_back(storm);
+    release_index.push_back(index);
+    block_events[index] = int'(events);
+
     if (storm) note = {note, ", storm"};
     if (overflow) note = {note, ", overflow"};
+    if (absorbing) note = {note, ", absorbing"};
     $display("Model: block 0x%0h with %0d hits, %0d clusters opened, %0d events, %0d queued%s",
              index, block_hits, opened, events, queue.size(), note);
     if (storm || overflow) begin

@@ -4,7 +4,11 @@ module tb_chl_clu;
   import chl_pkg::*;
 
   localparam int NUM_DMS = 128;
-  localparam int NUM_BLOCKS = 33;
+  localparam int NUM_BLOCKS = 53;
+  localparam int FIRST_BLOCKS = 47;
+  localparam int RESET_BLOCK = 47;
+  localparam int AFTER_RESET = 48;
+  localparam int SPAN_STORM_LIMIT = 40;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
   localparam int STORM_LIMIT = 24;
   localparam int SWEEP_STEP = 8;
@@ -13,6 +17,18 @@ module tb_chl_clu;
   localparam int AHEAD_HIGH = 70;
   localparam int RUN_DM = 40;
   localparam int AHEAD_OFFSET = 10;
+  localparam int PAST_SPAN_BLOCK = 34;
+  localparam int PAST_SPAN_DM = 15;
+  localparam int PAST_SPAN_OFFSET = 127;
+
+  // Veto expected of a block
+  typedef enum int {
+    VETO_ANY,
+    VETO_NONE,
+    VETO_STORM,
+    VETO_OVERFLOW,
+    VETO_BOTH
+  } veto_e;
 
   `include "clu_model.svh"
 
@@ -24,6 +40,8 @@ module tb_chl_clu;
   chl_cand_if cand ();
 
   logic release_block;
+  logic release_storm;
+  logic [INDEX_W-1:0] release_index;
   logic [NUM_EVENTS-1:0] events;
 
   chl_clu u_dut (
@@ -33,6 +51,8 @@ module tb_chl_clu;
       .hit_in(hit),
       .cand_out(cand),
       .release_block(release_block),
+      .release_storm(release_storm),
+      .release_index(release_index),
       .events(events)
   );
 
@@ -90,7 +110,18 @@ module tb_chl_clu;
   bit block_flush[NUM_BLOCKS];
   bit block_dense[NUM_BLOCKS];
   string block_name[NUM_BLOCKS];
+  veto_e block_veto[NUM_BLOCKS];
   hit_t stream[$];
+  int stream_first[NUM_BLOCKS + 1];
+
+  // Hits laid for the span tests, each with the outcome that the rule gives it
+  typedef struct {
+    int block;
+    int dm;
+    longint time_abs;
+    clu_model::fate_e fate;
+  } directed_t;
+  directed_t directed[$];
   int gap_pct;
   int ready_pct;
 
@@ -124,6 +155,18 @@ module tb_chl_clu;
     grid_code[b][dm][t] = WIDTH_CODE_W'(code < 0 ? draw(0, 6) : code);
   endfunction
 
+  // Lay one hit at an offset from the block start and note its expected outcome
+  function automatic void lay(int b, int dm, int t, int code, int snr, clu_model::fate_e fate);
+    longint time_abs = longint'(b) * BLOCK_SPECTRA + t;
+    put(b, dm, time_abs, snr, code);
+    directed.push_back('{b, dm, time_abs, fate});
+  endfunction
+
+  // Lay narrow hits 10 samples apart in one trial, each opening a cluster of its own
+  function automatic void row(int b, int dm, int first, int count, clu_model::fate_e fate);
+    for (int k = 0; k < count; k++) lay(b, dm, first + 10 * k, 0, 2000, fate);
+  endfunction
+
   // Lay a dispersed pulse: its time drifts by slope/16 per DM trial
   function automatic void pulse(int b, int dm_low, int dm_high, longint time_abs, int slope,
                                 int spread, int peak_snr);
@@ -151,15 +194,148 @@ module tb_chl_clu;
     end
   endfunction
 
+  // Span tests from block 33 on, where the sweep is 8 samples per trial. A hit in an absorbing
+  // block is a span hit when t <= S + w - 2 in the first block after the veto and
+  // t <= S + w - 258 in the second, with t its offset from the block start.
+  function automatic void build_span_stimulus();
+    // Storm: one trial of 26 separate clusters, the last on the block end
+    row(33, 0, 5, 26, clu_model::FATE_OPENED);
+    block_name[33] = "storm that sets the span";
+    block_veto[33] = VETO_STORM;
+
+    // A pulse just past the span in trials 13 to 15, with a plateau of brighter span hits in
+    // the trials above it and a brighter wide span hit after its peak. Had they counted, the
+    // plateau's narrow hits 12 apart would veto the block.
+    lay(34, 13, 119, 3, 2000, clu_model::FATE_OPENED);
+    lay(34, 14, 123, 3, 2500, clu_model::FATE_JOINED);
+    lay(34, PAST_SPAN_DM, PAST_SPAN_OFFSET, 3, 3000, clu_model::FATE_JOINED);
+    lay(34, PAST_SPAN_DM, PAST_SPAN_OFFSET + 1, 3, 2800, clu_model::FATE_JOINED);
+    lay(34, PAST_SPAN_DM, PAST_SPAN_OFFSET + 2, 3, 2700, clu_model::FATE_JOINED);
+    lay(34, PAST_SPAN_DM, PAST_SPAN_OFFSET + 3, 6, 25000, clu_model::FATE_SPAN);
+    for (int dm = 16; dm <= 23; dm++) begin
+      for (int j = 0; j < 5; j++)
+      lay(34, dm, sweep_of(34, dm) - 1 - 12 * j, 0, 20000, clu_model::FATE_SPAN);
+    end
+
+    // Hits past the span inside the window of the storm's last cluster, which the block could
+    // not carry, so its entry absorbs them
+    lay(34, 0, 2, 0, 2500, clu_model::FATE_ABSORBED);
+    lay(34, 1, 10, 0, 2500, clu_model::FATE_ABSORBED);
+
+    // Both sides of the bound for widths 64, 8 and 32, the span hit the brighter one
+    lay(34, 8, 126, 6, 7000, clu_model::FATE_SPAN);
+    lay(34, 8, 127, 6, 2500, clu_model::FATE_OPENED);
+    lay(34, 24, 198, 3, 5000, clu_model::FATE_SPAN);
+    lay(34, 24, 199, 3, 3000, clu_model::FATE_OPENED);
+    lay(34, 24, 222, 5, 6000, clu_model::FATE_SPAN);
+    lay(34, 24, 223, 5, 2000, clu_model::FATE_JOINED);
+    block_name[34] = "pulse just past the span, plateau above it, both sides of the bound";
+    block_veto[34] = VETO_NONE;
+
+    // Second absorbing block at one event past the storm limit. The narrow hit at 71 is an
+    // event because the narrow span hit at 70 is not seen by the trial's event tracking.
+    row(35, 0, 5, 23, clu_model::FATE_OPENED);
+    lay(35, 40, 64, 0, 3000, clu_model::FATE_OPENED);
+    lay(35, 40, 70, 3, 9000, clu_model::FATE_SPAN);
+    lay(35, 40, 71, 1, 2000, clu_model::FATE_JOINED);
+    block_name[35] = "storm in the second absorbing block, one event past the limit";
+    block_veto[35] = VETO_STORM;
+
+    // Span hits of the moved span that the first span did not reach
+    for (int t = 20; t <= 220; t += 20) lay(36, 30, t, 0, 2000, clu_model::FATE_SPAN);
+    block_name[36] = "hits in the moved span";
+    block_veto[36] = VETO_NONE;
+
+    // Storm and overflow, with span hits counted in the veto record
+    row(37, 0, 5, 26, clu_model::FATE_OPENED);
+    for (int k = 0; k < 10; k++) lay(37, 10, 5 + 10 * k, 0, 2000, clu_model::FATE_ANY);
+    for (int t = 0; t <= 140; t += 20) lay(37, 50, t, 0, 2000, clu_model::FATE_SPAN);
+    block_name[37] = "storm with overflow in the second absorbing block";
+    block_veto[37] = VETO_BOTH;
+
+    // A flushed block keeps the span
+    for (int t = 10; t <= 230; t += 20) lay(38, 30, t, 0, 2000, clu_model::FATE_SPAN);
+    lay(38, 30, 245, 0, 3000, clu_model::FATE_OPENED);
+    block_name[38] = "span hits in a flushed block";
+    block_veto[38] = VETO_NONE;
+    for (int t = 3; t <= 143; t += 20)
+    lay(39, 50, t, 0, t == 143 ? 5000 : 2000, clu_model::FATE_SPAN);
+    lay(39, 50, 144, 0, 3000, clu_model::FATE_OPENED);
+    block_name[39] = "both sides of the bound in the second absorbing block";
+    block_veto[39] = VETO_NONE;
+
+    // The third block after the veto absorbs nothing
+    lay(40, 80, 10, 0, 3000, clu_model::FATE_OPENED);
+    lay(40, 80, 12, 0, 2500, clu_model::FATE_JOINED);
+    block_name[40] = "third block after the veto, in its span";
+    block_veto[40] = VETO_NONE;
+
+    // An overflow veto alone sets no span: 20 clusters carried and 13 opened
+    for (int k = 0; k < 20; k++) put(41, 5 * k, 41 * BLOCK_SPECTRA + 253, 1500 + k, 6);
+    for (int k = 0; k < 13; k++) put(42, 10 * k + 2, 42 * BLOCK_SPECTRA + 100, 1500 + k, 6);
+    lay(43, 30, 50, 0, 3000, clu_model::FATE_OPENED);
+    lay(43, 30, 52, 0, 2500, clu_model::FATE_JOINED);
+    block_name[41] = "clusters carried into a full queue";
+    block_name[42] = "queue overflow alone";
+    block_name[43] = "hits where an overflow span would lie";
+    block_veto[41] = VETO_NONE;
+    block_veto[42] = VETO_OVERFLOW;
+    block_veto[43] = VETO_NONE;
+
+    // A stream start clears the span, in its own block and in the next
+    row(44, 0, 5, 26, clu_model::FATE_OPENED);
+    lay(45, 50, 10, 0, 3000, clu_model::FATE_OPENED);
+    lay(45, 50, 12, 0, 2500, clu_model::FATE_JOINED);
+    lay(46, 80, 20, 0, 3000, clu_model::FATE_OPENED);
+    lay(46, 80, 22, 0, 2500, clu_model::FATE_JOINED);
+    block_name[44] = "storm before a stream start";
+    block_name[45] = "stream start one block after the storm's successor";
+    block_name[46] = "block after the stream start";
+    block_veto[44] = VETO_STORM;
+    block_veto[45] = VETO_NONE;
+    block_veto[46] = VETO_NONE;
+
+    // After a reset: a storm, then the next block index as the first block after the reset
+    row(47, 0, 5, 26, clu_model::FATE_OPENED);
+    lay(48, 50, 10, 0, 3000, clu_model::FATE_OPENED);
+    lay(48, 50, 12, 0, 2500, clu_model::FATE_JOINED);
+    block_name[47] = "storm before a reset";
+    block_name[48] = "first block after the reset, in the storm's span";
+    block_veto[47] = VETO_STORM;
+    block_veto[48] = VETO_NONE;
+
+    // With a storm limit of 40: a storm, an overflow alone in the first absorbing block, span
+    // hits in the second, and nothing absorbed in the third
+    row(49, 0, 5, 26, clu_model::FATE_OPENED);
+    for (int k = 0; k < 25; k++) lay(49, 10, 5 + 10 * k, 0, 2000, clu_model::FATE_ANY);
+    row(50, 0, 9, 25, clu_model::FATE_OPENED);
+    for (int k = 0; k < 8; k++) lay(50, 10, 105 + 10 * k, 0, 2000, clu_model::FATE_OPENED);
+    for (int t = 10; t <= 130; t += 20) lay(51, 50, t, 0, 2000, clu_model::FATE_SPAN);
+    lay(52, 50, 10, 0, 3000, clu_model::FATE_OPENED);
+    lay(52, 50, 12, 0, 2500, clu_model::FATE_JOINED);
+    lay(52, 80, 40, 0, 3000, clu_model::FATE_OPENED);
+    lay(52, 80, 42, 0, 2500, clu_model::FATE_JOINED);
+    block_name[49] = "storm with overflow";
+    block_name[50] = "overflow alone in the first absorbing block";
+    block_name[51] = "span hits in the second absorbing block";
+    block_name[52] = "third block, in both spans";
+    block_veto[49] = VETO_BOTH;
+    block_veto[50] = VETO_OVERFLOW;
+    block_veto[51] = VETO_NONE;
+    block_veto[52] = VETO_NONE;
+  endfunction
+
   task automatic build_stimulus();
     foreach (grid[b, d, t]) grid[b][d][t] = 0;
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       block_index[b] = 64'h0000_00AB_0000_0000 + longint'(b) * BLOCK_SPECTRA;
       if (b >= 11) block_index[b] += 64 * BLOCK_SPECTRA;
+      if (b >= 45) block_index[b] += BLOCK_SPECTRA;
       block_fault[b] = b == 3;
-      block_flush[b] = b == 2 || b == 6;
+      block_flush[b] = b == 2 || b == 6 || b == 38;
       block_dense[b] = b == 22;
       block_name[b]  = "random hits and pulses";
+      block_veto[b]  = VETO_ANY;
     end
 
     // Background hits and ordinary pulses
@@ -310,17 +486,25 @@ module tb_chl_clu;
     block_name[25] = "its sweep absorbed";
     block_name[26] = "its sweep absorbed to the window edge, past it opened";
 
-    // A storm with an impulse whose sweep runs on: the impulse's entry absorbs its sweep in the
-    // next block only, and a pulse inside its window a block later is found
+    // A storm with a wide impulse whose sweep runs on: the storm's span absorbs the sweep, and a
+    // pulse two blocks later, past the span but inside the window of the impulse's entry, is
+    // found because an entry of a vetoed block stays in the next short list only
     lattice(27, 12, 40);
-    put(27, 0, 27 * BLOCK_SPECTRA + 100, 20000, 0);
-    for (int dm = 1; dm <= 20; dm++) put(27, dm, 27 * BLOCK_SPECTRA + 100 + 3 * dm, 6000, 0);
-    for (int dm = 3; dm <= 6; dm++)
-      put(28, dm, 27 * BLOCK_SPECTRA + 100 + sweep_of(28, dm) - 20, 3000, 0);
-    for (int dm = 11; dm <= 13; dm++) put(29, dm, 29 * BLOCK_SPECTRA + 88, 4000 + 100 * dm, 3);
+    put(27, 0, 27 * BLOCK_SPECTRA + 200, 20000, 6);
+    for (int dm = 1; dm <= 20; dm++) put(27, dm, 27 * BLOCK_SPECTRA + 200 + 3 * dm, 6000, 0);
+    for (int dm = 3; dm <= 6; dm++) begin
+      longint time_abs = 27 * BLOCK_SPECTRA + 180 + sweep_of(28, dm);
+      int b = int'(time_abs / BLOCK_SPECTRA);
+      lay(b, dm, int'(time_abs - b * BLOCK_SPECTRA), 0, 3000, clu_model::FATE_SPAN);
+    end
+    lay(29, 4, 14, 0, 4400, clu_model::FATE_OPENED);
+    lay(29, 5, 80, 0, 4000, clu_model::FATE_JOINED);
     block_name[27] = "storm with an impulse";
-    block_name[28] = "impulse sweep absorbed";
-    block_name[29] = "pulse in the impulse window found";
+    block_name[28] = "impulse sweep absorbed by the span";
+    block_name[29] = "pulse past the span in the impulse window found";
+    block_veto[27] = VETO_STORM;
+    block_veto[28] = VETO_NONE;
+    block_veto[29] = VETO_NONE;
 
     // A narrow pulse whose hits in one trial run without a gap well past its peak's window on
     // both sides
@@ -344,8 +528,11 @@ module tb_chl_clu;
     block_name[31] = "sweep ahead of a pulse to the block end";
     block_name[32] = "pulse just after the block start";
 
+    build_span_stimulus();
+
     // Build the record stream
     for (int b = 0; b < NUM_BLOCKS; b++) begin
+      stream_first[b] = stream.size();
       for (int d = 0; d < NUM_DMS; d++) begin
         for (int t = 0; t < BLOCK_SPECTRA; t++) begin
           if (grid[b][d][t]) begin
@@ -363,6 +550,7 @@ module tb_chl_clu;
                        width_code: 0, snr: 0, block_index: block_index[b],
                        fault: block_fault[b], flush: block_flush[b]});
     end
+    stream_first[NUM_BLOCKS] = stream.size();
   endtask
 
   // Expected candidates
@@ -372,18 +560,18 @@ module tb_chl_clu;
   int releases = 0;
   int absorbed_events = 0;
   int veto_events = 0;
+  int span_events = 0;
   bit checking = 1;
 
   // Drive the records of the first blocks
   bit abort_drive = 0;
   bit driving = 0;
 
-  task automatic drive(input int blocks);
-    int b = 0;
+  task automatic drive(input int first, input int blocks);
+    int b = first;
     driving = 1;
-    foreach (stream[i]) begin
-      if (i == 0 || stream[i].block_index != stream[i-1].block_index) begin
-        if (b == blocks) break;
+    for (int i = stream_first[first]; i < stream_first[first+blocks]; i++) begin
+      if (i == stream_first[b]) begin
         $display("[%0d] block %0d at index 0x%0h: %s", cycle, b, block_index[b], block_name[b]);
         b++;
       end
@@ -405,17 +593,12 @@ module tb_chl_clu;
   endtask
 
   // Expected output for the first blocks
-  task automatic run_model(input int blocks);
-    int b = 0;
+  task automatic run_model(input int first, input int blocks);
     model = new();
     model.delta_dm = cfg.clu_delta_dm;
     model.delta_t = cfg.clu_delta_t;
     model.storm_limit = cfg.storm_limit;
-    foreach (stream[i]) begin
-      if (i > 0 && stream[i].block_index != stream[i-1].block_index) b++;
-      if (b == blocks) break;
-      model.record(stream[i]);
-    end
+    for (int i = stream_first[first]; i < stream_first[first+blocks]; i++) model.record(stream[i]);
     expected_cands = model.released.size();
     $display("Model: %0d blocks, %0d candidates, %0d carried, %0d absorbed, %0d vetoes", blocks,
              expected_cands, model.carried, model.absorbed, model.vetoes);
@@ -425,6 +608,46 @@ module tb_chl_clu;
              model.longest_carry, model.unmoved_queued);
     $display("Model: %0d short-list entries kept, %0d kept again, %0d dropped", model.kept,
              model.kept_again, model.short_dropped);
+    $display("Model: %0d span hits", model.span_hits);
+  endtask
+
+  // Check that the model gives the directed span hits and the blocks of the range the outcomes
+  // they were laid for
+  task automatic check_span_stimulus(input int first, input int blocks);
+    foreach (directed[j]) begin
+      directed_t case_hit = directed[j];
+      longint time_abs;
+      longint key;
+      if (case_hit.block < first || case_hit.block >= first + blocks) continue;
+      if (case_hit.fate == clu_model::FATE_ANY) continue;
+      time_abs = block_index[case_hit.block] + case_hit.time_abs % BLOCK_SPECTRA;
+      key = clu_model::fate_key(time_abs, case_hit.dm);
+      check(model.fate.exists(key) && model.fate[key] == case_hit.fate, $sformatf(
+            "stimulus: hit of block %0d in trial %0d at offset %0d is %s, laid as %s",
+            case_hit.block,
+            case_hit.dm,
+            case_hit.time_abs % BLOCK_SPECTRA,
+            model.fate.exists(
+                key
+            ) ? model.fate[key].name() : "missing",
+            case_hit.fate.name()
+            ));
+    end
+    for (int b = first; b < first + blocks; b++) begin
+      veto_e seen = VETO_NONE;
+      if (block_veto[b] == VETO_ANY) continue;
+      foreach (model.released[i]) begin
+        cand_t c = model.released[i];
+        if (c.flags[CAND_FLAG_VETO] && c.peak_index == block_index[b]) begin
+          if (c.flags[CAND_FLAG_STORM] && c.flags[CAND_FLAG_OVERFLOW]) seen = VETO_BOTH;
+          else if (c.flags[CAND_FLAG_STORM]) seen = VETO_STORM;
+          else seen = VETO_OVERFLOW;
+        end
+      end
+      check(seen == block_veto[b], $sformatf(
+            "stimulus: block %0d gives veto %s, laid for %s", b, seen.name(), block_veto[b].name()
+            ));
+    end
   endtask
 
   // Wait for the last release, then check the totals
@@ -438,11 +661,28 @@ module tb_chl_clu;
           "absorbed events %0d, expected %0d", absorbed_events, model.absorbed));
     check(veto_events == model.vetoes, $sformatf(
           "veto events %0d, expected %0d", veto_events, model.vetoes));
+    check(span_events == model.span_hits, $sformatf(
+          "span events %0d, expected %0d", span_events, model.span_hits));
+  endtask
+
+  task automatic clear_counts();
+    cand_index = 0;
+    releases = 0;
+    absorbed_events = 0;
+    veto_events = 0;
+    span_events = 0;
   endtask
 
   always @(posedge clk) begin
     if (rst_n) cand.ready <= draw(0, 99) < ready_pct;
   end
+
+  // Reset with nothing in flight
+  task automatic reset_quietly();
+    checking = 0;
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+  endtask
 
   // Pulses that the rule must release as candidates of their own
   longint after_storm_index;
@@ -452,6 +692,7 @@ module tb_chl_clu;
   int run_found = 0;
   int ahead_found = 0;
   int ahead_at_peak = 0;
+  int past_span_found = 0;
 
   function automatic longint ahead_index();
     return block_index[32] + AHEAD_OFFSET;
@@ -480,6 +721,10 @@ module tb_chl_clu;
         if (cand.cand.peak_index == ahead_index() && cand.cand.dm == DM_W'(AHEAD_DM))
           ahead_at_peak++;
       end
+      if (!cand.cand.flags[CAND_FLAG_VETO] && cand.cand.peak_index == block_index[PAST_SPAN_BLOCK] +
+          PAST_SPAN_OFFSET && cand.cand.dm == DM_W'(PAST_SPAN_DM) && cand.cand.dm_low == DM_W'(PAST_SPAN_DM - 2) &&
+          cand.cand.dm_high == DM_W'(PAST_SPAN_DM))
+        past_span_found++;
       if (cand_index < model.released.size()) begin
         expected = model.released[cand_index];
         check(cand.cand == expected, $sformatf(
@@ -511,9 +756,27 @@ module tb_chl_clu;
       end
       cand_index++;
     end
-    if (rst_n && checking && release_block) releases++;
+    if (rst_n && checking && release_block) begin
+      if (releases < model.release_index.size()) begin
+        check(
+            release_storm == model.release_storm[releases] &&
+                release_index == model.release_index[releases],
+            $sformatf(
+            "release %0d: storm %0d index 0x%0h, expected storm %0d index 0x%0h",
+            releases,
+            release_storm,
+            release_index,
+            model.release_storm[releases],
+            model.release_index[releases]
+            ));
+      end else begin
+        check(0, "release beyond the expected blocks");
+      end
+      releases++;
+    end
     if (rst_n && checking && events[EV_ABSORBED]) absorbed_events++;
     if (rst_n && checking && events[EV_VETO]) veto_events++;
+    if (rst_n && checking && events[EV_SPAN]) span_events++;
   end
 
   initial begin
@@ -536,9 +799,9 @@ module tb_chl_clu;
     cand.ready = 1'b0;
 
     build_stimulus();
-    after_storm_index = block_index[29] + 88;
+    after_storm_index = block_index[29] + 14;
     past_edge_index   = block_index[24] + window_edge(24, 2, 200, 3, 9, 0, 1) + 1;
-    run_model(NUM_BLOCKS);
+    run_model(0, FIRST_BLOCKS);
 
     // Check the stimulus reaches the cases it is meant to
     check(model.carried > 2, "stimulus carries clusters");
@@ -571,13 +834,19 @@ module tb_chl_clu;
     check(model.near_only > 0, "stimulus joins a hit by the time range outside the sweep window");
     check(model.near_only_short > 0,
           "stimulus absorbs a hit by an entry's time range outside its sweep window");
+    check_span_stimulus(0, FIRST_BLOCKS);
+    check(model.block_events[block_index[35]] == STORM_LIMIT + 1, $sformatf(
+          "stimulus: %0d events in the storm block after the span's narrow hit, expected %0d",
+          model.block_events[block_index[35]],
+          STORM_LIMIT + 1
+          ));
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    drive(NUM_BLOCKS);
+    drive(0, FIRST_BLOCKS);
     $display("[%0d] all records sent", cycle);
-    settle(NUM_BLOCKS);
+    settle(FIRST_BLOCKS);
     check(after_storm_found == 1, $sformatf(
           "%0d candidates for the pulse inside the window of a vetoed block's entry, expected one",
           after_storm_found
@@ -595,11 +864,16 @@ module tb_chl_clu;
           ahead_found,
           ahead_at_peak
           ));
+    check(past_span_found == 1, $sformatf(
+          "%0d candidates for the pulse just past the span with its peak in trial %0d, expected one",
+          past_span_found,
+          PAST_SPAN_DM
+          ));
 
     // Reset in the middle of traffic, then start again
     checking = 0;
     fork
-      drive(NUM_BLOCKS);
+      drive(0, FIRST_BLOCKS);
     join_none
     repeat (draw(200, 3000)) @(posedge clk);
     $display("[%0d] reset during traffic", cycle);
@@ -612,16 +886,34 @@ module tb_chl_clu;
       check(!cand.valid && !hit.ready && !release_block, "quiet in reset");
     end
     abort_drive = 0;
-    run_model(6);
-    cand_index = 0;
-    releases = 0;
-    absorbed_events = 0;
-    veto_events = 0;
+    run_model(0, 6);
+    clear_counts();
     checking = 1;
     rst_n <= 1'b1;
-    drive(6);
+    drive(0, 6);
     $display("[%0d] all records sent after reset", cycle);
     settle(6);
+
+    // A storm, then reset: the next block index is the first block after the reset and lies
+    // outside any span
+    reset_quietly();
+    run_model(RESET_BLOCK, 1);
+    check_span_stimulus(RESET_BLOCK, 1);
+    clear_counts();
+    checking = 1;
+    rst_n <= 1'b1;
+    drive(RESET_BLOCK, 1);
+    settle(1);
+    reset_quietly();
+    cfg.storm_limit = 16'(SPAN_STORM_LIMIT);
+    run_model(AFTER_RESET, NUM_BLOCKS - AFTER_RESET);
+    check_span_stimulus(AFTER_RESET, NUM_BLOCKS - AFTER_RESET);
+    clear_counts();
+    checking = 1;
+    rst_n <= 1'b1;
+    drive(AFTER_RESET, NUM_BLOCKS - AFTER_RESET);
+    $display("[%0d] all records sent after the storm and reset", cycle);
+    settle(NUM_BLOCKS - AFTER_RESET);
     finish();
   end
 
