@@ -16,6 +16,10 @@ class bxs_model;
   bit have_previous;
   longint previous_index;
 
+  // Span of the last storm veto: its last index and a valid bit
+  bit span_valid;
+  longint span_end;
+
   // Settings
   int min_count;
   int clip;
@@ -32,6 +36,8 @@ class bxs_model;
   int limited_down;
   int valid_blocks;
   int flush_hits;
+  int span_unheld;
+  int span_outside_held;
 
   function new(int dms);
     num_dms = dms;
@@ -43,6 +49,13 @@ class bxs_model;
     clip_off = new[dms];
     for (int d = 0; d < dms; d++) forget(d);
     have_previous = 0;
+    span_valid = 0;
+  endfunction
+
+  // Learn the span from a released storm veto of the block at this index
+  function void set_span(longint index);
+    span_valid = 1;
+    span_end   = index + 255;
   endfunction
 
   function void forget(int d);
@@ -81,6 +94,7 @@ class bxs_model;
                           ref int value[][], ref bit flag[][], ref int sweep[]);
     if (!have_previous || index != previous_index + 256) begin
       for (int d = 0; d < num_dms; d++) forget(d);
+      span_valid = 0;
     end else if (flush) begin
       for (int d = 0; d < num_dms; d++) begin
         for (int i = 0; i < TAIL; i++) tail_flag[d][i] = 1;
@@ -189,17 +203,25 @@ class bxs_model;
         next_sigma = 0;
       end
 
-      // Limit the mean to the range from zero to the mean in use, widened by a quarter of sigma
+      // Limit the mean to the range from zero to the mean in use, widened by a quarter of sigma,
+      // unless the trial's samples of this block reach the span of a storm veto
       if (next_valid && stats_valid[d]) begin
         longint limit = sigma[d] / 4;
         longint upper = (mu[d] > 0 ? mu[d] : 0) + limit;
         longint lower = (mu[d] < 0 ? mu[d] : 0) - limit;
-        if (next_mu > upper) begin
-          next_mu = upper;
-          limited_up++;
-        end else if (next_mu < lower) begin
-          next_mu = lower;
-          limited_down++;
+        bit outside = next_mu > upper || next_mu < lower;
+        bit in_span = span_valid && index - longint'(trial_sweep) <= span_end;
+        if (in_span) begin
+          if (outside) span_unheld++;
+        end else begin
+          if (span_valid && outside) span_outside_held++;
+          if (next_mu > upper) begin
+            next_mu = upper;
+            limited_up++;
+          end else if (next_mu < lower) begin
+            next_mu = lower;
+            limited_down++;
+          end
         end
       end
       mu[d] = next_mu;

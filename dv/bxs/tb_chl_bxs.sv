@@ -6,7 +6,8 @@ module tb_chl_bxs #(
   import chl_pkg::*;
 
   localparam int NUM_DMS = FINE_PER_COARSE * NUM_COARSE;
-  localparam int NUM_BLOCKS = 7;
+  localparam int NUM_BLOCKS = 8;
+  localparam int RESTART_BLOCK = 6;
   localparam int SAMPLES = NUM_BLOCKS * BLOCK_SPECTRA;
   localparam longint WATCHDOG_CYCLES = 3_000_000 * longint'(NUM_COARSE) / 8;
   localparam int WRITE_WAIT_CYCLES = 400;
@@ -20,6 +21,20 @@ module tb_chl_bxs #(
   localparam int ANY = -(1 << 30);
   localparam int MEAN_MU_W = 27;
   localparam int MEAN_SIGMA_W = 26;
+  localparam int SPAN_TRIALS = 7;
+  localparam int SPAN_FIRST_DM = 60;
+  localparam int SPAN_AMPLITUDE = 50;
+  localparam int SPAN_STEP = 40;
+  localparam int SPAN_SIGMA = 12800;
+  localparam int SPAN_HELD = 3200;
+
+  // Runs of the test, each with its own blocks and span schedule
+  typedef enum int {
+    RUN_MAIN,
+    RUN_RESET,
+    RUN_TIMED,
+    RUN_LAST
+  } run_e;
 
   `include "bxs_model.svh"
 
@@ -37,6 +52,8 @@ module tb_chl_bxs #(
   logic block_start;
   logic block_bank;
   logic [NUM_EVENTS-1:0] events;
+  logic span_set = 1'b0;
+  logic [INDEX_W-1:0] span_index = '0;
 
   chl_bxs #(
       .NUM_COARSE(NUM_COARSE)
@@ -47,6 +64,8 @@ module tb_chl_bxs #(
       .dd_in(dd),
       .hit_out(hit),
       .thresh_rd(thresh_rd),
+      .span_set(span_set),
+      .span_index(span_index),
       .block_start(block_start),
       .block_bank(block_bank),
       .events(events)
@@ -126,7 +145,7 @@ module tb_chl_bxs #(
   // so its mean is 128 (high + low) and its sigma 128 (2 amplitude + high - low) in Q.8. The
   // expected mean and sigma written after each block keep the mean within the range from zero to
   // the mean in use, widened by a quarter of sigma in use (ANY is not checked). Block 6 restarts
-  // the stream.
+  // the stream. The sweep of these trials is zero, so no span reaches them.
   typedef struct {
     string name;
     int amplitude[NUM_BLOCKS];
@@ -140,86 +159,114 @@ module tb_chl_bxs #(
   mean_case_t mean_cases[MEAN_TRIALS] = '{
       '{
           "one-sigma dip limited to a quarter",
-          '{50, 50, 50, 50, 50, 50, 50},
-          '{0, 0, -50, 0, 0, 0, 0},
-          '{0, 0, -50, 0, 0, 0, 0},
-          '{0, 0, 0, 0, 0, 0, 0},
-          '{0, 0, -3200, 0, 0, 0, 0},
-          '{12800, 12800, 12800, 12800, ANY, ANY, ANY}
+          '{50, 50, 50, 50, 50, 50, 50, 50},
+          '{0, 0, -50, 0, 0, 0, 0, 0},
+          '{0, 0, -50, 0, 0, 0, 0, 0},
+          '{0, 0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, -3200, 0, 0, 0, 0, ANY},
+          '{12800, 12800, 12800, 12800, ANY, ANY, ANY, ANY}
       },
       '{
           "noise step followed in one block",
-          '{50, 50, 120, 120, 120, 120, 120},
-          '{0, 0, 0, 0, 0, 0, 0},
-          '{0, 0, 0, 0, 0, 0, 0},
-          '{0, 0, 0, 0, 0, 0, 0},
-          '{0, 0, 0, 0, ANY, ANY, ANY},
-          '{12800, 12800, 30720, 30720, ANY, ANY, ANY}
+          '{50, 50, 120, 120, 120, 120, 120, 120},
+          '{0, 0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 0, 0, ANY, ANY, ANY, ANY},
+          '{12800, 12800, 30720, 30720, ANY, ANY, ANY, ANY}
       },
       '{
           "mean step followed over two blocks",
-          '{50, 50, 50, 50, 50, 50, 50},
-          '{0, 0, 20, 20, 20, 20, 20},
-          '{0, 0, 20, 20, 20, 20, 20},
-          '{0, 0, 0, 0, 0, 0, 0},
-          '{0, 0, 3200, 5120, ANY, ANY, ANY},
-          '{12800, 12800, 12800, 12800, ANY, ANY, ANY}
+          '{50, 50, 50, 50, 50, 50, 50, 50},
+          '{0, 0, 20, 20, 20, 20, 20, 20},
+          '{0, 0, 20, 20, 20, 20, 20, 20},
+          '{0, 0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 3200, 5120, ANY, ANY, ANY, ANY},
+          '{12800, 12800, 12800, 12800, ANY, ANY, ANY, ANY}
       },
       '{
           "step up equal to the limit",
-          '{50, 50, 50, 50, 50, 50, 50},
-          '{0, 0, 13, 0, 0, 0, 0},
-          '{0, 0, 12, 0, 0, 0, 0},
-          '{0, 0, 0, 0, 0, 0, 0},
-          '{0, 0, 3200, 0, ANY, ANY, ANY},
-          '{12800, 12800, 12928, 12800, ANY, ANY, ANY}
+          '{50, 50, 50, 50, 50, 50, 50, 50},
+          '{0, 0, 13, 0, 0, 0, 0, 0},
+          '{0, 0, 12, 0, 0, 0, 0, 0},
+          '{0, 0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 3200, 0, ANY, ANY, ANY, ANY},
+          '{12800, 12800, 12928, 12800, ANY, ANY, ANY, ANY}
       },
       '{
           "step down one past the limit",
-          '{49, 49, 49, 49, 49, 49, 49},
-          '{0, 0, -12, 0, 0, 0, 0},
-          '{0, 0, -13, 0, 0, 0, 0},
-          '{0, 0, 0, 0, 0, 0, 0},
-          '{0, 0, -3136, 0, ANY, ANY, ANY},
-          '{12544, 12544, 12672, 12544, ANY, ANY, ANY}
+          '{49, 49, 49, 49, 49, 49, 49, 49},
+          '{0, 0, -12, 0, 0, 0, 0, 0},
+          '{0, 0, -13, 0, 0, 0, 0, 0},
+          '{0, 0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, -3136, 0, ANY, ANY, ANY, ANY},
+          '{12544, 12544, 12672, 12544, ANY, ANY, ANY, ANY}
       },
       '{
           "first valid block taken whole",
-          '{50, 50, 50, 50, 50, 50, 50},
-          '{100, 100, 100, 100, 100, 100, 100},
-          '{100, 100, 100, 100, 100, 100, 100},
-          '{1, 1, 0, 0, 0, 0, 0},
-          '{0, 0, 25600, 25600, ANY, ANY, ANY},
-          '{0, 0, 12800, 12800, ANY, ANY, ANY}
+          '{50, 50, 50, 50, 50, 50, 50, 50},
+          '{100, 100, 100, 100, 100, 100, 100, 100},
+          '{100, 100, 100, 100, 100, 100, 100, 100},
+          '{1, 1, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 25600, 25600, ANY, ANY, ANY, ANY},
+          '{0, 0, 12800, 12800, ANY, ANY, ANY, ANY}
       },
       '{
           "return to zero taken whole",
-          '{50, 50, 50, 50, 50, 50, 50},
-          '{100, 0, 0, 0, 0, 0, 0},
-          '{100, 0, 0, 0, 0, 0, 0},
-          '{0, 0, 0, 0, 0, 0, 0},
-          '{25600, 0, 0, 0, ANY, ANY, ANY},
-          '{12800, 12800, 12800, 12800, ANY, ANY, ANY}
+          '{50, 50, 50, 50, 50, 50, 50, 50},
+          '{100, 0, 0, 0, 0, 0, 0, 0},
+          '{100, 0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 0, 0, 0, 0, 0, 0},
+          '{25600, 0, 0, 0, ANY, ANY, ANY, ANY},
+          '{12800, 12800, 12800, 12800, ANY, ANY, ANY, ANY}
       },
       '{
           "step past zero limited",
-          '{50, 50, 50, 50, 50, 50, 50},
-          '{50, -20, 0, 0, 0, 0, 0},
-          '{50, -20, 0, 0, 0, 0, 0},
-          '{0, 0, 0, 0, 0, 0, 0},
-          '{12800, -3200, 0, 0, ANY, ANY, ANY},
-          '{12800, 12800, 12800, 12800, ANY, ANY, ANY}
+          '{50, 50, 50, 50, 50, 50, 50, 50},
+          '{50, -20, 0, 0, 0, 0, 0, 0},
+          '{50, -20, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 0, 0, 0, 0, 0, 0},
+          '{12800, -3200, 0, 0, ANY, ANY, ANY, ANY},
+          '{12800, 12800, 12800, 12800, ANY, ANY, ANY, ANY}
       },
       '{
           "block after a restart taken whole",
-          '{50, 50, 50, 50, 50, 50, 50},
-          '{0, 0, 0, 0, 0, 0, 100},
-          '{0, 0, 0, 0, 0, 0, 100},
-          '{0, 0, 0, 0, 0, 0, 0},
-          '{0, 0, 0, 0, ANY, ANY, 25600},
-          '{12800, 12800, 12800, 12800, ANY, ANY, 12800}
+          '{50, 50, 50, 50, 50, 50, 50, 50},
+          '{0, 0, 0, 0, 0, 0, 100, 100},
+          '{0, 0, 0, 0, 0, 0, 100, 100},
+          '{0, 0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, 0, 0, ANY, ANY, 25600, ANY},
+          '{12800, 12800, 12800, 12800, ANY, ANY, 12800, ANY}
       }
   };
+  // Trials for the unheld mean after a storm veto. Every block alternates offset +-50 with an
+  // offset of +40 in odd blocks and -40 in even ones, so its mean is +-10240 and its sigma 12800.
+  // A held mean stops at +-3200, a quarter sigma past zero. The sweep of each trial is fixed, and
+  // the masks give, for each run, the blocks whose next mean is taken unheld under that run's
+  // span schedule.
+  typedef struct {
+    int sweep;
+    logic [NUM_BLOCKS-1:0] unheld[4];
+  } span_case_t;
+
+  span_case_t span_cases[SPAN_TRIALS] = '{
+      '{0, '{8'h00, 8'h00, 8'h00, 8'h00}},
+      '{1, '{8'h0A, 8'h02, 8'h10, 8'h00}},
+      '{256, '{8'h0A, 8'h02, 8'h10, 8'h00}},
+      '{257, '{8'h1E, 8'h02, 8'h30, 8'h00}},
+      '{512, '{8'h1E, 8'h02, 8'h30, 8'h00}},
+      '{513, '{8'h3E, 8'h02, 8'h30, 8'h00}},
+      '{1025, '{8'h3E, 8'h02, 8'h30, 8'h00}}
+  };
+
+  // Blocks after which the span is set, as if clustering had released them as storm vetoes
+  logic [NUM_BLOCKS-1:0] span_schedule[4] = '{8'h25, 8'h01, 8'h28, 8'h00};
+  run_e run;
+  int span_writes[SPAN_TRIALS];
+  int span_checked = 0;
+  int records_through[NUM_BLOCKS];
+  int states_through[NUM_BLOCKS];
+  bit span_pulses = 0;
   int gap_pct;
   int ready_pct;
 
@@ -358,6 +405,16 @@ module tb_chl_bxs #(
       end
     end
 
+    // Trials for the unheld mean after a storm veto
+    for (int c = 0; c < SPAN_TRIALS; c++) begin
+      int d = SPAN_FIRST_DM + c;
+      for (int i = 0; i < SAMPLES; i++) begin
+        int offset = (i / BLOCK_SPECTRA) % 2 == 1 ? SPAN_STEP : -SPAN_STEP;
+        series_flag[d][i] = 0;
+        series[d][i] = offset + (i % 2 == 0 ? SPAN_AMPLITUDE : -SPAN_AMPLITUDE);
+      end
+    end
+
     // Exactly the minimum count of unflagged samples in the first block
     for (int i = 0; i < SAMPLES; i++) begin
       series_flag[13][i] = i % BLOCK_SPECTRA >= 128;
@@ -367,7 +424,7 @@ module tb_chl_bxs #(
     // Blocks, banks, a flushed switch block and a restart before the last block
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       block_index[b] = 64'h0000_0123_4567_0000 + longint'(b) * BLOCK_SPECTRA;
-      if (b == NUM_BLOCKS - 1) block_index[b] += 40 * BLOCK_SPECTRA;
+      if (b >= RESTART_BLOCK) block_index[b] += BLOCK_SPECTRA;
       block_bank_of[b] = b % 3 == 2;
       block_fault[b] = b == 4;
       block_flush[b] = b == 3;
@@ -379,6 +436,10 @@ module tb_chl_bxs #(
         if (b == 0 || draw(0, 3) == 0) sweep[b][d] = d == 0 ? 0 : draw(1, (1 << SWEEP_W) - 1);
         else sweep[b][d] = sweep[b-1][d];
         if (d == NUM_DMS - 1) sweep[b][d] = (1 << SWEEP_W) - 1;
+        if (d >= RULE_FIRST_DM && d < RULE_FIRST_DM + RULE_TRIALS) sweep[b][d] = 0;
+        if (d >= MEAN_FIRST_DM && d < MEAN_FIRST_DM + MEAN_TRIALS) sweep[b][d] = 0;
+        if (d >= SPAN_FIRST_DM && d < SPAN_FIRST_DM + SPAN_TRIALS)
+          sweep[b][d] = span_cases[d-SPAN_FIRST_DM].sweep;
         value[b][d] = new[BLOCK_SPECTRA];
         flag[b][d]  = new[BLOCK_SPECTRA];
         for (int t = 0; t < BLOCK_SPECTRA; t++) begin
@@ -469,9 +530,24 @@ module tb_chl_bxs #(
           @(posedge clk);
         end
       end
+      if (span_pulses && span_schedule[run][b]) pulse_span(b);
     end
     dd.valid <= 1'b0;
     driving = 0;
+  endtask
+
+  // Set the span once the block's last record and statistics are out, as clustering would
+  // after releasing the block, and before the next block starts
+  task automatic pulse_span(input int b);
+    dd.valid <= 1'b0;
+    wait (record_index >= records_through[b] && state_index >= states_through[b]);
+    @(posedge clk);
+    span_set   <= 1'b1;
+    span_index <= block_index[b];
+    @(posedge clk);
+    span_set   <= 1'b0;
+    span_index <= '0;
+    $display("[%0d] span set after block %0d", cycle, b);
   endtask
 
   // Compare the hit stream
@@ -632,6 +708,36 @@ module tb_chl_bxs #(
         mean_writes[d-MEAN_FIRST_DM]++;
       end
     end
+    if (rst_n && checking && u_dut.state_wr_en) begin
+      int d;
+      d = int'(u_dut.state_wr_addr);
+      if (d >= SPAN_FIRST_DM && d < SPAN_FIRST_DM + SPAN_TRIALS) begin
+        span_case_t span_case;
+        int b;
+        longint mu;
+        longint sigma;
+        longint expected_mu;
+        span_case = span_cases[d-SPAN_FIRST_DM];
+        b = first_block + span_writes[d-SPAN_FIRST_DM];
+        mu = longint'(signed'(u_dut.state_wr_data[MEAN_MU_W-1:0]));
+        sigma = longint'(u_dut.state_wr_data[MEAN_MU_W+:MEAN_SIGMA_W]);
+        expected_mu = b % 2 == 1 ? SPAN_HELD : -SPAN_HELD;
+        if (b == first_block || b == RESTART_BLOCK || span_case.unheld[run][b])
+          expected_mu = 256 * (b % 2 == 1 ? SPAN_STEP : -SPAN_STEP);
+        check(mu == expected_mu && sigma == SPAN_SIGMA, $sformatf(
+              "%s run, trial with sweep %0d: mean after block %0d is %0d sigma %0d, expected %0d sigma %0d",
+              run.name(),
+              span_case.sweep,
+              b,
+              mu,
+              sigma,
+              expected_mu,
+              SPAN_SIGMA
+              ));
+        span_checked++;
+        span_writes[d-SPAN_FIRST_DM]++;
+      end
+    end
     if (rst_n && checking && block_start) begin
       check(block_bank == block_bank_of[first_block+block_starts], $sformatf(
             "bank of block %0d", first_block + block_starts));
@@ -653,6 +759,9 @@ module tb_chl_bxs #(
       for (int k = 0; k < NUM_WIDTHS; k++) threshold[k] = threshold_table[block_bank_of[b]][k];
       model.run_block(block_index[b], block_fault[b], block_flush[b], threshold, value[b], flag[b],
                       sweep[b]);
+      records_through[b] = model.records.size();
+      states_through[b]  = model.state_dm.size();
+      if (span_schedule[run][b]) model.set_span(block_index[b]);
     end
     expected_records = model.records.size();
     expected_states  = model.state_dm.size();
@@ -660,7 +769,14 @@ module tb_chl_bxs #(
         "Model: %0d records, %0d hits, %0d saturated, %0d outliers, %0d valid DM blocks, %0d hits in the flushed block",
         model.records.size(), model.hits, model.saturated, model.outliers, model.valid_blocks,
         model.flush_hits);
+    $display("Model: %0d means taken unheld in a span, %0d held outside it", model.span_unheld,
+             model.span_outside_held);
   endtask
+
+  // Span checks that a run must make: one per block of every span trial
+  function automatic int span_expected_checks(input int blocks);
+    return blocks * SPAN_TRIALS;
+  endfunction
 
   // Hits of the flushed block when it is searched without the flush
   function automatic int unflushed_hits();
@@ -673,6 +789,7 @@ module tb_chl_bxs #(
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       for (int k = 0; k < NUM_WIDTHS; k++) threshold[k] = threshold_table[block_bank_of[b]][k];
       plain.run_block(block_index[b], block_fault[b], 1'b0, threshold, value[b], flag[b], sweep[b]);
+      if (span_schedule[RUN_MAIN][b]) plain.set_span(block_index[b]);
     end
     foreach (plain.records[i]) begin
       for (int b = 0; b < NUM_BLOCKS; b++) begin
@@ -688,6 +805,8 @@ module tb_chl_bxs #(
   task automatic clear_counts();
     foreach (rule_writes[c]) rule_writes[c] = 0;
     foreach (mean_writes[c]) mean_writes[c] = 0;
+    foreach (span_writes[c]) span_writes[c] = 0;
+    span_checked = 0;
     record_index = 0;
     state_index  = 0;
     block_starts = 0;
@@ -737,6 +856,7 @@ module tb_chl_bxs #(
         seed, NUM_DMS, NUM_BLOCKS, gap_pct, ready_pct);
     build_stimulus();
 
+    run = RUN_MAIN;
     run_model(0, NUM_BLOCKS);
 
     // Check the stimulus reaches the cases it is meant to
@@ -747,13 +867,18 @@ module tb_chl_bxs #(
     check(model.limited_down > 0, "stimulus limits a fall of the mean");
     check(model.flush_hits > 0, "statistics stay in use at the flushed block");
     check(unflushed_hits() > model.flush_hits, "the flush removes hits across the block start");
+    check(model.span_unheld > 0, "stimulus takes a mean unheld in a span");
+    check(model.span_outside_held > 0, "stimulus holds a mean outside a valid span");
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+    span_pulses = 1;
     drive(0, NUM_BLOCKS);
     $display("[%0d] all samples sent", cycle);
     settle(NUM_BLOCKS);
+    check(span_checked == span_expected_checks(NUM_BLOCKS), $sformatf(
+          "%0d span means checked, expected %0d", span_checked, span_expected_checks(NUM_BLOCKS)));
     check(rule_checked == RULE_TRIALS, $sformatf(
           "%0d noise-step rule trials checked, expected %0d", rule_checked, RULE_TRIALS));
     check(mean_checked == mean_expected_checks(), $sformatf(
@@ -761,6 +886,7 @@ module tb_chl_bxs #(
 
     // Reset in the middle of traffic, then start again
     checking = 0;
+    span_pulses = 0;
     fork
       drive(0, 3);
     join_none
@@ -775,13 +901,20 @@ module tb_chl_bxs #(
       check(!hit.valid && !dd.ready, "quiet in reset");
     end
     abort_drive = 0;
+    run = RUN_RESET;
     run_model(0, 2);
     clear_counts();
     checking = 1;
     rst_n <= 1'b1;
+    span_pulses = 1;
     drive(0, 2);
     $display("[%0d] all samples sent after reset", cycle);
     settle(2);
+    check(span_checked == span_expected_checks(2), "span means checked after reset");
+
+    // Set a span that the reset must clear, since the first block after it is the one after
+    // the span's block
+    pulse_span(1);
 
     // Start again without input gaps, with statistics writes on prefetch starts and the hit
     // stream held off in mid-trial, over the flushed block and the restart
@@ -792,6 +925,7 @@ module tb_chl_bxs #(
     held_fetches = 0;
     close_tail_turns = 0;
     tail_stalls = 0;
+    run = RUN_TIMED;
     run_model(2, NUM_BLOCKS - 2);
     clear_counts();
     checking = 1;
@@ -799,6 +933,7 @@ module tb_chl_bxs #(
     drive(2, NUM_BLOCKS - 2);
     $display("[%0d] all samples sent with directed timing", cycle);
     settle(NUM_BLOCKS - 2);
+    check(span_checked == span_expected_checks(NUM_BLOCKS - 2), "span means checked with timing");
     $display("%0d prefetch starts met a statistics write, %0d tail reads followed a tail write",
              held_fetches, close_tail_turns);
     $display("%0d stalled cycles on tail samples", tail_stalls);
@@ -810,6 +945,7 @@ module tb_chl_bxs #(
 
     // Reset in the cycle a tail word is written, then start again
     checking = 0;
+    span_pulses = 0;
     fork
       drive(0, 3);
     join_none
@@ -821,13 +957,16 @@ module tb_chl_bxs #(
     wait (!driving);
     @(posedge clk);
     abort_drive = 0;
+    run = RUN_LAST;
     run_model(0, 2);
     clear_counts();
     checking = 1;
     rst_n <= 1'b1;
+    span_pulses = 1;
     drive(0, 2);
     $display("[%0d] all samples sent after the second reset", cycle);
     settle(2);
+    check(span_checked == span_expected_checks(2), "span means checked after the second reset");
     finish_test("boxcar search test");
   end
 
