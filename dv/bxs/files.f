@@ -11,5 +11,6 @@ rtl/chl_bxs_fin.sv
 rtl/chl_bxs_prep.sv
 rtl/chl_bxs.sv
 rtl/chk/chl_bxs_chk.sv
+rtl/chk/chl_bxs_cov.sv
 +incdir+dv/bxs
 dv/bxs/tb_chl_bxs.sv

@@ -5,5 +5,6 @@ rtl/chl_ram_1w1r.sv
 rtl/chl_clu_release.sv
 rtl/chl_clu.sv
 rtl/chk/chl_clu_chk.sv
+rtl/chk/chl_clu_cov.sv
 +incdir+dv/clu
 dv/clu/tb_chl_clu.sv

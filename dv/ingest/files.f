@@ -4,5 +4,6 @@ rtl/chl_spec_if.sv
 rtl/chl_ram_1w1r.sv
 rtl/chl_ingest.sv
 rtl/chk/chl_ingest_chk.sv
+rtl/chk/chl_ingest_cov.sv
 dv/ingest/ingest_model_pkg.sv
 dv/ingest/tb_chl_ingest.sv
