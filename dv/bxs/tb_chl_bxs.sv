@@ -16,7 +16,7 @@ module tb_chl_bxs #(
   localparam int RULE_TRIALS = 7;
   localparam int RULE_FIRST_DM = 40;
   localparam int OUTLIER = 1000;
-  localparam int MEAN_TRIALS = 9;
+  localparam int MEAN_TRIALS = 10;
   localparam int MEAN_FIRST_DM = 50;
   localparam int ANY = -(1 << 30);
   localparam int MEAN_MU_W = 27;
@@ -201,6 +201,15 @@ module tb_chl_bxs #(
           '{0, 0, 0, 0, 0, 0, 0, 0},
           '{0, 0, -3136, 0, ANY, ANY, ANY, ANY},
           '{12544, 12544, 12672, 12544, ANY, ANY, ANY, ANY}
+      },
+      '{
+          "step down equal to the limit",
+          '{50, 50, 50, 50, 50, 50, 50, 50},
+          '{0, 0, -12, 0, 0, 0, 0, 0},
+          '{0, 0, -13, 0, 0, 0, 0, 0},
+          '{0, 0, 0, 0, 0, 0, 0, 0},
+          '{0, 0, -3200, 0, ANY, ANY, ANY, ANY},
+          '{12800, 12800, 12928, 12800, ANY, ANY, ANY, ANY}
       },
       '{
           "first valid block taken whole",
