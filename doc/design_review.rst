@@ -706,19 +706,15 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   pulse of width 64 at DM trial 61 where it lies at 64, more than one trial
   away. The same holds with the floating-point model of version 1.0. This run
   is not part of ``make test``.
-* The clustering testbench fails one stimulus check at seed 11 (a flushed
-  block whose short list should absorb hits), as it did before the sweep
-  rule. ``make test`` runs seed 1.
-* 18 cover points are waived with their reasons
-  (``dv/coverage/cover_waivers.txt``). Five of them were hit at version 1.0
+* Six cover points are waived with their reasons
+  (``dv/coverage/cover_waivers.txt``). Three of them were hit at version 1.0
   and are lost with the sweep-window clustering, because the hits of the
-  ``clusters`` and ``vetoes`` tests now join fewer clusters: all 32 slots
-  open, an overflow for want of a free slot, a full candidate ring, its
-  ``RING_FULL`` event and the interrupt by record count. Those two tests must
-  be reworked to reach them again. Three are new points that only the unit
-  testbenches reach. Three more (short-list entries kept and dropped at a
-  block end, and an abandoned restart packet in the slot its restart empties)
-  are reached by no passing test.
+  ``vetoes`` test now join fewer clusters: a full candidate ring, its
+  ``RING_FULL`` event and the interrupt by record count. That test must be
+  reworked to reach them again. All 32 slots open and an overflow for want of
+  a free slot, lost in the ``clusters`` test in the same way, are reached by
+  the clustering unit testbench, whose cover module now counts towards the
+  plan, as those of the boxcar and ingest testbenches do.
 * The equivalence jobs take the registers of the reference as free at
   power-up and compare SRAM macros at their pins only.
 * Two mutants are waived (``m002`` in ``chl_ingest`` and ``m028`` in
