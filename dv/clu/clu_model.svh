@@ -98,6 +98,7 @@ class clu_model;
   int kept_again;
   int short_dropped;
   int vetoed_parked;
+  int faulted_vetoes;
   int overflow_alone;
   int vetoed_expired;
   int absorbed_vetoed;
@@ -468,6 +469,7 @@ class clu_model;
       v.hits = block_hits > 65535 ? 16'hFFFF : 16'(block_hits);
       released.push_back(v);
       vetoes++;
+      if (block_fault) faulted_vetoes++;
     end else begin
       foreach (queue[i]) begin
         cand_t c = queue[i];
