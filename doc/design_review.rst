@@ -706,7 +706,7 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   pulse of width 64 at DM trial 61 where it lies at 64, more than one trial
   away. The same holds with the floating-point model of version 1.0. This run
   is not part of ``make test``.
-* Six cover points are waived with their reasons
+* Five cover points are waived with their reasons
   (``dv/coverage/cover_waivers.txt``). Three of them were hit at version 1.0
   and are lost with the sweep-window clustering, because the hits of the
   ``vetoes`` test now join fewer clusters: a full candidate ring, its
