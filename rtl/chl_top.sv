@@ -346,8 +346,6 @@ module chl_top
   );
 
   // Clustering does not yet report the storm veto of a released block
-  assign clu_release_storm = 1'b0;
-  assign clu_release_index = '0;
 
   chl_out u_out (
       .clk(clk),
