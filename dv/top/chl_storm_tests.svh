@@ -18,6 +18,8 @@ localparam int STORM_CHECK_DM_FRACTION = 3;
 localparam int STORM_CHECK_OFFSET = 100;
 localparam int STORM_CHECK_WIDTH = 8;
 localparam real STORM_CHECK_SNR = 12.0;
+localparam real STORM_FALSE_SNR = 8.0;
+localparam int STORM_ABSORBING_BLOCKS = 2;
 
 bit [31:0] storm_vetoes_before;
 
@@ -290,21 +292,11 @@ task automatic storm_check_block(longint unsigned storm_index, longint unsigned 
   storm_expect_outputs(-1, early_vetoes + vetoed);
 endtask
 
-// Check that a train of impulses is vetoed as a storm
-//
-// The impulses are not excised: the zero-DM and kurtosis tests keep their reset value 0 and the clip is opened. Their
-// hits in each DM trial last the whole block, and the run span splits them into events.
-task automatic test_storm_impulse();
-  longint unsigned storm_index;
-  longint unsigned quiet_first;
-
-  storm_prepare(storm_index, quiet_first);
-  storm_run_to(storm_index);
-
-  // Spread the impulses evenly over the block, each in every channel at once
+// Spread the impulses evenly over one block, each in every channel at once
+task automatic storm_add_impulses(longint unsigned block_index);
   for (int k = 0; k < STORM_IMPULSES; k++) begin
     chl_pulse impulse = new();
-    impulse.index_lowest = storm_index + k * BLOCK_SPECTRA / STORM_IMPULSES;
+    impulse.index_lowest = block_index + k * BLOCK_SPECTRA / STORM_IMPULSES;
     impulse.dm = 0;
     impulse.width = 1;
     impulse.amplitude = STORM_IMPULSE_LEVEL * source.sigma[0];
@@ -312,9 +304,164 @@ task automatic test_storm_impulse();
     source.pulses.push_back(impulse);
   end
   $display("[%0d] tb: %0d broadband impulses of %0.1f sigma per channel in the block at %0d", cycle, STORM_IMPULSES,
-           STORM_IMPULSE_LEVEL, storm_index);
-  source.run(storm_index, BLOCK_SPECTRA);
+           STORM_IMPULSE_LEVEL, block_index);
+endtask
+
+function automatic void storm_remove_impulses();
   for (int i = source.pulses.size() - 1; i >= 0; i--) if (source.pulses[i].width == 1) source.pulses.delete(i);
+endfunction
+
+// Collect the blocks of the storm veto records from one record up to the next mark
+function automatic void storm_vetoed_blocks(int first, int last, ref bit vetoed[longint unsigned]);
+  vetoed.delete();
+  for (int r = first; r < last && r < records_seen.size(); r++) begin
+    cand_record_t seen = cand_record_t'(records_seen[r]);
+    if (seen.flags[CAND_FLAG_VETO] && seen.flags[CAND_FLAG_STORM]) vetoed[seen.peak_index] = 1'b1;
+  end
+endfunction
+
+// Tell whether a hit's boxcar holds a spectrum of the last storm-vetoed block, in one of the absorbing blocks after it
+//
+// A storm veto of an absorbing block moves the span end to its own last index, so the nearest vetoed block decides.
+function automatic bit storm_span_hit(hit_t hit, bit vetoed[longint unsigned]);
+  longint block = longint'(hit.block_index);
+  longint span_end = -1;
+  longint boxcar_first;
+
+  for (int k = 1; k <= STORM_ABSORBING_BLOCKS && span_end < 0; k++) begin
+    longint vetoed_first = block - longint'(k) * BLOCK_SPECTRA;
+    longint unsigned vetoed_key = vetoed_first;
+    if (vetoed_first >= 0 && vetoed.exists(vetoed_key)) span_end = vetoed_first + BLOCK_SPECTRA - 1;
+  end
+  if (span_end < 0) return 0;
+  boxcar_first = block + longint'(hit.time_offset) - longint'(hit.sweep) - (longint'(1) << hit.width_code) + 1;
+  return boxcar_first <= span_end;
+endfunction
+
+// Count the span hits of every stream since reset
+//
+// Each stream is given by the first hit and the first record it holds. A stream start clears the span, so only the
+// vetoes of a stream count for its own hits.
+function automatic int storm_span_count(int hit_marks[$], int record_marks[$]);
+  int count = 0;
+
+  foreach (hit_marks[s]) begin
+    bit vetoed[longint unsigned];
+    int hit_last = s + 1 < hit_marks.size() ? hit_marks[s+1] : corner_hits.size();
+    int record_last = s + 1 < record_marks.size() ? record_marks[s+1] : records_seen.size();
+
+    storm_vetoed_blocks(record_marks[s], record_last, vetoed);
+    for (int h = hit_marks[s]; h < hit_last; h++)
+      if (corner_hits[h].kind == HIT_HIT && storm_span_hit(corner_hits[h], vetoed)) count++;
+  end
+  return count;
+endfunction
+
+// Check SPAN against the span hits on the hit stream and the reference model's count
+task automatic storm_check_span(int hit_marks[$], int record_marks[$]);
+  int expected = storm_span_count(hit_marks, record_marks);
+  bit [31:0] value;
+
+  host.read_counter(EV_SPAN, value);
+  $display("[%0d] tb: SPAN %0d, %0d span hits on the hit stream", cycle, value, expected);
+  check(value == expected, $sformatf("SPAN %0d, the hit stream holds %0d span hits", value, expected));
+`ifndef CHL_NO_MODEL
+  if (model != null)
+    check(model.counter("SPAN") == value, $sformatf(
+          "SPAN %0d, the reference model counts %0d", value, model.counter("SPAN")));
+`endif
+endtask
+
+// Require veto records for exactly the given blocks among the records from one on, each with the storm flag
+task automatic storm_expect_vetoes(int first_record, longint unsigned blocks[$]);
+  int seen_vetoes = 0;
+
+  for (int r = first_record; r < records_seen.size(); r++) begin
+    cand_record_t seen = cand_record_t'(records_seen[r]);
+    bit listed = 0;
+    if (!seen.flags[CAND_FLAG_VETO]) continue;
+    seen_vetoes++;
+    foreach (blocks[b]) if (blocks[b] == seen.peak_index) listed = 1;
+    $display("[%0d] tb: veto record %0d for block %0d, flags 0x%02h", cycle, seen.sequence_number, seen.peak_index,
+             seen.flags);
+    check(listed, $sformatf("veto record %0d for block %0d, which no storm was placed in", seen.sequence_number,
+                            seen.peak_index));
+    if (listed)
+      check(seen.flags[CAND_FLAG_STORM], $sformatf(
+            "veto of block %0d with flags 0x%02h, expected the storm flag", seen.peak_index, seen.flags));
+  end
+  check(seen_vetoes == blocks.size(), $sformatf(
+        "%0d veto records, expected one for each of the %0d stormy blocks", seen_vetoes, blocks.size()));
+endtask
+
+// Tell whether pulse p would join a record's cluster as a hit, by its window or time range
+function automatic bit storm_associated(cand_record_t record, int p);
+  longint reference = longint'(expected_index[p]) + expected_width[p] - 1;
+  longint peak = longint'(record.peak_index);
+  longint peak_sweep = tables.max_delay(int'(record.dm));
+  longint pulse_sweep = tables.max_delay(expected_dm[p]);
+  longint width = record.width > expected_width[p] ? record.width : expected_width[p];
+  longint low = peak - (peak_sweep > pulse_sweep ? peak_sweep - pulse_sweep : 0) - settings.delta_t - width;
+  longint high = peak + (pulse_sweep > peak_sweep ? pulse_sweep - peak_sweep : 0) + settings.delta_t + width;
+  longint time_low = peak + longint'(signed'(record.time_low)) - settings.delta_t;
+  longint time_high = peak + longint'(signed'(record.time_high)) + settings.delta_t;
+  bit in_dm = expected_dm[p] + settings.delta_dm >= int'(record.dm_low) &&
+      expected_dm[p] <= int'(record.dm_high) + settings.delta_dm;
+
+  return in_dm && ((reference >= low && reference <= high) || (reference >= time_low && reference <= time_high));
+endfunction
+
+// Require every candidate above the false-alarm S/N among the records from one on to belong to an expected pulse
+task automatic storm_check_false(int first_record);
+  int unmatched = 0;
+
+  for (int r = first_record; r < records_seen.size(); r++) begin
+    cand_record_t seen = cand_record_t'(records_seen[r]);
+    bit matched = 0;
+    if (seen.flags[CAND_FLAG_VETO] || real'(seen.snr) / 256.0 <= STORM_FALSE_SNR) continue;
+    foreach (expected_index[p]) if (storm_associated(seen, p)) matched = 1;
+    if (!matched) begin
+      unmatched++;
+      $display("[%0d] tb: unmatched record %0d: peak %0d, DM trial %0d, width %0d, S/N %0.2f", cycle,
+               seen.sequence_number, seen.peak_index, seen.dm, seen.width, real'(seen.snr) / 256.0);
+    end
+  end
+  check(unmatched == 0, $sformatf("%0d candidates above S/N %0.1f belong to no pulse", unmatched, STORM_FALSE_SNR));
+endtask
+
+// Require pulse p's candidate within one DM trial and one width of the pulse's last sample
+task automatic storm_check_pulse(int p);
+  cand_record_t record;
+  int matched;
+  int nearby;
+  longint reference = longint'(expected_index[p]) + expected_width[p] - 1;
+  longint offset;
+
+  corner_match_pulse(p, matched, nearby, record);
+  offset = longint'(record.peak_index) - reference;
+  if (matched > 0)
+    $display("[%0d] tb: pulse at %0d, DM trial %0d: candidate at %0d, DM trial %0d, width %0d, S/N %0.2f", cycle,
+             expected_index[p], expected_dm[p], record.peak_index, record.dm, record.width, real'(record.snr) / 256.0);
+  check(matched > 0 && corner_dm_distance(int'(record.dm), expected_dm[p]) <= 1 &&
+            offset >= -expected_width[p] && offset <= expected_width[p], $sformatf(
+        "pulse at %0d, DM trial %0d, width %0d: no candidate within one DM trial and one width", expected_index[p],
+        expected_dm[p], expected_width[p]));
+endtask
+
+// Check that a train of impulses is vetoed as a storm
+//
+// The impulses are not excised: the zero-DM and kurtosis tests keep their reset value 0 and the clip is opened. Their
+// hits in each DM trial last the whole block, and the run span splits them into events. The veto span absorbs the
+// hits of the following blocks whose boxcars still hold the impulses, so no later block is vetoed.
+task automatic test_storm_impulse();
+  longint unsigned storm_index;
+  longint unsigned quiet_first;
+
+  storm_prepare(storm_index, quiet_first);
+  storm_run_to(storm_index);
+  storm_add_impulses(storm_index);
+  source.run(storm_index, BLOCK_SPECTRA);
+  storm_remove_impulses();
   storm_run_after(storm_index);
 
   check_delivery(0);
@@ -322,6 +469,10 @@ task automatic test_storm_impulse();
   expect_counter(EV_KURTOSIS, 0);
   check_detections();
   storm_check_block(storm_index, quiet_first, 1);
+  storm_expect_vetoes(0, '{storm_index});
+  storm_check_pulse(0);
+  storm_check_false(0);
+  storm_check_span('{0}, '{0});
   detach_model(1);
 endtask
 
