@@ -533,6 +533,7 @@ module tb;
   `include "chl_corner_tests.svh"
   `include "chl_cover_tests.svh"
   `include "chl_storm_tests.svh"
+  `include "chl_span_tests.svh"
   `include "chl_cover2_tests.svh"
   `include "chl_window_tests.svh"
   `include "chl_probe_tests.svh"
@@ -606,6 +607,7 @@ module tb;
         if (!known) run_corner_test(test_name, known);
         if (!known) run_cover_test(test_name, known);
         if (!known) run_storm_test(test_name, known);
+        if (!known) run_span_test(test_name, known);
         if (!known) run_cover2_test(test_name, known);
         if (!known) run_window_test(test_name, known);
         if (!known) run_probe_test(test_name, known);
