@@ -14,6 +14,7 @@ interface chl_mem_rd_if;
   logic [RUN_W-1:0] rsp_beat;
   logic [AXI_DATA_W-1:0] rsp_data;
   logic rsp_error;
+  logic rsp_poison;
 
   modport client(
       output req_valid,
@@ -23,7 +24,8 @@ interface chl_mem_rd_if;
       input rsp_tag,
       input rsp_beat,
       input rsp_data,
-      input rsp_error
+      input rsp_error,
+      input rsp_poison
   );
   modport engine(
       input req_valid,
@@ -33,7 +35,8 @@ interface chl_mem_rd_if;
       output rsp_tag,
       output rsp_beat,
       output rsp_data,
-      output rsp_error
+      output rsp_error,
+      output rsp_poison
   );
   modport monitor(
       input req_valid,
@@ -43,6 +46,7 @@ interface chl_mem_rd_if;
       input rsp_tag,
       input rsp_beat,
       input rsp_data,
-      input rsp_error
+      input rsp_error,
+      input rsp_poison
   );
 endinterface

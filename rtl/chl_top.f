@@ -1,5 +1,6 @@
 rtl/chl_pkg.sv
 rtl/chl_norm_gain_pkg.sv
+rtl/chl_tier_pkg.sv
 rtl/chl_cand_if.sv
 rtl/chl_dd_if.sv
 rtl/chl_hit_if.sv
@@ -9,6 +10,7 @@ rtl/chl_norm_if.sv
 rtl/chl_spec_if.sv
 rtl/chl_stage_if.sv
 rtl/chl_tbl_rd_if.sv
+rtl/chl_tier_wr_if.sv
 rtl/chl_tile_if.sv
 rtl/chl_bxs.sv
 rtl/chl_bxs_div.sv
