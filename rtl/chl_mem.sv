@@ -172,7 +172,7 @@ module chl_mem
   logic wr_run_done;
   logic wr_split_busy;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Write bursts name their tile; the ring is known from the client.
+  // The ring of a write burst is known from its client.
   ring_e wr_burst_ring;
   /* verilator lint_on UNUSEDSIGNAL */
   logic wr_burst_tile_start;
@@ -190,14 +190,14 @@ module chl_mem
   logic [WR_CLIENTS-1:0][BURST_LEN_W:0] wr_ack_beats;
   logic [WR_CLIENTS-1:0] wr_ack_error;
   logic [WR_CLIENTS-1:0][TILE_SLOT_W-1:0] wr_ack_tile;
+  logic [WR_ID_W-1:0] wr_aw_id;
+  logic [BURST_LEN_W-1:0] wr_aw_len;
 
   // Poison per tier tile slot
   logic [TIER_TM_TILES_MAX-1:0] tier_poison[NUM_TIERS];
   logic [NUM_TIERS-1:0] tier_poison_clear;
   logic [NUM_TIERS-1:0] tier_poison_set;
   logic [NUM_TIERS-1:0] rd_burst_tier_tm;
-  logic [WR_ID_W-1:0] wr_aw_id;
-  logic [BURST_LEN_W-1:0] wr_aw_len;
 
   // Status and events
   logic rd_idle;
@@ -448,10 +448,15 @@ module chl_mem
     end
   end
 
-  // Note whether the run is the first part of a tier tile
   always_ff @(posedge clk) begin
-    if (|wr_grant) begin
-      wr_run_client <= wr_grant_client;
+    if (|wr_grant) wr_run_client <= wr_grant_client;
+  end
+
+  // Note whether the run is of part 0 of a tier tile
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_run_first_part <= 1'b0;
+    end else if (|wr_grant) begin
       wr_run_first_part <= 1'b0;
       for (int tier = 0; tier < NUM_TIERS; tier++) begin
         if (wr_grant[WR_TIER1+tier] && tier_part_first[tier]) wr_run_first_part <= 1'b1;

@@ -52,8 +52,9 @@ module chl_mem_addr
   localparam logic [STEP_W-1:0] MAX_STEP = STEP_W'(AXI_MAX_BURST);
 
   // The tile of an offset is (offset / 256) / (NUM_CHANNELS / 256). The second divide is a
-  // multiply by a rounded-up reciprocal, exact for the 16-bit quotient of the first.
-  localparam int TILE_UNIT_SHIFT = 8;
+  // multiply by a rounded-up reciprocal, exact for the 16-bit quotient of the first. Fewer
+  // channels, in proofs, take a tile as the unit.
+  localparam int TILE_UNIT_SHIFT = NUM_CHANNELS >= 256 ? 8 : $clog2(NUM_CHANNELS);
   localparam int TILE_UNITS = NUM_CHANNELS >> TILE_UNIT_SHIFT;
   localparam int TILE_QUOTIENT_W = OFFSET_W - TILE_UNIT_SHIFT;
   localparam int TILE_RECIP_SHIFT = 18;
@@ -103,6 +104,7 @@ module chl_mem_addr
   ring_e s3_ring;
   logic [RING_POS_W-1:0] s3_tile;
   logic [TILE_LEFT_W-1:0] s3_tile_left;
+  logic s3_time_major;
   logic [OFFSET_W-1:0] s3_offset;
   logic [RUN_W-1:0] s3_beats;
   logic [TAG_W-1:0] s3_tag;
@@ -126,6 +128,8 @@ module chl_mem_addr
   logic [STEP_W-1:0] gen_left_limit;
   logic [STEP_W-1:0] gen_end_limit;
   logic [STEP_W-1:0] gen_page_limit;
+  logic [STEP_W-1:0] gen_tile_limit;
+  logic gen_time_major;
   logic gen_left_near;
   logic gen_end_near;
   logic gen_step;
@@ -133,6 +137,7 @@ module chl_mem_addr
   logic [RING_POS_W-1:0] gen_tile;
   logic [TILE_LEFT_W-1:0] gen_tile_left;
   logic step_tile_end;
+  logic [TILE_LEFT_W-1:0] next_tile_left;
 
   logic [STEP_W-1:0] step_beats;
   logic step_wrap;
@@ -225,8 +230,7 @@ module chl_mem_addr
       case (s0_run.ring[RING_KIND_W-1:0])
         RING_KIND_W'(RING_S1): begin
           s1_prod_lo <= PROD_LO_W'(s0_run.stream[PROD_SPLIT-1:0]) * PROD_LO_W'(s0_s1_blocks);
-          s1_prod_hi <= PROD_HI_W'(s0_run.stream[STREAM_W-1:PROD_SPLIT]) *
-              PROD_HI_W'(s0_s1_blocks);
+          s1_prod_hi <= PROD_HI_W'(s0_run.stream[STREAM_W-1:PROD_SPLIT]) * PROD_HI_W'(s0_s1_blocks);
           s1_size <= POS_W'(s0_s1_blocks) * POS_W'(S1_SLOT_BEATS);
         end
         RING_KIND_W'(RING_CAND): s1_size <= POS_W'(cfg.cand_records);
@@ -294,17 +298,23 @@ module chl_mem_addr
     end
   end
 
-  assign s3_page_beat = s3_stream_base[BEAT_SHIFT+:PAGE_W] + s3_offset[PAGE_W-1:0];
+  assign s3_time_major = s3_ring[RING_KIND_W-1:0] == RING_KIND_W'(RING_TM);
+  assign s3_page_beat  = s3_stream_base[BEAT_SHIFT+:PAGE_W] + s3_offset[PAGE_W-1:0];
 
-  // Limit a burst by the run, the stream end and the 4 KB page
+  // Limit a burst by the run, the stream end, the 4 KB page and, in a time-major ring, the
+  // tile. With ring bases on 4 KB and tiles of whole pages the tile never binds, but it keeps
+  // every burst inside the tile whose poison it is looked up by.
   always_comb begin
     step_beats = gen_left_limit;
     if (gen_end_limit < step_beats) step_beats = gen_end_limit;
     if (gen_page_limit < step_beats) step_beats = gen_page_limit;
+    if (gen_tile_limit < step_beats) step_beats = gen_tile_limit;
   end
 
   assign step_wrap = gen_end_near && gen_end_limit == step_beats;
   assign step_tile_end = gen_tile_left == TILE_LEFT_W'(step_beats);
+  assign next_tile_left = (step_wrap || step_tile_end) ? TILE_BEATS :
+      gen_tile_left - TILE_LEFT_W'(step_beats);
   assign step_last = gen_left_near && gen_left_limit == step_beats;
   assign next_left = gen_left - RUN_W'(step_beats);
   assign next_to_end = step_wrap ? gen_size : gen_to_end - POS_W'(step_beats);
@@ -349,8 +359,10 @@ module chl_mem_addr
       gen_end_near <= s3_to_end <= POS_W'(AXI_MAX_BURST);
       gen_page_limit <= page_limit_of(s3_page_beat);
       gen_ring <= s3_ring;
+      gen_time_major <= s3_time_major;
       gen_tile <= s3_tile;
       gen_tile_left <= s3_tile_left;
+      gen_tile_limit <= s3_time_major ? limit_of(POS_W'(s3_tile_left)) : MAX_STEP;
     end else if (gen_step) begin
       gen_addr <= step_wrap ? gen_stream_base : next_addr;
       gen_to_end <= next_to_end;
@@ -361,15 +373,10 @@ module chl_mem_addr
       gen_end_limit <= limit_of(next_to_end);
       gen_end_near <= next_to_end <= POS_W'(AXI_MAX_BURST);
       gen_page_limit <= page_limit_of(next_page_beat);
-      if (step_wrap) begin
-        gen_tile <= '0;
-        gen_tile_left <= TILE_BEATS;
-      end else if (step_tile_end) begin
-        gen_tile <= gen_tile + 1'b1;
-        gen_tile_left <= TILE_BEATS;
-      end else begin
-        gen_tile_left <= gen_tile_left - TILE_LEFT_W'(step_beats);
-      end
+      gen_tile_left <= next_tile_left;
+      gen_tile_limit <= gen_time_major ? limit_of(POS_W'(next_tile_left)) : MAX_STEP;
+      if (step_wrap) gen_tile <= '0;
+      else if (step_tile_end) gen_tile <= gen_tile + 1'b1;
     end
   end
 

@@ -296,19 +296,19 @@ module chl_mem_rd
   always_ff @(posedge clk) begin
     for (int c = 0; c < CLIENTS; c++) begin
       if (r_deliver && slot_client[r_slot] == 1'(c)) begin
-        rsp_tag[c]   <= slot_tag[r_slot];
-        rsp_beat[c]  <= slot_beat[r_slot] + RUN_W'(slot_count[r_slot]);
-        rsp_data[c]  <= r1_error ? '0 : r1_data;
+        rsp_tag[c] <= slot_tag[r_slot];
+        rsp_beat[c] <= slot_beat[r_slot] + RUN_W'(slot_count[r_slot]);
+        rsp_data[c] <= r1_error ? '0 : r1_data;
         rsp_error[c] <= r1_error;
         rsp_poison[c] <= 1'b0;
-        rsp_slot[c]  <= {1'b0, r_slot};
+        rsp_slot[c] <= {1'b0, r_slot};
       end else if (drain_emit && drain_client == 1'(c)) begin
-        rsp_tag[c]   <= drain_tag;
-        rsp_beat[c]  <= drain_beat;
-        rsp_data[c]  <= '0;
+        rsp_tag[c] <= drain_tag;
+        rsp_beat[c] <= drain_beat;
+        rsp_data[c] <= '0;
         rsp_error[c] <= !drain_poison;
         rsp_poison[c] <= drain_poison;
-        rsp_slot[c]  <= drain_slot;
+        rsp_slot[c] <= drain_slot;
       end
     end
   end

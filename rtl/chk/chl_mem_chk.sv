@@ -314,9 +314,10 @@ module chl_mem_chk
       for (int e = OWED - 1; e >= 0; e--) begin
         if (owed[e] && !acked[e] && owed_client[e] == WR_CLIENT_W'(c) &&
             owed_tag[e] == wr_ack_tag[c] && owed_beats[e] == wr_ack_beats[c] &&
-            (!is_tier_client(c) || owed_mark[e] == wr_ack_mark[c]) &&
-            (!owed_refused[e] || wr_ack_error[c]) &&
-            !(ack_found[c] && owed_rank[ack_entry[c]] > owed_rank[e])) begin
+            (!is_tier_client(
+                c
+            ) || owed_mark[e] == wr_ack_mark[c]) && (!owed_refused[e] || wr_ack_error[c]) &&
+                !(ack_found[c] && owed_rank[ack_entry[c]] > owed_rank[e])) begin
           ack_found[c] = 1'b1;
           ack_entry[c] = OWED_W'(e);
         end
@@ -653,8 +654,8 @@ module chl_mem_chk
     case (run.ring[RING_KIND_W-1:0])
       RING_KIND_W'(RING_S1): begin
         new_run_size = POS_W'(ring_blocks(tier)) * POS_W'(AXI_MAX_BURST * 2);
-        new_run_base = s1_base_of(tier) + AXI_ADDR_W'(run.stream) *
-            AXI_ADDR_W'(ring_blocks(tier)) * AXI_ADDR_W'(S1_SLOT_BYTES);
+        new_run_base = s1_base_of(tier) +
+            AXI_ADDR_W'(run.stream) * AXI_ADDR_W'(ring_blocks(tier)) * AXI_ADDR_W'(S1_SLOT_BYTES);
       end
       RING_KIND_W'(RING_CAND): begin
         new_run_size = POS_W'(cfg.cand_records);
@@ -731,8 +732,7 @@ module chl_mem_chk
   // partial beats
   for (genvar t = 0; t < NUM_TIERS; t++) begin : g_tier_client
     a_tier_req_stable :
-    assert property (tier_req_valid[t] && !tier_req_ready[t] |=>
-                     tier_req_valid[t] && $stable(
+    assert property (tier_req_valid[t] && !tier_req_ready[t] |=> tier_req_valid[t] && $stable(
         tier_req_offset[t]
     ) && $stable(
         tier_req_part[t]
@@ -740,13 +740,15 @@ module chl_mem_chk
         tier_req_tag[t]
     ));
     a_tier_req_burst :
-    assert property (tier_req_valid[t] |->
-                     tier_req_offset[t][$clog2(TIER_BURST)-1:0] == '0 &&
-                     int'(tier_req_offset[t]) < int'(ring_tiles(t + 1)) * NUM_CHANNELS &&
-                     int'(tier_req_part[t]) < tier_factor(t));
+    assert property (tier_req_valid[t] |-> tier_req_offset[t][$clog2(
+        TIER_BURST
+    )-1:0] == '0 && int'(tier_req_offset[t]) < int'(ring_tiles(
+        t + 1
+    )) * NUM_CHANNELS && int'(tier_req_part[t]) < tier_factor(
+        t
+    ));
     a_tier_data_stable :
-    assert property (tier_data_valid[t] && !tier_data_ready[t] |=>
-                     tier_data_valid[t] && $stable(
+    assert property (tier_data_valid[t] && !tier_data_ready[t] |=> tier_data_valid[t] && $stable(
         tier_data[t]
     ) && $stable(
         tier_strb[t]
@@ -779,7 +781,7 @@ module chl_mem_chk
     logic [AXI_ADDR_W-1:0] distance;
     logic [AXI_ADDR_W-1:0] ring_beats;
     if (addr < tm_base_of(tier + 1)) return -1;
-    distance = (addr - tm_base_of(tier + 1)) >> BEAT_SHIFT;
+    distance   = (addr - tm_base_of(tier + 1)) >> BEAT_SHIFT;
     ring_beats = AXI_ADDR_W'(ring_tiles(tier + 1)) * AXI_ADDR_W'(NUM_CHANNELS);
     if (distance >= ring_beats) return -1;
     return int'(distance / AXI_ADDR_W'(NUM_CHANNELS));
@@ -794,18 +796,24 @@ module chl_mem_chk
   // A tier burst names the tile slot of its address, which its acknowledgement returns
   for (genvar t = 0; t < NUM_TIERS; t++) begin : g_tier_poison
     a_tier_mark :
-    assert property (burst_valid && burst_client == WR_CLIENT_W'(WR_TIER1 + t) |->
-                     tier_slot(t, burst_addr) == int'(burst_mark));
+    assert property (burst_valid && burst_client == WR_CLIENT_W'(WR_TIER1 + t) |-> tier_slot(
+        t, burst_addr
+    ) == int'(burst_mark));
 
     // Poison is cleared by the first burst of part 0 of a tile, and set by any failed burst
     a_tier_clear_first :
     assert property (tier_poison_clear[t] |->
                      burst_valid && burst_ready && burst_client == WR_CLIENT_W'(WR_TIER1 + t) &&
-                     run_first_part && tile_first_beat(t, burst_addr) &&
-                     int'(poison_clear_slot) == tier_slot(t, burst_addr));
+                     run_first_part && tile_first_beat(
+        t, burst_addr
+    ) && int'(poison_clear_slot) == tier_slot(
+        t, burst_addr
+    ));
     a_tier_clear_taken :
     assert property (burst_valid && burst_ready && burst_client == WR_CLIENT_W'(WR_TIER1 + t) &&
-                     run_first_part && tile_first_beat(t, burst_addr) |-> tier_poison_clear[t]);
+                     run_first_part && tile_first_beat(
+        t, burst_addr
+    ) |-> tier_poison_clear[t]);
     a_tier_set_failed :
     assert property (tier_poison_set[t] == (wr_ack_valid[WR_TIER1+t] && wr_ack_error[WR_TIER1+t]));
     a_tier_poison_meet :
@@ -816,19 +824,28 @@ module chl_mem_chk
     a_tier_poison_after_clear :
     assert property (tier_poison_clear[t] && !(tier_poison_set[t] &&
                                                 poison_set_slot[WR_TIER1+t] == poison_clear_slot)
-                     |=> !tier_poison[t][$past(poison_clear_slot)]);
+                     |=> !tier_poison[t][$past(
+        poison_clear_slot
+    )]);
 
     // A read burst in a poisoned tier tile goes to no bus transaction, and every other one does
     a_tier_read_poisoned :
-    assert property (rd_burst_valid && tier_slot(t, rd_burst_addr) >= 0 &&
-                     tier_poison[t][tier_slot(t, rd_burst_addr)] |-> rd_burst_poison && !rd_ar_load);
+    assert property (rd_burst_valid && tier_slot(
+        t, rd_burst_addr
+    ) >= 0 && tier_poison[t][tier_slot(
+        t, rd_burst_addr
+    )] |-> rd_burst_poison && !rd_ar_load);
   end
 
   // Only a read of a poisoned tier tile is answered without the bus, with zero beats
   a_poison_read_tier :
-  assert property (rd_burst_valid && rd_burst_poison |->
-                   tier_slot(0, rd_burst_addr) >= 0 || tier_slot(1, rd_burst_addr) >= 0 ||
-                   tier_slot(2, rd_burst_addr) >= 0);
+  assert property (rd_burst_valid && rd_burst_poison |-> tier_slot(
+      0, rd_burst_addr
+  ) >= 0 || tier_slot(
+      1, rd_burst_addr
+  ) >= 0 || tier_slot(
+      2, rd_burst_addr
+  ) >= 0);
   for (genvar c = 0; c < 2; c++) begin : g_poison_rsp
     a_poison_rsp :
     assert property (rsp_poison[c] |-> rsp_data[c] == '0 && !rsp_error[c]);
