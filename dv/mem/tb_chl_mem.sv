@@ -194,7 +194,9 @@ module tb_chl_mem;
   endfunction
 
   function automatic longint stream_beats(input ring_e ring);
-    case (ring_kind(ring))
+    case (ring_kind(
+        ring
+    ))
       0: return tm_tiles_of(ring_tier(ring)) * NUM_CHANNELS;
       1: return 16 * s1_blocks_of(ring_tier(ring));
       default: return longint'(cfg.cand_records);
@@ -211,7 +213,9 @@ module tb_chl_mem;
     longint position;
     longint base;
     position = (longint'(offset) + beat) % stream_beats(ring);
-    case (ring_kind(ring))
+    case (ring_kind(
+        ring
+    ))
       0: base = tm_base_of(ring_tier(ring));
       1:
       base = s1_base_of(ring_tier(ring)) + 512 * longint'(stream) * s1_blocks_of(ring_tier(ring));
@@ -469,8 +473,9 @@ module tb_chl_mem;
           match = -1;
           if (expected_writes.exists(addr)) begin
             for (int i = 0; i < expected_writes[addr].size(); i++) begin
-              if (expected_writes[addr][i].strb == m_axi_wstrb &&
-                  same_bytes(expected_writes[addr][i].data, m_axi_wdata, m_axi_wstrb)) begin
+              if (expected_writes[addr][i].strb == m_axi_wstrb && same_bytes(
+                      expected_writes[addr][i].data, m_axi_wdata, m_axi_wstrb
+                  )) begin
                 match = i;
                 break;
               end
@@ -606,7 +611,8 @@ module tb_chl_mem;
     if (beats > max_beats) beats = max_beats;
     if (ring_kind(ring) == 0 && ring_tier(ring) != 0) begin
       if (offset < size / 2 / NUM_CHANNELS * NUM_CHANNELS) offset += int'(size / 2);
-      if (longint'(offset) + beats > size + NUM_CHANNELS) beats = int'(size) + NUM_CHANNELS - offset;
+      if (longint'(offset) + beats > size + NUM_CHANNELS)
+        beats = int'(size) + NUM_CHANNELS - offset;
     end
   endfunction
 
@@ -699,20 +705,28 @@ module tb_chl_mem;
                 "client %0d beat %0d of tag %0d belongs to an open run", client, beat, tag));
         end else begin
           addr = beat_addr(run.ring, run.stream, run.offset, int'(beat));
-          poisoned = ring_kind(run.ring) == 0 && ring_tier(run.ring) != 0 &&
-              poison_model[ring_tier(run.ring)-1].exists(beat_tile(run.ring, run.offset, int'(beat)));
+          poisoned = ring_kind(run.ring) == 0 && ring_tier(run.ring) != 0 && poison_model[
+              ring_tier(run.ring)-1].exists(beat_tile(run.ring, run.offset, int'(beat)));
           must_error = run.refused || slverr_addr.exists(addr);
           may_error = late_addr.exists(addr) && late_addr[addr] > 0;
           check(!rd_seen.exists(key), $sformatf(
                 "client %0d tag %0d beat %0d delivered once", client, tag, beat));
           rd_seen[key] = 1'b1;
           check(poison == poisoned, $sformatf(
-                "client %0d tag %0d beat %0d poison mark %0d expected %0d", client, tag, beat,
-                poison, poisoned));
+                "client %0d tag %0d beat %0d poison mark %0d expected %0d",
+                client,
+                tag,
+                beat,
+                poison,
+                poisoned
+                ));
           if (poisoned) begin
             check(data == '0 && !error, $sformatf(
                   "client %0d tag %0d beat %0d of a poisoned tier tile zero and not flagged",
-                  client, tag, beat));
+                  client,
+                  tag,
+                  beat
+                  ));
             poison_beats++;
           end else if (error) begin
             check(data == '0 && (must_error || may_error), $sformatf(
@@ -958,8 +972,8 @@ module tb_chl_mem;
       while (wr_open[client] >= MAX_OUTSTANDING_RUNS || wr_runs[client][tag].active) begin
         @(posedge clk);
       end
-      slot = 1 + $urandom_range(int'(tm_tiles_of(tier + 1)) / 2 - 2);
-      part = $urandom_range(tier_factor(tier) - 1);
+      slot  = 1 + $urandom_range(int'(tm_tiles_of(tier + 1)) / 2 - 2);
+      part  = $urandom_range(tier_factor(tier) - 1);
       group = (part == 0) ? 1 + $urandom_range(GROUPS - 2) : $urandom_range(GROUPS - 1);
       tier_write(tier, slot, group, part, tag, gap);
       tag++;
@@ -1021,9 +1035,10 @@ module tb_chl_mem;
               "client %0d refused run %0d acked as failed", client, tag));
         if (error) error_acks++;
         if (client >= TIER_CLIENT && wr_runs[client][tag].active) begin
-          check(beats == TIER_BURST, $sformatf("tier %0d ack of tag %0d for one burst",
-                                                client - TIER_CLIENT + 1, tag));
-          if (error) poison_model[client-TIER_CLIENT][tier_tag_slot[client-TIER_CLIENT][tag]] = 1'b1;
+          check(beats == TIER_BURST, $sformatf(
+                "tier %0d ack of tag %0d for one burst", client - TIER_CLIENT + 1, tag));
+          if (error)
+            poison_model[client-TIER_CLIENT][tier_tag_slot[client-TIER_CLIENT][tag]] = 1'b1;
         end
         wr_runs[client][tag].acked += int'(beats);
         if (wr_runs[client][tag].acked >= wr_runs[client][tag].beats) begin
@@ -1080,11 +1095,11 @@ module tb_chl_mem;
   end
 
   task automatic clear_clients();
-    sb1_rd.req_valid  = 1'b0;
-    sb2_rd.req_valid  = 1'b0;
-    ctt_wr.req_valid  = 1'b0;
-    sb1_wr.req_valid  = 1'b0;
-    out_wr.req_valid  = 1'b0;
+    sb1_rd.req_valid = 1'b0;
+    sb2_rd.req_valid = 1'b0;
+    ctt_wr.req_valid = 1'b0;
+    sb1_wr.req_valid = 1'b0;
+    out_wr.req_valid = 1'b0;
     ctt_wr.data_valid = 1'b0;
     sb1_wr.data_valid = 1'b0;
     out_wr.data_valid = 1'b0;
@@ -1145,9 +1160,8 @@ module tb_chl_mem;
 
   // Write parts of a tier tile in channel order, failing the burst of one part and group
   task automatic write_tier_parts(input int tier, input int slot, input int first_part,
-                                  input int last_part, input int first_group,
-                                  input int fail_part, input int fail_group,
-                                  inout logic [TAG_W-1:0] tag);
+                                  input int last_part, input int first_group, input int fail_part,
+                                  input int fail_group, inout logic [TAG_W-1:0] tag);
     for (int part = first_part; part <= last_part; part++) begin
       for (int group = (part == first_part) ? first_group : 0; group < GROUPS; group++) begin
         while (wr_open[TIER_CLIENT+tier] >= MAX_OUTSTANDING_RUNS ||
@@ -1155,8 +1169,8 @@ module tb_chl_mem;
           @(posedge clk);
         end
         if (part == fail_part && group == fail_group) begin
-          forced_bresp_addr[beat_addr(tier_tm_ring(tier), 0, slot * NUM_CHANNELS +
-                                      group * TIER_BURST, 0)] = 1'b1;
+          forced_bresp_addr[
+              beat_addr(tier_tm_ring(tier), 0, slot*NUM_CHANNELS+group*TIER_BURST, 0)] = 1'b1;
         end
         tier_write(tier, slot, group, part, tag, 2);
         tag++;
@@ -1170,8 +1184,8 @@ module tb_chl_mem;
     longint ar_before;
     ar_before = ar_count;
     check(poison_model[tier].exists(slot) == poisoned, $sformatf(
-          "%s: tier %0d slot %0d poisoned %0d by the specification", what, tier + 1, slot,
-          poisoned));
+          "%s: tier %0d slot %0d poisoned %0d by the specification", what, tier + 1, slot, poisoned
+          ));
     read_request(1, tier_tm_ring(tier), 0, slot * NUM_CHANNELS, NUM_CHANNELS, tag);
     while (rd_runs[1][tag].active) @(posedge clk);
     if (poisoned) begin
@@ -1192,7 +1206,7 @@ module tb_chl_mem;
     rd_tag = 8'd100;
 
     // Tier 3: one failed burst of part 3 poisons the slot, later parts leave it poisoned
-    slot = 3;
+    slot   = 3;
     write_tier_parts(2, slot, 0, 3, 0, 3, 5, wr_tag);
     wait_quiet("tier 3 parts 0 to 3, part 3 failed", 20000);
     read_tier_tile(2, slot, 1'b1, "tier 3 after the failed part", rd_tag);
@@ -1243,8 +1257,8 @@ module tb_chl_mem;
     join
     wait_quiet("tier ring wraps", 20000);
     fork
-      read_request(0, RING_TIER2_S1, TIER_STREAMS - 1, int'(stream_beats(RING_TIER2_S1)) - 5,
-                   20, 8'd151);
+      read_request(0, RING_TIER2_S1, TIER_STREAMS - 1, int'(stream_beats(RING_TIER2_S1)) - 5, 20,
+                   8'd151);
       write_run(2, RING_TIER3_S1, 0, int'(stream_beats(RING_TIER3_S1)) - 1, 9, 8'd151, 0);
     join
     wait_quiet("tier ring wraps read back", 20000);
@@ -1418,9 +1432,9 @@ module tb_chl_mem;
              ar_count, aw_count);
     $display("[%0d] runs per ring %0d %0d %0d, %0d past a stream end, %0d across 4 KB", cycle,
              ring_runs[0], ring_runs[1], ring_runs[2], wrapping_runs, page_crossing_runs);
-    $display("[%0d] tier runs %0d %0d %0d %0d %0d %0d, %0d past a stream end", cycle,
-             ring_runs[4], ring_runs[5], ring_runs[8], ring_runs[9], ring_runs[12],
-             ring_runs[13], tier_wrapping_runs);
+    $display("[%0d] tier runs %0d %0d %0d %0d %0d %0d, %0d past a stream end", cycle, ring_runs[4],
+             ring_runs[5], ring_runs[8], ring_runs[9], ring_runs[12], ring_runs[13],
+             tier_wrapping_runs);
     $display("[%0d] %0d tier bursts, %0d partial beats, %0d poisoned beats delivered", cycle,
              tier_bursts, partial_beats, poison_beats);
     check(
