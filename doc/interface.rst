@@ -734,9 +734,9 @@ cluster, never becomes a peak, is not counted in ``ABSORBED`` and is not
 followed for storm events: the event tracking of its trial sees the trial's
 later hits as if the span hit had not arrived. It counts in the block's hit
 count of a veto record, and its ``fault`` bit counts for the block's fault as
-any record's does. Hits of a trial arrive in time order, so a trial's span
-hits come before its other hits. In a block that is not absorbing, no hit is
-a span hit. Two absorbing blocks suffice because the statistics in use for
+any record's does. The test is made for each hit on its own, so a wide hit
+late in a trial can be a span hit after narrower hits of the trial that were
+not. In a block that is not absorbing, no hit is a span hit. Two absorbing blocks suffice because the statistics in use for
 the second block after the veto are formed unheld from the first (see Boxcar
 search), so a pulse three blocks after a storm is searched on statistics that
 have followed the plateau, whatever its trial's sweep.

@@ -68,8 +68,6 @@ module tb_chl_bxs #(
       .span_index(span_index),
       .block_start(block_start),
       .block_bank(block_bank),
-      .span_set(1'b0),
-      .span_index('0),
       .events(events)
   );
 
