@@ -355,11 +355,13 @@ module tb_chl_seq;
       do begin
         @(posedge clk);
         block = s2_started;
-        if (block < s1_finished && !sb2.avail) waited++;
+        if (block < s1_finished && released == s2_started && !sb2.avail) waited++;
         if (waited == 3) check(1'b0, $sformatf("stage 2 not offered block %0d", block));
       end while (!sb2.avail);
       check(block < s1_finished, $sformatf(
             "stage 2 offered block %0d before stage 1 finished it", block));
+      check(released == s2_started, $sformatf(
+            "stage 2 offered block %0d before clustering released block %0d", block, block - 1));
       check(desc_matches(sb2.desc, block, 1'b1), $sformatf(
             "stage 2 block %0d descriptor: %s", block, desc_text(sb2.desc)));
       if (sb2.desc.flush) flush_blocks_seen++;
