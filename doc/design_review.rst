@@ -440,6 +440,26 @@ Findings
      - medium
      - Those two units repair hold to 0.7 ns.
      - ``make pnr PNR_UNITS="sb2 bxs"``.
+   * - At the reduced size, where the K1 table is in flops, the decode of
+       ``paddr`` reached the enable of every K1 flop through the request of a
+       ``TBL_DATA`` read in the first access cycle, and synthesis missed
+       64 MHz by 0.39 ns there.
+     - medium
+     - The table, bank, entry and enable of a ``TBL_DATA`` read are
+       registered before they reach any table RAM or flop array, and the read
+       takes three wait states.
+     - Unit ``csr`` (cycles of every access type, stage reads in each access
+       cycle of a read, reset in each access cycle of a read of every kind of
+       table); tops ``regs``, ``tables``; ``make synth-reduced``.
+   * - The synthesis report of paths from an input port to an output port
+       kept one path for each output, so a path from a second input to an
+       output already reached from ``rst_n`` would not be listed, and no
+       check read the report.
+     - medium
+     - The paths are reported for each input port on its own, and synthesis
+       of the top fails on any path not in the list of allowed port-to-port
+       paths, which holds the three reset qualifications with their reason.
+     - ``make synth``, ``make synth-reduced``.
 
 Downsampling tiers
 ------------------
@@ -675,19 +695,23 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   12 cycles). Induction did not close: ``abc pdr`` gave no answer in 10 and
   20 minutes, and k-induction of the read tracker fails its step from an
   unreachable state.
-* ``make synth-reduced`` misses 64 MHz by 0.39 ns, on a path from ``paddr``
-  through the request of a ``TBL_DATA`` read into the enable of the K1 flops
-  of ``chl_csr_tables`` (0.52 ns at version 1.0, on the host write decode,
-  which is gone). Registering the read request would cost a third wait state
-  on ``TBL_DATA`` reads and is not done. The reduced-size top is not laid
-  out, because its small RAMs become flops.
-* ``make synth`` meets 64 MHz with 0.006 ns to spare on its layout estimate
-  (0.16 ns on an earlier run of nearly the same RTL). Its ``port_paths.rpt``
-  holds no APB path, but three paths from ``rst_n`` to ``s_axis_tready``,
-  ``m_axi_rready`` and ``m_axi_bready``, which the specification holds low
-  while ``rst_n`` is low. Taking them from registers changes the reset timing
-  of the three ports and is not done. Every unit meets the clock after
-  routing, and the top is not laid out as a whole.
+* ``make synth-reduced`` misses 64 MHz by 0.26 ns on its layout estimate, on
+  the burst-limit recurrence of the memory engine's write splitter
+  (``gen_left_limit`` through the 27-bit step of ``gen_to_end`` into
+  ``gen_end_limit``), which synthesis builds as a ripple chain, and the
+  synthesis check fails the target for it. The ``TBL_DATA`` read path that
+  missed by 0.39 ns is gone with the registered read request. A second attempt
+  split that step at its low bits and picked the high bits by the borrow. The
+  splitter then left the worst paths, but the run missed by 0.33 ns on
+  ingest's drain path from ``head``, which was not among the 20 worst
+  endpoints of the first run, so the worst path at this size moves between
+  units from run to run. The splitter change is not kept, and the miss stays
+  listed with the best figure. The reduced-size top is not laid out, because
+  its small RAMs become flops.
+* ``make synth`` meets 64 MHz with only 0.08 ns to spare on its layout
+  estimate, and runs of nearly the same RTL have moved by about 0.15 ns.
+  Every unit meets the clock after routing, and the top is not laid out as a
+  whole.
 * ``chl_clu`` grew from 53,315 to 121,844 cells for the sweep-window compares
   of its 32 clusters and 32 short-list entries, and ``chl_clu.sv`` holds about
   950 lines, past the split at about 600 lines of logic. Sharing the compare

@@ -60,8 +60,10 @@ SystemVerilog for one 64 MHz clock, with IHP SG13G2 as the reference flow.
   and interrupt coalescing by count and time.
 - APB4 registers with A/B table banks that switch at a block boundary,
   saturating counters and sticky faults. Every access is answered from
-  registers after one wait state and every write is registered before its
-  decode, so no path runs from an input port to an output port.
+  registers after one wait state, a `TBL_DATA` read after three because its
+  request is registered before it reaches a table, and every write is
+  registered before its decode, so no path runs from an APB input to an APB
+  output.
 - RAM wrappers that map arrays over 4,096 bits to the IHP SG13G2 SRAM macros,
   with one-port macros wherever reads and writes take turns: the corner-turn
   halves, both stage double buffers, the table banks and the boxcar tail and
@@ -150,11 +152,11 @@ not again, and every other figure was measured on the design as it stands.
 | One candidate for the S/N 100 pulse of `bright` at `ALPHA_SHIFT` 12 | one record | 1.0: not met at full size (25 more records of its sweep); top `bright_alpha12` gives the one record at the reduced size | `make target-bright-alpha12` |
 | Stage 1 compute cycles per block | 262,144 | 262,144 (263,049 from start to done) | `make cycles` |
 | Stage 2 compute cycles per block | 262,144 | 262,144 (263,146 from start to done) | `make cycles` |
-| Synthesis, slow corner | 64 MHz | 550,460 cells (97,637 registers), 27.88 mm², clock met by 0.006 ns on the layout estimate; no path from an APB input to an APB output, three from `rst_n` to the AXI ready outputs | `make synth` |
-| Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 0.39 ns on the layout estimate (1,150,274 cells), from `paddr` through a table read request into the K1 flops (0.52 ns at 1.0) | `make synth-reduced` |
-| Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all eleven units routed with no DRC, worst setup +2.22 ns (`chl_sb1`) and worst hold +0.35 ns (`chl_bxs`) over both corners, five units at 1.0 | `make pnr` |
-| Equivalence of each routed unit | proved | all eleven proved through the synthesized netlist, five at 1.0 | `make equiv` |
-| Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | both pass | `make gate-xreset`, `make gate-test` |
+| Synthesis, slow corner | 64 MHz | 546,854 cells (97,652 registers), 27.85 mm², clock met by 0.08 ns on the layout estimate; the only port-to-port paths are the three from `rst_n` to the AXI ready outputs that `syn/port_paths_allowed.txt` allows, checked from every input port | `make synth` |
+| Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 0.26 ns on the layout estimate (1,149,965 cells), on the burst-limit recurrence of the memory engine's write splitter; the `TBL_DATA` read path of 0.39 ns is gone (known issues); port-to-port paths as at full size | `make synth-reduced` |
+| Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all eleven units routed with no DRC, worst setup +2.22 ns (`chl_sb1`) and worst hold +0.35 ns (`chl_bxs`) over both corners, five units at 1.0; `chl_csr` with the registered table read gives +4.09 ns and +0.48 ns (`make pnr PNR_UNITS=csr`) | `make pnr` |
+| Equivalence of each routed unit | proved | all eleven proved through the synthesized netlist, five at 1.0; `chl_csr` proved again on the registered table read (`make equiv EQ_RUN=unit_csr`) | `make equiv` |
+| Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | both pass on the netlist of `make synth` above: 1 passed and 44,910 passed, 0 failed | `make gate-xreset`, `make gate-test` |
 | Line and branch coverage per RTL file | 90% | every measured RTL file passes: lines 95.4% to 100%, branches 90.9% to 100%, with interfaces, packages and assignment-only files excluded for stated reasons; `chl_tier` is not measured, because it is not in `chl_top` | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 269 points, 251 hit, 18 waived with their reasons (`dv/coverage/cover_waivers.txt`), of which five were hit at 1.0 and are lost with the sweep clustering (known issues) | `make coverage` |
 | Mutants caught | 30, at most two waived | 30 of 32 killed by their unit tests, 2 waived with their reasons (`dv/mutants/mutants.txt`) | `make mutants` |
