@@ -1003,8 +1003,8 @@ effect at the rising edge that ends its access. ``prdata`` is 0 whenever
 A ``TBL_DATA`` read is decoded in the first cycle of its access phase, where
 the table, the bank and the entry are taken into a request register. The
 table is read from that register in the second cycle, the entry is returned in
-the third, and ``pready`` is high in the fourth. The read returns the entry as
-the table holds it in the second cycle. A stage read of the RAM and bank that
+the third, and ``pready`` is high in the fourth. No table write can land
+during the read, so it returns the entry as last written. A stage read of the RAM and bank that
 the request needs, in the second access cycle or later, delays the read by one
 cycle for each cycle it holds the RAM. This does not happen in operation (see
 Tables), but software must accept any number of wait states, as APB allows.
