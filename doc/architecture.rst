@@ -389,23 +389,62 @@ Clustering
 ----------
 
 ``chl_clu`` holds 32 clusters in flops with block-relative 12-bit times and
-takes one hit per cycle. Each cluster and short-list entry keeps its peak with
-its sweep, and the sweep windows are held as 16-bit offsets from the block.
-The bounds of a hit are formed from the hit alone, so each cluster needs
-compares only. The cover terms of a hit against every cluster and entry are
-registered one cycle before the pick, together with the same terms against
-the hit ahead of it, so that the cluster which that hit joined or opened is
-judged from both without a stall. This holds because a cluster's ranges only
-widen and its window is that of the old peak or of the new hit. The first
-match is picked by a prefix OR of log depth. After a block start the record
-in the pick stage is compared once more, because the start moves every time
-one block back. Closing clusters are parked when they are carried, or written one per
-cycle into a 32-entry candidate queue, which a release engine
-(``chl_clu_release``) drains in closing order or replaces with one veto record. A closing cluster is copied into a register
-and its record is written to the queue in the next cycle. The release engine
-reads the records of a block only after the block has closed, two cycles or
-more after its last write, and the checker asserts that no write meets a read
-of the same entry.
+takes one hit per cycle. It keeps the scan sequence (start, close, keep and
+release of a block), the block index and the decision on each scanned record,
+and it is split into four modules around them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``chl_clu_match``
+     - Compare and scan stages, the bounds of each hit, the compares against
+       the clusters, the short list and the veto span, and the forwarding of
+       the cluster that the hit ahead changed
+   * - ``chl_clu_slots``
+     - The cluster slots with their open and parked masks, the update of a
+       joined or opened cluster, and the selector of the cluster to close or drop
+   * - ``chl_clu_storm``
+     - The storm measure, the block's hit and event counts and the veto span
+   * - ``chl_clu_close``
+     - Parking and queueing of closing clusters, the record write, the next
+       and current short lists, the block flags and the release engine
+       (``chl_clu_release``)
+
+The modules share three interfaces, each with a modport per side:
+``chl_clu_cluster_if`` carries the clusters and their masks,
+``chl_clu_short_if`` the short list, and ``chl_clu_scan_if`` the record in the
+pick stage with its compare results and what the scan did with it. Types and
+helper functions are in ``chl_clu_pkg``.
+
+Each cluster and short-list entry keeps its peak with its sweep, and the sweep
+windows are held as 16-bit offsets from the block. The bounds of a hit are
+formed once from the hit alone, and the window terms once per cluster when its
+peak changes, so each pair needs compares only. The late and early bounds
+without the width also serve as the near bounds of a time range. The cover
+terms of a hit against every cluster and entry are registered one cycle
+before the pick, together with the same terms against the hit ahead of it, so
+that the cluster which that hit joined or opened is judged from both without a
+stall. This holds because a cluster's ranges only widen and its window is that
+of the old peak or of the new hit. A DM_END record takes the clusters it has
+passed from the same DM term and forwarding, so no separate compare is made
+for it. The first match is picked by a prefix OR of log depth. After a block
+start the record in the pick stage is compared once more, because the start
+moves every time one block back.
+
+A joined cluster and an opened one take each field from the same source, the
+scanned hit, and differ only in the enables. Closing clusters are parked when
+they are carried, or written one per cycle into a 32-entry candidate queue,
+which the release engine drains in closing order or replaces with one veto
+record. A close and a drop never fall in the same cycle, so one selector picks
+the cluster for both. A closing cluster is copied into a register and its
+record is written to the queue in the next cycle. The release engine reads
+the records of a block only after the block has closed, two cycles or more
+after its last write, and the checker asserts that no write meets a read of
+the same entry. With each ``release_block`` it gives ``release_storm``, set
+when the block was vetoed for a storm, and ``release_index``, the first index
+of the block, which the sequencer passes to the boxcar search.
 
 A cluster is parked only when its peak time is not negative, that is when the
 peak lies in the block just scanned. Parking and reopening shift the times by
@@ -414,14 +453,16 @@ it. The start of a time range is kept in 17 bits and stops at the floor of that
 range, because a cluster whose peak moves on in every block can be carried
 many times. Its record offset saturates at 16 bits.
 
-The next short list is built in the entry order of the queue. Each push writes
-its range at the entry of its queue position. After the block's last cluster
-has closed, a walk of one entry per cycle appends the short-list entries whose
-reach is at or past the block end, lowest entry first, until the list holds 32.
-The walk takes at most 32 cycles per block and ends before the block is handed
-to the release engine, so the list is complete before the next scan rotates
-it in. When the block is vetoed, the walk goes on over the parked clusters and
-clears them, so nothing is carried out of a vetoed block.
+The next short list is built in the entry order of the queue, through one
+write port. Each push writes its range at the entry of its queue position.
+After the block's last cluster has closed, a walk of one entry per cycle
+appends the short-list entries whose reach is at or past the block end,
+lowest entry first, until the list holds 32. When the block is vetoed, the
+walk goes on over the parked clusters and clears them, so nothing is carried
+out of a vetoed block. Every entry is moved one block back as it is written,
+so the rotation at the next start is a plain copy. The walk takes at most 32
+cycles per block and ends before the block is handed to the release engine,
+so the list is complete before the next scan rotates it in.
 
 The storm measure needs only the previous hits of the stream. Registers hold
 whether the current DM trial has had a hit and a narrow hit, the times of its
@@ -429,6 +470,17 @@ last hit and last narrow hit and the time at which its current run began, and
 a scan marker clears the two flags. A hit that opens a cluster increments the
 block's event count, and so does one of these events unless its hit is
 absorbed or joins a cluster that has the carried flag.
+
+A storm veto sets the veto span when the block is done: its end E, held as a
+16-bit signed offset from the block being scanned, and two absorbing blocks.
+Each block start of the same stream moves E one block back, stopping at
+-32,768, which lies before the boxcar of every hit, and uses up one absorbing
+block. A block that starts the stream and reset clear the span. The compare
+stage tests ``i - S(d) - w < E`` on the low end of the hit's widened window,
+which it already forms, in the same cycle as the cluster compares. A span hit
+is consumed without being taken. It counts in the block's hits and raises the
+``SPAN`` event, and it changes no cluster, entry, event count or storm
+tracking.
 
 Output
 ------

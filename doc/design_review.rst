@@ -688,11 +688,6 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   while ``rst_n`` is low. Taking them from registers changes the reset timing
   of the three ports and is not done. Every unit meets the clock after
   routing, and the top is not laid out as a whole.
-* ``chl_clu`` grew from 53,315 to 121,844 cells for the sweep-window compares
-  of its 32 clusters and 32 short-list entries, and ``chl_clu.sv`` holds about
-  950 lines, past the split at about 600 lines of logic. Sharing the compare
-  terms and splitting the storm measure into a module of its own are not
-  done.
 * The downsampling tiers are specified, and ``chl_tier`` is built with its
   testbench and proofs, but it is not part of ``chl_top``. The tier changes of
   the memory engine, the sequencer, both stages, the boxcar search,

@@ -126,8 +126,9 @@ stands are listed in `dv/known_failures.txt`, with the known issues in
 Version 1.0 of Chilwa-SPS was released with every feature of the
 requirements. This tree adds to it: APB accesses answered from registers, a
 failed time-major read flagged in stage 2, clustering that follows the
-dispersion sweep, a boxcar mean held near zero, and the first part of the
-downsampling tiers. It is not a new release. The units whose RTL changed
+dispersion sweep, a boxcar mean held near zero, the veto span of a storm veto
+in clustering, and the first part of the downsampling tiers. It is not a new
+release. The units whose RTL changed
 (ingest, sb1, sb2, bxs, clu and csr) are laid out and proved equivalent to
 their RTL again, and the others are unchanged since 1.0. Misses and open
 faults are listed under Known issues in `doc/design_review.rst`.
@@ -151,6 +152,7 @@ not again, and every other figure was measured on the design as it stands.
 | Stage 1 compute cycles per block | 262,144 | 262,144 (263,049 from start to done) | `make cycles` |
 | Stage 2 compute cycles per block | 262,144 | 262,144 (263,146 from start to done) | `make cycles` |
 | Synthesis, slow corner | 64 MHz | 550,460 cells (97,637 registers), 27.88 mm², clock met by 0.006 ns on the layout estimate; no path from an APB input to an APB output, three from `rst_n` to the AXI ready outputs | `make synth` |
+| Synthesis of clustering after its split and the veto span, slow corner | 64 MHz | 113,952 cells (19,468 registers), 2.15 mm², clock met by 0.48 ns on the layout estimate; 121,845 cells, 2.24 mm² and 0.53 ns before the split | `make synth-unit UNIT=clu` |
 | Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 0.39 ns on the layout estimate (1,150,274 cells), from `paddr` through a table read request into the K1 flops (0.52 ns at 1.0) | `make synth-reduced` |
 | Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all eleven units routed with no DRC, worst setup +2.22 ns (`chl_sb1`) and worst hold +0.35 ns (`chl_bxs`) over both corners, five units at 1.0 | `make pnr` |
 | Equivalence of each routed unit | proved | all eleven proved through the synthesized netlist, five at 1.0 | `make equiv` |
