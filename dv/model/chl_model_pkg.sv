@@ -807,7 +807,8 @@ package chl_model_pkg;
     bit overflow;
     bit in_block;
 
-    // Veto span: last index of the last storm-vetoed block and the absorbing blocks left
+    // Veto span: last index of the last storm-vetoed block, the absorbing blocks left and the span hits of
+    // the block
     longint span_end;
     int span_blocks;
     bit absorbing;
@@ -839,6 +840,7 @@ package chl_model_pkg;
       overflow = 0;
       storm = 0;
       vetoed = 0;
+      span_hits = 0;
       if (stream_start) span_blocks = 0;
       absorbing = span_blocks > 0;
       queue.delete();
@@ -1974,7 +1976,6 @@ package chl_model_pkg;
         logic [255:0] records[$];
         int absorbed_before;
         absorbed_before = clu.absorbed;
-        clu.span_hits = 0;
         clu.start_block(block.index, stream_start, block.flush);
         foreach (block.hits[k]) begin
           hit_t h;
