@@ -11,6 +11,14 @@ localparam int COVER2_JUMPS = 12;
 localparam int COVER2_CLAMP_GROUP = 2;
 localparam int COVER2_CLAMP_OFFSET = 10;
 localparam int COVER2_CLAMP_EXCESS = 64;
+localparam int COVER2_CARRY_DELTA_T = 'hFF;
+localparam int COVER2_RING_RECORDS = 4;
+localparam int COVER2_IRQ_COUNT = 3;
+localparam int COVER2_RING_OFFSET = 100;
+localparam int COVER2_RING_WIDTH = 4;
+localparam real COVER2_RING_SNR = 11.0;
+localparam int COVER2_OVERFLOW_WIDTH = 32;
+localparam real COVER2_OVERFLOW_SNR = 40.0;
 
 // Build one error range that takes a single burst after the given cycle
 function automatic chl_error_range cover2_range(longint unsigned low, longint unsigned high, bit is_read,
@@ -370,24 +378,38 @@ task automatic test_reset_read();
   detach_model(1);
 endtask
 
-// Open every cluster slot with ranges that are not widened, so a bright pulse vetoes its block
-// for overflow
+// Fill every cluster slot and then the candidate ring
+//
+// With DELTA_DM at 0 each DM trial of a pulse opens a cluster of its own. With DELTA_T at its largest every cluster
+// reaches the block end, so it is carried and keeps its slot for the rest of the scan. A wide pulse over more than 32
+// trials then leaves no free slot and vetoes its block for overflow. A narrow pulse two blocks before it gives a few
+// carried clusters, which the block after it releases together, past IRQ_COUNT and past the free slots of the ring.
 task automatic test_clusters();
   bit [31:0] vetoes;
+  bit [31:0] ring_full;
+  bit [31:0] released;
   int overflow_vetoes;
+  longint unsigned ring_index;
+  longint unsigned overflow_index;
   cand_record_t record;
 
   prepare(254);
   settings.delta_dm = 0;
-  settings.delta_t = 0;
+  settings.delta_t = COVER2_CARRY_DELTA_T;
+  settings.cand_records = COVER2_RING_RECORDS;
+  settings.irq_count = COVER2_IRQ_COUNT;
+  settings.irq_time = 0;
   apply_reset(8);
   configure();
 
-  // Give a run of separate hits at each DM
-  add_pulse(search_start + 100, 60, 32, 40.0, 0);
+  // Keep the wide pulse's sweep ahead of it in the lower trials inside its own block
+  ring_index = search_start + COVER2_RING_OFFSET;
+  overflow_index = search_start + 2 * BLOCK_SPECTRA + tables.max_delay(NUM_DMS / 2) + COVER2_RING_OFFSET / 4;
+  add_pulse(ring_index, NUM_DMS / 2, COVER2_RING_WIDTH, COVER2_RING_SNR, 0);
+  add_pulse(overflow_index, NUM_DMS / 2, COVER2_OVERFLOW_WIDTH, COVER2_OVERFLOW_SNR, 0);
 
   start_stream();
-  source.run(0, int'(search_start) + 2 * BLOCK_SPECTRA);
+  source.run(0, int'(search_start) + 4 * BLOCK_SPECTRA);
   stop_stream();
 
   foreach (records_seen[r]) begin
@@ -395,10 +417,16 @@ task automatic test_clusters();
     if (record.flags[CAND_FLAG_VETO] && record.flags[CAND_FLAG_OVERFLOW]) overflow_vetoes++;
   end
   host.read_counter(EV_VETO, vetoes);
-  $display("[%0d] tb: %0d records read, %0d overflow vetoes, VETO %0d", cycle, records_seen.size(), overflow_vetoes,
-           vetoes);
+  host.read_counter(EV_RING_FULL, ring_full);
+  host.read_counter(EV_CANDIDATES, released);
+  $display("[%0d] tb: %0d records read, %0d overflow vetoes, VETO %0d, CANDIDATES %0d, RING_FULL %0d", cycle,
+           records_seen.size(), overflow_vetoes, vetoes, released, ring_full);
   check(overflow_vetoes > 0, "no overflow veto was read from the ring");
   check(vetoes >= overflow_vetoes, $sformatf("VETO %0d below the %0d overflow vetoes read", vetoes, overflow_vetoes));
+  check(ring_full > 0, "no record was dropped for a full ring");
+  check(released == records_seen.size() + ring_full, $sformatf(
+        "CANDIDATES %0d for %0d records read and %0d dropped", released, records_seen.size(), ring_full));
+  check(host.irq_seen[IRQ_CAND], "IRQ_STATUS.CAND never seen");
   check_detections();
   detach_model(1);
 endtask
