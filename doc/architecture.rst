@@ -520,6 +520,11 @@ time-major ring goes to the read tracker's drain instead of AR. The drain
 delivers its beats as zero with ``rsp_poison`` set and ``rsp_error`` clear,
 and raises no event. Stage 1 does not read ``rsp_poison`` yet.
 
+The tier part takes the unit from 30,639 to 54,810 cells and from 0.93 to
+1.34 mm² at full size (``make synth-unit UNIT=mem``). Most of the growth is
+the 3,072 poison flops with their set and clear decoders and read
+multiplexers, and one more 64x32 macro for the strobes.
+
 At the top the three tier write clients are held idle until ``chl_tier`` is
 wired in, and the tier ring fields of ``cfg_t`` are held at their reset
 values (``tier_rings_at_reset``) until the register file drives them.
