@@ -666,6 +666,86 @@ numbering and table sizes, tier noise within √2 of the base, the group spread
 of 512 tier trials within 128, no pass that mixes two banks, and the 36-slot
 tier stage-1 rings with the lead-in.
 
+Veto span
+---------
+
+The veto span was reviewed as a change of the plan by a reviewer who had no
+part in it. Its first version absorbed span hits only after the cluster
+compare, for the whole sweep reach, on storm and overflow vetoes, and in the
+base pass only. Rows V1 to V4 are that review's findings, and V5 and V6 were
+settled when the span was specified (Clustering, Veto span, and Boxcar
+search, After a storm veto, in the interface specification).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - V1
+     - An S/N 12 pulse in trial *p* one block after a storm opens a cluster,
+       and the storm's plateau in the trials above it lies in the cluster's
+       window. Its hits join the cluster, one of them becomes the peak at
+       about S/N 80, and its runs count as events, so the block is vetoed
+       again and the pulse is lost.
+     - high
+     - The span test comes before the cluster and short-list compares, and a
+       span hit never joins, opens or peaks a cluster and counts no event.
+     - Unit ``clu`` (a pulse just past the span under a brighter plateau, span
+       hits beside an open cluster, a narrow span hit in a block one event
+       past the storm limit); top ``storm_impulse``; ``make target-bright``.
+   * - V2
+     - A base storm veto leaves the tier passes unprotected, and a tier span
+       with the whole sweep reach would blind a tier for 31 to 124 blocks.
+     - high
+     - A base storm veto sets the span of every enabled tier, and each tier
+       absorbs only in its first two passes after it (Tier clustering).
+     - Not built: the tiers are not yet part of clustering. The top-level
+       storm test with every tier on is to come with them.
+   * - V3
+     - With the whole sweep reach, one veto blinds each trial for about 16
+       blocks at full size, and the held boxcar mean never follows the
+       plateau, so the span could not be shorter.
+     - high
+     - The span absorbs in the two blocks after the veto only, the boxcar
+       mean of a trial whose block reaches a vetoed spectrum is taken
+       unheld, and an overflow veto sets no span.
+     - Unit ``clu`` (the third block absorbs nothing, overflow vetoes with and
+       without a span); unit ``bxs`` (the unheld mean on both sides of
+       ``I - S(d) <= E``); tops ``storm_impulse``, ``span_double``,
+       ``span_overflow``; ``make target-bright``.
+   * - V4
+     - The bound ``t - S(d) <= E + w + DELTA_T`` absorbs a width-8 pulse whose
+       base is ``E + 20`` although its boxcar holds no vetoed spectrum.
+     - low
+     - A hit is a span hit when ``i - S(d) - w + 1 <= E``.
+     - Unit ``clu`` (both sides of the bound for widths 8, 32 and 64); top
+       ``span_pulse``.
+   * - V5
+     - The plan leaves open from which block the unheld mean applies. The
+       veto of block *N* is decided after the boxcar search has formed every
+       statistic of block *N*, and at full rate stage 2 may already be in
+       block *N* + 1, so the rule would depend on timing and no model could
+       follow it bit for bit.
+     - medium
+     - Stage 2 starts block *N* + 1 only after clustering has released block
+       *N* (58 to 65 cycles after stage 2 ends a block at the reduced size),
+       so the span is known from block *N* + 1 on. The statistics formed
+       from the vetoed block itself are held as before.
+     - Unit ``seq`` (no block offered to stage 2 before the release of the
+       block before it); the sequencer checker; ``make cycles``.
+   * - V6
+     - A restart or a reset after a storm veto would leave a span that
+       absorbs hits of an unrelated stream.
+     - medium
+     - A block that starts the stream, and reset, clear the span in
+       clustering and in the boxcar search.
+     - Unit ``clu`` (a stream start clearing the span); unit ``bxs`` (stream
+       start, reset); tops ``span_restart``, ``span_reset``.
+
 Known issues
 ------------
 
