@@ -742,7 +742,10 @@ search, After a storm veto, in the interface specification).
        absorbs hits of an unrelated stream.
      - medium
      - A block that starts the stream, and reset, clear the span in
-       clustering and in the boxcar search.
+       clustering and in the boxcar search. The plan also cleared it at
+       every enable and restart. An enable or a restart whose first block
+       follows the previous one without a gap keeps it, because the series
+       still sum the vetoed spectra.
      - Unit ``clu`` (a stream start clearing the span); unit ``bxs`` (stream
        start, reset); tops ``span_restart``, ``span_reset``.
 
