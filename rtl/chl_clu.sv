@@ -75,7 +75,7 @@ module chl_clu
       .scan(scan.compare)
   );
 
-  // Take the scanned hit. A span hit is taken only to be counted, before every compare.
+  // Take the scanned hit. Consume a span hit ahead of every compare, and only count it.
   assign scan_hit = state == ST_IDLE && scan.valid && scan_open && !scan.stale &&
       scan.hit.kind == HIT_HIT;
   assign span_hit = scan_hit && scan.span;

@@ -51,8 +51,8 @@ module chl_clu_slots
 
   assign joins_carried = (join_hot & carried_mask) != '0;
 
-  // Pick one cluster for a close or a drop, which never fall in the same cycle. The pick is kept
-  // one-hot, because an encoded slot put a ripple encoder and a decoder on the park decision.
+  // Pick one cluster for a close or a drop, which never fall in the same cycle. Keep the pick
+  // one-hot, so that no encoder and decoder lie on the park decision.
   assign pick_hot = first(pick_mask);
 
   // Find every cluster whose peak lies in the block and whose time range reaches within DELTA_T
