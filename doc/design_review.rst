@@ -681,8 +681,8 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   which is gone). Registering the read request would cost a third wait state
   on ``TBL_DATA`` reads and is not done. The reduced-size top is not laid
   out, because its small RAMs become flops.
-* ``make synth`` meets 64 MHz with 0.006 ns to spare on its layout estimate
-  (0.16 ns on an earlier run of nearly the same RTL). Its ``port_paths.rpt``
+* ``make synth`` meets 64 MHz with 0.20 ns to spare on its layout estimate
+  (0.006 ns before the clustering split and 0.16 ns on an earlier run). Its ``port_paths.rpt``
   holds no APB path, but three paths from ``rst_n`` to ``s_axis_tready``,
   ``m_axi_rready`` and ``m_axi_bready``, which the specification holds low
   while ``rst_n`` is low. Taking them from registers changes the reset timing
@@ -707,6 +707,13 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   specification asks, while the testbench's model still expects its candidate.
   The span checker, which applies the span rule to every hit in absolute
   indices, agrees with the design on every hit of the run.
+* Top tests ``vetoes`` and ``storm_sigma`` fail against the reference model
+  since the veto span was built, because the model does not yet follow the
+  span. In ``vetoes`` the block after the first storm veto is vetoed for the
+  storm alone, because its span hits open no cluster, where the model expects
+  an overflow as well. In ``storm_sigma`` the block after the storm loses the
+  record of its one hit (trial 94, index 1,825), which lies in the span. The
+  testbenches' own checks pass in both.
 * The clustering testbench fails one stimulus check at seed 11 (a flushed
   block whose short list should absorb hits), as it did before the sweep
   rule. ``make test`` runs seed 1.

@@ -151,12 +151,12 @@ not again, and every other figure was measured on the design as it stands.
 | One candidate for the S/N 100 pulse of `bright` at `ALPHA_SHIFT` 12 | one record | 1.0: not met at full size (25 more records of its sweep); top `bright_alpha12` gives the one record at the reduced size | `make target-bright-alpha12` |
 | Stage 1 compute cycles per block | 262,144 | 262,144 (263,049 from start to done) | `make cycles` |
 | Stage 2 compute cycles per block | 262,144 | 262,144 (263,146 from start to done) | `make cycles` |
-| Synthesis, slow corner | 64 MHz | 550,460 cells (97,637 registers), 27.88 mm², clock met by 0.006 ns on the layout estimate; no path from an APB input to an APB output, three from `rst_n` to the AXI ready outputs | `make synth` |
+| Synthesis, slow corner | 64 MHz | 540,311 cells (97,683 registers), 27.76 mm², clock met by 0.20 ns on the layout estimate; no path from an APB input to an APB output, three from `rst_n` to the AXI ready outputs | `make synth` |
 | Synthesis of clustering after its split and the veto span, slow corner | 64 MHz | 113,952 cells (19,468 registers), 2.15 mm², clock met by 0.48 ns on the layout estimate; 121,845 cells, 2.24 mm² and 0.53 ns before the split | `make synth-unit UNIT=clu` |
 | Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 0.39 ns on the layout estimate (1,150,274 cells), from `paddr` through a table read request into the K1 flops (0.52 ns at 1.0) | `make synth-reduced` |
 | Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all eleven units routed with no DRC, worst setup +2.22 ns (`chl_sb1`) and worst hold +0.35 ns (`chl_bxs`) over both corners, five units at 1.0 | `make pnr` |
 | Equivalence of each routed unit | proved | all eleven proved through the synthesized netlist, five at 1.0 | `make equiv` |
-| Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | both pass | `make gate-xreset`, `make gate-test` |
+| Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | both pass on the netlist before the clustering split, not run since | `make gate-xreset`, `make gate-test` |
 | Line and branch coverage per RTL file | 90% | every measured RTL file passes: lines 95.4% to 100%, branches 90.9% to 100%, with interfaces, packages and assignment-only files excluded for stated reasons; `chl_tier` is not measured, because it is not in `chl_top` | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 269 points, 251 hit, 18 waived with their reasons (`dv/coverage/cover_waivers.txt`), of which five were hit at 1.0 and are lost with the sweep clustering (known issues) | `make coverage` |
 | Mutants caught | 30, at most two waived | 30 of 32 killed by their unit tests, 2 waived with their reasons (`dv/mutants/mutants.txt`) | `make mutants` |
