@@ -1992,7 +1992,10 @@ package chl_model_pkg;
         bump("SPAN", clu.span_hits);
 
         // The boxcar search learns the span when the storm-vetoed block is released
-        if (clu.storm) bxs.span_set(block.index);
+        if (clu.storm) begin
+          bxs.span_set(block.index);
+          if (dump != null) dump.storm(block.index);
+        end
         foreach (records[k]) begin
           cand_record_t record;
           record = records[k];
@@ -2888,6 +2891,7 @@ package chl_model_pkg;
     string dir;
     int swaps_written;
     int swaps_fd;
+    int storms_fd;
     longint unsigned indices[$];
 
     function new(string dir);
@@ -2898,6 +2902,7 @@ package chl_model_pkg;
       lost_fd = $fopen({dir, "/lost.txt"}, "w");
       swaps_written = 0;
       swaps_fd = $fopen({dir, "/swaps.txt"}, "w");
+      storms_fd = $fopen({dir, "/storms.txt"}, "w");
       if (spectra_fd == 0 || pulse_fd == 0 || cand_fd == 0)
         $display("dump: ERROR cannot write to %s", dir);
     endfunction
@@ -2957,6 +2962,15 @@ package chl_model_pkg;
       $fwrite(lost_fd, "%0d %0d %0d\n", index, first_channel, count);
     endfunction
 
+    // Append a block that the reference model vetoes for a storm
+    function void storm(longint unsigned index);
+      if (storms_fd == 0) begin
+        $display("dump: ERROR cannot write %s/storms.txt", dir);
+        return;
+      end
+      $fwrite(storms_fd, "%0d\n", index);
+    endfunction
+
     function void candidate(logic [255:0] rec);
       if (cand_fd == 0) return;
       $fwrite(cand_fd, "%064h\n", rec);
@@ -2968,7 +2982,9 @@ package chl_model_pkg;
       if (cand_fd != 0) $fclose(cand_fd);
       if (lost_fd != 0) $fclose(lost_fd);
       if (swaps_fd != 0) $fclose(swaps_fd);
+      if (storms_fd != 0) $fclose(storms_fd);
       swaps_fd = 0;
+      storms_fd = 0;
       spectra_fd = 0;
       pulse_fd = 0;
       cand_fd = 0;

@@ -253,6 +253,16 @@ def read_pulses(path):
     return pulses
 
 
+def read_storms(directory, candidates):
+    """Blocks vetoed for a storm, as the reference model found them, or else from the dump's veto records."""
+    path = os.path.join(directory, "storms.txt") if directory else None
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            return [int(line) for line in handle if line.strip()], "the reference model"
+    return [c["peak"] for c in candidates
+            if c["flags"] & (FLAG_VETO | FLAG_STORM) == FLAG_VETO | FLAG_STORM], "the veto records"
+
+
 def read_candidates(path):
     candidates = []
     if os.path.exists(path):
@@ -369,11 +379,10 @@ def next_statistics(settings, values, stats, clip_off, hold=True):
 
 
 class VetoSpan:
-    """Span of the last storm veto before each block, from the veto records of the run."""
+    """Span of the last storm veto before each block."""
 
-    def __init__(self, candidates):
-        self.storms = sorted({c["peak"] for c in candidates
-                              if c["flags"] & (FLAG_VETO | FLAG_STORM) == FLAG_VETO | FLAG_STORM})
+    def __init__(self, storms):
+        self.storms = sorted(set(storms))
 
     def end_before(self, block_index):
         """Last index of the last storm-vetoed block before a block, or None."""
@@ -615,9 +624,10 @@ def self_check(args):
         log(f"{'pass' if ok else 'FAIL'}: {text}")
 
     # Veto span: storm vetoes of blocks 768 and 1280, an overflow veto of block 2048
-    span = VetoSpan([{"peak": 768, "flags": FLAG_VETO | FLAG_STORM},
-                     {"peak": 1280, "flags": FLAG_VETO | FLAG_STORM | 0x10},
-                     {"peak": 2048, "flags": FLAG_VETO | 0x10}])
+    storms, _ = read_storms(None, [{"peak": 768, "flags": FLAG_VETO | FLAG_STORM},
+                                 {"peak": 1280, "flags": FLAG_VETO | FLAG_STORM | 0x10},
+                                 {"peak": 2048, "flags": FLAG_VETO | 0x10}])
+    span = VetoSpan(storms)
     report(span.storms == [768, 1280], f"storm vetoes {span.storms}, the overflow veto left out")
     report(span.end_before(1024) == 1023 and span.end_before(1280) == 1023 and span.end_before(1536) == 1535,
            "a later storm veto moves E")
@@ -805,7 +815,9 @@ def main():
 
     log("normalizing")
     normalized, spectrum_mask = normalize(settings, data, present, lost, first, schedule)
-    span = VetoSpan(candidates)
+    storms, source = read_storms(args.dump, candidates)
+    span = VetoSpan(storms)
+    log(f"{len(span.storms)} storm vetoes from {source}")
     for storm in span.storms:
         log(f"storm veto of block {storm}, absorbing blocks {storm + BLOCK} and {storm + 2 * BLOCK}")
     search = Search(settings, first, normalized, spectrum_mask, schedule, span)
