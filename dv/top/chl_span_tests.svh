@@ -3,8 +3,9 @@
 localparam int SPAN_PULSE_OFFSET = 16;
 localparam int SPAN_PULSE_WIDTH = 8;
 localparam real SPAN_PULSE_SNR = 25.0;
-localparam int SPAN_OVERFLOW_WIDTH = 32;
-localparam real SPAN_OVERFLOW_SNR = 40.0;
+localparam int SPAN_OVERFLOW_WIDTH = 8;
+localparam real SPAN_OVERFLOW_SNR = 20.0;
+localparam int SPAN_OVERFLOW_DM_FRACTION = 4;
 localparam int SPAN_OVERFLOW_OFFSET = 100;
 localparam int SPAN_UNLIMITED_STORMS = 'hFFFF;
 
@@ -57,8 +58,10 @@ endtask
 
 // Check that a storm of two consecutive blocks vetoes both and no block after them
 //
-// The second stormy block is an absorbing block of the first. Its own impulses raise hits outside the span in the
-// low DM trials, so it is vetoed as well, and its veto moves the span to its own end.
+// The first block carries the noise step of storm_sigma and the second the impulse train of storm_impulse. The
+// second is an absorbing block of the first. Its impulses raise hits outside the span in the low DM trials, so it is
+// vetoed as well, and its veto moves the span to its own end. The impulses come second because a block of them
+// leaves the statistics of most trials without a valid bit, so a stormy block after them would raise no hit.
 task automatic test_span_double();
   longint unsigned storm_index;
   longint unsigned quiet_first;
@@ -70,9 +73,12 @@ task automatic test_span_double();
   storm_set_watchdog(last_storm + (STORM_AFTER_BLOCKS + 1) * BLOCK_SPECTRA);
 
   storm_run_to(storm_index);
-  storm_add_impulses(storm_index);
+  foreach (source.sigma[c]) source.sigma[c] = STORM_NOISE_FACTOR * source.sigma[c];
+  $display("[%0d] tb: noise raised by %0.1f for the block at %0d", cycle, STORM_NOISE_FACTOR, storm_index);
+  source.run(storm_index, BLOCK_SPECTRA);
+  foreach (source.sigma[c]) source.sigma[c] = source.sigma[c] / STORM_NOISE_FACTOR;
   storm_add_impulses(last_storm);
-  source.run(storm_index, 2 * BLOCK_SPECTRA);
+  source.run(last_storm, BLOCK_SPECTRA);
   storm_remove_impulses();
   storm_run_after(last_storm);
 
@@ -89,8 +95,10 @@ endtask
 
 // Check that a pulse whose boxcars hold spectra of a stormy block is absorbed in the block after it
 //
-// The pulse is bright enough to raise hits against the statistics of the stormy block. Each of them is a span hit,
-// so the absorbing blocks give no record and no veto, and SPAN counts them with the plateau's hits.
+// The storm is the noise step of storm_sigma. An impulse train leaves the statistics of the block after it without
+// a valid bit in most trials at the reduced size, so that block raises no hit to absorb. The pulse is bright enough
+// to raise hits against the statistics of the noisy block. Each of them is a span hit, so the absorbing blocks give
+// no record and no veto, and SPAN counts them with the other span hits.
 task automatic test_span_pulse();
   longint unsigned storm_index;
   longint unsigned quiet_first;
@@ -110,9 +118,10 @@ task automatic test_span_pulse();
   storm_set_watchdog(storm_index + (STORM_AFTER_BLOCKS + 1) * BLOCK_SPECTRA);
 
   storm_run_to(storm_index);
-  storm_add_impulses(storm_index);
+  foreach (source.sigma[c]) source.sigma[c] = STORM_NOISE_FACTOR * source.sigma[c];
+  $display("[%0d] tb: noise raised by %0.1f for the block at %0d", cycle, STORM_NOISE_FACTOR, storm_index);
   source.run(storm_index, BLOCK_SPECTRA);
-  storm_remove_impulses();
+  foreach (source.sigma[c]) source.sigma[c] = source.sigma[c] / STORM_NOISE_FACTOR;
   storm_run_after(storm_index);
 
   check_delivery(0);
@@ -152,9 +161,10 @@ endtask
 
 // Check that an overflow veto alone sets no span
 //
-// With DELTA_DM and DELTA_T at 0 each DM trial of a wide pulse closes a cluster of its own, so the candidate queue
-// overflows. The storm limit is lifted, so the veto has the overflow cause alone. A pulse in the next block, placed
-// where a span would absorb it, must be clustered and found.
+// With DELTA_DM and DELTA_T at 0 each DM trial of a pulse closes a cluster of its own, so a pulse that raises hits in
+// more than 32 trials overflows the candidate queue. The storm limit is lifted, so the veto has the overflow cause
+// alone. A pulse in the next block, placed where a span would absorb it, must be clustered and found. The first pulse
+// lies in the low trials, so that its sweep leaves the statistics of the second pulse's trials alone.
 task automatic test_span_overflow();
   longint unsigned overflow_index;
   longint unsigned pulse_index;
@@ -170,7 +180,8 @@ task automatic test_span_overflow();
 
   overflow_index = search_start;
   pulse_index = span_pulse_index(overflow_index);
-  add_pulse(overflow_index + SPAN_OVERFLOW_OFFSET, NUM_DMS / 2, SPAN_OVERFLOW_WIDTH, SPAN_OVERFLOW_SNR, 0);
+  add_pulse(overflow_index + SPAN_OVERFLOW_OFFSET, NUM_DMS / SPAN_OVERFLOW_DM_FRACTION, SPAN_OVERFLOW_WIDTH,
+            SPAN_OVERFLOW_SNR, 0);
   add_pulse(pulse_index, span_pulse_dm(), STORM_CHECK_WIDTH, STORM_CHECK_SNR, 1);
   storm_set_watchdog(overflow_index + (STORM_AFTER_BLOCKS + 1) * BLOCK_SPECTRA);
 
