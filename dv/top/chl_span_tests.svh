@@ -50,6 +50,17 @@ function automatic int span_records_in(longint unsigned first, longint unsigned 
   return count;
 endfunction
 
+// Require exactly one candidate for pulse p, by the matching rule of the stream tests
+task automatic span_expect_found(int p);
+  cand_record_t record;
+  bit found;
+
+  corner_expect_one(p, record, found);
+  if (found)
+    $display("[%0d] tb: pulse at %0d, DM trial %0d: candidate at %0d, DM trial %0d, width %0d, S/N %0.2f", cycle,
+             expected_index[p], expected_dm[p], record.peak_index, record.dm, record.width, real'(record.snr) / 256.0);
+endtask
+
 // Require no record in the quiet blocks before the storm
 task automatic span_check_quiet(longint unsigned quiet_first, longint unsigned storm_index);
   int quiet = span_records_in(quiet_first, storm_index, 0);
@@ -86,7 +97,7 @@ task automatic test_span_double();
   check_detections();
   span_check_quiet(quiet_first, storm_index);
   storm_expect_vetoes(0, '{storm_index, last_storm});
-  storm_check_pulse(0);
+  span_expect_found(0);
   storm_check_false(0);
   storm_check_span('{0}, '{0});
   storm_expect_outputs(-1, 2);
@@ -152,7 +163,7 @@ task automatic test_span_pulse();
                                       storm_index + (STORM_ABSORBING_BLOCKS + 1) * BLOCK_SPECTRA, 0);
   check(absorbing_records == 0, $sformatf("%0d records with a peak in the absorbing blocks", absorbing_records));
 
-  storm_check_pulse(0);
+  span_expect_found(0);
   storm_check_false(0);
   storm_check_span('{0}, '{0});
   storm_expect_outputs(-1, 1);
@@ -244,7 +255,7 @@ task automatic span_run_again(longint unsigned storm_index, longint unsigned res
 
   compare_ingest_counters();
   check_detections();
-  storm_check_pulse(0);
+  span_expect_found(0);
   vetoes = 0;
   for (int r = record_marks[record_marks.size()-1]; r < records_seen.size(); r++) begin
     cand_record_t seen = cand_record_t'(records_seen[r]);
