@@ -627,6 +627,28 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   Version 1.0 released nine. Two attempts were made in this change (the sweep
   window, then the sweep window with the time range), and the miss stays
   listed with this best figure.
+* Top ``storm_impulse`` fails at seed 1 in both simulators, with and without
+  the veto span: the S/N 12 pulse of width 8 in DM trial 42, three blocks
+  after the storm, is found once at DM trial 40 (S/N 13.05), and the test
+  requires one trial. The float model gives it S/N 12.78 and also counts it
+  as a miss. The trials 40 to 44 differ by less than half the pulse width in
+  sweep, so noise picks the peak among them. At the reduced size the
+  impulses raise no hit after their own block, so the span absorbs nothing
+  there, and ``SPAN`` stays 0.
+* A storm of two consecutive blocks of impulses is vetoed only in its first
+  block at the reduced size. The first block leaves most trials of the
+  second without valid statistics, because nearly every sample lies outside
+  the clip, so the second raises no hit. ``span_double`` therefore puts a
+  noise step before the impulses, and then fails at seed 1 (veto span
+  branches merged): the noise block is vetoed, but the impulse block after
+  it, an absorbing block, is not. Its hits whose boxcars reach back into
+  the noise block are span hits (``SPAN`` 21,808, as the reference model
+  counts). The runs left in each trial are probably too short to split at
+  the run span, and the rest join one cluster, carried and released as a candidate
+  of S/N 191.36 at DM trial 70, width 64, with 12,202 hits over every DM
+  trial. The reference model gives the same records, so the rule of the
+  specification lets a storm in an absorbing block through. No fix is made
+  in the test, which stays listed.
 * ``make target-bright`` at full size: each of the three S/N 100 pulses of
   ``bright_dm`` is found once (S/N 62 to 68) with five more records of S/N
   6.2 to 6.6 and no veto (14 more at version 1.0). After 200 broadband
@@ -709,13 +731,12 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
 * The clustering testbench fails one stimulus check at seed 11 (a flushed
   block whose short list should absorb hits), as it did before the sweep
   rule. ``make test`` runs seed 1.
-* 18 cover points are waived with their reasons
-  (``dv/coverage/cover_waivers.txt``). Five of them were hit at version 1.0
-  and are lost with the sweep-window clustering, because the hits of the
-  ``clusters`` and ``vetoes`` tests now join fewer clusters: all 32 slots
-  open, an overflow for want of a free slot, a full candidate ring, its
-  ``RING_FULL`` event and the interrupt by record count. Those two tests must
-  be reworked to reach them again. Three are new points that only the unit
+* 12 cover points are waived with their reasons
+  (``dv/coverage/cover_waivers.txt``). The five that were lost with the
+  sweep-window clustering (all 32 slots open, an overflow for want of a free
+  slot, a full candidate ring, its ``RING_FULL`` event and the interrupt by
+  record count) are hit again by the reworked ``clusters`` test, and
+  ``span_overflow`` gives an overflow veto without the storm flag. Three are new points that only the unit
   testbenches reach. Three more (short-list entries kept and dropped at a
   block end, and an abandoned restart packet in the slot its restart empties)
   are reached by no passing test.
