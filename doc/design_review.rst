@@ -763,6 +763,28 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   Version 1.0 released nine. Two attempts were made in this change (the sweep
   window, then the sweep window with the time range), and the miss stays
   listed with this best figure.
+* Top ``storm_impulse`` fails at seed 1 in both simulators, with and without
+  the veto span: the S/N 12 pulse of width 8 in DM trial 42, three blocks
+  after the storm, is found once at DM trial 40 (S/N 13.05), and the test
+  requires one trial. The float model gives it S/N 12.78 and also counts it
+  as a miss. The trials 40 to 44 differ by less than half the pulse width in
+  sweep, so noise picks the peak among them. At the reduced size the
+  impulses raise no hit after their own block, so the span absorbs nothing
+  there, and ``SPAN`` stays 0.
+* A storm of two consecutive blocks of impulses is vetoed only in its first
+  block at the reduced size. The first block leaves most trials of the
+  second without valid statistics, because nearly every sample lies outside
+  the clip, so the second raises no hit. ``span_double`` therefore puts a
+  noise step before the impulses, and then fails at seed 1 (veto span
+  branches merged): the noise block is vetoed, but the impulse block after
+  it, an absorbing block, is not. Its hits whose boxcars reach back into
+  the noise block are span hits (``SPAN`` 21,808, as the reference model
+  counts). The runs left in each trial are probably too short to split at
+  the run span, and the rest join one cluster, carried and released as a candidate
+  of S/N 191.36 at DM trial 70, width 64, with 12,202 hits over every DM
+  trial. The reference model gives the same records, so the rule of the
+  specification lets a storm in an absorbing block through. No fix is made
+  in the test, which stays listed.
 * ``make target-bright`` at full size: each of the three S/N 100 pulses of
   ``bright_dm`` is found once (S/N 62 to 68) with five more records of S/N
   6.2 to 6.6 and no veto (14 more at version 1.0). After 200 broadband
@@ -844,15 +866,16 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   pulse of width 64 at DM trial 61 where it lies at 64, more than one trial
   away. The same holds with the floating-point model of version 1.0. This run
   is not part of ``make test``.
-* Five cover points are waived with their reasons
-  (``dv/coverage/cover_waivers.txt``). Three of them were hit at version 1.0
-  and are lost with the sweep-window clustering, because the hits of the
-  ``vetoes`` test now join fewer clusters: a full candidate ring, its
-  ``RING_FULL`` event and the interrupt by record count. That test must be
-  reworked to reach them again. All 32 slots open and an overflow for want of
-  a free slot, lost in the ``clusters`` test in the same way, are reached by
-  the clustering unit testbench, whose cover module now counts towards the
-  plan, as those of the boxcar and ingest testbenches do.
+* Two cover points are waived with their reasons
+  (``dv/coverage/cover_waivers.txt``): a candidate write answered with
+  SLVERR, and a hit absorbed by the short list as seen by the counters. The
+  five points that were lost with the sweep-window clustering (all 32 slots
+  open, an overflow for want of a free slot, a full candidate ring, its
+  ``RING_FULL`` event and the interrupt by record count) are hit again by the
+  reworked ``clusters`` test, and ``span_overflow`` gives an overflow veto
+  without the storm flag. The points that only unit testbenches reach count
+  through the cover modules bound into the clustering, boxcar and ingest
+  testbenches.
 * The equivalence jobs take the registers of the reference as free at
   power-up and compare SRAM macros at their pins only.
 * Two mutants are waived (``m002`` in ``chl_ingest`` and ``m028`` in

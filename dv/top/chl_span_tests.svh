@@ -3,8 +3,9 @@
 localparam int SPAN_PULSE_OFFSET = 16;
 localparam int SPAN_PULSE_WIDTH = 8;
 localparam real SPAN_PULSE_SNR = 25.0;
-localparam int SPAN_OVERFLOW_WIDTH = 32;
-localparam real SPAN_OVERFLOW_SNR = 40.0;
+localparam int SPAN_OVERFLOW_WIDTH = 8;
+localparam real SPAN_OVERFLOW_SNR = 20.0;
+localparam int SPAN_OVERFLOW_DM_FRACTION = 4;
 localparam int SPAN_OVERFLOW_OFFSET = 100;
 localparam int SPAN_UNLIMITED_STORMS = 'hFFFF;
 
@@ -49,6 +50,17 @@ function automatic int span_records_in(longint unsigned first, longint unsigned 
   return count;
 endfunction
 
+// Require exactly one candidate for pulse p, by the matching rule of the stream tests
+task automatic span_expect_found(int p);
+  cand_record_t record;
+  bit found;
+
+  corner_expect_one(p, record, found);
+  if (found)
+    $display("[%0d] tb: pulse at %0d, DM trial %0d: candidate at %0d, DM trial %0d, width %0d, S/N %0.2f", cycle,
+             expected_index[p], expected_dm[p], record.peak_index, record.dm, record.width, real'(record.snr) / 256.0);
+endtask
+
 // Require no record in the quiet blocks before the storm
 task automatic span_check_quiet(longint unsigned quiet_first, longint unsigned storm_index);
   int quiet = span_records_in(quiet_first, storm_index, 0);
@@ -57,8 +69,10 @@ endtask
 
 // Check that a storm of two consecutive blocks vetoes both and no block after them
 //
-// The second stormy block is an absorbing block of the first. Its own impulses raise hits outside the span in the
-// low DM trials, so it is vetoed as well, and its veto moves the span to its own end.
+// The first block carries the noise step of storm_sigma and the second the impulse train of storm_impulse. The
+// second is an absorbing block of the first. Its impulses raise hits outside the span in the low DM trials, so it is
+// vetoed as well, and its veto moves the span to its own end. The impulses come second because a block of them
+// leaves the statistics of most trials without a valid bit, so a stormy block after them would raise no hit.
 task automatic test_span_double();
   longint unsigned storm_index;
   longint unsigned quiet_first;
@@ -70,9 +84,12 @@ task automatic test_span_double();
   storm_set_watchdog(last_storm + (STORM_AFTER_BLOCKS + 1) * BLOCK_SPECTRA);
 
   storm_run_to(storm_index);
-  storm_add_impulses(storm_index);
+  foreach (source.sigma[c]) source.sigma[c] = STORM_NOISE_FACTOR * source.sigma[c];
+  $display("[%0d] tb: noise raised by %0.1f for the block at %0d", cycle, STORM_NOISE_FACTOR, storm_index);
+  source.run(storm_index, BLOCK_SPECTRA);
+  foreach (source.sigma[c]) source.sigma[c] = source.sigma[c] / STORM_NOISE_FACTOR;
   storm_add_impulses(last_storm);
-  source.run(storm_index, 2 * BLOCK_SPECTRA);
+  source.run(last_storm, BLOCK_SPECTRA);
   storm_remove_impulses();
   storm_run_after(last_storm);
 
@@ -80,7 +97,7 @@ task automatic test_span_double();
   check_detections();
   span_check_quiet(quiet_first, storm_index);
   storm_expect_vetoes(0, '{storm_index, last_storm});
-  storm_check_pulse(0);
+  span_expect_found(0);
   storm_check_false(0);
   storm_check_span('{0}, '{0});
   storm_expect_outputs(-1, 2);
@@ -89,8 +106,10 @@ endtask
 
 // Check that a pulse whose boxcars hold spectra of a stormy block is absorbed in the block after it
 //
-// The pulse is bright enough to raise hits against the statistics of the stormy block. Each of them is a span hit,
-// so the absorbing blocks give no record and no veto, and SPAN counts them with the plateau's hits.
+// The storm is the noise step of storm_sigma. An impulse train leaves the statistics of the block after it without
+// a valid bit in most trials at the reduced size, so that block raises no hit to absorb. The pulse is bright enough
+// to raise hits against the statistics of the noisy block. Each of them is a span hit, so the absorbing blocks give
+// no record and no veto, and SPAN counts them with the other span hits.
 task automatic test_span_pulse();
   longint unsigned storm_index;
   longint unsigned quiet_first;
@@ -110,9 +129,10 @@ task automatic test_span_pulse();
   storm_set_watchdog(storm_index + (STORM_AFTER_BLOCKS + 1) * BLOCK_SPECTRA);
 
   storm_run_to(storm_index);
-  storm_add_impulses(storm_index);
+  foreach (source.sigma[c]) source.sigma[c] = STORM_NOISE_FACTOR * source.sigma[c];
+  $display("[%0d] tb: noise raised by %0.1f for the block at %0d", cycle, STORM_NOISE_FACTOR, storm_index);
   source.run(storm_index, BLOCK_SPECTRA);
-  storm_remove_impulses();
+  foreach (source.sigma[c]) source.sigma[c] = source.sigma[c] / STORM_NOISE_FACTOR;
   storm_run_after(storm_index);
 
   check_delivery(0);
@@ -143,7 +163,7 @@ task automatic test_span_pulse();
                                       storm_index + (STORM_ABSORBING_BLOCKS + 1) * BLOCK_SPECTRA, 0);
   check(absorbing_records == 0, $sformatf("%0d records with a peak in the absorbing blocks", absorbing_records));
 
-  storm_check_pulse(0);
+  span_expect_found(0);
   storm_check_false(0);
   storm_check_span('{0}, '{0});
   storm_expect_outputs(-1, 1);
@@ -152,9 +172,10 @@ endtask
 
 // Check that an overflow veto alone sets no span
 //
-// With DELTA_DM and DELTA_T at 0 each DM trial of a wide pulse closes a cluster of its own, so the candidate queue
-// overflows. The storm limit is lifted, so the veto has the overflow cause alone. A pulse in the next block, placed
-// where a span would absorb it, must be clustered and found.
+// With DELTA_DM and DELTA_T at 0 each DM trial of a pulse closes a cluster of its own, so a pulse that raises hits in
+// more than 32 trials overflows the candidate queue. The storm limit is lifted, so the veto has the overflow cause
+// alone. A pulse in the next block, placed where a span would absorb it, must be clustered and found. The first pulse
+// lies in the low trials, so that its sweep leaves the statistics of the second pulse's trials alone.
 task automatic test_span_overflow();
   longint unsigned overflow_index;
   longint unsigned pulse_index;
@@ -170,7 +191,8 @@ task automatic test_span_overflow();
 
   overflow_index = search_start;
   pulse_index = span_pulse_index(overflow_index);
-  add_pulse(overflow_index + SPAN_OVERFLOW_OFFSET, NUM_DMS / 2, SPAN_OVERFLOW_WIDTH, SPAN_OVERFLOW_SNR, 0);
+  add_pulse(overflow_index + SPAN_OVERFLOW_OFFSET, NUM_DMS / SPAN_OVERFLOW_DM_FRACTION, SPAN_OVERFLOW_WIDTH,
+            SPAN_OVERFLOW_SNR, 0);
   add_pulse(pulse_index, span_pulse_dm(), STORM_CHECK_WIDTH, STORM_CHECK_SNR, 1);
   storm_set_watchdog(overflow_index + (STORM_AFTER_BLOCKS + 1) * BLOCK_SPECTRA);
 
@@ -233,7 +255,7 @@ task automatic span_run_again(longint unsigned storm_index, longint unsigned res
 
   compare_ingest_counters();
   check_detections();
-  storm_check_pulse(0);
+  span_expect_found(0);
   vetoes = 0;
   for (int r = record_marks[record_marks.size()-1]; r < records_seen.size(); r++) begin
     cand_record_t seen = cand_record_t'(records_seen[r]);
