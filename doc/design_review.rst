@@ -737,6 +737,17 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   ``chl_tier`` and of the tier paths of ``chl_mem`` is not measured, because
   coverage reads the files of ``chl_top``. The tier budgets are calculations,
   and finding T13 (memory-bound stage-1 tier passes) has no fix yet.
+* The memory engine with its tier part (54,810 cells, ``make synth-unit
+  UNIT=mem``, which meets 64 MHz by 0.74 ns) is not laid out.
+  ``make pnr PNR_UNITS=mem`` with two router cores was stopped after 85
+  minutes of detailed routing, which had not converged (258 violations at
+  the last iteration, from 12,092 at the first), so it has no routed slack,
+  hold margin or equivalence proof. The 3,072 poison flops with their
+  decoders and 1,024-way read multiplexers are the likely cause of the
+  congestion. A lower bound on ``TIERk_TM_TILES`` (256 allows ``TM_TILES`` up
+  to 496 with tier 1) or a poison map in a RAM with a reset sweep would
+  shrink them. The earlier layout of the engine, without the tier part, met
+  every check.
 * The floating-point model's detection check on the dump of top
   ``bright_alpha12`` (``make float-top-bright_alpha12``) finds the S/N 100
   pulse of width 64 at DM trial 61 where it lies at 64, more than one trial
