@@ -742,7 +742,8 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   ``make pnr PNR_UNITS=mem`` with two router cores was stopped after 85
   minutes of detailed routing, which had not converged (258 violations at
   the last iteration, from 12,092 at the first), so it has no routed slack,
-  hold margin or equivalence proof. The 3,072 poison flops with their
+  hold margin or routed equivalence proof. Its synthesized netlist is proved
+  equal to the RTL (``make equiv EQ_RUN=unit_mem EQ_NETLIST=synth``). The 3,072 poison flops with their
   decoders and 1,024-way read multiplexers are the likely cause of the
   congestion. A lower bound on ``TIERk_TM_TILES`` (256 allows ``TM_TILES`` up
   to 496 with tier 1) or a poison map in a RAM with a reset sweep would
