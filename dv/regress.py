@@ -4,6 +4,7 @@
 import argparse
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -108,13 +109,20 @@ class Job:
 
 
 def execute(job, server, log_dir, timeout):
-    """Run one make target with its output in a log, and take its wall and processor time."""
+    """Run one make target with its output in a log, and take its wall and processor time.
+
+    Each process of a run may use timeout processor seconds, which holds on a loaded machine as on a quiet
+    one. A run that is still going after four times as long on the clock is stopped as hung."""
     job.log = os.path.join(log_dir, job.name + ".log")
     start = time.time()
+
+    def limit():
+        resource.setrlimit(resource.RLIMIT_CPU, (timeout, timeout + 5))
+
     with open(job.log, "w") as handle:
         process = subprocess.Popen(["make", "--no-print-directory", "-s", job.target], stdout=handle,
                                    stderr=subprocess.STDOUT, env=server.environment(job.build),
-                                   start_new_session=True)
+                                   start_new_session=True, preexec_fn=limit)
         expired = threading.Event()
 
         # Stop the whole process group at the wall-clock limit
@@ -125,13 +133,15 @@ def execute(job, server, log_dir, timeout):
             except ProcessLookupError:
                 pass
 
-        timer = threading.Timer(timeout, stop)
+        timer = threading.Timer(4 * timeout, stop)
         timer.start()
         _, status, usage = os.wait4(process.pid, 0)
         timer.cancel()
         process.returncode = os.waitstatus_to_exitcode(status)
         if expired.is_set():
-            handle.write(f"\nwall-clock time-out after {timeout} s\n")
+            handle.write(f"\nwall-clock time-out after {4 * timeout} s\n")
+        elif process.returncode != 0 and usage.ru_utime + usage.ru_stime >= timeout:
+            handle.write(f"\nprocessor time limit of {timeout} s reached\n")
     job.seconds = time.time() - start
     job.cpu = usage.ru_utime + usage.ru_stime
     job.code = -1 if expired.is_set() else process.returncode
@@ -156,7 +166,7 @@ def main():
     parser.add_argument("--times", default="dv/run_times.txt")
     parser.add_argument("--logs", default="build/logs")
     parser.add_argument("--parallel", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--timeout", type=int, default=1200, help="processor seconds per process of a run")
     args = parser.parse_args()
 
     os.makedirs(args.logs, exist_ok=True)

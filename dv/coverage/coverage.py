@@ -6,6 +6,8 @@ import concurrent.futures
 import csv
 import os
 import re
+import resource
+import signal
 import subprocess
 import sys
 import time
@@ -86,12 +88,16 @@ def run_job(name, binary, plusargs, data_dir, log_dir, timeout):
         handle.write(" ".join(plusargs) + "\n")
     start = time.time()
     command = [binary] + plusargs + [f"+verilator+coverage+file+{data}"]
+    # Limit the processor time as the test runner does, with a wall-clock limit against a hang
     try:
         result = subprocess.run(command, cwd=REPO, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, errors="replace", timeout=timeout)
+                                text=True, errors="replace", timeout=4 * timeout,
+                                preexec_fn=lambda: resource.setrlimit(resource.RLIMIT_CPU, (timeout, timeout + 5)))
         output, code = result.stdout, result.returncode
+        if code != 0 and code is not None and code < 0 and -code == signal.SIGXCPU:
+            output += f"\nprocessor time limit of {timeout} s reached\n"
     except subprocess.TimeoutExpired:
-        output, code = f"wall-clock time-out after {timeout} s\n", None
+        output, code = f"wall-clock time-out after {4 * timeout} s\n", None
     with open(log, "w") as handle:
         handle.write(output)
     closing = CLOSING.findall(output)
@@ -260,7 +266,7 @@ def main():
     parser.add_argument("--seed", default="1")
     parser.add_argument("--run-flags", default="", help="Verilator run-time plusargs")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--timeout", type=int, default=1200, help="processor seconds per run")
     parser.add_argument("--design", default="rtl/chl_top.f")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--plan", default="dv/coverage/plan.rst")
