@@ -2,7 +2,7 @@
 
 localparam int CORNER_WRAP_PERIOD = 140;
 localparam int CORNER_WRAP_BLOCKS = S1_MIN_RING_BLOCKS + 2;
-localparam int CORNER_OUTAGE_SPECTRA = 3000;
+localparam int CORNER_OUTAGE_SPECTRA = 1200;
 localparam int CORNER_LATENCY_LIMIT = 1280;
 localparam int CORNER_STEP_RECORDS = 4;
 localparam real CORNER_NOISE_STEP = 3.0;
@@ -158,7 +158,7 @@ task automatic test_topdm();
   add_pulse(search_start + 512 + 190, NUM_DMS - 2, 1, 12.0, 1);
 
   start_stream();
-  source.run(0, int'(search_start) + 3 * BLOCK_SPECTRA);
+  run_lead_in_fast(0, int'(search_start) + 3 * BLOCK_SPECTRA, search_start);
   stop_stream();
 
   check_delivery(0);
@@ -245,7 +245,7 @@ task automatic test_straddle();
     add_pulse(search_start + (b + 1) * BLOCK_SPECTRA - widths[b] / 2, dms[b], widths[b], 16.0, 1);
 
   start_stream();
-  source.run(0, int'(search_start) + 4 * BLOCK_SPECTRA);
+  run_lead_in_fast(0, int'(search_start) + 4 * BLOCK_SPECTRA, search_start);
   stop_stream();
 
   check_delivery(0);
@@ -308,7 +308,7 @@ task automatic corner_run_bright(bit slow_alpha, output longint unsigned index, 
 
   // Keep the source running past the latency limit so that the trigger is timed in spectra
   start_stream();
-  source.run(0, int'(((pulse_end + CORNER_LATENCY_LIMIT) / BLOCK_SPECTRA + 1) * BLOCK_SPECTRA));
+  run_lead_in_fast(0, int'(((pulse_end + CORNER_LATENCY_LIMIT) / BLOCK_SPECTRA + 1) * BLOCK_SPECTRA), search_start);
   stop_stream();
 endtask
 
@@ -378,7 +378,7 @@ task automatic test_noise_step();
 
   // Step the noise of every channel at a block start
   start_stream();
-  source.run(0, int'(step_index));
+  run_lead_in_fast(0, int'(step_index), search_start);
   foreach (source.sigma[c]) source.sigma[c] = CORNER_NOISE_STEP * source.sigma[c];
   $display("[%0d] tb: noise stepped up by %0.1f at spectrum %0d", cycle, CORNER_NOISE_STEP, step_index);
   source.run(step_index, int'(run_end - step_index));
@@ -483,7 +483,7 @@ task automatic test_sweep_ahead();
            CORNER_AHEAD_OFFSET);
 
   start_stream();
-  source.run(0, int'(((pulse_end + CORNER_LATENCY_LIMIT) / BLOCK_SPECTRA + 1) * BLOCK_SPECTRA));
+  run_lead_in_fast(0, int'(((pulse_end + CORNER_LATENCY_LIMIT) / BLOCK_SPECTRA + 1) * BLOCK_SPECTRA), search_start);
   stop_stream();
 
   // Check the sweep ahead raised hits in lower trials of the block before

@@ -48,6 +48,29 @@ task automatic configure();
   $display("[%0d] tb: registers and tables loaded", cycle);
 endtask
 
+// Send the noise blocks ahead of the block before the first block searched faster than real time, then the
+// rest at the test's own period
+//
+// Those blocks carry no pulse and only fill the statistics and the sweep history, which do not depend on
+// the period. The normalizer keeps up with 140 cycles per spectrum at the reduced size only, and a period
+// given by plusarg holds for the whole run.
+localparam int LEAD_IN_PERIOD = 140;
+
+task automatic run_lead_in_fast(longint unsigned first, int count, longint unsigned searched);
+  int lead_in = int'(searched - first) - BLOCK_SPECTRA;
+  int period = source.period;
+
+  if (NUM_CHANNELS > 256 || $test$plusargs("period=") || lead_in <= 0) begin
+    source.run(first, count);
+    return;
+  end
+  source.period = LEAD_IN_PERIOD;
+  source.run(first, lead_in);
+  source.period = period;
+  $display("[%0d] tb: %0d lead-in spectra sent at %0d cycles per spectrum", cycle, lead_in, LEAD_IN_PERIOD);
+  source.run(first + lead_in, count - lead_in);
+endtask
+
 task automatic start_stream();
   attach_model();
   host.stop = 0;
@@ -165,7 +188,7 @@ task automatic test_smoke();
   add_pulse(search_start + 512 + 190, 50, 1, 12.0, 1);
 
   start_stream();
-  source.run(0, int'(search_start) + 3 * BLOCK_SPECTRA);
+  run_lead_in_fast(0, int'(search_start) + 3 * BLOCK_SPECTRA, search_start);
   stop_stream();
 
   check_delivery(0);
@@ -732,7 +755,7 @@ task automatic test_swap();
 
   start_stream();
   fork
-    source.run(0, spectra);
+    run_lead_in_fast(0, spectra, base);
     begin
       request_swap(mask_set, base, "thresholds and channel mask");
       finish_swap("thresholds and channel mask");
@@ -776,7 +799,7 @@ task automatic test_masked();
 
   start_stream();
   fork
-    source.run(0, spectra);
+    run_lead_in_fast(0, spectra, base);
     begin
       request_swap(masked_set, base, "every channel masked");
       finish_swap("every channel masked");
