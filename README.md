@@ -95,16 +95,20 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs `make lint test elab coverage formal mutants`.
+It runs `make lint test elab coverage formal mutants`. CI runs `.ci/run`,
+which installs the packages that the steps need, runs the same six steps one
+after another, and ends with each step's wall time, processor time and count,
+then the summed line `N passed, M failed`. It exits non-zero when any step
+fails.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the design at the reduced and full sizes |
-| `make test` | Unit and top-level tests at the reduced size (256 channels, 8 coarse DMs), in the simulator and in Verilator |
+| `make test` | Unit and top-level tests at the reduced size (256 channels, 8 coarse DMs), in the simulator and in Verilator, each run once; the Verilator runs leave their coverage data |
 | `make elab` | Synthesis reads the whole design and refuses latches, combinational loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs of the corner-turn map and the tier write map (complete), the memory engine's read and write trackers (bounded at 18 cycles) and its run splitter (bounded at 12 cycles) |
+| `make formal` | SymbiYosys proofs of the corner-turn map and the tier write map (complete), the memory engine's read and write trackers (bounded at 18 cycles) and its run splitter (bounded at 12 cycles), side by side |
 | `make formal-long` | The bounded proof of the whole tier unit (30 cycles, several minutes, outside CI) |
-| `make coverage` | Line and branch coverage per RTL file in Verilator against 90%, and every cover point of the test plan hit or waived with its reason, report in `build/coverage/` |
+| `make coverage` | Line and branch coverage per RTL file in Verilator against 90%, and every cover point of the test plan hit or waived with its reason, from the data of `make test` (runs that are missing are run), report in `build/coverage/` |
 | `make mutants` | The mutation table (`dv/mutants/mutants.txt`) against each unit test |
 | `make cycles` | Compute cycles per block of both dedispersion stages at full size |
 | `make target-rate`, `make target-detect`, `make target-latency` | The customer's targets at full size (long runs, outside CI) |
@@ -120,6 +124,80 @@ simulator, synthesis, layout and equivalence tools, and which step each runs,
 are listed in `tools/README.rst`. Test runs that fail on the design as it
 stands are listed in `dv/known_failures.txt`, with the known issues in
 `doc/design_review.rst`.
+
+### Parallel runs
+
+Every parallel step takes its width from `JOBS`, which is the core count that
+`nproc` gives unless you set it. `make test` runs the Verilator builds and the
+test runs on `JOBS` job slots, longest run first, and each build's compile
+jobs take their slots from the same pool, so the machine is never loaded with
+more than `JOBS` jobs. A run starts as soon as its model is built, and the
+simulator runs start at once. The proof jobs, the coverage runs that `make
+test` did not leave and the mutants each run `JOBS` at a time.
+
+### Run time
+
+The whole of `.ci/run` must finish within 30 minutes on 8 cores and take at
+most 200 processor minutes (user and system time), so that a 2-core machine
+finishes it well inside CI's limit of 120 minutes.
+
+The machine that these figures were taken on has 8 cores, shared with
+other work while they were taken, so that the wall time of a single run was
+stretched by up to four times. Processor time is the measure that holds under
+load, and the wall times of the whole run below are worked out from it. The
+final figures of a whole run are the ones that `.ci/run` prints at its end.
+
+| Figure | Target | Value | How it was taken |
+| --- | --- | --- | --- |
+| `.ci/run`, processor time | at most 200 min | about 140 min (130 to 155), estimated from the parts below | the parts below |
+| `.ci/run`, wall time on 8 cores | at most 30 min | about 22 min, estimated: the processor time over 8 cores, and no chain longer than about 8 min (the top-level model's build, then its longest run) | the parts below |
+| `.ci/run`, wall time on 2 cores | well inside 120 min | about 75 min, estimated in the same way | the parts below |
+| Verilator model of the top-level testbench, build with coverage | | 13.8 min processor time (825 s) | `make test-top JOBS=2` |
+| Verilator models of the unit testbenches and the model self-test, builds with coverage | | 15.6 min processor time (22.1 min for the units before their compile went to `-O0`) | `make test-units test-model JOBS=1`, and `JOBS=2` before |
+| Unit testbench and model self-test runs, both simulators | | 1.3 min processor time | `make test-units test-model JOBS=1` |
+| Top-level tests, 40 in each simulator | | 46.7 million clock cycles each (50.3 million before the shortening), at 77 to 85 s per million cycles in Verilator with coverage and 39 to 55 s in the simulator: 90 to 109 min processor time | `make test-top JOBS=2` on ten tests, cycles from the logs of every test |
+| Proof jobs | | 3.7 min processor time, the longest job (`mem_tracker`) 132 s | `make formal JOBS=1` |
+| Mutants | | 5.2 min processor time, 32 of 32 rows passed | `make mutants JOBS=1` |
+| Lint, elaboration and the coverage report | | not measured, about 3 min together | |
+
+Every test runs once in each simulator: the Verilator runs of `make test`
+give `make coverage` its data, where they used to run a second time, and
+every Verilator model is built once, where it used to be built twice. Nine
+stream tests send their quiet lead-in at 140 cycles per spectrum, and the
+outage of `outage` is 1,200 spectra, as `dv/top/README.rst` describes. Each of
+those ten tests hits every cover point that it hit before (`sweep_ahead` hits
+three more), and no RTL line or branch that it reached before is lost, by the
+data files of `make test-top` against those of the same tests before the
+change.
+
+The ten longest top-level tests, by clock cycles of one run (the same in both
+simulators and on any machine), before and after the shortening. The wall
+seconds before are those of the Verilator run in `make test JOBS=6` on the
+shared machine, and the processor seconds after are those of the Verilator
+run with coverage in `make test-top JOBS=2`.
+
+| Before | Cycles | Wall s | After | Cycles | Processor s |
+| --- | --- | --- | --- | --- | --- |
+| `outage` | 2,331,582 | 979 | `bright_dm` | 2,331,569 | |
+| `bright_dm` | 2,331,569 | over 1,200 | `tables` | 1,935,183 | |
+| `tables` | 1,935,183 | 832 | `stale_run` | 1,666,632 | |
+| `swap` | 1,801,131 | 794 | `resync` | 1,628,870 | |
+| `stale_run` | 1,666,632 | 866 | `s1_read_error` | 1,526,663 | |
+| `resync` | 1,628,870 | 771 | `storm_impulse` | 1,525,762 | |
+| `masked` | 1,532,894 | 647 | `storm_sigma` | 1,525,694 | |
+| `sweep_ahead` | 1,526,722 | 383 | `swap` | 1,506,146 | 126 |
+| `bright` | 1,526,704 | 669 | `wrap` | 1,413,499 | |
+| `bright_alpha12` | 1,526,704 | 615 | `vetoes` | 1,398,638 | |
+
+The tests whose processor seconds are not given were not changed and were not
+run again. `outage` now takes 1,392,587 cycles and 116 s, against 197 s
+before.
+
+A new test states its run time in `dv/run_times.txt` (one line per run in
+each simulator, wall seconds of `make test`, which writes the times of its
+own runs to `build/logs/run_times.txt`), and the suite must stay within both
+figures above. A test whose lead-in carries no pulse sends it faster, as
+`dv/top/README.rst` describes.
 
 ## Release
 
