@@ -35,6 +35,12 @@ VL_COMMON_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wn
 VL_FLAGS := $(VL_COMMON_FLAGS) -j $(JOBS)
 COV_FLAGS := --coverage-line --coverage-user
 VL_TEST_FLAGS := $(VL_COMMON_FLAGS) $(COV_FLAGS)
+# Compile the unit models without optimization, because -Os takes up to three times as long to compile
+# and most of their runs take seconds. The top-level model and the units whose runs grow past their
+# compile time without it (10 to 15 times slower) keep -Os.
+VL_UNOPTIMIZED_FLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+VL_OPTIMIZED_UNITS := bxs norm sb2
+VL_UNIT_FLAGS = $(if $(filter $(1),$(VL_OPTIMIZED_UNITS)),,$(VL_UNOPTIMIZED_FLAGS))
 HDL_SOURCES := $(wildcard rtl/*.sv rtl/chk/*.sv rtl/*.f dv/*/*.sv dv/*/*.svh dv/*/*.f)
 VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
@@ -148,7 +154,7 @@ run-vl-%: | $(BUILD)/vl/%/sim
 $(BUILD)/vl/%/sim: dv/%/files.f $(HDL_SOURCES)
 	@mkdir -p $(@D)
 	@rm -f $@
-	+$(VERILATOR) $(VL_TEST_FLAGS) -f dv/$*/files.f --top-module $(call UNIT_TOP,$*) \
+	+$(VERILATOR) $(VL_TEST_FLAGS) $(call VL_UNIT_FLAGS,$*) -f dv/$*/files.f --top-module $(call UNIT_TOP,$*) \
 		-Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 MODEL_TABLES = +tables_out=$(BUILD)/model/selftest_tables.txt

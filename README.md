@@ -154,7 +154,7 @@ final figures of a whole run are the ones that `.ci/run` prints at its end.
 | `.ci/run`, wall time on 2 cores | well inside 120 min | about 75 min, estimated in the same way | the parts below |
 | Verilator model of the top-level testbench, build with coverage | | 13.8 min processor time (825 s) | `make test-top JOBS=2` |
 | Verilator models of the unit testbenches and the model self-test, builds with coverage | | 15.6 min processor time (22.1 min for the units before their compile went to `-O0`) | `make test-units test-model JOBS=1`, and `JOBS=2` before |
-| Unit testbench and model self-test runs, both simulators | | 1.3 min processor time | `make test-units test-model JOBS=1` |
+| Unit testbench and model self-test runs, both simulators | | 1.4 min processor time | `make test-units test-model JOBS=1` |
 | Top-level tests, 40 in each simulator | | 46.7 million clock cycles each (50.3 million before the shortening), at 77 to 85 s per million cycles in Verilator with coverage and 39 to 55 s in the simulator: 90 to 109 min processor time | `make test-top JOBS=2` on ten tests, cycles from the logs of every test |
 | Proof jobs | | 3.7 min processor time, the longest job (`mem_tracker`) 132 s | `make formal JOBS=1` |
 | Mutants | | 5.2 min processor time, 32 of 32 rows passed | `make mutants JOBS=1` |
