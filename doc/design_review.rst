@@ -663,16 +663,18 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
 * ``make target-bright`` at full size: each of the three S/N 100 pulses of
   ``bright_dm`` is found once (S/N 62 to 68) with five more records of S/N
   6.2 to 6.6 and no veto (14 more at version 1.0). After 200 broadband
-  impulses, the storm block and three of the next four blocks are vetoed as
-  storms, and the S/N 12 pulse three blocks later lies in a vetoed block and
-  gives no candidate. The clusters of the vetoed block stay in the short list
-  for one block only, so the impulses' sweep through the higher DM trials of
-  the following blocks counts as storm events there. The run also gave
-  375,300 mismatches against the reference model, which was one change
-  behind the design's noise-step rule, so they are not yet resolved.
-  ``storm_sigma`` passes at full size (one veto, then the pulse and two more
-  candidates, four allowed). Two attempts were made in this change, and the
-  miss stays listed with these figures.
+  impulses in ``storm_impulse``, the storm block is vetoed and the next two
+  blocks absorb 217,763 span hits and give no record, but the third block
+  after the storm still raises 17,168 hits and is vetoed as a storm, so the
+  S/N 12 pulse placed in it gives no candidate. The reference model agrees
+  with the design on every one of 59,630,290 checks, so two absorbing blocks
+  do not suffice at full size. At the reduced size only the storm block is
+  vetoed. Before the veto span, the storm block and three of the next four
+  blocks were vetoed. A rerun of that design with the current reference
+  model gave no mismatch in 60,087,305 checks, so the 375,300 mismatches of
+  the earlier run came from a model one change behind. ``storm_sigma``
+  passes at full size (one veto with 197 hits, 17 span hits in the next
+  block, then the pulse at S/N 10.7 and no other record).
 * At ``ALPHA_SHIFT`` 12, a block with three times the input noise from a
   block start gave 15 to 21 candidates and only 6 storm events, so it was
   not vetoed (top ``noise_step`` run at that setting). At the reset value
