@@ -54,6 +54,13 @@ SystemVerilog for one 64 MHz clock, with IHP SG13G2 as the reference flow.
   of a released pulse for as long as its window reaches, a storm veto is
   counted in events per block (opened clusters, narrow hits apart in a DM
   trial and long runs), and an overflow veto.
+- A veto span after a storm veto: in the two blocks after a block vetoed for
+  a storm, a hit whose boxcar still sums a vetoed spectrum is absorbed before
+  it reaches a cluster and is counted (`SPAN`), and the boxcar mean of every
+  DM trial whose block still sums vetoed spectra is taken unheld, so the
+  baseline follows the residue of the storm. Stage 2 starts a block only once
+  clustering has released the block before it, so the boxcar search knows of
+  the veto before it forms a statistic of the next block.
 - Stage-1 sums built from a failed time-major read are poisoned like a failed
   stage-1 write, so stage 2 flags exactly the samples that read them.
 - 32-byte candidate records in a host ring, trigger records on AXI4-Stream,
