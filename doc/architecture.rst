@@ -35,16 +35,10 @@ concurrent assertions.
      - ``chl_mem``
      - A run of beats at a ring, stream and offset, then its data, and one
        acknowledgement per burst
-   * - ``chl_tier_wr_if``
-     - ``chl_tier``
-     - ``chl_mem``
-     - One 8-beat burst of partial beats in a tier's time-major ring, with
-       its part, then its data and strobes, and one acknowledgement
    * - ``chl_mem_rd_if``
      - ``chl_sb1``, ``chl_sb2``
      - ``chl_mem``
-     - A run request, and every returned beat with its tag, position and
-       error or poison mark
+     - A run request, and every returned beat with its tag and position
    * - ``chl_tile_if``
      - ``chl_ctt``
      - ``chl_seq``
@@ -122,9 +116,9 @@ selection gives.
      - 8 of 64x22
      - A FIFO, pushed and popped in one cycle
    * - Write staging buffer
-     - 64 x 288
+     - 64 x 256
      - ``chl_ram_1w1r``
-     - 9 of 64x32
+     - 8 of 64x32
      - Bursts are staged while earlier ones go out on W
    * - K1 and DMF, per bank
      - 1,024 x 16
@@ -554,23 +548,9 @@ Memory engine
 
 Read and write runs each pass a fixed-priority arbiter with a starvation
 counter per client, then a run splitter of their own (``chl_mem_addr``). The
-read clients are, in priority order, stage 2 and stage 1. The write clients
-are the output, the corner turn, the three tier ports of ``chl_tier`` (tier 1
-first) and stage 1. A tier request becomes a run of 8 beats in its tier's
-time-major ring.
-
-A request names its ring in ``mem_req_t.ring``: bits 1:0 give the kind
-(time-major, stage-1 sums or candidates) and bits 3:2 the tier, 0 for the
-base. The splitter takes the ring's base and size from the configuration
-fields of that tier, multiplies the stream number by the ring's
-``S1_BLOCKS`` or ``TIERk_S1_BLOCKS`` in two stages, adds the stream base, and
-issues one INCR burst per cycle, limited by the run, the stream end, the 4 KB
-page and, in a time-major ring, the tile. Because ring bases lie on 4 KB and
-a tile is a whole number of pages, the tile limit never binds in a valid
-configuration. The splitter also follows the tile of each burst. It finds the
-tile of the run's start as ``(offset / 256) * R >> 18``, with ``R`` the
-reciprocal of ``NUM_CHANNELS / 256`` rounded up, which is exact for every
-offset, and counts the beats to the tile's end from there.
+splitter multiplies the stream number by ``S1_BLOCKS`` in two stages, adds the
+stream base, and issues one INCR burst per cycle, limited by the run, the
+stream end and the 4 KB page.
 
 The read tracker (``chl_mem_rd``) holds 16 slots whose number is the ARID. It
 registers the R channel and counts beats per slot to route them to their
@@ -580,46 +560,12 @@ quarantined. A quarantined slot is freed only after its drain has finished and
 all its late beats have arrived.
 
 The write tracker (``chl_mem_wr``) stages each burst of the active run into an
-8-beat region of a 64 x 288 two-port RAM, each beat with its 32 strobes,
-queues the slot for AW once staged, and reads W beats ahead in AW order
-through a four-entry output FIFO. The strobes leave on ``WSTRB`` with their
-beat. Every client but the tiers writes whole beats. Each B response, timeout
-or refusal becomes one acknowledgement, which also returns the tile slot of
-the burst. Per-slot down-counters, loaded at the address handshake, detect
-timeouts one slot per direction per cycle, and events pass a pending counter
-that counts coincident events exactly.
-
-The engine keeps one poison bit per tier tile slot, 1,024 per tier, in reset
-flops. A failed acknowledgement of a tier burst sets the bit of its slot. The
-first burst of part 0 (the burst at the tile's first beat, of a request with
-``req_part`` 0) clears it when the write tracker takes the burst, which is
-before its response. A read burst whose tile is poisoned in a tier
-time-major ring goes to the read tracker's drain instead of AR. The drain
-delivers its beats as zero with ``rsp_poison`` set and ``rsp_error`` clear,
-and raises no event. Stage 1 does not read ``rsp_poison`` yet.
-
-The tier part takes the unit from 30,639 to 54,810 cells and from 0.93 to
-1.34 mm² at full size (``make synth-unit UNIT=mem``). Most of the growth is
-the 3,072 poison flops with their set and clear decoders and read
-multiplexers, and one more 64x32 macro for the strobes.
-
-At the top the three tier write clients are held idle until ``chl_tier`` is
-wired in, and the tier ring fields of ``cfg_t`` are held at their reset
-values (``tier_rings_at_reset``) until the register file drives them.
-
-Your unit test is ``make run-sim-mem`` or ``make run-vl-mem``. Besides the
-base rings it drives the three tier ports with partial bursts of every part,
-runs the tier rings across their stream ends, and works review case T4 on
-tier 3: a failed burst of part 3 poisons the slot, the later parts leave it
-poisoned, the next tile's first burst of part 0 clears it and, when that
-burst fails, sets it again. Reads of the whole tile check the poison mark of
-every beat against the testbench's own poison map and check that a poisoned
-tile causes no AR. The checker ``chl_mem_chk`` asserts that only tier beats
-are partial and that every W beat carries the strobes it was staged with,
-that a tier burst names the tile slot of its address, that the poison of a
-slot changes only by the first burst of part 0 or a failed acknowledgement,
-and that a read burst in a poisoned tile issues no AR while every other read
-burst does.
+8-beat region of a 64 x 256 two-port RAM, queues the slot for AW once staged,
+and reads W beats ahead in AW order through a four-entry output FIFO. Each B
+response, timeout or refusal becomes one acknowledgement. Per-slot
+down-counters, loaded at the address handshake, detect timeouts one slot per
+direction per cycle, and events pass a pending counter that counts coincident
+events exactly.
 
 Tier unit
 ---------
@@ -717,10 +663,9 @@ assertions in the bound checkers.
 Downsampling tiers
 ------------------
 
-The tiers are specified in the interface specification (Downsampling tiers).
-Of the RTL only the tier unit and the memory engine's part are built. This
-section gives the structure the tiers are built with and the budgets they
-must meet.
+The tiers are specified in the interface specification (Downsampling tiers)
+and are not yet part of the RTL. This section gives the structure they are
+built with and the budgets they must meet.
 
 A new unit, ``chl_tier``, sits on the corner turn's readout beside the base
 write. For each readout beat (one channel's 32 samples of base tile *t*) it
@@ -729,10 +674,9 @@ tier, rounds, shifts and saturates them, and places them as part
 ``t mod D`` of the channel's line. It collects the parts of 8 consecutive
 channels and issues one 8-beat partial burst per tier as a fourth write
 client of the memory engine, after the corner turn. It holds no state across
-tiles, and its buffer is 8 lines per tier. The tier tile slots are kept per
-tier in the sequencer, which claims the base slot and every tier slot before
-a readout starts. Their poison bits are kept in the memory engine (see Memory
-engine).
+tiles, and its buffer is 8 lines per tier. The tier tile slots and their
+poison bits are kept per tier in the sequencer, which claims the base slot and
+every tier slot before a readout starts.
 
 The sequencer issues up to four passes per block to every stage, each as a
 descriptor with its tier, the block's first index, bank and flags. A block's

@@ -467,11 +467,10 @@ Downsampling tiers
 The tier plan was reviewed by a reviewer who had no part in it and worked
 cases through it. Its first version ran each tier once per super-block of 256
 tier samples, staggered so that at most one tier pass followed a base block.
-Rows T1 to T5 are that review's findings, rows T6 to T13 were found while
-the tiers were specified, and rows T14 to T16 while the memory engine's part
-was built. Each fix is in the interface specification (Downsampling tiers).
-Only the memory-engine tests named below have run, because the other tier
-changes are not yet in the RTL or the reference model.
+Rows T1 to T5 are that review's findings, and rows T6 to T10 were found while
+the tiers were specified. Each fix is in the interface specification
+(Downsampling tiers). None of the tests named below has been run yet, because
+the tiers are not yet in the RTL or the reference model.
 
 .. list-table::
    :header-rows: 1
@@ -530,10 +529,9 @@ changes are not yet in the RTL or the reference model.
      - medium
      - Poison is kept per tier tile, set by a failed write of any part and
        cleared only by the first partial write of the next tile in the slot.
-     - Unit ``mem`` (partial-write poison): passes in both simulators. Top
-       ``tier_poison`` (SLVERR on one partial write of a tier-3 tile, the
-       tile read as zero and the fault bit set, bit-exact against the
-       model). Not yet run.
+     - Unit ``mem`` (partial-write poison); top ``tier_poison`` (SLVERR on
+       one partial write of a tier-3 tile, the tile read as zero and the
+       fault bit set, bit-exact against the model). Not yet run.
    * - T5
      - With one pass per super-block, a restart or disable in mid
        super-block leaves the super-block without its pass, so up to 1,536
@@ -629,37 +627,6 @@ changes are not yet in the RTL or the reference model.
        even 0.21 beats per cycle.
      - ``make target-rate`` with all tiers on (no overflow, no dropped
        spectrum). Not yet run.
-   * - T14
-     - Part 0 of a tier tile is 128 bursts at full size, one per 8 channels.
-       When every burst of part 0 clears the poison, a burst that follows a
-       failed one of the same part clears the poison it set, and the tile is
-       read with stale bytes in the failed lines.
-     - medium
-     - Only the first burst of part 0 (channels 0 to 7) clears the poison.
-     - Unit ``mem`` (tier 2, a failed burst at channel 16 of part 0 followed
-       by the rest of the tile, the slot still poisoned). Passes.
-   * - T15
-     - The specification set no upper bound on ``TIERk_TM_TILES`` other than
-       the 24-bit offset, so the memory engine would need a poison bit for
-       up to 65,536 tier tile slots per tier at 256 channels.
-     - low
-     - ``TIERk_TM_TILES`` is at most 1,024 (32 MB per tier ring at full
-       size), and the engine keeps 1,024 reset flops of poison per tier.
-       The specification states the limit and what it implies for
-       ``TM_TILES``.
-     - Bound checker ``chl_mem_chk`` (``a_tier_ring_size``). Passes in unit
-       ``mem``.
-   * - T16
-     - The specification did not say how a read of a poisoned tier tile is
-       answered. Flagged zero beats would make stage 1 poison the stage-1
-       slots of every coarse DM of the subband, which a failed base tile,
-       never read, does not do.
-     - medium
-     - The memory engine issues no AXI read for a poisoned tier tile and
-       delivers zero beats with a poison mark in place of the error flag,
-       with no event or fault.
-     - Unit ``mem`` (whole-tile reads of poisoned and clean slots, a run
-       across both, no AR for the poisoned part). Passes.
 
 The reviewer checked and found to hold: the tier tile and byte map, trial
 numbering and table sizes, tier noise within √2 of the base, the group spread
@@ -853,28 +820,13 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   Every unit meets the clock after routing, and the top is not laid out as a
   whole.
 * The downsampling tiers are specified, and ``chl_tier`` is built with its
-  testbench and proofs, but it is not part of ``chl_top``. The memory engine
-  serves the tier rings, partial writes and tier tile poison, but at the top
-  its tier write clients are held idle and its tier ring fields are held at
-  their reset values, and stage 1 does not yet read the poison mark. The tier
-  changes of the sequencer, both stages, the boxcar search, clustering, the
-  output and the register file are not built, so no top-level tier test of the
-  review table (T1 to T16) has run, and the line and branch coverage of
-  ``chl_tier`` and of the tier paths of ``chl_mem`` is not measured, because
-  coverage reads the files of ``chl_top``. The tier budgets are calculations,
-  and finding T13 (memory-bound stage-1 tier passes) has no fix yet.
-* The memory engine with its tier part (54,810 cells, ``make synth-unit
-  UNIT=mem``, which meets 64 MHz by 0.74 ns) is not laid out.
-  ``make pnr PNR_UNITS=mem`` with two router cores was stopped after 85
-  minutes of detailed routing, which had not converged (258 violations at
-  the last iteration, from 12,092 at the first), so it has no routed slack,
-  hold margin or routed equivalence proof. Its synthesized netlist is proved
-  equal to the RTL (``make equiv EQ_RUN=unit_mem EQ_NETLIST=synth``). The 3,072 poison flops with their
-  decoders and 1,024-way read multiplexers are the likely cause of the
-  congestion. A lower bound on ``TIERk_TM_TILES`` (256 allows ``TM_TILES`` up
-  to 496 with tier 1) or a poison map in a RAM with a reset sweep would
-  shrink them. The earlier layout of the engine, without the tier part, met
-  every check.
+  testbench and proofs, but it is not part of ``chl_top``. The tier changes of
+  the memory engine, the sequencer, both stages, the boxcar search,
+  clustering, the output and the register file are not built, so no tier test
+  of the review table (T1 to T13) has run, and the line and branch coverage of
+  ``chl_tier`` is not measured, because coverage reads the files of
+  ``chl_top``. The tier budgets are calculations, and finding T13 (memory-bound
+  stage-1 tier passes) has no fix yet.
 * The floating-point model's detection check on the dump of top
   ``bright_alpha12`` (``make float-top-bright_alpha12``) finds the S/N 100
   pulse of width 64 at DM trial 61 where it lies at 64, more than one trial

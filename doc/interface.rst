@@ -1527,11 +1527,7 @@ which gives 40, 28 and 22 tier tiles with the reset value of ``TM_TILES``
 and the ``8 / D`` tier tiles of the block, and the base ring lets the corner
 turn write at most ``TM_TILES / 8 - 3`` blocks beyond that block, so with this
 size the corner turn never waits for a tier slot. A smaller value is not
-allowed. ``TIERk_TM_TILES`` must also be at most 1,024, because the memory
-engine keeps the poison of each tier tile slot (see Tier memory errors). The
-first rule then limits ``TM_TILES`` to 2,032 (254 blocks) while tier 1 is
-enabled, to 4,048 while tier 2 is the lowest tier enabled, and to 8,080 with
-tier 3 alone.
+allowed. ``TIERk_TM_TILES * NUM_CHANNELS`` must be below 2^24.
 
 With every tier enabled the memory engine serves six more rings.
 
@@ -1783,21 +1779,11 @@ Tier memory errors
 ~~~~~~~~~~~~~~~~~~
 
 A tier write burst that fails poisons its tier tile. The poison is kept per
-tier tile slot: a failed write of any part sets it (an error response, a
-timeout or a refusal), and only the first burst of part 0 (channels 0 to 7)
-of the tier tile that next takes the slot clears it, before that burst's own
-result is known. The later bursts of part 0 do not clear it, so a failed
-burst of part 0 stays in force for the rest of the tile. Stage 1 reads every
-channel of a poisoned tier tile as 0 in every pass whose window reaches the
-tile, and the pass carries the memory fault, as the base does for a failed
-base tile.
-
-The memory engine answers a read of a poisoned tier tile itself. No AXI
-transaction is issued for it, and every beat is delivered as zero with a
-poison mark instead of the error flag. It raises no event and no fault, and
-it does not poison the stage-1 slots that stage 1 builds from the tile,
-because a failed base tile, which stage 1 does not read, poisons none either.
-Reset clears the poison of every tier tile slot.
+tier tile: a failed write of any part sets it, and only the first partial
+write (part 0) of the tier tile that next takes the slot clears it, before
+that write's own result is known. Stage 1 reads every channel of a poisoned
+tier tile as 0 in every pass whose window reaches the tile, and the pass
+carries the memory fault, as the base does for a failed base tile.
 
 A tier stage-1 slot is written by *D* passes. A failed write of any of them
 poisons the slot of that stream, and only the write of the pass that next
@@ -1937,7 +1923,3 @@ Tier requests that meet
      - Never happens: the previous tile's parts are acknowledged before the
        block that holds them is read by stage 1, and the slot is reused only
        after that.
-   * - A stage-1 read of a tier tile and a write of the same tile
-     - Never happens: stage 1 starts the passes of a block only when every
-       tier write of the block's tiles is acknowledged, so the poison that
-       the read finds is final.

@@ -2,7 +2,6 @@
 
 module chl_mem
   import chl_pkg::*;
-  import chl_tier_pkg::*;
 #(
     parameter int NUM_CHANNELS = 1024,
     /* verilator lint_off UNUSEDPARAM */
@@ -20,9 +19,6 @@ module chl_mem
     chl_mem_wr_if.engine sb1_wr,
     chl_mem_rd_if.engine sb2_rd,
     chl_mem_wr_if.engine out_wr,
-    chl_tier_wr_if.engine tier1_wr,
-    chl_tier_wr_if.engine tier2_wr,
-    chl_tier_wr_if.engine tier3_wr,
 
     // Write address
     output logic m_axi_awvalid,
@@ -81,9 +77,8 @@ module chl_mem
   localparam int TIMER_W = $bits(cfg.mem_timeout);
   localparam int STARVE_W = $bits(cfg.starve_limit);
   localparam int RD_CLIENTS = 2;
-  localparam int WR_CLIENTS = 6;
-  localparam int WR_CLIENT_W = $clog2(WR_CLIENTS);
-  localparam int TILE_SLOT_W = $clog2(TIER_TM_TILES_MAX);
+  localparam int WR_CLIENTS = 3;
+  localparam int WR_CLIENT_W = 2;
   localparam int PENDING_W = 16;
   localparam logic [2:0] AXI_SIZE_BEAT = 3'($clog2(BEAT_BYTES));
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
@@ -98,8 +93,7 @@ module chl_mem
   localparam int RD_SB1 = 1;
   localparam int WR_OUT = 0;
   localparam int WR_CTT = 1;
-  localparam int WR_TIER1 = 2;
-  localparam int WR_SB1 = WR_TIER1 + NUM_TIERS;
+  localparam int WR_SB1 = 2;
 
   // Read arbitration
   logic [RD_CLIENTS-1:0] rd_req_valid;
@@ -118,16 +112,10 @@ module chl_mem
   logic [RUN_W-1:0] rd_burst_beat;
   logic [TAG_W-1:0] rd_burst_tag;
   logic rd_burst_client;
-  ring_e rd_burst_ring;
-  logic rd_burst_poison;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Read runs need no end marker or tile start. The slot of each returned beat is watched
-  // by the bound checker.
+  // Read runs need no end marker. The slot of each returned beat is watched by the
+  // bound checker.
   logic rd_burst_last;
-  logic rd_burst_tile_start;
-  // Tier rings hold at most TIER_TM_TILES_MAX tiles, so the high bits of a tile are not used.
-  logic [RING_POS_W-1:0] rd_burst_tile;
-  logic [RING_POS_W-1:0] wr_burst_tile;
   logic [RD_CLIENTS-1:0][RD_ID_W:0] rd_rsp_slot;
   /* verilator lint_on UNUSEDSIGNAL */
   logic rd_split_busy;
@@ -138,7 +126,6 @@ module chl_mem
   logic [RD_CLIENTS-1:0][RUN_W-1:0] rd_rsp_beat;
   logic [RD_CLIENTS-1:0][AXI_DATA_W-1:0] rd_rsp_data;
   logic [RD_CLIENTS-1:0] rd_rsp_error;
-  logic [RD_CLIENTS-1:0] rd_rsp_poison;
   logic [RD_ID_W-1:0] rd_ar_id;
   logic [BURST_LEN_W-1:0] rd_ar_len;
 
@@ -154,8 +141,6 @@ module chl_mem
   logic [WR_CLIENT_W-1:0] wr_run_client;
   mem_req_t wr_run;
   mem_req_t wr_reqs[WR_CLIENTS];
-  logic [NUM_TIERS-1:0] tier_part_first;
-  logic wr_run_first_part;
 
   // Write splitter to tracker
   logic wr_burst_valid;
@@ -171,33 +156,17 @@ module chl_mem
   logic wr_burst_last;
   logic wr_run_done;
   logic wr_split_busy;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The ring of a write burst is known from its client.
-  ring_e wr_burst_ring;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic wr_burst_tile_start;
 
   // Write data and acknowledgements
-  logic [WR_CLIENTS-1:0] wr_client_data_valid;
-  logic [WR_CLIENTS-1:0][AXI_DATA_W-1:0] wr_client_data;
-  logic [WR_CLIENTS-1:0][AXI_STRB_W-1:0] wr_client_strb;
   logic wr_data_valid;
   logic wr_data_ready;
   logic [AXI_DATA_W-1:0] wr_data;
-  logic [AXI_STRB_W-1:0] wr_strb;
   logic [WR_CLIENTS-1:0] wr_ack_valid;
   logic [WR_CLIENTS-1:0][TAG_W-1:0] wr_ack_tag;
   logic [WR_CLIENTS-1:0][BURST_LEN_W:0] wr_ack_beats;
   logic [WR_CLIENTS-1:0] wr_ack_error;
-  logic [WR_CLIENTS-1:0][TILE_SLOT_W-1:0] wr_ack_tile;
   logic [WR_ID_W-1:0] wr_aw_id;
   logic [BURST_LEN_W-1:0] wr_aw_len;
-
-  // Poison per tier tile slot
-  logic [TIER_TM_TILES_MAX-1:0] tier_poison[NUM_TIERS];
-  logic [NUM_TIERS-1:0] tier_poison_clear;
-  logic [NUM_TIERS-1:0] tier_poison_set;
-  logic [NUM_TIERS-1:0] rd_burst_tier_tm;
 
   // Status and events
   logic rd_idle;
@@ -272,22 +241,8 @@ module chl_mem
       .burst_tag(rd_burst_tag),
       .burst_client(rd_burst_client),
       .burst_last(rd_burst_last),
-      .burst_ring(rd_burst_ring),
-      .burst_tile(rd_burst_tile),
-      .burst_tile_start(rd_burst_tile_start),
       .busy(rd_split_busy)
   );
-
-  // Answer read bursts in a poisoned tier tile with zero beats
-  always_comb begin
-    rd_burst_poison = 1'b0;
-    for (int tier = 0; tier < NUM_TIERS; tier++) begin
-      rd_burst_tier_tm[tier] = rd_burst_ring == tier_tm_ring(tier);
-      if (rd_burst_tier_tm[tier] && tier_poison[tier][rd_burst_tile[TILE_SLOT_W-1:0]]) begin
-        rd_burst_poison = 1'b1;
-      end
-    end
-  end
 
   // Track read bursts
   chl_mem_rd #(
@@ -305,7 +260,6 @@ module chl_mem
       .burst_beat(rd_burst_beat),
       .burst_tag(rd_burst_tag),
       .burst_client(rd_burst_client),
-      .burst_poison(rd_burst_poison),
       .ar_valid(m_axi_arvalid),
       .ar_ready(m_axi_arready),
       .ar_id(rd_ar_id),
@@ -321,7 +275,6 @@ module chl_mem
       .rsp_beat(rd_rsp_beat),
       .rsp_data(rd_rsp_data),
       .rsp_error(rd_rsp_error),
-      .rsp_poison(rd_rsp_poison),
       .rsp_slot(rd_rsp_slot),
       .idle(rd_idle),
       .rresp_event(rd_rresp_event),
@@ -343,50 +296,19 @@ module chl_mem
   assign sb2_rd.rsp_beat = rd_rsp_beat[RD_SB2];
   assign sb2_rd.rsp_data = rd_rsp_data[RD_SB2];
   assign sb2_rd.rsp_error = rd_rsp_error[RD_SB2];
-  assign sb2_rd.rsp_poison = rd_rsp_poison[RD_SB2];
   assign sb1_rd.rsp_valid = rd_rsp_valid[RD_SB1];
   assign sb1_rd.rsp_tag = rd_rsp_tag[RD_SB1];
   assign sb1_rd.rsp_beat = rd_rsp_beat[RD_SB1];
   assign sb1_rd.rsp_data = rd_rsp_data[RD_SB1];
   assign sb1_rd.rsp_error = rd_rsp_error[RD_SB1];
-  assign sb1_rd.rsp_poison = rd_rsp_poison[RD_SB1];
 
-  // Gather the write clients in priority order. A tier request is one burst in its tier's
-  // time-major ring.
+  // Pick a write client once the previous run has staged its data
   assign wr_req_valid[WR_OUT] = out_wr.req_valid;
   assign wr_req_valid[WR_CTT] = ctt_wr.req_valid;
-  assign wr_req_valid[WR_TIER1] = tier1_wr.req_valid;
-  assign wr_req_valid[WR_TIER1+1] = tier2_wr.req_valid;
-  assign wr_req_valid[WR_TIER1+2] = tier3_wr.req_valid;
   assign wr_req_valid[WR_SB1] = sb1_wr.req_valid;
   assign wr_reqs[WR_OUT] = out_wr.req;
   assign wr_reqs[WR_CTT] = ctt_wr.req;
-  assign wr_reqs[WR_TIER1] = tier_request(0, tier1_wr.req_offset, tier1_wr.req_tag);
-  assign wr_reqs[WR_TIER1+1] = tier_request(1, tier2_wr.req_offset, tier2_wr.req_tag);
-  assign wr_reqs[WR_TIER1+2] = tier_request(2, tier3_wr.req_offset, tier3_wr.req_tag);
   assign wr_reqs[WR_SB1] = sb1_wr.req;
-  assign tier_part_first[0] = tier1_wr.req_part == '0;
-  assign tier_part_first[1] = tier2_wr.req_part == '0;
-  assign tier_part_first[2] = tier3_wr.req_part == '0;
-
-  function automatic ring_e tier_tm_ring(input int tier);
-    case (tier)
-      0: return RING_TIER1_TM;
-      1: return RING_TIER2_TM;
-      default: return RING_TIER3_TM;
-    endcase
-  endfunction
-
-  function automatic mem_req_t tier_request(input int tier, input logic [OFFSET_W-1:0] offset,
-                                            input logic [TAG_W-1:0] tag);
-    mem_req_t request;
-    request.ring = tier_tm_ring(tier);
-    request.stream = '0;
-    request.offset = offset;
-    request.beats = RUN_W'(TIER_BURST);
-    request.tag = tag;
-    return request;
-  endfunction
 
   always_comb begin
     for (int c = 0; c < WR_CLIENTS; c++) begin
@@ -408,10 +330,11 @@ module chl_mem
 
   assign wr_run_valid = |wr_req_valid && !wr_run_active;
   always_comb begin
-    wr_run = wr_reqs[WR_OUT];
-    for (int c = 1; c < WR_CLIENTS; c++) begin
-      if (wr_grant_client == WR_CLIENT_W'(c)) wr_run = wr_reqs[c];
-    end
+    case (wr_grant_client)
+      WR_CLIENT_W'(WR_CTT): wr_run = wr_reqs[WR_CTT];
+      WR_CLIENT_W'(WR_SB1): wr_run = wr_reqs[WR_SB1];
+      default: wr_run = wr_reqs[WR_OUT];
+    endcase
   end
 
   always_comb begin
@@ -422,9 +345,6 @@ module chl_mem
 
   assign out_wr.req_ready = wr_grant[WR_OUT];
   assign ctt_wr.req_ready = wr_grant[WR_CTT];
-  assign tier1_wr.req_ready = wr_grant[WR_TIER1];
-  assign tier2_wr.req_ready = wr_grant[WR_TIER1+1];
-  assign tier3_wr.req_ready = wr_grant[WR_TIER1+2];
   assign sb1_wr.req_ready = wr_grant[WR_SB1];
 
   always_ff @(posedge clk) begin
@@ -452,18 +372,6 @@ module chl_mem
     if (|wr_grant) wr_run_client <= wr_grant_client;
   end
 
-  // Note whether the run is of part 0 of a tier tile
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wr_run_first_part <= 1'b0;
-    end else if (|wr_grant) begin
-      wr_run_first_part <= 1'b0;
-      for (int tier = 0; tier < NUM_TIERS; tier++) begin
-        if (wr_grant[WR_TIER1+tier] && tier_part_first[tier]) wr_run_first_part <= 1'b1;
-      end
-    end
-  end
-
   // Split write runs into bursts
   chl_mem_addr #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -484,63 +392,36 @@ module chl_mem
       .burst_tag(wr_burst_tag),
       .burst_client(wr_burst_client),
       .burst_last(wr_burst_last),
-      .burst_ring(wr_burst_ring),
-      .burst_tile(wr_burst_tile),
-      .burst_tile_start(wr_burst_tile_start),
       .busy(wr_split_busy)
   );
 
-  // Take data beats from the client of the active run, whole beats from all but the tiers
-  assign wr_client_data_valid[WR_OUT] = out_wr.data_valid;
-  assign wr_client_data_valid[WR_CTT] = ctt_wr.data_valid;
-  assign wr_client_data_valid[WR_TIER1] = tier1_wr.data_valid;
-  assign wr_client_data_valid[WR_TIER1+1] = tier2_wr.data_valid;
-  assign wr_client_data_valid[WR_TIER1+2] = tier3_wr.data_valid;
-  assign wr_client_data_valid[WR_SB1] = sb1_wr.data_valid;
-  assign wr_client_data[WR_OUT] = out_wr.data;
-  assign wr_client_data[WR_CTT] = ctt_wr.data;
-  assign wr_client_data[WR_TIER1] = tier1_wr.data;
-  assign wr_client_data[WR_TIER1+1] = tier2_wr.data;
-  assign wr_client_data[WR_TIER1+2] = tier3_wr.data;
-  assign wr_client_data[WR_SB1] = sb1_wr.data;
-  assign wr_client_strb[WR_OUT] = '1;
-  assign wr_client_strb[WR_CTT] = '1;
-  assign wr_client_strb[WR_TIER1] = tier1_wr.strb;
-  assign wr_client_strb[WR_TIER1+1] = tier2_wr.strb;
-  assign wr_client_strb[WR_TIER1+2] = tier3_wr.strb;
-  assign wr_client_strb[WR_SB1] = '1;
-
+  // Take data beats from the client of the active run
   always_comb begin
-    wr_data_valid = 1'b0;
-    wr_data = wr_client_data[WR_OUT];
-    wr_strb = wr_client_strb[WR_OUT];
-    for (int c = 0; c < WR_CLIENTS; c++) begin
-      if (wr_run_client == WR_CLIENT_W'(c)) begin
-        wr_data_valid = wr_run_active && wr_client_data_valid[c];
-        wr_data = wr_client_data[c];
-        wr_strb = wr_client_strb[c];
+    case (wr_run_client)
+      WR_CLIENT_W'(WR_CTT): begin
+        wr_data_valid = wr_run_active && ctt_wr.data_valid;
+        wr_data = ctt_wr.data;
       end
-    end
+      WR_CLIENT_W'(WR_SB1): begin
+        wr_data_valid = wr_run_active && sb1_wr.data_valid;
+        wr_data = sb1_wr.data;
+      end
+      default: begin
+        wr_data_valid = wr_run_active && out_wr.data_valid;
+        wr_data = out_wr.data;
+      end
+    endcase
   end
 
   assign out_wr.data_ready = wr_run_active && wr_data_ready && wr_run_client == WR_CLIENT_W'(WR_OUT);
   assign ctt_wr.data_ready = wr_run_active && wr_data_ready && wr_run_client == WR_CLIENT_W'(WR_CTT);
-  assign tier1_wr.data_ready = wr_run_active && wr_data_ready &&
-      wr_run_client == WR_CLIENT_W'(WR_TIER1);
-  assign tier2_wr.data_ready = wr_run_active && wr_data_ready &&
-      wr_run_client == WR_CLIENT_W'(WR_TIER1 + 1);
-  assign tier3_wr.data_ready = wr_run_active && wr_data_ready &&
-      wr_run_client == WR_CLIENT_W'(WR_TIER1 + 2);
   assign sb1_wr.data_ready = wr_run_active && wr_data_ready && wr_run_client == WR_CLIENT_W'(WR_SB1);
 
   // Track write bursts
   chl_mem_wr #(
       .SLOTS  (WR_SLOTS),
       .DATA_W (AXI_DATA_W),
-      .TIMER_W(TIMER_W),
-      .CLIENTS(WR_CLIENTS),
-      .STRB_W (AXI_STRB_W),
-      .MARK_W (TILE_SLOT_W)
+      .TIMER_W(TIMER_W)
   ) u_wr (
       .clk(clk),
       .rst_n(rst_n),
@@ -551,13 +432,11 @@ module chl_mem
       .burst_len(wr_burst_len),
       .burst_tag(wr_burst_tag),
       .burst_client(wr_burst_client),
-      .burst_mark(wr_burst_tile[TILE_SLOT_W-1:0]),
       .burst_last(wr_burst_last),
       .run_done(wr_run_done),
       .data_valid(wr_data_valid),
       .data_ready(wr_data_ready),
       .data(wr_data),
-      .data_strb(wr_strb),
       .aw_valid(m_axi_awvalid),
       .aw_ready(m_axi_awready),
       .aw_id(wr_aw_id),
@@ -566,7 +445,6 @@ module chl_mem
       .w_valid(m_axi_wvalid),
       .w_ready(m_axi_wready),
       .w_data(m_axi_wdata),
-      .w_strb(m_axi_wstrb),
       .w_last(m_axi_wlast),
       .b_valid(m_axi_bvalid),
       .b_ready(m_axi_bready),
@@ -576,7 +454,6 @@ module chl_mem
       .ack_tag(wr_ack_tag),
       .ack_beats(wr_ack_beats),
       .ack_error(wr_ack_error),
-      .ack_mark(wr_ack_tile),
       .idle(wr_idle),
       .bresp_event(wr_bresp_event),
       .stray_event(wr_stray_event),
@@ -590,6 +467,7 @@ module chl_mem
   assign m_axi_awburst = AXI_BURST_INCR;
   assign m_axi_awcache = AXI_CACHE_MODIFIABLE;
   assign m_axi_awprot = 3'b000;
+  assign m_axi_wstrb = '1;
 
   // Return write acknowledgements
   assign out_wr.ack_valid = wr_ack_valid[WR_OUT];
@@ -604,42 +482,6 @@ module chl_mem
   assign sb1_wr.ack_tag = wr_ack_tag[WR_SB1];
   assign sb1_wr.ack_beats = wr_ack_beats[WR_SB1];
   assign sb1_wr.ack_error = wr_ack_error[WR_SB1];
-  assign tier1_wr.ack_valid = wr_ack_valid[WR_TIER1];
-  assign tier1_wr.ack_tag = wr_ack_tag[WR_TIER1];
-  assign tier1_wr.ack_beats = wr_ack_beats[WR_TIER1];
-  assign tier1_wr.ack_error = wr_ack_error[WR_TIER1];
-  assign tier2_wr.ack_valid = wr_ack_valid[WR_TIER1+1];
-  assign tier2_wr.ack_tag = wr_ack_tag[WR_TIER1+1];
-  assign tier2_wr.ack_beats = wr_ack_beats[WR_TIER1+1];
-  assign tier2_wr.ack_error = wr_ack_error[WR_TIER1+1];
-  assign tier3_wr.ack_valid = wr_ack_valid[WR_TIER1+2];
-  assign tier3_wr.ack_tag = wr_ack_tag[WR_TIER1+2];
-  assign tier3_wr.ack_beats = wr_ack_beats[WR_TIER1+2];
-  assign tier3_wr.ack_error = wr_ack_error[WR_TIER1+2];
-
-  // Clear a tier tile's poison at the first burst of its part 0, before that burst's own
-  // result is known, and set it by any failed burst of the tile
-  always_comb begin
-    for (int tier = 0; tier < NUM_TIERS; tier++) begin
-      tier_poison_clear[tier] = wr_burst_valid && wr_burst_ready &&
-          wr_burst_client == WR_CLIENT_W'(WR_TIER1 + tier) && wr_run_first_part &&
-          wr_burst_tile_start;
-      tier_poison_set[tier] = wr_ack_valid[WR_TIER1+tier] && wr_ack_error[WR_TIER1+tier];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int tier = 0; tier < NUM_TIERS; tier++) tier_poison[tier] <= '0;
-    end else begin
-      for (int tier = 0; tier < NUM_TIERS; tier++) begin
-        if (tier_poison_clear[tier]) begin
-          tier_poison[tier][wr_burst_tile[TILE_SLOT_W-1:0]] <= 1'b0;
-        end
-        if (tier_poison_set[tier]) tier_poison[tier][wr_ack_tile[WR_TIER1+tier]] <= 1'b1;
-      end
-    end
-  end
 
   // Register the raised events to keep the counters off the tracker paths
   always_ff @(posedge clk) begin

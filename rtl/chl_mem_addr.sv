@@ -29,9 +29,6 @@ module chl_mem_addr
     output logic [TAG_W-1:0] burst_tag,
     output logic [CLIENT_W-1:0] burst_client,
     output logic burst_last,
-    output ring_e burst_ring,
-    output logic [RING_POS_W-1:0] burst_tile,
-    output logic burst_tile_start,
 
     output logic busy
 );
@@ -51,31 +48,15 @@ module chl_mem_addr
   localparam int STEP_W = BURST_LEN_W + 1;
   localparam logic [STEP_W-1:0] MAX_STEP = STEP_W'(AXI_MAX_BURST);
 
-  // The tile of an offset is (offset / 256) / (NUM_CHANNELS / 256). The second divide is a
-  // multiply by a rounded-up reciprocal, exact for the 16-bit quotient of the first. Fewer
-  // channels, in proofs, take a tile as the unit.
-  localparam int TILE_UNIT_SHIFT = NUM_CHANNELS >= 256 ? 8 : $clog2(NUM_CHANNELS);
-  localparam int TILE_UNITS = NUM_CHANNELS >> TILE_UNIT_SHIFT;
-  localparam int TILE_QUOTIENT_W = OFFSET_W - TILE_UNIT_SHIFT;
-  localparam int TILE_RECIP_SHIFT = 18;
-  localparam int TILE_RECIP = ((1 << TILE_RECIP_SHIFT) + TILE_UNITS - 1) / TILE_UNITS;
-  localparam int TILE_PROD_W = TILE_QUOTIENT_W + TILE_RECIP_SHIFT + 1;
-  localparam int TILE_LEFT_W = CHAN_W + 1;
-  localparam logic [TILE_LEFT_W-1:0] TILE_BEATS = TILE_LEFT_W'(NUM_CHANNELS);
-
   // Stage 0: the accepted run
   logic s0_valid;
   mem_req_t s0_run;
   logic [CLIENT_W-1:0] s0_client;
   logic s0_advance;
-  logic [RING_TIER_W-1:0] s0_tier;
-  logic [RING_POS_W-1:0] s0_tm_tiles;
-  logic [RING_POS_W-1:0] s0_s1_blocks;
 
   // Stage 1: partial products and stream size
   logic s1_valid;
   ring_e s1_ring;
-  logic [TILE_PROD_W-1:0] s1_tile_prod;
   logic [OFFSET_W-1:0] s1_offset;
   logic [RUN_W-1:0] s1_beats;
   logic [TAG_W-1:0] s1_tag;
@@ -87,8 +68,6 @@ module chl_mem_addr
 
   // Stage 2: stream offset and distance to the stream end
   logic s2_valid;
-  ring_e s2_ring;
-  logic [RING_POS_W-1:0] s2_tile;
   logic [OFFSET_W-1:0] s2_offset;
   logic [RUN_W-1:0] s2_beats;
   logic [TAG_W-1:0] s2_tag;
@@ -101,10 +80,6 @@ module chl_mem_addr
 
   // Stage 3: stream base address
   logic s3_valid;
-  ring_e s3_ring;
-  logic [RING_POS_W-1:0] s3_tile;
-  logic [TILE_LEFT_W-1:0] s3_tile_left;
-  logic s3_time_major;
   logic [OFFSET_W-1:0] s3_offset;
   logic [RUN_W-1:0] s3_beats;
   logic [TAG_W-1:0] s3_tag;
@@ -128,16 +103,9 @@ module chl_mem_addr
   logic [STEP_W-1:0] gen_left_limit;
   logic [STEP_W-1:0] gen_end_limit;
   logic [STEP_W-1:0] gen_page_limit;
-  logic [STEP_W-1:0] gen_tile_limit;
-  logic gen_time_major;
   logic gen_left_near;
   logic gen_end_near;
   logic gen_step;
-  ring_e gen_ring;
-  logic [RING_POS_W-1:0] gen_tile;
-  logic [TILE_LEFT_W-1:0] gen_tile_left;
-  logic step_tile_end;
-  logic [TILE_LEFT_W-1:0] next_tile_left;
 
   logic [STEP_W-1:0] step_beats;
   logic step_wrap;
@@ -183,30 +151,6 @@ module chl_mem_addr
     end
   end
 
-  // Select the ring's own size registers
-  assign s0_tier = s0_run.ring[RING_KIND_W+:RING_TIER_W];
-
-  always_comb begin
-    case (s0_tier)
-      RING_TIER_W'(1): begin
-        s0_tm_tiles  = cfg.tier1_tm_tiles;
-        s0_s1_blocks = cfg.tier1_s1_blocks;
-      end
-      RING_TIER_W'(2): begin
-        s0_tm_tiles  = cfg.tier2_tm_tiles;
-        s0_s1_blocks = cfg.tier2_s1_blocks;
-      end
-      RING_TIER_W'(3): begin
-        s0_tm_tiles  = cfg.tier3_tm_tiles;
-        s0_s1_blocks = cfg.tier3_s1_blocks;
-      end
-      default: begin
-        s0_tm_tiles  = cfg.tm_tiles;
-        s0_s1_blocks = cfg.s1_blocks;
-      end
-    endcase
-  end
-
   // Start the stream multiply
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -225,16 +169,15 @@ module chl_mem_addr
       s1_client <= s0_client;
       s1_prod_lo <= '0;
       s1_prod_hi <= '0;
-      s1_tile_prod <= TILE_PROD_W'(s0_run.offset[OFFSET_W-1:TILE_UNIT_SHIFT]) *
-          TILE_PROD_W'(TILE_RECIP);
-      case (s0_run.ring[RING_KIND_W-1:0])
-        RING_KIND_W'(RING_S1): begin
-          s1_prod_lo <= PROD_LO_W'(s0_run.stream[PROD_SPLIT-1:0]) * PROD_LO_W'(s0_s1_blocks);
-          s1_prod_hi <= PROD_HI_W'(s0_run.stream[STREAM_W-1:PROD_SPLIT]) * PROD_HI_W'(s0_s1_blocks);
-          s1_size <= POS_W'(s0_s1_blocks) * POS_W'(S1_SLOT_BEATS);
+      case (s0_run.ring)
+        RING_S1: begin
+          s1_prod_lo <= PROD_LO_W'(s0_run.stream[PROD_SPLIT-1:0]) * PROD_LO_W'(cfg.s1_blocks);
+          s1_prod_hi <= PROD_HI_W'(s0_run.stream[STREAM_W-1:PROD_SPLIT]) *
+              PROD_HI_W'(cfg.s1_blocks);
+          s1_size <= POS_W'(cfg.s1_blocks) * POS_W'(S1_SLOT_BEATS);
         end
-        RING_KIND_W'(RING_CAND): s1_size <= POS_W'(cfg.cand_records);
-        default: s1_size <= POS_W'(s0_tm_tiles) * POS_W'(NUM_CHANNELS);
+        RING_CAND: s1_size <= POS_W'(cfg.cand_records);
+        default:   s1_size <= POS_W'(cfg.tm_tiles) * POS_W'(NUM_CHANNELS);
       endcase
     end
   end
@@ -254,21 +197,13 @@ module chl_mem_addr
       s2_beats <= s1_beats;
       s2_tag <= s1_tag;
       s2_client <= s1_client;
-      s2_ring <= s1_ring;
-      s2_tile <= RING_POS_W'(s1_tile_prod >> TILE_RECIP_SHIFT);
       s2_stream_slots <= PROD_W'(s1_prod_lo) + (PROD_W'(s1_prod_hi) << PROD_SPLIT);
       s2_size <= s1_size;
       s2_to_end <= s1_size - POS_W'(s1_offset);
       case (s1_ring)
-        RING_S1: s2_ring_base <= cfg.s1_base;
+        RING_S1:   s2_ring_base <= cfg.s1_base;
         RING_CAND: s2_ring_base <= cfg.cand_base;
-        RING_TIER1_TM: s2_ring_base <= cfg.tier1_tm_base;
-        RING_TIER1_S1: s2_ring_base <= cfg.tier1_s1_base;
-        RING_TIER2_TM: s2_ring_base <= cfg.tier2_tm_base;
-        RING_TIER2_S1: s2_ring_base <= cfg.tier2_s1_base;
-        RING_TIER3_TM: s2_ring_base <= cfg.tier3_tm_base;
-        RING_TIER3_S1: s2_ring_base <= cfg.tier3_s1_base;
-        default: s2_ring_base <= cfg.tm_base;
+        default:   s2_ring_base <= cfg.tm_base;
       endcase
     end
   end
@@ -288,33 +223,22 @@ module chl_mem_addr
       s3_beats <= s2_beats;
       s3_tag <= s2_tag;
       s3_client <= s2_client;
-      s3_ring <= s2_ring;
-      s3_tile <= s2_tile;
-      s3_tile_left <= TILE_BEATS -
-          TILE_LEFT_W'(s2_offset - OFFSET_W'(s2_tile) * OFFSET_W'(NUM_CHANNELS));
       s3_stream_base <= s2_ring_base + (AXI_ADDR_W'(s2_stream_slots) << S1_SLOT_SHIFT);
       s3_size <= s2_size;
       s3_to_end <= s2_to_end;
     end
   end
 
-  assign s3_time_major = s3_ring[RING_KIND_W-1:0] == RING_KIND_W'(RING_TM);
-  assign s3_page_beat  = s3_stream_base[BEAT_SHIFT+:PAGE_W] + s3_offset[PAGE_W-1:0];
+  assign s3_page_beat = s3_stream_base[BEAT_SHIFT+:PAGE_W] + s3_offset[PAGE_W-1:0];
 
-  // Limit a burst by the run, the stream end, the 4 KB page and, in a time-major ring, the
-  // tile. With ring bases on 4 KB and tiles of whole pages the tile never binds, but it keeps
-  // every burst inside the tile whose poison it is looked up by.
+  // Limit a burst by the run, the stream end and the 4 KB page
   always_comb begin
     step_beats = gen_left_limit;
     if (gen_end_limit < step_beats) step_beats = gen_end_limit;
     if (gen_page_limit < step_beats) step_beats = gen_page_limit;
-    if (gen_tile_limit < step_beats) step_beats = gen_tile_limit;
   end
 
   assign step_wrap = gen_end_near && gen_end_limit == step_beats;
-  assign step_tile_end = gen_tile_left == TILE_LEFT_W'(step_beats);
-  assign next_tile_left = (step_wrap || step_tile_end) ? TILE_BEATS :
-      gen_tile_left - TILE_LEFT_W'(step_beats);
   assign step_last = gen_left_near && gen_left_limit == step_beats;
   assign next_left = gen_left - RUN_W'(step_beats);
   assign next_to_end = step_wrap ? gen_size : gen_to_end - POS_W'(step_beats);
@@ -358,11 +282,6 @@ module chl_mem_addr
       gen_end_limit <= limit_of(s3_to_end);
       gen_end_near <= s3_to_end <= POS_W'(AXI_MAX_BURST);
       gen_page_limit <= page_limit_of(s3_page_beat);
-      gen_ring <= s3_ring;
-      gen_time_major <= s3_time_major;
-      gen_tile <= s3_tile;
-      gen_tile_left <= s3_tile_left;
-      gen_tile_limit <= s3_time_major ? limit_of(POS_W'(s3_tile_left)) : MAX_STEP;
     end else if (gen_step) begin
       gen_addr <= step_wrap ? gen_stream_base : next_addr;
       gen_to_end <= next_to_end;
@@ -373,10 +292,6 @@ module chl_mem_addr
       gen_end_limit <= limit_of(next_to_end);
       gen_end_near <= next_to_end <= POS_W'(AXI_MAX_BURST);
       gen_page_limit <= page_limit_of(next_page_beat);
-      gen_tile_left <= next_tile_left;
-      gen_tile_limit <= gen_time_major ? limit_of(POS_W'(next_tile_left)) : MAX_STEP;
-      if (step_wrap) gen_tile <= '0;
-      else if (step_tile_end) gen_tile <= gen_tile + 1'b1;
     end
   end
 
@@ -399,9 +314,6 @@ module chl_mem_addr
       burst_tag <= gen_tag;
       burst_client <= gen_client;
       burst_last <= step_last;
-      burst_ring <= gen_ring;
-      burst_tile <= gen_tile;
-      burst_tile_start <= gen_tile_left == TILE_BEATS;
     end
   end
 

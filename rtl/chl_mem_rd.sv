@@ -22,7 +22,6 @@ module chl_mem_rd
     input logic [RUN_W-1:0] burst_beat,
     input logic [TAG_W-1:0] burst_tag,
     input logic burst_client,
-    input logic burst_poison,
 
     // Read address
     output logic ar_valid,
@@ -44,7 +43,6 @@ module chl_mem_rd
     output logic [CLIENTS-1:0][RUN_W-1:0] rsp_beat,
     output logic [CLIENTS-1:0][DATA_W-1:0] rsp_data,
     output logic [CLIENTS-1:0] rsp_error,
-    output logic [CLIENTS-1:0] rsp_poison,
     output logic [CLIENTS-1:0][SLOT_ID_W:0] rsp_slot,
 
     output logic idle,
@@ -96,11 +94,9 @@ module chl_mem_rd
   logic r_deliver;
   logic r_final;
 
-  // Error drain for timed-out slots and refused bursts, and zero beats for bursts in a
-  // poisoned tier tile. A timed-out slot stays quarantined until its drain has finished, so
-  // its number never names two bursts.
+  // Error drain for timed-out slots and refused bursts. A timed-out slot stays
+  // quarantined until its drain has finished, so its number never names two bursts.
   logic drain_active;
-  logic drain_poison;
   logic drain_client;
   logic [TAG_W-1:0] drain_tag;
   logic [RUN_W-1:0] drain_beat;
@@ -110,7 +106,6 @@ module chl_mem_rd
   logic drain_done;
   logic drain_load_slot;
   logic drain_load_refused;
-  logic drain_load_poison;
 
   function automatic logic [SLOT_ID_W-1:0] lowest(input logic [SLOTS-1:0] bits);
     lowest = '0;
@@ -150,14 +145,11 @@ module chl_mem_rd
   assign drain_pick = lowest(slot_drain);
   assign all_late = &late_slots;
 
-  // Take a burst into a free slot, refuse it with every slot quarantined, or answer a
-  // poisoned one without a bus transaction
-  assign ar_load = burst_valid && !burst_poison && |free_slots && (!ar_valid || ar_ready);
+  // Take a burst into a free slot, or refuse it with every slot quarantined
+  assign ar_load = burst_valid && |free_slots && (!ar_valid || ar_ready);
   assign drain_load_slot = !drain_active && |slot_drain;
-  assign drain_load_refused = !drain_active && !(|slot_drain) && burst_valid && !burst_poison &&
-      all_late;
-  assign drain_load_poison = !drain_active && !(|slot_drain) && burst_valid && burst_poison;
-  assign burst_ready = ar_load || drain_load_refused || drain_load_poison;
+  assign drain_load_refused = !drain_active && !(|slot_drain) && burst_valid && all_late;
+  assign burst_ready = ar_load || drain_load_refused;
 
   // Read address register
   always_ff @(posedge clk) begin
@@ -253,7 +245,7 @@ module chl_mem_rd
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       drain_active <= 1'b0;
-    end else if (drain_load_slot || drain_load_refused || drain_load_poison) begin
+    end else if (drain_load_slot || drain_load_refused) begin
       drain_active <= 1'b1;
     end else if (drain_done) begin
       drain_active <= 1'b0;
@@ -267,14 +259,12 @@ module chl_mem_rd
       drain_beat <= slot_beat[drain_pick] + RUN_W'(slot_drain_from[drain_pick]);
       drain_left <= COUNT_W'(slot_len[drain_pick]) + 1'b1 - COUNT_W'(slot_drain_from[drain_pick]);
       drain_slot <= {1'b0, drain_pick};
-      drain_poison <= 1'b0;
-    end else if (drain_load_refused || drain_load_poison) begin
+    end else if (drain_load_refused) begin
       drain_client <= burst_client;
       drain_tag <= burst_tag;
       drain_beat <= burst_beat;
       drain_left <= COUNT_W'(burst_len) + 1'b1;
       drain_slot <= NO_SLOT;
-      drain_poison <= burst_poison;
     end else if (drain_emit) begin
       drain_beat <= drain_beat + 1'b1;
       drain_left <= drain_left - 1'b1;
@@ -296,19 +286,17 @@ module chl_mem_rd
   always_ff @(posedge clk) begin
     for (int c = 0; c < CLIENTS; c++) begin
       if (r_deliver && slot_client[r_slot] == 1'(c)) begin
-        rsp_tag[c] <= slot_tag[r_slot];
-        rsp_beat[c] <= slot_beat[r_slot] + RUN_W'(slot_count[r_slot]);
-        rsp_data[c] <= r1_error ? '0 : r1_data;
+        rsp_tag[c]   <= slot_tag[r_slot];
+        rsp_beat[c]  <= slot_beat[r_slot] + RUN_W'(slot_count[r_slot]);
+        rsp_data[c]  <= r1_error ? '0 : r1_data;
         rsp_error[c] <= r1_error;
-        rsp_poison[c] <= 1'b0;
-        rsp_slot[c] <= {1'b0, r_slot};
+        rsp_slot[c]  <= {1'b0, r_slot};
       end else if (drain_emit && drain_client == 1'(c)) begin
-        rsp_tag[c] <= drain_tag;
-        rsp_beat[c] <= drain_beat;
-        rsp_data[c] <= '0;
-        rsp_error[c] <= !drain_poison;
-        rsp_poison[c] <= drain_poison;
-        rsp_slot[c] <= drain_slot;
+        rsp_tag[c]   <= drain_tag;
+        rsp_beat[c]  <= drain_beat;
+        rsp_data[c]  <= '0;
+        rsp_error[c] <= 1'b1;
+        rsp_slot[c]  <= drain_slot;
       end
     end
   end

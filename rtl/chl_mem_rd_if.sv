@@ -14,7 +14,6 @@ interface chl_mem_rd_if;
   logic [RUN_W-1:0] rsp_beat;
   logic [AXI_DATA_W-1:0] rsp_data;
   logic rsp_error;
-  logic rsp_poison;
 
   modport client(
       output req_valid,
@@ -24,8 +23,7 @@ interface chl_mem_rd_if;
       input rsp_tag,
       input rsp_beat,
       input rsp_data,
-      input rsp_error,
-      input rsp_poison
+      input rsp_error
   );
   modport engine(
       input req_valid,
@@ -35,8 +33,7 @@ interface chl_mem_rd_if;
       output rsp_tag,
       output rsp_beat,
       output rsp_data,
-      output rsp_error,
-      output rsp_poison
+      output rsp_error
   );
   modport monitor(
       input req_valid,
@@ -46,7 +43,6 @@ interface chl_mem_rd_if;
       input rsp_tag,
       input rsp_beat,
       input rsp_data,
-      input rsp_error,
-      input rsp_poison
+      input rsp_error
   );
 endinterface

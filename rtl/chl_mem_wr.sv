@@ -6,10 +6,8 @@ module chl_mem_wr
     parameter int SLOTS = WR_SLOTS,
     parameter int DATA_W = AXI_DATA_W,
     parameter int TIMER_W = 24,
-    parameter int CLIENTS = 3,
-    parameter int STRB_W = DATA_W / 8,
-    parameter int MARK_W = 1,
-    localparam int CLIENT_W = $clog2(CLIENTS),
+    localparam int CLIENTS = 3,
+    localparam int CLIENT_W = 2,
     localparam int BURST_LEN_W = $clog2(AXI_MAX_BURST),
     localparam int SLOT_ID_W = $clog2(SLOTS)
 ) (
@@ -24,7 +22,6 @@ module chl_mem_wr
     input logic [BURST_LEN_W-1:0] burst_len,
     input logic [TAG_W-1:0] burst_tag,
     input logic [CLIENT_W-1:0] burst_client,
-    input logic [MARK_W-1:0] burst_mark,
     input logic burst_last,
     output logic run_done,
 
@@ -32,7 +29,6 @@ module chl_mem_wr
     input logic data_valid,
     output logic data_ready,
     input logic [DATA_W-1:0] data,
-    input logic [STRB_W-1:0] data_strb,
 
     // Write address
     output logic aw_valid,
@@ -45,7 +41,6 @@ module chl_mem_wr
     output logic w_valid,
     input logic w_ready,
     output logic [DATA_W-1:0] w_data,
-    output logic [STRB_W-1:0] w_strb,
     output logic w_last,
 
     // Write response
@@ -59,7 +54,6 @@ module chl_mem_wr
     output logic [CLIENTS-1:0][TAG_W-1:0] ack_tag,
     output logic [CLIENTS-1:0][BURST_LEN_W:0] ack_beats,
     output logic [CLIENTS-1:0] ack_error,
-    output logic [CLIENTS-1:0][MARK_W-1:0] ack_mark,
 
     output logic idle,
     output logic bresp_event,
@@ -74,7 +68,6 @@ module chl_mem_wr
   localparam int OUT_DEPTH = 4;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int ORDER_COUNT_W = $clog2(SLOTS + 1);
-  localparam int BEAT_W = STRB_W + DATA_W;
 
   typedef enum logic [2:0] {
     SLOT_FREE,
@@ -88,7 +81,6 @@ module chl_mem_wr
   slot_state_e slot_state[SLOTS];
   logic [CLIENT_W-1:0] slot_client[SLOTS];
   logic [TAG_W-1:0] slot_tag[SLOTS];
-  logic [MARK_W-1:0] slot_mark[SLOTS];
   logic [AXI_ADDR_W-1:0] slot_addr[SLOTS];
   logic [BURST_LEN_W-1:0] slot_len[SLOTS];
   logic [TIMER_W-1:0] slot_timer[SLOTS];
@@ -121,8 +113,6 @@ module chl_mem_wr
   logic [TAG_W-1:0] refused_tag;
   logic [BURST_LEN_W-1:0] refused_len;
   logic [CLIENT_W-1:0] refused_client;
-  logic [MARK_W-1:0] refused_mark;
-  logic [MARK_W-1:0] stage_mark;
 
   // AW queue and W order
   logic [SLOT_ID_W-1:0] aw_queue_head;
@@ -146,10 +136,10 @@ module chl_mem_wr
   logic read_last;
   logic read_pending;
   logic read_pending_last;
-  logic [BEAT_W-1:0] buffer_beat;
+  logic [DATA_W-1:0] buffer_data;
   logic out_empty;
   logic [OUT_COUNT_W-1:0] out_count;
-  logic [BEAT_W:0] out_head;
+  logic [DATA_W:0] out_head;
 
   // Registered B response
   logic b1_valid;
@@ -226,7 +216,6 @@ module chl_mem_wr
       stage_len <= burst_len;
       stage_tag <= burst_tag;
       stage_client <= burst_client;
-      stage_mark <= burst_mark;
       stage_last <= burst_last;
     end else if (data_valid && stage_active) begin
       stage_beat <= stage_beat + 1'b1;
@@ -249,22 +238,21 @@ module chl_mem_wr
       refused_tag <= stage_tag;
       refused_len <= stage_len;
       refused_client <= stage_client;
-      refused_mark <= stage_mark;
     end
   end
 
-  // W staging buffer, one 8-beat region per slot, each beat with its strobes
+  // W staging buffer, one 8-beat region per slot
   chl_ram_1w1r #(
       .DEPTH(BUFFER_DEPTH),
-      .WIDTH(BEAT_W)
+      .WIDTH(DATA_W)
   ) u_buffer (
       .clk(clk),
       .wr_en(stage_write),
       .wr_addr(BUFFER_ADDR_W'({stage_slot, stage_beat})),
-      .wr_data({data_strb, data}),
+      .wr_data(data),
       .rd_en(read_issue),
       .rd_addr(BUFFER_ADDR_W'({order_head, read_beat})),
-      .rd_data(buffer_beat)
+      .rd_data(buffer_data)
   );
 
   // Queue staged bursts for AW
@@ -341,12 +329,12 @@ module chl_mem_wr
 
   chl_mem_fifo #(
       .DEPTH(OUT_DEPTH),
-      .WIDTH(BEAT_W + 1)
+      .WIDTH(DATA_W + 1)
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
       .push(read_pending),
-      .push_data({read_pending_last, buffer_beat}),
+      .push_data({read_pending_last, buffer_data}),
       .pop(w_valid && w_ready),
       .head(out_head),
       .empty(out_empty),
@@ -356,8 +344,7 @@ module chl_mem_wr
 
   assign w_valid = !out_empty;
   assign w_data  = out_head[DATA_W-1:0];
-  assign w_strb  = out_head[DATA_W+:STRB_W];
-  assign w_last  = out_head[BEAT_W];
+  assign w_last  = out_head[DATA_W];
 
   // Accept responses from the first cycle after reset
   assign b_ready = rst_n;
@@ -414,7 +401,6 @@ module chl_mem_wr
       if (stage_load && |free_slots && free_pick == SLOT_ID_W'(s)) begin
         slot_client[s] <= burst_client;
         slot_tag[s] <= burst_tag;
-        slot_mark[s] <= burst_mark;
         slot_addr[s] <= burst_addr;
         slot_len[s] <= burst_len;
       end
@@ -452,17 +438,14 @@ module chl_mem_wr
         ack_tag[c]   <= slot_tag[b_slot];
         ack_beats[c] <= COUNT_W'(slot_len[b_slot]) + 1'b1;
         ack_error[c] <= b1_error;
-        ack_mark[c]  <= slot_mark[b_slot];
       end else if (timeout_ack_go && pending_client == CLIENT_W'(c)) begin
         ack_tag[c]   <= slot_tag[ack_pick];
         ack_beats[c] <= COUNT_W'(slot_len[ack_pick]) + 1'b1;
         ack_error[c] <= 1'b1;
-        ack_mark[c]  <= slot_mark[ack_pick];
       end else if (refused_ack_go && refused_client == CLIENT_W'(c)) begin
         ack_tag[c]   <= refused_tag;
         ack_beats[c] <= COUNT_W'(refused_len) + 1'b1;
         ack_error[c] <= 1'b1;
-        ack_mark[c]  <= refused_mark;
       end
     end
   end

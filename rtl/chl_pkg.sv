@@ -117,20 +117,10 @@ package chl_pkg;
   localparam int TAG_W = 8;
   localparam int RING_POS_W = 16;
 
-  // Bits 3:2 name the tier (0 for the base) and bits 1:0 the kind of ring
-  localparam int RING_KIND_W = 2;
-  localparam int RING_TIER_W = 2;
-
-  typedef enum logic [RING_TIER_W+RING_KIND_W-1:0] {
-    RING_TM       = 4'd0,
-    RING_S1       = 4'd1,
-    RING_CAND     = 4'd2,
-    RING_TIER1_TM = 4'd4,
-    RING_TIER1_S1 = 4'd5,
-    RING_TIER2_TM = 4'd8,
-    RING_TIER2_S1 = 4'd9,
-    RING_TIER3_TM = 4'd12,
-    RING_TIER3_S1 = 4'd13
+  typedef enum logic [1:0] {
+    RING_TM   = 2'd0,
+    RING_S1   = 2'd1,
+    RING_CAND = 2'd2
   } ring_e;
 
   typedef struct packed {
@@ -350,45 +340,6 @@ package chl_pkg;
     logic [15:0] storm_limit;
     logic [7:0] irq_count;
     logic [23:0] irq_time;
-    logic [AXI_ADDR_W-1:0] tier1_tm_base;
-    logic [RING_POS_W-1:0] tier1_tm_tiles;
-    logic [AXI_ADDR_W-1:0] tier1_s1_base;
-    logic [RING_POS_W-1:0] tier1_s1_blocks;
-    logic [AXI_ADDR_W-1:0] tier2_tm_base;
-    logic [RING_POS_W-1:0] tier2_tm_tiles;
-    logic [AXI_ADDR_W-1:0] tier2_s1_base;
-    logic [RING_POS_W-1:0] tier2_s1_blocks;
-    logic [AXI_ADDR_W-1:0] tier3_tm_base;
-    logic [RING_POS_W-1:0] tier3_tm_tiles;
-    logic [AXI_ADDR_W-1:0] tier3_s1_base;
-    logic [RING_POS_W-1:0] tier3_s1_blocks;
   } cfg_t;
-
-  // Tier ring registers at reset, and the largest tier time-major ring the memory engine
-  // keeps poison for
-  localparam logic [RING_POS_W-1:0] TIER1_TM_TILES_RESET = 16'd40;
-  localparam logic [RING_POS_W-1:0] TIER2_TM_TILES_RESET = 16'd28;
-  localparam logic [RING_POS_W-1:0] TIER3_TM_TILES_RESET = 16'd22;
-  localparam logic [RING_POS_W-1:0] TIER_S1_BLOCKS_RESET = 16'd36;
-  localparam int TIER_TM_TILES_MAX = 1024;
-
-  // Give the tier ring fields their reset values
-  function automatic cfg_t tier_rings_at_reset(input cfg_t base);
-    cfg_t tied;
-    tied = base;
-    tied.tier1_tm_base = '0;
-    tied.tier1_tm_tiles = TIER1_TM_TILES_RESET;
-    tied.tier1_s1_base = '0;
-    tied.tier1_s1_blocks = TIER_S1_BLOCKS_RESET;
-    tied.tier2_tm_base = '0;
-    tied.tier2_tm_tiles = TIER2_TM_TILES_RESET;
-    tied.tier2_s1_base = '0;
-    tied.tier2_s1_blocks = TIER_S1_BLOCKS_RESET;
-    tied.tier3_tm_base = '0;
-    tied.tier3_tm_tiles = TIER3_TM_TILES_RESET;
-    tied.tier3_s1_base = '0;
-    tied.tier3_s1_blocks = TIER_S1_BLOCKS_RESET;
-    return tied;
-  endfunction
 
 endpackage

@@ -1,7 +1,6 @@
 rtl/chl_pkg.sv
 rtl/chl_norm_gain_pkg.sv
 rtl/chl_clu_pkg.sv
-rtl/chl_tier_pkg.sv
 rtl/chl_cand_if.sv
 rtl/chl_clu_cluster_if.sv
 rtl/chl_clu_scan_if.sv
@@ -14,7 +13,6 @@ rtl/chl_norm_if.sv
 rtl/chl_spec_if.sv
 rtl/chl_stage_if.sv
 rtl/chl_tbl_rd_if.sv
-rtl/chl_tier_wr_if.sv
 rtl/chl_tile_if.sv
 rtl/chl_bxs.sv
 rtl/chl_bxs_div.sv

@@ -9,9 +9,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/chl_pkg.sv"
 
 // Use only the beat bits of the longest run a client asks for
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chl_mem_rd_if.sv" -match "*'rsp_beat'*"
-
-// Keep the tier constants that only the tier unit uses, until it is part of the top
-lint_off -rule UNUSEDPARAM -file "*rtl/chl_tier_pkg.sv"
-
-// Stage 1 does not yet read the poison mark of a tier tile
-lint_off -rule UNUSEDSIGNAL -file "*rtl/chl_mem_rd_if.sv" -match "*'rsp_poison'*"

@@ -12,17 +12,13 @@
 
 module tb_chl_mem;
   import chl_pkg::*;
-  import chl_tier_pkg::*;
 
   localparam int NUM_CHANNELS = 256;
   localparam int NUM_COARSE = 8;
   localparam int NUM_SUBBANDS = NUM_CHANNELS / SUBBAND_CHANNELS;
   localparam int NUM_STREAMS = NUM_COARSE * NUM_SUBBANDS;
-  localparam int TIER_STREAMS = NUM_COARSE / 2 * NUM_SUBBANDS;
   localparam int RD_CLIENTS = 2;
-  localparam int WR_CLIENTS = 6;
-  localparam int TIER_CLIENT = 3;
-  localparam int GROUPS = NUM_CHANNELS / TIER_BURST;
+  localparam int WR_CLIENTS = 3;
   localparam int MAX_CYCLES = 400_000;
   localparam int LATE_DELAY = 1500;
   localparam int TIMEOUT_CYCLES = 400;
@@ -45,9 +41,6 @@ module tb_chl_mem;
   chl_mem_wr_if sb1_wr ();
   chl_mem_rd_if sb2_rd ();
   chl_mem_wr_if out_wr ();
-  chl_tier_wr_if tier1_wr ();
-  chl_tier_wr_if tier2_wr ();
-  chl_tier_wr_if tier3_wr ();
 
   logic m_axi_awvalid;
   logic m_axi_awready;
@@ -98,9 +91,6 @@ module tb_chl_mem;
       .sb1_wr(sb1_wr),
       .sb2_rd(sb2_rd),
       .out_wr(out_wr),
-      .tier1_wr(tier1_wr),
-      .tier2_wr(tier2_wr),
-      .tier3_wr(tier3_wr),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_awid(m_axi_awid),
@@ -141,71 +131,16 @@ module tb_chl_mem;
 
   // Ring map
 
-  function automatic int ring_tier(input ring_e ring);
-    return int'(ring) >> 2;
-  endfunction
-
-  function automatic int ring_kind(input ring_e ring);
-    return int'(ring) & 3;
-  endfunction
-
-  function automatic ring_e tier_tm_ring(input int tier);
-    return tier == 0 ? RING_TIER1_TM : tier == 1 ? RING_TIER2_TM : RING_TIER3_TM;
-  endfunction
-
-  function automatic ring_e tier_s1_ring(input int tier);
-    return tier == 0 ? RING_TIER1_S1 : tier == 1 ? RING_TIER2_S1 : RING_TIER3_S1;
-  endfunction
-
-  function automatic longint tm_tiles_of(input int tier);
-    case (tier)
-      1: return longint'(cfg.tier1_tm_tiles);
-      2: return longint'(cfg.tier2_tm_tiles);
-      3: return longint'(cfg.tier3_tm_tiles);
-      default: return longint'(cfg.tm_tiles);
-    endcase
-  endfunction
-
-  function automatic longint s1_blocks_of(input int tier);
-    case (tier)
-      1: return longint'(cfg.tier1_s1_blocks);
-      2: return longint'(cfg.tier2_s1_blocks);
-      3: return longint'(cfg.tier3_s1_blocks);
-      default: return longint'(cfg.s1_blocks);
-    endcase
-  endfunction
-
-  function automatic longint tm_base_of(input int tier);
-    case (tier)
-      1: return longint'(cfg.tier1_tm_base);
-      2: return longint'(cfg.tier2_tm_base);
-      3: return longint'(cfg.tier3_tm_base);
-      default: return longint'(cfg.tm_base);
-    endcase
-  endfunction
-
-  function automatic longint s1_base_of(input int tier);
-    case (tier)
-      1: return longint'(cfg.tier1_s1_base);
-      2: return longint'(cfg.tier2_s1_base);
-      3: return longint'(cfg.tier3_s1_base);
-      default: return longint'(cfg.s1_base);
-    endcase
-  endfunction
-
   function automatic longint stream_beats(input ring_e ring);
-    case (ring_kind(
-        ring
-    ))
-      0: return tm_tiles_of(ring_tier(ring)) * NUM_CHANNELS;
-      1: return 16 * s1_blocks_of(ring_tier(ring));
+    case (ring)
+      RING_TM: return longint'(cfg.tm_tiles) * NUM_CHANNELS;
+      RING_S1: return 16 * longint'(cfg.s1_blocks);
       default: return longint'(cfg.cand_records);
     endcase
   endfunction
 
   function automatic longint stream_count(input ring_e ring);
-    if (ring_kind(ring) != 1) return 1;
-    return ring_tier(ring) == 0 ? NUM_STREAMS : TIER_STREAMS;
+    return (ring == RING_S1) ? NUM_STREAMS : 1;
   endfunction
 
   function automatic longint beat_addr(input ring_e ring, input int stream, input int offset,
@@ -213,27 +148,12 @@ module tb_chl_mem;
     longint position;
     longint base;
     position = (longint'(offset) + beat) % stream_beats(ring);
-    case (ring_kind(
-        ring
-    ))
-      0: base = tm_base_of(ring_tier(ring));
-      1:
-      base = s1_base_of(ring_tier(ring)) + 512 * longint'(stream) * s1_blocks_of(ring_tier(ring));
+    case (ring)
+      RING_TM: base = longint'(cfg.tm_base);
+      RING_S1: base = longint'(cfg.s1_base) + 512 * longint'(stream) * longint'(cfg.s1_blocks);
       default: base = longint'(cfg.cand_base);
     endcase
     return base + BEAT_BYTES * position;
-  endfunction
-
-  // Tier tile slot of a beat of a time-major run
-  function automatic int beat_tile(input ring_e ring, input int offset, input int beat);
-    return int'(((longint'(offset) + beat) % stream_beats(ring)) / NUM_CHANNELS);
-  endfunction
-
-  // Bytes of part p of a tier-t line: p * 32 / D to (p + 1) * 32 / D - 1
-  function automatic logic [AXI_STRB_W-1:0] part_strobe(input int tier, input int part);
-    int bytes;
-    bytes = AXI_STRB_W / tier_factor(tier);
-    return AXI_STRB_W'((64'(1) << bytes) - 1) << (part * bytes);
   endfunction
 
   function automatic logic [AXI_DATA_W-1:0] pattern(input longint addr);
@@ -290,14 +210,7 @@ module tb_chl_mem;
   // Slave bookkeeping read by the scoreboard
   bit slverr_addr[longint];
   int late_addr[longint];
-  typedef struct {
-    logic [AXI_DATA_W-1:0] data;
-    logic [AXI_STRB_W-1:0] strb;
-  } wr_beat_t;
-
-  wr_beat_t expected_writes[longint][$];
-  bit forced_bresp_addr[longint];
-  longint partial_beats = 0;
+  logic [AXI_DATA_W-1:0] expected_writes[longint][$];
   bit refused_region[longint];
   int expected_rresp = 0;
   int expected_bresp = 0;
@@ -307,16 +220,6 @@ module tb_chl_mem;
   longint aw_count = 0;
   longint r_beats = 0;
   longint w_beats = 0;
-
-  // Compare only the bytes that a strobe writes
-  function automatic bit same_bytes(input logic [AXI_DATA_W-1:0] expected,
-                                    input logic [AXI_DATA_W-1:0] seen,
-                                    input logic [AXI_STRB_W-1:0] strb);
-    for (int b = 0; b < AXI_STRB_W; b++) begin
-      if (strb[b] && expected[8*b+:8] != seen[8*b+:8]) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
 
   function automatic bit error_address(input longint addr);
     return error_phase && ((addr >> 5) % 23 == 5);
@@ -464,7 +367,7 @@ module tb_chl_mem;
         longint addr;
         int match;
         w_beats++;
-        if (m_axi_wstrb != '1) partial_beats++;
+        check(m_axi_wstrb == '1, "WSTRB all ones");
         if (aw_queue.size() == 0) begin
           check(1'b0, "W beat follows its AW");
         end else begin
@@ -473,22 +376,15 @@ module tb_chl_mem;
           match = -1;
           if (expected_writes.exists(addr)) begin
             for (int i = 0; i < expected_writes[addr].size(); i++) begin
-              if (expected_writes[addr][i].strb == m_axi_wstrb && same_bytes(
-                      expected_writes[addr][i].data, m_axi_wdata, m_axi_wstrb
-                  )) begin
+              if (expected_writes[addr][i] == m_axi_wdata) begin
                 match = i;
                 break;
               end
             end
           end
-          check(match >= 0, $sformatf(
-                "write at %h expected with this data and WSTRB %h", addr, m_axi_wstrb));
+          check(match >= 0, $sformatf("write at %h expected with this data", addr));
           if (match >= 0) expected_writes[addr].delete(match);
           if (error_address(addr)) aw_queue[0].error = 1'b1;
-          if (forced_bresp_addr.exists(addr)) begin
-            aw_queue[0].error = 1'b1;
-            forced_bresp_addr.delete(addr);
-          end
           aw_queue[0].received++;
           if (aw_queue[0].received > aw_queue[0].len) begin
             wr_burst_t burst;
@@ -561,8 +457,6 @@ module tb_chl_mem;
   } rd_run_t;
 
   rd_run_t rd_runs[RD_CLIENTS][256];
-  bit poison_model[3][int];
-  longint poison_beats = 0;
   bit rd_seen[longint];
   int rd_open[RD_CLIENTS];
   longint rd_runs_done = 0;
@@ -570,18 +464,14 @@ module tb_chl_mem;
   bit expect_refusal = 1'b0;
 
   // Count the run shapes that were exercised
-  int ring_runs[16];
-  int tier_wrapping_runs = 0;
+  int ring_runs[3];
   int wrapping_runs = 0;
   int page_crossing_runs = 0;
 
   function automatic void note_run(input ring_e ring, input int stream, input int offset,
                                    input int beats);
     ring_runs[int'(ring)]++;
-    if (longint'(offset) + beats > stream_beats(ring)) begin
-      wrapping_runs++;
-      if (ring_tier(ring) != 0) tier_wrapping_runs++;
-    end
+    if (longint'(offset) + beats > stream_beats(ring)) wrapping_runs++;
     if ((beat_addr(
             ring, stream, offset, 0
         ) >> 12) != (beat_addr(
@@ -591,17 +481,12 @@ module tb_chl_mem;
     end
   endfunction
 
-  // Reads of a tier time-major ring start in its upper half and wrap at most into slot 0,
-  // away from the slots that the tier clients write during mixed traffic
   function automatic void random_run(output ring_e ring, output int stream, output int offset,
-                                     output int beats, input int max_beats, input bit read);
+                                     output int beats, input int max_beats);
     longint size;
     int pick;
-    int tier;
-    pick = $urandom_range(read ? 13 : 11);
-    tier = $urandom_range(2);
-    ring = (pick < 4) ? RING_TM : (pick < 8) ? RING_S1 : (pick < 10) ? RING_CAND :
-        (pick < 12) ? tier_s1_ring(tier) : tier_tm_ring(tier);
+    pick = $urandom_range(9);
+    ring = (pick < 4) ? RING_TM : (pick < 8) ? RING_S1 : RING_CAND;
     stream = $urandom_range(int'(stream_count(ring)) - 1);
     size = stream_beats(ring);
     offset = (pick % 3 == 0) ? int'(size) - 1 - $urandom_range(12) : $urandom_range(int'(size) - 1);
@@ -609,11 +494,6 @@ module tb_chl_mem;
     beats = (pick < 60) ?
         1 + $urandom_range(31) : (pick < 95) ? 1 + $urandom_range(160) : 1 + $urandom_range(600);
     if (beats > max_beats) beats = max_beats;
-    if (ring_kind(ring) == 0 && ring_tier(ring) != 0) begin
-      if (offset < size / 2 / NUM_CHANNELS * NUM_CHANNELS) offset += int'(size / 2);
-      if (longint'(offset) + beats > size + NUM_CHANNELS)
-        beats = int'(size) + NUM_CHANNELS - offset;
-    end
   endfunction
 
   task automatic read_request(input int client, input ring_e ring, input int stream,
@@ -659,7 +539,7 @@ module tb_chl_mem;
       while (rd_open[client] >= MAX_OUTSTANDING_RUNS || rd_runs[client][tag].active) begin
         @(posedge clk);
       end
-      random_run(ring, stream, offset, beats, max_beats, 1'b1);
+      random_run(ring, stream, offset, beats, max_beats);
       read_request(client, ring, stream, offset, beats, tag);
       tag++;
       repeat ($urandom_range(gap)) @(posedge clk);
@@ -673,23 +553,20 @@ module tb_chl_mem;
     logic [RUN_W-1:0] beat;
     logic [AXI_DATA_W-1:0] data;
     logic error;
-    logic poison;
     forever begin
       @(negedge clk);
       if (client == 0) begin
-        valid  = sb2_rd.rsp_valid;
-        tag    = sb2_rd.rsp_tag;
-        beat   = sb2_rd.rsp_beat;
-        data   = sb2_rd.rsp_data;
-        error  = sb2_rd.rsp_error;
-        poison = sb2_rd.rsp_poison;
+        valid = sb2_rd.rsp_valid;
+        tag   = sb2_rd.rsp_tag;
+        beat  = sb2_rd.rsp_beat;
+        data  = sb2_rd.rsp_data;
+        error = sb2_rd.rsp_error;
       end else begin
-        valid  = sb1_rd.rsp_valid;
-        tag    = sb1_rd.rsp_tag;
-        beat   = sb1_rd.rsp_beat;
-        data   = sb1_rd.rsp_data;
-        error  = sb1_rd.rsp_error;
-        poison = sb1_rd.rsp_poison;
+        valid = sb1_rd.rsp_valid;
+        tag   = sb1_rd.rsp_tag;
+        beat  = sb1_rd.rsp_beat;
+        data  = sb1_rd.rsp_data;
+        error = sb1_rd.rsp_error;
       end
       if (rst_n && valid) begin
         rd_run_t run;
@@ -697,7 +574,6 @@ module tb_chl_mem;
         longint addr;
         bit must_error;
         bit may_error;
-        bit poisoned;
         run = rd_runs[client][tag];
         key = (longint'(client) << 24) | (longint'(tag) << 12) | longint'(beat);
         if (!run.active || int'(beat) >= run.beats) begin
@@ -705,30 +581,12 @@ module tb_chl_mem;
                 "client %0d beat %0d of tag %0d belongs to an open run", client, beat, tag));
         end else begin
           addr = beat_addr(run.ring, run.stream, run.offset, int'(beat));
-          poisoned = ring_kind(run.ring) == 0 && ring_tier(run.ring) != 0 && poison_model[
-              ring_tier(run.ring)-1].exists(beat_tile(run.ring, run.offset, int'(beat)));
           must_error = run.refused || slverr_addr.exists(addr);
           may_error = late_addr.exists(addr) && late_addr[addr] > 0;
           check(!rd_seen.exists(key), $sformatf(
                 "client %0d tag %0d beat %0d delivered once", client, tag, beat));
           rd_seen[key] = 1'b1;
-          check(poison == poisoned, $sformatf(
-                "client %0d tag %0d beat %0d poison mark %0d expected %0d",
-                client,
-                tag,
-                beat,
-                poison,
-                poisoned
-                ));
-          if (poisoned) begin
-            check(data == '0 && !error, $sformatf(
-                  "client %0d tag %0d beat %0d of a poisoned tier tile zero and not flagged",
-                  client,
-                  tag,
-                  beat
-                  ));
-            poison_beats++;
-          end else if (error) begin
+          if (error) begin
             check(data == '0 && (must_error || may_error), $sformatf(
                   "client %0d tag %0d beat %0d flagged with zero data", client, tag, beat));
           end else begin
@@ -815,7 +673,7 @@ module tb_chl_mem;
     for (int k = 0; k < beats; k++) begin
       value = write_data(client, k);
       addr  = beat_addr(ring, stream, offset, k);
-      if (!expect_refusal) expected_writes[addr].push_back('{value, '1});
+      if (!expect_refusal) expected_writes[addr].push_back(value);
       repeat ($urandom_range(
           99
       ) < 20 ? $urandom_range(
@@ -858,124 +716,8 @@ module tb_chl_mem;
       while (wr_open[client] >= MAX_OUTSTANDING_RUNS || wr_runs[client][tag].active) begin
         @(posedge clk);
       end
-      random_run(ring, stream, offset, beats, max_beats, 1'b0);
+      random_run(ring, stream, offset, beats, max_beats);
       write_run(client, ring, stream, offset, beats, tag, gap);
-      tag++;
-      repeat ($urandom_range(gap)) @(posedge clk);
-    end
-  endtask
-
-  // Tier write clients: one 8-beat burst of partial beats per request
-
-  int tier_tag_slot[3][256];
-  longint tier_bursts = 0;
-
-  task automatic tier_write(input int tier, input int slot, input int group, input int part,
-                            input logic [TAG_W-1:0] tag, input int gap);
-    int client;
-    int offset;
-    logic [AXI_DATA_W-1:0] value;
-    logic [AXI_STRB_W-1:0] strobe;
-    client = TIER_CLIENT + tier;
-    offset = slot * NUM_CHANNELS + group * TIER_BURST;
-    strobe = part_strobe(tier, part);
-    wr_runs[client][tag].active = 1'b1;
-    wr_runs[client][tag].beats = TIER_BURST;
-    wr_runs[client][tag].acked = 0;
-    wr_runs[client][tag].refused = expect_refusal;
-    wr_open[client]++;
-    tier_tag_slot[tier][tag] = slot;
-    tier_bursts++;
-    note_run(tier_tm_ring(tier), 0, offset, TIER_BURST);
-    @(posedge clk);
-    #1;
-    case (tier)
-      0: begin
-        tier1_wr.req_offset = OFFSET_W'(offset);
-        tier1_wr.req_part = PLACE_W'(part);
-        tier1_wr.req_tag = tag;
-        tier1_wr.req_valid = 1'b1;
-        `WAIT_READY(tier1_wr.req_ready)
-        tier1_wr.req_valid = 1'b0;
-      end
-      1: begin
-        tier2_wr.req_offset = OFFSET_W'(offset);
-        tier2_wr.req_part = PLACE_W'(part);
-        tier2_wr.req_tag = tag;
-        tier2_wr.req_valid = 1'b1;
-        `WAIT_READY(tier2_wr.req_ready)
-        tier2_wr.req_valid = 1'b0;
-      end
-      default: begin
-        tier3_wr.req_offset = OFFSET_W'(offset);
-        tier3_wr.req_part = PLACE_W'(part);
-        tier3_wr.req_tag = tag;
-        tier3_wr.req_valid = 1'b1;
-        `WAIT_READY(tier3_wr.req_ready)
-        tier3_wr.req_valid = 1'b0;
-      end
-    endcase
-
-    // The first burst of part 0 starts the tile, so its slot is no longer poisoned
-    if (part == 0 && group == 0) poison_model[tier].delete(slot);
-
-    for (int k = 0; k < TIER_BURST; k++) begin
-      for (int j = 0; j < AXI_DATA_W / 32; j++) value[32*j+:32] = $urandom;
-      if (!expect_refusal) begin
-        expected_writes[beat_addr(tier_tm_ring(tier), 0, offset, k)].push_back('{value, strobe});
-      end
-      repeat ($urandom_range(
-          99
-      ) < 20 ? $urandom_range(
-          gap
-      ) : 0) begin
-        @(posedge clk);
-        #1;
-      end
-      case (tier)
-        0: begin
-          tier1_wr.data = value;
-          tier1_wr.strb = strobe;
-          tier1_wr.data_valid = 1'b1;
-          `WAIT_READY(tier1_wr.data_ready)
-          tier1_wr.data_valid = 1'b0;
-        end
-        1: begin
-          tier2_wr.data = value;
-          tier2_wr.strb = strobe;
-          tier2_wr.data_valid = 1'b1;
-          `WAIT_READY(tier2_wr.data_ready)
-          tier2_wr.data_valid = 1'b0;
-        end
-        default: begin
-          tier3_wr.data = value;
-          tier3_wr.strb = strobe;
-          tier3_wr.data_valid = 1'b1;
-          `WAIT_READY(tier3_wr.data_ready)
-          tier3_wr.data_valid = 1'b0;
-        end
-      endcase
-    end
-  endtask
-
-  // Random partial bursts in the lower half of the tier ring, past slot 0. No burst starts
-  // a tile here, so poison is only set while other clients run.
-  task automatic tier_client(input int tier, input int runs, input int gap);
-    logic [TAG_W-1:0] tag;
-    int client;
-    int slot;
-    int group;
-    int part;
-    client = TIER_CLIENT + tier;
-    tag = TAG_W'($urandom);
-    for (int n = 0; n < runs; n++) begin
-      while (wr_open[client] >= MAX_OUTSTANDING_RUNS || wr_runs[client][tag].active) begin
-        @(posedge clk);
-      end
-      slot  = 1 + $urandom_range(int'(tm_tiles_of(tier + 1)) / 2 - 2);
-      part  = $urandom_range(tier_factor(tier) - 1);
-      group = (part == 0) ? 1 + $urandom_range(GROUPS - 2) : $urandom_range(GROUPS - 1);
-      tier_write(tier, slot, group, part, tag, gap);
       tag++;
       repeat ($urandom_range(gap)) @(posedge clk);
     end
@@ -1001,29 +743,11 @@ module tb_chl_mem;
           beats = ctt_wr.ack_beats;
           error = ctt_wr.ack_error;
         end
-        2: begin
+        default: begin
           valid = sb1_wr.ack_valid;
           tag   = sb1_wr.ack_tag;
           beats = sb1_wr.ack_beats;
           error = sb1_wr.ack_error;
-        end
-        3: begin
-          valid = tier1_wr.ack_valid;
-          tag   = tier1_wr.ack_tag;
-          beats = tier1_wr.ack_beats;
-          error = tier1_wr.ack_error;
-        end
-        4: begin
-          valid = tier2_wr.ack_valid;
-          tag   = tier2_wr.ack_tag;
-          beats = tier2_wr.ack_beats;
-          error = tier2_wr.ack_error;
-        end
-        default: begin
-          valid = tier3_wr.ack_valid;
-          tag   = tier3_wr.ack_tag;
-          beats = tier3_wr.ack_beats;
-          error = tier3_wr.ack_error;
         end
       endcase
       if (rst_n && valid) begin
@@ -1034,12 +758,6 @@ module tb_chl_mem;
         check(!wr_runs[client][tag].refused || error, $sformatf(
               "client %0d refused run %0d acked as failed", client, tag));
         if (error) error_acks++;
-        if (client >= TIER_CLIENT && wr_runs[client][tag].active) begin
-          check(beats == TIER_BURST, $sformatf(
-                "tier %0d ack of tag %0d for one burst", client - TIER_CLIENT + 1, tag));
-          if (error)
-            poison_model[client-TIER_CLIENT][tier_tag_slot[client-TIER_CLIENT][tag]] = 1'b1;
-        end
         wr_runs[client][tag].acked += int'(beats);
         if (wr_runs[client][tag].acked >= wr_runs[client][tag].beats) begin
           wr_runs[client][tag].active = 1'b0;
@@ -1095,28 +813,21 @@ module tb_chl_mem;
   end
 
   task automatic clear_clients();
-    sb1_rd.req_valid = 1'b0;
-    sb2_rd.req_valid = 1'b0;
-    ctt_wr.req_valid = 1'b0;
-    sb1_wr.req_valid = 1'b0;
-    out_wr.req_valid = 1'b0;
+    sb1_rd.req_valid  = 1'b0;
+    sb2_rd.req_valid  = 1'b0;
+    ctt_wr.req_valid  = 1'b0;
+    sb1_wr.req_valid  = 1'b0;
+    out_wr.req_valid  = 1'b0;
     ctt_wr.data_valid = 1'b0;
     sb1_wr.data_valid = 1'b0;
     out_wr.data_valid = 1'b0;
-    tier1_wr.req_valid = 1'b0;
-    tier2_wr.req_valid = 1'b0;
-    tier3_wr.req_valid = 1'b0;
-    tier1_wr.data_valid = 1'b0;
-    tier2_wr.data_valid = 1'b0;
-    tier3_wr.data_valid = 1'b0;
   endtask
 
   task automatic wait_quiet(input string phase, input int limit);
     int waited;
     waited = 0;
     while (!(idle && rd_open[0] == 0 && rd_open[1] == 0 && wr_open[0] == 0 && wr_open[1] == 0 &&
-             wr_open[2] == 0 && wr_open[3] == 0 && wr_open[4] == 0 && wr_open[5] == 0 &&
-             rd_bursts.size() == 0 && b_queue.size() == 0) && waited < limit) begin
+             wr_open[2] == 0 && rd_bursts.size() == 0 && b_queue.size() == 0) && waited < limit) begin
       @(posedge clk);
       waited++;
     end
@@ -1142,7 +853,6 @@ module tb_chl_mem;
       for (int t = 0; t < 256; t++) wr_runs[c][t].active = 1'b0;
     end
     rd_seen.delete();
-    for (int t = 0; t < 3; t++) poison_model[t].delete();
   endtask
 
   task automatic mixed_traffic(input int runs, input int gap, input int max_beats);
@@ -1152,116 +862,7 @@ module tb_chl_mem;
       write_client(0, runs / 2, gap, 8);
       write_client(1, runs / 2, gap, max_beats);
       write_client(2, runs / 2, gap, max_beats);
-      tier_client(0, runs / 4, gap);
-      tier_client(1, runs / 4, gap);
-      tier_client(2, runs / 4, gap);
     join
-  endtask
-
-  // Write parts of a tier tile in channel order, failing the burst of one part and group
-  task automatic write_tier_parts(input int tier, input int slot, input int first_part,
-                                  input int last_part, input int first_group, input int fail_part,
-                                  input int fail_group, inout logic [TAG_W-1:0] tag);
-    for (int part = first_part; part <= last_part; part++) begin
-      for (int group = (part == first_part) ? first_group : 0; group < GROUPS; group++) begin
-        while (wr_open[TIER_CLIENT+tier] >= MAX_OUTSTANDING_RUNS ||
-               wr_runs[TIER_CLIENT+tier][tag].active) begin
-          @(posedge clk);
-        end
-        if (part == fail_part && group == fail_group) begin
-          forced_bresp_addr[
-              beat_addr(tier_tm_ring(tier), 0, slot*NUM_CHANNELS+group*TIER_BURST, 0)] = 1'b1;
-        end
-        tier_write(tier, slot, group, part, tag, 2);
-        tag++;
-      end
-    end
-  endtask
-
-  // Read a whole tier tile and check its poison mark and the bus traffic it causes
-  task automatic read_tier_tile(input int tier, input int slot, input bit poisoned,
-                                input string what, inout logic [TAG_W-1:0] tag);
-    longint ar_before;
-    ar_before = ar_count;
-    check(poison_model[tier].exists(slot) == poisoned, $sformatf(
-          "%s: tier %0d slot %0d poisoned %0d by the specification", what, tier + 1, slot, poisoned
-          ));
-    read_request(1, tier_tm_ring(tier), 0, slot * NUM_CHANNELS, NUM_CHANNELS, tag);
-    while (rd_runs[1][tag].active) @(posedge clk);
-    if (poisoned) begin
-      check(ar_count == ar_before, $sformatf("%s: no read burst for a poisoned tile", what));
-    end else begin
-      check(ar_count - ar_before >= NUM_CHANNELS / AXI_MAX_BURST, $sformatf(
-            "%s: the tile read from memory", what));
-    end
-    tag++;
-  endtask
-
-  // Partial-write poison of tier tiles (review case T4)
-  task automatic tier_poison_phase();
-    logic [TAG_W-1:0] wr_tag;
-    logic [TAG_W-1:0] rd_tag;
-    int slot;
-    wr_tag = 8'd0;
-    rd_tag = 8'd100;
-
-    // Tier 3: one failed burst of part 3 poisons the slot, later parts leave it poisoned
-    slot   = 3;
-    write_tier_parts(2, slot, 0, 3, 0, 3, 5, wr_tag);
-    wait_quiet("tier 3 parts 0 to 3, part 3 failed", 20000);
-    read_tier_tile(2, slot, 1'b1, "tier 3 after the failed part", rd_tag);
-    write_tier_parts(2, slot, 4, 7, 0, -1, -1, wr_tag);
-    wait_quiet("tier 3 parts 4 to 7", 20000);
-    read_tier_tile(2, slot, 1'b1, "tier 3 after later parts of the tile", rd_tag);
-
-    // Tier 3: the next tile in the slot clears the poison with its first burst of part 0
-    write_tier_parts(2, slot, 0, 0, 0, -1, -1, wr_tag);
-    wait_quiet("tier 3 next tile part 0", 20000);
-    read_tier_tile(2, slot, 1'b0, "tier 3 after the next tile's first part", rd_tag);
-
-    // Tier 3: a first burst that fails itself poisons the slot again
-    write_tier_parts(2, slot, 0, 0, 0, 0, 0, wr_tag);
-    wait_quiet("tier 3 next tile part 0 failed", 20000);
-    read_tier_tile(2, slot, 1'b1, "tier 3 after a failed first burst", rd_tag);
-
-    // Tier 2: a failed burst of part 0 is not cleared by the part-0 bursts after it
-    slot = 4;
-    write_tier_parts(1, slot, 0, 3, 0, 0, 2, wr_tag);
-    wait_quiet("tier 2 tile, part 0 failed at channel 16", 20000);
-    read_tier_tile(1, slot, 1'b1, "tier 2 after later bursts of part 0", rd_tag);
-
-    // Tier 1: a whole tile written without error is read from memory
-    slot = 2;
-    write_tier_parts(0, slot, 0, 1, 0, -1, -1, wr_tag);
-    wait_quiet("tier 1 tile", 20000);
-    read_tier_tile(0, slot, 1'b0, "tier 1 whole tile", rd_tag);
-
-    // Tier 1: a poisoned slot next to a clean one, read by a run across both
-    write_tier_parts(0, slot + 1, 0, 0, 0, 0, GROUPS - 1, wr_tag);
-    wait_quiet("tier 1 next slot, last burst failed", 20000);
-    read_request(0, tier_tm_ring(0), 0, slot * NUM_CHANNELS + NUM_CHANNELS / 2, NUM_CHANNELS,
-                 rd_tag);
-    wait_quiet("tier 1 run across a clean and a poisoned tile", 20000);
-    rd_tag++;
-  endtask
-
-  // Runs over the end of tier streams
-  task automatic tier_wrap_phase();
-    longint size;
-    size = stream_beats(RING_TIER1_TM);
-    fork
-      read_request(1, RING_TIER1_TM, 0, int'(size) - 40, 80, 8'd150);
-      read_request(0, RING_TIER3_TM, 0, int'(stream_beats(RING_TIER3_TM)) - 8, 16, 8'd150);
-      write_run(2, RING_TIER2_S1, TIER_STREAMS - 1, int'(stream_beats(RING_TIER2_S1)) - 5, 20,
-                8'd150, 0);
-    join
-    wait_quiet("tier ring wraps", 20000);
-    fork
-      read_request(0, RING_TIER2_S1, TIER_STREAMS - 1, int'(stream_beats(RING_TIER2_S1)) - 5, 20,
-                   8'd151);
-      write_run(2, RING_TIER3_S1, 0, int'(stream_beats(RING_TIER3_S1)) - 1, 9, 8'd151, 0);
-    join
-    wait_quiet("tier ring wraps read back", 20000);
   endtask
 
   // Measure the sustained rate with streaming clients
@@ -1301,18 +902,6 @@ module tb_chl_mem;
     cfg.cand_records = 16'd13;
     cfg.starve_limit = 16'd64;
     cfg.mem_timeout = 24'd0;
-    cfg.tier1_tm_base = 40'h04_0000_0000;
-    cfg.tier1_tm_tiles = 16'd40;
-    cfg.tier1_s1_base = 40'h05_0000_0000;
-    cfg.tier1_s1_blocks = 16'd36;
-    cfg.tier2_tm_base = 40'h06_0000_1000;
-    cfg.tier2_tm_tiles = 16'd28;
-    cfg.tier2_s1_base = 40'h07_0000_3000;
-    cfg.tier2_s1_blocks = 16'd37;
-    cfg.tier3_tm_base = 40'h08_0123_4000;
-    cfg.tier3_tm_tiles = 16'd22;
-    cfg.tier3_s1_base = 40'h09_0000_0000;
-    cfg.tier3_s1_blocks = 16'd40;
     clear_clients();
     for (int c = 0; c < RD_CLIENTS; c++) rd_open[c] = 0;
     for (int c = 0; c < WR_CLIENTS; c++) wr_open[c] = 0;
@@ -1380,10 +969,6 @@ module tb_chl_mem;
     mixed_traffic(8, 10, 40);
     wait_quiet("phase 4 recovery", 20000);
 
-    $display("[%0d] phase 4b: tier tile poison and tier ring wraps", cycle);
-    tier_poison_phase();
-    tier_wrap_phase();
-
     $display("[%0d] phase 5: reset with bursts outstanding", cycle);
     cfg.mem_timeout = 24'd0;
     fork
@@ -1432,21 +1017,10 @@ module tb_chl_mem;
              ar_count, aw_count);
     $display("[%0d] runs per ring %0d %0d %0d, %0d past a stream end, %0d across 4 KB", cycle,
              ring_runs[0], ring_runs[1], ring_runs[2], wrapping_runs, page_crossing_runs);
-    $display("[%0d] tier runs %0d %0d %0d %0d %0d %0d, %0d past a stream end", cycle, ring_runs[4],
-             ring_runs[5], ring_runs[8], ring_runs[9], ring_runs[12], ring_runs[13],
-             tier_wrapping_runs);
-    $display("[%0d] %0d tier bursts, %0d partial beats, %0d poisoned beats delivered", cycle,
-             tier_bursts, partial_beats, poison_beats);
     check(
         ring_runs[0] > 0 && ring_runs[1] > 0 && ring_runs[2] > 0 && wrapping_runs > 0 &&
           page_crossing_runs > 0,
         "every ring, stream wrap and page crossing exercised");
-    check(
-        ring_runs[4] > 0 && ring_runs[5] > 0 && ring_runs[8] > 0 && ring_runs[9] > 0 &&
-          ring_runs[12] > 0 && ring_runs[13] > 0 && tier_wrapping_runs > 0,
-        "every tier ring and a tier stream wrap exercised");
-    check(partial_beats >= 8 * tier_bursts - 8 * 4 && poison_beats > 0,
-          "partial beats written and poisoned beats delivered");
     finish_test("tb_chl_mem");
   end
 
@@ -1458,9 +1032,6 @@ module tb_chl_mem;
       ack_monitor(0);
       ack_monitor(1);
       ack_monitor(2);
-      ack_monitor(3);
-      ack_monitor(4);
-      ack_monitor(5);
     join_none
   end
 

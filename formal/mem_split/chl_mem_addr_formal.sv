@@ -31,9 +31,6 @@ module chl_mem_addr_formal
   logic [TAG_W-1:0] burst_tag;
   logic [CLIENT_W-1:0] burst_client;
   logic burst_last;
-  ring_e burst_ring;
-  logic [RING_POS_W-1:0] burst_tile;
-  logic burst_tile_start;
   logic busy;
 
   chl_mem_addr #(
@@ -55,9 +52,6 @@ module chl_mem_addr_formal
       .burst_tag(burst_tag),
       .burst_client(burst_client),
       .burst_last(burst_last),
-      .burst_ring(burst_ring),
-      .burst_tile(burst_tile),
-      .burst_tile_start(burst_tile_start),
       .busy(busy)
   );
 
@@ -71,7 +65,6 @@ module chl_mem_addr_formal
   logic [RUN_W-1:0] run_beats[RUNS];
   logic [TAG_W-1:0] run_tag[RUNS];
   logic [CLIENT_W-1:0] run_owner[RUNS];
-  ring_e run_ring[RUNS];
   logic [RUN_PTR_W:0] accepted;
   logic [RUN_PTR_W:0] finished;
   logic [RUN_PTR_W-1:0] head;
@@ -112,30 +105,6 @@ module chl_mem_addr_formal
         size_of_run = POS_W'(cfg.cand_records);
         base_of_run = cfg.cand_base;
       end
-      RING_TIER1_TM: begin
-        size_of_run = POS_W'(cfg.tier1_tm_tiles) * POS_W'(NUM_CHANNELS);
-        base_of_run = cfg.tier1_tm_base;
-      end
-      RING_TIER1_S1: begin
-        size_of_run = POS_W'(cfg.tier1_s1_blocks) << 4;
-        base_of_run = cfg.tier1_s1_base;
-      end
-      RING_TIER2_TM: begin
-        size_of_run = POS_W'(cfg.tier2_tm_tiles) * POS_W'(NUM_CHANNELS);
-        base_of_run = cfg.tier2_tm_base;
-      end
-      RING_TIER2_S1: begin
-        size_of_run = POS_W'(cfg.tier2_s1_blocks) << 4;
-        base_of_run = cfg.tier2_s1_base;
-      end
-      RING_TIER3_TM: begin
-        size_of_run = POS_W'(cfg.tier3_tm_tiles) * POS_W'(NUM_CHANNELS);
-        base_of_run = cfg.tier3_tm_base;
-      end
-      RING_TIER3_S1: begin
-        size_of_run = POS_W'(cfg.tier3_s1_blocks) << 4;
-        base_of_run = cfg.tier3_s1_base;
-      end
       default: begin
         size_of_run = POS_W'(cfg.tm_tiles) * POS_W'(NUM_CHANNELS);
         base_of_run = cfg.tm_base;
@@ -152,15 +121,8 @@ module chl_mem_addr_formal
     assume (cfg.tm_base[BEAT_SHIFT-1:0] == '0);
     assume (cfg.s1_base[BEAT_SHIFT-1:0] == '0);
     assume (cfg.cand_base[BEAT_SHIFT-1:0] == '0);
-    assume (cfg.tier1_tm_base[BEAT_SHIFT-1:0] == '0);
-    assume (cfg.tier1_s1_base[BEAT_SHIFT-1:0] == '0);
-    assume (cfg.tier2_tm_base[BEAT_SHIFT-1:0] == '0);
-    assume (cfg.tier2_s1_base[BEAT_SHIFT-1:0] == '0);
-    assume (cfg.tier3_tm_base[BEAT_SHIFT-1:0] == '0);
-    assume (cfg.tier3_s1_base[BEAT_SHIFT-1:0] == '0);
     if (run_valid) begin
-      assume (run.ring inside {RING_TM, RING_S1, RING_CAND, RING_TIER1_TM, RING_TIER1_S1,
-                               RING_TIER2_TM, RING_TIER2_S1, RING_TIER3_TM, RING_TIER3_S1});
+      assume (run.ring != 2'd3);
       assume (run.beats != '0);
       assume (run.stream == '0);
       assume (POS_W'(run.offset) < size_of_run);
@@ -186,7 +148,6 @@ module chl_mem_addr_formal
         run_beats[RUN_PTR_W'(accepted)] <= run.beats;
         run_tag[RUN_PTR_W'(accepted)] <= run.tag;
         run_owner[RUN_PTR_W'(accepted)] <= run_client;
-        run_ring[RUN_PTR_W'(accepted)] <= run.ring;
         accepted <= accepted + 1'b1;
       end
       if (take) begin
@@ -223,14 +184,6 @@ module chl_mem_addr_formal
         assert (burst_last == ((in_run ? done : '0) + RUN_W'(beats) == run_beats[head]));
         assert (burst_tag == run_tag[head]);
         assert (burst_client == run_owner[head]);
-
-        // In a time-major ring, a burst stays inside one tile and names it
-        assert (burst_ring == run_ring[head]);
-        if (run_ring[head][RING_KIND_W-1:0] == RING_KIND_W'(RING_TM)) begin
-          assert (start / POS_W'(NUM_CHANNELS) == (reach - 1'b1) / (POS_W + 1)'(NUM_CHANNELS));
-          assert (POS_W'(burst_tile) == start / POS_W'(NUM_CHANNELS));
-          assert (burst_tile_start == (start % POS_W'(NUM_CHANNELS) == '0));
-        end
       end
     end
   end

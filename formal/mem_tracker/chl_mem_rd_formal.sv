@@ -14,7 +14,6 @@ module chl_mem_rd_formal
     input logic burst_valid,
     input logic [LEN_W-1:0] burst_len,
     input logic burst_client,
-    input logic burst_poison,
     input logic ar_ready,
     input logic r_valid,
     input logic [AXI_ID_W-1:0] r_id,
@@ -38,7 +37,6 @@ module chl_mem_rd_formal
   logic [CLIENTS-1:0][RUN_W-1:0] rsp_beat;
   logic [CLIENTS-1:0][DATA_W-1:0] rsp_data;
   logic [CLIENTS-1:0] rsp_error;
-  logic [CLIENTS-1:0] rsp_poison;
   logic [CLIENTS-1:0][ID_W:0] rsp_slot;
   logic idle;
   logic rresp_event;
@@ -61,7 +59,6 @@ module chl_mem_rd_formal
       .burst_beat('0),
       .burst_tag('0),
       .burst_client(burst_client),
-      .burst_poison(burst_poison),
       .ar_valid(ar_valid),
       .ar_ready(ar_ready),
       .ar_id(ar_id),
@@ -77,7 +74,6 @@ module chl_mem_rd_formal
       .rsp_beat(rsp_beat),
       .rsp_data(rsp_data),
       .rsp_error(rsp_error),
-      .rsp_poison(rsp_poison),
       .rsp_slot(rsp_slot),
       .idle(idle),
       .rresp_event(rresp_event),
@@ -103,13 +99,6 @@ module chl_mem_rd_formal
 
   logic r_bus;
   logic [ID_W-1:0] r_slot;
-
-  // Bursts taken, those sent to AR, and the poisoned beats still owed
-  localparam int TALLY_W = 6;
-  logic [TALLY_W-1:0] plain_taken;
-  logic [TALLY_W-1:0] ar_taken;
-  logic [TALLY_W-1:0] poison_owed;
-  logic [1:0] poison_now;
 
   assign r_slot = r_id[ID_W-1:0];
   assign r_bus  = r_valid && r_ready && r_id < AXI_ID_W'(SLOTS) && open_bus[r_slot];
@@ -141,26 +130,6 @@ module chl_mem_rd_formal
   end
 
   // Follow bursts on the bus and deliveries at the clients
-  always_comb begin
-    poison_now = '0;
-    for (int c = 0; c < CLIENTS; c++) poison_now += 2'(rsp_valid[c] && rsp_poison[c]);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      plain_taken <= '0;
-      ar_taken <= '0;
-      poison_owed <= '0;
-    end else begin
-      if (burst_valid && burst_ready && !burst_poison && !quarantine_event) begin
-        plain_taken <= plain_taken + 1'b1;
-      end
-      if (ar_valid && ar_ready) ar_taken <= ar_taken + 1'b1;
-      poison_owed <= poison_owed - TALLY_W'(poison_now) +
-          (burst_valid && burst_ready && burst_poison ? TALLY_W'(burst_len) + 1'b1 : '0);
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_bus <= '0;
@@ -217,18 +186,6 @@ module chl_mem_rd_formal
           end
         end
       end
-
-      // A poisoned burst never reaches AR and is not refused; its beats are zero, not
-      // flagged, owed by a poisoned burst, and all delivered before idle
-      assert (ar_taken + TALLY_W'(ar_valid) <= plain_taken);
-      if (burst_valid && burst_ready && burst_poison) assert (!quarantine_event);
-      for (int c = 0; c < CLIENTS; c++) begin
-        if (rsp_valid[c] && rsp_poison[c]) begin
-          assert (rsp_data[c] == '0 && !rsp_error[c] && rsp_slot[c][ID_W]);
-        end
-      end
-      assert (TALLY_W'(poison_now) <= poison_owed);
-      if (idle) assert (poison_owed == TALLY_W'(poison_now));
 
       // Two clients never get the same slot at once
       if (rsp_valid[0] && rsp_valid[1] && !rsp_slot[0][ID_W]) begin

@@ -8,8 +8,6 @@ module chl_mem_wr_formal
     localparam int TIMER_W = 2,
     localparam int CLIENTS = 3,
     localparam int CLIENT_W = 2,
-    localparam int STRB_W = 4,
-    localparam int MARK_W = 2,
     localparam int LEN_W = $clog2(AXI_MAX_BURST),
     localparam int SLOT_ID_W = $clog2(SLOTS)
 ) (
@@ -20,10 +18,8 @@ module chl_mem_wr_formal
     input logic [AXI_ADDR_W-1:0] burst_addr,
     input logic [LEN_W-1:0] burst_len,
     input logic [CLIENT_W-1:0] burst_client,
-    input logic [MARK_W-1:0] burst_mark,
     input logic burst_last,
     input logic data_valid,
-    input logic [STRB_W-1:0] data_strb,
     input logic aw_ready,
     input logic w_ready,
     input logic b_valid,
@@ -35,8 +31,6 @@ module chl_mem_wr_formal
   localparam int ENTRIES = 8;
   localparam int ENTRY_W = $clog2(ENTRIES);
   localparam int AGE_W = 5;
-  localparam int STROBES = 32;
-  localparam int STROBE_IDX_W = $clog2(STROBES);
 
   // Acknowledgement within this many cycles of the timeout, or of a refused burst's last beat
   localparam int ACK_WAIT = 2 * SLOTS + 4;
@@ -50,14 +44,12 @@ module chl_mem_wr_formal
   logic [LEN_W-1:0] aw_len;
   logic w_valid;
   logic [DATA_W-1:0] w_data;
-  logic [STRB_W-1:0] w_strb;
   logic w_last;
   logic b_ready;
   logic [CLIENTS-1:0] ack_valid;
   logic [CLIENTS-1:0][TAG_W-1:0] ack_tag;
   logic [CLIENTS-1:0][LEN_W:0] ack_beats;
   logic [CLIENTS-1:0] ack_error;
-  logic [CLIENTS-1:0][MARK_W-1:0] ack_mark;
   logic idle;
   logic bresp_event;
   logic stray_event;
@@ -71,10 +63,7 @@ module chl_mem_wr_formal
   chl_mem_wr #(
       .SLOTS  (SLOTS),
       .DATA_W (DATA_W),
-      .TIMER_W(TIMER_W),
-      .CLIENTS(CLIENTS),
-      .STRB_W (STRB_W),
-      .MARK_W (MARK_W)
+      .TIMER_W(TIMER_W)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -85,13 +74,11 @@ module chl_mem_wr_formal
       .burst_len(burst_len),
       .burst_tag(burst_count),
       .burst_client(burst_client),
-      .burst_mark(burst_mark),
       .burst_last(burst_last),
       .run_done(run_done),
       .data_valid(data_valid),
       .data_ready(data_ready),
       .data(beat_count),
-      .data_strb(data_strb),
       .aw_valid(aw_valid),
       .aw_ready(aw_ready),
       .aw_id(aw_id),
@@ -100,7 +87,6 @@ module chl_mem_wr_formal
       .w_valid(w_valid),
       .w_ready(w_ready),
       .w_data(w_data),
-      .w_strb(w_strb),
       .w_last(w_last),
       .b_valid(b_valid),
       .b_ready(b_ready),
@@ -110,7 +96,6 @@ module chl_mem_wr_formal
       .ack_tag(ack_tag),
       .ack_beats(ack_beats),
       .ack_error(ack_error),
-      .ack_mark(ack_mark),
       .idle(idle),
       .bresp_event(bresp_event),
       .stray_event(stray_event),
@@ -129,14 +114,10 @@ module chl_mem_wr_formal
   logic [ENTRIES-1:0] answer_error;
   logic [TAG_W-1:0] entry_tag[ENTRIES];
   logic [CLIENT_W-1:0] entry_client[ENTRIES];
-  logic [MARK_W-1:0] entry_mark[ENTRIES];
   logic [AXI_ADDR_W-1:0] entry_addr[ENTRIES];
   logic [LEN_W-1:0] entry_len[ENTRIES];
   logic [DATA_W-1:0] entry_first[ENTRIES];
   logic [SLOT_ID_W-1:0] entry_slot[ENTRIES];
-
-  // Strobes of the accepted beats, by beat number
-  logic [STRB_W-1:0] beat_strobe[STROBES];
 
   // Accepted bursts in order, and how far AW and W have gone through them
   logic [ENTRY_W-1:0] issue[ENTRIES];
@@ -219,10 +200,6 @@ module chl_mem_wr_formal
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (beat_in) beat_strobe[beat_count[STROBE_IDX_W-1:0]] <= data_strb;
-  end
-
   // Follow bursts from acceptance to acknowledgement
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -242,7 +219,6 @@ module chl_mem_wr_formal
         answered[accept_entry] <= 1'b0;
         entry_tag[accept_entry] <= burst_count;
         entry_client[accept_entry] <= burst_client;
-        entry_mark[accept_entry] <= burst_mark;
         entry_addr[accept_entry] <= burst_addr;
         entry_len[accept_entry] <= burst_len;
         entry_first[accept_entry] <= beat_count;
@@ -321,11 +297,10 @@ module chl_mem_wr_formal
       end
       if (aw_valid && aw_ready) assert (!bus_open[aw_id]);
 
-      // W beats follow AW order, each beat once with its own strobes, WLAST on the burst's last
+      // W beats follow AW order, each beat once, with WLAST on the burst's last
       if (w_valid) begin
         assert (w_count < aw_count);
         assert (w_data == entry_first[w_entry] + DATA_W'(w_beat));
-        assert (w_strb == beat_strobe[w_data[STROBE_IDX_W-1:0]]);
         assert (w_last == (w_beat == entry_len[w_entry]));
       end
 
@@ -336,7 +311,6 @@ module chl_mem_wr_formal
           assert (ack_tag[c] == entry_tag[ack_tag[c][ENTRY_W-1:0]]);
           assert (entry_client[ack_tag[c][ENTRY_W-1:0]] == CLIENT_W'(c));
           assert (ack_beats[c] == COUNT_W'(entry_len[ack_tag[c][ENTRY_W-1:0]]) + 1'b1);
-          assert (ack_mark[c] == entry_mark[ack_tag[c][ENTRY_W-1:0]]);
           if (refused[ack_tag[c][ENTRY_W-1:0]]) assert (ack_error[c]);
           if (never_timed && !refused[ack_tag[c][ENTRY_W-1:0]]) begin
             assert (answered[ack_tag[c][ENTRY_W-1:0]]);

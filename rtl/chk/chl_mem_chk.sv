@@ -2,7 +2,6 @@
 
 module chl_mem_chk
   import chl_pkg::*;
-  import chl_tier_pkg::*;
 #(
     parameter int NUM_CHANNELS = 1024
 ) (
@@ -53,34 +52,6 @@ module chl_mem_chk
     input logic [2:0] ack_valid,
     input logic [2:0][3:0] ack_beats,
 
-    // Tier write clients
-    input logic [NUM_TIERS-1:0] tier_req_valid,
-    input logic [NUM_TIERS-1:0] tier_req_ready,
-    input logic [NUM_TIERS-1:0][OFFSET_W-1:0] tier_req_offset,
-    input logic [NUM_TIERS-1:0][PLACE_W-1:0] tier_req_part,
-    input logic [NUM_TIERS-1:0][TAG_W-1:0] tier_req_tag,
-    input logic [NUM_TIERS-1:0] tier_data_valid,
-    input logic [NUM_TIERS-1:0] tier_data_ready,
-    input logic [NUM_TIERS-1:0][AXI_DATA_W-1:0] tier_data,
-    input logic [NUM_TIERS-1:0][AXI_STRB_W-1:0] tier_strb,
-    input logic [NUM_TIERS-1:0] tier_ack_valid,
-    input logic [NUM_TIERS-1:0][3:0] tier_ack_beats,
-
-    // Tier poison and the read bursts it answers
-    input logic [TIER_TM_TILES_MAX-1:0] tier_poison[NUM_TIERS],
-    input logic [NUM_TIERS-1:0] tier_poison_clear,
-    input logic [NUM_TIERS-1:0] tier_poison_set,
-    input logic [$clog2(TIER_TM_TILES_MAX)-1:0] poison_clear_slot,
-    input logic [5:0][$clog2(TIER_TM_TILES_MAX)-1:0] poison_set_slot,
-    input logic rd_burst_valid,
-    input logic rd_burst_ready,
-    input logic [AXI_ADDR_W-1:0] rd_burst_addr,
-    input logic rd_burst_poison,
-    input logic rd_ar_load,
-    input logic [1:0] rsp_poison,
-    input logic [1:0] rsp_error,
-    input logic [1:0][AXI_DATA_W-1:0] rsp_data,
-
     // Read tracker deliveries
     input logic [1:0] rsp_valid,
     input logic [1:0][$clog2(RD_SLOTS):0] rsp_slot,
@@ -106,18 +77,15 @@ module chl_mem_chk
     input logic [AXI_ADDR_W-1:0] burst_addr,
     input logic [$clog2(AXI_MAX_BURST)-1:0] burst_len,
     input logic [TAG_W-1:0] burst_tag,
-    input logic [2:0] burst_client,
-    input logic [$clog2(TIER_TM_TILES_MAX)-1:0] burst_mark,
+    input logic [1:0] burst_client,
     input logic burst_refused,
     input logic beat_valid,
     input logic beat_ready,
     input logic [AXI_DATA_W-1:0] beat,
-    input logic [AXI_STRB_W-1:0] beat_strb,
-    input logic [5:0] wr_ack_valid,
-    input logic [5:0][TAG_W-1:0] wr_ack_tag,
-    input logic [5:0][$clog2(AXI_MAX_BURST):0] wr_ack_beats,
-    input logic [5:0] wr_ack_error,
-    input logic [5:0][$clog2(TIER_TM_TILES_MAX)-1:0] wr_ack_mark,
+    input logic [2:0] wr_ack_valid,
+    input logic [2:0][TAG_W-1:0] wr_ack_tag,
+    input logic [2:0][$clog2(AXI_MAX_BURST):0] wr_ack_beats,
+    input logic [2:0] wr_ack_error,
     input logic wr_idle,
     input logic wr_timeout_event,
 
@@ -125,7 +93,7 @@ module chl_mem_chk
     input logic run_valid,
     input logic run_ready,
     input mem_req_t run,
-    input logic [2:0] run_client,
+    input logic [1:0] run_client,
     input logic [RUN_W-1:0] burst_beat,
     input logic burst_last
 );
@@ -152,11 +120,6 @@ module chl_mem_chk
   // Deliveries per read slot since its AR
   logic [AXI_LEN_W:0] delivered[RD_SLOTS];
   logic [RD_SLOTS-1:0] delivered_seen;
-
-  function automatic logic ring_known(input logic [RING_TIER_W+RING_KIND_W-1:0] ring);
-    return ring[RING_KIND_W-1:0] == RING_KIND_W'(RING_TM) ||
-        ring[RING_KIND_W-1:0] == RING_KIND_W'(RING_S1) || ring == RING_CAND;
-  endfunction
 
   function automatic logic in_range(input logic [AXI_ID_W-1:0] id, input int slots);
     return int'(id) < slots;
@@ -230,17 +193,11 @@ module chl_mem_chk
   localparam int BEAT_PTR_W = $clog2(BEAT_DEPTH);
   localparam int OWED = 2 * WR_SLOTS;
   localparam int OWED_W = $clog2(OWED);
-  localparam int WR_CLIENTS = 6;
-  localparam int WR_CLIENT_W = 3;
-  localparam int WR_TIER1 = 2;
-  localparam int TILE_SLOT_W = $clog2(TIER_TM_TILES_MAX);
+  localparam int WR_CLIENTS = 3;
   localparam int ACK_WAIT = 2 * WR_SLOTS + 4;
   localparam int TIMER_W = $bits(cfg.mem_timeout);
 
   logic [AXI_DATA_W-1:0] beat_queue[BEAT_DEPTH];
-  logic [AXI_STRB_W-1:0] strb_queue[BEAT_DEPTH];
-  logic strb_tier_queue[BEAT_DEPTH];
-  logic staging_tier;
   logic [BEAT_PTR_W-1:0] beat_head;
   logic [BEAT_PTR_W-1:0] beat_tail;
   logic [BEAT_PTR_W:0] beat_level;
@@ -262,8 +219,7 @@ module chl_mem_chk
   logic [WR_ID_W-1:0] owed_id[OWED];
   logic [1:0] owed_rank[OWED];
   logic [TAG_W-1:0] owed_tag[OWED];
-  logic [WR_CLIENT_W-1:0] owed_client[OWED];
-  logic [TILE_SLOT_W-1:0] owed_mark[OWED];
+  logic [1:0] owed_client[OWED];
   logic [LEN_W:0] owed_beats[OWED];
   logic [OWED-1:0] owed_free;
   logic [OWED_W-1:0] owed_pick;
@@ -283,7 +239,7 @@ module chl_mem_chk
   logic [$clog2(ACK_WAIT+2)-1:0] refused_age;
   logic b_open;
   logic [OWED_W-1:0] b_entry;
-  logic [WR_CLIENT_W-1:0] b_client;
+  logic [1:0] b_client;
   logic [TAG_W-1:0] b_tag;
 
   assign aw_head_addr = burst_queue_addr[burst_head];
@@ -312,12 +268,9 @@ module chl_mem_chk
       ack_found[c] = 1'b0;
       ack_entry[c] = '0;
       for (int e = OWED - 1; e >= 0; e--) begin
-        if (owed[e] && !acked[e] && owed_client[e] == WR_CLIENT_W'(c) &&
-            owed_tag[e] == wr_ack_tag[c] && owed_beats[e] == wr_ack_beats[c] &&
-            (!is_tier_client(
-                c
-            ) || owed_mark[e] == wr_ack_mark[c]) && (!owed_refused[e] || wr_ack_error[c]) &&
-                !(ack_found[c] && owed_rank[ack_entry[c]] > owed_rank[e])) begin
+        if (owed[e] && !acked[e] && owed_client[e] == 2'(c) && owed_tag[e] == wr_ack_tag[c] &&
+            owed_beats[e] == wr_ack_beats[c] && (!owed_refused[e] || wr_ack_error[c]) &&
+            !(ack_found[c] && owed_rank[ack_entry[c]] > owed_rank[e])) begin
           ack_found[c] = 1'b1;
           ack_entry[c] = OWED_W'(e);
         end
@@ -325,10 +278,6 @@ module chl_mem_chk
       if (wr_ack_valid[c] && ack_found[c]) acked[ack_entry[c]] = 1'b1;
     end
   end
-
-  function automatic logic is_tier_client(input int client);
-    return client >= WR_TIER1 && client < WR_TIER1 + NUM_TIERS;
-  endfunction
 
   // Follow write bursts from the splitter to their acknowledgement
   always_ff @(posedge clk) begin
@@ -348,7 +297,6 @@ module chl_mem_chk
       if (burst_valid && burst_ready) begin
         staging_open <= 1'b1;
         staging_refused <= burst_refused;
-        staging_tier <= is_tier_client(int'(burst_client));
         staging_left <= (LEN_W + 1)'(burst_len) + 1'b1;
         owed[owed_pick] <= 1'b1;
         owed_refused[owed_pick] <= burst_refused;
@@ -356,7 +304,6 @@ module chl_mem_chk
         owed_issued[owed_pick] <= 1'b0;
         owed_tag[owed_pick] <= burst_tag;
         owed_client[owed_pick] <= burst_client;
-        owed_mark[owed_pick] <= burst_mark;
         owed_beats[owed_pick] <= (LEN_W + 1)'(burst_len) + 1'b1;
         if (!burst_refused) begin
           burst_queue_addr[burst_tail] <= burst_addr;
@@ -378,8 +325,6 @@ module chl_mem_chk
         end
         if (!staging_refused) begin
           beat_queue[beat_tail] <= beat;
-          strb_queue[beat_tail] <= beat_strb;
-          strb_tier_queue[beat_tail] <= staging_tier;
           beat_tail <= beat_tail + 1'b1;
         end
       end
@@ -470,9 +415,8 @@ module chl_mem_chk
                    awaddr[BEAT_SHIFT-1:0] == '0 && page_safe(
       awaddr, awlen
   ));
-  // Only tier beats are partial
   a_wstrb :
-  assert property (wvalid && !strb_tier_queue[beat_head] |-> wstrb == '1);
+  assert property (wvalid |-> wstrb == '1);
 
   // One burst per ID, within the slot counts
   a_arid_range :
@@ -516,7 +460,7 @@ module chl_mem_chk
     a_req_stable :
     assert property (req_valid[c] && !req_ready[c] |=> req_valid[c] && $stable(req[c]));
     a_req_beats :
-    assert property (req_valid[c] |-> req[c].beats != '0 && ring_known(req[c].ring));
+    assert property (req_valid[c] |-> req[c].beats != '0 && req[c].ring != 2'd3);
   end
 
   for (genvar c = 0; c < 3; c++) begin : g_write_client
@@ -545,9 +489,7 @@ module chl_mem_chk
   a_wr_aw_staged :
   assert property (awvalid |-> staged_level != '0);
   a_wr_w_order :
-  assert property (wvalid |->
-                   beat_level != '0 && wdata == beat_queue[beat_head] &&
-                   wstrb == strb_queue[beat_head]);
+  assert property (wvalid |-> beat_level != '0 && wdata == beat_queue[beat_head]);
   a_wr_owed_room :
   assert property (burst_valid && burst_ready |-> owed_free != '0);
 
@@ -596,7 +538,7 @@ module chl_mem_chk
   logic [POS_W-1:0] run_offset_queue[RUNS];
   logic [RUN_W-1:0] run_beats_queue[RUNS];
   logic [TAG_W-1:0] run_tag_queue[RUNS];
-  logic [WR_CLIENT_W-1:0] run_client_queue[RUNS];
+  logic [1:0] run_client_queue[RUNS];
   logic [RUN_PTR_W:0] runs_accepted;
   logic [RUN_PTR_W:0] runs_finished;
   logic [RUN_PTR_W-1:0] run_head;
@@ -612,58 +554,20 @@ module chl_mem_chk
   logic [POS_W:0] split_reach;
   logic [AXI_ADDR_W-1:0] split_expected_addr;
 
-  function automatic logic [RING_POS_W-1:0] ring_tiles(input int tier);
-    case (tier)
-      1: return cfg.tier1_tm_tiles;
-      2: return cfg.tier2_tm_tiles;
-      3: return cfg.tier3_tm_tiles;
-      default: return cfg.tm_tiles;
-    endcase
-  endfunction
-
-  function automatic logic [RING_POS_W-1:0] ring_blocks(input int tier);
-    case (tier)
-      1: return cfg.tier1_s1_blocks;
-      2: return cfg.tier2_s1_blocks;
-      3: return cfg.tier3_s1_blocks;
-      default: return cfg.s1_blocks;
-    endcase
-  endfunction
-
-  function automatic logic [AXI_ADDR_W-1:0] tm_base_of(input int tier);
-    case (tier)
-      1: return cfg.tier1_tm_base;
-      2: return cfg.tier2_tm_base;
-      3: return cfg.tier3_tm_base;
-      default: return cfg.tm_base;
-    endcase
-  endfunction
-
-  function automatic logic [AXI_ADDR_W-1:0] s1_base_of(input int tier);
-    case (tier)
-      1: return cfg.tier1_s1_base;
-      2: return cfg.tier2_s1_base;
-      3: return cfg.tier3_s1_base;
-      default: return cfg.s1_base;
-    endcase
-  endfunction
-
   always_comb begin
-    int tier;
-    tier = int'(run.ring[RING_KIND_W+:RING_TIER_W]);
-    case (run.ring[RING_KIND_W-1:0])
-      RING_KIND_W'(RING_S1): begin
-        new_run_size = POS_W'(ring_blocks(tier)) * POS_W'(AXI_MAX_BURST * 2);
-        new_run_base = s1_base_of(tier) +
-            AXI_ADDR_W'(run.stream) * AXI_ADDR_W'(ring_blocks(tier)) * AXI_ADDR_W'(S1_SLOT_BYTES);
+    case (run.ring)
+      RING_S1: begin
+        new_run_size = POS_W'(cfg.s1_blocks) * POS_W'(AXI_MAX_BURST * 2);
+        new_run_base = cfg.s1_base +
+            AXI_ADDR_W'(run.stream) * AXI_ADDR_W'(cfg.s1_blocks) * AXI_ADDR_W'(S1_SLOT_BYTES);
       end
-      RING_KIND_W'(RING_CAND): begin
+      RING_CAND: begin
         new_run_size = POS_W'(cfg.cand_records);
         new_run_base = cfg.cand_base;
       end
       default: begin
-        new_run_size = POS_W'(ring_tiles(tier)) * POS_W'(NUM_CHANNELS);
-        new_run_base = tm_base_of(tier);
+        new_run_size = POS_W'(cfg.tm_tiles) * POS_W'(NUM_CHANNELS);
+        new_run_base = cfg.tm_base;
       end
     endcase
   end
@@ -727,152 +631,6 @@ module chl_mem_chk
                    burst_tag == run_tag_queue[run_head] &&
                    burst_client == run_client_queue[run_head]);
 
-
-  // Tier clients: one 8-beat burst at an 8-aligned offset inside the tier's ring, with
-  // partial beats
-  for (genvar t = 0; t < NUM_TIERS; t++) begin : g_tier_client
-    a_tier_req_stable :
-    assert property (tier_req_valid[t] && !tier_req_ready[t] |=> tier_req_valid[t] && $stable(
-        tier_req_offset[t]
-    ) && $stable(
-        tier_req_part[t]
-    ) && $stable(
-        tier_req_tag[t]
-    ));
-    a_tier_req_burst :
-    assert property (tier_req_valid[t] |-> tier_req_offset[t][$clog2(
-        TIER_BURST
-    )-1:0] == '0 && int'(tier_req_offset[t]) < int'(ring_tiles(
-        t + 1
-    )) * NUM_CHANNELS && int'(tier_req_part[t]) < tier_factor(
-        t
-    ));
-    a_tier_data_stable :
-    assert property (tier_data_valid[t] && !tier_data_ready[t] |=> tier_data_valid[t] && $stable(
-        tier_data[t]
-    ) && $stable(
-        tier_strb[t]
-    ));
-    a_tier_strb :
-    assert property (tier_data_valid[t] |-> tier_strb[t] != '0);
-    a_tier_ack_beats :
-    assert property (tier_ack_valid[t] |-> tier_ack_beats[t] == 4'(TIER_BURST));
-    a_tier_ring_size :
-    assert property (tier_req_valid[t] |-> int'(ring_tiles(t + 1)) <= TIER_TM_TILES_MAX);
-  end
-
-  // The tier part of the write run, taken at its grant
-  logic [NUM_TIERS-1:0] tier_grant;
-  logic run_first_part;
-
-  assign tier_grant = tier_req_valid & tier_req_ready;
-
-  always_ff @(posedge clk) begin
-    if (run_valid && run_ready) begin
-      run_first_part <= 1'b0;
-      for (int t = 0; t < NUM_TIERS; t++) begin
-        if (tier_grant[t] && tier_req_part[t] == '0) run_first_part <= 1'b1;
-      end
-    end
-  end
-
-  // Tier tile slot of an address in the tier's time-major ring, or -1 outside it
-  function automatic int tier_slot(input int tier, input logic [AXI_ADDR_W-1:0] addr);
-    logic [AXI_ADDR_W-1:0] distance;
-    logic [AXI_ADDR_W-1:0] ring_beats;
-    if (addr < tm_base_of(tier + 1)) return -1;
-    distance   = (addr - tm_base_of(tier + 1)) >> BEAT_SHIFT;
-    ring_beats = AXI_ADDR_W'(ring_tiles(tier + 1)) * AXI_ADDR_W'(NUM_CHANNELS);
-    if (distance >= ring_beats) return -1;
-    return int'(distance / AXI_ADDR_W'(NUM_CHANNELS));
-  endfunction
-
-  function automatic logic tile_first_beat(input int tier, input logic [AXI_ADDR_W-1:0] addr);
-    logic [AXI_ADDR_W-1:0] distance;
-    distance = (addr - tm_base_of(tier + 1)) >> BEAT_SHIFT;
-    return distance % AXI_ADDR_W'(NUM_CHANNELS) == '0;
-  endfunction
-
-  // A tier burst names the tile slot of its address, which its acknowledgement returns
-  for (genvar t = 0; t < NUM_TIERS; t++) begin : g_tier_poison
-    a_tier_mark :
-    assert property (burst_valid && burst_client == WR_CLIENT_W'(WR_TIER1 + t) |-> tier_slot(
-        t, burst_addr
-    ) == int'(burst_mark));
-
-    // Poison is cleared by the first burst of part 0 of a tile, and set by any failed burst
-    a_tier_clear_first :
-    assert property (tier_poison_clear[t] |->
-                     burst_valid && burst_ready && burst_client == WR_CLIENT_W'(WR_TIER1 + t) &&
-                     run_first_part && tile_first_beat(
-        t, burst_addr
-    ) && int'(poison_clear_slot) == tier_slot(
-        t, burst_addr
-    ));
-    a_tier_clear_taken :
-    assert property (burst_valid && burst_ready && burst_client == WR_CLIENT_W'(WR_TIER1 + t) &&
-                     run_first_part && tile_first_beat(
-        t, burst_addr
-    ) |-> tier_poison_clear[t]);
-    a_tier_set_failed :
-    assert property (tier_poison_set[t] == (wr_ack_valid[WR_TIER1+t] && wr_ack_error[WR_TIER1+t]));
-    a_tier_poison_meet :
-    assert property (!(tier_poison_clear[t] && tier_poison_set[t] &&
-                       poison_clear_slot == poison_set_slot[WR_TIER1+t]));
-    a_tier_poison_after_set :
-    assert property (tier_poison_set[t] |=> tier_poison[t][$past(poison_set_slot[WR_TIER1+t])]);
-    a_tier_poison_after_clear :
-    assert property (tier_poison_clear[t] && !(tier_poison_set[t] &&
-                                                poison_set_slot[WR_TIER1+t] == poison_clear_slot)
-                     |=> !tier_poison[t][$past(
-        poison_clear_slot
-    )]);
-
-    // A read burst in a poisoned tier tile goes to no bus transaction, and every other one does
-    a_tier_read_poisoned :
-    assert property (rd_burst_valid && tier_slot(
-        t, rd_burst_addr
-    ) >= 0 && tier_poison[t][tier_slot(
-        t, rd_burst_addr
-    )] |-> rd_burst_poison && !rd_ar_load);
-  end
-
-  // Only a read of a poisoned tier tile is answered without the bus, with zero beats
-  a_poison_read_tier :
-  assert property (rd_burst_valid && rd_burst_poison |-> tier_slot(
-      0, rd_burst_addr
-  ) >= 0 || tier_slot(
-      1, rd_burst_addr
-  ) >= 0 || tier_slot(
-      2, rd_burst_addr
-  ) >= 0);
-  for (genvar c = 0; c < 2; c++) begin : g_poison_rsp
-    a_poison_rsp :
-    assert property (rsp_poison[c] |-> rsp_data[c] == '0 && !rsp_error[c]);
-  end
-
-  // Poison bits change only by a clear or a set
-  logic [TIER_TM_TILES_MAX-1:0] poison_before[NUM_TIERS];
-  logic [NUM_TIERS-1:0] update_before;
-  logic poison_followed;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      poison_followed <= 1'b0;
-    end else begin
-      poison_followed <= 1'b1;
-    end
-    for (int t = 0; t < NUM_TIERS; t++) begin
-      poison_before[t] <= tier_poison[t];
-      update_before[t] <= tier_poison_clear[t] || tier_poison_set[t];
-    end
-  end
-
-  for (genvar t = 0; t < NUM_TIERS; t++) begin : g_poison_hold
-    a_tier_poison_hold :
-    assert property (poison_followed && tier_poison[t] != poison_before[t] |-> update_before[t]);
-  end
-
 endmodule
 
 bind chl_mem chl_mem_chk #(
@@ -922,30 +680,6 @@ bind chl_mem chl_mem_chk #(
     .data({out_wr.data, sb1_wr.data, ctt_wr.data}),
     .ack_valid({out_wr.ack_valid, sb1_wr.ack_valid, ctt_wr.ack_valid}),
     .ack_beats({out_wr.ack_beats, sb1_wr.ack_beats, ctt_wr.ack_beats}),
-    .tier_req_valid({tier3_wr.req_valid, tier2_wr.req_valid, tier1_wr.req_valid}),
-    .tier_req_ready({tier3_wr.req_ready, tier2_wr.req_ready, tier1_wr.req_ready}),
-    .tier_req_offset({tier3_wr.req_offset, tier2_wr.req_offset, tier1_wr.req_offset}),
-    .tier_req_part({tier3_wr.req_part, tier2_wr.req_part, tier1_wr.req_part}),
-    .tier_req_tag({tier3_wr.req_tag, tier2_wr.req_tag, tier1_wr.req_tag}),
-    .tier_data_valid({tier3_wr.data_valid, tier2_wr.data_valid, tier1_wr.data_valid}),
-    .tier_data_ready({tier3_wr.data_ready, tier2_wr.data_ready, tier1_wr.data_ready}),
-    .tier_data({tier3_wr.data, tier2_wr.data, tier1_wr.data}),
-    .tier_strb({tier3_wr.strb, tier2_wr.strb, tier1_wr.strb}),
-    .tier_ack_valid({tier3_wr.ack_valid, tier2_wr.ack_valid, tier1_wr.ack_valid}),
-    .tier_ack_beats({tier3_wr.ack_beats, tier2_wr.ack_beats, tier1_wr.ack_beats}),
-    .tier_poison(tier_poison),
-    .tier_poison_clear(tier_poison_clear),
-    .tier_poison_set(tier_poison_set),
-    .poison_clear_slot(wr_burst_tile[$clog2(TIER_TM_TILES_MAX)-1:0]),
-    .poison_set_slot(wr_ack_tile),
-    .rd_burst_valid(rd_burst_valid),
-    .rd_burst_ready(rd_burst_ready),
-    .rd_burst_addr(rd_burst_addr),
-    .rd_burst_poison(rd_burst_poison),
-    .rd_ar_load(u_rd.ar_load),
-    .rsp_poison(rd_rsp_poison),
-    .rsp_error(rd_rsp_error),
-    .rsp_data(rd_rsp_data),
     .rsp_valid({sb1_rd.rsp_valid, sb2_rd.rsp_valid}),
     .rsp_slot(rd_rsp_slot),
     .aw_queue_push(u_wr.u_aw_queue.push),
@@ -967,17 +701,14 @@ bind chl_mem chl_mem_chk #(
     .burst_len(wr_burst_len),
     .burst_tag(wr_burst_tag),
     .burst_client(wr_burst_client),
-    .burst_mark(wr_burst_tile[$clog2(TIER_TM_TILES_MAX)-1:0]),
     .burst_refused(wr_quarantine_event),
     .beat_valid(wr_data_valid),
     .beat_ready(wr_data_ready),
     .beat(wr_data),
-    .beat_strb(wr_strb),
     .wr_ack_valid(wr_ack_valid),
     .wr_ack_tag(wr_ack_tag),
     .wr_ack_beats(wr_ack_beats),
     .wr_ack_error(wr_ack_error),
-    .wr_ack_mark(wr_ack_tile),
     .wr_idle(wr_idle),
     .wr_timeout_event(wr_timeout_event),
     .run_valid(wr_run_valid),

@@ -80,14 +80,7 @@ The downsampling tiers, the first item of the later work, are specified in
 `doc/interface.rst` (Downsampling tiers) with their design review. Their
 tier unit `chl_tier` is built, with its own testbench and formal proofs of its
 write map, but it is not yet part of `chl_top`: the block searches the base
-DM trials only, and the tier registers and tables do not exist yet. The memory
-engine already serves the tiers' part of memory: three tier write clients
-with partial beats (`WSTRB`) after the corner turn, the tier time-major and
-stage-1 rings as streams, and poison per tier tile, with reads of a poisoned
-tile answered as zero beats marked as poisoned. These are tested in the
-memory engine's unit testbench only. At the top the tier write clients are
-held idle and the tier rings at their reset values, so `chl_top` behaves as
-before.
+DM trials only, and the tier registers and tables do not exist yet.
 
 ## Documents
 
