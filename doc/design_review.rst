@@ -674,7 +674,8 @@ part in it. Its first version absorbed span hits only after the cluster
 compare, for the whole sweep reach, on storm and overflow vetoes, and in the
 base pass only. Rows V1 to V4 are that review's findings, and V5 and V6 were
 settled when the span was specified (Clustering, Veto span, and Boxcar
-search, After a storm veto, in the interface specification).
+search, After a storm veto, in the interface specification). V7 was found
+later by the top-level test ``span_double``.
 
 .. list-table::
    :header-rows: 1
@@ -748,6 +749,23 @@ search, After a storm veto, in the interface specification).
        still sum the vetoed spectra.
      - Unit ``clu`` (a stream start clearing the span); unit ``bxs`` (stream
        start, reset); tops ``span_restart``, ``span_reset``.
+   * - V7
+     - A noise-step block *N* is vetoed for a storm, and block *N* + 1, an
+       absorbing block, holds a dense storm of broadband impulses. Its hits
+       whose boxcars reach back into block *N* are span hits (``SPAN``
+       21,808 at seed 1). Because span hits were hidden from the event
+       tracking, each trial's run was measured from its first hit past the
+       span, stayed under the run span, and never split. Block *N* + 1 was
+       not vetoed and released a candidate of S/N 191 at DM trial 70, width
+       64, with 12,202 hits over DM trials 0 to 127.
+     - high
+     - A span hit starts or extends the run of its trial, and a later hit
+       that is not a span hit splits the run as usual, measured from its
+       first hit. A span hit is still never an event, and it is not
+       followed for narrow hits.
+     - Unit ``clu`` (a run of span hits split by a taken hit 238 samples
+       after its first span hit, one event past the storm limit); top
+       ``span_double``.
 
 Known issues
 ------------

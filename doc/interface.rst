@@ -653,7 +653,8 @@ or is absorbed, is also followed to find two more kinds of event:
 * It lies within ``DELTA_T`` of the previous hit of the trial, and 224
   samples (the run span) or more after the first hit of the current run. It
   then starts a new run. A hit more than ``DELTA_T`` after the previous hit
-  also starts a new run, and the first hit of a trial starts the first.
+  also starts a new run, and the first hit of a trial starts the first. The
+  runs also follow the span hits of an absorbing block (see Veto span).
 
 Such an event is counted unless its hit is absorbed or joins a carried
 cluster, because that hit continues an event that began in an earlier block.
@@ -730,9 +731,15 @@ hit when its boxcar holds a vetoed spectrum::
 
 The span test comes before every other step. A span hit is absorbed and
 counted (``SPAN``). It joins no cluster and no short-list entry, opens no
-cluster, never becomes a peak, is not counted in ``ABSORBED`` and is not
-followed for storm events: the event tracking of its trial sees the trial's
-later hits as if the span hit had not arrived. It counts in the block's hit
+cluster, never becomes a peak, is not counted in ``ABSORBED`` and is never
+a storm event itself. It is followed for the runs of its trial, though: a
+span hit starts the trial's run when no run is open within ``DELTA_T``, and
+otherwise extends the run without splitting it. A later hit of the trial
+that is not a span hit therefore splits the run when it lies within
+``DELTA_T`` of the previous hit and 224 samples or more after the run's
+first hit, which may be a span hit, so a storm that goes on past the span is
+still counted. Span hits are not followed for narrow hits, so narrow noise
+on the plateau adds no event after them. A span hit counts in the block's hit
 count of a veto record, and its ``fault`` bit counts for the block's fault as
 any record's does. The test is made for each hit on its own, so a wide hit
 late in a trial can be a span hit after narrower hits of the trial that were

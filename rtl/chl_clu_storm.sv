@@ -42,8 +42,9 @@ module chl_clu_storm
 
   // Find the storm events of a DM trial besides opened clusters: a run of hits split at RUN_SPAN
   // samples, and a narrow hit more than DELTA_T after the previous narrow hit. Hits that continue
-  // a carried cluster or the short list began in an earlier block and are not counted. Span hits
-  // are not taken, so the trial's later hits are followed as if they had not arrived.
+  // a carried cluster or the short list began in an earlier block and are not counted. A span hit
+  // starts or extends the run of its trial but never splits it or counts, so a storm that goes on
+  // past the span is still measured from its start. Narrow tracking follows taken hits only.
   assign run_gap = time_offset - run_last;
   assign run_length = time_offset - run_first;
   assign run_break = !trial_seen || run_gap > BLOCK_W'(delta_t);
@@ -60,18 +61,18 @@ module chl_clu_storm
     end else if (block_start || marker) begin
       trial_seen  <= 1'b0;
       narrow_seen <= 1'b0;
-    end else if (take_hit) begin
+    end else if (scan_hit) begin
       trial_seen <= 1'b1;
-      if (narrow) narrow_seen <= 1'b1;
+      if (take_hit && narrow) narrow_seen <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take_hit) begin
+    if (scan_hit) begin
       run_last <= time_offset;
-      if (run_break || run_split) run_first <= time_offset;
-      if (narrow) narrow_last <= time_offset;
+      if (run_break || (take_hit && run_split)) run_first <= time_offset;
     end
+    if (take_hit && narrow) narrow_last <= time_offset;
   end
 
   // Count the block's hits, span hits included, and its events
