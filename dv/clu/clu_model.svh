@@ -257,16 +257,11 @@ class clu_model;
     longint dm = h.dm;
     longint time_abs = h.block_index + h.time_offset;
     bit new_run;
+    bit span;
     block_hits++;
     if (h.fault) block_fault = 1;
-
-    // Absorb a hit whose boxcar holds a spectrum of the storm-vetoed block, before any other step
-    if (absorbing && time_abs - longint'(h.sweep) - (longint'(1) << h.width_code) + 1 <= span_end)
-    begin
-      span_hits++;
-      fate[fate_key(time_abs, dm)] = FATE_SPAN;
-      return;
-    end
+    span = absorbing &&
+        time_abs - longint'(h.sweep) - (longint'(1) << h.width_code) + 1 <= span_end;
 
     // Find a run split at the run span, or a narrow hit apart from the previous narrow hit
     new_run = 0;
@@ -275,18 +270,27 @@ class clu_model;
       run_first   = time_abs;
     end else if (time_abs - run_last > delta_t) begin
       run_first = time_abs;
-    end else if (time_abs - run_first >= RUN_SPAN) begin
+    end else if (!span && time_abs - run_first >= RUN_SPAN) begin
       new_run   = 1;
       run_first = time_abs;
     end
+    trial_seen = 1;
+    trial_dm   = dm;
+    run_last   = time_abs;
+
+    // Absorb a hit whose boxcar holds a spectrum of the storm-vetoed block. It extends the run
+    // above but is never an event and is not followed for narrow hits.
+    if (span) begin
+      span_hits++;
+      fate[fate_key(time_abs, dm)] = FATE_SPAN;
+      return;
+    end
+
     if (h.width_code <= NARROW_CODE) begin
       if (narrow_seen && time_abs - narrow_last > delta_t) new_run = 1;
       narrow_seen = 1;
       narrow_last = time_abs;
     end
-    trial_seen = 1;
-    trial_dm   = dm;
-    run_last   = time_abs;
 
     // Join the lowest open cluster
     for (int k = 0; k < SLOTS; k++) begin

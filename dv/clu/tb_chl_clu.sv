@@ -4,7 +4,7 @@ module tb_chl_clu;
   import chl_pkg::*;
 
   localparam int NUM_DMS = 128;
-  localparam int NUM_BLOCKS = 53;
+  localparam int NUM_BLOCKS = 55;
   localparam int FIRST_BLOCKS = 47;
   localparam int RESET_BLOCK = 47;
   localparam int AFTER_RESET = 48;
@@ -233,7 +233,7 @@ module tb_chl_clu;
     block_veto[34] = VETO_NONE;
 
     // Second absorbing block at one event past the storm limit. The narrow hit at 71 is an
-    // event because the narrow span hit at 70 is not seen by the trial's event tracking.
+    // event because the narrow span hit at 70 is not seen by the trial's narrow tracking.
     row(35, 0, 5, 23, clu_model::FATE_OPENED);
     lay(35, 40, 64, 0, 3000, clu_model::FATE_OPENED);
     lay(35, 40, 70, 3, 9000, clu_model::FATE_SPAN);
@@ -323,6 +323,22 @@ module tb_chl_clu;
     block_veto[50] = VETO_OVERFLOW;
     block_veto[51] = VETO_NONE;
     block_veto[52] = VETO_NONE;
+
+    // A storm that sets the span again, then a run of span hits in trial 31 that a taken hit
+    // joining the cluster of trial 30 splits, 238 samples after the run's first span hit. The
+    // narrow hits of trial 0 start past the short list of the storm and give 39 events, and the
+    // cluster of trial 30 one more, so only the split puts the block past the limit of 40.
+    row(53, 0, 5, 26, clu_model::FATE_OPENED);
+    for (int k = 0; k < 25; k++) lay(53, 10, 5 + 10 * k, 0, 2000, clu_model::FATE_ANY);
+    lay(54, 0, 9, 0, 2000, clu_model::FATE_OPENED);
+    for (int k = 1; k < 39; k++) lay(54, 0, 9 + 6 * k, 0, 2000 + 10 * k, clu_model::FATE_JOINED);
+    lay(54, 30, 245, 0, 3000, clu_model::FATE_OPENED);
+    for (int t = 10; t <= 246; t += 4) lay(54, 31, t, 0, 2000, clu_model::FATE_SPAN);
+    lay(54, 31, 248, 0, 2500, clu_model::FATE_JOINED);
+    block_name[53] = "storm with overflow before a long span run";
+    block_name[54] = "run of span hits split by a taken hit, one event past the limit";
+    block_veto[53] = VETO_BOTH;
+    block_veto[54] = VETO_STORM;
   endfunction
 
   task automatic build_stimulus();

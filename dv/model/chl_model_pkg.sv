@@ -894,8 +894,9 @@ package chl_model_pkg;
     endfunction
 
     // Tell whether a hit is a storm event: a narrow hit apart from the last narrow one, or a
-    // hit that splits a run at the run span
-    function bit storm_event(int dm, longint hit_time, int code);
+    // hit that splits a run at the run span. A span hit starts or extends the run of its trial
+    // but never splits it, is no event and is not followed by the narrow tracking.
+    function bit storm_event(int dm, longint hit_time, int code, bit span = 0);
       storm_event = 0;
       if (!run_open || dm != run_dm) begin
         run_open = 1;
@@ -904,11 +905,12 @@ package chl_model_pkg;
         narrow_seen = 0;
       end else if (hit_time > run_last + delta_t) begin
         run_first = hit_time;
-      end else if (hit_time - run_first >= RUN_SPAN) begin
+      end else if (!span && hit_time - run_first >= RUN_SPAN) begin
         run_first = hit_time;
         storm_event = 1;
       end
       run_last = hit_time;
+      if (span) return 0;
 
       if ((1 << code) <= NARROW_WIDTH) begin
         if (narrow_seen && hit_time > narrow_last + delta_t) storm_event = 1;
@@ -924,14 +926,15 @@ package chl_model_pkg;
 
     // Count an event unless its hit is absorbed or joins a carried cluster, and every hit that opens a cluster
     //
-    // A span hit is taken out before the storm tracking, so the trial's later hits see the runs as if it had
-    // not arrived.
+    // A span hit is followed for the run of its trial only, so a storm that goes on past the span
+    // still splits its runs from their start.
     function void hit(int dm, longint hit_time, int code, int snr, int sweep = 0, bit fault = 0);
       int free_slot;
       bit is_event;
       block_hits++;
       if (span_hit(hit_time, code, sweep)) begin
         span_hits++;
+        void'(storm_event(dm, hit_time, code, 1));
         return;
       end
       is_event = storm_event(dm, hit_time, code);

@@ -56,13 +56,17 @@ class Veto:
 
 
 class EventTracker:
-    """Storm events of one DM trial's scan: narrow hits apart and runs split at the run span."""
+    """Storm events of one DM trial's scan: narrow hits apart and runs split at the run span.
+
+    A span hit starts or extends the run of its trial, never splits it, and is not followed for
+    narrow hits.
+    """
 
     def __init__(self, delta_t):
         self.delta_t = delta_t
         self.dm = None
 
-    def follow(self, dm, time, width):
+    def follow(self, dm, time, width, span=False):
         event = False
         if dm != self.dm:
             self.dm = dm
@@ -70,10 +74,12 @@ class EventTracker:
             self.narrow_last = None
         elif time > self.run_last + self.delta_t:
             self.run_first = time
-        elif time - self.run_first >= RUN_SPAN:
+        elif not span and time - self.run_first >= RUN_SPAN:
             self.run_first = time
             event = True
         self.run_last = time
+        if span:
+            return False
         if width <= NARROW_WIDTH:
             if self.narrow_last is not None and time > self.narrow_last + self.delta_t:
                 event = True
@@ -141,9 +147,10 @@ class Replay:
     def hit(self, dm, time, width, snr, sweep):
         self.hits += 1
 
-        # Take out the span hits of an absorbing block before every other step
+        # Take out the span hits of an absorbing block before every other step, keeping their runs
         if self.absorbing and time - sweep - width + 1 <= self.span_end:
             self.span_hits += 1
+            self.tracker.follow(dm, time, width, span=True)
             return
         event = self.tracker.follow(dm, time, width)
         for cluster in self.open:
