@@ -509,8 +509,10 @@ block. A block that starts the stream and reset clear the span. The compare
 stage tests ``i - S(d) - w < E`` on the low end of the hit's widened window,
 which it already forms, in the same cycle as the cluster compares. A span hit
 is consumed without being taken. It counts in the block's hits and raises the
-``SPAN`` event, and it changes no cluster, entry, event count or storm
-tracking.
+``SPAN`` event, and it changes no cluster, entry or event count. It does move
+the run tracking of its trial (the seen flag, the last hit and, when it
+starts a run, the first hit) but never splits a run, and the narrow tracking
+ignores it.
 
 Output
 ------

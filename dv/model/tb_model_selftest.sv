@@ -252,14 +252,25 @@ module tb_model_selftest;
     expect_equal("hit past the span absorbed by the list", clu.absorbed, 1);
     clu.dm_end(80);
 
-    // Follow a trial's events as if its span hit had not arrived
+    // Leave a narrow span hit out of the trial's narrow tracking
     clu.hit(100, 1030, 0, 900, 10);
     clu.hit(100, 1100, 6, 900, 10);
     clu.hit(100, 1150, 0, 900, 10);
     expect_equal("span hits of the first absorbing block", clu.span_hits, 4);
     expect_equal("narrow hit after a span hit no event", clu.events, 3);
+    clu.dm_end(100);
+
+    // Split a run begun by span hits at a taken hit 229 samples after the first span hit
+    clu.hit(109, 1257, 0, 900, 230);
+    expect_equal("cluster before the span run", clu.events, 4);
+    for (int k = 0; k < 16; k++) clu.hit(110, 1030 + 15 * k, 0, 900, 235);
+    expect_equal("span hits of the run", clu.span_hits, 20);
+    expect_equal("span hits extend the run but count no event", clu.events, 4);
+    clu.hit(110, 1259, 0, 800, 235);
+    expect_equal("taken hit splits the run of span hits", clu.events, 5);
+    expect_equal("taken hit joins the cluster", clu.open_slot[1].count, 2);
     clu.block_end(0, next_sequence, records);
-    expect_equal("records of the first absorbing block", records.size(), 3);
+    expect_equal("records of the first absorbing block", records.size(), 4);
     expect_equal("one absorbing block left", clu.span_blocks, 1);
 
     // Veto the second absorbing block for a storm, which moves E to 1535 and counts its span hit
