@@ -793,16 +793,7 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   block at the reduced size. The first block leaves most trials of the
   second without valid statistics, because nearly every sample lies outside
   the clip, so the second raises no hit. ``span_double`` therefore puts a
-  noise step before the impulses, and then fails at seed 1 (veto span
-  branches merged): the noise block is vetoed, but the impulse block after
-  it, an absorbing block, is not. Its hits whose boxcars reach back into
-  the noise block are span hits (``SPAN`` 21,808, as the reference model
-  counts). The runs left in each trial are probably too short to split at
-  the run span, and the rest join one cluster, carried and released as a candidate
-  of S/N 191.36 at DM trial 70, width 64, with 12,202 hits over every DM
-  trial. The reference model gives the same records, so the rule of the
-  specification lets a storm in an absorbing block through. No fix is made
-  in the test, which stays listed.
+  noise step before the impulses.
 * ``make target-bright`` at full size: each of the three S/N 100 pulses of
   ``bright_dm`` is found once (S/N 62 to 68) with five more records of S/N
   6.2 to 6.6 and no veto (14 more at version 1.0). After 200 broadband
