@@ -775,7 +775,18 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   model gave no mismatch in 60,087,305 checks, so the 375,300 mismatches of
   the earlier run came from a model one change behind. ``storm_sigma``
   passes at full size (one veto with 197 hits, 17 span hits in the next
-  block, then the pulse at S/N 10.7 and no other record).
+  block, then the pulse at S/N 10.7 and no other record). These full-size
+  runs were made before span hits were followed for the runs of their trial
+  (row V7), and were not made again after it. ``make target-detect`` and
+  ``bright_dm`` have not been run with the veto span at all, so their figures
+  are those of the design before it.
+* Span hits are followed for the runs of their trial (row V7). A real pulse
+  just past the span, in a trial whose span hits run up to it within
+  ``DELTA_T`` and began 224 samples or more before it, therefore counts one
+  run-split event in that trial. Where many trials do this, an absorbing
+  block that holds a real pulse could be vetoed. The unit case of a pulse
+  just past the span under a plateau, ``span_pulse`` and ``span_double``
+  find their pulses, but no full-size run has checked it.
 * At ``ALPHA_SHIFT`` 12, a block with three times the input noise from a
   block start gave 15 to 21 candidates and only 6 storm events, so it was
   not vetoed (top ``noise_step`` run at that setting). At the reset value
