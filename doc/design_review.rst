@@ -866,7 +866,8 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   bit of a slot mask, the two index steps and the sweep-window test) into the
   package ``chl_clu_pkg``, where Verilator records no line or branch point.
   Their bodies are excluded from line and branch coverage with that reason,
-  and are measured only through the modules that call them.
+  so no coverage figure covers them, although every clustering test runs
+  them.
 * The equivalence jobs take the registers of the reference as free at
   power-up and compare SRAM macros at their pins only.
 * Two mutants are waived (``m002`` in ``chl_ingest`` and ``m028`` in
