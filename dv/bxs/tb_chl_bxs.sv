@@ -545,20 +545,6 @@ module tb_chl_bxs #(
     driving = 0;
   endtask
 
-  // Set the span once the block's last record and statistics are out, as clustering would
-  // after releasing the block, and before the next block starts
-  task automatic pulse_span(input int b);
-    dd.valid <= 1'b0;
-    wait (record_index >= records_through[b] && state_index >= states_through[b]);
-    @(posedge clk);
-    span_set   <= 1'b1;
-    span_index <= block_index[b];
-    @(posedge clk);
-    span_set   <= 1'b0;
-    span_index <= '0;
-    $display("[%0d] span set after block %0d", cycle, b);
-  endtask
-
   // Compare the hit stream
   bxs_model model = new(NUM_DMS);
   int expected_records = 0;
@@ -576,6 +562,20 @@ module tb_chl_bxs #(
   int mean_writes[MEAN_TRIALS];
   int mean_checked = 0;
   int ready_hold = 0;
+
+  // Set the span once the block's last record and statistics are out, as clustering would
+  // after releasing the block, and before the next block starts
+  task automatic pulse_span(input int b);
+    dd.valid <= 1'b0;
+    wait (record_index >= records_through[b] && state_index >= states_through[b]);
+    @(posedge clk);
+    span_set   <= 1'b1;
+    span_index <= block_index[b];
+    @(posedge clk);
+    span_set   <= 1'b0;
+    span_index <= '0;
+    $display("[%0d] span set after block %0d", cycle, b);
+  endtask
 
   // Hold the hit stream off for a while in some trials, as their tail samples arrive
   always @(posedge clk) begin
