@@ -852,9 +852,10 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   pulse of width 64 at DM trial 61 where it lies at 64, more than one trial
   away. The same holds with the floating-point model of version 1.0. This run
   is not part of ``make test``.
-* Two cover points are waived with their reasons
+* One cover point is waived with its reason
   (``dv/coverage/cover_waivers.txt``): a candidate write answered with
-  SLVERR, and a hit absorbed by the short list as seen by the counters. The
+  SLVERR. A hit absorbed by the short list, as the counters see it, is hit
+  by ``span_double``. The
   five points that were lost with the sweep-window clustering (all 32 slots
   open, an overflow for want of a free slot, a full candidate ring, its
   ``RING_FULL`` event and the interrupt by record count) are hit again by the
