@@ -822,20 +822,18 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   12 cycles). Induction did not close: ``abc pdr`` gave no answer in 10 and
   20 minutes, and k-induction of the read tracker fails its step from an
   unreachable state.
-* ``make synth-reduced`` misses 64 MHz by 0.26 ns on its layout estimate, on
-  the burst-limit recurrence of the memory engine's write splitter
-  (``gen_left_limit`` through the 27-bit step of ``gen_to_end`` into
-  ``gen_end_limit``), which synthesis builds as a ripple chain, and the
-  synthesis check fails the target for it. The ``TBL_DATA`` read path that
-  missed by 0.39 ns is gone with the registered read request. A second attempt
-  split that step at its low bits and picked the high bits by the borrow. The
-  splitter then left the worst paths, but the run missed by 0.33 ns on
-  ingest's drain path from ``head``, which was not among the 20 worst
-  endpoints of the first run, so the worst path at this size moves between
-  units from run to run. The splitter change is not kept, and the miss stays
-  listed with the best figure. The reduced-size top is not laid out, because
-  its small RAMs become flops.
-* ``make synth`` meets 64 MHz with only 0.08 ns to spare on its layout
+* ``make synth-reduced`` misses 64 MHz on its layout estimate, by 0.33 ns on
+  the RTL as it stands, on ingest's drain path from ``newest`` into
+  ``drain_invalid``, and the synthesis check fails the target for it. The
+  ``TBL_DATA`` read path that missed by 0.39 ns is gone with the registered
+  read request. The best run, on the registered read request, missed by
+  0.26 ns on the burst-limit recurrence of the memory engine's write
+  splitter. A second attempt split that step at its low bits, and the run
+  then missed by 0.33 ns on the same drain path of ingest, so the worst path
+  at this size moves between units from run to run. Two attempts were made,
+  and the miss stays listed with the best figure. The reduced-size top is
+  not laid out, because its small RAMs become flops.
+* ``make synth`` meets 64 MHz with only 0.03 ns to spare on its layout
   estimate, and runs of nearly the same RTL have moved by about 0.15 ns.
   Every unit meets the clock after routing, and the top is not laid out as a
   whole.

@@ -216,8 +216,8 @@ failed time-major read flagged in stage 2, clustering that follows the
 dispersion sweep, a boxcar mean held near zero, the veto span of a storm veto
 in clustering, and the first part of the downsampling tiers. It is not a new
 release. The units whose RTL changed
-(ingest, sb1, sb2, bxs, clu and csr) are laid out and proved equivalent to
-their RTL again, and the others are unchanged since 1.0. Misses and open
+(ingest, sb1, sb2, bxs, clu, csr and seq) are laid out and proved equivalent
+to their RTL again, and the others are unchanged since 1.0. Misses and open
 faults are listed under Known issues in `doc/design_review.rst`.
 
 ## Measured results
@@ -229,23 +229,24 @@ not again, and every other figure was measured on the design as it stands.
 
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
-| Full rate at 32.768 µs over 2,048 spectra, read latency 0.5 to 2 µs, half the AXI ready cycles withheld | no overflow, no dropped spectrum | 1.0: `OVERFLOW` 0, `MISSING` 0, every tile bit-exact | `make target-rate` |
-| Detection of 100 dispersed pulses of float S/N 10 or more over 64 blocks, with RFI, impulses, loss, duplication and reordering | at least 95 found | 97 of 100 found within one DM trial, one width and 5% of the float S/N | `make target-detect` |
-| Candidates above 8 sigma matching no pulse, same run | at most 2 | 0, and no veto | `make target-detect` |
-| Candidate and trigger latency from the pulse's lowest-frequency end | within 1,280 spectra | worst 672 spectra over eight pulses, for the 64-sample pulse at S/N 100 | `make target-latency` |
+| Full rate at 32.768 µs over 2,048 spectra, read latency 0.5 to 2 µs, half the AXI ready cycles withheld | no overflow, no dropped spectrum | `OVERFLOW` 0, `MISSING` 0, every check of the reference model met (11,531,287 checks, 0 mismatches), with the veto span before the run tracking of span hits | `make target-rate` |
+| Detection of 100 dispersed pulses of float S/N 10 or more over 64 blocks, with RFI, impulses, loss, duplication and reordering | at least 95 found | 97 of 100 found within one DM trial, one width and 5% of the float S/N, and 0 mismatches in 92,490,042 reference-model checks, on the design before the veto span (not run since) | `make target-detect` |
+| Candidates above 8 sigma matching no pulse, same run | at most 2 | 0, and no veto, on the design before the veto span | `make target-detect` |
+| Candidate and trigger latency from the pulse's lowest-frequency end | within 1,280 spectra | worst 672 spectra over eight pulses, for the 64-sample pulse at S/N 100, with the veto span | `make target-latency` |
 | One candidate for a 64-sample pulse at S/N 100, and no other record in its sweep | one record | not met: the pulse is found once at S/N 99.1, and three records of S/N 6.1 to 6.9 lie in its sweep ahead of it (nine at 1.0) | `make target-latency` |
-| One candidate for each of three S/N 100 pulses, and a storm veto for a block of three times the noise and for 200 broadband impulses | one record per pulse, one veto per storm | not met: each pulse found once (S/N 62 to 68) with five more records and no veto (14 at 1.0); the tripled noise gives one veto and passes; the impulses give four vetoes and the S/N 12 pulse three blocks later falls in a vetoed block (known issues) | `make target-bright` |
+| One candidate for each of three S/N 100 pulses, and a storm veto for a block of three times the noise and for 200 broadband impulses | one record per pulse, one veto per storm | not met: the tripled noise gives one veto, 17 span hits and then the pulse, and passes; after the impulses the next two blocks absorb 217,763 span hits with no record, but the third block after the storm is vetoed again and the S/N 12 pulse in it is lost; both runs agree with the reference model on every check and were made before the run tracking of span hits. `bright_dm` was not run with the veto span: before it, each pulse was found once (S/N 62 to 68) with five more records (14 at 1.0) | `make target-bright` |
 | One candidate for the S/N 100 pulse of `bright` at `ALPHA_SHIFT` 12 | one record | 1.0: not met at full size (25 more records of its sweep); top `bright_alpha12` gives the one record at the reduced size | `make target-bright-alpha12` |
 | Stage 1 compute cycles per block | 262,144 | 262,144 (263,049 from start to done) | `make cycles` |
 | Stage 2 compute cycles per block | 262,144 | 262,144 (263,146 from start to done) | `make cycles` |
-| Synthesis, slow corner | 64 MHz | 546,854 cells (97,652 registers), 27.85 mm², clock met by 0.08 ns on the layout estimate; the only port-to-port paths are the three from `rst_n` to the AXI ready outputs that `syn/port_paths_allowed.txt` allows, checked from every input port | `make synth` |
-| Synthesis of clustering after its split and the veto span, slow corner | 64 MHz | 113,952 cells (19,468 registers), 2.15 mm², clock met by 0.48 ns on the layout estimate; 121,845 cells, 2.24 mm² and 0.53 ns before the split | `make synth-unit UNIT=clu` |
-| Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 0.26 ns on the layout estimate (1,149,965 cells), on the burst-limit recurrence of the memory engine's write splitter; the `TBL_DATA` read path of 0.39 ns is gone (known issues); port-to-port paths as at full size | `make synth-reduced` |
-| Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all eleven units routed with no DRC, worst setup +2.22 ns (`chl_sb1`) and worst hold +0.35 ns (`chl_bxs`) over both corners, five units at 1.0; `chl_csr` with the registered table read gives +4.09 ns and +0.48 ns (`make pnr PNR_UNITS=csr`) | `make pnr` |
-| Equivalence of each routed unit | proved | all eleven proved through the synthesized netlist, five at 1.0; `chl_csr` proved again on the registered table read (`make equiv EQ_RUN=unit_csr`) | `make equiv` |
-| Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | both pass on the netlist of `make synth` above: 1 passed and 44,910 passed, 0 failed | `make gate-xreset`, `make gate-test` |
-| Line and branch coverage per RTL file | 90% | every measured RTL file passes: lines 95.4% to 100%, branches 90.9% to 100%, with interfaces, packages and assignment-only files excluded for stated reasons; `chl_tier` is not measured, because it is not in `chl_top` | `make coverage` |
-| Cover points of the test plan | every point hit or waived with its reason | 269 points, 251 hit, 18 waived with their reasons (`dv/coverage/cover_waivers.txt`), of which five were hit at 1.0 and are lost with the sweep clustering (known issues) | `make coverage` |
+| Synthesis, slow corner | 64 MHz | 540,825 cells (97,704 registers), 27.77 mm², clock met by 0.03 ns on the layout estimate; the only port-to-port paths are the three from `rst_n` to `s_axis_tready`, `m_axi_rready` and `m_axi_bready` that `syn/port_paths_allowed.txt` allows as the reset qualification, checked from every input port | `make synth` |
+| Synthesis of clustering after its split and the veto span, slow corner | 64 MHz | 114,075 cells (19,468 registers), 2.14 mm², clock met by 0.28 ns on the layout estimate; 121,845 cells, 2.24 mm² and 0.53 ns before the split | `make synth-unit UNIT=clu` |
+| Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 0.33 ns on the layout estimate (1,143,648 cells), on ingest's drain path; the best run missed by 0.26 ns on the memory engine's write splitter, and the `TBL_DATA` read path of 0.39 ns is gone (known issues); port-to-port paths as at full size | `make synth-reduced` |
+| Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all eleven units routed with no DRC, worst setup +0.70 ns (`chl_csr`) and worst hold +0.36 ns (`chl_ctt`) over both corners; bxs, clu, csr and seq laid out again on the RTL as it stands, four units at 1.0 | `make pnr` |
+| Equivalence of each routed unit | proved | all eleven proved through the synthesized netlist, bxs, clu, csr and seq again on the RTL as it stands, four at 1.0 | `make equiv` |
+| Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | GATE_RESULT | `make gate-xreset`, `make gate-test` |
+| Line and branch coverage per RTL file | 90% | every measured RTL file passes: lines 95.5% to 100%, branches 91.2% to 100%, with interfaces, packages and assignment-only files excluded for stated reasons; `chl_tier` is not measured, because it is not in `chl_top` | `make coverage` |
+| Cover points of the test plan | every point hit or waived with its reason | 269 points, 268 hit, 1 waived with its reason (`dv/coverage/cover_waivers.txt`); the five points lost with the sweep clustering are hit again | `make coverage` |
 | Mutants caught | 30, at most two waived | 30 of 32 killed by their unit tests, 2 waived with their reasons (`dv/mutants/mutants.txt`) | `make mutants` |
+| Whole CI run on 8 cores | at most 30 min and 200 processor minutes | CI_RESULT | `.ci/run` |
 
 Per-unit synthesis and layout figures are in `tools/README.rst`.
