@@ -101,14 +101,14 @@ DM trials only, and the tier registers and tables do not exist yet.
 The test command, which CI runs, is:
 
 ```
-make ci
+bash .ci/run
 ```
 
-It runs `make lint test elab coverage formal mutants`. CI runs `.ci/run`,
-which installs the packages that the steps need, runs the same six steps one
-after another, and ends with each step's wall time, processor time and count,
-then the summed line `N passed, M failed`. It exits non-zero when any step
-fails.
+It installs the packages that the steps need and runs the six steps of
+`make ci` (`make lint test elab coverage formal mutants`) one after another.
+It ends with each step's wall time, processor time and count, then the summed
+line `N passed, M failed`, and exits non-zero when any step fails. `make ci`
+runs the same steps without the installation and the summary.
 
 | Target | What it does |
 | --- | --- |
