@@ -243,7 +243,7 @@ not again, and every other figure was measured on the design as it stands.
 | Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 0.33 ns on the layout estimate (1,143,648 cells), on ingest's drain path; the best run missed by 0.26 ns on the memory engine's write splitter, and the `TBL_DATA` read path of 0.39 ns is gone (known issues); port-to-port paths as at full size | `make synth-reduced` |
 | Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all eleven units routed with no DRC, worst setup +0.70 ns (`chl_csr`) and worst hold +0.36 ns (`chl_ctt`) over both corners; bxs, clu, csr and seq laid out again on the RTL as it stands, four units at 1.0 | `make pnr` |
 | Equivalence of each routed unit | proved | all eleven proved through the synthesized netlist, bxs, clu, csr and seq again on the RTL as it stands, four at 1.0 | `make equiv` |
-| Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | GATE_RESULT | `make gate-xreset`, `make gate-test` |
+| Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | both pass on the netlist of `make synth` above: 1 passed, and 44,910 passed with 0 failed | `make gate-xreset`, `make gate-test` |
 | Line and branch coverage per RTL file | 90% | every measured RTL file passes: lines 95.5% to 100%, branches 91.2% to 100%, with interfaces, packages and assignment-only files excluded for stated reasons; `chl_tier` is not measured, because it is not in `chl_top` | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 269 points, 268 hit, 1 waived with its reason (`dv/coverage/cover_waivers.txt`); the five points lost with the sweep clustering are hit again | `make coverage` |
 | Mutants caught | 30, at most two waived | 30 of 32 killed by their unit tests, 2 waived with their reasons (`dv/mutants/mutants.txt`) | `make mutants` |
