@@ -179,28 +179,29 @@ three more), and no RTL line or branch that it reached before is lost, by the
 data files of `make test-top` against those of the same tests before the
 change.
 
-The ten longest top-level tests, by clock cycles of one run (the same in both
-simulators and on any machine), before and after the shortening. The wall
-seconds before are those of the Verilator run in `make test JOBS=6` on the
-shared machine, and the processor seconds after are those of the Verilator
-run with coverage in `make test-top JOBS=2`.
+The ten longest runs before and after. Before is the Verilator run in
+`make test JOBS=6` of the tree before this change, on the machine shared with
+other work, with its wall seconds. After is the test step of the `.ci/run`
+on 8 cores that the Run time table names, with wall and processor seconds.
+The five span tests are new.
 
-| Before | Cycles | Wall s | After | Cycles | Processor s |
-| --- | --- | --- | --- | --- | --- |
-| `outage` | 2,331,582 | 979 | `bright_dm` | 2,331,569 | |
-| `bright_dm` | 2,331,569 | over 1,200 | `tables` | 1,935,183 | |
-| `tables` | 1,935,183 | 832 | `stale_run` | 1,666,632 | |
-| `swap` | 1,801,131 | 794 | `resync` | 1,628,870 | |
-| `stale_run` | 1,666,632 | 866 | `s1_read_error` | 1,526,663 | |
-| `resync` | 1,628,870 | 771 | `storm_impulse` | 1,525,762 | |
-| `masked` | 1,532,894 | 647 | `storm_sigma` | 1,525,694 | |
-| `sweep_ahead` | 1,526,722 | 383 | `swap` | 1,506,146 | 126 |
-| `bright` | 1,526,704 | 669 | `wrap` | 1,413,499 | |
-| `bright_alpha12` | 1,526,704 | 615 | `vetoes` | 1,398,638 | |
+| Before | Wall s | After | Wall s | Processor s |
+| --- | --- | --- | --- | --- |
+| `vl-top-bright_dm` | over 1,200 | `vl-top-bright_dm` | 269 | 237 |
+| `vl-top-outage` | 979 | `vl-top-tables` | 229 | 202 |
+| `vl-top-stale_run` | 866 | `vl-top-span_restart` | 221 | 195 |
+| `vl-top-tables` | 832 | `vl-top-span_reset` | 217 | 194 |
+| `vl-top-storm_impulse` | 800 | `vl-top-span_double` | 198 | 175 |
+| `vl-top-swap` | 794 | `vl-top-stale_run` | 196 | 172 |
+| `vl-top-storm_sigma` | 779 | `vl-top-span_pulse` | 177 | 157 |
+| `vl-top-resync` | 771 | `vl-top-s1_read_error` | 166 | 151 |
+| `vl-top-wrap` | 719 | `vl-top-storm_impulse` | 160 | 143 |
+| `vl-top-vetoes` | 703 | `vl-top-resync` | 156 | 143 |
 
-The tests whose processor seconds are not given were not changed and were not
-run again. `outage` now takes 1,392,587 cycles and 116 s, against 197 s
-before.
+The wall seconds before were stretched by a load of about 35 on 8 cores.
+`outage` itself went from 2,331,582 to 1,392,587 clock cycles with its
+shorter outage, and the nine stream tests with the fast lead-in each lost
+about 200,000 cycles.
 
 A new test states its run time in `dv/run_times.txt` (one line per run in
 each simulator, wall seconds of `make test`, which writes the times of its
