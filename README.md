@@ -200,8 +200,8 @@ The five span tests are new.
 
 The wall seconds before were stretched by a load of about 35 on 8 cores.
 `outage` itself went from 2,331,582 to 1,392,587 clock cycles with its
-shorter outage, and the nine stream tests with the fast lead-in each lost
-about 200,000 cycles.
+shorter outage, and the 40 top-level tests that ran before this change went
+from 50.3 to 46.7 million cycles in all.
 
 A new test states its run time in `dv/run_times.txt` (one line per run in
 each simulator, wall seconds of `make test`, which writes the times of its
