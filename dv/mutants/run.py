@@ -205,6 +205,11 @@ def main():
             print(f"{'BASE ' if ok else 'NOBASE'} {unit}: {note}", flush=True)
 
     skipped = [row for row in rows if not ready[row["test"]]]
+    # A row that has run before and now cannot run is a failure, never a silent skip
+    lapsed = [row for row in skipped if row["status"] in ("killed", "survived")]
+    for row in lapsed:
+        print(f"LAPSED {row['id']} {row['test']}: ran before as {row['status']}, and its unit test "
+              "no longer passes unmutated")
     if args.only_passing:
         rows = [row for row in rows if ready[row["test"]]]
         if skipped:
@@ -258,6 +263,8 @@ def main():
     for row in other:
         status, detail = results[row["id"]]
         print(f"mutants: {row['id']} {status}, not a kill: {detail}")
+    if args.only_passing:
+        failed += len(lapsed)
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or not rows else 0
 
