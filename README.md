@@ -150,24 +150,26 @@ The whole of `.ci/run` must finish within 30 minutes on 8 cores and take at
 most 200 processor minutes (user and system time), so that a 2-core machine
 finishes it well inside CI's limit of 120 minutes.
 
-The machine that these figures were taken on has 8 cores, shared with
-other work while they were taken, so that the wall time of a single run was
-stretched by up to four times. Processor time is the measure that holds under
-load, and the wall times of the whole run below are worked out from it. The
-final figures of a whole run are the ones that `.ci/run` prints at its end.
+The figures below are those that `bash .ci/run` printed at its end, run in a
+clean clone with an empty HOME on this 8-core machine. A gate-level
+simulation on two threads shared the machine for the first five minutes of
+the run.
 
-| Figure | Target | Value | How it was taken |
+| Step | Wall time | Processor time | Result |
 | --- | --- | --- | --- |
-| `.ci/run`, processor time | at most 200 min | about 140 min (130 to 155), estimated from the parts below | the parts below |
-| `.ci/run`, wall time on 8 cores | at most 30 min | about 22 min, estimated: the processor time over 8 cores, and no chain longer than about 8 min (the top-level model's build, then its longest run) | the parts below |
-| `.ci/run`, wall time on 2 cores | well inside 120 min | about 75 min, estimated in the same way | the parts below |
-| Verilator model of the top-level testbench, build with coverage | | 13.8 min processor time (825 s) | `make test-top JOBS=2` |
-| Verilator models of the unit testbenches and the model self-test, builds with coverage | | 15.6 min processor time (22.1 min for the units before their compile went to `-O0`) | `make test-units test-model JOBS=1`, and `JOBS=2` before |
-| Unit testbench and model self-test runs, both simulators | | 1.4 min processor time | `make test-units test-model JOBS=1` |
-| Top-level tests, 40 in each simulator | | 46.7 million clock cycles each (50.3 million before the shortening), at 77 to 85 s per million cycles in Verilator with coverage and 39 to 55 s in the simulator: 90 to 109 min processor time | `make test-top JOBS=2` on ten tests, cycles from the logs of every test |
-| Proof jobs | | 3.7 min processor time, the longest job (`mem_tracker`) 132 s | `make formal JOBS=1` |
-| Mutants | | 5.2 min processor time, 32 of 32 rows passed | `make mutants JOBS=1` |
-| Lint, elaboration and the coverage report | | not measured, about 3 min together | |
+| `make lint` | 0:16 | 0.3 min | 1 passed, 0 failed |
+| `make test` | 22:08 | 140.0 min | 118 passed, 0 failed, 2 known failures |
+| `make elab` | 0:01 | 0.0 min | 1 passed, 0 failed |
+| `make coverage` | 0:05 | 0.1 min | 306 passed, 0 failed |
+| `make formal` | 1:10 | 2.1 min | 11 passed, 0 failed |
+| `make mutants` | 1:26 | 3.1 min | 32 passed, 0 failed |
+| Whole run, target at most 30 min and 200 processor minutes | 25:06 | 145.6 min | 469 passed, 0 failed |
+
+On two cores the same processor time gives about 75 minutes, an estimate
+that was not run. The critical path of `make test` is the build of the
+top-level testbench in Verilator, whose largest C++ file (the testbench
+module with every test task) takes one compiler process about 10 minutes,
+followed by the longest top-level runs.
 
 Every test runs once in each simulator: the Verilator runs of `make test`
 give `make coverage` its data, where they used to run a second time, and
