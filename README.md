@@ -250,6 +250,6 @@ not again, and every other figure was measured on the design as it stands.
 | Line and branch coverage per RTL file | 90% | every measured RTL file passes: lines 95.5% to 100%, branches 91.2% to 100%, with interfaces, packages and assignment-only files excluded for stated reasons; `chl_tier` is not measured, because it is not in `chl_top` | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 269 points, 268 hit, 1 waived with its reason (`dv/coverage/cover_waivers.txt`); the five points lost with the sweep clustering are hit again | `make coverage` |
 | Mutants caught | 30, at most two waived | 30 of 32 killed by their unit tests, 2 waived with their reasons (`dv/mutants/mutants.txt`) | `make mutants` |
-| Whole CI run on 8 cores | at most 30 min and 200 processor minutes | CI_RESULT | `.ci/run` |
+| Whole CI run on 8 cores | at most 30 min and 200 processor minutes | 25:06 wall and 145.6 processor minutes, 469 passed and 0 failed | `.ci/run` |
 
 Per-unit synthesis and layout figures are in `tools/README.rst`.
