@@ -402,7 +402,7 @@ module chl_bxs_prep
   assign thresh_rd.en = prep_state == PREP_TABLE &&
       (table_start || (table_issue != '0 && table_issue < 4'(NUM_WIDTHS)));
   assign thresh_rd.bank = sample.bank;
-  assign thresh_rd.addr = table_issue[WIDTH_CODE_W-1:0];
+  assign thresh_rd.addr = {sample.tier, table_issue[WIDTH_CODE_W-1:0]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) table_valid <= '0;

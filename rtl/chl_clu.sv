@@ -249,4 +249,8 @@ module chl_clu
     end
   end
 
+  // Every pass reaching clustering is a base pass until the tier contexts are built
+  (* maybe_unused *)
+  wire unused_tier = ^scan.hit.tier;
+
 endmodule

@@ -219,11 +219,11 @@ module chl_csr_tables
     if (k1_rd.en) k1_bank_q <= k1_rd.bank;
     if (dmc_rd.en) begin
       dmc_bank_q <= dmc_rd.bank;
-      dmc_addr_q <= dmc_rd.addr;
+      dmc_addr_q <= dmc_rd.addr[COARSE_W-1:0];
     end
     if (dmc_sweep_rd.en) begin
       dmc_sweep_bank_q <= dmc_sweep_rd.bank;
-      dmc_sweep_addr_q <= dmc_sweep_rd.addr;
+      dmc_sweep_addr_q <= dmc_sweep_rd.addr[COARSE_W-1:0];
     end
     if (k2_rd.en) begin
       k2_bank_q <= k2_rd.bank;
@@ -232,7 +232,7 @@ module chl_csr_tables
     if (dmf_rd.en) dmf_bank_q <= dmf_rd.bank;
     if (thresh_rd.en) begin
       thresh_bank_q <= thresh_rd.bank;
-      thresh_addr_q <= thresh_rd.addr;
+      thresh_addr_q <= thresh_rd.addr[WIDTH_CODE_W-1:0];
     end
   end
 
@@ -317,8 +317,17 @@ module chl_csr_tables
     endcase
   end
 
-  // Upper address bits are unused at the reduced size
+  // Upper address bits are unused at the reduced size, and the tier tables are not built yet
   (* maybe_unused *)
-  wire unused_addr = ^{host_wr_addr, host_rd_addr, host_ram_addr, k1_rd.addr, dmf_rd.addr};
+  wire unused_addr = ^{
+    host_wr_addr,
+    host_rd_addr,
+    host_ram_addr,
+    k1_rd.addr,
+    dmf_rd.addr,
+    dmc_rd.addr[TIER_W+COARSE_W-1:COARSE_W],
+    dmc_sweep_rd.addr[TIER_W+COARSE_W-1:COARSE_W],
+    thresh_rd.addr[TIER_W+WIDTH_CODE_W-1:WIDTH_CODE_W]
+  };
 
 endmodule

@@ -300,6 +300,7 @@ module chl_ctt
           if (claim) begin
             tm_wr.req_valid <= 1'b1;
             tm_wr.req.ring <= RING_TM;
+            tm_wr.req.tier <= '0;
             tm_wr.req.stream <= '0;
             tm_wr.req.offset <= tile_offset;
             tm_wr.req.beats <= RUN_W'(NUM_CHANNELS);

@@ -317,4 +317,8 @@ module chl_mem_addr
     end
   end
 
+  // Requests name only the base rings until the tier rings are built
+  (* maybe_unused *)
+  wire unused_tier = ^s0_run.tier;
+
 endmodule

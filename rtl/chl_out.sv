@@ -104,6 +104,7 @@ module chl_out
   always_ff @(posedge clk) begin
     if (store) begin
       cand_wr.req.ring <= RING_CAND;
+      cand_wr.req.tier <= '0;
       cand_wr.req.stream <= '0;
       cand_wr.req.offset <= OFFSET_W'(write_slot);
       cand_wr.req.beats <= RUN_W'(1);

@@ -60,6 +60,13 @@ package chl_pkg;
   localparam int SWEEP_W = 14;
   localparam int RECENT_W = $clog2(S1_RECENT_BLOCKS);
   localparam int HISTORY_SEGMENT_W = 16;
+
+  // Downsampling tiers: pass tier 0 is the base, tier k of 1 to 3 has the factor 2^k
+  localparam int NUM_TIERS = 3;
+  localparam int TIER_W = 2;
+  localparam int NUM_PASSES = NUM_TIERS + 1;
+  localparam int TIER_PART_W = 3;
+  localparam int GLOBAL_DM_W = 12;
   localparam int HISTORY_SEGMENTS = INDEX_W / HISTORY_SEGMENT_W;
 
   // Subtract the history start from the block index in segments of 16 bits, each with and
@@ -123,8 +130,10 @@ package chl_pkg;
     RING_CAND = 2'd2
   } ring_e;
 
+  // A time-major or stage-1 request names its tier, 0 for the base rings
   typedef struct packed {
     ring_e ring;
+    logic [TIER_W-1:0] tier;
     logic [STREAM_W-1:0] stream;
     logic [OFFSET_W-1:0] offset;
     logic [RUN_W-1:0] beats;
@@ -167,8 +176,14 @@ package chl_pkg;
     logic bank;
   } norm_beat_t;
 
-  // Block descriptor
+  // Pass descriptor: a block's base pass (tier 0) or one of its tier passes
+  //
+  // In a tier pass, history_start counts tier samples, tm_tile is the tier tile slot of the block's
+  // first tier sample, and s1_block with s1_part place the tier's stage-1 position at
+  // 256 s1_block + s1_part * 256 / D. The base pass has s1_part 0.
   typedef struct packed {
+    logic [TIER_W-1:0] tier;
+    logic [TIER_PART_W-1:0] s1_part;
     logic [INDEX_W-1:0] index;
     logic [INDEX_W-1:0] history_start;
     logic bank;
@@ -182,8 +197,9 @@ package chl_pkg;
     logic [BLOCK_SPECTRA-1:0] spectrum_mask;
   } blk_desc_t;
 
-  // Stage 2 to boxcar search
+  // Stage 2 to boxcar search; dm is the trial within the pass
   typedef struct packed {
+    logic [TIER_W-1:0] tier;
     logic [DM_W-1:0] dm;
     logic [SWEEP_W-1:0] sweep;
     logic [BLOCK_W-1:0] time_offset;
@@ -205,8 +221,10 @@ package chl_pkg;
     HIT_BLOCK_END = 2'd2
   } hit_kind_e;
 
+  // dm is the trial within the pass
   typedef struct packed {
     hit_kind_e kind;
+    logic [TIER_W-1:0] tier;
     logic [DM_W-1:0] dm;
     logic [SWEEP_W-1:0] sweep;
     logic [BLOCK_W-1:0] time_offset;
@@ -340,6 +358,11 @@ package chl_pkg;
     logic [15:0] storm_limit;
     logic [7:0] irq_count;
     logic [23:0] irq_time;
+    logic [NUM_TIERS-1:0] tier_enable;
+    logic [NUM_TIERS-1:0][AXI_ADDR_W-1:0] tier_tm_base;
+    logic [NUM_TIERS-1:0][RING_POS_W-1:0] tier_tm_tiles;
+    logic [NUM_TIERS-1:0][AXI_ADDR_W-1:0] tier_s1_base;
+    logic [NUM_TIERS-1:0][RING_POS_W-1:0] tier_s1_blocks;
   } cfg_t;
 
 endpackage

@@ -326,6 +326,7 @@ module chl_sb1
       if (load_step) begin
         rd_req_valid <= !zero_tiles_padded[load_tile[TILE_IDX_W-1:0]];
         rd_req.ring <= RING_TM;
+        rd_req.tier <= '0;
         rd_req.stream <= '0;
         rd_req.offset <= OFFSET_W'(load_pos * NUM_CHANNELS) +
             OFFSET_W'(load_subband * SUBBAND_CHANNELS);
@@ -422,7 +423,7 @@ module chl_sb1
   assign k1_rd.addr = CHAN_W'(cp_subband * SUBBAND_CHANNELS) + CHAN_W'(cp_channel);
   assign dmc_rd.en = issue;
   assign dmc_rd.bank = desc.bank;
-  assign dmc_rd.addr = cp_coarse[COARSE_W-1:0];
+  assign dmc_rd.addr = {desc.tier, cp_coarse[COARSE_W-1:0]};
 
   // Advance the control pipeline
   always_ff @(posedge clk) begin
@@ -613,6 +614,7 @@ module chl_sb1
 
   assign s1_wr.req_valid = req_count != '0 && run_room;
   assign s1_wr.req.ring = RING_S1;
+  assign s1_wr.req.tier = '0;
   assign s1_wr.req.stream = STREAM_W'(req_fifo[req_rd_ptr].coarse * NUM_SUBBANDS) +
       STREAM_W'(req_fifo[req_rd_ptr].subband);
   assign s1_wr.req.offset = OFFSET_W'(desc.s1_block * SERIES_BEATS);

@@ -559,6 +559,7 @@ module chl_sb2
       info = slot_info[slot_rd_ptr];
       time_offset = {info.chunk, drain_lane};
       flagged = info.error || $signed(LIMIT_W'(time_offset)) < info.limit;
+      drained.tier <= desc.tier;
       drained.dm <= {info.group, info.fine};
       drained.sweep <= info.sweep;
       drained.time_offset <= time_offset;

@@ -180,6 +180,7 @@ module chl_sb2_load
           if (!rd_req_valid || s1_rd.req_ready) begin
             rd_req_valid <= 1'b1;
             rd_req.ring <= RING_S1;
+            rd_req.tier <= '0;
             rd_req.stream <= STREAM_W'(load_group * NUM_SUBBANDS) + STREAM_W'(load_index);
             rd_req.offset <= request_offset(top[load_buffer][load_index[SUBBAND_IDX_W-1:0]]);
             rd_req.beats <= RUN_W'(S2_WINDOW_BEATS);
@@ -219,7 +220,7 @@ module chl_sb2_load
   // Read the fine DMs of the group
   assign dmf_rd.en = load_state == LD_FINE;
   assign dmf_rd.bank = bank;
-  assign dmf_rd.addr = {load_group[COARSE_W-1:0], load_index[FINE_W-1:0]};
+  assign dmf_rd.addr = {TIER_W'(0), load_group[COARSE_W-1:0], load_index[FINE_W-1:0]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -235,7 +236,7 @@ module chl_sb2_load
   // Read the coarse DM of the group for the stage-1 delay of the highest channel
   assign dmc_sweep_rd.en   = load_state == LD_FINE && load_index == '0;
   assign dmc_sweep_rd.bank = bank;
-  assign dmc_sweep_rd.addr = load_group[COARSE_W-1:0];
+  assign dmc_sweep_rd.addr = {TIER_W'(0), load_group[COARSE_W-1:0]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

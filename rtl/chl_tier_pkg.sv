@@ -4,7 +4,6 @@ package chl_tier_pkg;
   import chl_pkg::*;
 
   // Tier index t stands for tier t + 1, with factor 2^(t + 1)
-  localparam int NUM_TIERS = 3;
   localparam int PLACE_W = $clog2(TILES_PER_BLOCK);
   localparam int TIER_BURST = GROUP_CHANNELS;
   localparam int ACK_BEATS_W = 4;

@@ -109,7 +109,7 @@ module chl_top
       .DATA_W(FACTOR_W)
   ) k1_rd ();
   chl_tbl_rd_if #(
-      .ADDR_W(COARSE_W),
+      .ADDR_W(TIER_W + COARSE_W),
       .DATA_W(FACTOR_W)
   ) dmc_rd ();
   chl_tbl_rd_if #(
@@ -117,15 +117,15 @@ module chl_top
       .DATA_W(FACTOR_W)
   ) k2_rd ();
   chl_tbl_rd_if #(
-      .ADDR_W(DM_W),
+      .ADDR_W(TIER_W + DM_W),
       .DATA_W(FACTOR_W)
   ) dmf_rd ();
   chl_tbl_rd_if #(
-      .ADDR_W(WIDTH_CODE_W),
+      .ADDR_W(TIER_W + WIDTH_CODE_W),
       .DATA_W(THRESH_W)
   ) thresh_rd ();
   chl_tbl_rd_if #(
-      .ADDR_W(COARSE_W),
+      .ADDR_W(TIER_W + COARSE_W),
       .DATA_W(FACTOR_W)
   ) dmc_sweep_rd ();
 

@@ -45,7 +45,7 @@ module tb_chl_bxs #(
   chl_dd_if dd ();
   chl_hit_if hit ();
   chl_tbl_rd_if #(
-      .ADDR_W(WIDTH_CODE_W),
+      .ADDR_W(TIER_W + WIDTH_CODE_W),
       .DATA_W(THRESH_W)
   ) thresh_rd ();
 

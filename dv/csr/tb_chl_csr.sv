@@ -163,7 +163,7 @@ module tb_chl_csr;
       .DATA_W(FACTOR_W)
   ) k1_rd ();
   chl_tbl_rd_if #(
-      .ADDR_W(COARSE_W),
+      .ADDR_W(TIER_W + COARSE_W),
       .DATA_W(FACTOR_W)
   ) dmc_rd ();
   chl_tbl_rd_if #(
@@ -171,15 +171,15 @@ module tb_chl_csr;
       .DATA_W(FACTOR_W)
   ) k2_rd ();
   chl_tbl_rd_if #(
-      .ADDR_W(DM_W),
+      .ADDR_W(TIER_W + DM_W),
       .DATA_W(FACTOR_W)
   ) dmf_rd ();
   chl_tbl_rd_if #(
-      .ADDR_W(WIDTH_CODE_W),
+      .ADDR_W(TIER_W + WIDTH_CODE_W),
       .DATA_W(THRESH_W)
   ) thresh_rd ();
   chl_tbl_rd_if #(
-      .ADDR_W(COARSE_W),
+      .ADDR_W(TIER_W + COARSE_W),
       .DATA_W(FACTOR_W)
   ) dmc_sweep_rd ();
   logic [FACTOR_W-1:0] k1_top[2];

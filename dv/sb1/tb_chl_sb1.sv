@@ -32,7 +32,7 @@ module tb_chl_sb1
       .DATA_W(FACTOR_W)
   ) k1_rd ();
   chl_tbl_rd_if #(
-      .ADDR_W(COARSE_W),
+      .ADDR_W(TIER_W + COARSE_W),
       .DATA_W(FACTOR_W)
   ) dmc_rd ();
 

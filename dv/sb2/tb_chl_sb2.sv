@@ -30,11 +30,11 @@ module tb_chl_sb2
       .DATA_W(FACTOR_W)
   ) k2_rd ();
   chl_tbl_rd_if #(
-      .ADDR_W(DM_W),
+      .ADDR_W(TIER_W + DM_W),
       .DATA_W(FACTOR_W)
   ) dmf_rd ();
   chl_tbl_rd_if #(
-      .ADDR_W(COARSE_W),
+      .ADDR_W(TIER_W + COARSE_W),
       .DATA_W(FACTOR_W)
   ) dmc_sweep_rd ();
   logic [FACTOR_W-1:0] k1_top[2];
