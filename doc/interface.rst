@@ -1904,12 +1904,16 @@ Tier observation points
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The ``dd`` and ``hit`` streams carry every pass, with a ``tier`` field, and
-``dm`` holds the global trial number, which is below ``40 NUM_COARSE``. In a tier pass ``time_offset`` counts
+``dm`` holds the trial within the pass (0 to ``NUM_TIER_DMS - 1`` in a tier
+pass), so the global trial number is ``dm`` for the base and
+``NUM_DMS + NUM_TIER_DMS (tier - 1) + dm`` for a tier. The global number is
+formed only where a record is written, which keeps every trial field of the
+streams at the width of the base trials. In a tier pass ``time_offset`` counts
 from the first lead-in sample, so a sample's tier time is
 ``block_index / D - 64 + time_offset``. ``dm_first`` marks offset 0 and
 ``dm_last`` offset ``63 + L``. Hits have offsets of 64 and more. The markers
 DM_END and BLOCK_END are sent for each pass, and BLOCK_END carries the
-pass's last global trial.
+pass's last trial.
 
 Tier requests that meet
 ~~~~~~~~~~~~~~~~~~~~~~~
