@@ -552,17 +552,17 @@ module tb_chl_clu;
       for (int d = 0; d < NUM_DMS; d++) begin
         for (int t = 0; t < BLOCK_SPECTRA; t++) begin
           if (grid[b][d][t]) begin
-            stream.push_back('{kind: HIT_HIT, dm: DM_W'(d), sweep: SWEEP_W'(sweep_of(b, d)),
+            stream.push_back('{kind: HIT_HIT, tier: '0, dm: DM_W'(d), sweep: SWEEP_W'(sweep_of(b, d)),
                              time_offset: BLOCK_W'(t), width_code: grid_code[b][d][t],
                              snr: grid_snr[b][d][t], block_index: block_index[b],
                              fault: block_fault[b], flush: block_flush[b]});
           end
         end
-        stream.push_back('{kind: HIT_DM_END, dm: DM_W'(d), sweep: 0, time_offset: 0,
+        stream.push_back('{kind: HIT_DM_END, tier: '0, dm: DM_W'(d), sweep: 0, time_offset: 0,
                          width_code: 0, snr: 0, block_index: block_index[b],
                          fault: block_fault[b], flush: block_flush[b]});
       end
-      stream.push_back('{kind: HIT_BLOCK_END, dm: DM_W'(NUM_DMS - 1), sweep: 0, time_offset: 0,
+      stream.push_back('{kind: HIT_BLOCK_END, tier: '0, dm: DM_W'(NUM_DMS - 1), sweep: 0, time_offset: 0,
                        width_code: 0, snr: 0, block_index: block_index[b],
                        fault: block_fault[b], flush: block_flush[b]});
     end

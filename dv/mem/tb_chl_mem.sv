@@ -499,6 +499,7 @@ module tb_chl_mem;
   task automatic read_request(input int client, input ring_e ring, input int stream,
                               input int offset, input int beats, input logic [TAG_W-1:0] tag);
     mem_req_t request;
+    request = '0;
     request.ring = ring;
     request.stream = STREAM_W'(stream);
     request.offset = OFFSET_W'(offset);
@@ -635,6 +636,7 @@ module tb_chl_mem;
     mem_req_t request;
     logic [AXI_DATA_W-1:0] value;
     longint addr;
+    request = '0;
     request.ring = ring;
     request.stream = STREAM_W'(stream);
     request.offset = OFFSET_W'(offset);
