@@ -501,7 +501,10 @@ Each block start of the same stream moves E one block back, stopping at
 -32,768, which lies before the boxcar of every hit, and uses up one absorbing
 block. A block that starts the stream and reset clear the span. The compare
 stage tests ``i - S(d) - w < E`` on the low end of the hit's widened window,
-which it already forms, in the same cycle as the cluster compares. A span hit
+which it already forms, in the same cycle as the cluster compares. The test
+applies in an absorbing block, and in any later block when the hit's sweep is
+below ``SPAN_SWEEP``, a bit that the input stage registers with the hit. With
+no storm veto in the stream, E stays at -32,768 and the test fails. A span hit
 is consumed without being taken. It counts in the block's hits and raises the
 ``SPAN`` event, and it changes no cluster, entry or event count. It does move
 the run tracking of its trial (the seen flag, the last hit and, when it

@@ -724,10 +724,14 @@ end and starts two absorbing blocks again. A block that starts the stream
 clears the span, and so does reset. An overflow veto alone sets no span and
 leaves a span already set as it is.
 
-In an absorbing block, a hit at trial *d*, time *i* and width *w* is a span
-hit when its boxcar holds a vetoed spectrum::
+A hit at trial *d*, time *i* and width *w* is a span hit when its boxcar
+holds a vetoed spectrum::
 
   i - S(d) - w + 1 <= E
+
+and it lies in an absorbing block, or in any later block of the same stream
+when its trial's sweep is shorter than ten blocks, ``S(d) < 2560``
+(``SPAN_SWEEP``).
 
 The span test comes before every other step. A span hit is absorbed and
 counted (``SPAN``). It joins no cluster and no short-list entry, opens no
@@ -743,10 +747,23 @@ on the plateau adds no event after them. A span hit counts in the block's hit
 count of a veto record, and its ``fault`` bit counts for the block's fault as
 any record's does. The test is made for each hit on its own, so a wide hit
 late in a trial can be a span hit after narrower hits of the trial that were
-not. In a block that is not absorbing, no hit is a span hit. Two absorbing blocks suffice because the statistics in use for
-the second block after the veto are formed unheld from the first (see Boxcar
-search), so a pulse three blocks after a storm is searched on statistics that
-have followed the plateau, whatever its trial's sweep.
+not. Without a storm veto in the stream no hit is a span hit, and past the
+absorbing blocks only the hits of trials with a short sweep can be.
+
+The plateau that a storm of broadband impulses leaves in trial *d* rises from
+the end of the vetoed block until ``E + S(d)`` and then falls, because the
+channels of a sweep lie closer together in delay towards its end. The shorter
+the sweep, the steeper the rise. From the second block after the veto on, the
+statistics in use are formed unheld from the block before (see Boxcar
+search), so they follow the plateau one block late. A width-64 boxcar at the
+end of a block then lies above the mean in use by about one and a half
+blocks of rise, which raises hits where the plateau rises by more than about
+half a sigma per block. In a trial whose sweep is ten blocks or longer the
+plateau rises slowly enough, so a pulse three blocks after a storm in such a
+trial is searched on statistics that have followed it, and the trial absorbs
+in the two absorbing blocks only. A trial with a shorter sweep absorbs for
+the whole of its sweep, at most ten blocks after the storm. A pulse in such a
+trial whose boxcar holds a vetoed spectrum is absorbed with the plateau.
 
 **Offsets.** Clustering holds times as signed offsets from *I*, the first
 index of the block being scanned, in 16 bits. The peak of a short-list entry
@@ -1749,7 +1766,8 @@ Veto span and Boxcar search applied to its passes and its statistics periods.
 A storm veto of a tier pass sets that tier's span. A storm veto of the base
 pass sets the span of every enabled tier as well, with ``E`` at the last tier
 sample of the block, and the tier's next two passes are its absorbing passes.
-Span hits of every pass count in ``SPAN``.
+The sweep bound ``SPAN_SWEEP`` is taken in tier samples. Span hits of every
+pass count in ``SPAN``.
 
 Tier records
 ~~~~~~~~~~~~

@@ -18,12 +18,14 @@ module chl_clu_match
 
   logic pre_valid;
   hit_t pre_hit;
+  logic pre_short;
   reach_t pre_reach;
   window_t pre_window;
   logic advance;
   logic refresh;
   logic in_valid;
   hit_t in_hit;
+  logic in_short;
   reach_t in_reach;
   window_t in_window;
   offset_t arriving_time;
@@ -33,6 +35,7 @@ module chl_clu_match
 
   reach_t compare_reach;
   offset_t compare_base_down;
+  logic compare_short;
   cover_t cover_next[MAX_CLUSTERS];
   cover_t terms[MAX_CLUSTERS];
   cover_t current[MAX_CLUSTERS];
@@ -71,6 +74,7 @@ module chl_clu_match
   always_ff @(posedge clk) begin
     if (hit_in.valid && hit_in.ready) begin
       pre_hit <= hit_in.hit;
+      pre_short <= hit_in.hit.sweep < SWEEP_W'(SPAN_SWEEP);
       pre_reach.dm_down <= WIDE_DM_W'(hit_in.hit.dm) - WIDE_DM_W'(delta_dm);
       pre_reach.dm_up <= WIDE_DM_W'(hit_in.hit.dm) + WIDE_DM_W'(delta_dm);
       pre_reach.sweep.own_late <= arriving_time - delta_time - arriving_width;
@@ -90,6 +94,7 @@ module chl_clu_match
     end
     if (advance) begin
       in_hit <= pre_hit;
+      in_short <= pre_short;
       in_reach <= pre_reach;
       in_window <= pre_window;
     end
@@ -100,10 +105,13 @@ module chl_clu_match
   assign refresh = stale && !scan.block_start;
   assign compare_reach = stale ? in_reach : pre_reach;
   assign compare_base_down = stale ? in_window.base_down : pre_window.base_down;
+  assign compare_short = stale ? in_short : pre_short;
 
   // Test the veto span on the base of the hit's boxcar, i - S(d) - w, which lies before E exactly
-  // when the boxcar holds a vetoed spectrum
-  assign span_next = span_absorbing && compare_base_down < span_end;
+  // when the boxcar holds a vetoed spectrum. A trial with a short sweep absorbs past the two
+  // absorbing blocks, because its plateau rises faster than statistics one block late can follow.
+  // Without a storm veto in the stream the span end stays at the floor, below every base.
+  assign span_next = (span_absorbing || compare_short) && compare_base_down < span_end;
 
   always_comb begin
     for (int k = 0; k < MAX_CLUSTERS; k++) begin

@@ -21,6 +21,7 @@ package chl_clu_pkg;
   localparam int NARROW_CODE = 3;
   localparam int WINDOW_W = 16;
   localparam int SPAN_BLOCKS = 2;
+  localparam int SPAN_SWEEP = 2560;
   localparam int SPAN_COUNT_W = $clog2(SPAN_BLOCKS + 1);
 
   typedef enum logic [2:0] {

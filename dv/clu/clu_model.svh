@@ -6,6 +6,7 @@ class clu_model;
   localparam int RUN_SPAN = 224;
   localparam int NARROW_CODE = 3;
   localparam int SPAN_BLOCKS = 2;
+  localparam int SPAN_SWEEP = 2560;
 
   // Outcome of each hit, kept by time and trial
   typedef enum byte {
@@ -77,6 +78,7 @@ class clu_model;
   // Veto span: end of the last storm-vetoed block and absorbing blocks left
   longint span_end;
   int span_left;
+  bit span_valid;
   bit absorbing;
 
   // Expected output
@@ -118,6 +120,7 @@ class clu_model;
     scan_open = 0;
     have_previous = 0;
     span_left = 0;
+    span_valid = 0;
     absorbing = 0;
   endfunction
 
@@ -231,7 +234,10 @@ class clu_model;
     queue.delete();
 
     // Count down the absorbing blocks of the stream, and clear the span at a stream start
-    if (!contiguous) span_left = 0;
+    if (!contiguous) begin
+      span_left  = 0;
+      span_valid = 0;
+    end
     absorbing = span_left > 0;
     if (absorbing) span_left--;
 
@@ -260,7 +266,7 @@ class clu_model;
     bit span;
     block_hits++;
     if (h.fault) block_fault = 1;
-    span = absorbing &&
+    span = (absorbing || (span_valid && h.sweep < SPAN_SWEEP)) &&
         time_abs - longint'(h.sweep) - (longint'(1) << h.width_code) + 1 <= span_end;
 
     // Find a run split at the run span, or a narrow hit apart from the previous narrow hit
@@ -451,8 +457,9 @@ class clu_model;
 
     // A storm veto sets the span for the next blocks of the stream, an overflow alone does not
     if (storm) begin
-      span_end  = index + BLOCK_SPECTRA - 1;
-      span_left = SPAN_BLOCKS;
+      span_end   = index + BLOCK_SPECTRA - 1;
+      span_left  = SPAN_BLOCKS;
+      span_valid = 1;
     end
     release_storm.push_back(storm);
     release_index.push_back(index);

@@ -12,6 +12,7 @@ module tb_chl_clu;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
   localparam int STORM_LIMIT = 24;
   localparam int SWEEP_STEP = 8;
+  localparam int SPAN_SWEEP_STEP = 32;
   localparam int AHEAD_DM = 60;
   localparam int AHEAD_LOW = 40;
   localparam int AHEAD_HIGH = 70;
@@ -126,9 +127,11 @@ module tb_chl_clu;
   int ready_pct;
 
   // Sweep of a DM trial: rising slowly, falling for a block of non-monotone tables, as steep as
-  // at full size in blocks 18 to 21 and 24 to 29, and in between from block 30 on
+  // at full size in blocks 18 to 21 and 24 to 29, and in between from block 30 on. Block 40
+  // reaches the span's sweep bound at trial 80.
   function automatic int sweep_of(int b, int dm);
     if (b == 23) return 400 - 3 * dm;
+    if (b == 40) return SPAN_SWEEP_STEP * dm;
     if (b >= 30) return SWEEP_STEP * dm;
     if (b >= 24 || (b >= 18 && b <= 21)) return 66 * dm;
     return 2 * dm;
@@ -264,10 +267,14 @@ module tb_chl_clu;
     block_name[39] = "both sides of the bound in the second absorbing block";
     block_veto[39] = VETO_NONE;
 
-    // The third block after the veto absorbs nothing
+    // The third block after the veto absorbs only in trials whose sweep is shorter than the
+    // bound: trial 80 lies on it, trial 79 below it, and trial 20 on both sides of the span end
     lay(40, 80, 10, 0, 3000, clu_model::FATE_OPENED);
     lay(40, 80, 12, 0, 2500, clu_model::FATE_JOINED);
-    block_name[40] = "third block after the veto, in its span";
+    lay(40, 79, 20, 0, 2800, clu_model::FATE_SPAN);
+    lay(40, 20, 127, 0, 2600, clu_model::FATE_SPAN);
+    lay(40, 20, 128, 0, 2400, clu_model::FATE_OPENED);
+    block_name[40] = "third block after the veto, long and short sweeps in its span";
     block_veto[40] = VETO_NONE;
 
     // An overflow veto alone sets no span: 20 clusters carried and 13 opened
@@ -305,7 +312,8 @@ module tb_chl_clu;
     block_veto[48] = VETO_NONE;
 
     // With a storm limit of 40: a storm, an overflow alone in the first absorbing block, span
-    // hits in the second, and nothing absorbed in the third
+    // hits in the second, and in the third only the hits of trial 80, whose short sweep reaches
+    // back into the storm
     row(49, 0, 5, 26, clu_model::FATE_OPENED);
     for (int k = 0; k < 25; k++) lay(49, 10, 5 + 10 * k, 0, 2000, clu_model::FATE_ANY);
     row(50, 0, 9, 25, clu_model::FATE_OPENED);
@@ -313,8 +321,8 @@ module tb_chl_clu;
     for (int t = 10; t <= 130; t += 20) lay(51, 50, t, 0, 2000, clu_model::FATE_SPAN);
     lay(52, 50, 10, 0, 3000, clu_model::FATE_OPENED);
     lay(52, 50, 12, 0, 2500, clu_model::FATE_JOINED);
-    lay(52, 80, 40, 0, 3000, clu_model::FATE_OPENED);
-    lay(52, 80, 42, 0, 2500, clu_model::FATE_JOINED);
+    lay(52, 80, 40, 0, 3000, clu_model::FATE_SPAN);
+    lay(52, 80, 42, 0, 2500, clu_model::FATE_SPAN);
     block_name[49] = "storm with overflow";
     block_name[50] = "overflow alone in the first absorbing block";
     block_name[51] = "span hits in the second absorbing block";

@@ -15,6 +15,7 @@ package chl_model_pkg;
   localparam int NARROW_WIDTH = 8;
   localparam int MESSAGE_LIMIT = 20;
   localparam int SPAN_BLOCKS = 2;
+  localparam int SPAN_SWEEP = 2560;
 
   // Blocks back from a block that its masked-spectrum window can reach
   localparam int MASK_REACH_BLOCKS = (DELAY1_MAX + DELAY2_MAX + 2 * BLOCK_SPECTRA - 1) / BLOCK_SPECTRA;
@@ -811,6 +812,7 @@ package chl_model_pkg;
     // the block
     longint span_end;
     int span_blocks;
+    bit span_valid;
     bit absorbing;
     int span_hits;
     bit storm;
@@ -824,6 +826,7 @@ package chl_model_pkg;
       absorbed = 0;
       span_end = 0;
       span_blocks = 0;
+      span_valid = 0;
       absorbing = 0;
       span_hits = 0;
       storm = 0;
@@ -841,7 +844,10 @@ package chl_model_pkg;
       storm = 0;
       vetoed = 0;
       span_hits = 0;
-      if (stream_start) span_blocks = 0;
+      if (stream_start) begin
+        span_blocks = 0;
+        span_valid  = 0;
+      end
       absorbing = span_blocks > 0;
       queue.delete();
       queued_now.delete();
@@ -919,9 +925,10 @@ package chl_model_pkg;
       end
     endfunction
 
-    // Tell whether a hit of an absorbing block has a vetoed spectrum in its boxcar
+    // Tell whether a hit of an absorbing block, or of a later block in a trial with a short sweep, has a vetoed
+    // spectrum in its boxcar
     function bit span_hit(longint hit_time, int code, int sweep);
-      return absorbing && hit_time - sweep - (longint'(1) << code) + 1 <= span_end;
+      return (absorbing || (span_valid && sweep < SPAN_SWEEP)) && hit_time - sweep - (longint'(1) << code) + 1 <= span_end;
     endfunction
 
     // Count an event unless its hit is absorbed or joins a carried cluster, and every hit that opens a cluster
@@ -992,6 +999,7 @@ package chl_model_pkg;
       if (storm) begin
         span_end = longint'(block_index) + BLOCK_SPECTRA - 1;
         span_blocks = SPAN_BLOCKS;
+        span_valid = 1;
       end
       if (vetoed) begin
         flags = (1 << CAND_FLAG_VETO) | (int'(fault) << CAND_FLAG_FAULT) |

@@ -11,6 +11,7 @@ MAX_WIDTH = 64
 NARROW_WIDTH = 8
 RUN_SPAN = 224
 SPAN_BLOCKS = 2
+SPAN_SWEEP = 2560
 HITS_MAX = 0xFFFF
 
 
@@ -120,6 +121,7 @@ class Replay:
         if stream_start:
             self.short_list = []
             self.span_blocks = 0
+            self.span_end = None
             for cluster in self.parked:
                 if cluster is not None:
                     self.enqueue(cluster)
@@ -147,8 +149,10 @@ class Replay:
     def hit(self, dm, time, width, snr, sweep):
         self.hits += 1
 
-        # Take out the span hits of an absorbing block before every other step, keeping their runs
-        if self.absorbing and time - sweep - width + 1 <= self.span_end:
+        # Take out the span hits before every other step, keeping their runs. Past the absorbing blocks only
+        # trials with a short sweep have them.
+        if (self.absorbing or (self.span_end is not None and sweep < SPAN_SWEEP)) \
+                and time - sweep - width + 1 <= self.span_end:
             self.span_hits += 1
             self.tracker.follow(dm, time, width, span=True)
             return

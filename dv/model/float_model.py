@@ -19,6 +19,7 @@ WARM_FULL = 64
 WIDTHS = [1, 2, 4, 8, 16, 32, 64]
 SWEEP_MAX = 8191
 SPAN_BLOCKS = 2
+SPAN_SWEEP = 2560
 FLAG_VETO = 0x01
 FLAG_STORM = 0x08
 
@@ -395,8 +396,14 @@ class VetoSpan:
         return end is not None and block_index - (end + 1) < SPAN_BLOCKS * BLOCK
 
     def holds(self, block_index, time, width, sweep):
-        """Tell whether a boxcar of an absorbing block holds a vetoed spectrum, so its hit is a span hit."""
-        return self.absorbing(block_index) and time - sweep - width + 1 <= self.end_before(block_index)
+        """Tell whether a boxcar holds a vetoed spectrum where the span absorbs, so its hit is a span hit.
+
+        The span absorbs in the absorbing blocks, and in every later block in a trial whose sweep is short.
+        """
+        end = self.end_before(block_index)
+        if end is None or not (self.absorbing(block_index) or sweep < SPAN_SWEEP):
+            return False
+        return time - sweep - width + 1 <= end
 
 
 class Search:

@@ -20,6 +20,7 @@ localparam int STORM_CHECK_WIDTH = 8;
 localparam real STORM_CHECK_SNR = 12.0;
 localparam real STORM_FALSE_SNR = 8.0;
 localparam int STORM_ABSORBING_BLOCKS = 2;
+localparam int STORM_SPAN_SWEEP = 2560;
 
 bit [31:0] storm_vetoes_before;
 
@@ -320,20 +321,27 @@ function automatic void storm_vetoed_blocks(int first, int last, ref bit vetoed[
   end
 endfunction
 
-// Tell whether a hit's boxcar holds a spectrum of the last storm-vetoed block, in one of the absorbing blocks after it
+// Tell whether a hit's boxcar holds a spectrum of the last storm-vetoed block where the span absorbs
 //
-// A storm veto of an absorbing block moves the span end to its own last index, so the nearest vetoed block decides.
+// The span absorbs in the two blocks after the veto, and in every later block of the stream in a trial whose sweep is
+// shorter than STORM_SPAN_SWEEP. A storm veto of a later block moves the span end to its own last index, so the
+// nearest vetoed block decides.
 function automatic bit storm_span_hit(hit_t hit, bit vetoed[longint unsigned]);
   longint block = longint'(hit.block_index);
   longint span_end = -1;
+  int distance = 0;
   longint boxcar_first;
 
-  for (int k = 1; k <= STORM_ABSORBING_BLOCKS && span_end < 0; k++) begin
+  for (int k = 1; longint'(k) * BLOCK_SPECTRA <= block && span_end < 0; k++) begin
     longint vetoed_first = block - longint'(k) * BLOCK_SPECTRA;
     longint unsigned vetoed_key = vetoed_first;
-    if (vetoed_first >= 0 && vetoed.exists(vetoed_key)) span_end = vetoed_first + BLOCK_SPECTRA - 1;
+    if (vetoed.exists(vetoed_key)) begin
+      span_end = vetoed_first + BLOCK_SPECTRA - 1;
+      distance = k;
+    end
   end
   if (span_end < 0) return 0;
+  if (distance > STORM_ABSORBING_BLOCKS && int'(hit.sweep) >= STORM_SPAN_SWEEP) return 0;
   boxcar_first = block + longint'(hit.time_offset) - longint'(hit.sweep) - (longint'(1) << hit.width_code) + 1;
   return boxcar_first <= span_end;
 endfunction

@@ -30,10 +30,12 @@ module chl_clu_span_chk
   logic signed [WIDE_INDEX_W-1:0] model_end;
   logic [1:0] model_left;
   logic model_absorbing;
+  logic model_valid;
   logic model_previous_valid;
   logic [INDEX_W-1:0] model_previous;
   logic model_continues;
   logic signed [WIDE_INDEX_W-1:0] hit_first;
+  logic rule_short;
   logic rule_span;
   logic [MAX_CLUSTERS*$bits(cluster_t)-1:0] cluster_bits;
   logic [MAX_CLUSTERS*$bits(entry_t)-1:0] short_bits;
@@ -45,8 +47,8 @@ module chl_clu_span_chk
       rst_n
   ));
 
-  // Follow the span in absolute indices: a storm veto ends at I + 255, and the next two blocks
-  // of the same stream absorb
+  // Follow the span in absolute indices: a storm veto ends at I + 255, the next two blocks of
+  // the same stream absorb, and trials with a short sweep absorb in every later block of it
   assign model_continues = model_previous_valid &&
       scanned.block_index == model_previous + INDEX_W'(BLOCK_SPECTRA);
 
@@ -54,6 +56,7 @@ module chl_clu_span_chk
     if (!rst_n) begin
       model_left <= '0;
       model_absorbing <= 1'b0;
+      model_valid <= 1'b0;
       model_previous_valid <= 1'b0;
     end else if (block_done) begin
       model_previous_valid <= 1'b1;
@@ -61,9 +64,11 @@ module chl_clu_span_chk
       if (storm) begin
         model_end  <= WIDE_INDEX_W'(current_index) + WIDE_INDEX_W'(BLOCK_SPECTRA - 1);
         model_left <= 2'd2;
+        model_valid <= 1'b1;
       end
     end else if (state == ST_START) begin
       model_absorbing <= model_continues && model_left != '0;
+      if (!model_continues) model_valid <= 1'b0;
       if (!model_continues || model_left == '0) model_left <= '0;
       else model_left <= model_left - 1'b1;
     end
@@ -72,13 +77,14 @@ module chl_clu_span_chk
   // Find the first spectrum of the hit's boxcar, i - S(d) - w + 1
   assign hit_first = WIDE_INDEX_W'(current_index) + WIDE_INDEX_W'(scanned.time_offset) -
       WIDE_INDEX_W'(scanned.sweep) - (WIDE_INDEX_W'(1) << scanned.width_code) + WIDE_INDEX_W'(1);
-  assign rule_span = model_absorbing && hit_first <= model_end;
+  assign rule_short = scanned.sweep < SWEEP_W'(SPAN_SWEEP);
+  assign rule_span = (model_absorbing || (model_valid && rule_short)) && hit_first <= model_end;
 
   span_follows_rule :
   assert property (scan_hit |-> span_hit == rule_span);
 
   span_only_absorbing :
-  assert property (span_hit |-> model_absorbing);
+  assert property (span_hit |-> model_absorbing || rule_short);
 
   // A span hit changes no cluster, no short-list entry and no event count
   for (genvar k = 0; k < MAX_CLUSTERS; k++) begin : g_bits
