@@ -62,8 +62,8 @@ module chl_clu_span_chk
       model_previous_valid <= 1'b1;
       model_previous <= current_index;
       if (storm) begin
-        model_end  <= WIDE_INDEX_W'(current_index) + WIDE_INDEX_W'(BLOCK_SPECTRA - 1);
-        model_left <= 2'd2;
+        model_end   <= WIDE_INDEX_W'(current_index) + WIDE_INDEX_W'(BLOCK_SPECTRA - 1);
+        model_left  <= 2'd2;
         model_valid <= 1'b1;
       end
     end else if (state == ST_START) begin
