@@ -642,7 +642,8 @@ compare, for the whole sweep reach, on storm and overflow vetoes, and in the
 base pass only. Rows V1 to V4 are that review's findings, and V5 and V6 were
 settled when the span was specified (Clustering, Veto span, and Boxcar
 search, After a storm veto, in the interface specification). V7 was found
-later by the top-level test ``span_double``.
+later by the top-level test ``span_double``, and V8 by ``make target-bright``
+at full size.
 
 .. list-table::
    :header-rows: 1
@@ -733,6 +734,27 @@ later by the top-level test ``span_double``.
      - Unit ``clu`` (a run of span hits split by a taken hit 238 samples
        after its first span hit, one event past the storm limit); top
        ``span_double``.
+   * - V8
+     - At full size, after 200 broadband impulses (``storm_impulse``), the
+       third block after the storm raised 17,168 hits and was vetoed as a
+       storm again, so the S/N 12 pulse placed in it was lost. The plateau
+       that the impulses leave in a trial rises until ``E + S(d)``, by more
+       per block the shorter the sweep, and the mean taken unheld from the
+       block before lags it by one block. At seed 1 every hit of that block
+       lay in DM trials 93 to 226 (sweeps of 718 to 1,748 samples), of
+       width 64 and S/N up to 33.8, apart from the check pulse's own hits
+       in trials 337 to 344 (S/N 13.6 at trial 341, sweep 2,636). The fourth
+       block raised hits in trials 128 to 220 only.
+     - high
+     - Past the two absorbing blocks, a trial whose sweep is shorter than ten
+       blocks (``S(d) < 2560``) still absorbs every hit whose boxcar holds a
+       vetoed spectrum, for the rest of its sweep. Trials with a longer sweep
+       absorb in the two absorbing blocks only, so the pulse three blocks
+       after the storm in trial 341 (sweep 2,636) is searched as before.
+     - Unit ``clu`` (the third block after a veto with trials just below and
+       on the sweep bound, and a short-sweep trial on both sides of the
+       span end; a short-sweep trial of the third block in both spans); the
+       span checker; ``make target-bright``.
 
 Known issues
 ------------
@@ -747,7 +769,10 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   to 343), 1,300 to 1,700 spectra ahead of it, are released on their own.
   Version 1.0 released nine. Two attempts were made in this change (the sweep
   window, then the sweep window with the time range), and the miss stays
-  listed with this best figure.
+  listed with this best figure. A rerun with the veto span gave the same
+  records and no veto, and the reference model agreed on every one of
+  37,562,800 checks. No storm veto occurs in this run, so the sweep bound of
+  the veto span (row V8) cannot change it.
 * Top ``storm_impulse`` fails at seed 1 in both simulators, with and without
   the veto span: the S/N 12 pulse of width 8 in DM trial 42, three blocks
   after the storm, is found once at DM trial 40 (S/N 13.05), and the test
@@ -761,25 +786,28 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   second without valid statistics, because nearly every sample lies outside
   the clip, so the second raises no hit. ``span_double`` therefore puts a
   noise step before the impulses.
-* ``make target-bright`` at full size: each of the three S/N 100 pulses of
-  ``bright_dm`` is found once (S/N 62 to 68) with five more records of S/N
-  6.2 to 6.6 and no veto (14 more at version 1.0). After 200 broadband
-  impulses in ``storm_impulse``, the storm block is vetoed and the next two
-  blocks absorb 217,763 span hits and give no record, but the third block
-  after the storm still raises 17,168 hits and is vetoed as a storm, so the
-  S/N 12 pulse placed in it gives no candidate. The reference model agrees
-  with the design on every one of 59,630,290 checks, so two absorbing blocks
-  do not suffice at full size. At the reduced size only the storm block is
-  vetoed. Before the veto span, the storm block and three of the next four
-  blocks were vetoed. A rerun of that design with the current reference
-  model gave no mismatch in 60,087,305 checks, so the 375,300 mismatches of
-  the earlier run came from a model one change behind. ``storm_sigma``
-  passes at full size (one veto with 197 hits, 17 span hits in the next
-  block, then the pulse at S/N 10.7 and no other record). These full-size
-  runs were made before span hits were followed for the runs of their trial
-  (row V7), and were not made again after it. ``make target-detect`` and
-  ``bright_dm`` have not been run with the veto span at all, so their figures
-  are those of the design before it.
+* ``make target-bright`` at full size. Before the sweep bound (row V8),
+  ``storm_impulse`` vetoed the storm block, the next two blocks absorbed
+  217,763 span hits, and the third block after the storm raised 17,168 hits
+  and was vetoed as a storm again, so the S/N 12 pulse placed in it gave no
+  candidate. The reference model agreed with the design on every one of
+  59,630,290 checks, the same figures as before span hits were followed for
+  the runs of their trial (row V7). The cluster replay of that run's hit
+  stream with the sweep bound gives one veto, 234,788 span hits and one
+  candidate at DM trial 341, width 8, S/N 13.61 for the pulse. The
+  floating-point model gives the pulse S/N 13.57 with the storm block as the
+  only veto. The hits up to the third block after the storm do not depend on
+  the bound, because the vetoes before it are the same.
+* The sweep bound of the veto span, 2,560 samples, is set from the plateau
+  of ``storm_impulse`` at full size, whose hits after the absorbing blocks
+  lay in trials with sweeps of 1,748 samples or less. A pulse up to ten
+  blocks after a storm, in a trial with a shorter sweep, is absorbed when
+  its boxcar holds a vetoed spectrum, so the check pulse of row V3 is only
+  found in trials with a sweep of ten blocks or more. A stronger storm leaves
+  a plateau that rises faster, and trials with longer sweeps could then
+  still raise hits after the absorbing blocks. No register sets the bound.
+  At the reduced size every sweep is below the bound (1,003 samples at
+  most), so every trial absorbs for its whole sweep, at most four blocks.
 * Span hits are followed for the runs of their trial (row V7). A real pulse
   just past the span, in a trial whose span hits run up to it within
   ``DELTA_T`` and began 224 samples or more before it, therefore counts one
