@@ -682,8 +682,8 @@ at full size.
      - The span absorbs in the two blocks after the veto only, the boxcar
        mean of a trial whose block reaches a vetoed spectrum is taken
        unheld, and an overflow veto sets no span.
-     - Unit ``clu`` (the third block absorbs nothing, overflow vetoes with and
-       without a span); unit ``bxs`` (the unheld mean on both sides of
+     - Unit ``clu`` (the third block absorbs only in trials with a sweep
+       below the bound of row V8, overflow vetoes with and without a span); unit ``bxs`` (the unheld mean on both sides of
        ``I - S(d) <= E``); tops ``storm_impulse``, ``span_double``,
        ``span_overflow``; ``make target-bright``.
    * - V4
@@ -754,7 +754,9 @@ at full size.
      - Unit ``clu`` (the third block after a veto with trials just below and
        on the sweep bound, and a short-sweep trial on both sides of the
        span end; a short-sweep trial of the third block in both spans); the
-       span checker; ``make target-bright``.
+       span checker; the cluster replay of the full-size ``storm_impulse``
+       hit stream. ``make target-bright`` has not been run with the bound
+       (known issues).
 
 Known issues
 ------------
@@ -797,7 +799,13 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   candidate at DM trial 341, width 8, S/N 13.61 for the pulse. The
   floating-point model gives the pulse S/N 13.57 with the storm block as the
   only veto. The hits up to the third block after the storm do not depend on
-  the bound, because the vetoes before it are the same.
+  the bound, because the vetoes before it are the same. ``make
+  target-bright`` itself has not been run on the RTL with the bound, because
+  its full-size build and runs did not fit in the time of that change, so
+  the target is not shown met by a run of the design. ``storm_sigma`` has not
+  been run at full size since span hits were followed for their runs, and
+  its last figures (one veto with 197 hits, 17 span hits in the next block,
+  then the pulse at S/N 10.7 and no other record) predate row V7.
 * The sweep bound of the veto span, 2,560 samples, is set from the plateau
   of ``storm_impulse`` at full size, whose hits after the absorbing blocks
   lay in trials with sweeps of 1,748 samples or less. A pulse up to ten
@@ -910,7 +918,12 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   the default tables.
 * In ``make target-detect``, three of 100 width-64 pulses were found more than
   one DM trial away from their true trial, because neighbouring trials give
-  nearly the same S/N for wide pulses.
+  nearly the same S/N for wide pulses. The run with the veto span found 97
+  of 100 (95 needed), with no unmatched candidate above S/N 8 and no veto,
+  and the reference model agreed on every one of 92,490,042 checks. Its
+  misses are the pulses in DM trial 991 (found at 997 and 993) and in trial
+  136 (found at 132). No storm veto occurs in this run, so the sweep bound
+  cannot change it.
 * A full-size top-level test needs a cycle limit of about 12 million
   (``+max_cycles``), three times the default.
 * A repeat of a complete spectrum that arrives while the spectrum is being
