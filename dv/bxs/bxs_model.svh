@@ -105,7 +105,7 @@ class bxs_model;
     for (int d = 0; d < num_dms; d++) begin
       run_dm(d, sweep[d], index, fault, flush, threshold, value[d], flag[d]);
     end
-    records.push_back('{kind: HIT_BLOCK_END, dm: DM_W'(num_dms - 1), sweep: 0, time_offset: 0,
+    records.push_back('{kind: HIT_BLOCK_END, tier: 0, dm: DM_W'(num_dms - 1), sweep: 0, time_offset: 0,
                       width_code: 0, snr: 0, block_index: index, fault: fault, flush: flush});
   endfunction
 
@@ -163,7 +163,7 @@ class bxs_model;
         end
         hits++;
         if (flush) flush_hits++;
-        records.push_back('{kind: HIT_HIT, dm: DM_W'(d), sweep: SWEEP_W'(trial_sweep),
+        records.push_back('{kind: HIT_HIT, tier: 0, dm: DM_W'(d), sweep: SWEEP_W'(trial_sweep),
                           time_offset: BLOCK_W'(t), width_code: WIDTH_CODE_W'(best_k),
                           snr: SNR_W'(snr), block_index: index, fault: fault, flush: flush});
       end
@@ -181,7 +181,7 @@ class bxs_model;
         end
       end
     end
-    records.push_back('{kind: HIT_DM_END, dm: DM_W'(d), sweep: SWEEP_W'(trial_sweep),
+    records.push_back('{kind: HIT_DM_END, tier: 0, dm: DM_W'(d), sweep: SWEEP_W'(trial_sweep),
                       time_offset: 0, width_code: 0, snr: 0, block_index: index, fault: fault,
                       flush: flush});
     outliers += int'(n_out);
