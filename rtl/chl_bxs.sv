@@ -14,15 +14,22 @@ module chl_bxs
     output logic block_start,
     output logic block_bank,
     input logic span_set,
+    input logic [TIER_W-1:0] span_tier,
     /* verilator lint_off UNUSEDSIGNAL */
     // The span is kept as a block count, which the first index of the vetoed block does not change
     input logic [INDEX_W-1:0] span_index,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [NUM_EVENTS-1:0] events
+    output logic [NUM_EVENTS-1:0] events,
+    output logic [NUM_TIERS-1:0] tier_hits,
+    output logic [NUM_TIERS-1:0] tier_passes
 );
 
   localparam int NUM_DMS = FINE_PER_COARSE * NUM_COARSE;
   localparam int DM_AW = $clog2(NUM_DMS);
+  localparam int TIER_AW = DM_AW - 1;
+  localparam int STATE_AW = TIER_AW + 3;
+  localparam int ACC_AW = TIER_AW + TIER_W;
+  localparam int LEAD_SAMPLES = MAX_WIDTH;
   localparam int X_W = S2_SUM_W;
   localparam int BOX_W = 24;
   localparam int MU_W = 27;
@@ -57,6 +64,7 @@ module chl_bxs
   localparam int FIN_LEVEL_W = $clog2(FIN_DEPTH + 1);
   localparam int STAGES = 7;
   localparam int SPAN_GAP_W = SWEEP_W - BLOCK_W + 1;
+  localparam int SPAN_LIMIT_W = SWEEP_W + 3;
 
   typedef enum logic [2:0] {
     OP_HIT,
@@ -97,6 +105,22 @@ module chl_bxs
   } div_tag_t;
 
   localparam int DIV_TAG_W = $bits(div_tag_t);
+
+  // Sums of a trial, kept between the passes of a tier super-block
+  typedef struct packed {
+    logic [COUNT_W-1:0] count;
+    logic [COUNT_W-1:0] outliers;
+    logic signed [SUM1_W-1:0] sum1;
+    logic [SUM2_W-1:0] sum2;
+  } acc_t;
+
+  localparam int ACC_W = $bits(acc_t);
+
+  function automatic logic [STATE_AW-1:0] state_address(input logic [TIER_W-1:0] tier,
+                                                        input logic [DM_AW-1:0] dm);
+    if (tier == '0) return STATE_AW'(dm);
+    return {3'(tier) + 3'd1, dm[TIER_AW-1:0]};
+  endfunction
 
   function automatic logic [IRT_W-1:0] inverse_root_width(input int code);
     case (code)
@@ -194,6 +218,32 @@ module chl_bxs
   logic [1:0] slot_span_valid;
   logic [SPAN_GAP_W-1:0] slot_span_gap[2];
   logic push_span;
+  logic base_span;
+  logic base_start;
+  logic base_span_set;
+
+  // Tier passes
+  logic [TIER_W-1:0] slot_tier[2];
+  logic [1:0] slot_close;
+  logic [1:0] slot_tier_span;
+  logic [1:0] slot_tier_span_all;
+  logic [SPAN_LIMIT_W-1:0] slot_tier_span_limit[2];
+  logic pass_start;
+  logic pass_restart;
+  logic pass_fresh;
+  logic pass_resume;
+  logic pass_close;
+  logic pass_span_valid;
+  logic pass_span_all;
+  logic [SPAN_LIMIT_W-1:0] pass_span_limit;
+  logic tier_span;
+  logic lead_sample;
+  logic lead_out;
+  acc_t bank_acc[2];
+  acc_t start_acc;
+  logic acc_wr_en;
+  logic [ACC_AW-1:0] acc_wr_addr;
+  acc_t acc_wr_data;
 
   // Next trial and its thresholds
   logic prep_ready;
@@ -222,6 +272,7 @@ module chl_bxs
   logic [STAGES:1] stage_block_last;
   logic [STAGES:1] stage_fault;
   logic [STAGES:1] stage_slot;
+  logic [STAGES:1] stage_lead;
   logic [DM_W-1:0] stage_dm[1:STAGES];
   logic [SWEEP_W-1:0] stage_sweep[1:STAGES];
   logic [BLOCK_W-1:0] stage_time[1:STAGES];
@@ -295,7 +346,7 @@ module chl_bxs
   logic [DIVISOR_W-1:0] fin_denominator;
   logic fin_grant;
   logic state_wr_en;
-  logic [DM_AW-1:0] state_wr_addr;
+  logic [STATE_AW-1:0] state_wr_addr;
   logic [STATE_W-1:0] state_wr_data;
 
   // Output queue
@@ -308,8 +359,11 @@ module chl_bxs
   hit_t out_record;
 
   // Accept a sample. The hit queue keeps two places free, so the pipeline can stop on a registered
-  // count.
-  assign advance = !marker_dm_end && !marker_block_end && hit_count <= (HIT_PTR_W + 1)'(HIT_DEPTH - 2);
+  // count. A pending marker lets the pipeline move on while a lead-in sample leaves it, because
+  // that sample raises no hit.
+  assign lead_out = stage_valid[STAGES] && stage_lead[STAGES];
+  assign advance = (lead_out || (!marker_dm_end && !marker_block_end)) &&
+      hit_count <= (HIT_PTR_W + 1)'(HIT_DEPTH - 2);
   assign dd_in.ready = rst_n && advance &&
       (!expect_dm_first || (prep_ready && fin_level <= FIN_LEVEL_W'(FIN_DEPTH - 2)));
   assign accept = dd_in.valid && dd_in.ready;
@@ -332,10 +386,13 @@ module chl_bxs
     if (accept && expect_block_first) begin
       slot_index[!block_slot] <= dd_in.sample.block_index;
       slot_flush[!block_slot] <= dd_in.sample.flush;
+      slot_tier[!block_slot] <= dd_in.sample.tier;
     end
   end
 
   assign block_start = accept && expect_block_first;
+  assign base_start = block_start && dd_in.sample.tier == '0;
+  assign base_span_set = span_set && span_tier == '0;
 
   // Keep the span of the last storm veto as the number of blocks between the vetoed block and the
   // next one to start. Stage 2 starts a block only after clustering has released the block before
@@ -346,12 +403,12 @@ module chl_bxs
     if (!rst_n) begin
       span_valid <= 1'b0;
       span_gap   <= '0;
-    end else if (block_start && stream_start) begin
+    end else if (base_start && stream_start) begin
       span_valid <= 1'b0;
-    end else if (span_set) begin
+    end else if (base_span_set) begin
       span_valid <= 1'b1;
-      span_gap   <= SPAN_GAP_W'(block_start);
-    end else if (block_start && span_valid && span_gap != '1) begin
+      span_gap   <= SPAN_GAP_W'(base_start);
+    end else if (base_start && span_valid && span_gap != '1) begin
       span_gap <= span_gap + 1'b1;
     end
   end
@@ -359,16 +416,56 @@ module chl_bxs
   // Take the span of each block as it starts
   always_ff @(posedge clk) begin
     if (!rst_n) slot_span_valid <= '0;
-    else if (block_start) slot_span_valid[!block_slot] <= (span_valid || span_set) && !stream_start;
+    else if (base_start) slot_span_valid[!block_slot] <= (span_valid || base_span_set) && !stream_start;
   end
 
   always_ff @(posedge clk) begin
-    if (block_start) slot_span_gap[!block_slot] <= span_set ? '0 : span_gap;
+    if (base_start) slot_span_gap[!block_slot] <= base_span_set ? '0 : span_gap;
   end
 
   // Test each trial's sweep against its block's span as the trial ends
-  assign push_span = slot_span_valid[stage_slot[3]] &&
+  assign base_span = slot_span_valid[stage_slot[3]] &&
       {1'b0, stage_sweep[3]} > {slot_span_gap[stage_slot[3]], BLOCK_W'(0)};
+
+  // Track each tier's super-blocks and span
+  chl_bxs_tier u_tier (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pass_start(pass_start),
+      .pass_tier(dd_in.sample.tier),
+      .pass_part(dd_in.sample.block_index[BLOCK_W+:NUM_TIERS]),
+      .base_restart(pass_restart),
+      .span_set(span_set),
+      .span_tier(span_tier),
+      .pass_fresh(pass_fresh),
+      .pass_resume(pass_resume),
+      .pass_close(pass_close),
+      .pass_span_valid(pass_span_valid),
+      .pass_span_all(pass_span_all),
+      .pass_span_limit(pass_span_limit)
+  );
+
+  // Take the rules of each pass as it starts. The base pass forms statistics at its end.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_close <= '1;
+      slot_tier_span <= '0;
+    end else if (block_start) begin
+      slot_close[!block_slot] <= dd_in.sample.tier == '0 || pass_close;
+      slot_tier_span[!block_slot] <= dd_in.sample.tier != '0 && pass_span_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (block_start) begin
+      slot_tier_span_all[!block_slot]   <= pass_span_all;
+      slot_tier_span_limit[!block_slot] <= pass_span_limit;
+    end
+  end
+
+  assign tier_span = slot_tier_span[stage_slot[3]] && (slot_tier_span_all[stage_slot[3]] ||
+      SPAN_LIMIT_W'(stage_sweep[3]) > slot_tier_span_limit[stage_slot[3]]);
+  assign push_span = slot_tier[stage_slot[3]] == '0 ? base_span : tier_span;
 
   // Extend the prefix sums by the new sample. They wrap at 24 bits, which never shows because
   // only differences over at most 64 samples are used.
@@ -402,6 +499,7 @@ module chl_bxs
 
   chl_bxs_prep #(
       .NUM_DMS(NUM_DMS),
+      .ACC_W(ACC_W),
       .BOX_W(BOX_W),
       .MU_W(MU_W),
       .SIGMA_W(SIGMA_W),
@@ -422,9 +520,16 @@ module chl_bxs
       .ready(prep_ready),
       .block_bank(block_bank),
       .stream_start(stream_start),
+      .pass_start(pass_start),
+      .pass_restart(pass_restart),
+      .pass_fresh(pass_fresh),
+      .pass_resume(pass_resume),
       .state_wr_en(state_wr_en),
       .state_wr_addr(state_wr_addr),
       .state_wr_data(state_wr_data),
+      .acc_wr_en(acc_wr_en),
+      .acc_wr_addr(acc_wr_addr),
+      .acc_wr_data(acc_wr_data),
       .thresh_rd(thresh_rd),
       .shadow_sum(shadow_sum),
       .shadow_flag(shadow_flag),
@@ -433,10 +538,14 @@ module chl_bxs
       .bank_clip_off(bank_clip_off),
       .bank_clip(bank_clip),
       .bank_divisor(bank_divisor),
-      .bank_threshold(bank_threshold)
+      .bank_threshold(bank_threshold),
+      .bank_acc(bank_acc)
   );
 
-  // Register the sample beside its history
+  // Register the sample beside its history. Lead-in samples of a tier pass raise no hit and are
+  // not accumulated.
+  assign lead_sample = dd_in.sample.tier != '0 && dd_in.sample.time_offset < BLOCK_W'(LEAD_SAMPLES);
+
   always_ff @(posedge clk) begin
     if (!rst_n) stage_valid <= '0;
     else if (advance) stage_valid <= {stage_valid[STAGES-1:1], accept};
@@ -455,6 +564,7 @@ module chl_bxs
       stage_fault[1] <= dd_in.sample.fault;
       stage_sel[1] <= expect_dm_first ? !active_sel : active_sel;
       stage_slot[1] <= expect_block_first ? !block_slot : block_slot;
+      stage_lead[1] <= lead_sample;
     end
     if (advance) begin
       for (int i = 2; i <= STAGES; i++) begin
@@ -467,6 +577,7 @@ module chl_bxs
         stage_fault[i] <= stage_fault[i-1];
         stage_sel[i] <= stage_sel[i-1];
         stage_slot[i] <= stage_slot[i-1];
+        stage_lead[i] <= stage_lead[i-1];
       end
     end
   end
@@ -502,7 +613,7 @@ module chl_bxs
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int k = 0; k < NUM_WIDTHS; k++) begin
-        s3_pass[k] <= s2_box_ok[k] && bank_valid[stage_sel[2]] &&
+        s3_pass[k] <= s2_box_ok[k] && bank_valid[stage_sel[2]] && !stage_lead[2] &&
             TH_W'(signed'({s2_box[k], 8'd0})) > bank_threshold[stage_sel[2]][k];
         s3_excess[k] <= subtract_excess(
             EXCESS_W'(signed'({s2_box[k], 8'd0})), EXCESS_W'(bank_mu[stage_sel[2]]) <<< k
@@ -516,13 +627,29 @@ module chl_bxs
   end
 
   // Accumulate the statistics
-  assign take = stage_valid[3] && !s3_flag && s3_in_clip;
-  assign reject = stage_valid[3] && !s3_flag && !s3_in_clip;
-  assign next_count = (stage_first[3] ? '0 : acc_count) + COUNT_W'(take);
-  assign next_outliers = (stage_first[3] ? '0 : acc_outliers) + COUNT_W'(reject);
-  assign next_sum1 = (stage_first[3] ? '0 : acc_sum1) + (take ? SUM1_W'(s3_x) : '0);
-  assign next_sum2 = add_sum2(stage_first[3] ? '0 : acc_sum2, take ? SUM2_W'(s3_square) : '0);
-  assign fin_push = advance && stage_valid[3] && stage_last[3];
+  // Accumulate the statistics, from the sums of the earlier passes in a tier super-block
+  assign start_acc = bank_acc[stage_sel[3]];
+  assign take = stage_valid[3] && !s3_flag && s3_in_clip && !stage_lead[3];
+  assign reject = stage_valid[3] && !s3_flag && !s3_in_clip && !stage_lead[3];
+  assign next_count = (stage_first[3] ? start_acc.count : acc_count) + COUNT_W'(take);
+  assign next_outliers = (stage_first[3] ? start_acc.outliers : acc_outliers) + COUNT_W'(reject);
+  assign next_sum1 = (stage_first[3] ? start_acc.sum1 : acc_sum1) + (take ? SUM1_W'(s3_x) : '0);
+  assign next_sum2 = add_sum2(stage_first[3] ? start_acc.sum2 : acc_sum2,
+                              take ? SUM2_W'(s3_square) : '0);
+  assign fin_push = advance && stage_valid[3] && stage_last[3] && slot_close[stage_slot[3]];
+
+  // Keep the sums of a tier trial whose super-block goes on
+  always_ff @(posedge clk) begin
+    if (!rst_n) acc_wr_en <= 1'b0;
+    else acc_wr_en <= advance && stage_valid[3] && stage_last[3] && !slot_close[stage_slot[3]];
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && stage_valid[3] && stage_last[3]) begin
+      acc_wr_addr <= {slot_tier[stage_slot[3]] - 1'b1, stage_dm[3][TIER_AW-1:0]};
+      acc_wr_data <= '{count: next_count, outliers: next_outliers, sum1: next_sum1, sum2: next_sum2};
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (advance && stage_valid[3]) begin
@@ -708,7 +835,7 @@ module chl_bxs
   // Finalize each trial's statistics against those in use. The width-1 divisor equals sigma in
   // use, because its root factor is exactly 4096.
   chl_bxs_fin #(
-      .DM_AW(DM_AW),
+      .ADDR_W(STATE_AW),
       .COUNT_W(COUNT_W),
       .SUM1_W(SUM1_W),
       .SUM2_W(SUM2_W),
@@ -723,7 +850,7 @@ module chl_bxs
       .rst_n(rst_n),
       .cfg(cfg),
       .push(fin_push),
-      .push_dm(stage_dm[3][DM_AW-1:0]),
+      .push_addr(state_address(slot_tier[stage_slot[3]], stage_dm[3][DM_AW-1:0])),
       .push_count(next_count),
       .push_outliers(next_outliers),
       .push_sum1(next_sum1),
@@ -752,6 +879,7 @@ module chl_bxs
 
   always_comb begin
     out_record = '0;
+    out_record.tier = slot_tier[div_out_tag.slot];
     out_record.dm = div_out_tag.dm;
     out_record.sweep = div_out_tag.sweep;
     out_record.block_index = slot_index[div_out_tag.slot];
@@ -789,11 +917,18 @@ module chl_bxs
   assign hit_out.hit = out_fifo[out_rd_ptr];
   assign out_pop = hit_out.valid && hit_out.ready;
 
-  // Count hits and searched blocks
+  // Count hits and searched blocks of the base pass, and those of each tier on their own. The
+  // register file has no tier counters yet, so the tier outputs are left open at the top.
   always_comb begin
     events = '0;
-    events[int'(EV_HITS)] = out_pop && hit_out.hit.kind == HIT_HIT;
-    events[int'(EV_BLOCKS)] = out_pop && hit_out.hit.kind == HIT_BLOCK_END;
+    events[int'(EV_HITS)] = out_pop && hit_out.hit.tier == '0 && hit_out.hit.kind == HIT_HIT;
+    events[int'(EV_BLOCKS)] = out_pop && hit_out.hit.tier == '0 &&
+        hit_out.hit.kind == HIT_BLOCK_END;
+    for (int k = 0; k < NUM_TIERS; k++) begin
+      tier_hits[k] = out_pop && hit_out.hit.tier == TIER_W'(k + 1) && hit_out.hit.kind == HIT_HIT;
+      tier_passes[k] = out_pop && hit_out.hit.tier == TIER_W'(k + 1) &&
+          hit_out.hit.kind == HIT_BLOCK_END;
+    end
   end
 
 endmodule

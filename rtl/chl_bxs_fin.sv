@@ -3,7 +3,7 @@
 module chl_bxs_fin
   import chl_pkg::*;
 #(
-    parameter int DM_AW = 10,
+    parameter int ADDR_W = 12,
     parameter int COUNT_W = 9,
     parameter int SUM1_W = 27,
     parameter int SUM2_W = 43,
@@ -25,7 +25,7 @@ module chl_bxs_fin
 
     // Accumulators of a finished DM trial
     input logic push,
-    input logic [DM_AW-1:0] push_dm,
+    input logic [ADDR_W-1:0] push_addr,
     input logic [COUNT_W-1:0] push_count,
     input logic [COUNT_W-1:0] push_outliers,
     input logic signed [SUM1_W-1:0] push_sum1,
@@ -48,7 +48,7 @@ module chl_bxs_fin
 
     // State write-back
     output logic state_wr_en,
-    output logic [DM_AW-1:0] state_wr_addr,
+    output logic [ADDR_W-1:0] state_wr_addr,
     output logic [STATE_W-1:0] state_wr_data
 );
 
@@ -74,7 +74,7 @@ module chl_bxs_fin
   } fin_state_e;
 
   typedef struct packed {
-    logic [DM_AW-1:0] dm;
+    logic [ADDR_W-1:0] addr;
     logic [COUNT_W-1:0] count;
     logic [COUNT_W-1:0] outliers;
     logic [COUNT_W-1:0] total;
@@ -156,7 +156,7 @@ module chl_bxs_fin
   end
 
   always_comb begin
-    push_record.dm = push_dm;
+    push_record.addr = push_addr;
     push_record.count = push_count;
     push_record.outliers = push_outliers;
     push_record.total = push_count + push_outliers;
@@ -309,7 +309,7 @@ module chl_bxs_fin
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      state_wr_addr <= head.dm;
+      state_wr_addr <= head.addr;
       state_wr_data[STATE_W-1] <= !stats_ok || heavy_tail;
       state_wr_data[STATE_W-2] <= stats_ok;
       state_wr_data[MU_W+:SIGMA_W] <= stats_ok ? root : '0;

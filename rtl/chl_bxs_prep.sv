@@ -10,7 +10,11 @@ module chl_bxs_prep
     parameter int DIVISOR_W = 29,
     parameter int TH_W = 40,
     parameter int CLIP_W = 34,
+    parameter int ACC_W = 88,
     localparam int DM_AW = $clog2(NUM_DMS),
+    localparam int TIER_AW = DM_AW - 1,
+    localparam int STATE_AW = TIER_AW + 3,
+    localparam int ACC_AW = TIER_AW + TIER_W,
     localparam int STATE_W = MU_W + SIGMA_W + 2
 ) (
     input logic clk,
@@ -34,11 +38,22 @@ module chl_bxs_prep
     output logic ready,
     output logic block_bank,
     output logic stream_start,
+    output logic pass_start,
+    output logic pass_restart,
+
+    // Rules of the tier pass
+    input logic pass_fresh,
+    input logic pass_resume,
 
     // Statistics write-back
     input logic state_wr_en,
-    input logic [DM_AW-1:0] state_wr_addr,
+    input logic [STATE_AW-1:0] state_wr_addr,
     input logic [STATE_W-1:0] state_wr_data,
+
+    // Accumulator write-back of tier trials
+    input logic acc_wr_en,
+    input logic [ACC_AW-1:0] acc_wr_addr,
+    input logic [ACC_W-1:0] acc_wr_data,
 
     // Threshold table
     chl_tbl_rd_if.reader thresh_rd,
@@ -53,7 +68,8 @@ module chl_bxs_prep
     output logic [1:0] bank_clip_off,
     output logic [CLIP_W-1:0] bank_clip[2],
     output logic [DIVISOR_W-1:0] bank_divisor[2][NUM_WIDTHS],
-    output logic signed [TH_W-1:0] bank_threshold[2][NUM_WIDTHS]
+    output logic signed [TH_W-1:0] bank_threshold[2][NUM_WIDTHS],
+    output logic [ACC_W-1:0] bank_acc[2]
 );
 
   localparam int TAIL_OFFSET_W = $clog2(MAX_WIDTH);
@@ -68,6 +84,8 @@ module chl_bxs_prep
   localparam int TH_SEGMENT_W = 10;
   localparam int TH_SEGMENTS = (TH_W + TH_SEGMENT_W - 1) / TH_SEGMENT_W;
   localparam int TH_PADDED_W = TH_SEGMENTS * TH_SEGMENT_W;
+  localparam int NUM_TIER_DMS = NUM_DMS / 2;
+  localparam int NUM_STATES = NUM_DMS + NUM_TIERS * NUM_TIER_DMS;
 
   typedef enum logic [2:0] {
     PREP_FETCH,
@@ -130,6 +148,13 @@ module chl_bxs_prep
     return (index ^ previous ^ step) == {carry_out, 1'b0};
   endfunction
 
+  // Place tier k's trials after the base trials, at (k + 1) NUM_TIER_DMS
+  function automatic logic [STATE_AW-1:0] state_address(input logic [TIER_W-1:0] tier,
+                                                        input logic [DM_AW-1:0] dm);
+    if (tier == '0) return STATE_AW'(dm);
+    return {3'(tier) + 3'd1, dm[TIER_AW-1:0]};
+  endfunction
+
   prep_e prep_state;
   logic [NUM_DMS-1:0] dm_seen;
   logic seen_set;
@@ -179,6 +204,16 @@ module chl_bxs_prep
   logic [THRESH_W+DIVISOR_W-1:0] spread;
   logic [CLIP_W-1:0] clip_product;
   logic [THRESH_W-1:0] entry_now;
+  logic [TIER_W-1:0] pass_tier;
+  logic refetch;
+  logic tier_fetch;
+  logic fetch_tier_1;
+  logic fetch_tier_2;
+  logic base_start;
+  logic acc_rd_en;
+  logic [ACC_W-1:0] acc_rd_data;
+  logic [ACC_W-1:0] shadow_acc;
+  logic [DM_AW-1:0] last_dm;
 
   assign ready = prep_state == PREP_READY;
 
@@ -190,8 +225,8 @@ module chl_bxs_prep
       seen_set   <= 1'b0;
       seen_clear <= 1'b0;
     end else begin
-      seen_set   <= accept && sample.dm_last;
-      seen_clear <= table_start && restart;
+      seen_set   <= accept && sample.dm_last && sample.tier == '0;
+      seen_clear <= base_start && restart;
     end
   end
 
@@ -206,7 +241,8 @@ module chl_bxs_prep
   end
 
   // Collect the newest 64 samples eight to a word
-  assign tail_take = accept && sample.time_offset >= BLOCK_W'(BLOCK_SPECTRA - MAX_WIDTH);
+  assign tail_take = accept && sample.tier == '0 &&
+      sample.time_offset >= BLOCK_W'(BLOCK_SPECTRA - MAX_WIDTH);
   assign tail_lane = sample.time_offset[LANE_W-1:0];
 
   always_ff @(posedge clk) begin
@@ -240,26 +276,50 @@ module chl_bxs_prep
 
   // Share one port between the statistics write-back and the prefetch, writes first
   chl_ram_1p #(
-      .DEPTH(NUM_DMS),
+      .DEPTH(NUM_STATES),
       .WIDTH(STATE_W)
   ) u_state (
       .clk(clk),
       .en(state_wr_en || state_rd_en),
       .we(state_wr_en),
-      .addr(state_wr_en ? state_wr_addr : next_dm),
+      .addr(state_wr_en ? state_wr_addr : state_address(tier_fetch ? pass_tier : '0, next_dm)),
       .wdata(state_wr_data),
       .rdata(state_rd_data)
   );
 
+  // Keep the sums of tier trials between the passes of a super-block, writes first
+  chl_ram_1p #(
+      .DEPTH(NUM_TIERS * NUM_TIER_DMS),
+      .WIDTH(ACC_W)
+  ) u_acc (
+      .clk(clk),
+      .en(acc_wr_en || acc_rd_en),
+      .we(acc_wr_en),
+      .addr(acc_wr_en ? acc_wr_addr : {pass_tier - 1'b1, next_dm[TIER_AW-1:0]}),
+      .wdata(acc_wr_data),
+      .rdata(acc_rd_data)
+  );
+
+  // Fetch a tier trial as one read of its statistics and sums, since the lead-in of the pass
+  // refills its history. Trial 0 of a pass is fetched as a base trial before the pass is known,
+  // and fetched again after the table read when the pass is a tier pass.
+  assign tier_fetch = pass_tier != '0 && (next_dm != '0 || refetch);
+  assign last_dm = pass_tier == '0 ? DM_AW'(NUM_DMS - 1) : DM_AW'(NUM_TIER_DMS - 1);
+
   // Prefetch the next DM trial. A pending write holds the fetch for a cycle where it needs the
   // same RAM.
   assign fetch_go = prep_state == PREP_FETCH &&
-      !(tail_wr_en && fetch_count[LANE_W-1:0] == '0) && !(state_wr_en && fetch_count == '0);
-  assign tail_rd_en = fetch_go && fetch_count[LANE_W-1:0] == '0;
+      !(tail_wr_en && fetch_count[LANE_W-1:0] == '0) && !(state_wr_en && fetch_count == '0) &&
+      !(acc_wr_en && tier_fetch);
+  assign acc_rd_en = fetch_go && tier_fetch;
+  assign tail_rd_en = fetch_go && fetch_count[LANE_W-1:0] == '0 && !tier_fetch;
   assign tail_rd_addr = {next_dm, fetch_count[TAIL_OFFSET_W-1:LANE_W]};
   assign state_rd_en = fetch_go && fetch_count == '0;
   assign table_start = prep_state == PREP_TABLE && table_issue == '0 && sample_valid && expect_block_first;
   assign restart = !have_previous || !next_block(sample.block_index, previous_base);
+  assign base_start = table_start && sample.tier == '0;
+  assign pass_start = table_start;
+  assign pass_restart = restart;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -269,25 +329,33 @@ module chl_bxs_prep
       table_issue <= '0;
       thresh_issue <= '0;
       have_previous <= 1'b0;
+      refetch <= 1'b0;
     end else begin
       unique case (prep_state)
         PREP_FETCH: begin
           if (fetch_go) begin
             fetch_count <= fetch_count + 1'b1;
-            if (fetch_count == (TAIL_OFFSET_W + 1)'(MAX_WIDTH - 1)) prep_state <= PREP_DRAIN;
+            if (tier_fetch || fetch_count == (TAIL_OFFSET_W + 1)'(MAX_WIDTH - 1)) begin
+              prep_state <= PREP_DRAIN;
+            end
           end
         end
         PREP_DRAIN: begin
           if (!fetch_valid_1 && !fetch_valid_2) begin
-            prep_state <= next_dm == '0 ? PREP_TABLE : PREP_THRESH;
+            prep_state <= next_dm == '0 && !refetch ? PREP_TABLE : PREP_THRESH;
           end
         end
         PREP_TABLE: begin
           if (table_issue != '0 || table_start) table_issue <= table_issue + 1'b1;
-          if (table_start) have_previous <= 1'b1;
+          if (base_start) have_previous <= 1'b1;
           if (table_issue == 4'(NUM_WIDTHS + TABLE_LATENCY)) begin
             table_issue <= '0;
-            prep_state  <= PREP_THRESH;
+            if (pass_tier == '0) prep_state <= PREP_THRESH;
+            else begin
+              fetch_count <= '0;
+              refetch <= 1'b1;
+              prep_state <= PREP_FETCH;
+            end
           end
         end
         PREP_THRESH: begin
@@ -300,7 +368,8 @@ module chl_bxs_prep
         PREP_READY: begin
           if (accept && expect_dm_first) begin
             fetch_count <= '0;
-            next_dm <= (next_dm == DM_AW'(NUM_DMS - 1)) ? '0 : next_dm + 1'b1;
+            next_dm <= (next_dm == last_dm) ? '0 : next_dm + 1'b1;
+            refetch <= 1'b0;
             prep_state <= PREP_FETCH;
           end
         end
@@ -310,16 +379,19 @@ module chl_bxs_prep
   end
 
   always_ff @(posedge clk) begin
-    if (table_start) begin
-      previous_index <= sample.block_index;
-      block_bank <= sample.bank;
-    end
+    if (base_start) previous_index <= sample.block_index;
+    if (table_start) block_bank <= sample.bank;
   end
 
-  // Keep whether the block starts the stream until its first sample is accepted
+  always_ff @(posedge clk) begin
+    if (!rst_n) pass_tier <= '0;
+    else if (table_start) pass_tier <= sample.tier;
+  end
+
+  // Keep whether the base block starts the stream until its first sample is accepted
   always_ff @(posedge clk) begin
     if (!rst_n) stream_start <= 1'b1;
-    else if (table_start) stream_start <= restart;
+    else if (base_start) stream_start <= restart;
   end
 
   // Hold the previous block index for one more cycle, as the base of the next one
@@ -331,16 +403,20 @@ module chl_bxs_prep
   // before the block is known, so it is flagged at the block start instead.
   always_ff @(posedge clk) begin
     if (!rst_n) flush_block <= 1'b0;
-    else if (table_start) flush_block <= sample.flush;
+    else if (base_start) flush_block <= sample.flush;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fetch_valid_1 <= 1'b0;
       fetch_valid_2 <= 1'b0;
+      fetch_tier_1  <= 1'b0;
+      fetch_tier_2  <= 1'b0;
     end else begin
       fetch_valid_1 <= fetch_go;
       fetch_valid_2 <= fetch_valid_1;
+      fetch_tier_1  <= fetch_go && tier_fetch;
+      fetch_tier_2  <= fetch_tier_1;
     end
   end
 
@@ -362,7 +438,8 @@ module chl_bxs_prep
 
   always_ff @(posedge clk) begin
     if (!rst_n) shadow_flag <= '1;
-    else if (table_start && (restart || sample.flush)) shadow_flag <= '1;
+    else if (base_start && (restart || sample.flush)) shadow_flag <= '1;
+    else if (fetch_tier_2) shadow_flag <= '1;
     else if (fetch_valid_2) begin
       shadow_flag <= {
         shadow_flag[MAX_WIDTH-3:0],
@@ -382,12 +459,22 @@ module chl_bxs_prep
     if (!rst_n) begin
       shadow_valid <= 1'b0;
       shadow_clip_off <= 1'b1;
-    end else if (table_start && restart) begin
+    end else if (base_start && restart) begin
       shadow_valid <= 1'b0;
       shadow_clip_off <= 1'b1;
+    end else if (fetch_tier_1) begin
+      shadow_valid <= !pass_fresh && state_rd_data[STATE_W-2];
+      shadow_clip_off <= pass_fresh || state_rd_data[STATE_W-1];
     end else if (fetch_valid_1 && fetch_index_1 == '0) begin
       shadow_valid <= fetch_seen && state_rd_data[STATE_W-2];
       shadow_clip_off <= !fetch_seen || state_rd_data[STATE_W-1];
+    end
+  end
+
+  // Resume the sums of an earlier pass of the super-block, or start them at zero
+  always_ff @(posedge clk) begin
+    if (fetch_valid_1 && fetch_index_1 == '0) begin
+      shadow_acc <= fetch_tier_1 && pass_resume ? acc_rd_data : '0;
     end
   end
 
@@ -493,6 +580,7 @@ module chl_bxs_prep
     if (thresh_valid[4] && thresh_code[4] == '0) begin
       bank_mu[!active_sel]   <= shadow_mu;
       bank_clip[!active_sel] <= clip_product;
+      bank_acc[!active_sel]  <= shadow_acc;
     end
   end
 

@@ -20,6 +20,7 @@ rtl/chl_bxs_fin.sv
 rtl/chl_bxs_mul.sv
 rtl/chl_bxs_prep.sv
 rtl/chl_bxs_sqrt.sv
+rtl/chl_bxs_tier.sv
 rtl/chl_clu_close.sv
 rtl/chl_clu_match.sv
 rtl/chl_clu_release.sv

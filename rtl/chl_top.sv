@@ -140,6 +140,11 @@ module chl_top
   logic [NUM_EVENTS-1:0] sb1_events;
   logic [NUM_EVENTS-1:0] sb2_events;
   logic [NUM_EVENTS-1:0] bxs_events;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The register file has no tier counters yet
+  logic [NUM_TIERS-1:0] bxs_tier_hits;
+  logic [NUM_TIERS-1:0] bxs_tier_passes;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_EVENTS-1:0] clu_events;
   logic [NUM_EVENTS-1:0] out_events;
   logic [NUM_EVENTS-1:0] events;
@@ -329,8 +334,11 @@ module chl_top
       .block_start(bxs_block_start),
       .block_bank(bxs_bank),
       .span_set(bxs_span_set),
+      .span_tier('0),
       .span_index(bxs_span_index),
-      .events(bxs_events)
+      .events(bxs_events),
+      .tier_hits(bxs_tier_hits),
+      .tier_passes(bxs_tier_passes)
   );
 
   chl_clu u_clu (

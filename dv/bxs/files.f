@@ -8,6 +8,7 @@ rtl/chl_bxs_mul.sv
 rtl/chl_bxs_div.sv
 rtl/chl_bxs_sqrt.sv
 rtl/chl_bxs_fin.sv
+rtl/chl_bxs_tier.sv
 rtl/chl_bxs_prep.sv
 rtl/chl_bxs.sv
 rtl/chk/chl_bxs_chk.sv
