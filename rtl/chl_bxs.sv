@@ -386,7 +386,7 @@ module chl_bxs
     if (accept && expect_block_first) begin
       slot_index[!block_slot] <= dd_in.sample.block_index;
       slot_flush[!block_slot] <= dd_in.sample.flush;
-      slot_tier[!block_slot] <= dd_in.sample.tier;
+      slot_tier[!block_slot]  <= dd_in.sample.tier;
     end
   end
 
@@ -416,7 +416,8 @@ module chl_bxs
   // Take the span of each block as it starts
   always_ff @(posedge clk) begin
     if (!rst_n) slot_span_valid <= '0;
-    else if (base_start) slot_span_valid[!block_slot] <= (span_valid || base_span_set) && !stream_start;
+    else if (base_start)
+      slot_span_valid[!block_slot] <= (span_valid || base_span_set) && !stream_start;
   end
 
   always_ff @(posedge clk) begin
@@ -634,8 +635,9 @@ module chl_bxs
   assign next_count = (stage_first[3] ? start_acc.count : acc_count) + COUNT_W'(take);
   assign next_outliers = (stage_first[3] ? start_acc.outliers : acc_outliers) + COUNT_W'(reject);
   assign next_sum1 = (stage_first[3] ? start_acc.sum1 : acc_sum1) + (take ? SUM1_W'(s3_x) : '0);
-  assign next_sum2 = add_sum2(stage_first[3] ? start_acc.sum2 : acc_sum2,
-                              take ? SUM2_W'(s3_square) : '0);
+  assign next_sum2 = add_sum2(
+      stage_first[3] ? start_acc.sum2 : acc_sum2, take ? SUM2_W'(s3_square) : '0
+  );
   assign fin_push = advance && stage_valid[3] && stage_last[3] && slot_close[stage_slot[3]];
 
   // Keep the sums of a tier trial whose super-block goes on
@@ -647,7 +649,12 @@ module chl_bxs
   always_ff @(posedge clk) begin
     if (advance && stage_valid[3] && stage_last[3]) begin
       acc_wr_addr <= {slot_tier[stage_slot[3]] - 1'b1, stage_dm[3][TIER_AW-1:0]};
-      acc_wr_data <= '{count: next_count, outliers: next_outliers, sum1: next_sum1, sum2: next_sum2};
+      acc_wr_data <= '{
+          count: next_count,
+          outliers: next_outliers,
+          sum1: next_sum1,
+          sum2: next_sum2
+      };
     end
   end
 

@@ -3,7 +3,7 @@
 module chl_bxs_tier
   import chl_pkg::*;
 #(
-    localparam int PART_W = NUM_TIERS,
+    localparam int PART_W  = NUM_TIERS,
     localparam int LIMIT_W = SWEEP_W + 3
 ) (
     input logic clk,
@@ -48,6 +48,8 @@ module chl_bxs_tier
   logic last_pass;
   logic now_valid;
   logic [GAP_W-1:0] now_gap;
+  logic signed [REACH_W:0] gap_wide;
+  logic signed [REACH_W:0] part_wide;
   logic signed [REACH_W:0] reach;
 
   assign base_start = pass_start && pass_tier == '0;
@@ -75,7 +77,7 @@ module chl_bxs_tier
   end
 
   assign first_pass = part == '0;
-  assign last_pass = part == part_mask;
+  assign last_pass  = part == part_mask;
 
   // Note the tiers of each block. A tier continues its stream when it had a pass in the block
   // before and the base stream went on.
@@ -141,8 +143,9 @@ module chl_bxs_tier
 
   // A super-block that starts gap - part blocks after the vetoed block reaches its last tier
   // sample when S(d) > L (gap - part - 1), with L = 256 / D tier samples per block
-  assign reach = $signed({2'b00, now_gap}) - $signed({{(REACH_W - PART_W + 1) {1'b0}}, part}) -
-      (REACH_W + 1)'(1);
+  assign gap_wide = (REACH_W + 1)'(now_gap);
+  assign part_wide = (REACH_W + 1)'(part);
+  assign reach = gap_wide - part_wide - (REACH_W + 1)'(1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
