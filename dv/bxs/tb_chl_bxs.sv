@@ -38,6 +38,29 @@ module tb_chl_bxs #(
 
   `include "bxs_model.svh"
 
+  // One pass of a block as stage 2 sends it, lead-in first in a tier pass
+  class bxs_pass;
+    int tier;
+    int block;
+    longint index;
+    bit bank;
+    bit fault;
+    bit flush;
+    bit enabled[NUM_TIERS];
+    int trials;
+    int samples;
+    int value[][];
+    bit flag[][];
+    int sweep[];
+    bit veto;
+    int records_through;
+    int states_through;
+    longint first_cycle;
+    longint last_cycle;
+  endclass
+
+  bxs_pass passes[$];
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   cfg_t cfg;
@@ -53,7 +76,10 @@ module tb_chl_bxs #(
   logic block_bank;
   logic [NUM_EVENTS-1:0] events;
   logic span_set = 1'b0;
+  logic [TIER_W-1:0] span_tier = '0;
   logic [INDEX_W-1:0] span_index = '0;
+  logic [NUM_TIERS-1:0] tier_hits;
+  logic [NUM_TIERS-1:0] tier_passes;
 
   chl_bxs #(
       .NUM_COARSE(NUM_COARSE)
@@ -65,7 +91,10 @@ module tb_chl_bxs #(
       .hit_out(hit),
       .thresh_rd(thresh_rd),
       .span_set(span_set),
+      .span_tier(span_tier),
       .span_index(span_index),
+      .tier_hits(tier_hits),
+      .tier_passes(tier_passes),
       .block_start(block_start),
       .block_bank(block_bank),
       .events(events)
@@ -118,6 +147,7 @@ module tb_chl_bxs #(
   bit block_fault[NUM_BLOCKS];
   bit block_flush[NUM_BLOCKS];
   logic [THRESH_W-1:0] threshold_table[2][NUM_WIDTHS];
+  logic [THRESH_W-1:0] tier_table[2][NUM_TIERS][NUM_WIDTHS];
 
   // Outliers below and above the clip, flagged samples and the expected clip of the next block in
   // the trials that test the noise-step rule
@@ -461,13 +491,26 @@ module tb_chl_bxs #(
       threshold_table[0][k] = 16'h0600;
       threshold_table[1][k] = THRESH_W'(draw(16'h0500, 16'h0800));
     end
+    for (int b = 0; b < 2; b++) begin
+      for (int t = 0; t < NUM_TIERS; t++) begin
+        for (int k = 0; k < NUM_WIDTHS; k++)
+        tier_table[b][t][k] = THRESH_W'(draw(16'h0480, 16'h0900));
+      end
+    end
   endtask
 
   // Threshold table, data two cycles after the request
   logic [THRESH_W-1:0] table_stage;
 
   always @(posedge clk) begin
-    if (thresh_rd.en) table_stage <= threshold_table[thresh_rd.bank][thresh_rd.addr];
+    if (thresh_rd.en) begin
+      if (thresh_rd.addr[WIDTH_CODE_W+:TIER_W] == '0) begin
+        table_stage <= threshold_table[thresh_rd.bank][thresh_rd.addr[WIDTH_CODE_W-1:0]];
+      end else begin
+        table_stage <= tier_table[thresh_rd.bank][thresh_rd.addr[WIDTH_CODE_W+:TIER_W]-1]
+            [thresh_rd.addr[WIDTH_CODE_W-1:0]];
+      end
+    end
     thresh_rd.data <= table_stage;
   end
 
@@ -555,6 +598,9 @@ module tb_chl_bxs #(
   int hit_events = 0;
   int block_events = 0;
   bit checking = 1;
+  bit tier_run = 0;
+  int tier_hit_events[NUM_TIERS];
+  int tier_pass_events[NUM_TIERS];
   int first_block = 0;
   bit ready_bursts = 0;
   int rule_writes[RULE_TRIALS];
@@ -661,7 +707,7 @@ module tb_chl_bxs #(
       end
       state_index++;
     end
-    if (rst_n && checking && u_dut.state_wr_en) begin
+    if (rst_n && checking && !tier_run && u_dut.state_wr_en) begin
       int d;
       d = int'(u_dut.state_wr_addr);
       if (d >= RULE_FIRST_DM && d < RULE_FIRST_DM + RULE_TRIALS) begin
@@ -717,7 +763,7 @@ module tb_chl_bxs #(
         mean_writes[d-MEAN_FIRST_DM]++;
       end
     end
-    if (rst_n && checking && u_dut.state_wr_en) begin
+    if (rst_n && checking && !tier_run && u_dut.state_wr_en) begin
       int d;
       d = int'(u_dut.state_wr_addr);
       if (d >= SPAN_FIRST_DM && d < SPAN_FIRST_DM + SPAN_TRIALS) begin
@@ -747,10 +793,26 @@ module tb_chl_bxs #(
         span_writes[d-SPAN_FIRST_DM]++;
       end
     end
-    if (rst_n && checking && block_start) begin
+    if (rst_n && checking && !tier_run && block_start) begin
       check(block_bank == block_bank_of[first_block+block_starts], $sformatf(
             "bank of block %0d", first_block + block_starts));
       block_starts++;
+    end
+    // Note the first and last accepted sample of each pass
+    if (rst_n && checking && tier_run && block_start) begin
+      if (block_starts < passes.size()) begin
+        check(block_bank == passes[block_starts].bank, $sformatf("bank of pass %0d", block_starts));
+        passes[block_starts].first_cycle = cycle;
+      end
+      block_starts++;
+    end
+    if (rst_n && checking && tier_run && dd.valid && dd.ready && dd.sample.block_last &&
+        block_starts > 0 && block_starts <= passes.size()) begin
+      passes[block_starts-1].last_cycle = cycle;
+    end
+    for (int k = 0; k < NUM_TIERS; k++) begin
+      if (rst_n && checking && tier_hits[k]) tier_hit_events[k]++;
+      if (rst_n && checking && tier_passes[k]) tier_pass_events[k]++;
     end
     if (rst_n && checking && events[EV_HITS]) hit_events++;
     if (rst_n && checking && events[EV_BLOCKS]) block_events++;
@@ -821,6 +883,8 @@ module tb_chl_bxs #(
     block_starts = 0;
     hit_events   = 0;
     block_events = 0;
+    foreach (tier_hit_events[k]) tier_hit_events[k] = 0;
+    foreach (tier_pass_events[k]) tier_pass_events[k] = 0;
   endtask
 
   // Reset between phases, with nothing in flight
@@ -842,6 +906,8 @@ module tb_chl_bxs #(
     check(block_events == blocks, "block events");
     check(block_starts == blocks, "block starts");
   endtask
+
+  `include "bxs_tier_test.svh"
 
   initial begin
     int seed;
@@ -976,6 +1042,9 @@ module tb_chl_bxs #(
     $display("[%0d] all samples sent after the second reset", cycle);
     settle(2);
     check(span_checked == span_expected_checks(2), "span means checked after the second reset");
+
+    // Tier passes between base passes, with input gaps and output back-pressure
+    run_tier_test();
     finish_test("boxcar search test");
   end
 

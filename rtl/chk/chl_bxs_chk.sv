@@ -60,10 +60,15 @@ module chl_bxs_chk
     input logic fin_span,
     input logic [STATE_W-1:0] state_word,
     input logic span_set,
-    input logic [INDEX_W-1:0] span_index
+    input logic [TIER_W-1:0] span_tier,
+    input logic [INDEX_W-1:0] span_index,
+    input logic acc_rd,
+    input logic acc_wr
 );
 
   localparam int NUM_DMS = FINE_PER_COARSE * NUM_COARSE;
+  localparam int NUM_TIER_DMS = NUM_DMS / 2;
+  localparam int LEAD_SAMPLES = 64;
   localparam logic [2:0] PREP_FETCH = 3'd0;
   localparam logic [2:0] PREP_TABLE = 3'd2;
   localparam int LANE_W = 3;
@@ -103,14 +108,49 @@ module chl_bxs_chk
   logic [SPAN_PTR_W:0] span_level;
   logic span_expected;
 
+  // Tier spans, kept as the last tier sample E of the vetoed block and that block's index
+  logic base_block_first;
+  logic tier_block_first;
+  logic base_span_set;
+  logic [NUM_TIERS-1:0] tier_span_hit;
+  logic [NUM_TIERS-1:0] have_tier;
+  logic [INDEX_W-1:0] last_tier_index[NUM_TIERS];
+  logic [NUM_TIERS-1:0] tier_span_valid;
+  logic signed [WIDE_W-1:0] tier_span_end[NUM_TIERS];
+  logic [INDEX_W-1:0] tier_span_block[NUM_TIERS];
+  logic tier_stream_start;
+  logic pass_tier_span_valid;
+  logic signed [WIDE_W-1:0] pass_tier_span_end;
+  logic signed [WIDE_W-1:0] pass_period_first;
+  logic [TIER_W-1:0] pass_tier;
+  logic pass_close;
+  logic [2:0] sample_part;
+  logic sample_close;
+  logic tier_trial_in_span;
+  logic pass_tier_span_valid_q;
+  logic signed [WIDE_W-1:0] pass_tier_span_end_q;
+  logic last_of_trial;
+  int sample_tier;
+
+  // Last tier sample of the block at this index, for tier index k
+  function automatic logic signed [WIDE_W-1:0] tier_end(input logic [INDEX_W-1:0] index,
+                                                        input int k);
+    logic [INDEX_W-1:0] tier_index;
+    tier_index = index >> (k + 1);
+    return WIDE_W'(tier_index) + WIDE_W'(BLOCK_SPECTRA >> (k + 1)) - WIDE_W'(1);
+  endfunction
+
   assign accept_block_first = dd_valid && dd_ready && expect_block_first;
+  assign base_block_first = accept_block_first && sample.tier == '0;
+  assign tier_block_first = accept_block_first && sample.tier != '0;
+  assign base_span_set = span_set && span_tier == '0;
   assign stream_start = !have_block ||
       sample.block_index != last_block_index + INDEX_W'(BLOCK_SPECTRA);
 
   // A release in the cycle of a block start counts for that block, unless the block starts the
   // stream
-  assign span_taken_valid = span_set || span_model_valid;
-  assign span_taken_end = span_set ?
+  assign span_taken_valid = base_span_set || span_model_valid;
+  assign span_taken_end = base_span_set ?
       WIDE_W'(span_index) + WIDE_W'(BLOCK_SPECTRA - 1) : span_model_end;
 
   always_ff @(posedge clk) begin
@@ -119,27 +159,92 @@ module chl_bxs_chk
       span_model_valid <= 1'b0;
       block_span_valid <= 1'b0;
     end else begin
-      if (accept_block_first) begin
+      if (base_block_first) begin
         have_block <= 1'b1;
         block_span_valid <= span_taken_valid && !stream_start;
       end
-      if (accept_block_first && stream_start) span_model_valid <= 1'b0;
-      else if (span_set) span_model_valid <= 1'b1;
+      if (base_block_first && stream_start) span_model_valid <= 1'b0;
+      else if (base_span_set) span_model_valid <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (accept_block_first) begin
+    if (base_block_first) begin
       last_block_index <= sample.block_index;
       block_first <= WIDE_W'(sample.block_index);
       block_span_end <= span_taken_end;
     end
-    if (span_set) span_model_end <= span_taken_end;
+    if (base_span_set) span_model_end <= span_taken_end;
   end
 
-  // Decide each trial's rule from its block's first index and its sweep, in full width
-  assign trial_reach   = block_first - WIDE_W'(sample.sweep);
+  // Follow each tier's stream by the first index of its passes. A base storm veto sets every
+  // tier's span, which a tier's stream start clears unless the veto is of the same block.
+  always_comb begin
+    sample_tier = int'(sample.tier);
+    for (int k = 0; k < NUM_TIERS; k++) begin
+      tier_span_hit[k] = span_set && (span_tier == '0 || int'(span_tier) == k + 1);
+    end
+    sample_part = 3'(sample.block_index[BLOCK_W+:3] & 3'((1 << sample_tier) - 1));
+    sample_close = sample.tier == '0 || int'(sample_part) == (1 << sample_tier) - 1;
+    tier_stream_start = 1'b1;
+    pass_tier_span_valid = 1'b0;
+    pass_tier_span_end = '0;
+    for (int k = 0; k < NUM_TIERS; k++) begin
+      if (sample_tier == k + 1) begin
+        tier_stream_start = !have_tier[k] ||
+            sample.block_index != last_tier_index[k] + INDEX_W'(BLOCK_SPECTRA);
+        pass_tier_span_valid = tier_span_hit[k] || (tier_span_valid[k] &&
+            !(tier_stream_start && tier_span_block[k] != sample.block_index));
+        pass_tier_span_end = tier_span_hit[k] ? tier_end(span_index, k) : tier_span_end[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      have_tier <= '0;
+      tier_span_valid <= '0;
+    end else begin
+      for (int k = 0; k < NUM_TIERS; k++) begin
+        if (tier_block_first && sample_tier == k + 1) begin
+          have_tier[k] <= 1'b1;
+          last_tier_index[k] <= sample.block_index;
+        end
+        if (tier_span_hit[k]) begin
+          tier_span_valid[k] <= 1'b1;
+          tier_span_end[k]   <= tier_end(span_index, k);
+          tier_span_block[k] <= span_index;
+        end else if (base_block_first && stream_start) begin
+          tier_span_valid[k] <= 1'b0;
+        end else if (tier_block_first && sample_tier == k + 1 && tier_stream_start &&
+                     tier_span_block[k] != sample.block_index) begin
+          tier_span_valid[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Take the rules of the pass at its first sample
+  always_ff @(posedge clk) begin
+    if (accept_block_first) begin
+      pass_tier <= sample.tier;
+      pass_close <= sample_close;
+      pass_tier_span_valid_q <= pass_tier_span_valid;
+      pass_tier_span_end_q <= pass_tier_span_end;
+      pass_period_first <= WIDE_W'(sample.block_index >> sample_tier) -
+          WIDE_W'(sample_part) * WIDE_W'(BLOCK_SPECTRA >> sample_tier);
+    end
+  end
+
+  // Decide each trial's rule from its block's first index and its sweep, in full width. A tier
+  // trial reaches back from the first tier sample of its super-block.
+  assign trial_reach = block_first - WIDE_W'(sample.sweep);
   assign trial_in_span = block_span_valid && trial_reach <= block_span_end;
+  assign tier_trial_in_span = pass_tier_span_valid_q &&
+      pass_period_first - WIDE_W'(sample.sweep) <= pass_tier_span_end_q;
+
+  // Only trials whose statistics are formed reach the finalization unit
+  assign last_of_trial = dd_valid && dd_ready && sample.dm_last && pass_close;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -147,15 +252,15 @@ module chl_bxs_chk
       span_rd_ptr <= '0;
       span_level  <= '0;
     end else begin
-      if (dd_valid && dd_ready && sample.dm_last) span_wr_ptr <= span_wr_ptr + 1'b1;
+      if (last_of_trial) span_wr_ptr <= span_wr_ptr + 1'b1;
       if (fin_pop) span_rd_ptr <= span_rd_ptr + 1'b1;
-      span_level <= span_level + (SPAN_PTR_W + 1)'(dd_valid && dd_ready && sample.dm_last) -
-          (SPAN_PTR_W + 1)'(fin_pop);
+      span_level <= span_level + (SPAN_PTR_W + 1)'(last_of_trial) - (SPAN_PTR_W + 1)'(fin_pop);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (dd_valid && dd_ready && sample.dm_last) span_queue[span_wr_ptr] <= trial_in_span;
+    if (last_of_trial)
+      span_queue[span_wr_ptr] <= pass_tier == '0 ? trial_in_span : tier_trial_in_span;
   end
 
   assign span_expected = span_queue[span_rd_ptr];
@@ -224,8 +329,28 @@ module chl_bxs_chk
   assert property (dd_valid && dd_ready && expect_block_first |-> sample.dm == '0);
 
   dd_block_last :
-  assert property (dd_valid && dd_ready && sample.block_last |->
-                   sample.dm_last && sample.dm == DM_W'(NUM_DMS - 1));
+  assert property (dd_valid && dd_ready && sample.block_last |-> sample.dm_last &&
+                   sample.dm == DM_W'(sample.tier == '0 ? NUM_DMS - 1 : NUM_TIER_DMS - 1));
+
+  // A tier pass holds the lead-in and the block's tier samples of each trial
+  dd_tier_trial :
+  assert property (dd_valid && dd_ready && sample.tier != '0 |->
+                   int'(sample.dm) < NUM_TIER_DMS &&
+                   int'(sample.time_offset) < LEAD_SAMPLES + (BLOCK_SPECTRA >> sample.tier) &&
+                   sample.dm_last == (int'(sample.time_offset) ==
+                   LEAD_SAMPLES + (BLOCK_SPECTRA >> sample.tier) - 1));
+
+  // Tier passes follow the base pass of their block
+  dd_tier_after_base :
+  assert property (tier_block_first |-> have_block && sample.block_index == last_block_index);
+
+  dd_tier_constant :
+  assert property (dd_valid && dd_ready && !expect_block_first |-> sample.tier == pass_tier);
+
+  // No hit comes from a lead-in sample
+  hit_after_lead_in :
+  assert property (hit_valid && hit.kind == HIT_HIT && hit.tier != '0 |->
+                   int'(hit.time_offset) >= LEAD_SAMPLES);
 
   // Hit stream
   hit_held :
@@ -308,6 +433,9 @@ module chl_bxs_chk
   state_port_shared :
   assert property (!(state_rd && state_wr));
 
+  acc_port_shared :
+  assert property (!(acc_rd && acc_wr));
+
   seen_settled :
   assert property (state_rd |-> !seen_update);
 
@@ -363,5 +491,8 @@ bind chl_bxs chl_bxs_chk #(
     .fin_span(u_fin.head.span),
     .state_word(u_fin.state_wr_data),
     .span_set(span_set),
-    .span_index(span_index)
+    .span_tier(span_tier),
+    .span_index(span_index),
+    .acc_rd(u_prep.acc_rd_en),
+    .acc_wr(u_prep.acc_wr_en)
 );
