@@ -363,10 +363,17 @@ RAM wrapper chooses.
      - 5 macros of 8192 x 32
      - 5 macros of 1024 x 32
    * - Statistics (``u_state``)
-     - ``NUM_DMS`` of 55 bits
-     - ``mu``, ``sigma``, the valid bit and the clip-off bit
-     - 1 macro of 1024 x 64
-     - 1 macro of 256 x 64
+     - ``NUM_DMS + 3 NUM_TIER_DMS`` of 55 bits
+     - ``mu``, ``sigma``, the valid bit and the clip-off bit of every base and
+       tier trial
+     - 2,560 words
+     - 320 words
+   * - Tier sums (``u_acc``)
+     - ``3 NUM_TIER_DMS`` of 88 bits
+     - ``n``, ``n_out``, S1 and S2 of a tier trial between the passes of its
+       super-block
+     - 1,536 words
+     - 192 words
 
 The last 64 samples of a trial are collected in a register, and each word is
 written in the cycle after its eighth sample. Sample 192 is stored but never
@@ -402,6 +409,43 @@ starts the stream, which clears the span. The compare is made on the trial's
 sweep when its last sample leaves the accumulation stage, and its result is
 queued with the trial's sums, so the finalization unit writes ``mu_b`` without
 the range where it is set.
+
+**Tier passes.** A tier pass runs through the same pipeline as a base pass.
+Tier *k*'s trial *T* has its statistics row at ``(k + 1) NUM_TIER_DMS + T``,
+after the base rows, so the row address is the tier and the trial's low bits
+side by side. A tier trial has no tail. Its prefetch is one read of the
+statistics row and of its sums, and the shadow history is set to flagged,
+because the 64 lead-in samples refill the prefix sums before the first
+sample that can hit. Trial 0 of a pass is fetched as a base trial before the
+pass is known, and fetched again after the threshold read when the pass is a
+tier pass. A lead-in bit travels with each sample and blocks its hit and its
+accumulation. The tier pass samples never touch the tail RAM or the seen bits,
+and the base stream test and the history flags of a restart or flush take
+base passes only.
+
+``chl_bxs_tier`` places each tier pass in its super-block from the low bits of
+the block number. The first pass of a super-block starts the sums at zero,
+the others resume them from the sums RAM, and the last hands them to the
+finalization unit, which writes the statistics row. Every other pass writes
+its sums back when the trial ends. A tier continues its stream when it had a
+pass in the block before and the base pass of its block did not start the
+base stream. A stream start sets a per-tier bit that marks the statistics in
+use as not valid until the next super-block begins.
+
+Each tier's span is kept as a 10-bit count of the base blocks since its veto,
+saturating at 1,023. At the start of a tier pass of part *p*, the test
+``256 m - S(d) <= E`` becomes ``S(d) > L (gap - p - 1)``, which is always
+true when ``gap - p - 1`` is negative, so the pass takes one flag and a 17-bit
+limit that every trial compares with its sweep. A base veto sets every tier's
+span. A tier's stream start clears a span that was set before the base pass
+of its block, which leaves the span of a base veto of that same block in
+place.
+
+A DM_END marker holds the input for one cycle in a base pass. In a tier pass
+the sample that leaves the pipeline in that cycle is the next trial's first
+lead-in sample, which cannot hit, so the marker goes into the hit queue
+beside it and a tier pass takes one cycle per sample (98,304, 65,536 and
+49,152 cycles at full size), as its budget requires.
 
 Hits and markers go in order through an eight-entry queue into one shared
 40-stage restoring divider (``chl_bxs_div``), which also serves the mean and

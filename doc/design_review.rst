@@ -627,6 +627,38 @@ the tiers are not yet in the RTL or the reference model.
        even 0.21 beats per cycle.
      - ``make target-rate`` with all tiers on (no overflow, no dropped
        spectrum). Not yet run.
+   * - T-bxs1
+     - The dedispersed samples of a tier pass carry no restart mark, so the
+       boxcar search cannot see a tier's stream start as History start
+       defines it.
+     - medium
+     - The specification (Tier boxcar search) gives the rule as the samples
+       show it: the base pass of the block started the base stream, or the
+       tier had no pass in the block before.
+     - Unit ``bxs``, tier run (tier 2 off for one block, tier 1 off for
+       another, a jump in the block index, each in the middle of a
+       super-block, bit-exact against the model).
+   * - T-bxs2
+     - The base holds the mean formed from a vetoed block because the veto is
+       not known yet. A tier super-block's statistics are formed at its last
+       pass, after a veto of any earlier pass is known, and the rule for them
+       was not stated.
+     - medium
+     - The specification (Tier boxcar search) applies the span to the
+       statistics formed at the last pass, with the span known at its start,
+       and states when a tier's stream start clears the span.
+     - Unit ``bxs``, tier run (base veto of block 4, tier 2 veto of block 8,
+       tier 3 veto in the middle of a super-block, means taken unheld and
+       held outside the span).
+   * - T-bxs3
+     - Each DM_END marker stopped the boxcar input for a cycle, 1,536 cycles
+       per block over the tier passes, so no tier pass met its share of the
+       stage-2 and boxcar budget.
+     - low
+     - A lead-in sample, which cannot hit, leaves the pipeline beside a
+       pending marker.
+     - Unit ``bxs``, full-rate run (each tier pass takes one cycle per
+       sample).
 
 The reviewer checked and found to hold: the tier tile and byte map, trial
 numbering and table sizes, tier noise within √2 of the base, the group spread
@@ -887,3 +919,12 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   (``+max_cycles``), three times the default.
 * A repeat of a complete spectrum that arrives while the spectrum is being
   released may count as duplicate or stale, as the specification allows.
+* The boxcar search counts the hits and passes of each tier on outputs of
+  its own (``tier_hits``, ``tier_passes``), which ``chl_top`` leaves open
+  because the register file has no tier counters yet. ``EV_HITS`` and
+  ``EV_BLOCKS`` count the base pass only. The tier of a released storm veto
+  is tied to 0 at the top until the sequencer drives it, so every release
+  there is taken as a base veto.
+* The tier passes of the boxcar search are tested in its unit testbench only.
+  No top-level test issues a tier pass, because the other units do not take
+  them yet.

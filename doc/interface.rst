@@ -1701,6 +1701,25 @@ every tier trial are not valid for the rest of that super-block, and the
 samples of the remaining passes of the super-block form its next statistics.
 An accumulation that a stream start interrupts is discarded.
 
+The dedispersed samples carry no restart mark, so the boxcar search takes a
+tier pass as the start of its tier's stream when the base pass of the same
+block started the base stream (see Boxcar search) or when the tier had no pass
+in the block before. This is the rule of History start as the samples show
+it. As in the base, a restart whose first block follows on from the block
+before it is not seen.
+
+The rule of After a storm veto applies to each tier's super-blocks. A tier's
+span holds ``E``, the last tier sample of the vetoed block (``I / D + L - 1``).
+The next mean formed at the end of super-block *m* is ``mu_b`` as it is when
+the span is known at the start of the super-block's last pass and
+``256 m - S(d) <= E``, with ``S(d)`` the trial's sweep in tier samples. A veto
+of an earlier pass of the super-block, or of the base pass of its last block,
+is known by then, so it lifts the hold for every trial of the tier. Only a
+veto of the last pass itself comes too late, as a veto does in the base. A
+block that starts the base stream clears every tier's span. A tier's own
+stream start clears its span, unless the veto is of the base pass of the
+same block.
+
 A flushed switch block flags no tier sample, because the lead-in is computed
 with the new bank. Each hit is counted in the tier's ``HITS`` counter.
 
