@@ -18,7 +18,14 @@ module chl_bxs_cov
     input logic use_valid,
     input logic signed [MU_W-1:0] block_mu,
     input logic signed [STEP_W-1:0] mu_upper,
-    input logic signed [STEP_W-1:0] mu_lower
+    input logic signed [STEP_W-1:0] mu_lower,
+    input logic tier_start,
+    input logic tier_fresh,
+    input logic tier_resume,
+    input logic tier_close,
+    input logic tier_span_all,
+    input logic acc_write,
+    input logic marker_beside_lead
 );
 
   logic dd_fire;
@@ -77,6 +84,30 @@ module chl_bxs_cov
   hit_with_fault :
   cover property (hit_fire && hit.fault);
 
+  // Hits of every tier
+  hit_tier_1 :
+  cover property (hit_fire && hit.tier == TIER_W'(1));
+  hit_tier_2 :
+  cover property (hit_fire && hit.tier == TIER_W'(2));
+  hit_tier_3 :
+  cover property (hit_fire && hit.tier == TIER_W'(3));
+
+  // Tier passes that start, resume and close super-blocks
+  tier_pass_fresh_mid :
+  cover property (tier_start ##1 tier_fresh && tier_resume == 1'b0 && !tier_close);
+  tier_pass_resumed :
+  cover property (tier_start ##1 tier_resume);
+  tier_pass_closing_after_resume :
+  cover property (tier_start ##1 tier_resume && tier_close);
+  tier_span_whole_pass :
+  cover property (tier_start ##1 tier_span_all);
+  tier_sums_written :
+  cover property (acc_write);
+
+  // A marker leaves beside a lead-in sample
+  marker_beside_lead_in :
+  cover property (marker_beside_lead);
+
 endmodule
 
 bind chl_bxs chl_bxs_cov u_cov (
@@ -92,5 +123,12 @@ bind chl_bxs chl_bxs_cov u_cov (
     .use_valid(u_fin.head.use_valid),
     .block_mu(u_fin.block_mu),
     .mu_upper(u_fin.mu_upper),
-    .mu_lower(u_fin.mu_lower)
+    .mu_lower(u_fin.mu_lower),
+    .tier_start(u_prep.pass_start && dd_in.sample.tier != '0),
+    .tier_fresh(u_tier.pass_fresh),
+    .tier_resume(u_tier.pass_resume),
+    .tier_close(u_tier.pass_close),
+    .tier_span_all(u_tier.pass_span_all && u_tier.pass_span_valid),
+    .acc_write(acc_wr_en),
+    .marker_beside_lead(lead_out && advance && (marker_dm_end || marker_block_end))
 );
