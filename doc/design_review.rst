@@ -637,7 +637,7 @@ the tiers are not yet in the RTL or the reference model.
        tier had no pass in the block before.
      - Unit ``bxs``, tier run (tier 2 off for one block, tier 1 off for
        another, a jump in the block index, each in the middle of a
-       super-block, bit-exact against the model).
+       super-block, bit-exact against the model). Passes in both simulators.
    * - T-bxs2
      - The base holds the mean formed from a vetoed block because the veto is
        not known yet. A tier super-block's statistics are formed at its last
@@ -649,7 +649,7 @@ the tiers are not yet in the RTL or the reference model.
        and states when a tier's stream start clears the span.
      - Unit ``bxs``, tier run (base veto of block 4, tier 2 veto of block 8,
        tier 3 veto in the middle of a super-block, means taken unheld and
-       held outside the span).
+       held outside the span). Passes in both simulators.
    * - T-bxs3
      - Each DM_END marker stopped the boxcar input for a cycle, 1,536 cycles
        per block over the tier passes, so no tier pass met its share of the
@@ -658,7 +658,7 @@ the tiers are not yet in the RTL or the reference model.
      - A lead-in sample, which cannot hit, leaves the pipeline beside a
        pending marker.
      - Unit ``bxs``, full-rate run (each tier pass takes one cycle per
-       sample).
+       sample). Passes in both simulators.
 
 The reviewer checked and found to hold: the tier tile and byte map, trial
 numbering and table sizes, tier noise within √2 of the base, the group spread
