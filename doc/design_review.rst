@@ -928,3 +928,8 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
 * The tier passes of the boxcar search are tested in its unit testbench only.
   No top-level test issues a tier pass, because the other units do not take
   them yet.
+* ``make synth-reduced`` with the tier passes of the boxcar search misses
+  64 MHz by 1.02 ns (area 27,159,102), on a path from ``rst_n`` through the
+  incrementer of the ``BLOCKS`` counter in the register file. The run of the
+  same tree before the change missed by 0.76 ns (area 27,100,517) in ingest.
+  No boxcar endpoint is among the 20 worst endpoints of either run.
