@@ -366,14 +366,14 @@ RAM wrapper chooses.
      - ``NUM_DMS + 3 NUM_TIER_DMS`` of 55 bits
      - ``mu``, ``sigma``, the valid bit and the clip-off bit of every base and
        tier trial
-     - 2,560 words
-     - 320 words
+     - 5 macros of 512 x 64
+     - 1 macro of 512 x 64
    * - Tier sums (``u_acc``)
      - ``3 NUM_TIER_DMS`` of 88 bits
      - ``n``, ``n_out``, S1 and S2 of a tier trial between the passes of its
        super-block
-     - 1,536 words
-     - 192 words
+     - 9 macros of 512 x 32
+     - 192 words (not mapped)
 
 The last 64 samples of a trial are collected in a register, and each word is
 written in the cycle after its eighth sample. Sample 192 is stored but never
@@ -409,6 +409,9 @@ starts the stream, which clears the span. The compare is made on the trial's
 sweep when its last sample leaves the accumulation stage, and its result is
 queued with the trial's sums, so the finalization unit writes ``mu_b`` without
 the range where it is set.
+
+At the reduced size the top's synthesis removes the tier sums RAM, because
+no unit issues a tier pass there yet, so its macros are not known.
 
 **Tier passes.** A tier pass runs through the same pipeline as a base pass.
 Tier *k*'s trial *T* has its statistics row at ``(k + 1) NUM_TIER_DMS + T``,
