@@ -800,8 +800,8 @@ spectra and the 7 spectra by which a tier-3 sample can end after the pulse,
 the estimate for the worst tier candidate is about 780 spectra, within the
 limit of 1,280. The latency target with a pulse in each tier must measure it.
 
-The tiers add about 0.77 Mbit of SRAM: the boxcar state of 1,536 tier trials
-(480 Kbit), the tier stage-1 poison maps (192 Kbit), the tier tables in both
+The tiers add about 0.5 Mbit of SRAM: the boxcar statistics and sums of 1,536
+tier trials (219 Kbit), the tier stage-1 poison maps (192 Kbit), the tier tables in both
 banks (52 Kbit) and the clustering contexts (29 Kbit). The window buffers stay
 as they are. In external memory the minimum tier time-major rings take 1.25,
 0.88 and 0.69 MB beside the base ring's 2 MB, and each tier stage-1 ring of
