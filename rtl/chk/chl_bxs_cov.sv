@@ -93,8 +93,8 @@ module chl_bxs_cov
   cover property (hit_fire && hit.tier == TIER_W'(3));
 
   // Tier passes that start, resume and close super-blocks
-  tier_pass_fresh_mid :
-  cover property (tier_start ##1 tier_fresh && tier_resume == 1'b0 && !tier_close);
+  tier_pass_fresh_open :
+  cover property (tier_start ##1 tier_fresh && !tier_resume && !tier_close);
   tier_pass_resumed :
   cover property (tier_start ##1 tier_resume);
   tier_pass_closing_after_resume :
