@@ -10,10 +10,7 @@ module chl_sb1
 ) (
     input logic clk,
     input logic rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the time-major ring size is used here.
     input cfg_t cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
     chl_stage_if.stage stage,
     chl_mem_rd_if.client tm_rd,
     chl_mem_wr_if.client s1_wr,
@@ -22,9 +19,13 @@ module chl_sb1
     output logic [COARSE_IDX_W-1:0] poison_coarse,
     output logic [SUBBAND_IDX_W-1:0] poison_subband,
     output logic poison_failed,
+    output logic [TIER_W-1:0] poison_tier,
+    output logic [RING_POS_W-1:0] poison_slot,
+    output logic [TIER_PART_W-1:0] poison_part,
     chl_tbl_rd_if.reader k1_rd,
     chl_tbl_rd_if.reader dmc_rd,
     output logic [NUM_EVENTS-1:0] events,
+    output logic [NUM_TIERS-1:0] tier_clamp,
     output logic [FAULT_W-1:0] faults
 );
 
@@ -37,7 +38,6 @@ module chl_sb1
   localparam int TILES = S1_TILE_SAMPLES / TILE_SPECTRA;
   localparam int TILE_IDX_W = $clog2(TILES);
   localparam int TILE_CNT_W = TILE_IDX_W + 1;
-  localparam int HISTORY_TILES = S1_HISTORY_BLOCKS * TILES_PER_BLOCK;
   localparam int HISTORY_SPAN = S1_HISTORY_BLOCKS * BLOCK_SPECTRA;
   localparam int ROW_WORDS = S1_TILE_SAMPLES / S1_LANES;
   localparam int BANK_WORDS = ROW_WORDS / 2;
@@ -50,7 +50,6 @@ module chl_sb1
   localparam int POS_W = $clog2(S1_TILE_SAMPLES);
   localparam int SHIFT_W = $clog2(S1_LANES);
   localparam int LOAD_PENDING_W = $clog2(TILES * SUBBAND_CHANNELS) + 1;
-  localparam int GAP_W = POS_W + 2;
 
   // Compute loop
   localparam int CHUNKS = BLOCK_SPECTRA / S1_LANES;
@@ -104,14 +103,25 @@ module chl_sb1
 
   state_e state;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The restart, gap and fault flags of the descriptor are for later stages.
+  // The flags and the spectrum mask of the descriptor are for later stages.
   blk_desc_t desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [GAP_W-1:0] history_gap;
   logic [TILES-1:0] zero_tiles;
-  logic [HISTORY_TILES-1:0] past_tile_fault;
   logic [RECENT_W-1:0] block_number;
   logic [RING_POS_W-1:0] first_pos;
+
+  // Pass shape
+  logic [RING_POS_W-1:0] ring_tiles;
+  logic [COARSE_IDX_W-1:0] last_coarse;
+  logic [CHUNK_W-1:0] last_chunk;
+  logic [BEAT_IDX_W-1:0] last_push_beat;
+  logic [RUN_BEAT_W-1:0] series_beats;
+  logic [OFFSET_W-1:0] series_offset;
+  logic base_pass;
+  logic chunk_end;
+  logic coarse_end;
+
+  // Sticky pass flags
   logic clamp_seen;
   logic read_error_seen;
   logic write_error_seen;
@@ -209,12 +219,14 @@ module chl_sb1
       stage.done <= 1'b0;
       stage.fault <= '0;
       events <= '0;
+      tier_clamp <= '0;
       faults <= '0;
     end else begin
       stage.start <= 1'b0;
       stage.done <= 1'b0;
       stage.fault <= '0;
       events <= '0;
+      tier_clamp <= '0;
       faults <= '0;
       case (state)
         ST_IDLE: begin
@@ -233,7 +245,11 @@ module chl_sb1
           stage.fault[FAULT_TABLE] <= clamp_seen;
           stage.fault[FAULT_RRESP] <= read_error_seen;
           stage.fault[FAULT_BRESP] <= write_error_seen;
-          events[int'(EV_TABLE_CLAMP)] <= clamp_seen;
+          // Count a clamp in the counter of the pass's own tier
+          events[int'(EV_TABLE_CLAMP)] <= clamp_seen && base_pass;
+          for (int tier = 1; tier <= NUM_TIERS; tier++) begin
+            tier_clamp[tier-1] <= clamp_seen && desc.tier == TIER_W'(tier);
+          end
           faults[FAULT_TABLE] <= clamp_seen;
           state <= ST_IDLE;
         end
@@ -241,49 +257,31 @@ module chl_sb1
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (state == ST_IDLE && stage.avail) desc <= stage.desc;
-  end
+  chl_sb1_pass #(
+      .NUM_COARSE(NUM_COARSE)
+  ) u_pass (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .capture(state == ST_IDLE && stage.avail),
+      .next_desc(stage.desc),
+      .gap_step(state == ST_GAP),
+      .mask_step(state == ST_MASK),
+      .desc(desc),
+      .ring_tiles(ring_tiles),
+      .last_coarse(last_coarse),
+      .last_chunk(last_chunk),
+      .last_push_beat(last_push_beat),
+      .series_beats(series_beats),
+      .series_offset(series_offset),
+      .first_pos(first_pos),
+      .zero_tiles(zero_tiles),
+      .block_number(block_number)
+  );
 
-  // Clamp the history gap to the reach of the tile buffer
-  always_ff @(posedge clk) begin
-    logic signed [INDEX_W:0] gap;
-    logic signed [RING_POS_W+1:0] pos;
-    if (state == ST_GAP) begin
-      gap = history_distance(desc.index, desc.history_start);
-      if (gap > (INDEX_W + 1)'(HISTORY_SPAN)) history_gap <= GAP_W'(HISTORY_SPAN);
-      else if (gap < -(INDEX_W + 1)'(BLOCK_SPECTRA)) history_gap <= -GAP_W'(BLOCK_SPECTRA);
-      else history_gap <= GAP_W'(gap);
-      pos = $signed({2'b0, desc.tm_tile}) - (RING_POS_W + 2)'(HISTORY_TILES);
-      if (pos < 0) pos = pos + $signed({2'b0, cfg.tm_tiles});
-      first_pos <= RING_POS_W'(pos);
-    end
-  end
+  assign base_pass = desc.tier == '0;
 
-  // Mark the tiles before the history start and the tiles whose write failed
-  always_ff @(posedge clk) begin
-    if (state == ST_MASK) begin
-      for (int t = 0; t < TILES; t++) begin
-        logic failed;
-        if (t < HISTORY_TILES) failed = past_tile_fault[t];
-        else failed = desc.tile_fault[t-HISTORY_TILES];
-        zero_tiles[t] <= failed || history_gap < $signed(GAP_W'(HISTORY_SPAN - t * TILE_SPECTRA));
-      end
-    end
-  end
-
-  // Keep the tile faults of the two blocks before
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      past_tile_fault <= '0;
-      block_number <= '0;
-    end else if (state == ST_MASK) begin
-      past_tile_fault <= {desc.tile_fault, past_tile_fault[HISTORY_TILES-1:TILES_PER_BLOCK]};
-      block_number <= block_number + 1'b1;
-    end
-  end
-
-  // Sticky block flags
+  // Set the sticky pass flags
   always_ff @(posedge clk) begin
     if (!rst_n || state == ST_GAP) begin
       clamp_seen <= 1'b0;
@@ -326,14 +324,14 @@ module chl_sb1
       if (load_step) begin
         rd_req_valid <= !zero_tiles_padded[load_tile[TILE_IDX_W-1:0]];
         rd_req.ring <= RING_TM;
-        rd_req.tier <= '0;
+        rd_req.tier <= desc.tier;
         rd_req.stream <= '0;
         rd_req.offset <= OFFSET_W'(load_pos * NUM_CHANNELS) +
             OFFSET_W'(load_subband * SUBBAND_CHANNELS);
         rd_req.beats <= RUN_W'(SUBBAND_CHANNELS);
         rd_req.tag <= TAG_W'({load_buffer, load_tile[TILE_IDX_W-1:0]});
         load_tile <= load_tile + 1'b1;
-        if (load_pos == cfg.tm_tiles - 1'b1) load_pos <= '0;
+        if (load_pos == ring_tiles - 1'b1) load_pos <= '0;
         else load_pos <= load_pos + 1'b1;
       end
       if (load_finish) begin
@@ -386,8 +384,9 @@ module chl_sb1
   assign cp_buffer = cp_subband[0];
   assign chunk_start = cp_channel == '0;
   assign series_start = chunk_start && cp_chunk == '0;
-  assign subband_end = cp_channel == CHANNEL_W'(SUBBAND_CHANNELS - 1) &&
-      cp_chunk == CHUNK_W'(CHUNKS - 1) && cp_coarse == COARSE_CNT_W'(NUM_COARSE - 1);
+  assign chunk_end = cp_chunk == last_chunk;
+  assign coarse_end = cp_coarse == COARSE_CNT_W'(last_coarse);
+  assign subband_end = cp_channel == CHANNEL_W'(SUBBAND_CHANNELS - 1) && chunk_end && coarse_end;
   // Reserve queue space for a whole chunk before its first channel issues. The pipeline
   // never stalls, so a chunk must always find room when its sums come out.
   assign issue = state == ST_RUN && cp_subband < SUBBAND_CNT_W'(NUM_SUBBANDS) &&
@@ -404,9 +403,9 @@ module chl_sb1
     end else if (issue) begin
       cp_channel <= cp_channel + 1'b1;
       if (cp_channel == CHANNEL_W'(SUBBAND_CHANNELS - 1)) begin
-        cp_chunk <= cp_chunk + 1'b1;
-        if (cp_chunk == CHUNK_W'(CHUNKS - 1)) begin
-          if (cp_coarse == COARSE_CNT_W'(NUM_COARSE - 1)) begin
+        cp_chunk <= chunk_end ? '0 : cp_chunk + 1'b1;
+        if (chunk_end) begin
+          if (coarse_end) begin
             cp_coarse  <= '0;
             cp_subband <= cp_subband + 1'b1;
           end else begin
@@ -556,7 +555,7 @@ module chl_sb1
       push_beat   <= '0;
     end else if (push_active) begin
       push_beat <= push_beat + 1'b1;
-      if (push_beat == BEAT_IDX_W'(CHUNK_BEATS - 1)) push_active <= 1'b0;
+      if (push_beat == last_push_beat) push_active <= 1'b0;
     end
   end
 
@@ -577,8 +576,8 @@ module chl_sb1
       if (push_active) out_wr_ptr <= out_wr_ptr + 1'b1;
       if (out_pop) out_rd_ptr <= out_rd_ptr + 1'b1;
       out_count <= out_count + OUT_CNT_W'(push_active) - OUT_CNT_W'(out_pop);
-      out_reserved <= out_reserved + ((issue && chunk_start) ? OUT_CNT_W'(CHUNK_BEATS) : '0) -
-          OUT_CNT_W'(out_pop);
+      out_reserved <= out_reserved +
+          ((issue && chunk_start) ? OUT_CNT_W'(last_push_beat) + 1'b1 : '0) - OUT_CNT_W'(out_pop);
     end
   end
 
@@ -614,18 +613,17 @@ module chl_sb1
 
   assign s1_wr.req_valid = req_count != '0 && run_room;
   assign s1_wr.req.ring = RING_S1;
-  assign s1_wr.req.tier = '0;
+  assign s1_wr.req.tier = desc.tier;
   assign s1_wr.req.stream = STREAM_W'(req_fifo[req_rd_ptr].coarse * NUM_SUBBANDS) +
       STREAM_W'(req_fifo[req_rd_ptr].subband);
-  assign s1_wr.req.offset = OFFSET_W'(desc.s1_block * SERIES_BEATS);
-  assign s1_wr.req.beats = RUN_W'(SERIES_BEATS);
+  assign s1_wr.req.offset = series_offset;
+  assign s1_wr.req.beats = RUN_W'(series_beats);
   assign s1_wr.req.tag = TAG_W'(run_next);
 
-  // Collect both bursts of a run and report its result for the stage-2 poison map
+  // Collect the bursts of a run and report its result for the stage-2 poison map
   assign run_room = run_open < RUN_CNT_W'(RUN_SLOTS);
   assign run_close = s1_wr.ack_valid &&
-      run_acked[s1_wr.ack_tag[RUN_SLOT_W-1:0]] + RUN_BEAT_W'(s1_wr.ack_beats) ==
-      RUN_BEAT_W'(SERIES_BEATS);
+      run_acked[s1_wr.ack_tag[RUN_SLOT_W-1:0]] + RUN_BEAT_W'(s1_wr.ack_beats) == series_beats;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -661,6 +659,9 @@ module chl_sb1
     poison_subband <= run_series[s1_wr.ack_tag[RUN_SLOT_W-1:0]].subband;
     poison_failed  <= run_failed[s1_wr.ack_tag[RUN_SLOT_W-1:0]] || s1_wr.ack_error ||
         run_series[s1_wr.ack_tag[RUN_SLOT_W-1:0]].read_failed;
+    poison_tier <= desc.tier;
+    poison_slot <= desc.s1_block;
+    poison_part <= desc.s1_part;
   end
 
   // Count beats awaiting acknowledgement
@@ -668,7 +669,7 @@ module chl_sb1
     if (!rst_n) begin
       ack_pending <= '0;
     end else begin
-      ack_pending <= ack_pending + (req_pop ? ACK_CNT_W'(SERIES_BEATS) : '0) -
+      ack_pending <= ack_pending + (req_pop ? ACK_CNT_W'(series_beats) : '0) -
           (s1_wr.ack_valid ? ACK_CNT_W'(s1_wr.ack_beats) : '0);
     end
   end

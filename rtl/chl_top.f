@@ -42,6 +42,7 @@ rtl/chl_norm_lane.sv
 rtl/chl_out.sv
 rtl/chl_ram_1p.sv
 rtl/chl_ram_1w1r.sv
+rtl/chl_sb1_pass.sv
 rtl/chl_sb1.sv
 rtl/chl_sb2.sv
 rtl/chl_sb2_load.sv

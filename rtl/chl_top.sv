@@ -154,6 +154,13 @@ module chl_top
   logic [$clog2(NUM_COARSE)-1:0] poison_coarse;
   logic [$clog2(NUM_CHANNELS / SUBBAND_CHANNELS)-1:0] poison_subband;
   logic poison_failed;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Stage 2 and the register file take the tier reports once tier passes are issued.
+  logic [TIER_W-1:0] poison_tier;
+  logic [RING_POS_W-1:0] poison_slot;
+  logic [TIER_PART_W-1:0] poison_part;
+  logic [NUM_TIERS-1:0] sb1_tier_clamp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Status and hand-offs
   logic ingest_idle;
@@ -288,9 +295,13 @@ module chl_top
       .poison_coarse(poison_coarse),
       .poison_subband(poison_subband),
       .poison_failed(poison_failed),
+      .poison_tier(poison_tier),
+      .poison_slot(poison_slot),
+      .poison_part(poison_part),
       .k1_rd(k1_rd),
       .dmc_rd(dmc_rd),
       .events(sb1_events),
+      .tier_clamp(sb1_tier_clamp),
       .faults(sb1_faults)
   );
 

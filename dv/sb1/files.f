@@ -13,6 +13,7 @@ rtl/chl_ram_1p.sv
 rtl/chl_sb_buffer.sv
 rtl/chl_sb_delay.sv
 rtl/chl_sb_funnel.sv
+rtl/chl_sb1_pass.sv
 rtl/chl_sb1.sv
 rtl/chk/chl_sb1_chk.sv
 dv/sb1/tb_chl_sb1.sv

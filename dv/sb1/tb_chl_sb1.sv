@@ -16,6 +16,9 @@ module tb_chl_sb1
   localparam int STREAM_BEATS = SERIES_BEATS * S1_BLOCKS;
   localparam int COMPUTE_CYCLES = NUM_SUBBANDS * NUM_COARSE * 128;
   localparam int NUM_STREAMS = NUM_COARSE * NUM_SUBBANDS;
+  // Tier rings of other sizes than the base, so that every modulo differs
+  localparam int TIER_TM_TILES[NUM_TIERS] = '{26, 21, 19};
+  localparam int TIER_S1_BLOCKS[NUM_TIERS] = '{36, 38, 37};
   localparam longint WATCHDOG_CYCLES = FULL_RUN ? 2_000_000 : 8_000 * NUM_SUBBANDS * NUM_COARSE;
 
   logic clk = 1'b0;
@@ -41,6 +44,10 @@ module tb_chl_sb1
   logic [$clog2(NUM_COARSE)-1:0] poison_coarse;
   logic [$clog2(NUM_SUBBANDS)-1:0] poison_subband;
   logic poison_failed;
+  logic [TIER_W-1:0] poison_tier;
+  logic [RING_POS_W-1:0] poison_slot;
+  logic [TIER_PART_W-1:0] poison_part;
+  logic [NUM_TIERS-1:0] tier_clamp;
 
   chl_sb1 #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -57,9 +64,13 @@ module tb_chl_sb1
       .poison_coarse(poison_coarse),
       .poison_subband(poison_subband),
       .poison_failed(poison_failed),
+      .poison_tier(poison_tier),
+      .poison_slot(poison_slot),
+      .poison_part(poison_part),
       .k1_rd(k1_rd),
       .dmc_rd(dmc_rd),
       .events(events),
+      .tier_clamp(tier_clamp),
       .faults(faults)
   );
 
@@ -104,15 +115,16 @@ module tb_chl_sb1
   int read_timeout = 200;
 
   logic [FACTOR_W-1:0] k1_table[2][NUM_CHANNELS];
-  logic [FACTOR_W-1:0] dmc_table[2][NUM_COARSE];
-  logic [AXI_DATA_W-1:0] tm_mem[TM_BEATS];
-  // Failed beats, one set for each of two blocks in flight
-  bit read_error_beat[2][TM_BEATS];
+  logic [FACTOR_W-1:0] dmc_table[2][NUM_PASSES][MAX_COARSE];
+  // Time-major rings of the base and the tiers
+  logic [AXI_DATA_W-1:0] tm_mem[NUM_PASSES][TM_BEATS];
+  // Failed beats of each ring, one set for each of two blocks in flight
+  bit read_error_beat[2][NUM_PASSES][TM_BEATS];
   // Subbands with a failed tile beat, and one beat made to fail in the first set only
   bit read_error_subband[2][NUM_SUBBANDS];
   int forced_error_address = -1;
-  // Tile slots whose write failed
-  bit failed_tile[TM_TILES];
+  // Tile slots of each ring whose write failed
+  bit failed_tile[NUM_PASSES][TM_TILES];
   int error_set = 0;
   logic [AXI_DATA_W-1:0] s1_mem[longint];
   int s1_writes[longint];
@@ -120,8 +132,46 @@ module tb_chl_sb1
   int bad_requests = 0;
   int timeouts = 0;
   int clamp_events = 0;
+  int tier_clamp_events[NUM_TIERS] = '{0, 0, 0};
   int table_faults = 0;
   longint issue_cycles = 0;
+
+  // The pass on offer, as the requests and reports must name it
+  int pass_tier = 0;
+  int pass_slot[2] = '{0, 0};
+  int pass_part[2] = '{0, 0};
+  int pass_series_beats = SERIES_BEATS;
+  int bad_table_reads = 0;
+  // Split write bursts at random lengths, as a page or stream end splits them
+  bit split_bursts = 1'b0;
+
+  function automatic int ring_tiles(int tier);
+    return tier == 0 ? TM_TILES : TIER_TM_TILES[tier-1];
+  endfunction
+
+  function automatic int stream_beats(int tier);
+    return SERIES_BEATS * (tier == 0 ? S1_BLOCKS : TIER_S1_BLOCKS[tier-1]);
+  endfunction
+
+  function automatic int pass_coarse(int tier);
+    return tier == 0 ? NUM_COARSE : NUM_COARSE / 2;
+  endfunction
+
+  function automatic int pass_outputs(int tier);
+    return BLOCK_SPECTRA >> tier;
+  endfunction
+
+  // Beat of a stream in the ring of a tier, wrapping at the stream's end
+  function automatic longint s1_key(int tier, int stream, longint beat);
+    return (longint'(tier) << 40) + longint'(stream) * stream_beats(tier) +
+        beat % stream_beats(tier);
+  endfunction
+
+  function automatic int pass_cycles(int tier);
+    int chunks;
+    chunks = (pass_outputs(tier) + S1_LANES - 1) / S1_LANES;
+    return NUM_SUBBANDS * pass_coarse(tier) * chunks * SUBBAND_CHANNELS;
+  endfunction
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -130,6 +180,7 @@ module tb_chl_sb1
       stop_at_watchdog();
     end
     if (events[EV_TABLE_CLAMP]) clamp_events++;
+    for (int k = 0; k < NUM_TIERS; k++) if (tier_clamp[k]) tier_clamp_events[k]++;
     if (faults[FAULT_TABLE]) table_faults++;
     if (k1_rd.en) issue_cycles++;
   end
@@ -153,7 +204,14 @@ module tb_chl_sb1
 
   always @(posedge clk) begin
     if (k1_rd.en) k1_stage <= k1_table[k1_rd.bank][k1_rd.addr];
-    if (dmc_rd.en) dmc_stage <= dmc_table[dmc_rd.bank][dmc_rd.addr];
+    if (dmc_rd.en) begin
+      int tier;
+      int coarse;
+      tier   = int'(dmc_rd.addr[COARSE_W+:TIER_W]);
+      coarse = int'(dmc_rd.addr[COARSE_W-1:0]);
+      dmc_stage <= dmc_table[dmc_rd.bank][tier][coarse];
+      if (tier != pass_tier || coarse >= pass_coarse(pass_tier)) bad_table_reads++;
+    end
     k1_rd.data  <= k1_stage;
     dmc_rd.data <= dmc_stage;
   end
@@ -163,6 +221,7 @@ module tb_chl_sb1
     longint due;
     logic [TAG_W-1:0] tag;
     logic [RUN_W-1:0] beat;
+    int tier;
     int address;
     bit timed_out;
   } read_beat_t;
@@ -181,7 +240,7 @@ module tb_chl_sb1
         int returned;
         read_requests++;
         if (tm_rd.req.ring != RING_TM || tm_rd.req.stream != 0 ||
-            tm_rd.req.beats != SUBBAND_CHANNELS)
+            tm_rd.req.beats != SUBBAND_CHANNELS || tm_rd.req.tier != TIER_W'(pass_tier))
           bad_requests++;
         due = cycle + rnd_range(read_latency_min, read_latency_max);
         // A timed-out run returns its first beats, and the rest as errors at the timeout
@@ -196,7 +255,8 @@ module tb_chl_sb1
           entry.due = entry.timed_out ? cycle + read_timeout : due + rnd_range(0, 8);
           entry.tag = tm_rd.req.tag;
           entry.beat = RUN_W'(k);
-          entry.address = (int'(tm_rd.req.offset) + k) % TM_BEATS;
+          entry.tier = int'(tm_rd.req.tier);
+          entry.address = (int'(tm_rd.req.offset) + k) % (ring_tiles(entry.tier) * NUM_CHANNELS);
           read_pending.push_back(entry);
         end
       end
@@ -207,14 +267,16 @@ module tb_chl_sb1
         if (read_pending[pick].due <= cycle) begin
           bit error;
           error = rnd_range(1, 100) <= read_error_pct || read_pending[pick].timed_out ||
-              (error_set == 0 && read_pending[pick].address == forced_error_address);
+              (error_set == 0 && read_pending[pick].tier == 0 &&
+               read_pending[pick].address == forced_error_address);
           tm_rd.rsp_valid <= 1'b1;
-          tm_rd.rsp_tag   <= read_pending[pick].tag;
-          tm_rd.rsp_beat  <= read_pending[pick].beat;
+          tm_rd.rsp_tag <= read_pending[pick].tag;
+          tm_rd.rsp_beat <= read_pending[pick].beat;
           tm_rd.rsp_error <= error;
-          tm_rd.rsp_data  <= error ? rnd_beat() : tm_mem[read_pending[pick].address];
+          tm_rd.rsp_data  <= error ? rnd_beat() :
+              tm_mem[read_pending[pick].tier][read_pending[pick].address];
           if (error) begin
-            read_error_beat[error_set][read_pending[pick].address] = 1'b1;
+            read_error_beat[error_set][read_pending[pick].tier][read_pending[pick].address] = 1'b1;
             read_error_subband[error_set][(read_pending[pick].address%NUM_CHANNELS)/
                 SUBBAND_CHANNELS] = 1'b1;
           end
@@ -226,10 +288,14 @@ module tb_chl_sb1
 
   // Write responder, bursts acknowledged out of order
   typedef struct {
+    int tier;
     logic [STREAM_W-1:0] stream;
     logic [OFFSET_W-1:0] offset;
     logic [TAG_W-1:0] tag;
+    int beats;
     int received;
+    int acked;
+    int burst_end;
   } write_req_t;
 
   typedef struct {
@@ -243,6 +309,7 @@ module tb_chl_sb1
   ack_t ack_pending[$];
   int write_errors = 0;
   int bad_writes = 0;
+  int bad_reports = 0;
 
   // Run results reported for the stage-2 poison map, one set for each of two blocks in flight
   bit run_error[2][NUM_STREAMS];
@@ -256,11 +323,15 @@ module tb_chl_sb1
     if (!rst_n) begin
       blocks_started <= 0;
     end else begin
-      if (stage.start) blocks_started <= blocks_started + 1;
+      // Blocks are numbered by their base passes
+      if (stage.start && pass_tier == 0) blocks_started <= blocks_started + 1;
       if (poison_valid) begin
         run_reports[error_set][poison_coarse*NUM_SUBBANDS+poison_subband]++;
         run_reported_failed[error_set][poison_coarse*NUM_SUBBANDS+poison_subband] = poison_failed;
         if (poison_block != RECENT_W'(blocks_started - 1)) run_wrong_block++;
+        if (poison_tier != TIER_W'(pass_tier) || poison_slot != RING_POS_W'(pass_slot[error_set]) ||
+            poison_part != TIER_PART_W'(pass_part[error_set]))
+          bad_reports++;
       end
     end
   end
@@ -273,17 +344,18 @@ module tb_chl_sb1
     end
     foreach (read_error_subband[set, s]) read_error_subband[set][s] = 1'b0;
     run_wrong_block = 0;
+    bad_reports = 0;
   endtask
 
   // Every run is reported once per block. It fails when one of its bursts failed, or when a tile
   // beat of its subband failed in that block, whatever its coarse DM.
-  task automatic check_runs(int blocks);
+  task automatic check_runs(int blocks, int streams = NUM_STREAMS);
     int count_wrong = 0;
     int result_wrong = 0;
     int failed_runs = 0;
     int read_runs = 0;
     for (int set = 0; set < blocks; set++) begin
-      for (int q = 0; q < NUM_STREAMS; q++) begin
+      for (int q = 0; q < streams; q++) begin
         bit read_failed;
         bit expect_failed;
         read_failed   = read_error_subband[set][q%NUM_SUBBANDS];
@@ -307,6 +379,8 @@ module tb_chl_sb1
     check(result_wrong == 0, $sformatf("%0d run results wrong", result_wrong));
     check(run_wrong_block == 0, $sformatf("%0d runs reported against another block", run_wrong_block
           ));
+    check(bad_reports == 0, $sformatf(
+          "%0d runs reported with another tier, slot or part", bad_reports));
   endtask
 
   always @(posedge clk) begin
@@ -320,30 +394,42 @@ module tb_chl_sb1
       s1_wr.ack_valid <= 1'b0;
       if (s1_wr.req_valid && s1_wr.req_ready) begin
         write_req_t entry;
-        if (s1_wr.req.ring != RING_S1 || s1_wr.req.beats != SERIES_BEATS) bad_writes++;
+        if (s1_wr.req.ring != RING_S1 || s1_wr.req.beats != RUN_W'(pass_series_beats) ||
+            s1_wr.req.tier != TIER_W'(pass_tier) || s1_wr.req.beats == 0 ||
+            s1_wr.req.beats > SERIES_BEATS)
+          bad_writes++;
+        entry.tier = int'(s1_wr.req.tier);
         entry.stream = s1_wr.req.stream;
         entry.offset = s1_wr.req.offset;
         entry.tag = s1_wr.req.tag;
+        entry.beats = int'(s1_wr.req.beats);
         entry.received = 0;
+        entry.acked = 0;
+        entry.burst_end = split_bursts ? int'(rnd_range(1, AXI_MAX_BURST)) : AXI_MAX_BURST;
         write_queue.push_back(entry);
       end
       if (s1_wr.data_valid && s1_wr.data_ready) begin
+        longint beat;
         longint key;
-        key = longint'(write_queue[0].stream) * STREAM_BEATS +
-            (longint'(write_queue[0].offset) + write_queue[0].received) % STREAM_BEATS;
+        beat = longint'(write_queue[0].offset) + write_queue[0].received;
+        key = s1_key(write_queue[0].tier, int'(write_queue[0].stream), beat);
         s1_mem[key] = s1_wr.data;
         s1_writes[key] = s1_writes.exists(key) ? s1_writes[key] + 1 : 1;
         write_queue[0].received++;
-        if (write_queue[0].received % AXI_MAX_BURST == 0) begin
+        if (write_queue[0].received == write_queue[0].burst_end ||
+            write_queue[0].received == write_queue[0].beats) begin
           ack_t ack;
           ack.due   = cycle + rnd_range(2, 80);
           ack.tag   = write_queue[0].tag;
-          ack.beats = 4'(AXI_MAX_BURST);
+          ack.beats = 4'(write_queue[0].received - write_queue[0].acked);
           ack.error = rnd_range(1, 100) <= ack_error_pct;
           if (ack.error) run_error[error_set][write_queue[0].stream] = 1'b1;
           ack_pending.push_back(ack);
+          write_queue[0].acked = write_queue[0].received;
+          write_queue[0].burst_end = write_queue[0].received +
+              (split_bursts ? int'(rnd_range(1, AXI_MAX_BURST)) : AXI_MAX_BURST);
         end
-        if (write_queue[0].received == SERIES_BEATS) void'(write_queue.pop_front());
+        if (write_queue[0].received == write_queue[0].beats) void'(write_queue.pop_front());
       end
       s1_wr.req_ready  <= rnd_range(1, 100) <= 80;
       s1_wr.data_ready <= write_queue.size() > 0 && rnd_range(1, 100) <= data_ready_pct;
@@ -370,24 +456,27 @@ module tb_chl_sb1
     TABLES_CLAMP
   } table_mode_e;
 
-  function automatic bit fill_tables(bit bank, table_mode_e mode);
+  // A tier pass keeps the shared K1 of a plain table set and draws only its own DMC
+  function automatic bit fill_tables(bit bank, table_mode_e mode, int tier = 0);
     bit clamp;
     for (int d = 0; d < coarse_count; d++) begin
-      dmc_table[bank][d] = mode == TABLES_PLAIN ? FACTOR_W'(rnd_range(0, 65535)) : 16'hffff;
+      dmc_table[bank][tier][d] = mode == TABLES_PLAIN ? FACTOR_W'(rnd_range(0, 65535)) : 16'hffff;
     end
-    for (int c = 0; c < channel_count; c++) begin
-      case (mode)
-        TABLES_PLAIN: k1_table[bank][c] = FACTOR_W'(rnd_range(0, 500));
-        TABLES_LIMIT: k1_table[bank][c] = FACTOR_W'(rnd_range(400, 511));
-        default: k1_table[bank][c] = FACTOR_W'(rnd_range(0, 1200));
-      endcase
-      if (c % SUBBAND_CHANNELS == 0 && mode == TABLES_PLAIN) k1_table[bank][c] = '0;
-    end
-    if (mode == TABLES_LIMIT) k1_table[bank][NUM_CHANNELS-1] = 16'd511;
-    clamp = 1'b0;
-    for (int d = 0; d < coarse_count; d++) begin
+    if (tier == 0 || mode != TABLES_PLAIN) begin
       for (int c = 0; c < channel_count; c++) begin
-        if (raw_delay(k1_table[bank][c], dmc_table[bank][d]) > DELAY1_MAX) clamp = 1'b1;
+        case (mode)
+          TABLES_PLAIN: k1_table[bank][c] = FACTOR_W'(rnd_range(0, 500));
+          TABLES_LIMIT: k1_table[bank][c] = FACTOR_W'(rnd_range(400, 511));
+          default: k1_table[bank][c] = FACTOR_W'(rnd_range(0, 1200));
+        endcase
+        if (c % SUBBAND_CHANNELS == 0 && mode == TABLES_PLAIN) k1_table[bank][c] = '0;
+      end
+      if (mode == TABLES_LIMIT) k1_table[bank][NUM_CHANNELS-1] = 16'd511;
+    end
+    clamp = 1'b0;
+    for (int d = 0; d < pass_coarse(tier); d++) begin
+      for (int c = 0; c < channel_count; c++) begin
+        if (raw_delay(k1_table[bank][c], dmc_table[bank][tier][d]) > DELAY1_MAX) clamp = 1'b1;
       end
     end
     return clamp;
@@ -399,56 +488,65 @@ module tb_chl_sb1
     return int'(product >> DELAY_FRAC);
   endfunction
 
-  // Reference sample, zero before the history start or from a failed beat
+  // Reference sample of the pass's tier, zero before the history start, from a failed tile
+  // write or from a failed beat. The index counts samples of the tier.
   function automatic logic signed [7:0] tm_sample(blk_desc_t desc, int set, int channel,
                                                   longint index);
     longint rel;
+    int tier;
     int tile;
     int pos;
     int address;
     if (index < longint'(desc.history_start)) return 8'sd0;
-    rel  = index - (longint'(desc.index) - 512);
+    tier = int'(desc.tier);
+    rel  = index - ((longint'(desc.index) >> tier) - 512);
     tile = int'(rel / TILE_SPECTRA);
-    pos  = int'(desc.tm_tile) - 16 + tile;
-    if (pos < 0) pos += TM_TILES;
-    if (pos >= TM_TILES) pos -= TM_TILES;
-    if (failed_tile[pos]) return 8'sd0;
+    pos  = (int'(desc.tm_tile) - 16 + tile + 2 * ring_tiles(tier)) % ring_tiles(tier);
+    if (failed_tile[tier][pos]) return 8'sd0;
     address = pos * NUM_CHANNELS + channel;
-    if (read_error_beat[set][address]) return 8'sd0;
-    return tm_mem[address][8*(rel%TILE_SPECTRA)+:8];
+    if (read_error_beat[set][tier][address]) return 8'sd0;
+    return tm_mem[tier][address][8*(rel%TILE_SPECTRA)+:8];
   endfunction
 
-  // Compare every stage-1 sum of the block with the reference
+  // Compare every stage-1 sum of the pass with the reference, at position P + t of its stream
   task automatic check_block(blk_desc_t desc, int set, bit expect_clamp, logic [FAULT_W-1:0] fault);
     int mismatches = 0;
     int missing = 0;
     int rewrites = 0;
-    for (int d = 0; d < coarse_count; d++) begin
+    int tier;
+    int outputs;
+    longint first;
+    longint position;
+    tier = int'(desc.tier);
+    outputs = pass_outputs(tier);
+    first = longint'(desc.index) >> tier;
+    position = longint'(desc.s1_block) * BLOCK_SPECTRA + (tier == 0 ? 0 : desc.s1_part * outputs);
+    for (int d = 0; d < pass_coarse(tier); d++) begin
       for (int s = 0; s < subband_count; s++) begin
         logic signed [15:0] sums[BLOCK_SPECTRA];
-        longint base;
-        for (int t = 0; t < BLOCK_SPECTRA; t++) sums[t] = '0;
+        for (int t = 0; t < outputs; t++) sums[t] = '0;
         for (int k = 0; k < SUBBAND_CHANNELS; k++) begin
           int c;
           int delta;
           c = s * SUBBAND_CHANNELS + k;
-          delta = raw_delay(k1_table[desc.bank][c], dmc_table[desc.bank][d]);
+          delta = raw_delay(k1_table[desc.bank][c], dmc_table[desc.bank][tier][d]);
           if (delta > DELAY1_MAX) delta = DELAY1_MAX;
-          for (int t = 0; t < BLOCK_SPECTRA; t++) begin
-            sums[t] += 16'(tm_sample(desc, set, c, longint'(desc.index) + t - delta));
+          for (int t = 0; t < outputs; t++) begin
+            sums[t] += 16'(tm_sample(desc, set, c, first + t - delta));
           end
         end
-        base = longint'(d * NUM_SUBBANDS + s) * STREAM_BEATS + longint'(desc.s1_block) * 16;
-        for (int b = 0; b < beat_count; b++) begin
-          if (!s1_mem.exists(base + b)) begin
+        for (int b = 0; b < outputs / beat_count; b++) begin
+          longint key;
+          key = s1_key(tier, d * NUM_SUBBANDS + s, position / beat_count + b);
+          if (!s1_mem.exists(key)) begin
             missing++;
           end else begin
-            if (s1_writes[base+b] != 1) rewrites++;
+            if (s1_writes[key] != 1) rewrites++;
             for (int j = 0; j < beat_count; j++) begin
-              if (s1_mem[base+b][16*j+:16] !== sums[16*b+j]) begin
+              if (s1_mem[key][16*j+:16] !== sums[16*b+j]) begin
                 if (mismatches < 5) begin
                   $display("  d=%0d s=%0d t=%0d got %0d expected %0d", d, s, 16 * b + j,
-                           $signed(s1_mem[base+b][16*j+:16]), sums[16*b+j]);
+                           $signed(s1_mem[key][16*j+:16]), sums[16*b+j]);
                 end
                 mismatches++;
               end
@@ -464,56 +562,79 @@ module tb_chl_sb1
           "table fault %0b, expected %0b", fault[FAULT_TABLE], expect_clamp));
   endtask
 
-  // Run one block through the stage
+  // Run one base block through the stage
   task automatic run_block(string name, longint index, longint history, bit bank, int tm_tile,
                            int s1_block, table_mode_e mode,
                            logic [TILES_PER_BLOCK-1:0] tile_fault = '0);
+    run_pass(name, 0, index, history, bank, tm_tile, s1_block, 0, mode, tile_fault);
+  endtask
+
+  // Run one pass of a block through the stage. For a tier pass the history start and the
+  // tile slot count tier samples and tier tiles, and tile_fault holds the block's tier tiles.
+  task automatic run_pass(string name, int tier, longint index, longint history, bit bank,
+                          int tm_tile, int s1_block, int s1_part, table_mode_e mode,
+                          logic [TILES_PER_BLOCK-1:0] tile_fault = '0);
     blk_desc_t desc;
     bit expect_clamp;
     int zero_tiles;
+    int window_tiles;
     int expected_requests;
     int clamp_before;
+    int tier_clamp_before[NUM_TIERS];
     int faults_before;
     int errors_before;
+    int tier_clamps;
     longint start_cycle;
     longint issue_before;
+    longint first;
     logic [FAULT_W-1:0] fault;
     int error_beats;
 
-    expect_clamp = fill_tables(bank, mode);
-    foreach (read_error_beat[set, i]) read_error_beat[set][i] = 1'b0;
+    expect_clamp = fill_tables(bank, mode, tier);
+    foreach (read_error_beat[set, ring, i]) read_error_beat[set][ring][i] = 1'b0;
     error_set = 0;
     s1_mem.delete();
     s1_writes.delete();
     desc = '0;
+    desc.tier = TIER_W'(tier);
+    desc.s1_part = TIER_PART_W'(s1_part);
     desc.index = INDEX_W'(index);
     desc.history_start = INDEX_W'(history);
     desc.bank = bank;
     desc.tm_tile = RING_POS_W'(tm_tile);
     desc.s1_block = RING_POS_W'(s1_block);
     desc.tile_fault = tile_fault;
-    for (int k = 0; k < TILES_PER_BLOCK; k++) begin
-      if (tile_fault[k]) failed_tile[(tm_tile+k)%TM_TILES] = 1'b1;
+    window_tiles = 16 + (TILES_PER_BLOCK >> tier);
+    for (int k = 0; k < TILES_PER_BLOCK >> tier; k++) begin
+      if (tile_fault[k]) failed_tile[tier][(tm_tile+k)%ring_tiles(tier)] = 1'b1;
     end
+    first = index >> tier;
     zero_tiles = 0;
-    for (int t = 0; t < 24; t++) begin
-      if (index - 512 + 32 * t < history || failed_tile[(tm_tile+TM_TILES-16+t)%TM_TILES])
-        zero_tiles++;
+    for (int t = 0; t < window_tiles; t++) begin
+      int pos;
+      pos = (tm_tile + 2 * ring_tiles(tier) - 16 + t) % ring_tiles(tier);
+      if (first - 512 + 32 * t < history || failed_tile[tier][pos]) zero_tiles++;
     end
-    expected_requests = NUM_SUBBANDS * (24 - zero_tiles);
-    $display("block %s: index %0d, history %0d, bank %0d, tile %0d, slot %0d", name, index,
-             history, bank, tm_tile, s1_block);
+    expected_requests = NUM_SUBBANDS * (window_tiles - zero_tiles);
+    $display("pass %s: tier %0d, index %0d, history %0d, bank %0d, tile %0d, slot %0d part %0d",
+             name, tier, index, history, bank, tm_tile, s1_block, s1_part);
 
     read_requests = 0;
     bad_requests = 0;
     bad_writes = 0;
+    bad_table_reads = 0;
     clear_runs();
-    clamp_before  = clamp_events;
+    clamp_before = clamp_events;
+    tier_clamp_before = tier_clamp_events;
     faults_before = table_faults;
     errors_before = write_errors;
-    issue_before  = issue_cycles;
+    issue_before = issue_cycles;
 
     @(posedge clk);
+    pass_tier = tier;
+    pass_slot[0] = s1_block;
+    pass_part[0] = tier == 0 ? 0 : s1_part;
+    pass_series_beats = SERIES_BEATS >> tier;
     stage.desc  <= desc;
     stage.avail <= 1'b1;
     @(posedge clk iff stage.start);
@@ -521,27 +642,38 @@ module tb_chl_sb1
     start_cycle = cycle;
     @(posedge clk iff stage.done);
     fault = stage.fault;
-    $display("  done after %0d cycles, %0d compute cycles (%0d nominal)", cycle - start_cycle,
-             issue_cycles - issue_before, COMPUTE_CYCLES);
+    $display("  tier %0d pass done after %0d cycles, %0d compute cycles (%0d nominal)", tier,
+             cycle - start_cycle, issue_cycles - issue_before, pass_cycles(tier));
     $display("  closest load write after a compute read of the same RAM: %0d cycles",
              closest_write);
     closest_write = -1;
     repeat (2) @(posedge clk);
     error_beats = 0;
-    foreach (read_error_beat[set, i]) error_beats += int'(read_error_beat[set][i]);
+    foreach (read_error_beat[set, ring, i]) error_beats += int'(read_error_beat[set][ring][i]);
     if (error_beats > 0) $display("  %0d tile beats returned with errors", error_beats);
 
     check(read_requests == expected_requests, $sformatf(
           "%0d tile requests, expected %0d", read_requests, expected_requests));
     check(bad_requests == 0, "tile request fields");
     check(bad_writes == 0, "write request fields");
-    check(issue_cycles - issue_before == COMPUTE_CYCLES, "compute cycle count");
+    check(bad_table_reads == 0, "DMC reads of the pass's tier and coarse DMs");
+    check(issue_cycles - issue_before == pass_cycles(tier), "compute cycle count");
     check(fault[FAULT_BRESP] == (write_errors != errors_before), "write error fault");
     check(fault[FAULT_RRESP] == (error_beats > 0), "read error fault");
-    check(clamp_events - clamp_before == int'(expect_clamp), "clamp event count");
+    check(clamp_events - clamp_before == int'(expect_clamp && tier == 0), "clamp event count");
+    tier_clamps = 0;
+    for (int k = 0; k < NUM_TIERS; k++) begin
+      tier_clamps += tier_clamp_events[k] - tier_clamp_before[k];
+      if (k + 1 != tier) check(tier_clamp_events[k] == tier_clamp_before[k], "other tier clamps");
+    end
+    check(tier_clamps == int'(expect_clamp && tier != 0), "tier clamp event count");
     check(table_faults - faults_before == int'(expect_clamp), "table fault pulse count");
-    check_runs(1);
-    if (!FULL_RUN || $test$plusargs("check")) check_block(desc, 0, expect_clamp, fault);
+    check_runs(1, pass_coarse(tier) * NUM_SUBBANDS);
+    if (!FULL_RUN || $test$plusargs("check")) begin
+      check_block(desc, 0, expect_clamp, fault);
+      check(s1_mem.size() == pass_coarse(tier) * NUM_SUBBANDS * pass_outputs(tier) / beat_count,
+            $sformatf("%0d stage-1 beats written", s1_mem.size()));
+    end
     $display("  %0d passed, %0d failed so far", passed, failed);
   endtask
 
@@ -557,11 +689,15 @@ module tb_chl_sb1
     int error_beats;
     int expected_requests;
 
-    foreach (read_error_beat[set, i]) read_error_beat[set][i] = 1'b0;
+    foreach (read_error_beat[set, ring, i]) read_error_beat[set][ring][i] = 1'b0;
     error_set = 0;
     s1_mem.delete();
     s1_writes.delete();
+    pass_tier = 0;
+    pass_series_beats = SERIES_BEATS;
     for (int b = 0; b < 2; b++) begin
+      pass_slot[b] = (s1_block + b) % S1_BLOCKS;
+      pass_part[b] = 0;
       expect_clamp[b] = fill_tables(1'(b), TABLES_PLAIN);
       desc[b] = '0;
       desc[b].index = INDEX_W'(index + BLOCK_SPECTRA * b);
@@ -578,6 +714,7 @@ module tb_chl_sb1
     read_requests = 0;
     bad_requests = 0;
     bad_writes = 0;
+    bad_table_reads = 0;
     issue_before = issue_cycles;
     timeouts_before = timeouts;
     clear_runs();
@@ -604,12 +741,13 @@ module tb_chl_sb1
     closest_write = -1;
     repeat (2) @(posedge clk);
     error_beats = 0;
-    foreach (read_error_beat[set, i]) error_beats += int'(read_error_beat[set][i]);
+    foreach (read_error_beat[set, ring, i]) error_beats += int'(read_error_beat[set][ring][i]);
 
     check(read_requests == expected_requests, $sformatf(
           "%0d tile requests, expected %0d", read_requests, expected_requests));
     check(bad_requests == 0, "tile request fields");
     check(bad_writes == 0, "write request fields");
+    check(bad_table_reads == 0, "DMC reads of the base coarse DMs");
     check(issue_cycles - issue_before == 2 * COMPUTE_CYCLES, "compute cycle count");
     check((fault[0][FAULT_RRESP] || fault[1][FAULT_RRESP]) == (error_beats > 0),
           "read error fault");
@@ -637,16 +775,18 @@ module tb_chl_sb1
     check(subbands_failed[1] == 0, "the second block read the tile without error");
   endtask
 
-  // Reset in the middle of a block, then check that every port is quiet
-  task automatic reset_mid_block(int delay);
+  // Reset in the middle of a pass, then check that every port is quiet
+  task automatic reset_mid_block(int delay, int tier = 0);
     blk_desc_t desc;
     int busy_ports;
-    void'(fill_tables(1'b0, TABLES_PLAIN));
+    void'(fill_tables(1'b0, TABLES_PLAIN, tier));
     desc = '0;
+    desc.tier = TIER_W'(tier);
     desc.index = INDEX_W'(256 * 50);
     desc.tm_tile = RING_POS_W'(5);
-    $display("reset %0d cycles into a block", delay);
+    $display("reset %0d cycles into a tier %0d pass", delay, tier);
     @(posedge clk);
+    pass_tier = tier;
     stage.desc  <= desc;
     stage.avail <= 1'b1;
     @(posedge clk iff stage.start);
@@ -658,11 +798,89 @@ module tb_chl_sb1
     repeat (4) begin
       @(posedge clk);
       busy_ports += int'(tm_rd.req_valid) + int'(s1_wr.req_valid) + int'(s1_wr.data_valid) +
-          int'(stage.start) + int'(stage.done) + int'(events != '0) + int'(faults != '0);
+          int'(stage.start) + int'(stage.done) + int'(events != '0) + int'(faults != '0) +
+          int'(tier_clamp != '0);
     end
     check(busy_ports == 0, $sformatf("%0d port cycles active in reset", busy_ports));
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
+  endtask
+
+  // Ring positions of a run of consecutive blocks: the tile slot of each pass's first tile and
+  // the stage-1 position in sums, which a pass advances only when its tier is enabled
+  int seq_tile[NUM_PASSES];
+  longint seq_position[NUM_PASSES];
+  longint seq_history[NUM_PASSES];
+
+  // Run the base pass of a block and the passes of its enabled tiers, one after the other
+  task automatic run_tier_block(string name, longint index, bit bank, logic [NUM_TIERS-1:0] tiers,
+                                logic [NUM_PASSES-1:0][TILES_PER_BLOCK-1:0] tile_fault = '0,
+                                int clamp_pass = -1);
+    for (int tier = 0; tier < NUM_PASSES; tier++) begin
+      if (tier == 0 || tiers[tier-1]) begin
+        int slots;
+        int outputs;
+        slots   = stream_beats(tier) / SERIES_BEATS;
+        outputs = pass_outputs(tier);
+        run_pass(name, tier, index, seq_history[tier], bank, seq_tile[tier] % ring_tiles(tier),
+                 int'((seq_position[tier] / BLOCK_SPECTRA) % slots),
+                 int'((seq_position[tier] % BLOCK_SPECTRA) / outputs),
+                 clamp_pass == tier ? TABLES_CLAMP : TABLES_PLAIN, tile_fault[tier]);
+        seq_tile[tier] += TILES_PER_BLOCK >> tier;
+        seq_position[tier] += outputs;
+      end
+    end
+  endtask
+
+  // Tier passes between base passes, over ring wraps, history starts, faults and errors
+  task automatic tier_passes();
+    logic [NUM_PASSES-1:0][TILES_PER_BLOCK-1:0] tile_fault;
+    longint index;
+    $display("tier passes of consecutive blocks");
+    // A reset clears the tile faults that the stage keeps
+    reset_mid_block(int'(rnd_range(200, 2000)), 1);
+    foreach (failed_tile[ring, p]) failed_tile[ring][p] = 1'b0;
+    seq_tile = '{30, 3, 19, 5};
+    seq_position = '{34 * 256, 35 * 256, 37 * 256 + 128, 36 * 256 + 160};
+    seq_history = '{0, 0, 0, 0};
+    index = 256 * 200;
+
+    tile_fault = '0;
+    tile_fault[1] = 8'b0000_0010;
+    tile_fault[3] = 8'b0000_0001;
+    run_tier_block("tier block A, failed tier tiles", index, 1'b0, 3'b111, tile_fault);
+
+    read_ready_pct = 30;
+    data_ready_pct = 20;
+    split_bursts = 1'b1;
+    tile_fault = '0;
+    tile_fault[2] = 8'b0000_0010;
+    run_tier_block("tier block B, back-pressure, tier-2 clamp", index + 256, 1'b1, 3'b111,
+                   tile_fault, 2);
+
+    read_ready_pct = 80;
+    data_ready_pct = 70;
+    read_error_pct = 2;
+    ack_error_pct = 5;
+    seq_history = '{index + 256, (index + 256) >> 1, (index + 256) >> 2, (index - 256) >> 3};
+    run_tier_block("tier block C, history in the window, errors", index + 512, 1'b0, 3'b111);
+
+    read_error_pct = 0;
+    ack_error_pct = 0;
+    split_bursts = 1'b0;
+    seq_history[1] = (index + 768) >> 1;
+    tile_fault = '0;
+    tile_fault[3] = 8'b0000_0001;
+    run_tier_block("tier block D, tier-1 stream start, tier 2 off", index + 768, 1'b1, 3'b101,
+                   tile_fault, 1);
+
+    read_latency_max = 128;
+    read_timeout_pct = 10;
+    run_tier_block("tier block E, slow memory, timeouts", index + 1024, 1'b0, 3'b111);
+    read_latency_max = 60;
+    read_timeout_pct = 0;
+
+    reset_mid_block(int'(rnd_range(100, 3000)), 3);
   endtask
 
   initial begin
@@ -679,7 +897,11 @@ module tb_chl_sb1
     stage.desc = '0;
     k1_rd.data = '0;
     dmc_rd.data = '0;
-    foreach (tm_mem[i]) tm_mem[i] = rnd_beat();
+    for (int tier = 1; tier <= NUM_TIERS; tier++) begin
+      cfg.tier_tm_tiles[tier-1]  = RING_POS_W'(TIER_TM_TILES[tier-1]);
+      cfg.tier_s1_blocks[tier-1] = RING_POS_W'(TIER_S1_BLOCKS[tier-1]);
+    end
+    foreach (tm_mem[ring, i]) tm_mem[ring][i] = rnd_beat();
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -687,6 +909,9 @@ module tb_chl_sb1
 
     if (FULL_RUN) begin
       run_block("full size", 256 * 1000, 0, 1'b1, 9, 3, TABLES_PLAIN);
+      for (int tier = 1; tier <= NUM_TIERS; tier++) begin
+        run_pass("full size", tier, 256 * 1000, 0, 1'b1, 7 * tier, 3, 1, TABLES_PLAIN);
+      end
     end else begin
       run_block("plain", 256 * 40, 0, 1'b0, int'(rnd_range(0, TM_TILES - 1)), int'(rnd_range(
                 0, S1_BLOCKS - 1)), TABLES_PLAIN);
@@ -729,12 +954,15 @@ module tb_chl_sb1
       check(read_poisoned_runs > 0, "some runs poisoned by failed tile reads");
 
       // Failed tile writes read as zero in this and the next two blocks
-      foreach (failed_tile[p]) failed_tile[p] = 1'b0;
+      foreach (failed_tile[ring, p]) failed_tile[ring][p] = 1'b0;
       ack_error_pct = 10;
       run_block("failed last tile", 256 * 70, 0, 1'b0, 28, 30, TABLES_PLAIN, 8'b1000_0000);
       run_block("failed tiles 0 and 2", 256 * 71, 0, 1'b1, 4, 31, TABLES_PLAIN, 8'b0000_0101);
       run_block("two blocks after", 256 * 72, 0, 1'b0, 12, 32, TABLES_PLAIN);
       ack_error_pct = 0;
+
+      tier_passes();
+      run_block("base after tier passes", 256 * 300, 0, 1'b1, 11, 5, TABLES_PLAIN);
     end
 
     finish_test("tb_chl_sb1");

@@ -28,6 +28,11 @@ module chl_sb1_chk
     input logic start,
     input logic done,
 
+    // Pass shape
+    input logic [TIER_W-1:0] tier,
+    input logic [REPORT_CNT_W-1:0] pass_coarse,
+    input logic [RUN_BEAT_W-1:0] series_beats,
+
     // Tile reads
     input logic rd_req_valid,
     input logic rd_req_ready,
@@ -106,8 +111,7 @@ module chl_sb1_chk
   always_comb begin
     reports_complete = 1'b1;
     for (int s = 0; s < NUM_SUBBANDS; s++) begin
-      if (subband_read_failed[s] && failed_reports[s] != REPORT_CNT_W'(NUM_COARSE))
-        reports_complete = 1'b0;
+      if (subband_read_failed[s] && failed_reports[s] != pass_coarse) reports_complete = 1'b0;
     end
   end
 
@@ -144,9 +148,18 @@ module chl_sb1_chk
   data_hold :
   assert property (data_valid && !data_ready |=> data_valid && $stable(data));
   rd_req_ring :
-  assert property (rd_req_valid |-> rd_req.ring == RING_TM);
+  assert property (rd_req_valid |-> rd_req.ring == RING_TM && rd_req.tier == tier);
   wr_req_ring :
-  assert property (wr_req_valid |-> wr_req.ring == RING_S1);
+  assert property (wr_req_valid |-> wr_req.ring == RING_S1 && wr_req.tier == tier &&
+                   wr_req.beats == RUN_W'(series_beats));
+
+  // Pass shape held for the whole pass
+  tier_stable_in_pass :
+  assert property (busy && !done |=> $stable(tier));
+  coarse_stable_in_pass :
+  assert property (busy && !done |=> $stable(pass_coarse));
+  series_beats_of_tier :
+  assert property (busy |-> series_beats == RUN_BEAT_W'(SERIES_BEATS >> tier));
   rsp_expected :
   assert property (rsp_valid |-> load_pending != '0);
   ack_expected :
@@ -187,7 +200,7 @@ module chl_sb1_chk
   assert property (wr_req_valid && wr_req_ready |-> run_open < RUN_CNT_W'(RUN_SLOTS));
   run_ack_within_run :
   assert property (ack_valid |-> run_open != '0 &&
-                   ack_run_acked + RUN_BEAT_W'(ack_beats) <= RUN_BEAT_W'(SERIES_BEATS));
+                   ack_run_acked + RUN_BEAT_W'(ack_beats) <= series_beats);
   run_close_reported :
   assert property (run_close |=> poison_valid && poison_failed == $past(
       ack_error || ack_run_failed || ack_run_read_failed
@@ -223,6 +236,9 @@ bind chl_sb1 chl_sb1_chk #(
     .avail(stage.avail),
     .start(stage.start),
     .done(stage.done),
+    .tier(desc.tier),
+    .pass_coarse({1'b0, last_coarse} + 1'b1),
+    .series_beats(series_beats),
     .rd_req_valid(tm_rd.req_valid),
     .rd_req_ready(tm_rd.req_ready),
     .rd_req(tm_rd.req),
@@ -264,6 +280,6 @@ bind chl_sb1 chl_sb1_chk #(
     .poison_subband(poison_subband),
     .poison_failed(poison_failed),
     .mask_step(state == ST_MASK),
-    .failed_tiles({desc.tile_fault, past_tile_fault}),
+    .failed_tiles(u_pass.pass_failed),
     .zero_tiles(zero_tiles)
 );
