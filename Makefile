@@ -67,7 +67,7 @@ help:
 	@echo "make equiv    routed netlists proved equal to their RTL"
 	@echo "make gate-test    the synthesized top passes the register and stream test"
 	@echo "make gate-xreset  the synthesized top leaves reset from X with every control output known"
-	@echo "make cycles   compute cycles per block of both dedispersion stages at full size"
+	@echo "make cycles   compute cycles per block and pass of both dedispersion stages at full size"
 
 # ---------------------------------------------------------------- lint
 LINT_WAIVERS := rtl/lint_waivers.vlt
@@ -182,9 +182,10 @@ $(BUILD)/vl/top/sim: $(HDL_SOURCES)
 		|| (tail -40 $(@D)/build.log; exit 1)
 
 # ---------------------------------------------------------------- measurements
-# Compute cycles per block of both dedispersion stages at full size
+# Compute cycles per block of both dedispersion stages at full size, for stage 1 the cycles of
+# the base pass and of one pass of each tier
 cycles:
-	@echo "cycles: stage 1 at full size"
+	@echo "cycles: stage 1 at full size, base pass and tier passes 1 to 3"
 	$(call sim_run,dv/sb1/files.f,tb_chl_sb1_full,$(SEED),,+check)
 	@echo "cycles: stage 2 at full size"
 	$(call sim_run,dv/sb2/files.f,tb_chl_sb2_full,$(SEED),,)
