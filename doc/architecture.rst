@@ -258,9 +258,10 @@ before the current one, so a failed tile is zeroed in all three blocks that
 read it.
 
 Each run is written with a tag that indexes a table of 16 open runs. The table
-adds up the acknowledged beats and errors of a run's two bursts, and when the
+adds up the acknowledged beats and errors of a run's bursts, and when the
 run is complete stage 1 reports its block number (modulo 64), coarse DM,
-subband and result to the stage-2 poison map. A tile load with an error beat
+subband and result to the stage-2 poison map, with the tier, stage-1 slot and
+part of its pass. A tile load with an error beat
 marks its buffer, and every series summed from that buffer is reported as
 failed, whatever the result of its own write. New runs wait while all 16
 entries are open.
@@ -280,6 +281,26 @@ meet on one RAM. The loader needs at least five cycles from that release to
 its first write, even with a memory that answers at once. A late or failed
 load only delays the compute side, which waits for the full buffer. The bound
 checker asserts for every RAM that no write and read fall in the same cycle.
+
+A tier pass runs on the same loader, buffers and lanes. ``chl_sb1_pass``
+takes the descriptor and sets the shape of the pass from its tier: the
+number of coarse DMs (``NUM_COARSE / 2``), the chunks of 64 outputs (two for
+tier 1, one for tiers 2 and 3), the beats written per chunk and per run
+(``16 / D``), and the run's first beat, ``16 s1_block + s1_part * 16 / D``.
+The tier-3 pass computes one chunk and writes only its first two beats, so
+half of its lanes are idle. The window is the 16 tier tiles before the block
+and the ``8 / D`` tiles of the block, so buffer tiles ``16 + 8 / D`` to 23
+are marked as zero and never fetched, and the loader wraps at the tier's own
+``TIERk_TM_TILES``. The history start is compared with ``I / D``, so the same
+tile rule zeroes the tier tiles before ``Hk``. The faults of the 16 tiles
+before the block are kept per ring, and each pass shifts in only the
+``8 / D`` tile faults of its own block, so a tier tile whose write failed is
+zeroed in every pass that reaches it. Block numbers count the base passes
+only, so a tier pass reports its runs against its block. A clamp in a tier
+pass pulses the tier's own clamp output rather than the base
+``TABLE_CLAMP`` event, and sets ``TABLE`` as in the base. With every tier
+disabled the stage works exactly as before. At full size the tier passes take
+65,536, 32,768 and 32,768 compute cycles.
 
 Stage 2
 -------
