@@ -887,3 +887,13 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   (``+max_cycles``), three times the default.
 * A repeat of a complete spectrum that arrives while the spectrum is being
   released may count as duplicate or stale, as the specification allows.
+* Stage 1's tier reports (the tier, stage-1 slot and part of each run report)
+  and its per-tier clamp pulses are not connected in ``chl_top`` until stage 2
+  and the register file take them, and no tier pass is issued there, so only
+  the stage-1 testbench runs tier passes through stage 1.
+* At the reduced size a tier pass of stage 1 is bound by its tile loads,
+  because each subband loads up to 640 beats for 128 to 256 compute cycles.
+  In the stage-1 testbench (80% request ready, one beat a cycle) the tier
+  passes take about 5,400, 5,100 and 4,500 cycles for 2,048, 1,024 and 1,024
+  compute cycles, beside about 9,100 for the base pass. At full size the
+  compute cycles bind (``make cycles``).
