@@ -11,7 +11,7 @@ module chl_sb2
     input logic clk,
     input logic rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the stage-1 ring size is used here.
+    // Only the stage-1 ring sizes and the mask fraction are used here.
     input cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     chl_stage_if.stage stage,
@@ -22,11 +22,14 @@ module chl_sb2
     chl_tbl_rd_if.reader dmc_sweep_rd,
     input logic [FACTOR_W-1:0] k1_top[2],
     input logic poison_valid,
+    input logic [TIER_W-1:0] poison_tier,
+    input logic [TIER_PART_W-1:0] poison_part,
     input logic [RECENT_W-1:0] poison_block,
     input logic [COARSE_IDX_W-1:0] poison_coarse,
     input logic [SUBBAND_IDX_W-1:0] poison_subband,
     input logic poison_failed,
     output logic [NUM_EVENTS-1:0] events,
+    output logic [NUM_TIERS-1:0] tier_clamp,
     output logic [FAULT_W-1:0] faults
 );
 
@@ -72,6 +75,10 @@ module chl_sb2
   localparam int SLOT_CNT_W = OUT_SLOT_W + 1;
   localparam int OUT_STAGE = 3;
 
+  // Tier passes: a lead-in of 64 outputs before the block's L = 256 / D
+  localparam int TIER_LEAD = 64;
+  localparam int BEAT_ROUND = SUMS_PER_BEAT - 1;
+
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_GAP,
@@ -108,9 +115,20 @@ module chl_sb2
   blk_desc_t desc;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [GAP_W-1:0] history_gap;
+  logic [INDEX_W-1:0] pass_index;
   logic clamp_seen;
   logic read_error_seen;
   logic block_end;
+
+  // Pass geometry
+  logic tier_pass;
+  logic [COARSE_CNT_W-1:0] pass_groups;
+  logic [CHUNK_W-1:0] last_chunk;
+  logic [BLOCK_W-1:0] last_offset;
+  logic [DM_W-1:0] last_dm;
+  logic [RUN_W-1:0] pass_beats;
+  logic [RING_POS_W-1:0] ring_blocks;
+  logic [SLOT_CNT_W-1:0] slot_limit;
 
   // Factor caches
   logic [FACTOR_W-1:0] k2_cache[NUM_SUBBANDS];
@@ -194,6 +212,8 @@ module chl_sb2
 
   // Masked-spectra fraction
   logic trial_start;
+  logic base_masked;
+  logic tier_masked;
   logic window_masked;
 
   // Block hand-off
@@ -204,12 +224,14 @@ module chl_sb2
       stage.done <= 1'b0;
       stage.fault <= '0;
       events <= '0;
+      tier_clamp <= '0;
       faults <= '0;
     end else begin
       stage.start <= 1'b0;
       stage.done <= 1'b0;
       stage.fault <= '0;
       events <= '0;
+      tier_clamp <= '0;
       faults <= '0;
       case (state)
         ST_IDLE: begin
@@ -229,7 +251,9 @@ module chl_sb2
           stage.done <= 1'b1;
           stage.fault[FAULT_TABLE] <= clamp_seen;
           stage.fault[FAULT_RRESP] <= read_error_seen;
-          events[int'(EV_TABLE_CLAMP)] <= clamp_seen;
+          // A tier pass counts its clamps in the tier's own counter
+          if (tier_pass) tier_clamp[desc.tier-1] <= clamp_seen;
+          else events[int'(EV_TABLE_CLAMP)] <= clamp_seen;
           faults[FAULT_TABLE] <= clamp_seen;
           state <= ST_IDLE;
         end
@@ -241,14 +265,39 @@ module chl_sb2
     if (state == ST_IDLE && stage.avail) desc <= stage.desc;
   end
 
+  // Count a tier pass in tier samples, J = I / D
+  assign pass_index = desc.index >> desc.tier;
+  assign tier_pass = desc.tier != '0;
+
   // Saturate the distance to the history start
   always_ff @(posedge clk) begin
     logic signed [INDEX_W:0] gap;
     if (state == ST_GAP) begin
-      gap = history_distance(desc.index, desc.history_start);
+      gap = history_distance(pass_index, desc.history_start);
       if (gap < 0) history_gap <= '0;
       else if (gap > (INDEX_W + 1)'(GAP_MAX)) history_gap <= GAP_W'(GAP_MAX);
       else history_gap <= GAP_W'(gap);
+    end
+  end
+
+  // Size the pass: 64 + L outputs per trial and half the coarse groups in a tier pass. A tier-3
+  // trial has three chunks, so it keeps one output slot free: a trial's first chunk then always
+  // finds the trial before it draining, and the window count of the two never overlap.
+  always_ff @(posedge clk) begin
+    logic [BLOCK_W:0] outputs;
+    logic [BLOCK_W:0] padded;
+    if (state == ST_GAP) begin
+      outputs = tier_pass ? (BLOCK_W + 1)'(TIER_LEAD + (BLOCK_SPECTRA >> desc.tier)) :
+          (BLOCK_W + 1)'(BLOCK_SPECTRA);
+      pass_groups <= tier_pass ? COARSE_CNT_W'(NUM_COARSE / 2) : COARSE_CNT_W'(NUM_COARSE);
+      last_chunk <= CHUNK_W'((outputs >> LANE_W) - 1'b1);
+      last_offset <= BLOCK_W'(outputs - 1'b1);
+      last_dm <= tier_pass ? DM_W'(NUM_DMS / 2 - 1) : DM_W'(NUM_DMS - 1);
+      padded = outputs + (BLOCK_W + 1)'(SPREAD_MAX + 2 * BEAT_ROUND);
+      pass_beats <= RUN_W'(padded >> ROUND_W);
+      ring_blocks <= tier_pass ? cfg.tier_s1_blocks[desc.tier-1] : cfg.s1_blocks;
+      slot_limit <= desc.tier == TIER_W'(NUM_TIERS) ? SLOT_CNT_W'(OUT_SLOTS - 1) :
+          SLOT_CNT_W'(OUT_SLOTS);
     end
   end
 
@@ -292,13 +341,19 @@ module chl_sb2
       .block_start(state == ST_GAP),
       .run(state == ST_RUN),
       .bank(desc.bank),
+      .tier(desc.tier),
+      .s1_part(desc.s1_part),
       .s1_block(desc.s1_block),
-      .s1_blocks(cfg.s1_blocks),
+      .s1_blocks(ring_blocks),
+      .pass_groups(pass_groups),
+      .pass_beats(pass_beats),
       .k2_cache(k2_cache),
       .k1_top(k1_top[desc.bank]),
       .release_valid(ctrl[READ_STAGE].valid && ctrl[READ_STAGE].release_buffer),
       .release_buffer(ctrl[READ_STAGE].buffer),
       .poison_valid(poison_valid),
+      .poison_tier(poison_tier),
+      .poison_part(poison_part),
       .poison_block(poison_block),
       .poison_coarse(poison_coarse),
       .poison_subband(poison_subband),
@@ -323,11 +378,11 @@ module chl_sb2
   assign cp_buffer = cp_group[0];
   assign chunk_start = cp_subband == '0;
   assign group_end = cp_subband == SUBBAND_W'(NUM_SUBBANDS - 1) &&
-      cp_chunk == CHUNK_W'(CHUNKS - 1) && cp_fine == FINE_W'(FINE_PER_COARSE - 1);
+      cp_chunk == last_chunk && cp_fine == FINE_W'(FINE_PER_COARSE - 1);
   // Reserve an output slot before the first subband of a chunk issues. The pipeline
   // never stalls, so a finished chunk must always find a free slot.
-  assign issue = state == ST_RUN && cp_group < COARSE_CNT_W'(NUM_COARSE) &&
-      buffer_full[cp_buffer] && (!chunk_start || slot_reserved < SLOT_CNT_W'(OUT_SLOTS));
+  assign issue = state == ST_RUN && cp_group < pass_groups &&
+      buffer_full[cp_buffer] && (!chunk_start || slot_reserved < slot_limit);
 
   always_ff @(posedge clk) begin
     if (!rst_n || state == ST_GAP) begin
@@ -338,8 +393,8 @@ module chl_sb2
     end else if (issue) begin
       if (cp_subband == SUBBAND_W'(NUM_SUBBANDS - 1)) begin
         cp_subband <= '0;
-        cp_chunk   <= cp_chunk + 1'b1;
-        if (cp_chunk == CHUNK_W'(CHUNKS - 1)) begin
+        cp_chunk   <= cp_chunk == last_chunk ? '0 : cp_chunk + 1'b1;
+        if (cp_chunk == last_chunk) begin
           cp_fine <= cp_fine + 1'b1;
           if (cp_fine == FINE_W'(FINE_PER_COARSE - 1)) cp_group <= cp_group + 1'b1;
         end
@@ -513,9 +568,10 @@ module chl_sb2
       slot_info[slot_wr_ptr].chunk <= ctrl[PIPE_STAGES].chunk;
       slot_info[slot_wr_ptr].error <= ctrl[PIPE_STAGES].error;
       slot_info[slot_wr_ptr].sweep <= chunk_sweep[PIPE_STAGES];
+      // A tier sample at offset o lies 64 tier samples before J + o
       slot_info[slot_wr_ptr].limit <= $signed(
           {2'b0, chunk_max[PIPE_STAGES]}
-      ) + LIMIT_W'(DELAY1_MAX) - $signed(
+      ) + LIMIT_W'(DELAY1_MAX) + (tier_pass ? LIMIT_W'(TIER_LEAD) : '0) - $signed(
           {2'b0, history_gap}
       );
     end
@@ -566,8 +622,8 @@ module chl_sb2
       drained.value <= flagged ? '0 : slot_sums[slot_rd_ptr][drain_lane*S2_SUM_W+:S2_SUM_W];
       drained.flag <= flagged;
       drained.dm_first <= time_offset == '0;
-      drained.dm_last <= time_offset == '1;
-      drained.block_last <= time_offset == '1 && {info.group, info.fine} == DM_W'(NUM_DMS - 1);
+      drained.dm_last <= time_offset == last_offset;
+      drained.block_last <= time_offset == last_offset && {info.group, info.fine} == last_dm;
       drained.block_index <= desc.index;
       drained.bank <= desc.bank;
       drained.fault <= desc.fault || info.error;
@@ -575,22 +631,40 @@ module chl_sb2
     end
   end
 
-  // Count the masked spectra in each sample's window
+  // Count the masked spectra in each sample's window, of the base or of the pass's tier
   chl_sb2_mask u_mask (
       .clk(clk),
       .rst_n(rst_n),
-      .block_start(state == ST_GAP),
+      .block_start(state == ST_GAP && !tier_pass),
       .block_index(desc.index),
       .history_blocks(history_gap[GAP_W-1:BLOCK_W]),
       .spectrum_mask(desc.spectrum_mask),
       .mask_frac(cfg.mask_frac),
-      .trial_start(trial_start),
+      .trial_start(trial_start && !tier_pass),
       .trial_delay(delta2_max),
-      .sample_valid(pipe_valid[1]),
+      .sample_valid(pipe_valid[1] && !tier_pass),
       .sample_advance(advance),
       .sample_time(drained.time_offset),
-      .sample_masked(window_masked)
+      .sample_masked(base_masked)
   );
+
+  chl_sb2_tier_mask u_tier_mask (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pass_start(state == ST_GAP && tier_pass),
+      .tier(desc.tier),
+      .history_gap(history_gap),
+      .spectrum_mask(desc.spectrum_mask),
+      .mask_frac(cfg.mask_frac),
+      .trial_start(trial_start && tier_pass),
+      .trial_delay(delta2_max),
+      .sample_valid(pipe_valid[1] && tier_pass),
+      .sample_advance(advance),
+      .sample_time(drained.time_offset),
+      .sample_masked(tier_masked)
+  );
+
+  assign window_masked = tier_pass ? tier_masked : base_masked;
 
   // Start each trial's window count as soon as chunk 0 has its largest delay. The count is
   // ready six cycles later, one cycle before the trial's first sample can be drained, so it

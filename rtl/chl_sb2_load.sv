@@ -19,13 +19,19 @@ module chl_sb2_load
     input logic block_start,
     input logic run,
     input logic bank,
+    input logic [TIER_W-1:0] tier,
+    input logic [TIER_PART_W-1:0] s1_part,
     input logic [RING_POS_W-1:0] s1_block,
     input logic [RING_POS_W-1:0] s1_blocks,
+    input logic [COARSE_W:0] pass_groups,
+    input logic [RUN_W-1:0] pass_beats,
     input logic [FACTOR_W-1:0] k2_cache[NUM_SUBBANDS],
     input logic [FACTOR_W-1:0] k1_top,
     input logic release_valid,
     input logic release_buffer,
     input logic poison_valid,
+    input logic [TIER_W-1:0] poison_tier,
+    input logic [TIER_PART_W-1:0] poison_part,
     input logic [RECENT_W-1:0] poison_block,
     input logic [COARSE_IDX_W-1:0] poison_coarse,
     input logic [SUBBAND_IDX_W-1:0] poison_subband,
@@ -53,8 +59,12 @@ module chl_sb2_load
   localparam int RING_BEATS_W = RING_POS_W + ROUND_W;
   localparam int BEAT_IDX_W = $clog2(S2_WINDOW_BEATS);
   localparam int LOAD_PENDING_W = $clog2(S2_WINDOW_BEATS * MAX_SUBBANDS) + 1;
-  localparam int POISON_DEPTH = S1_RECENT_BLOCKS * (2 ** COARSE_IDX_W);
-  localparam int POISON_ADDR_W = RECENT_W + COARSE_IDX_W;
+  // Poison map: the base words first, then the words of each tier, which has half the groups
+  localparam int TIER_GROUP_W = COARSE_IDX_W - 1;
+  localparam int TIER_WORDS_W = RECENT_W + TIER_GROUP_W;
+  localparam int POISON_DEPTH = (2 + NUM_TIERS) * (2 ** TIER_WORDS_W);
+  localparam int POISON_ADDR_W = $clog2(POISON_DEPTH);
+  localparam int PREFIX_W = POISON_ADDR_W - TIER_WORDS_W;
   localparam int UPDATE_DEPTH = 16;
   localparam int UPDATE_PTR_W = $clog2(UPDATE_DEPTH);
   localparam int UPDATE_CNT_W = UPDATE_PTR_W + 1;
@@ -63,6 +73,12 @@ module chl_sb2_load
   localparam int BACK_W = DELAY_BITS - BLOCK_W + 1;
   localparam int SPILL = S2_WINDOW_SAMPLES - BLOCK_SPECTRA;
   localparam int SWEEP_STEPS = 5;
+
+  // Tier window placement: the lead-in of 64 sums, and a reach in sums relative to the slot
+  localparam int TIER_LEAD = 64;
+  localparam int LEAD_BEATS = TIER_LEAD / SUMS_PER_BEAT;
+  localparam int REACH_W = DELAY_BITS + 2;
+  localparam int PART_SUMS_W = BLOCK_W;
 
   typedef enum logic [2:0] {
     LD_IDLE,
@@ -91,11 +107,19 @@ module chl_sb2_load
   mem_req_t rd_req;
 
   typedef struct packed {
+    logic [TIER_W-1:0] tier;
+    logic [TIER_PART_W-1:0] part;
     logic [RECENT_W-1:0] block;
     logic [COARSE_IDX_W-1:0] coarse;
     logic [SUBBAND_IDX_W-1:0] subband;
     logic failed;
   } update_t;
+
+  // Pass placement in the stage-1 ring
+  logic signed [RING_BEATS_W+1:0] pass_beat;
+  logic [PART_SUMS_W-1:0] part_sums;
+  logic signed [REACH_W-1:0] reach_first;
+  logic signed [REACH_W-1:0] reach_last;
 
   // Poison map updates
   update_t update_fifo[UPDATE_DEPTH];
@@ -117,6 +141,12 @@ module chl_sb2_load
   logic [RECENT_W-1:0] current_block;
   logic [RECENT_W-1:0] earlier_blocks;
   logic recent_full;
+  logic [RECENT_W-1:0] next_use[NUM_TIERS];
+  logic [RECENT_W-1:0] current_use[NUM_TIERS];
+  logic [RECENT_W-1:0] earlier_uses[NUM_TIERS];
+  logic [NUM_TIERS-1:0] uses_full;
+  logic [RECENT_W-1:0] pass_current;
+  logic [RECENT_W-1:0] pass_earlier;
   logic scan_start;
   logic scan_busy;
   logic scan_read;
@@ -124,6 +154,8 @@ module chl_sb2_load
   logic [SUBBAND_CNT_W-1:0] scan_subband;
   logic [SCAN_STEP_W-1:0] scan_step;
   logic [DELAY_BITS-1:0] scan_top;
+  logic signed [REACH_W-1:0] scan_old;
+  logic signed [REACH_W-1:0] scan_new;
   logic [BACK_W-1:0] first_back;
   logic [BACK_W-1:0] last_back;
   logic [BACK_W-1:0] scan_back;
@@ -153,7 +185,7 @@ module chl_sb2_load
       end
       case (load_state)
         LD_IDLE: begin
-          if (run && load_group < COARSE_CNT_W'(NUM_COARSE) && !buffer_full[load_buffer]) begin
+          if (run && load_group < pass_groups && !buffer_full[load_buffer]) begin
             load_state <= LD_FINE;
             load_index <= '0;
           end
@@ -180,10 +212,10 @@ module chl_sb2_load
           if (!rd_req_valid || s1_rd.req_ready) begin
             rd_req_valid <= 1'b1;
             rd_req.ring <= RING_S1;
-            rd_req.tier <= '0;
+            rd_req.tier <= tier;
             rd_req.stream <= STREAM_W'(load_group * NUM_SUBBANDS) + STREAM_W'(load_index);
             rd_req.offset <= request_offset(top[load_buffer][load_index[SUBBAND_IDX_W-1:0]]);
-            rd_req.beats <= RUN_W'(S2_WINDOW_BEATS);
+            rd_req.beats <= pass_beats;
             rd_req.tag <= TAG_W'({load_buffer, load_index[SUBBAND_W-1:0]});
             load_index <= load_index + 1'b1;
             if (load_index == SUBBAND_CNT_W'(NUM_SUBBANDS - 1)) load_state <= LD_WAIT;
@@ -203,13 +235,31 @@ module chl_sb2_load
     end
   end
 
+  // Place the pass in its stream once: the slot, the part written by the pass, and the
+  // lead-in of a tier pass. A tier part is a multiple of 32 sums, two beats or more.
+  always_ff @(posedge clk) begin
+    logic [RING_BEATS_W+1:0] part_beats;
+    if (block_start) begin
+      part_beats = (RING_BEATS_W + 2)'(part_sums >> ROUND_W);
+      pass_beat <= $signed({2'b0, s1_block, ROUND_W'(0)}) + $signed(part_beats) -
+          (tier == '0 ? '0 : (RING_BEATS_W + 2)'(LEAD_BEATS));
+      reach_first <= $signed(REACH_W'(part_sums)) -
+          (tier == '0 ? '0 : REACH_W'(TIER_LEAD));
+      reach_last <= tier == '0 ? REACH_W'(BLOCK_SPECTRA - 1) :
+          $signed(REACH_W'(part_sums)) + $signed(REACH_W'(BLOCK_SPECTRA >> tier)) - 1'b1;
+    end
+  end
+
+  // A tier pass writes L = 256 / D sums at 256 s1_block + s1_part * L
+  assign part_sums = tier == '0 ? '0 : PART_SUMS_W'(s1_part) << (BLOCK_W - int'(tier));
+
   // First beat of a window, wrapped into the stream with one add
   function automatic logic [OFFSET_W-1:0] request_offset(logic [DELAY_BITS-1:0] top_delay);
     logic [DELAY_BITS-ROUND_W:0] beats_back;
     logic signed [RING_BEATS_W+1:0] beat;
     beats_back = (DELAY_BITS - ROUND_W + 1)'(top_delay[DELAY_BITS-1:ROUND_W]) +
         (DELAY_BITS - ROUND_W + 1)'(top_delay[ROUND_W-1:0] != '0);
-    beat = $signed({2'b0, s1_block, ROUND_W'(0)}) - $signed((RING_BEATS_W + 2)'(beats_back));
+    beat = pass_beat - $signed((RING_BEATS_W + 2)'(beats_back));
     if (beat < 0) beat = beat + $signed({2'b0, s1_blocks, ROUND_W'(0)});
     return OFFSET_W'(beat);
   endfunction
@@ -220,7 +270,7 @@ module chl_sb2_load
   // Read the fine DMs of the group
   assign dmf_rd.en = load_state == LD_FINE;
   assign dmf_rd.bank = bank;
-  assign dmf_rd.addr = {TIER_W'(0), load_group[COARSE_W-1:0], load_index[FINE_W-1:0]};
+  assign dmf_rd.addr = {tier, load_group[COARSE_W-1:0], load_index[FINE_W-1:0]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -236,7 +286,7 @@ module chl_sb2_load
   // Read the coarse DM of the group for the stage-1 delay of the highest channel
   assign dmc_sweep_rd.en   = load_state == LD_FINE && load_index == '0;
   assign dmc_sweep_rd.bank = bank;
-  assign dmc_sweep_rd.addr = {TIER_W'(0), load_group[COARSE_W-1:0]};
+  assign dmc_sweep_rd.addr = {tier, load_group[COARSE_W-1:0]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -289,7 +339,7 @@ module chl_sb2_load
       load_pending <= '0;
     end else begin
       load_pending <= load_pending +
-          ((rd_req_valid && s1_rd.req_ready) ? LOAD_PENDING_W'(S2_WINDOW_BEATS) : '0) -
+          ((rd_req_valid && s1_rd.req_ready) ? LOAD_PENDING_W'(pass_beats) : '0) -
           LOAD_PENDING_W'(write_valid);
     end
   end
@@ -312,14 +362,14 @@ module chl_sb2_load
     write_addr   <= RAM_ADDR_W'(subband * BANK_WORDS) + RAM_ADDR_W'(beat[BEAT_IDX_W-1:2]);
   end
 
-  // Number the blocks as stage 1 does
+  // Number the base passes as stage 1 does
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       next_block <= '0;
       current_block <= '0;
       earlier_blocks <= '0;
       recent_full <= 1'b0;
-    end else if (block_start) begin
+    end else if (block_start && tier == '0) begin
       next_block <= next_block + 1'b1;
       current_block <= next_block;
       earlier_blocks <= recent_full ? '1 : next_block;
@@ -327,12 +377,32 @@ module chl_sb2_load
     end
   end
 
+  // Number the slot uses of each tier, one per pass that starts a slot
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_use <= '{default: '0};
+      current_use <= '{default: '0};
+      earlier_uses <= '{default: '0};
+      uses_full <= '0;
+    end else if (block_start && tier != '0 && s1_part == '0) begin
+      next_use[tier-1] <= next_use[tier-1] + 1'b1;
+      current_use[tier-1] <= next_use[tier-1];
+      earlier_uses[tier-1] <= uses_full[tier-1] ? '1 : next_use[tier-1];
+      if (next_use[tier-1] == '1) uses_full[tier-1] <= 1'b1;
+    end
+  end
+
+  assign pass_current = tier == '0 ? current_block : current_use[tier-1];
+  assign pass_earlier = tier == '0 ? earlier_blocks : earlier_uses[tier-1];
+
   // Queue the result of every stage-1 run. A slot is read only while it holds one of the last
   // S2_REACH_BLOCKS blocks, so the map is indexed by block number rather than by slot.
   assign update_head = update_fifo[update_rd_ptr];
 
   always_ff @(posedge clk) begin
     if (poison_valid) begin
+      update_fifo[update_wr_ptr].tier    <= poison_tier;
+      update_fifo[update_wr_ptr].part    <= poison_part;
       update_fifo[update_wr_ptr].block   <= poison_block;
       update_fifo[update_wr_ptr].coarse  <= poison_coarse;
       update_fifo[update_wr_ptr].subband <= poison_subband;
@@ -357,16 +427,26 @@ module chl_sb2_load
   // Read, then write back one group word per update. The scan waits in the read cycle.
   assign update_read = update_count != '0 && !update_write;
 
+  // A later part of a tier slot adds its failure, and the part that starts the slot replaces it
   always_comb begin
     poison_wr_data = poison_rd_data;
-    poison_wr_data[update_head.subband] = update_head.failed;
+    poison_wr_data[update_head.subband] = update_head.failed ||
+        (update_head.part != '0 && poison_rd_data[update_head.subband]);
   end
 
+  function automatic logic [POISON_ADDR_W-1:0] poison_word(
+      logic [TIER_W-1:0] word_tier, logic [RECENT_W-1:0] use_number,
+      logic [COARSE_IDX_W-1:0] coarse);
+    if (word_tier == '0) return POISON_ADDR_W'({use_number, coarse});
+    return {PREFIX_W'(word_tier) + PREFIX_W'(1), use_number, coarse[TIER_GROUP_W-1:0]};
+  endfunction
+
   assign poison_wr_en = update_write;
-  assign poison_wr_addr = {update_head.block, update_head.coarse};
+  assign poison_wr_addr = poison_word(update_head.tier, update_head.block, update_head.coarse);
   assign poison_rd_en = update_read || scan_read;
-  assign poison_rd_addr = update_read ? {update_head.block, update_head.coarse} :
-      {scan_block, load_group[COARSE_IDX_W-1:0]};
+  assign poison_rd_addr = update_read ?
+      poison_word(update_head.tier, update_head.block, update_head.coarse) :
+      poison_word(tier, scan_block, load_group[COARSE_IDX_W-1:0]);
 
   chl_ram_1w1r #(
       .DEPTH(POISON_DEPTH),
@@ -385,15 +465,20 @@ module chl_sb2_load
   assign scan_start = load_state == LD_TOP && load_index >= SUBBAND_CNT_W'(NUM_SUBBANDS) &&
       top_valid == '0;
   assign scan_busy = scan_subband < SUBBAND_CNT_W'(NUM_SUBBANDS) || scan_read_q;
+  // The slots reached are those of the sums that a sample can use: from the window start to the
+  // pass's last sum, or to SPILL sums past the top delay when that comes first. Counted back from
+  // the pass's slot, relative to its first sum.
   assign scan_top = top[load_buffer][scan_subband[SUBBAND_IDX_W-1:0]];
-  assign first_back = BACK_W'(((DELAY_BITS + 1)'(scan_top) + (DELAY_BITS + 1)'(BLOCK_SPECTRA - 1)) >>
-                              BLOCK_W);
-  assign last_back = scan_top > DELAY_BITS'(S2_WINDOW_SAMPLES - 1) ?
-      BACK_W'((scan_top - DELAY_BITS'(SPILL)) >> BLOCK_W) : '0;
+  assign scan_old = $signed(REACH_W'(scan_top)) - reach_first;
+  assign scan_new = $signed(REACH_W'(scan_top)) - REACH_W'(SPILL) - reach_last;
+  assign first_back = scan_old <= 0 ? '0 :
+      BACK_W'((scan_old + REACH_W'(BLOCK_SPECTRA - 1)) >>> BLOCK_W);
+  assign last_back = scan_new <= 0 ? '0 :
+      BACK_W'((scan_new + REACH_W'(BLOCK_SPECTRA - 1)) >>> BLOCK_W);
   assign scan_back = last_back + BACK_W'(scan_step);
   assign scan_read = scan_subband < SUBBAND_CNT_W'(NUM_SUBBANDS) && !update_read &&
-      scan_back <= first_back && (BACK_W + 1)'(scan_back) <= (BACK_W + 1)'(earlier_blocks);
-  assign scan_block = current_block - RECENT_W'(scan_back);
+      scan_back <= first_back && (BACK_W + 1)'(scan_back) <= (BACK_W + 1)'(pass_earlier);
+  assign scan_block = pass_current - RECENT_W'(scan_back);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -294,6 +294,12 @@ module chl_top
       .faults(sb1_faults)
   );
 
+  // Stage 1 reports base runs only, and the register file has no tier counters, until the
+  // tiers are wired in
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_TIERS-1:0] sb2_tier_clamp;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   chl_sb2 #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_COARSE(NUM_COARSE)
@@ -309,11 +315,14 @@ module chl_top
       .dmc_sweep_rd(dmc_sweep_rd),
       .k1_top(k1_top),
       .poison_valid(poison_valid),
+      .poison_tier(TIER_W'(0)),
+      .poison_part(TIER_PART_W'(0)),
       .poison_block(poison_block),
       .poison_coarse(poison_coarse),
       .poison_subband(poison_subband),
       .poison_failed(poison_failed),
       .events(sb2_events),
+      .tier_clamp(sb2_tier_clamp),
       .faults(sb2_faults)
   );
 

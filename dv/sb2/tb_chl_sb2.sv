@@ -20,6 +20,7 @@ module tb_chl_sb2
   logic rst_n = 1'b0;
   cfg_t cfg;
   logic [NUM_EVENTS-1:0] events;
+  logic [NUM_TIERS-1:0] tier_clamp;
   logic [FAULT_W-1:0] faults;
 
   chl_stage_if stage ();
@@ -40,6 +41,8 @@ module tb_chl_sb2
   logic [FACTOR_W-1:0] k1_top[2];
 
   logic poison_valid = 1'b0;
+  logic [TIER_W-1:0] poison_tier = '0;
+  logic [TIER_PART_W-1:0] poison_part = '0;
   logic [RECENT_W-1:0] poison_block = '0;
   logic [$clog2(NUM_COARSE)-1:0] poison_coarse = '0;
   logic [$clog2(NUM_SUBBANDS)-1:0] poison_subband = '0;
@@ -60,11 +63,14 @@ module tb_chl_sb2
       .dmc_sweep_rd(dmc_sweep_rd),
       .k1_top(k1_top),
       .poison_valid(poison_valid),
+      .poison_tier(poison_tier),
+      .poison_part(poison_part),
       .poison_block(poison_block),
       .poison_coarse(poison_coarse),
       .poison_subband(poison_subband),
       .poison_failed(poison_failed),
       .events(events),
+      .tier_clamp(tier_clamp),
       .faults(faults)
   );
 

@@ -1,0 +1,333 @@
+// Stage-2 masked-spectra fraction of the tier passes
+
+module chl_sb2_tier_mask
+  import chl_pkg::*;
+#(
+    localparam int DELAY_BITS = $clog2(DELAY2_MAX + 1),
+    localparam int GAP_W = DELAY_BITS + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic pass_start,
+    input logic [TIER_W-1:0] tier,
+    input logic [GAP_W-1:0] history_gap,
+    input logic [BLOCK_SPECTRA-1:0] spectrum_mask,
+    input logic [7:0] mask_frac,
+    input logic trial_start,
+    input logic [DELAY_BITS-1:0] trial_delay,
+    input logic sample_valid,
+    input logic sample_advance,
+    input logic [BLOCK_W-1:0] sample_time,
+    output logic sample_masked
+);
+
+  // Pass shape
+  localparam int LEAD = 64;
+  localparam int MAX_PART = BLOCK_SPECTRA / 2;
+  localparam int OUTPUTS = LEAD + MAX_PART;
+  localparam int TIER_IDX_W = $clog2(NUM_TIERS);
+
+  // One ring of tier-spectrum masks per tier, in words of 256 spectra, each word with the count of
+  // masked spectra before it. The ring holds every word that the longest window and the pass touch.
+  localparam int WORD_BITS = BLOCK_SPECTRA;
+  localparam int WORD_W = BLOCK_W;
+  localparam int REACH = LEAD + 1 + DELAY2_MAX + MAX_PART;
+  localparam int RING_WORDS = (REACH + 2 * (WORD_BITS - 1)) / WORD_BITS;
+  localparam int RING_SPECTRA = RING_WORDS * WORD_BITS;
+  localparam int POS_W = $clog2(RING_SPECTRA);
+  localparam int RING_IDX_W = $clog2(RING_WORDS);
+  localparam int RAM_DEPTH = NUM_TIERS * RING_WORDS;
+  localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
+  // Cumulative counts wrap. Only differences across one ring are used.
+  localparam int CUMULATIVE_W = 16;
+  localparam int RAM_W = WORD_BITS + CUMULATIVE_W;
+
+  // Window count and threshold, as in the base
+  localparam int SPAN_W = DELAY_BITS + 1;
+  localparam int COUNT_W = SPAN_W;
+  localparam int FRAC_W = 8;
+  localparam int NIBBLE_W = FRAC_W / 2;
+  localparam int THRESHOLD_W = SPAN_W + FRAC_W;
+  localparam int PIECE_BITS = 16;
+  localparam int PIECES = WORD_BITS / PIECE_BITS;
+  localparam int PIECE_COUNT_W = $clog2(PIECE_BITS + 1);
+  localparam int BELOW_W = $clog2(WORD_BITS + 1);
+  localparam int LEAD_COUNT_W = $clog2(LEAD + 1);
+  localparam int PART_COUNT_W = $clog2(MAX_PART + 1);
+  localparam int FROM_W = SPAN_W + 1;
+
+  typedef struct packed {
+    logic [CUMULATIVE_W-1:0] preceding;
+    logic [WORD_BITS-1:0] masks;
+  } ring_word_t;
+
+  // Tier state
+  logic [POS_W-1:0] ring_pos[NUM_TIERS];
+  logic [CUMULATIVE_W-1:0] running[NUM_TIERS];
+  logic [CUMULATIVE_W-1:0] history_count[NUM_TIERS];
+  logic [LEAD-1:0] recent[NUM_TIERS];
+
+  // Pass set-up, indexed by cycles after the pass start
+  logic [2:1] pass_valid;
+  logic [TIER_IDX_W-1:0] pass_tier;
+  logic [TIER_W-1:0] pass_shift;
+  logic [POS_W-1:0] pass_pos;
+  logic [GAP_W-1:0] pass_gap;
+  logic fresh_word;
+  logic [MAX_PART-1:0] pass_masks;
+  logic [PART_COUNT_W-1:0] pass_count;
+  logic [LEAD_COUNT_W-1:0] lead_count;
+  logic [BLOCK_W-1:0] enter_from;
+  logic [OUTPUTS-1:0] entering;
+  logic [CUMULATIVE_W-1:0] front_count;
+
+  // Ring port
+  logic ram_en;
+  logic ram_we;
+  logic [RAM_ADDR_W-1:0] ram_addr;
+  ring_word_t ram_wdata;
+  ring_word_t ram_rdata;
+
+  // Trial set-up, indexed by cycles after the trial start
+  logic [4:1] setup_valid;
+  logic [RAM_ADDR_W-1:0] first_addr;
+  logic [RAM_ADDR_W-1:0] second_addr;
+  logic [WORD_W-1:0] offset[1:4];
+  logic clamped[1:4];
+  logic [FROM_W-1:0] leave_from[1:4];
+  logic [SPAN_W-1:0] span_1;
+  logic [FRAC_W-1:0] frac_1;
+  logic [THRESHOLD_W-1:0] partial_high;
+  logic [THRESHOLD_W-1:0] partial_low;
+  logic [THRESHOLD_W-1:0] setup_threshold;
+  ring_word_t first_q;
+  logic [WORD_BITS-1:0] second_q;
+  logic [CUMULATIVE_W-1:0] first_before;
+  logic [PIECE_COUNT_W-1:0] piece_count[PIECES];
+  logic [BELOW_W-1:0] below_count;
+
+  // Next trial, and the trial being counted
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Observed by the bound checker only.
+  logic next_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [COUNT_W-1:0] next_count;
+  logic [THRESHOLD_W-1:0] next_threshold;
+  logic [OUTPUTS-1:0] next_leaving;
+  logic [FROM_W-1:0] next_leave_from;
+  logic [COUNT_W-1:0] window_count;
+  logic [THRESHOLD_W-1:0] window_threshold;
+  logic [OUTPUTS-1:0] leaving;
+  logic [FROM_W-1:0] window_leave_from;
+
+  function automatic logic [RAM_ADDR_W-1:0] ring_addr(logic [TIER_IDX_W-1:0] ring,
+                                                       logic [RING_IDX_W-1:0] word);
+    return RAM_ADDR_W'(ring * RING_WORDS) + RAM_ADDR_W'(word);
+  endfunction
+
+  // Form the tier spectra of the pass: masked when all D base spectra are
+  always_ff @(posedge clk) begin
+    if (pass_start) begin
+      pass_masks <= '0;
+      for (int i = 0; i < MAX_PART; i++) begin
+        case (tier)
+          TIER_W'(1): pass_masks[i] <= &spectrum_mask[2*i+:2];
+          TIER_W'(2): if (i < MAX_PART / 2) pass_masks[i] <= &spectrum_mask[4*i+:4];
+          default: if (i < MAX_PART / 4) pass_masks[i] <= &spectrum_mask[8*i+:8];
+        endcase
+      end
+      pass_tier <= TIER_IDX_W'(tier - 1'b1);
+      pass_shift <= tier;
+      pass_pos <= ring_pos[tier-1];
+      pass_gap <= history_gap;
+      fresh_word <= history_gap == '0 || ring_pos[tier-1][WORD_W-1:0] == '0;
+      enter_from <= history_gap >= GAP_W'(LEAD) ? '0 : BLOCK_W'(GAP_W'(LEAD) - history_gap);
+    end
+  end
+
+  // Count the new masks and the lead-in masks from the history start on
+  always_ff @(posedge clk) begin
+    logic [LEAD-1:0] live;
+    if (pass_valid[1]) begin
+      pass_count <= PART_COUNT_W'($countones(pass_masks));
+      live = recent[pass_tier] & ~(((LEAD)'(1) << enter_from) - 1'b1);
+      live[0] = 1'b0;
+      lead_count <= LEAD_COUNT_W'($countones(live));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_valid <= '0;
+    end else begin
+      pass_valid <= {pass_valid[1], pass_start};
+    end
+  end
+
+  // Write the pass into its word, then advance the tier. The word is read and written back, so
+  // the masks before the pass stay. A word that the pass starts, or that holds the history
+  // start, takes the running count and drops the older masks, because spectra before the
+  // history start count as not masked.
+  always_ff @(posedge clk) begin
+    logic [POS_W:0] next_pos;
+    if (!rst_n) begin
+      ring_pos <= '{default: '0};
+      running <= '{default: '0};
+      history_count <= '{default: '0};
+      recent <= '{default: '0};
+    end else if (pass_valid[2]) begin
+      next_pos = (POS_W + 1)'(pass_pos) + (POS_W + 1)'(MAX_PART << 1 >> pass_shift);
+      ring_pos[pass_tier] <= next_pos >= (POS_W + 1)'(RING_SPECTRA) ?
+          POS_W'(next_pos - (POS_W + 1)'(RING_SPECTRA)) : POS_W'(next_pos);
+      running[pass_tier] <= running[pass_tier] + CUMULATIVE_W'(pass_count);
+      if (pass_gap == '0) history_count[pass_tier] <= running[pass_tier];
+      case (pass_shift)
+        TIER_W'(1): recent[pass_tier] <= pass_masks[MAX_PART-1-:LEAD];
+        TIER_W'(2): recent[pass_tier] <= pass_masks[LEAD-1:0];
+        default: recent[pass_tier] <= {pass_masks[LEAD/2-1:0], recent[pass_tier][LEAD-1-:LEAD/2]};
+      endcase
+    end
+  end
+
+  // Keep the lead-in and the pass's masks, and the count up to the first lead-in sample
+  always_ff @(posedge clk) begin
+    if (pass_valid[2]) begin
+      entering <= {pass_masks, recent[pass_tier]};
+      front_count <= running[pass_tier] - CUMULATIVE_W'(lead_count);
+    end
+  end
+
+  always_comb begin
+    ring_word_t merged;
+    merged.preceding = fresh_word ? running[pass_tier] : ram_rdata.preceding;
+    merged.masks = fresh_word ? '0 :
+        ram_rdata.masks & ~({WORD_BITS{1'b1}} << pass_pos[WORD_W-1:0]);
+    merged.masks |= WORD_BITS'(pass_masks) << pass_pos[WORD_W-1:0];
+    ram_wdata = merged;
+  end
+
+  // Share the port: the pass reads and writes its word long before its first trial
+  assign ram_en = pass_valid[1] || pass_valid[2] || setup_valid[1] || setup_valid[2];
+  assign ram_we = pass_valid[2];
+  assign ram_addr = pass_valid[1] || pass_valid[2] ? ring_addr(pass_tier, RING_IDX_W'(pass_pos[POS_W-1:WORD_W])) :
+      setup_valid[1] ? first_addr : second_addr;
+
+  chl_ram_1p #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(RAM_W)
+  ) u_ring (
+      .clk(clk),
+      .en(ram_en),
+      .we(ram_we),
+      .addr(ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // Place the trial's window: the spectrum before its first one, and the history start
+  always_ff @(posedge clk) begin
+    logic [POS_W:0] lead;
+    logic signed [POS_W+1:0] start;
+    logic [RING_IDX_W-1:0] first_word;
+    logic [FROM_W-1:0] from;
+    if (!rst_n) begin
+      setup_valid <= '0;
+    end else begin
+      setup_valid <= {setup_valid[3:1], trial_start};
+    end
+    lead = (POS_W + 1)'(trial_delay) + (POS_W + 1)'(LEAD + 1);
+    start = $signed({2'b0, pass_pos}) - $signed({1'b0, lead});
+    if (start < 0) start = start + (POS_W + 2)'(RING_SPECTRA);
+    first_word = RING_IDX_W'(start[POS_W-1:WORD_W]);
+    from = FROM_W'((FROM_W + 1)'(lead) - (FROM_W + 1)'(pass_gap));
+    if (trial_start) begin
+      first_addr <= ring_addr(pass_tier, first_word);
+      second_addr <= ring_addr(pass_tier, first_word == RING_IDX_W'(RING_WORDS - 1) ? '0 :
+                               first_word + 1'b1);
+      offset[1] <= start[WORD_W-1:0];
+      clamped[1] <= (FROM_W + 1)'(lead) > (FROM_W + 1)'(pass_gap);
+      leave_from[1] <= (FROM_W + 1)'(lead) > (FROM_W + 1)'(pass_gap) ? from : '0;
+      span_1 <= SPAN_W'(trial_delay) + 1'b1;
+      frac_1 <= mask_frac;
+    end
+    for (int k = 2; k <= 4; k++) begin
+      offset[k] <= offset[k-1];
+      clamped[k] <= clamped[k-1];
+      leave_from[k] <= leave_from[k-1];
+    end
+  end
+
+  // Scale the span by the fraction in two steps
+  always_ff @(posedge clk) begin
+    partial_high <= THRESHOLD_W'(span_1 * frac_1[FRAC_W-1:NIBBLE_W]);
+    partial_low <= THRESHOLD_W'(span_1 * frac_1[NIBBLE_W-1:0]);
+    setup_threshold <= (partial_high << NIBBLE_W) + partial_low;
+  end
+
+  // Register the two words as they return
+  always_ff @(posedge clk) begin
+    if (setup_valid[2]) first_q <= ram_rdata;
+    if (setup_valid[3]) second_q <= ram_rdata.masks;
+  end
+
+  // Count the masks of the first word up to the window's first spectrum
+  always_ff @(posedge clk) begin
+    logic [WORD_BITS-1:0] below;
+    below = first_q.masks & ({WORD_BITS{1'b1}} >> (WORD_W'(WORD_BITS - 1) - offset[3]));
+    for (int piece = 0; piece < PIECES; piece++) begin
+      piece_count[piece] <= PIECE_COUNT_W'($countones(below[piece*PIECE_BITS+:PIECE_BITS]));
+    end
+    first_before <= first_q.preceding;
+  end
+
+  always_comb begin
+    below_count = '0;
+    for (int piece = 0; piece < PIECES; piece++) below_count += BELOW_W'(piece_count[piece]);
+  end
+
+  // Hand the first window count to the next trial
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_valid <= 1'b0;
+    end else if (setup_valid[4]) begin
+      next_valid <= 1'b1;
+    end else if (sample_valid && sample_advance && sample_time == '0) begin
+      next_valid <= 1'b0;
+    end
+  end
+
+  // A window that starts at or before the history start counts from it, without reading the
+  // words before the history start
+  always_ff @(posedge clk) begin
+    logic [CUMULATIVE_W-1:0] start_count;
+    start_count = clamped[4] ? history_count[pass_tier] :
+        first_before + CUMULATIVE_W'(below_count);
+    if (setup_valid[4]) begin
+      next_count <= COUNT_W'(front_count - start_count);
+      next_threshold <= setup_threshold;
+      next_leaving <= OUTPUTS'({second_q, first_q.masks} >> offset[4]);
+      next_leave_from <= leave_from[4];
+    end
+  end
+
+  // Slide the window by one spectrum per sample, counting only spectra from the history start
+  always_ff @(posedge clk) begin
+    logic entered;
+    logic left;
+    if (sample_valid && sample_advance) begin
+      if (sample_time == '0) begin
+        window_count <= next_count;
+        window_threshold <= next_threshold;
+        leaving <= next_leaving;
+        window_leave_from <= next_leave_from;
+      end else begin
+        entered = sample_time >= enter_from && entering[sample_time];
+        left = FROM_W'(sample_time) >= window_leave_from && leaving[sample_time];
+        window_count <= window_count + COUNT_W'(entered) - COUNT_W'(left);
+      end
+    end
+  end
+
+  assign sample_masked = {window_count, BLOCK_W'(0)} > (COUNT_W + BLOCK_W)'(window_threshold);
+
+endmodule
