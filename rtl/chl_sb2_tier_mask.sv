@@ -139,18 +139,21 @@ module chl_sb2_tier_mask
       pass_tier <= TIER_IDX_W'(tier - 1'b1);
       pass_shift <= tier;
       pass_pos <= ring_pos[tier-1];
-      pass_gap <= history_gap;
-      fresh_word <= history_gap == '0 || ring_pos[tier-1][WORD_W-1:0] == '0;
-      enter_from <= history_gap >= GAP_W'(LEAD) ? '0 : BLOCK_W'(GAP_W'(LEAD) - history_gap);
     end
   end
 
-  // Count the new masks and the lead-in masks from the history start on
+  // Count the new masks and the lead-in masks from the history start on. The distance to the
+  // history start is formed in the cycle of the pass start, so it is taken one cycle later.
   always_ff @(posedge clk) begin
     logic [LEAD-1:0] live;
+    logic [BLOCK_W-1:0] from;
     if (pass_valid[1]) begin
+      from = history_gap >= GAP_W'(LEAD) ? '0 : BLOCK_W'(GAP_W'(LEAD) - history_gap);
+      pass_gap <= history_gap;
+      fresh_word <= history_gap == '0 || pass_pos[WORD_W-1:0] == '0;
+      enter_from <= from;
       pass_count <= PART_COUNT_W'($countones(pass_masks));
-      live = recent[pass_tier] & ~(((LEAD)'(1) << enter_from) - 1'b1);
+      live = recent[pass_tier] & ~(((LEAD)'(1) << from) - 1'b1);
       live[0] = 1'b0;
       lead_count <= LEAD_COUNT_W'($countones(live));
     end

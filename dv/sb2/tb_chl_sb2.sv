@@ -16,6 +16,14 @@ module tb_chl_sb2
   localparam longint WATCHDOG_CYCLES = FULL_RUN ? 2_000_000 : 6_000 * NUM_DMS;
   localparam int NUM_STREAMS = NUM_COARSE * NUM_SUBBANDS;
 
+  // Tier passes: half the coarse DMs, a lead-in of 64 outputs and rings of their own
+  localparam int TIER_COARSE = NUM_COARSE / 2;
+  localparam int TIER_DMS = TIER_COARSE * FINE_PER_COARSE;
+  localparam int TIER_STREAMS = TIER_COARSE * NUM_SUBBANDS;
+  localparam int TIER_LEAD = 64;
+  localparam int TIER_RING_BLOCKS[NUM_TIERS] = '{36, 37, 40};
+  localparam int STREAM_SEED_STEP = 4096;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   cfg_t cfg;
@@ -123,6 +131,28 @@ module tb_chl_sb2
   int subband_count = NUM_SUBBANDS;
   int dm_count = NUM_DMS;
 
+  // Pass in flight
+  blk_desc_t current;
+
+  // Pass shape, from the interface specification
+  function automatic int pass_outputs(int tier);
+    return tier == 0 ? BLOCK_SPECTRA : TIER_LEAD + BLOCK_SPECTRA / (2 ** tier);
+  endfunction
+
+  function automatic int pass_trials(int tier);
+    return tier == 0 ? NUM_DMS : TIER_DMS;
+  endfunction
+
+  // A window of 384 sums in the base and 192 + L in a tier pass, which starts on any sum, so it
+  // takes one beat more than it fills
+  function automatic int window_beats(int tier);
+    return (tier == 0 ? S2_WINDOW_SAMPLES : 192 + BLOCK_SPECTRA / (2 ** tier)) / 16 + 1;
+  endfunction
+
+  function automatic int ring_stream_beats(int tier);
+    return 16 * (tier == 0 ? S1_BLOCKS : TIER_RING_BLOCKS[tier-1]);
+  endfunction
+
   // Test state
   longint cycle = 0;
   `include "chl_tb_results.svh"
@@ -142,6 +172,9 @@ module tb_chl_sb2
   logic [FACTOR_W-1:0] dmf_table[2][NUM_DMS];
   logic [FACTOR_W-1:0] dmc_table[2][NUM_COARSE];
   logic [FACTOR_W-1:0] k1_top_table[2];
+  logic [FACTOR_W-1:0] dmf_tier_table[2][NUM_TIERS][TIER_DMS];
+  logic [FACTOR_W-1:0] dmc_tier_table[2][NUM_TIERS][TIER_COARSE];
+  int bad_table_reads = 0;
   bit group_error[NUM_COARSE];
   bit group_poison[NUM_COARSE];
   bit last_poison[NUM_COARSE];
@@ -151,6 +184,8 @@ module tb_chl_sb2
   int read_requests = 0;
   int bad_requests = 0;
   int clamp_events = 0;
+  int tier_clamp_pulses[NUM_TIERS] = '{default: 0};
+  int unflagged[NUM_PASSES] = '{default: 0};
   int table_faults = 0;
   longint issue_cycles = 0;
 
@@ -161,6 +196,7 @@ module tb_chl_sb2
       stop_at_watchdog();
     end
     if (events[EV_TABLE_CLAMP]) clamp_events++;
+    for (int k = 0; k < NUM_TIERS; k++) if (tier_clamp[k]) tier_clamp_pulses[k]++;
     if (faults[FAULT_TABLE]) table_faults++;
     if (dut.issue) issue_cycles++;
   end
@@ -183,10 +219,35 @@ module tb_chl_sb2
   logic [FACTOR_W-1:0] dmf_stage;
   logic [FACTOR_W-1:0] dmc_stage;
 
+  // The tier sits above the entry; tier k answers from its own table
+  function automatic logic [FACTOR_W-1:0] dmf_entry(bit bank, int tier, int entry);
+    if (tier == 0) return dmf_table[bank][entry];
+    if (entry >= TIER_DMS) begin
+      bad_table_reads++;
+      return 'x;
+    end
+    return dmf_tier_table[bank][tier-1][entry];
+  endfunction
+
+  function automatic logic [FACTOR_W-1:0] dmc_entry(bit bank, int tier, int entry);
+    if (tier == 0) return dmc_table[bank][entry];
+    if (entry >= TIER_COARSE) begin
+      bad_table_reads++;
+      return 'x;
+    end
+    return dmc_tier_table[bank][tier-1][entry];
+  endfunction
+
   always @(posedge clk) begin
     if (k2_rd.en) k2_stage <= k2_table[k2_rd.bank][k2_rd.addr];
-    if (dmf_rd.en) dmf_stage <= dmf_table[dmf_rd.bank][dmf_rd.addr];
-    if (dmc_sweep_rd.en) dmc_stage <= dmc_table[dmc_sweep_rd.bank][dmc_sweep_rd.addr];
+    if (dmf_rd.en) begin
+      dmf_stage <= dmf_entry(dmf_rd.bank, int'(dmf_rd.addr[DM_W+:TIER_W]),
+                             int'(dmf_rd.addr[DM_W-1:0]));
+    end
+    if (dmc_sweep_rd.en) begin
+      dmc_stage <= dmc_entry(dmc_sweep_rd.bank, int'(dmc_sweep_rd.addr[COARSE_W+:TIER_W]),
+                             int'(dmc_sweep_rd.addr[COARSE_W-1:0]));
+    end
     k2_rd.data <= k2_stage;
     dmf_rd.data <= dmf_stage;
     dmc_sweep_rd.data <= dmc_stage;
@@ -217,25 +278,32 @@ module tb_chl_sb2
       if (s1_rd.req_valid && s1_rd.req_ready) begin
         longint due;
         int returned;
+        int tier;
+        int run;
+        int ring_beats;
         read_requests++;
-        if (s1_rd.req.ring != RING_S1 || s1_rd.req.beats != S2_WINDOW_BEATS ||
-            s1_rd.req.offset >= STREAM_BEATS || s1_rd.req.stream >= NUM_COARSE * NUM_SUBBANDS)
+        tier = int'(s1_rd.req.tier);
+        run = window_beats(tier);
+        ring_beats = ring_stream_beats(tier);
+        if (s1_rd.req.ring != RING_S1 || tier != int'(current.tier) || s1_rd.req.beats != run ||
+            s1_rd.req.offset >= ring_beats ||
+            s1_rd.req.stream >= (tier == 0 ? NUM_STREAMS : TIER_STREAMS))
           bad_requests++;
         due = cycle + rnd_range(read_latency_min, read_latency_max);
         // A timed-out run returns its first beats, and the rest as errors at the timeout
-        returned = S2_WINDOW_BEATS;
+        returned = run;
         if (rnd_range(1, 100) <= read_timeout_pct) begin
-          returned = rnd_range(0, S2_WINDOW_BEATS - 1);
+          returned = rnd_range(0, run - 1);
           timeouts++;
         end
-        for (int k = 0; k < S2_WINDOW_BEATS; k++) begin
+        for (int k = 0; k < run; k++) begin
           read_beat_t entry;
           entry.timed_out = k >= returned;
           entry.due = entry.timed_out ? cycle + read_timeout : due + rnd_range(0, 8);
           entry.tag = s1_rd.req.tag;
           entry.beat = RUN_W'(k);
-          entry.stream = int'(s1_rd.req.stream);
-          entry.address = (int'(s1_rd.req.offset) + k) % STREAM_BEATS;
+          entry.stream = int'(s1_rd.req.stream) + STREAM_SEED_STEP * tier;
+          entry.address = (int'(s1_rd.req.offset) + k) % ring_beats;
           read_pending.push_back(entry);
         end
       end
@@ -255,7 +323,9 @@ module tb_chl_sb2
           ) : s1_beat(
               read_pending[pick].stream, read_pending[pick].address
           );
-          if (error) group_error[read_pending[pick].stream/NUM_SUBBANDS] = 1'b1;
+          if (error) begin
+            group_error[(read_pending[pick].stream%STREAM_SEED_STEP)/NUM_SUBBANDS] = 1'b1;
+          end
           read_pending.delete(pick);
         end
       end
@@ -319,8 +389,9 @@ module tb_chl_sb2
     endcase
   endfunction
 
-  // Reference delays of one DM trial
-  function automatic bit trial_delays(bit bank, int dm, output int delays[NUM_SUBBANDS]);
+  // Reference delays of one DM trial, of the base or of a tier
+  function automatic bit trial_delays(bit bank, int dm, output int delays[NUM_SUBBANDS],
+                                      input int tier = 0);
     bit clamp;
     int group;
     clamp = 1'b0;
@@ -329,9 +400,10 @@ module tb_chl_sb2
       int raw;
       int top;
       int u;
-      top = raw_delay(k2_table[bank][s], dmf_table[bank][FINE_PER_COARSE*group+FINE_PER_COARSE-1]);
+      top = raw_delay(k2_table[bank][s], dmf_entry(bank, tier, FINE_PER_COARSE * group +
+                                                    FINE_PER_COARSE - 1));
       if (top > DELAY2_MAX) top = DELAY2_MAX;
-      raw = raw_delay(k2_table[bank][s], dmf_table[bank][dm]);
+      raw = raw_delay(k2_table[bank][s], dmf_entry(bank, tier, dm));
       u   = raw > DELAY2_MAX ? DELAY2_MAX : raw;
       if (raw > DELAY2_MAX) clamp = 1'b1;
       if (u < top - SPREAD_MAX) begin
@@ -357,15 +429,21 @@ module tb_chl_sb2
     return largest;
   endfunction
 
-  // Stage-1 sum at an absolute time, read through the ring layout
+  // Stage-1 sum at an absolute time of the pass's units, read through the ring layout: the pass
+  // wrote time J at position 256 s1_block + s1_part * L of its tier's ring
   function automatic logic signed [S1_SUM_W-1:0] s1_at(blk_desc_t desc, int stream, longint index);
-    longint rel;
-    longint beat;
-    rel  = index - longint'(desc.index);
-    beat = longint'(desc.s1_block) * 16 + ((rel + 65536) / 16 - 4096);
-    beat = beat % STREAM_BEATS;
-    if (beat < 0) beat += STREAM_BEATS;
-    return s1_sum(stream, int'(beat), int'((rel + 65536) % 16));
+    int tier;
+    longint first;
+    longint pos;
+    longint ring;
+    tier = int'(desc.tier);
+    first = longint'(desc.index) >> tier;
+    pos = longint'(desc.s1_block) * BLOCK_SPECTRA + (index - first);
+    if (tier != 0) pos += longint'(desc.s1_part) * (BLOCK_SPECTRA >> tier);
+    ring = longint'(ring_stream_beats(tier)) * 16;
+    pos = pos % ring;
+    if (pos < 0) pos += ring;
+    return s1_sum(stream + STREAM_SEED_STEP * tier, int'(pos / 16), int'(pos % 16));
   endfunction
 
   // Expected sweep of a DM trial, and the trials seen with each term clamped
@@ -373,15 +451,15 @@ module tb_chl_sb2
   int sweep_delta2_clamps = 0;
   int sweep_errors;
 
-  function automatic int expected_sweep(bit bank, int dm, int top_delay);
+  function automatic int expected_sweep(bit bank, int dm, int top_delay, int tier = 0);
     int delta1;
     int raw;
-    delta1 = raw_delay(k1_top_table[bank], dmc_table[bank][dm/FINE_PER_COARSE]);
+    delta1 = raw_delay(k1_top_table[bank], dmc_entry(bank, tier, dm / FINE_PER_COARSE));
     if (delta1 > DELAY1_MAX) begin
       delta1 = DELAY1_MAX;
       sweep_delta1_clamps++;
     end
-    raw = raw_delay(k2_table[bank][NUM_SUBBANDS-1], dmf_table[bank][dm]);
+    raw = raw_delay(k2_table[bank][NUM_SUBBANDS-1], dmf_entry(bank, tier, dm));
     if (raw != top_delay) sweep_delta2_clamps++;
     return delta1 + top_delay;
   endfunction
@@ -391,7 +469,6 @@ module tb_chl_sb2
   logic signed [S2_SUM_W-1:0] expect_value[BLOCK_SPECTRA];
   bit expect_flag[BLOCK_SPECTRA];
   bit expect_masked[BLOCK_SPECTRA];
-  blk_desc_t current;
   blk_desc_t queued;
   bit queued_valid = 1'b0;
   bit first_clamp;
@@ -456,27 +533,31 @@ module tb_chl_sb2
     run_last  = -1;
   endfunction
 
+  // A tier trial's samples start 64 tier samples before J = I / D, the lead-in
   task automatic build_trial(int dm);
     int delays  [NUM_SUBBANDS];
     int largest;
     int group;
-    if (trial_delays(current.bank, dm, delays)) block_clamp = 1'b1;
-    expect_sweep = expected_sweep(current.bank, dm, delays[NUM_SUBBANDS-1]);
+    int tier;
+    longint first;
+    tier = int'(current.tier);
+    first = tier == 0 ? longint'(current.index) : (longint'(current.index) >> tier) - TIER_LEAD;
+    if (trial_delays(current.bank, dm, delays, tier)) block_clamp = 1'b1;
+    expect_sweep = expected_sweep(current.bank, dm, delays[NUM_SUBBANDS-1], tier);
     group = dm / FINE_PER_COARSE;
     largest = 0;
     for (int s = 0; s < subband_count; s++) if (delays[s] > largest) largest = delays[s];
-    for (int t = 0; t < BLOCK_SPECTRA; t++) begin
+    for (int t = 0; t < pass_outputs(tier); t++) begin
       logic signed [S2_SUM_W-1:0] sum;
       int masked;
       sum = '0;
       for (int s = 0; s < subband_count; s++) begin
-        sum += S2_SUM_W
-            '(s1_at(current, group * NUM_SUBBANDS + s, longint'(current.index) + t - delays[s]));
+        sum += S2_SUM_W'(s1_at(current, group * NUM_SUBBANDS + s, first + t - delays[s]));
       end
-      masked = masked_in(longint'(current.index) + t - largest, longint'(current.index) + t);
+      masked = masked_in(first + t - largest, first + t);
       expect_masked[t] = 256 * masked > mask_frac * (largest + 1);
       expect_flag[t] = group_error[group] || group_poison[group] || expect_masked[t] ||
-          longint'(current.index) + t - largest - DELAY1_MAX < longint'(current.history_start);
+          first + t - largest - DELAY1_MAX < longint'(current.history_start);
       expect_value[t] = expect_flag[t] ? '0 : sum;
     end
   endtask
@@ -486,11 +567,15 @@ module tb_chl_sb2
     if (rst_n && dd.valid && dd.ready) begin
       dd_sample_t sample;
       bit ok;
+      int outputs;
       sample = dd.sample;
+      outputs = pass_outputs(int'(current.tier));
       if (expect_time == 0) build_trial(expect_dm);
       ok = sample.dm == DM_W'(expect_dm) && sample.time_offset == BLOCK_W'(expect_time) &&
-          sample.dm_first == (expect_time == 0) && sample.dm_last == (expect_time == 255) &&
-          sample.block_last == (expect_time == 255 && expect_dm == NUM_DMS - 1) &&
+          sample.tier == current.tier && sample.dm_first == (expect_time == 0) &&
+          sample.dm_last == (expect_time == outputs - 1) &&
+          sample.block_last == (expect_time == outputs - 1 &&
+                                expect_dm == pass_trials(int'(current.tier)) - 1) &&
           sample.block_index == current.index && sample.bank == current.bank &&
           sample.fault == (current.fault || group_error[expect_dm/FINE_PER_COARSE] ||
                            group_poison[expect_dm/FINE_PER_COARSE]) &&
@@ -524,10 +609,11 @@ module tb_chl_sb2
         if (expect_dm < FINE_PER_COARSE) low_dm_mask_flags++;
       end
       if (expect_dm == probe_dm && expect_time == 0) probe_flag = sample.flag;
+      if (!sample.flag) unflagged[sample.tier]++;
       if (expect_dm < NUM_DMS) got_flag[expect_dm][expect_time] = sample.flag;
       samples++;
       expect_time++;
-      if (expect_time == BLOCK_SPECTRA) begin
+      if (expect_time == outputs) begin
         expect_time = 0;
         expect_dm++;
       end
@@ -553,7 +639,7 @@ module tb_chl_sb2
   // Count the blocks since reset, as stage 1 numbers its runs
   always @(posedge clk) begin
     if (!rst_n) blocks_started <= 0;
-    else if (stage.start) blocks_started <= blocks_started + 1;
+    else if (stage.start && stage.desc.tier == '0) blocks_started <= blocks_started + 1;
   end
 
   // Report one stage-1 run result, as stage 1 does when its last burst is acknowledged
@@ -1018,6 +1104,401 @@ module tb_chl_sb2
     repeat (3) @(posedge clk);
   endtask
 
+
+  // ---------------------------------------------------------------- tier passes
+  // Stage-1 write position and slot uses of each tier since reset, as stage 1 keeps them
+  int tier_position[NUM_TIERS];
+  int tier_uses[NUM_TIERS];
+  // Poison of every tier stage-1 slot and stream, by the rule of the specification
+  bit tier_slot_poison[NUM_TIERS][64][TIER_STREAMS];
+  // Tier spectrum masks of the passes presented, by tier time
+  bit tier_masks[NUM_TIERS][longint];
+  int tier_fail_streams[$];
+  int tier_poison_groups;
+  int tier_error_groups;
+  int tier_mask_flags[NUM_TIERS];
+
+  function automatic void forget_tiers();
+    for (int k = 0; k < NUM_TIERS; k++) begin
+      tier_position[k] = 0;
+      tier_uses[k] = 0;
+      tier_masks[k].delete();
+      foreach (tier_slot_poison[k][slot, q]) tier_slot_poison[k][slot][q] = 1'b0;
+    end
+  endfunction
+
+  // Tier DMs step up slowly from a base, so that many trials have a short sweep
+  function automatic void fill_tier_tables(bit bank, int tier, table_mode_e mode, int base,
+                                           int step);
+    for (int dm = 0; dm < TIER_DMS; dm++) begin
+      if (mode == TABLES_CLAMP) dmf_tier_table[bank][tier-1][dm] = FACTOR_W'(rnd_range(0, 12000));
+      else dmf_tier_table[bank][tier-1][dm] = FACTOR_W'(base + step * dm + int'(rnd_range(0, step)));
+    end
+    for (int d = 0; d < TIER_COARSE; d++) begin
+      dmc_tier_table[bank][tier-1][d] = mode == TABLES_CLAMP ?
+          FACTOR_W'(sweep_rnd_range(20000, 65535)) : FACTOR_W'(sweep_rnd_range(0, 65535));
+    end
+  endfunction
+
+  function automatic bit tier_spectrum_masked(int tier, longint index);
+    if (index < longint'(current.history_start)) return 1'b0;
+    if (!tier_masks[tier-1].exists(index)) return 1'b0;
+    return tier_masks[tier-1][index];
+  endfunction
+
+  // Prefix counts of masked tier spectra over every window of the pass
+  function automatic void build_tier_prefix();
+    int tier;
+    tier = int'(current.tier);
+    mask_base = (longint'(current.index) >> tier) - TIER_LEAD - MASK_REACH;
+    mask_prefix[0] = 0;
+    for (int k = 0; k < MASK_REACH + pass_outputs(tier); k++) begin
+      mask_prefix[k+1] = mask_prefix[k] + int'(tier_spectrum_masked(tier, mask_base + k));
+    end
+  endfunction
+
+  // Fill the map entries of the next slot uses with stale failures, as left by writes of a part
+  // 64 uses earlier. The part that starts each slot must clear them.
+  task automatic dirty_tier_map();
+    $display("stale failures in the poison map of every tier slot use");
+    for (int k = 1; k <= NUM_TIERS; k++) begin
+      for (int u = 1; u < S1_RECENT_BLOCKS - S2_REACH_BLOCKS; u++) begin
+        for (int q = 0; q < TIER_STREAMS; q++) begin
+          @(posedge clk);
+          poison_valid   <= 1'b1;
+          poison_tier    <= TIER_W'(k);
+          poison_part    <= TIER_PART_W'(1);
+          poison_block   <= RECENT_W'(u);
+          poison_coarse  <= $bits(poison_coarse)'(q / NUM_SUBBANDS);
+          poison_subband <= $bits(poison_subband)'(q % NUM_SUBBANDS);
+          poison_failed  <= 1'b1;
+          @(posedge clk);
+          poison_valid <= 1'b0;
+        end
+      end
+    end
+    @(posedge clk);
+    poison_valid <= 1'b0;
+    poison_tier  <= '0;
+    poison_part  <= '0;
+  endtask
+
+  // Report the pass's stage-1 runs as stage 1 does, with the slot use of the pass, failing the
+  // planned ones. A pass that starts its slot replaces the slot's poison, a later part adds to it.
+  task automatic report_tier_runs(blk_desc_t desc);
+    int tier;
+    int use_number;
+    int failures;
+    tier = int'(desc.tier);
+    if (desc.s1_part == '0) tier_uses[tier-1]++;
+    use_number = tier_uses[tier-1] - 1;
+    failures = 0;
+    for (int q = 0; q < TIER_STREAMS; q++) begin
+      bit run_failed;
+      run_failed = 1'b0;
+      foreach (tier_fail_streams[i]) if (tier_fail_streams[i] == q) run_failed = 1'b1;
+      failures += int'(run_failed);
+      @(posedge clk);
+      poison_valid   <= 1'b1;
+      poison_tier    <= desc.tier;
+      poison_part    <= desc.s1_part;
+      poison_block   <= RECENT_W'(use_number);
+      poison_coarse  <= $bits(poison_coarse)'(q / NUM_SUBBANDS);
+      poison_subband <= $bits(poison_subband)'(q % NUM_SUBBANDS);
+      poison_failed  <= run_failed;
+      if (desc.s1_part == '0) tier_slot_poison[tier-1][desc.s1_block][q] = run_failed;
+      else tier_slot_poison[tier-1][desc.s1_block][q] |= run_failed;
+      @(posedge clk);
+      poison_valid <= 1'b0;
+    end
+    @(posedge clk);
+    poison_valid <= 1'b0;
+    poison_tier  <= '0;
+    poison_part  <= '0;
+    if (failures > 0) begin
+      $display("  %0d stage-1 runs of slot %0d part %0d failed", failures, desc.s1_block,
+               desc.s1_part);
+    end
+    tier_fail_streams.delete();
+  endtask
+
+  // Reference: a group is flagged when the sums of a subband's window, tier times J - 64 - top
+  // to J + L + 127 - top, up to the pass's last sum J + L - 1, lie in a poisoned slot
+  function automatic void find_tier_poisoned_groups(blk_desc_t desc);
+    int tier;
+    int part_sums;
+    longint first;
+    longint start;
+    longint ring;
+    tier = int'(desc.tier);
+    part_sums = BLOCK_SPECTRA >> tier;
+    first = longint'(desc.index) >> tier;
+    start = longint'(desc.s1_block) * BLOCK_SPECTRA + longint'(desc.s1_part) * part_sums;
+    ring = longint'(TIER_RING_BLOCKS[tier-1]) * BLOCK_SPECTRA;
+    foreach (group_poison[d]) group_poison[d] = 1'b0;
+    for (int d = 0; d < TIER_COARSE; d++) begin
+      for (int s = 0; s < subband_count; s++) begin
+        int top;
+        longint last;
+        top = raw_delay(k2_table[desc.bank][s],
+                        dmf_tier_table[desc.bank][tier-1][FINE_PER_COARSE*d+FINE_PER_COARSE-1]);
+        if (top > DELAY2_MAX) top = DELAY2_MAX;
+        last = first + part_sums - 1;
+        if (first + part_sums + 127 - top < last) last = first + part_sums + 127 - top;
+        for (longint x = first - TIER_LEAD - top; x <= last; x++) begin
+          longint pos;
+          pos = (start + x - first) % ring;
+          if (pos < 0) pos += ring;
+          if (tier_slot_poison[tier-1][pos/BLOCK_SPECTRA][d*NUM_SUBBANDS+s]) group_poison[d] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Run one tier pass at the tier's write position
+  task automatic run_tier_pass(string name, int tier, longint index, longint history, bit bank,
+                               bit flush = 1'b0, logic [BLOCK_SPECTRA-1:0] mask = '0,
+                               bit fault = 1'b0);
+    blk_desc_t desc;
+    int part_sums;
+    int factor;
+    int outputs;
+    int clamp_before;
+    int tier_clamp_before;
+    int faults_before;
+    longint start_cycle;
+    longint issue_before;
+    longint first;
+    logic [FAULT_W-1:0] fault_bits;
+    bit any_error;
+
+    factor = 2 ** tier;
+    part_sums = BLOCK_SPECTRA / factor;
+    outputs = pass_outputs(tier);
+    desc = '0;
+    desc.tier = TIER_W'(tier);
+    desc.index = INDEX_W'(index);
+    desc.history_start = INDEX_W'(history);
+    desc.bank = bank;
+    desc.fault = fault;
+    desc.flush = flush;
+    desc.s1_block = RING_POS_W'(tier_position[tier-1] / BLOCK_SPECTRA);
+    desc.s1_part = TIER_PART_W'((tier_position[tier-1] % BLOCK_SPECTRA) / part_sums);
+    desc.spectrum_mask = mask;
+
+    report_tier_runs(desc);
+    first = index >> tier;
+    for (int i = 0; i < part_sums; i++) begin
+      bit all;
+      all = 1'b1;
+      for (int b = 0; b < factor; b++) all &= mask[i*factor+b];
+      tier_masks[tier-1][first+i] = all;
+    end
+    foreach (group_error[i]) group_error[i] = 1'b0;
+    find_tier_poisoned_groups(desc);
+    current = desc;
+    cfg.mask_frac = 8'(mask_frac);
+    build_tier_prefix();
+    mask_flags = 0;
+    low_dm_mask_flags = 0;
+    foreach (got_flag[dm, t]) got_flag[dm][t] = 1'b0;
+    expect_dm = 0;
+    expect_time = 0;
+    mismatches = 0;
+    order_errors = 0;
+    sweep_errors = 0;
+    samples = 0;
+    block_clamp = 1'b0;
+    $display("tier %0d pass %s: J %0d, history %0d, bank %0d, slot %0d part %0d, flush %0b", tier,
+             name, first, history, bank, desc.s1_block, desc.s1_part, flush);
+
+    watchdog_mark = cycle;
+    read_requests = 0;
+    bad_requests = 0;
+    clamp_before = clamp_events;
+    tier_clamp_before = tier_clamp_pulses[tier-1];
+    faults_before = table_faults;
+    issue_before = issue_cycles;
+
+    @(posedge clk);
+    stage.desc  <= desc;
+    stage.avail <= 1'b1;
+    @(posedge clk iff stage.start);
+    stage.avail <= 1'b0;
+    start_cycle = cycle;
+    @(posedge clk iff stage.done);
+    fault_bits = stage.fault;
+    $display("  done after %0d cycles, %0d compute cycles (%0d nominal)", cycle - start_cycle,
+             issue_cycles - issue_before, TIER_DMS * outputs / S2_LANES * NUM_SUBBANDS);
+    repeat (2) @(posedge clk);
+
+    any_error = 1'b0;
+    foreach (group_error[i]) begin
+      any_error |= group_error[i];
+      tier_error_groups += int'(group_error[i]);
+    end
+    foreach (group_poison[i]) tier_poison_groups += int'(group_poison[i]);
+    last_poison = group_poison;
+    foreach (group_poison[i]) group_poison[i] = 1'b0;
+    tier_mask_flags[tier-1] += mask_flags;
+    if (mask_flags > 0) $display("  %0d samples flagged by the masked fraction", mask_flags);
+    check(read_requests == TIER_COARSE * NUM_SUBBANDS, $sformatf(
+          "%0d window requests, expected %0d", read_requests, TIER_COARSE * NUM_SUBBANDS));
+    check(bad_requests == 0, "window request fields");
+    check(samples == TIER_DMS * outputs, $sformatf("%0d samples", samples));
+    check(order_errors == 0, $sformatf("%0d samples out of order or with wrong fields", order_errors
+          ));
+    check(mismatches == 0, $sformatf("%0d dedispersed samples differ", mismatches));
+    check(sweep_errors == 0, $sformatf("%0d samples with a wrong sweep", sweep_errors));
+    check(issue_cycles - issue_before == TIER_DMS * outputs / S2_LANES * NUM_SUBBANDS,
+          "compute cycle count");
+    check(fault_bits[FAULT_TABLE] == block_clamp, $sformatf(
+          "table fault %0b, expected %0b", fault_bits[FAULT_TABLE], block_clamp));
+    check(fault_bits[FAULT_RRESP] == any_error, "read error fault");
+    check(clamp_events == clamp_before, "no base clamp event in a tier pass");
+    check(tier_clamp_pulses[tier-1] - tier_clamp_before == int'(block_clamp),
+          "tier clamp event count");
+    check(table_faults - faults_before == int'(block_clamp), "table fault pulse count");
+    check(bad_table_reads == 0, "table reads within the tier's tables");
+    tier_position[tier-1] = (tier_position[tier-1] + part_sums) %
+        (TIER_RING_BLOCKS[tier-1] * BLOCK_SPECTRA);
+    $display("  %0d passed, %0d failed so far", passed, failed);
+  endtask
+
+  // Reset in the middle of a tier pass, then check that every port is quiet
+  task automatic reset_mid_pass(int tier, int delay);
+    blk_desc_t desc;
+    int busy_ports;
+    desc = '0;
+    desc.tier = TIER_W'(tier);
+    desc.index = INDEX_W'(256 * 3000);
+    desc.history_start = INDEX_W'((256 * 3000) >> tier);
+    desc.s1_block = RING_POS_W'(tier_position[tier-1] / BLOCK_SPECTRA);
+    desc.s1_part = TIER_PART_W'((tier_position[tier-1] % BLOCK_SPECTRA) /
+                                (BLOCK_SPECTRA >> tier));
+    report_tier_runs(desc);
+    current = desc;
+    foreach (group_error[i]) group_error[i] = 1'b0;
+    find_tier_poisoned_groups(desc);
+    build_tier_prefix();
+    mismatches = 0;
+    order_errors = 0;
+    expect_dm   = 0;
+    expect_time = 0;
+    $display("reset %0d cycles into a tier %0d pass", delay, tier);
+    watchdog_mark = cycle;
+    @(posedge clk);
+    stage.desc  <= desc;
+    stage.avail <= 1'b1;
+    @(posedge clk iff stage.start);
+    stage.avail <= 1'b0;
+    repeat (delay) @(posedge clk);
+    rst_n <= 1'b0;
+    forget_tiers();
+    forget_blocks();
+    @(posedge clk);
+    busy_ports = 0;
+    repeat (4) begin
+      @(posedge clk);
+      busy_ports += int'(s1_rd.req_valid) + int'(dd.valid) + int'(stage.start) +
+          int'(stage.done) + int'(events != '0) + int'(tier_clamp != '0) + int'(faults != '0);
+    end
+    check(busy_ports == 0, $sformatf("%0d port cycles active in reset", busy_ports));
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+  endtask
+
+  // A stream of blocks with base and tier passes, every tier starting its stream at the first
+  // block. Tier 1 moves its history start at a flushed switch block, the tiers' write positions
+  // start near their rings' ends, and masks, failed runs and read errors come at given blocks.
+  task automatic run_tier_stream();
+    localparam int BLOCKS = 18;
+    longint first_block;
+    longint history[NUM_TIERS];
+    bit bank;
+    logic [BLOCK_SPECTRA-1:0] mask;
+
+    first_block = 2000;
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    forget_tiers();
+    forget_blocks();
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    for (int k = 0; k < NUM_TIERS; k++) begin
+      cfg.tier_s1_blocks[k] = RING_POS_W'(TIER_RING_BLOCKS[k]);
+      tier_position[k] = (TIER_RING_BLOCKS[k] - 1) * BLOCK_SPECTRA;
+      history[k] = (first_block * BLOCK_SPECTRA) >> (k + 1);
+      tier_mask_flags[k] = 0;
+    end
+    tier_poison_groups = 0;
+    tier_error_groups = 0;
+    unflagged = '{default: 0};
+    dirty_tier_map();
+    fill_tables(1'b0, TABLES_PLAIN, 100);
+    fill_tables(1'b1, TABLES_PLAIN, 400);
+    for (int k = 1; k <= NUM_TIERS; k++) begin
+      fill_tier_tables(1'b0, k, TABLES_PLAIN, 0, k == 1 ? 6 : 2);
+      fill_tier_tables(1'b1, k, TABLES_PLAIN, 20, k == 1 ? 5 : 2);
+    end
+    mask_frac = 128;
+    out_ready_pct = 70;
+    bank = 1'b0;
+
+    for (int b = 0; b < BLOCKS; b++) begin
+      longint index;
+      index = (first_block + b) * BLOCK_SPECTRA;
+      case (b)
+        3, 7, 12: mask = '1;
+        4: mask = {4{32'hffff_ffff, 32'h0}};
+        8: mask = {16{16'h00ff}};
+        13: mask = {8{32'h0f0f_0f0f}};
+        default: mask = '0;
+      endcase
+      // The switch block takes the other bank, with tier 1's tables written
+      if (b == 5) bank = 1'b1;
+      read_error_pct = b == 10 ? 3 : 0;
+      mask_frac = b == 14 ? 0 : 128;
+      out_ready_pct = b == 9 ? 100 : 70;
+
+      // Base passes between the tier passes, of the same stream
+      if (b == 0 || b == 9 || b == 16) begin
+        run_block($sformatf("stream %0d", b), index, first_block * BLOCK_SPECTRA, bank,
+                  int'((first_block + b) % S1_BLOCKS), 1'b0, TABLES_PLAIN, 0, 1'b0, mask, 1'b1);
+      end
+
+      if (b < 15) begin
+        if (b == 1) tier_fail_streams = '{3, NUM_SUBBANDS + 5};
+        if (b == 5) history[0] = index >> 1;
+        run_tier_pass($sformatf("stream %0d", b), 1, index, history[0], bank, b == 5, mask);
+      end
+      if (b < 12) begin
+        if (b == 2) tier_fail_streams = '{NUM_SUBBANDS * 2 + 1};
+        if (b == 11) fill_tier_tables(bank, 2, TABLES_CLAMP, 0, 0);
+        run_tier_pass($sformatf("stream %0d", b), 2, index, history[1], bank, 1'b0, mask,
+                      b == 6);
+      end
+      if (b == 6) tier_fail_streams = '{NUM_SUBBANDS * 3 + 2, 0};
+      run_tier_pass($sformatf("stream %0d", b), 3, index, history[2], bank, 1'b0, mask);
+    end
+    read_error_pct = 0;
+    mask_frac = 128;
+    out_ready_pct = 70;
+
+    $display("tier samples not flagged: %0d, %0d and %0d; flagged by the masked fraction: %0d, %0d and %0d",
+             unflagged[1], unflagged[2], unflagged[3], tier_mask_flags[0], tier_mask_flags[1],
+             tier_mask_flags[2]);
+    $display("%0d tier groups flagged by poisoned slots, %0d by read errors", tier_poison_groups,
+             tier_error_groups);
+    for (int k = 1; k <= NUM_TIERS; k++) begin
+      check(unflagged[k] > 0, $sformatf("some tier %0d samples are not flagged", k));
+    end
+    check(tier_mask_flags[0] > 0 && tier_mask_flags[1] > 0,
+          "tier samples flagged by the masked fraction");
+    check(tier_poison_groups > 0, "tier groups flagged by poisoned slots");
+    check(tier_error_groups > 0, "tier groups flagged by read errors");
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1028,6 +1509,7 @@ module tb_chl_sb2
 
     cfg = '0;
     cfg.s1_blocks = RING_POS_W'(S1_BLOCKS);
+    for (int k = 0; k < NUM_TIERS; k++) cfg.tier_s1_blocks[k] = RING_POS_W'(TIER_RING_BLOCKS[k]);
     stage.avail = 1'b0;
     stage.desc = '0;
     k2_rd.data = '0;
@@ -1117,6 +1599,13 @@ module tb_chl_sb2
 
       // Failed stage-1 runs flag the groups whose windows read them, until rewritten
       run_poisoned("failed stage-1 runs", 256 * 506, 16, 1500);
+
+      // Tier passes of every tier between base passes, then a reset in a tier pass
+      run_tier_stream();
+      reset_mid_pass(1, int'(rnd_range(100, 3000)));
+      reset_mid_pass(3, int'(rnd_range(3000, 9000)));
+      tier_position = '{default: 0};
+      run_tier_pass("after the reset", 3, 256 * 3100, (256 * 3100) >> 3, 1'b0);
     end
 
     if (!FULL_RUN) begin

@@ -16,6 +16,7 @@ module chl_sb2_chk
 
     // Block hand-off
     input logic avail,
+    input logic [TIER_W-1:0] pass_tier,
     input logic start,
     input logic done,
 
@@ -61,11 +62,25 @@ module chl_sb2_chk
     input logic [5:0] first_pos,
     input logic [5:0] second_pos,
 
+    // Masked-spectra fraction of the tier passes
+    input logic tier_pass_start,
+    input logic [2:1] tier_pass_valid,
+    input logic tier_trial_start,
+    input logic [4:1] tier_setup_valid,
+    input logic tier_next_valid,
+    input logic tier_mask_sample,
+
     // Poison map
     input logic poison_valid,
+    input logic [TIER_W-1:0] poison_tier,
+    input logic [TIER_PART_W-1:0] poison_part,
     input logic [RECENT_W-1:0] poison_block,
     input logic [RECENT_W-1:0] current_block,
     input logic stage2_started,
+    input logic [RECENT_W-1:0] current_use[NUM_TIERS],
+    input logic [NUM_TIERS-1:0] uses_started,
+    input logic signed [14:0] reach_first,
+    input logic signed [14:0] reach_last,
     input logic scan_read,
     input logic scan_busy,
     input logic [5:0] scan_back,
@@ -86,6 +101,29 @@ module chl_sb2_chk
   logic transfer;
   logic [SWEEP_W-1:0] trial_sweep;
   logic [COARSE_W:0] sweep_reads;
+  logic [BLOCK_W-1:0] last_time;
+  logic [DM_W-1:0] last_dm;
+  logic [COARSE_W:0] pass_groups;
+  logic [RUN_W-1:0] window_beats;
+  logic [RECENT_W-1:0] use_ahead;
+  int scan_old;
+  int scan_new;
+
+  // Pass shape from the tier: 64 + 256 / D outputs per trial and half the groups in a tier pass
+  assign last_time = pass_tier == '0 ? '1 : BLOCK_W'(63 + (BLOCK_SPECTRA >> pass_tier));
+  assign last_dm = pass_tier == '0 ? DM_W'(NUM_DMS - 1) : DM_W'(NUM_DMS / 2 - 1);
+  assign pass_groups = pass_tier == '0 ? (COARSE_W + 1)'(NUM_COARSE) :
+      (COARSE_W + 1)'(NUM_COARSE / 2);
+  always_comb begin
+    case (rd_req.tier)
+      2'd0: window_beats = RUN_W'(25);
+      2'd1: window_beats = RUN_W'(21);
+      2'd2: window_beats = RUN_W'(17);
+      default: window_beats = RUN_W'(15);
+    endcase
+  end
+  assign use_ahead = poison_tier == '0 ? poison_block - current_block :
+      poison_block - current_use[poison_tier-1];
 
   assign transfer = out_valid && out_ready;
 
@@ -101,8 +139,8 @@ module chl_sb2_chk
       next_dm   <= '0;
       next_time <= '0;
     end else if (transfer) begin
-      next_time <= next_time + 1'b1;
-      if (next_time == '1) next_dm <= next_dm + 1'b1;
+      next_time <= next_time == last_time ? '0 : next_time + 1'b1;
+      if (next_time == last_time) next_dm <= next_dm + 1'b1;
     end
   end
 
@@ -145,8 +183,8 @@ module chl_sb2_chk
   rd_req_hold :
   assert property (rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(rd_req));
   rd_req_fields :
-  assert property (rd_req_valid |-> rd_req.ring == RING_S1 &&
-                   rd_req.beats == RUN_W'(S2_WINDOW_BEATS));
+  assert property (rd_req_valid |-> rd_req.ring == RING_S1 && rd_req.tier == pass_tier &&
+                   rd_req.beats == window_beats);
   rsp_expected :
   assert property (rsp_valid |-> load_pending != '0);
 
@@ -185,8 +223,9 @@ module chl_sb2_chk
   assert property (transfer |-> out_sample.dm == next_dm && out_sample.time_offset == next_time);
   out_markers :
   assert property (transfer |-> out_sample.dm_first == (next_time == '0) &&
-                   out_sample.dm_last == (next_time == '1) &&
-                   out_sample.block_last == (next_time == '1 && next_dm == DM_W'(NUM_DMS - 1)));
+                   out_sample.dm_last == (next_time == last_time) &&
+                   out_sample.block_last == (next_time == last_time && next_dm == last_dm) &&
+                   out_sample.tier == pass_tier);
   flagged_is_zero :
   assert property (out_valid && out_sample.flag |-> out_sample.value == '0);
   sweep_in_range :
@@ -194,7 +233,7 @@ module chl_sb2_chk
   sweep_constant_in_trial :
   assert property (transfer && !out_sample.dm_first |-> out_sample.sweep == trial_sweep);
   sweep_read_once_per_group :
-  assert property (done |-> sweep_reads == (COARSE_W + 1)'(NUM_COARSE));
+  assert property (done |-> sweep_reads == pass_groups);
 
   // Masked-spectra fraction
   trial_setup_apart :
@@ -209,24 +248,44 @@ module chl_sb2_chk
   assert property (block_write |-> setup_valid[2:1] == '0);
   ring_in_range :
   assert property (ring_pos < 6'(MASK_RING));
+
+  // Masked-spectra fraction of the tier passes
+  tier_pass_setup_alone :
+  assert property (tier_pass_start |-> tier_pass_valid == '0 && tier_setup_valid == '0);
+  tier_trial_after_pass_setup :
+  assert property (tier_trial_start |-> tier_pass_valid == '0 && !tier_pass_start &&
+                   tier_setup_valid == '0);
+  tier_trial_ready_before_use :
+  assert property (tier_mask_sample && mask_time == '0 |-> tier_next_valid &&
+                   !tier_setup_valid[4]);
+  tier_trial_not_overwritten :
+  assert property (tier_setup_valid[4] |-> !tier_next_valid);
   // Poison map
+  // A tier report of a later part can be for the slot use that stage 2 reads now
   poison_block_ahead :
-  assert property (poison_valid && stage2_started |->
-                   RECENT_W'(poison_block - current_block) != '0 &&
-                   RECENT_W'(poison_block - current_block) <
-                   RECENT_W'(S1_RECENT_BLOCKS - S2_REACH_BLOCKS));
+  assert property (poison_valid && poison_tier == '0 && stage2_started |->
+                   use_ahead != '0 && use_ahead < RECENT_W'(S1_RECENT_BLOCKS - S2_REACH_BLOCKS));
+  poison_use_ahead :
+  assert property (poison_valid && poison_tier != '0 && uses_started[poison_tier-1] |->
+                   (use_ahead != '0 || poison_part != '0) &&
+                   use_ahead < RECENT_W'(S1_RECENT_BLOCKS - S2_REACH_BLOCKS));
   update_no_overflow :
   assert property (poison_valid |-> update_count < 5'd16 || update_write);
   update_read_then_write :
   assert property (update_read |=> update_write);
   update_write_after_read :
   assert property ($past(rst_n) && update_write |-> $past(update_read));
+  // The used sums of a window, relative to the pass's slot, from scan_old to scan_new
+  assign scan_old = int'(reach_first) - int'(scan_top);
+  assign scan_new = int'(reach_last) + 128 - int'(scan_top) < int'(reach_last) ?
+      int'(reach_last) + 128 - int'(scan_top) : int'(reach_last);
+
   scan_within_window :
-  assert property (scan_read |-> scan_back <= first_back && scan_back < 6'(S2_REACH_BLOCKS));
+  assert property (scan_read |-> scan_back <= first_back &&
+                   scan_back <= 6'(pass_tier == '0 ? S2_REACH_BLOCKS - 1 : S2_REACH_BLOCKS));
   scan_slot_overlaps_window :
-  assert property (scan_read |->
-                   32'(scan_back) * BLOCK_SPECTRA + S2_WINDOW_SAMPLES - 1 >= 32'(scan_top) &&
-                   32'(scan_back) * BLOCK_SPECTRA <= 32'(scan_top) + BLOCK_SPECTRA - 1);
+  assert property (scan_read |-> -BLOCK_SPECTRA * int'(scan_back) <= scan_new &&
+                   -BLOCK_SPECTRA * int'(scan_back) + BLOCK_SPECTRA - 1 >= scan_old);
   scan_while_loading :
   assert property (scan_busy |-> load_state >= 3'd4);
   scan_before_hand_off :
@@ -246,6 +305,7 @@ bind chl_sb2 chl_sb2_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .avail(stage.avail),
+    .pass_tier(desc.tier),
     .start(stage.start),
     .done(stage.done),
     .rd_req_valid(s1_rd.req_valid),
@@ -274,7 +334,7 @@ bind chl_sb2 chl_sb2_chk #(
     .trial_start(trial_start),
     .setup_valid(u_mask.setup_valid),
     .next_valid(u_mask.next_valid),
-    .mask_sample(pipe_valid[1] && advance),
+    .mask_sample(u_mask.sample_valid && advance),
     .mask_time(drained.time_offset),
     .mask_counting(u_mask.counting),
     .block_write(u_mask.block_write),
@@ -282,10 +342,23 @@ bind chl_sb2 chl_sb2_chk #(
     .cumulative_pos(u_mask.cumulative_pos),
     .first_pos(u_mask.first_pos),
     .second_pos(u_mask.second_pos),
+    .tier_pass_start(u_tier_mask.pass_start),
+    .tier_pass_valid(u_tier_mask.pass_valid),
+    .tier_trial_start(u_tier_mask.trial_start),
+    .tier_setup_valid(u_tier_mask.setup_valid),
+    .tier_next_valid(u_tier_mask.next_valid),
+    .tier_mask_sample(u_tier_mask.sample_valid && advance),
     .poison_valid(poison_valid),
+    .poison_tier(poison_tier),
+    .poison_part(poison_part),
     .poison_block(poison_block),
     .current_block(u_load.current_block),
     .stage2_started(u_load.recent_full || u_load.next_block != '0),
+    .current_use(u_load.current_use),
+    .uses_started(u_load.uses_full | {u_load.next_use[2] != '0, u_load.next_use[1] != '0,
+                                      u_load.next_use[0] != '0}),
+    .reach_first(u_load.reach_first),
+    .reach_last(u_load.reach_last),
     .scan_read(u_load.scan_read),
     .scan_busy(u_load.scan_busy),
     .scan_back(6'(u_load.scan_back)),
