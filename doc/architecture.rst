@@ -312,7 +312,57 @@ read of a report and ends long before the window beats have arrived.
 A window buffer is released when the last read of its coarse group leaves the
 read stage. The loader then reads the next group's fine DMs and forms its top
 delays before it requests a window, so its first write comes tens of cycles
-after the release. The buffers and the poison map take the following RAMs.
+after the release.
+
+A tier pass runs through the same loader, buffers and lanes. It has
+``NUM_COARSE / 2`` coarse groups and ``64 + 256 / D`` outputs per trial, that
+is six, four or three chunks of 32, so its compute takes 98,304, 65,536 and
+49,152 cycles at full size (``make cycles`` measures 99,145, 66,260 and 49,820
+from start to done). The DMF and DMC reads carry the pass's tier above the
+entry, and the sweep is formed from the tier's tables as in the base. The
+pass's first window beat, ``16 s1_block + s1_part * 16 / D - 4`` for the
+lead-in of 64 sums, is formed once at the pass start. Each request subtracts
+its top delay in beats and wraps once into the tier's ring. Tier requests are
+21, 17 or 15 beats long, so the 400-sum window buffers of the base hold them.
+The history limit of a tier sample adds the lead-in of 64 to the base limit.
+A tier pass reports a clamp on ``tier_clamp``, for the tier's own
+``TABLE_CLAMP`` counter, rather than in the event vector. Until the tiers are
+wired in, ``chl_top`` leaves that output open and ties the tier fields of the
+poison report to 0.
+
+A tier-3 trial has only three chunks, so a tier-3 pass uses three of the four
+output slots. A trial's first chunk then issues only after the first chunk of
+the trial before it has drained, and the masked-fraction set-up of a trial
+cannot overwrite that of the trial before it.
+
+Each tier keeps its stage-1 poison in the same RAM as the base, behind the base
+words, with 64 slot uses per coarse group. A tier's slot uses are numbered from
+0 after reset, one for each pass that starts a slot (``s1_part`` 0). Stage 1
+reports a tier run with ``poison_tier``, ``poison_part`` and, in
+``poison_block``, the number of the slot use modulo 64, and it must number base
+blocks by base passes only. A report of part 0 replaces the subband's bit and
+a report of a later part adds its failure, so a slot stays poisoned until the
+pass that next starts it. The scan reads the slot uses that the used sums of a
+window reach, from its start up to the pass's last sum, at most three per
+subband and 32 back. Because the tier rings hold 36 slots or more and stage 1
+leads by a few uses, a number modulo 64 never names two slots in reach.
+
+The masked fraction of a tier pass is counted by ``chl_sb2_tier_mask``. Each
+tier has a ring of 33 words of 256 tier-spectrum masks, each word with the
+count of masked tier spectra before it, in one single-port RAM. At the pass
+start the unit forms the pass's ``256 / D`` tier masks, reads the word at the
+tier's position and writes it back with the new masks. A word that the pass
+starts, and the word of a pass that sets the tier's history start, takes the
+running count and drops its older masks. The unit also keeps the last 64 masks
+of each tier for the lead-in and the running count at the history start. A
+trial reads the two words around the spectrum before its first window, forms
+the first count from the word counts and one 256-bit population count, and
+then slides the window by one spectrum per sample. Spectra before the history
+start are left out by comparing the sample offset with two limits per trial,
+so the count is exact for every sample. The pass writes its word in the two
+cycles after its start, long before its first trial is set up.
+
+The buffers, the poison map and the tier mask rings take the following RAMs.
 
 .. list-table::
    :header-rows: 1
@@ -329,10 +379,15 @@ after the release. The buffers and the poison map take the following RAMs.
      - 2 buffers x 4
      - ``7 * NUM_SUBBANDS`` x 256 bits (224 at full size)
      - four 1P 256 x 64
-   * - Stage-2 poison map
+   * - Stage-2 poison map, base and tiers
      - 1
-     - ``64 * NUM_COARSE`` x ``NUM_SUBBANDS`` bits (4096 x 32 at full size)
-     - four 2P 1024 x 32 for the whole map
+     - ``160 * NUM_COARSE`` x ``NUM_SUBBANDS`` bits for a power-of-two
+       ``NUM_COARSE`` (10,240 x 32 at full size)
+     - ten 2P 1024 x 32 for the whole map
+   * - Stage-2 tier mask rings
+     - 1
+     - 99 x 272 bits
+     - six 1P 256 x 48 for the whole ring
 
 Boxcar search
 -------------
@@ -753,9 +808,10 @@ spectra and the 7 spectra by which a tier-3 sample can end after the pulse,
 the estimate for the worst tier candidate is about 780 spectra, within the
 limit of 1,280. The latency target with a pulse in each tier must measure it.
 
-The tiers add about 0.77 Mbit of SRAM: the boxcar state of 1,536 tier trials
+The tiers add about 0.8 Mbit of SRAM: the boxcar state of 1,536 tier trials
 (480 Kbit), the tier stage-1 poison maps (192 Kbit), the tier tables in both
-banks (52 Kbit) and the clustering contexts (29 Kbit). The window buffers stay
+banks (52 Kbit), the clustering contexts (29 Kbit) and stage 2's tier mask
+rings (26 Kbit). The window buffers stay
 as they are. In external memory the minimum tier time-major rings take 1.25,
 0.88 and 0.69 MB beside the base ring's 2 MB, and each tier stage-1 ring of
 36 slots takes 18 MB.

@@ -469,8 +469,10 @@ cases through it. Its first version ran each tier once per super-block of 256
 tier samples, staggered so that at most one tier pass followed a base block.
 Rows T1 to T5 are that review's findings, and rows T6 to T10 were found while
 the tiers were specified. Each fix is in the interface specification
-(Downsampling tiers). None of the tests named below has been run yet, because
-the tiers are not yet in the RTL or the reference model.
+(Downsampling tiers). Rows T-sb2-1 and T-sb2-2 were found while stage 2's
+tier passes were built. A test named below has not been run yet unless its row
+says so, because most tier units are not yet in the RTL or the reference
+model.
 
 .. list-table::
    :header-rows: 1
@@ -562,8 +564,10 @@ the tiers are not yet in the RTL or the reference model.
      - Poison is kept per tier stage-1 slot, set by a failed write of any
        pass and cleared only by the pass that next starts the slot, and the
        tier maps are indexed by slot rather than by block.
-     - Unit ``sb2`` (tier slot poison across passes); top ``tier_poison``
-       (SLVERR on the second pass of a tier-1 slot). Not yet run.
+     - Unit ``sb2`` (failed runs of a later part of a tier-1, tier-2 and
+       tier-3 slot, flagged in every pass whose window reads the slot), which
+       passes. Top ``tier_poison`` (SLVERR on the second pass of a tier-1
+       slot) not yet run.
    * - T8
      - The plan clears a tier's context at a restart, so the clusters that a
        tier carries out of the block completed by the restart are dropped,
@@ -602,8 +606,9 @@ the tiers are not yet in the RTL or the reference model.
      - low
      - The specification gives the window exactly. The SRAM budget drops the
        deeper buffers and adds the tier poison maps of T7.
-     - Unit ``sb2`` (tier windows at the largest top delay); ``make cycles``
-       with tiers. Not yet run.
+     - Unit ``sb2`` (tier windows at the largest top delay, clamped tier-2
+       tables) and ``make cycles`` with a pass of each tier, which take
+       99,145, 66,260 and 49,820 cycles from start to done at full size.
    * - T12
      - The clusters that a tier carries out of its last pass before the tier
        is disabled, or before ``CTRL.ENABLE`` is cleared, are dropped, where
@@ -627,6 +632,26 @@ the tiers are not yet in the RTL or the reference model.
        even 0.21 beats per cycle.
      - ``make target-rate`` with all tiers on (no overflow, no dropped
        spectrum). Not yet run.
+   * - T-sb2-1
+     - The specification gives the sweep of a base trial only, so the sweep
+       that a tier trial carries to the boxcar search and clustering was
+       open.
+     - low
+     - A tier trial carries its own sweep in tier samples, formed with the
+       tier's DMC and DMF entries and the shared K1 and K2.
+     - Unit ``sb2`` (the sweep of every sample of every tier pass against the
+       model).
+   * - T-sb2-2
+     - A tier window runs to ``J + L + 127 - topk``, past the pass's last
+       sum whenever ``topk < 128``, as for subband 0 with K2 = 0. At the last
+       part of a slot that part of the window lies in the next slot, whose
+       poison dates from a write 36 or more slots earlier, so the rule as
+       written flags the group for a failure long past.
+     - medium
+     - Only the sums up to ``J + L - 1`` count for poison. They are the only
+       sums that a sample uses.
+     - Unit ``sb2`` (stale failures left in the map entry of every later slot
+       use, cleared by each slot's first part).
 
 The reviewer checked and found to hold: the tier tile and byte map, trial
 numbering and table sizes, tier noise within √2 of the base, the group spread

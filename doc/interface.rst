@@ -1674,7 +1674,15 @@ The window of subband *s* in coarse group *d* for the pass is the
 ``192 + L`` sums from tier time ``J - 64 - topk(s, d)`` to
 ``J + L + 127 - topk(s, d)`` (320, 256 and 224 sums). It reaches back at most
 8,000 tier samples, which 36 slots hold with the same lead of stage 1 over
-stage 2 as the base ring.
+stage 2 as the base ring. Only the sums of the window up to tier time
+``J + L - 1`` count when the window is checked for a poisoned slot. The rest
+lies ahead of the tier's write position, is never used by a sample, and its
+slot can still carry the poison of a write 36 or more slots earlier.
+
+Every sample of tier trial *T*, flagged or not, carries the sweep of the trial
+in tier samples, formed with tier *k*'s tables of the block's bank::
+
+  sweep(T) = delta1k(NUM_CHANNELS - 1, T / 16) + delta2k(NUM_SUBBANDS - 1, T)
 
 Tier boxcar search
 ~~~~~~~~~~~~~~~~~~

@@ -1123,7 +1123,9 @@ module tb_chl_sb2
       tier_position[k] = 0;
       tier_uses[k] = 0;
       tier_masks[k].delete();
-      foreach (tier_slot_poison[k][slot, q]) tier_slot_poison[k][slot][q] = 1'b0;
+      for (int slot = 0; slot < 64; slot++) begin
+        for (int q = 0; q < TIER_STREAMS; q++) tier_slot_poison[k][slot][q] = 1'b0;
+      end
     end
   endfunction
 
@@ -1525,6 +1527,11 @@ module tb_chl_sb2
       read_ready_pct = 100;
       burst_enable   = 1'b0;
       run_block("full size", 256 * 1000, 0, 1'b1, 7, 1'b0, TABLES_PLAIN, 100);
+      // One pass of each tier, each starting its stream
+      for (int k = 1; k <= NUM_TIERS; k++) begin
+        fill_tier_tables(1'b1, k, TABLES_PLAIN, 100, 7);
+        run_tier_pass("full size", k, 256 * 1000, (256 * 1000) >> k, 1'b1);
+      end
     end else begin
       run_block("plain", 256 * 40, 0, 1'b0, int'(rnd_range(0, S1_BLOCKS - 1)), 1'b0, TABLES_PLAIN,
                 int'(rnd_range(0, 5000)));
