@@ -267,7 +267,7 @@ module chl_sb2
 
   // Count a tier pass in tier samples, J = I / D
   assign pass_index = desc.index >> desc.tier;
-  assign tier_pass = desc.tier != '0;
+  assign tier_pass  = desc.tier != '0;
 
   // Saturate the distance to the history start
   always_ff @(posedge clk) begin

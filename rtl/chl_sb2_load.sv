@@ -134,6 +134,7 @@ module chl_sb2_load
   logic [NUM_SUBBANDS-1:0] poison_wr_data;
   logic poison_rd_en;
   logic [POISON_ADDR_W-1:0] poison_rd_addr;
+  logic [POISON_ADDR_W-1:0] scan_word;
   logic [NUM_SUBBANDS-1:0] poison_rd_data;
 
   // Poison map scan
@@ -239,14 +240,19 @@ module chl_sb2_load
   // lead-in of a tier pass. A tier part is a multiple of 32 sums, two beats or more.
   always_ff @(posedge clk) begin
     logic [RING_BEATS_W+1:0] part_beats;
+    logic signed [RING_BEATS_W+1:0] slot_beat;
+    logic [RING_BEATS_W+1:0] lead_beats;
+    logic signed [REACH_W-1:0] part_first;
+    logic signed [REACH_W-1:0] part_length;
     if (block_start) begin
-      part_beats = (RING_BEATS_W + 2)'(part_sums >> ROUND_W);
-      pass_beat <= $signed({2'b0, s1_block, ROUND_W'(0)}) + $signed(part_beats) -
-          (tier == '0 ? '0 : (RING_BEATS_W + 2)'(LEAD_BEATS));
-      reach_first <= $signed(REACH_W'(part_sums)) -
-          (tier == '0 ? '0 : REACH_W'(TIER_LEAD));
-      reach_last <= tier == '0 ? REACH_W'(BLOCK_SPECTRA - 1) :
-          $signed(REACH_W'(part_sums)) + $signed(REACH_W'(BLOCK_SPECTRA >> tier)) - 1'b1;
+      part_beats  = (RING_BEATS_W + 2)'(part_sums >> ROUND_W);
+      slot_beat   = $signed({2'b0, s1_block, ROUND_W'(0)});
+      lead_beats  = tier == '0 ? '0 : (RING_BEATS_W + 2)'(LEAD_BEATS);
+      part_first  = $signed(REACH_W'(part_sums));
+      part_length = $signed(REACH_W'(BLOCK_SPECTRA >> tier));
+      pass_beat   <= slot_beat + $signed(part_beats - lead_beats);
+      reach_first <= part_first - (tier == '0 ? '0 : REACH_W'(TIER_LEAD));
+      reach_last  <= tier == '0 ? REACH_W'(BLOCK_SPECTRA - 1) : part_first + part_length - 1'b1;
     end
   end
 
@@ -396,8 +402,9 @@ module chl_sb2_load
   assign pass_earlier = tier == '0 ? earlier_blocks : earlier_uses[tier-1];
 
   // Queue the result of every stage-1 run. A slot is read only while it holds one of the last
-  // S2_REACH_BLOCKS blocks, so the map is indexed by block number rather than by slot.
-  assign update_head = update_fifo[update_rd_ptr];
+  // S2_REACH_BLOCKS blocks, or of a tier's last 33 slot uses, so the map is indexed by block number
+  // or slot use rather than by slot.
+  assign update_head  = update_fifo[update_rd_ptr];
 
   always_ff @(posedge clk) begin
     if (poison_valid) begin
@@ -434,9 +441,9 @@ module chl_sb2_load
         (update_head.part != '0 && poison_rd_data[update_head.subband]);
   end
 
-  function automatic logic [POISON_ADDR_W-1:0] poison_word(
-      logic [TIER_W-1:0] word_tier, logic [RECENT_W-1:0] use_number,
-      logic [COARSE_IDX_W-1:0] coarse);
+  function automatic logic [POISON_ADDR_W-1:0] poison_word(logic [TIER_W-1:0] word_tier,
+                                                           logic [RECENT_W-1:0] use_number,
+                                                           logic [COARSE_IDX_W-1:0] coarse);
     if (word_tier == '0) return POISON_ADDR_W'({use_number, coarse});
     return {PREFIX_W'(word_tier) + PREFIX_W'(1), use_number, coarse[TIER_GROUP_W-1:0]};
   endfunction
@@ -444,9 +451,8 @@ module chl_sb2_load
   assign poison_wr_en = update_write;
   assign poison_wr_addr = poison_word(update_head.tier, update_head.block, update_head.coarse);
   assign poison_rd_en = update_read || scan_read;
-  assign poison_rd_addr = update_read ?
-      poison_word(update_head.tier, update_head.block, update_head.coarse) :
-      poison_word(tier, scan_block, load_group[COARSE_IDX_W-1:0]);
+  assign poison_rd_addr = update_read ? poison_wr_addr : scan_word;
+  assign scan_word = poison_word(tier, scan_block, load_group[COARSE_IDX_W-1:0]);
 
   chl_ram_1w1r #(
       .DEPTH(POISON_DEPTH),

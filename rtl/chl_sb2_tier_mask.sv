@@ -85,6 +85,7 @@ module chl_sb2_tier_mask
   logic ram_en;
   logic ram_we;
   logic [RAM_ADDR_W-1:0] ram_addr;
+  logic [RAM_ADDR_W-1:0] pass_addr;
   ring_word_t ram_wdata;
   ring_word_t ram_rdata;
 
@@ -121,7 +122,7 @@ module chl_sb2_tier_mask
   logic [FROM_W-1:0] window_leave_from;
 
   function automatic logic [RAM_ADDR_W-1:0] ring_addr(logic [TIER_IDX_W-1:0] ring,
-                                                       logic [RING_IDX_W-1:0] word);
+                                                      logic [RING_IDX_W-1:0] word);
     return RAM_ADDR_W'(ring * RING_WORDS) + RAM_ADDR_W'(word);
   endfunction
 
@@ -136,9 +137,9 @@ module chl_sb2_tier_mask
           default: if (i < MAX_PART / 4) pass_masks[i] <= &spectrum_mask[8*i+:8];
         endcase
       end
-      pass_tier <= TIER_IDX_W'(tier - 1'b1);
+      pass_tier  <= TIER_IDX_W'(tier - 1'b1);
       pass_shift <= tier;
-      pass_pos <= ring_pos[tier-1];
+      pass_pos   <= ring_pos[tier-1];
     end
   end
 
@@ -149,7 +150,7 @@ module chl_sb2_tier_mask
     logic [BLOCK_W-1:0] from;
     if (pass_valid[1]) begin
       from = history_gap >= GAP_W'(LEAD) ? '0 : BLOCK_W'(GAP_W'(LEAD) - history_gap);
-      pass_gap <= history_gap;
+      pass_gap   <= history_gap;
       fresh_word <= history_gap == '0 || pass_pos[WORD_W-1:0] == '0;
       enter_from <= from;
       pass_count <= PART_COUNT_W'($countones(pass_masks));
@@ -203,8 +204,7 @@ module chl_sb2_tier_mask
   always_comb begin
     ring_word_t merged;
     merged.preceding = fresh_word ? running[pass_tier] : ram_rdata.preceding;
-    merged.masks = fresh_word ? '0 :
-        ram_rdata.masks & ~({WORD_BITS{1'b1}} << pass_pos[WORD_W-1:0]);
+    merged.masks = fresh_word ? '0 : ram_rdata.masks & ~({WORD_BITS{1'b1}} << pass_pos[WORD_W-1:0]);
     merged.masks |= WORD_BITS'(pass_masks) << pass_pos[WORD_W-1:0];
     ram_wdata = merged;
   end
@@ -212,7 +212,8 @@ module chl_sb2_tier_mask
   // Share the port: the pass reads and writes its word long before its first trial
   assign ram_en = pass_valid[1] || pass_valid[2] || setup_valid[1] || setup_valid[2];
   assign ram_we = pass_valid[2];
-  assign ram_addr = pass_valid[1] || pass_valid[2] ? ring_addr(pass_tier, RING_IDX_W'(pass_pos[POS_W-1:WORD_W])) :
+  assign pass_addr = ring_addr(pass_tier, RING_IDX_W'(pass_pos[POS_W-1:WORD_W]));
+  assign ram_addr = pass_valid[1] || pass_valid[2] ? pass_addr :
       setup_valid[1] ? first_addr : second_addr;
 
   chl_ram_1p #(
@@ -238,15 +239,16 @@ module chl_sb2_tier_mask
     end else begin
       setup_valid <= {setup_valid[3:1], trial_start};
     end
-    lead = (POS_W + 1)'(trial_delay) + (POS_W + 1)'(LEAD + 1);
+    lead  = (POS_W + 1)'(trial_delay) + (POS_W + 1)'(LEAD + 1);
     start = $signed({2'b0, pass_pos}) - $signed({1'b0, lead});
     if (start < 0) start = start + (POS_W + 2)'(RING_SPECTRA);
     first_word = RING_IDX_W'(start[POS_W-1:WORD_W]);
     from = FROM_W'((FROM_W + 1)'(lead) - (FROM_W + 1)'(pass_gap));
     if (trial_start) begin
       first_addr <= ring_addr(pass_tier, first_word);
-      second_addr <= ring_addr(pass_tier, first_word == RING_IDX_W'(RING_WORDS - 1) ? '0 :
-                               first_word + 1'b1);
+      second_addr <= ring_addr(
+          pass_tier, first_word == RING_IDX_W'(RING_WORDS - 1) ? '0 : first_word + 1'b1
+      );
       offset[1] <= start[WORD_W-1:0];
       clamped[1] <= (FROM_W + 1)'(lead) > (FROM_W + 1)'(pass_gap);
       leave_from[1] <= (FROM_W + 1)'(lead) > (FROM_W + 1)'(pass_gap) ? from : '0;
@@ -303,8 +305,7 @@ module chl_sb2_tier_mask
   // words before the history start
   always_ff @(posedge clk) begin
     logic [CUMULATIVE_W-1:0] start_count;
-    start_count = clamped[4] ? history_count[pass_tier] :
-        first_before + CUMULATIVE_W'(below_count);
+    start_count = clamped[4] ? history_count[pass_tier] : first_before + CUMULATIVE_W'(below_count);
     if (setup_valid[4]) begin
       next_count <= COUNT_W'(front_count - start_count);
       next_threshold <= setup_threshold;

@@ -241,12 +241,15 @@ module tb_chl_sb2
   always @(posedge clk) begin
     if (k2_rd.en) k2_stage <= k2_table[k2_rd.bank][k2_rd.addr];
     if (dmf_rd.en) begin
-      dmf_stage <= dmf_entry(dmf_rd.bank, int'(dmf_rd.addr[DM_W+:TIER_W]),
-                             int'(dmf_rd.addr[DM_W-1:0]));
+      dmf_stage <=
+          dmf_entry(dmf_rd.bank, int'(dmf_rd.addr[DM_W+:TIER_W]), int'(dmf_rd.addr[DM_W-1:0]));
     end
     if (dmc_sweep_rd.en) begin
-      dmc_stage <= dmc_entry(dmc_sweep_rd.bank, int'(dmc_sweep_rd.addr[COARSE_W+:TIER_W]),
-                             int'(dmc_sweep_rd.addr[COARSE_W-1:0]));
+      dmc_stage <= dmc_entry(
+          dmc_sweep_rd.bank,
+          int'(dmc_sweep_rd.addr[COARSE_W+:TIER_W]),
+          int'(dmc_sweep_rd.addr[COARSE_W-1:0])
+      );
     end
     k2_rd.data <= k2_stage;
     dmf_rd.data <= dmf_stage;
@@ -400,8 +403,8 @@ module tb_chl_sb2
       int raw;
       int top;
       int u;
-      top = raw_delay(k2_table[bank][s], dmf_entry(bank, tier, FINE_PER_COARSE * group +
-                                                    FINE_PER_COARSE - 1));
+      top = raw_delay(k2_table[bank][s],
+                      dmf_entry(bank, tier, FINE_PER_COARSE * group + FINE_PER_COARSE - 1));
       if (top > DELAY2_MAX) top = DELAY2_MAX;
       raw = raw_delay(k2_table[bank][s], dmf_entry(bank, tier, dm));
       u   = raw > DELAY2_MAX ? DELAY2_MAX : raw;
@@ -436,12 +439,12 @@ module tb_chl_sb2
     longint first;
     longint pos;
     longint ring;
-    tier = int'(desc.tier);
+    tier  = int'(desc.tier);
     first = longint'(desc.index) >> tier;
-    pos = longint'(desc.s1_block) * BLOCK_SPECTRA + (index - first);
+    pos   = longint'(desc.s1_block) * BLOCK_SPECTRA + (index - first);
     if (tier != 0) pos += longint'(desc.s1_part) * (BLOCK_SPECTRA >> tier);
     ring = longint'(ring_stream_beats(tier)) * 16;
-    pos = pos % ring;
+    pos  = pos % ring;
     if (pos < 0) pos += ring;
     return s1_sum(stream + STREAM_SEED_STEP * tier, int'(pos / 16), int'(pos % 16));
   endfunction
@@ -535,12 +538,12 @@ module tb_chl_sb2
 
   // A tier trial's samples start 64 tier samples before J = I / D, the lead-in
   task automatic build_trial(int dm);
-    int delays  [NUM_SUBBANDS];
+    int delays[NUM_SUBBANDS];
     int largest;
     int group;
     int tier;
     longint first;
-    tier = int'(current.tier);
+    tier  = int'(current.tier);
     first = tier == 0 ? longint'(current.index) : (longint'(current.index) >> tier) - TIER_LEAD;
     if (trial_delays(current.bank, dm, delays, tier)) block_clamp = 1'b1;
     expect_sweep = expected_sweep(current.bank, dm, delays[NUM_SUBBANDS-1], tier);
@@ -568,7 +571,7 @@ module tb_chl_sb2
       dd_sample_t sample;
       bit ok;
       int outputs;
-      sample = dd.sample;
+      sample  = dd.sample;
       outputs = pass_outputs(int'(current.tier));
       if (expect_time == 0) build_trial(expect_dm);
       ok = sample.dm == DM_W'(expect_dm) && sample.time_offset == BLOCK_W'(expect_time) &&
@@ -576,10 +579,9 @@ module tb_chl_sb2
           sample.dm_last == (expect_time == outputs - 1) &&
           sample.block_last == (expect_time == outputs - 1 &&
                                 expect_dm == pass_trials(int'(current.tier)) - 1) &&
-          sample.block_index == current.index && sample.bank == current.bank &&
-          sample.fault == (current.fault || group_error[expect_dm/FINE_PER_COARSE] ||
-                           group_poison[expect_dm/FINE_PER_COARSE]) &&
-          sample.flush == current.flush;
+          sample.block_index == current.index && sample.bank == current.bank && sample.fault ==
+          (current.fault || group_error[expect_dm/FINE_PER_COARSE] ||
+           group_poison[expect_dm/FINE_PER_COARSE]) && sample.flush == current.flush;
       if (!ok) begin
         if (order_errors < 5) begin
           $display("  order: got dm %0d t %0d flush %0b, expected dm %0d t %0d flush %0b",
@@ -1134,7 +1136,8 @@ module tb_chl_sb2
                                            int step);
     for (int dm = 0; dm < TIER_DMS; dm++) begin
       if (mode == TABLES_CLAMP) dmf_tier_table[bank][tier-1][dm] = FACTOR_W'(rnd_range(0, 12000));
-      else dmf_tier_table[bank][tier-1][dm] = FACTOR_W'(base + step * dm + int'(rnd_range(0, step)));
+      else
+        dmf_tier_table[bank][tier-1][dm] = FACTOR_W'(base + step * dm + int'(rnd_range(0, step)));
     end
     for (int d = 0; d < TIER_COARSE; d++) begin
       dmc_tier_table[bank][tier-1][d] = mode == TABLES_CLAMP ?
@@ -1194,7 +1197,7 @@ module tb_chl_sb2
     tier = int'(desc.tier);
     if (desc.s1_part == '0) tier_uses[tier-1]++;
     use_number = tier_uses[tier-1] - 1;
-    failures = 0;
+    failures   = 0;
     for (int q = 0; q < TIER_STREAMS; q++) begin
       bit run_failed;
       run_failed = 1'b0;
@@ -1242,8 +1245,10 @@ module tb_chl_sb2
       for (int s = 0; s < subband_count; s++) begin
         int top;
         longint last;
-        top = raw_delay(k2_table[desc.bank][s],
-                        dmf_tier_table[desc.bank][tier-1][FINE_PER_COARSE*d+FINE_PER_COARSE-1]);
+        top = raw_delay(
+            k2_table[desc.bank][s],
+            dmf_tier_table[desc.bank][tier-1][FINE_PER_COARSE*d+FINE_PER_COARSE-1]
+        );
         if (top > DELAY2_MAX) top = DELAY2_MAX;
         last = first + part_sums - 1;
         if (first + part_sums + 127 - top < last) last = first + part_sums + 127 - top;
@@ -1376,8 +1381,7 @@ module tb_chl_sb2
     desc.index = INDEX_W'(256 * 3000);
     desc.history_start = INDEX_W'((256 * 3000) >> tier);
     desc.s1_block = RING_POS_W'(tier_position[tier-1] / BLOCK_SPECTRA);
-    desc.s1_part = TIER_PART_W'((tier_position[tier-1] % BLOCK_SPECTRA) /
-                                (BLOCK_SPECTRA >> tier));
+    desc.s1_part = TIER_PART_W'((tier_position[tier-1] % BLOCK_SPECTRA) / (BLOCK_SPECTRA >> tier));
     report_tier_runs(desc);
     current = desc;
     foreach (group_error[i]) group_error[i] = 1'b0;
@@ -1385,7 +1389,7 @@ module tb_chl_sb2
     build_tier_prefix();
     mismatches = 0;
     order_errors = 0;
-    expect_dm   = 0;
+    expect_dm = 0;
     expect_time = 0;
     $display("reset %0d cycles into a tier %0d pass", delay, tier);
     watchdog_mark = cycle;
@@ -1477,8 +1481,7 @@ module tb_chl_sb2
       if (b < 12) begin
         if (b == 2) tier_fail_streams = '{NUM_SUBBANDS * 2 + 1};
         if (b == 11) fill_tier_tables(bank, 2, TABLES_CLAMP, 0, 0);
-        run_tier_pass($sformatf("stream %0d", b), 2, index, history[1], bank, 1'b0, mask,
-                      b == 6);
+        run_tier_pass($sformatf("stream %0d", b), 2, index, history[1], bank, 1'b0, mask, b == 6);
       end
       if (b == 6) tier_fail_streams = '{NUM_SUBBANDS * 3 + 2, 0};
       run_tier_pass($sformatf("stream %0d", b), 3, index, history[2], bank, 1'b0, mask);
@@ -1487,9 +1490,10 @@ module tb_chl_sb2
     mask_frac = 128;
     out_ready_pct = 70;
 
-    $display("tier samples not flagged: %0d, %0d and %0d; flagged by the masked fraction: %0d, %0d and %0d",
-             unflagged[1], unflagged[2], unflagged[3], tier_mask_flags[0], tier_mask_flags[1],
-             tier_mask_flags[2]);
+    $display(
+        "tier samples not flagged: %0d, %0d and %0d; flagged by the masked fraction: %0d, %0d and %0d",
+        unflagged[1], unflagged[2], unflagged[3], tier_mask_flags[0], tier_mask_flags[1],
+        tier_mask_flags[2]);
     $display("%0d tier groups flagged by poisoned slots, %0d by read errors", tier_poison_groups,
              tier_error_groups);
     for (int k = 1; k <= NUM_TIERS; k++) begin
@@ -1513,8 +1517,8 @@ module tb_chl_sb2
     cfg.s1_blocks = RING_POS_W'(S1_BLOCKS);
     for (int k = 0; k < NUM_TIERS; k++) cfg.tier_s1_blocks[k] = RING_POS_W'(TIER_RING_BLOCKS[k]);
     stage.avail = 1'b0;
-    stage.desc = '0;
-    k2_rd.data = '0;
+    stage.desc  = '0;
+    k2_rd.data  = '0;
     dmf_rd.data = '0;
 
     repeat (5) @(posedge clk);

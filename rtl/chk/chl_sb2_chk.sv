@@ -256,8 +256,7 @@ module chl_sb2_chk
   assert property (tier_trial_start |-> tier_pass_valid == '0 && !tier_pass_start &&
                    tier_setup_valid == '0);
   tier_trial_ready_before_use :
-  assert property (tier_mask_sample && mask_time == '0 |-> tier_next_valid &&
-                   !tier_setup_valid[4]);
+  assert property (tier_mask_sample && mask_time == '0 |-> tier_next_valid && !tier_setup_valid[4]);
   tier_trial_not_overwritten :
   assert property (tier_setup_valid[4] |-> !tier_next_valid);
   // Poison map
