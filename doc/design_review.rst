@@ -912,3 +912,17 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   (``+max_cycles``), three times the default.
 * A repeat of a complete spectrum that arrives while the spectrum is being
   released may count as duplicate or stale, as the specification allows.
+* Stage 2 takes tier passes, but stage 1 does not yet report tier runs, so
+  ``chl_top`` ties the tier and part fields of the poison report to 0 and
+  leaves stage 2's tier clamp output open until the register file has the
+  tiers' ``TABLE_CLAMP`` counters. Stage 1 must number a tier's slot uses as
+  stage 2 does (one per pass that starts a slot) and must number base blocks
+  by base passes only. No top-level test runs a tier pass.
+* A report for the part that starts a tier stage-1 slot replaces the slot's
+  poison bit. Should that report arrive after the report of a later part of
+  the same slot, which needs a write response held back for a whole pass, the
+  later part's failure is lost.
+* As in the base, stage 2 reads beats of a tier window that no sample uses,
+  and an error on such a beat flags the group.
+* The tier mask rings of stage 2 (99 words of 272 bits) fill six 256 x 48
+  macros, about a third of their bits.
