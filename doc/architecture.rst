@@ -351,16 +351,20 @@ The masked fraction of a tier pass is counted by ``chl_sb2_tier_mask``. Each
 tier has a ring of 33 words of 256 tier-spectrum masks, each word with the
 count of masked tier spectra before it, in one single-port RAM. At the pass
 start the unit forms the pass's ``256 / D`` tier masks, reads the word at the
-tier's position and writes it back with the new masks. A word that the pass
-starts, and the word of a pass that sets the tier's history start, takes the
-running count and drops its older masks. The unit also keeps the last 64 masks
-of each tier for the lead-in and the running count at the history start. A
-trial reads the two words around the spectrum before its first window, forms
-the first count from the word counts and one 256-bit population count, and
-then slides the window by one spectrum per sample. Spectra before the history
-start are left out by comparing the sample offset with two limits per trial,
-so the count is exact for every sample. The pass writes its word in the two
-cycles after its start, long before its first trial is set up.
+tier's position and writes it back with the new masks, and a word that the
+pass starts takes the running count. The unit also keeps the last 64 masks of
+each tier for the lead-in. A trial reads the two words around the spectrum
+before its first window, forms the first count from the word counts and one
+256-bit population count, and then slides the window by one spectrum per
+sample. The pass writes its word in the two cycles after its start, long
+before its first trial is set up.
+
+The unit does not look at the history start. Positions and counts run on
+across history starts, so every word written since reset agrees with the
+running count. A window that reaches before the history start, or before the
+first pass after reset, starts before ``Hk + 511``, so the history limit flags
+its sample whatever the count. The rule that spectra before the history start
+count as not masked therefore never changes an output.
 
 The buffers, the poison map and the tier mask rings take the following RAMs.
 

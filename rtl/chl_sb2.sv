@@ -653,7 +653,6 @@ module chl_sb2
       .rst_n(rst_n),
       .pass_start(state == ST_GAP && tier_pass),
       .tier(desc.tier),
-      .history_gap(history_gap),
       .spectrum_mask(desc.spectrum_mask),
       .mask_frac(cfg.mask_frac),
       .trial_start(trial_start && tier_pass),

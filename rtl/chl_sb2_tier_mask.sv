@@ -3,14 +3,12 @@
 module chl_sb2_tier_mask
   import chl_pkg::*;
 #(
-    localparam int DELAY_BITS = $clog2(DELAY2_MAX + 1),
-    localparam int GAP_W = DELAY_BITS + 1
+    localparam int DELAY_BITS = $clog2(DELAY2_MAX + 1)
 ) (
     input logic clk,
     input logic rst_n,
     input logic pass_start,
     input logic [TIER_W-1:0] tier,
-    input logic [GAP_W-1:0] history_gap,
     input logic [BLOCK_SPECTRA-1:0] spectrum_mask,
     input logic [7:0] mask_frac,
     input logic trial_start,
@@ -54,7 +52,6 @@ module chl_sb2_tier_mask
   localparam int BELOW_W = $clog2(WORD_BITS + 1);
   localparam int LEAD_COUNT_W = $clog2(LEAD + 1);
   localparam int PART_COUNT_W = $clog2(MAX_PART + 1);
-  localparam int FROM_W = SPAN_W + 1;
 
   typedef struct packed {
     logic [CUMULATIVE_W-1:0] preceding;
@@ -64,7 +61,6 @@ module chl_sb2_tier_mask
   // Tier state
   logic [POS_W-1:0] ring_pos[NUM_TIERS];
   logic [CUMULATIVE_W-1:0] running[NUM_TIERS];
-  logic [CUMULATIVE_W-1:0] history_count[NUM_TIERS];
   logic [LEAD-1:0] recent[NUM_TIERS];
 
   // Pass set-up, indexed by cycles after the pass start
@@ -72,12 +68,10 @@ module chl_sb2_tier_mask
   logic [TIER_IDX_W-1:0] pass_tier;
   logic [TIER_W-1:0] pass_shift;
   logic [POS_W-1:0] pass_pos;
-  logic [GAP_W-1:0] pass_gap;
   logic fresh_word;
   logic [MAX_PART-1:0] pass_masks;
   logic [PART_COUNT_W-1:0] pass_count;
   logic [LEAD_COUNT_W-1:0] lead_count;
-  logic [BLOCK_W-1:0] enter_from;
   logic [OUTPUTS-1:0] entering;
   logic [CUMULATIVE_W-1:0] front_count;
 
@@ -94,8 +88,6 @@ module chl_sb2_tier_mask
   logic [RAM_ADDR_W-1:0] first_addr;
   logic [RAM_ADDR_W-1:0] second_addr;
   logic [WORD_W-1:0] offset[1:4];
-  logic clamped[1:4];
-  logic [FROM_W-1:0] leave_from[1:4];
   logic [SPAN_W-1:0] span_1;
   logic [FRAC_W-1:0] frac_1;
   logic [THRESHOLD_W-1:0] partial_high;
@@ -115,11 +107,9 @@ module chl_sb2_tier_mask
   logic [COUNT_W-1:0] next_count;
   logic [THRESHOLD_W-1:0] next_threshold;
   logic [OUTPUTS-1:0] next_leaving;
-  logic [FROM_W-1:0] next_leave_from;
   logic [COUNT_W-1:0] window_count;
   logic [THRESHOLD_W-1:0] window_threshold;
   logic [OUTPUTS-1:0] leaving;
-  logic [FROM_W-1:0] window_leave_from;
 
   function automatic logic [RAM_ADDR_W-1:0] ring_addr(logic [TIER_IDX_W-1:0] ring,
                                                       logic [RING_IDX_W-1:0] word);
@@ -140,23 +130,15 @@ module chl_sb2_tier_mask
       pass_tier  <= TIER_IDX_W'(tier - 1'b1);
       pass_shift <= tier;
       pass_pos   <= ring_pos[tier-1];
+      fresh_word <= ring_pos[tier-1][WORD_W-1:0] == '0;
     end
   end
 
-  // Count the new masks and the lead-in masks from the history start on. The distance to the
-  // history start is formed in the cycle of the pass start, so it is taken one cycle later.
+  // Count the new masks and the lead-in masks after the first lead-in spectrum
   always_ff @(posedge clk) begin
-    logic [LEAD-1:0] live;
-    logic [BLOCK_W-1:0] from;
     if (pass_valid[1]) begin
-      from = history_gap >= GAP_W'(LEAD) ? '0 : BLOCK_W'(GAP_W'(LEAD) - history_gap);
-      pass_gap   <= history_gap;
-      fresh_word <= history_gap == '0 || pass_pos[WORD_W-1:0] == '0;
-      enter_from <= from;
       pass_count <= PART_COUNT_W'($countones(pass_masks));
-      live = recent[pass_tier] & ~(((LEAD)'(1) << from) - 1'b1);
-      live[0] = 1'b0;
-      lead_count <= LEAD_COUNT_W'($countones(live));
+      lead_count <= LEAD_COUNT_W'($countones(recent[pass_tier][LEAD-1:1]));
     end
   end
 
@@ -169,22 +151,21 @@ module chl_sb2_tier_mask
   end
 
   // Write the pass into its word, then advance the tier. The word is read and written back, so
-  // the masks before the pass stay. A word that the pass starts, or that holds the history
-  // start, takes the running count and drops the older masks, because spectra before the
-  // history start count as not masked.
+  // the masks before the pass stay, and a word that the pass starts takes the running count.
+  // Positions and counts run on across history starts, so every word written since reset
+  // agrees with the running count. A window that reaches before the history start, or before
+  // the first pass after reset, belongs to a sample that the history limit flags anyway.
   always_ff @(posedge clk) begin
     logic [POS_W:0] next_pos;
     if (!rst_n) begin
       ring_pos <= '{default: '0};
-      running <= '{default: '0};
-      history_count <= '{default: '0};
-      recent <= '{default: '0};
+      running  <= '{default: '0};
+      recent   <= '{default: '0};
     end else if (pass_valid[2]) begin
       next_pos = (POS_W + 1)'(pass_pos) + (POS_W + 1)'(MAX_PART << 1 >> pass_shift);
       ring_pos[pass_tier] <= next_pos >= (POS_W + 1)'(RING_SPECTRA) ?
           POS_W'(next_pos - (POS_W + 1)'(RING_SPECTRA)) : POS_W'(next_pos);
       running[pass_tier] <= running[pass_tier] + CUMULATIVE_W'(pass_count);
-      if (pass_gap == '0) history_count[pass_tier] <= running[pass_tier];
       case (pass_shift)
         TIER_W'(1): recent[pass_tier] <= pass_masks[MAX_PART-1-:LEAD];
         TIER_W'(2): recent[pass_tier] <= pass_masks[LEAD-1:0];
@@ -228,12 +209,11 @@ module chl_sb2_tier_mask
       .rdata(ram_rdata)
   );
 
-  // Place the trial's window: the spectrum before its first one, and the history start
+  // Place the trial's window at the spectrum before its first one
   always_ff @(posedge clk) begin
     logic [POS_W:0] lead;
     logic signed [POS_W+1:0] start;
     logic [RING_IDX_W-1:0] first_word;
-    logic [FROM_W-1:0] from;
     if (!rst_n) begin
       setup_valid <= '0;
     end else begin
@@ -243,23 +223,16 @@ module chl_sb2_tier_mask
     start = $signed({2'b0, pass_pos}) - $signed({1'b0, lead});
     if (start < 0) start = start + (POS_W + 2)'(RING_SPECTRA);
     first_word = RING_IDX_W'(start[POS_W-1:WORD_W]);
-    from = FROM_W'((FROM_W + 1)'(lead) - (FROM_W + 1)'(pass_gap));
     if (trial_start) begin
       first_addr <= ring_addr(pass_tier, first_word);
       second_addr <= ring_addr(
           pass_tier, first_word == RING_IDX_W'(RING_WORDS - 1) ? '0 : first_word + 1'b1
       );
       offset[1] <= start[WORD_W-1:0];
-      clamped[1] <= (FROM_W + 1)'(lead) > (FROM_W + 1)'(pass_gap);
-      leave_from[1] <= (FROM_W + 1)'(lead) > (FROM_W + 1)'(pass_gap) ? from : '0;
       span_1 <= SPAN_W'(trial_delay) + 1'b1;
       frac_1 <= mask_frac;
     end
-    for (int k = 2; k <= 4; k++) begin
-      offset[k] <= offset[k-1];
-      clamped[k] <= clamped[k-1];
-      leave_from[k] <= leave_from[k-1];
-    end
+    for (int k = 2; k <= 4; k++) offset[k] <= offset[k-1];
   end
 
   // Scale the span by the fraction in two steps
@@ -301,33 +274,24 @@ module chl_sb2_tier_mask
     end
   end
 
-  // A window that starts at or before the history start counts from it, without reading the
-  // words before the history start
   always_ff @(posedge clk) begin
-    logic [CUMULATIVE_W-1:0] start_count;
-    start_count = clamped[4] ? history_count[pass_tier] : first_before + CUMULATIVE_W'(below_count);
     if (setup_valid[4]) begin
-      next_count <= COUNT_W'(front_count - start_count);
+      next_count <= COUNT_W'(front_count - first_before - CUMULATIVE_W'(below_count));
       next_threshold <= setup_threshold;
       next_leaving <= OUTPUTS'({second_q, first_q.masks} >> offset[4]);
-      next_leave_from <= leave_from[4];
     end
   end
 
-  // Slide the window by one spectrum per sample, counting only spectra from the history start
+  // Slide the window by one spectrum per sample
   always_ff @(posedge clk) begin
-    logic entered;
-    logic left;
     if (sample_valid && sample_advance) begin
       if (sample_time == '0) begin
         window_count <= next_count;
         window_threshold <= next_threshold;
         leaving <= next_leaving;
-        window_leave_from <= next_leave_from;
       end else begin
-        entered = sample_time >= enter_from && entering[sample_time];
-        left = FROM_W'(sample_time) >= window_leave_from && leaving[sample_time];
-        window_count <= window_count + COUNT_W'(entered) - COUNT_W'(left);
+        window_count <= window_count + COUNT_W'(entering[sample_time]) -
+            COUNT_W'(leaving[sample_time]);
       end
     end
   end

@@ -1440,6 +1440,11 @@ module tb_chl_sb2
     tier_poison_groups = 0;
     tier_error_groups = 0;
     unflagged = '{default: 0};
+    // Stale failures of base blocks from before the reset, which no window may read
+    $display("stale failures in the poison map of the base blocks before the reset");
+    for (int block = S2_REACH_BLOCKS; block < S1_RECENT_BLOCKS; block++) begin
+      for (int q = 0; q < NUM_STREAMS; q++) report_run(block, q, 1'b1);
+    end
     dirty_tier_map();
     fill_tables(1'b0, TABLES_PLAIN, 100);
     fill_tables(1'b1, TABLES_PLAIN, 400);
