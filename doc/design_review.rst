@@ -469,8 +469,10 @@ cases through it. Its first version ran each tier once per super-block of 256
 tier samples, staggered so that at most one tier pass followed a base block.
 Rows T1 to T5 are that review's findings, and rows T6 to T10 were found while
 the tiers were specified. Each fix is in the interface specification
-(Downsampling tiers). None of the tests named below has been run yet, because
-the tiers are not yet in the RTL or the reference model.
+(Downsampling tiers). Rows T-sb2-1 and T-sb2-2 were found while stage 2's
+tier passes were built. A test named below has not been run yet unless its row
+says so, because most tier units are not yet in the RTL or the reference
+model.
 
 .. list-table::
    :header-rows: 1
@@ -562,8 +564,10 @@ the tiers are not yet in the RTL or the reference model.
      - Poison is kept per tier stage-1 slot, set by a failed write of any
        pass and cleared only by the pass that next starts the slot, and the
        tier maps are indexed by slot rather than by block.
-     - Unit ``sb2`` (tier slot poison across passes); top ``tier_poison``
-       (SLVERR on the second pass of a tier-1 slot). Not yet run.
+     - Unit ``sb2`` (failed runs of a later part of a tier-1, tier-2 and
+       tier-3 slot, flagged in every pass whose window reads the slot), which
+       passes. Top ``tier_poison`` (SLVERR on the second pass of a tier-1
+       slot) not yet run.
    * - T8
      - The plan clears a tier's context at a restart, so the clusters that a
        tier carries out of the block completed by the restart are dropped,
@@ -602,8 +606,9 @@ the tiers are not yet in the RTL or the reference model.
      - low
      - The specification gives the window exactly. The SRAM budget drops the
        deeper buffers and adds the tier poison maps of T7.
-     - Unit ``sb2`` (tier windows at the largest top delay); ``make cycles``
-       with tiers. Not yet run.
+     - Unit ``sb2`` (tier windows at the largest top delay, clamped tier-2
+       tables) and ``make cycles`` with a pass of each tier, which take
+       99,145, 66,260 and 49,820 cycles from start to done at full size.
    * - T12
      - The clusters that a tier carries out of its last pass before the tier
        is disabled, or before ``CTRL.ENABLE`` is cleared, are dropped, where
@@ -659,6 +664,26 @@ the tiers are not yet in the RTL or the reference model.
        pending marker.
      - Unit ``bxs``, full-rate run (each tier pass takes one cycle per
        sample). Passes in both simulators.
+   * - T-sb2-1
+     - The specification gives the sweep of a base trial only, so the sweep
+       that a tier trial carries to the boxcar search and clustering was
+       open.
+     - low
+     - A tier trial carries its own sweep in tier samples, formed with the
+       tier's DMC and DMF entries and the shared K1 and K2.
+     - Unit ``sb2`` (the sweep of every sample of every tier pass against the
+       model).
+   * - T-sb2-2
+     - A tier window runs to ``J + L + 127 - topk``, past the pass's last
+       sum whenever ``topk < 128``, as for subband 0 with K2 = 0. At the last
+       part of a slot that part of the window lies in the next slot, whose
+       poison dates from a write 36 or more slots earlier, so the rule as
+       written flags the group for a failure long past.
+     - medium
+     - Only the sums up to ``J + L - 1`` count for poison. They are the only
+       sums that a sample uses.
+     - Unit ``sb2`` (stale failures left in the map entry of every later slot
+       use, cleared by each slot's first part).
 
 The reviewer checked and found to hold: the tier tile and byte map, trial
 numbering and table sizes, tier noise within √2 of the base, the group spread
@@ -984,3 +1009,17 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   passes take about 5,400, 5,100 and 4,500 cycles for 2,048, 1,024 and 1,024
   compute cycles, beside about 9,100 for the base pass. At full size the
   compute cycles bind (``make cycles``).
+* Stage 2 takes tier passes, but stage 1 does not yet report tier runs, so
+  ``chl_top`` ties the tier and part fields of the poison report to 0 and
+  leaves stage 2's tier clamp output open until the register file has the
+  tiers' ``TABLE_CLAMP`` counters. Stage 1 must number a tier's slot uses as
+  stage 2 does (one per pass that starts a slot) and must number base blocks
+  by base passes only. No top-level test runs a tier pass.
+* A report for the part that starts a tier stage-1 slot replaces the slot's
+  poison bit. Should that report arrive after the report of a later part of
+  the same slot, which needs a write response held back for a whole pass, the
+  later part's failure is lost.
+* As in the base, stage 2 reads beats of a tier window that no sample uses,
+  and an error on such a beat flags the group.
+* The tier mask rings of stage 2 (99 words of 272 bits) fill six 256 x 48
+  macros, about a third of their bits.
