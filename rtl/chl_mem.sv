@@ -14,11 +14,14 @@ module chl_mem
     input cfg_t cfg,
 
     // Ring clients
-    chl_mem_wr_if.engine ctt_wr,
-    chl_mem_rd_if.engine sb1_rd,
-    chl_mem_wr_if.engine sb1_wr,
-    chl_mem_rd_if.engine sb2_rd,
-    chl_mem_wr_if.engine out_wr,
+    chl_mem_wr_if.engine  ctt_wr,
+    chl_mem_rd_if.engine  sb1_rd,
+    chl_mem_wr_if.engine  sb1_wr,
+    chl_mem_rd_if.engine  sb2_rd,
+    chl_mem_wr_if.engine  out_wr,
+    chl_tier_wr_if.engine tier1_wr,
+    chl_tier_wr_if.engine tier2_wr,
+    chl_tier_wr_if.engine tier3_wr,
 
     // Write address
     output logic m_axi_awvalid,
@@ -77,8 +80,8 @@ module chl_mem
   localparam int TIMER_W = $bits(cfg.mem_timeout);
   localparam int STARVE_W = $bits(cfg.starve_limit);
   localparam int RD_CLIENTS = 2;
-  localparam int WR_CLIENTS = 3;
-  localparam int WR_CLIENT_W = 2;
+  localparam int WR_CLIENTS = 6;
+  localparam int WR_CLIENT_W = $clog2(WR_CLIENTS);
   localparam int PENDING_W = 16;
   localparam logic [2:0] AXI_SIZE_BEAT = 3'($clog2(BEAT_BYTES));
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
@@ -93,7 +96,10 @@ module chl_mem
   localparam int RD_SB1 = 1;
   localparam int WR_OUT = 0;
   localparam int WR_CTT = 1;
-  localparam int WR_SB1 = 2;
+  localparam int WR_TIER1 = 2;
+  localparam int WR_TIER2 = 3;
+  localparam int WR_TIER3 = 4;
+  localparam int WR_SB1 = 5;
 
   // Read arbitration
   logic [RD_CLIENTS-1:0] rd_req_valid;
@@ -140,7 +146,12 @@ module chl_mem
   logic wr_run_active;
   logic [WR_CLIENT_W-1:0] wr_run_client;
   mem_req_t wr_run;
-  mem_req_t wr_reqs[WR_CLIENTS];
+  mem_req_t [WR_CLIENTS-1:0] wr_reqs;
+  logic [WR_CLIENTS-1:0][AXI_STRB_W-1:0] wr_strobes;
+  logic [AXI_STRB_W-1:0] wr_run_strobe;
+  logic [WR_CLIENTS-1:0] wr_client_data_valid;
+  logic [WR_CLIENTS-1:0] wr_client_data_ready;
+  logic [WR_CLIENTS-1:0][AXI_DATA_W-1:0] wr_client_data;
 
   // Write splitter to tracker
   logic wr_burst_valid;
@@ -302,14 +313,65 @@ module chl_mem
   assign sb1_rd.rsp_data = rd_rsp_data[RD_SB1];
   assign sb1_rd.rsp_error = rd_rsp_error[RD_SB1];
 
-  // Pick a write client once the previous run has staged its data
+  // Collect the write clients in priority order
   assign wr_req_valid[WR_OUT] = out_wr.req_valid;
   assign wr_req_valid[WR_CTT] = ctt_wr.req_valid;
+  assign wr_req_valid[WR_TIER1] = tier1_wr.req_valid;
+  assign wr_req_valid[WR_TIER2] = tier2_wr.req_valid;
+  assign wr_req_valid[WR_TIER3] = tier3_wr.req_valid;
   assign wr_req_valid[WR_SB1] = sb1_wr.req_valid;
   assign wr_reqs[WR_OUT] = out_wr.req;
   assign wr_reqs[WR_CTT] = ctt_wr.req;
   assign wr_reqs[WR_SB1] = sb1_wr.req;
+  assign wr_strobes[WR_OUT] = '1;
+  assign wr_strobes[WR_CTT] = '1;
+  assign wr_strobes[WR_SB1] = '1;
 
+  // Place each tier burst in its ring and byte lanes
+  chl_mem_tier #(
+      .TIER(0)
+  ) u_tier1_req (
+      .offset(tier1_wr.req_offset),
+      .part(tier1_wr.req_part),
+      .tag(tier1_wr.req_tag),
+      .req(wr_reqs[WR_TIER1]),
+      .strobe(wr_strobes[WR_TIER1])
+  );
+
+  chl_mem_tier #(
+      .TIER(1)
+  ) u_tier2_req (
+      .offset(tier2_wr.req_offset),
+      .part(tier2_wr.req_part),
+      .tag(tier2_wr.req_tag),
+      .req(wr_reqs[WR_TIER2]),
+      .strobe(wr_strobes[WR_TIER2])
+  );
+
+  chl_mem_tier #(
+      .TIER(2)
+  ) u_tier3_req (
+      .offset(tier3_wr.req_offset),
+      .part(tier3_wr.req_part),
+      .tag(tier3_wr.req_tag),
+      .req(wr_reqs[WR_TIER3]),
+      .strobe(wr_strobes[WR_TIER3])
+  );
+
+  assign wr_client_data_valid[WR_OUT] = out_wr.data_valid;
+  assign wr_client_data_valid[WR_CTT] = ctt_wr.data_valid;
+  assign wr_client_data_valid[WR_TIER1] = tier1_wr.data_valid;
+  assign wr_client_data_valid[WR_TIER2] = tier2_wr.data_valid;
+  assign wr_client_data_valid[WR_TIER3] = tier3_wr.data_valid;
+  assign wr_client_data_valid[WR_SB1] = sb1_wr.data_valid;
+  assign wr_client_data[WR_OUT] = out_wr.data;
+  assign wr_client_data[WR_CTT] = ctt_wr.data;
+  assign wr_client_data[WR_TIER1] = tier1_wr.data;
+  assign wr_client_data[WR_TIER2] = tier2_wr.data;
+  assign wr_client_data[WR_TIER3] = tier3_wr.data;
+  assign wr_client_data[WR_SB1] = sb1_wr.data;
+
+  // Pick a write client once the previous run has staged its data
   always_comb begin
     for (int c = 0; c < WR_CLIENTS; c++) begin
       wr_starving[c] = wr_req_valid[c] && wr_wait[c] >= cfg.starve_limit;
@@ -329,13 +391,7 @@ module chl_mem
   end
 
   assign wr_run_valid = |wr_req_valid && !wr_run_active;
-  always_comb begin
-    case (wr_grant_client)
-      WR_CLIENT_W'(WR_CTT): wr_run = wr_reqs[WR_CTT];
-      WR_CLIENT_W'(WR_SB1): wr_run = wr_reqs[WR_SB1];
-      default: wr_run = wr_reqs[WR_OUT];
-    endcase
-  end
+  assign wr_run = wr_reqs[wr_grant_client];
 
   always_comb begin
     for (int c = 0; c < WR_CLIENTS; c++) begin
@@ -343,9 +399,12 @@ module chl_mem
     end
   end
 
-  assign out_wr.req_ready = wr_grant[WR_OUT];
-  assign ctt_wr.req_ready = wr_grant[WR_CTT];
-  assign sb1_wr.req_ready = wr_grant[WR_SB1];
+  assign out_wr.req_ready   = wr_grant[WR_OUT];
+  assign ctt_wr.req_ready   = wr_grant[WR_CTT];
+  assign tier1_wr.req_ready = wr_grant[WR_TIER1];
+  assign tier2_wr.req_ready = wr_grant[WR_TIER2];
+  assign tier3_wr.req_ready = wr_grant[WR_TIER3];
+  assign sb1_wr.req_ready   = wr_grant[WR_SB1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -368,8 +427,12 @@ module chl_mem
     end
   end
 
+  // Hold the owner and byte lanes of the active run, whose bursts are the only ones staged
   always_ff @(posedge clk) begin
-    if (|wr_grant) wr_run_client <= wr_grant_client;
+    if (|wr_grant) begin
+      wr_run_client <= wr_grant_client;
+      wr_run_strobe <= wr_strobes[wr_grant_client];
+    end
   end
 
   // Split write runs into bursts
@@ -396,32 +459,28 @@ module chl_mem
   );
 
   // Take data beats from the client of the active run
+  assign wr_data_valid = wr_run_active && wr_client_data_valid[wr_run_client];
+  assign wr_data = wr_client_data[wr_run_client];
+
   always_comb begin
-    case (wr_run_client)
-      WR_CLIENT_W'(WR_CTT): begin
-        wr_data_valid = wr_run_active && ctt_wr.data_valid;
-        wr_data = ctt_wr.data;
-      end
-      WR_CLIENT_W'(WR_SB1): begin
-        wr_data_valid = wr_run_active && sb1_wr.data_valid;
-        wr_data = sb1_wr.data;
-      end
-      default: begin
-        wr_data_valid = wr_run_active && out_wr.data_valid;
-        wr_data = out_wr.data;
-      end
-    endcase
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      wr_client_data_ready[c] = wr_run_active && wr_data_ready && wr_run_client == WR_CLIENT_W'(c);
+    end
   end
 
-  assign out_wr.data_ready = wr_run_active && wr_data_ready && wr_run_client == WR_CLIENT_W'(WR_OUT);
-  assign ctt_wr.data_ready = wr_run_active && wr_data_ready && wr_run_client == WR_CLIENT_W'(WR_CTT);
-  assign sb1_wr.data_ready = wr_run_active && wr_data_ready && wr_run_client == WR_CLIENT_W'(WR_SB1);
+  assign out_wr.data_ready   = wr_client_data_ready[WR_OUT];
+  assign ctt_wr.data_ready   = wr_client_data_ready[WR_CTT];
+  assign tier1_wr.data_ready = wr_client_data_ready[WR_TIER1];
+  assign tier2_wr.data_ready = wr_client_data_ready[WR_TIER2];
+  assign tier3_wr.data_ready = wr_client_data_ready[WR_TIER3];
+  assign sb1_wr.data_ready   = wr_client_data_ready[WR_SB1];
 
   // Track write bursts
   chl_mem_wr #(
       .SLOTS  (WR_SLOTS),
       .DATA_W (AXI_DATA_W),
-      .TIMER_W(TIMER_W)
+      .TIMER_W(TIMER_W),
+      .CLIENTS(WR_CLIENTS)
   ) u_wr (
       .clk(clk),
       .rst_n(rst_n),
@@ -433,6 +492,7 @@ module chl_mem
       .burst_tag(wr_burst_tag),
       .burst_client(wr_burst_client),
       .burst_last(wr_burst_last),
+      .burst_strobe(wr_run_strobe),
       .run_done(wr_run_done),
       .data_valid(wr_data_valid),
       .data_ready(wr_data_ready),
@@ -445,6 +505,7 @@ module chl_mem
       .w_valid(m_axi_wvalid),
       .w_ready(m_axi_wready),
       .w_data(m_axi_wdata),
+      .w_strb(m_axi_wstrb),
       .w_last(m_axi_wlast),
       .b_valid(m_axi_bvalid),
       .b_ready(m_axi_bready),
@@ -467,7 +528,6 @@ module chl_mem
   assign m_axi_awburst = AXI_BURST_INCR;
   assign m_axi_awcache = AXI_CACHE_MODIFIABLE;
   assign m_axi_awprot = 3'b000;
-  assign m_axi_wstrb = '1;
 
   // Return write acknowledgements
   assign out_wr.ack_valid = wr_ack_valid[WR_OUT];
@@ -482,6 +542,18 @@ module chl_mem
   assign sb1_wr.ack_tag = wr_ack_tag[WR_SB1];
   assign sb1_wr.ack_beats = wr_ack_beats[WR_SB1];
   assign sb1_wr.ack_error = wr_ack_error[WR_SB1];
+  assign tier1_wr.ack_valid = wr_ack_valid[WR_TIER1];
+  assign tier1_wr.ack_tag = wr_ack_tag[WR_TIER1];
+  assign tier1_wr.ack_beats = wr_ack_beats[WR_TIER1];
+  assign tier1_wr.ack_error = wr_ack_error[WR_TIER1];
+  assign tier2_wr.ack_valid = wr_ack_valid[WR_TIER2];
+  assign tier2_wr.ack_tag = wr_ack_tag[WR_TIER2];
+  assign tier2_wr.ack_beats = wr_ack_beats[WR_TIER2];
+  assign tier2_wr.ack_error = wr_ack_error[WR_TIER2];
+  assign tier3_wr.ack_valid = wr_ack_valid[WR_TIER3];
+  assign tier3_wr.ack_tag = wr_ack_tag[WR_TIER3];
+  assign tier3_wr.ack_beats = wr_ack_beats[WR_TIER3];
+  assign tier3_wr.ack_error = wr_ack_error[WR_TIER3];
 
   // Register the raised events to keep the counters off the tracker paths
   always_ff @(posedge clk) begin

@@ -48,15 +48,18 @@ module chl_mem_addr
   localparam int STEP_W = BURST_LEN_W + 1;
   localparam logic [STEP_W-1:0] MAX_STEP = STEP_W'(AXI_MAX_BURST);
 
-  // Stage 0: the accepted run
+  // Stage 0: the accepted run with the slot counts of its tier
   logic s0_valid;
   mem_req_t s0_run;
   logic [CLIENT_W-1:0] s0_client;
+  logic [RING_POS_W-1:0] s0_s1_blocks;
+  logic [RING_POS_W-1:0] s0_tm_tiles;
   logic s0_advance;
 
   // Stage 1: partial products and stream size
   logic s1_valid;
   ring_e s1_ring;
+  logic [TIER_W-1:0] s1_tier;
   logic [OFFSET_W-1:0] s1_offset;
   logic [RUN_W-1:0] s1_beats;
   logic [TAG_W-1:0] s1_tag;
@@ -144,10 +147,13 @@ module chl_mem_addr
     end
   end
 
+  // Select the tier's slot counts here, so that no multiplexer sits in front of the multiply
   always_ff @(posedge clk) begin
     if (run_ready && run_valid) begin
       s0_run <= run;
       s0_client <= run_client;
+      s0_s1_blocks <= (run.tier == '0) ? cfg.s1_blocks : cfg.tier_s1_blocks[run.tier-1'b1];
+      s0_tm_tiles <= (run.tier == '0) ? cfg.tm_tiles : cfg.tier_tm_tiles[run.tier-1'b1];
     end
   end
 
@@ -163,6 +169,7 @@ module chl_mem_addr
   always_ff @(posedge clk) begin
     if (s0_advance) begin
       s1_ring <= s0_run.ring;
+      s1_tier <= s0_run.tier;
       s1_offset <= s0_run.offset;
       s1_beats <= s0_run.beats;
       s1_tag <= s0_run.tag;
@@ -171,13 +178,12 @@ module chl_mem_addr
       s1_prod_hi <= '0;
       case (s0_run.ring)
         RING_S1: begin
-          s1_prod_lo <= PROD_LO_W'(s0_run.stream[PROD_SPLIT-1:0]) * PROD_LO_W'(cfg.s1_blocks);
-          s1_prod_hi <= PROD_HI_W'(s0_run.stream[STREAM_W-1:PROD_SPLIT]) *
-              PROD_HI_W'(cfg.s1_blocks);
-          s1_size <= POS_W'(cfg.s1_blocks) * POS_W'(S1_SLOT_BEATS);
+          s1_prod_lo <= PROD_LO_W'(s0_run.stream[PROD_SPLIT-1:0]) * PROD_LO_W'(s0_s1_blocks);
+          s1_prod_hi <= PROD_HI_W'(s0_run.stream[STREAM_W-1:PROD_SPLIT]) * PROD_HI_W'(s0_s1_blocks);
+          s1_size <= POS_W'(s0_s1_blocks) * POS_W'(S1_SLOT_BEATS);
         end
         RING_CAND: s1_size <= POS_W'(cfg.cand_records);
-        default:   s1_size <= POS_W'(cfg.tm_tiles) * POS_W'(NUM_CHANNELS);
+        default:   s1_size <= POS_W'(s0_tm_tiles) * POS_W'(NUM_CHANNELS);
       endcase
     end
   end
@@ -201,9 +207,9 @@ module chl_mem_addr
       s2_size <= s1_size;
       s2_to_end <= s1_size - POS_W'(s1_offset);
       case (s1_ring)
-        RING_S1:   s2_ring_base <= cfg.s1_base;
+        RING_S1:   s2_ring_base <= (s1_tier == '0) ? cfg.s1_base : cfg.tier_s1_base[s1_tier-1'b1];
         RING_CAND: s2_ring_base <= cfg.cand_base;
-        default:   s2_ring_base <= cfg.tm_base;
+        default:   s2_ring_base <= (s1_tier == '0) ? cfg.tm_base : cfg.tier_tm_base[s1_tier-1'b1];
       endcase
     end
   end
@@ -316,9 +322,5 @@ module chl_mem_addr
       burst_last <= step_last;
     end
   end
-
-  // Requests name only the base rings until the tier rings are built
-  (* maybe_unused *)
-  wire unused_tier = ^s0_run.tier;
 
 endmodule

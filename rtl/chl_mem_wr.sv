@@ -6,8 +6,9 @@ module chl_mem_wr
     parameter int SLOTS = WR_SLOTS,
     parameter int DATA_W = AXI_DATA_W,
     parameter int TIMER_W = 24,
-    localparam int CLIENTS = 3,
-    localparam int CLIENT_W = 2,
+    parameter int CLIENTS = 3,
+    localparam int CLIENT_W = $clog2(CLIENTS),
+    localparam int STRB_W = DATA_W / 8,
     localparam int BURST_LEN_W = $clog2(AXI_MAX_BURST),
     localparam int SLOT_ID_W = $clog2(SLOTS)
 ) (
@@ -23,6 +24,7 @@ module chl_mem_wr
     input logic [TAG_W-1:0] burst_tag,
     input logic [CLIENT_W-1:0] burst_client,
     input logic burst_last,
+    input logic [STRB_W-1:0] burst_strobe,
     output logic run_done,
 
     // Data beats of the active run
@@ -41,6 +43,7 @@ module chl_mem_wr
     output logic w_valid,
     input logic w_ready,
     output logic [DATA_W-1:0] w_data,
+    output logic [STRB_W-1:0] w_strb,
     output logic w_last,
 
     // Write response
@@ -68,6 +71,7 @@ module chl_mem_wr
   localparam int OUT_DEPTH = 4;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int ORDER_COUNT_W = $clog2(SLOTS + 1);
+  localparam int OUT_W = 1 + STRB_W + DATA_W;
 
   typedef enum logic [2:0] {
     SLOT_FREE,
@@ -82,6 +86,7 @@ module chl_mem_wr
   logic [CLIENT_W-1:0] slot_client[SLOTS];
   logic [TAG_W-1:0] slot_tag[SLOTS];
   logic [AXI_ADDR_W-1:0] slot_addr[SLOTS];
+  logic [STRB_W-1:0] slot_strobe[SLOTS];
   logic [BURST_LEN_W-1:0] slot_len[SLOTS];
   logic [TIMER_W-1:0] slot_timer[SLOTS];
   logic [SLOTS-1:0] slot_armed;
@@ -136,10 +141,11 @@ module chl_mem_wr
   logic read_last;
   logic read_pending;
   logic read_pending_last;
+  logic [STRB_W-1:0] read_pending_strobe;
   logic [DATA_W-1:0] buffer_data;
   logic out_empty;
   logic [OUT_COUNT_W-1:0] out_count;
-  logic [DATA_W:0] out_head;
+  logic [OUT_W-1:0] out_head;
 
   // Registered B response
   logic b1_valid;
@@ -324,17 +330,20 @@ module chl_mem_wr
   end
 
   always_ff @(posedge clk) begin
-    if (read_issue) read_pending_last <= read_last;
+    if (read_issue) begin
+      read_pending_last   <= read_last;
+      read_pending_strobe <= slot_strobe[order_head];
+    end
   end
 
   chl_mem_fifo #(
       .DEPTH(OUT_DEPTH),
-      .WIDTH(DATA_W + 1)
+      .WIDTH(OUT_W)
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
       .push(read_pending),
-      .push_data({read_pending_last, buffer_data}),
+      .push_data({read_pending_last, read_pending_strobe, buffer_data}),
       .pop(w_valid && w_ready),
       .head(out_head),
       .empty(out_empty),
@@ -344,7 +353,8 @@ module chl_mem_wr
 
   assign w_valid = !out_empty;
   assign w_data  = out_head[DATA_W-1:0];
-  assign w_last  = out_head[DATA_W];
+  assign w_strb  = out_head[DATA_W+:STRB_W];
+  assign w_last  = out_head[OUT_W-1];
 
   // Accept responses from the first cycle after reset
   assign b_ready = rst_n;
@@ -403,6 +413,7 @@ module chl_mem_wr
         slot_tag[s] <= burst_tag;
         slot_addr[s] <= burst_addr;
         slot_len[s] <= burst_len;
+        slot_strobe[s] <= burst_strobe;
       end
 
       if (aw_valid && aw_ready && aw_id == SLOT_ID_W'(s)) begin

@@ -1,6 +1,7 @@
 rtl/chl_pkg.sv
 rtl/chl_norm_gain_pkg.sv
 rtl/chl_clu_pkg.sv
+rtl/chl_tier_pkg.sv
 rtl/chl_cand_if.sv
 rtl/chl_clu_cluster_if.sv
 rtl/chl_clu_scan_if.sv
@@ -14,6 +15,7 @@ rtl/chl_spec_if.sv
 rtl/chl_stage_if.sv
 rtl/chl_tbl_rd_if.sv
 rtl/chl_tile_if.sv
+rtl/chl_tier_wr_if.sv
 rtl/chl_bxs.sv
 rtl/chl_bxs_div.sv
 rtl/chl_bxs_fin.sv
@@ -36,6 +38,7 @@ rtl/chl_mem.sv
 rtl/chl_mem_addr.sv
 rtl/chl_mem_fifo.sv
 rtl/chl_mem_rd.sv
+rtl/chl_mem_tier.sv
 rtl/chl_mem_wr.sv
 rtl/chl_norm.sv
 rtl/chl_norm_lane.sv

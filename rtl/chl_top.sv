@@ -93,6 +93,9 @@ module chl_top
   chl_mem_wr_if sb1_wr ();
   chl_mem_rd_if sb2_rd ();
   chl_mem_wr_if out_wr ();
+  chl_tier_wr_if tier1_wr ();
+  chl_tier_wr_if tier2_wr ();
+  chl_tier_wr_if tier3_wr ();
 
   // Sequencing
   chl_tile_if tile ();
@@ -223,6 +226,50 @@ module chl_top
       .events(ctt_events)
   );
 
+  // Keep the tier write clients idle until the tier unit is wired in
+  assign tier1_wr.req_valid = 1'b0;
+  assign tier1_wr.req_offset = '0;
+  assign tier1_wr.req_part = '0;
+  assign tier1_wr.req_tag = '0;
+  assign tier1_wr.data_valid = 1'b0;
+  assign tier1_wr.data = '0;
+  assign tier1_wr.strb = '0;
+  assign tier2_wr.req_valid = 1'b0;
+  assign tier2_wr.req_offset = '0;
+  assign tier2_wr.req_part = '0;
+  assign tier2_wr.req_tag = '0;
+  assign tier2_wr.data_valid = 1'b0;
+  assign tier2_wr.data = '0;
+  assign tier2_wr.strb = '0;
+  assign tier3_wr.req_valid = 1'b0;
+  assign tier3_wr.req_offset = '0;
+  assign tier3_wr.req_part = '0;
+  assign tier3_wr.req_tag = '0;
+  assign tier3_wr.data_valid = 1'b0;
+  assign tier3_wr.data = '0;
+  assign tier3_wr.strb = '0;
+
+  wire unused_tier_wr = ^{
+    tier1_wr.req_ready,
+    tier1_wr.data_ready,
+    tier1_wr.ack_valid,
+    tier1_wr.ack_tag,
+    tier1_wr.ack_beats,
+    tier1_wr.ack_error,
+    tier2_wr.req_ready,
+    tier2_wr.data_ready,
+    tier2_wr.ack_valid,
+    tier2_wr.ack_tag,
+    tier2_wr.ack_beats,
+    tier2_wr.ack_error,
+    tier3_wr.req_ready,
+    tier3_wr.data_ready,
+    tier3_wr.ack_valid,
+    tier3_wr.ack_tag,
+    tier3_wr.ack_beats,
+    tier3_wr.ack_error
+  };
+
   chl_mem #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_COARSE(NUM_COARSE)
@@ -235,6 +282,9 @@ module chl_top
       .sb1_wr(sb1_wr),
       .sb2_rd(sb2_rd),
       .out_wr(out_wr),
+      .tier1_wr(tier1_wr),
+      .tier2_wr(tier2_wr),
+      .tier3_wr(tier3_wr),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_awid(m_axi_awid),

@@ -6,6 +6,11 @@ lint_off -rule VARHIDDEN -file "*rtl/chl_cand_if.sv" -match "*'cand'*"
 
 // Keep package constants that only the testbench or one size uses
 lint_off -rule UNUSEDPARAM -file "*rtl/chl_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/chl_tier_pkg.sv" -match "*'SAMPLE_LIMIT'*"
+
+// The memory engine forms the tier strobes from the request's part, and the checker compares
+// them with the client's
+lint_off -rule UNUSEDSIGNAL -file "*rtl/chl_tier_wr_if.sv" -match "*'strb'*"
 
 // Use only the beat bits of the longest run a client asks for
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chl_mem_rd_if.sv" -match "*'rsp_beat'*"

@@ -12,13 +12,15 @@
 
 module tb_chl_mem;
   import chl_pkg::*;
+  import chl_tier_pkg::*;
 
   localparam int NUM_CHANNELS = 256;
   localparam int NUM_COARSE = 8;
   localparam int NUM_SUBBANDS = NUM_CHANNELS / SUBBAND_CHANNELS;
   localparam int NUM_STREAMS = NUM_COARSE * NUM_SUBBANDS;
   localparam int RD_CLIENTS = 2;
-  localparam int WR_CLIENTS = 3;
+  localparam int WR_CLIENTS = 6;
+  localparam int TIER_CLIENT = 3;
   localparam int MAX_CYCLES = 400_000;
   localparam int LATE_DELAY = 1500;
   localparam int TIMEOUT_CYCLES = 400;
@@ -41,6 +43,9 @@ module tb_chl_mem;
   chl_mem_wr_if sb1_wr ();
   chl_mem_rd_if sb2_rd ();
   chl_mem_wr_if out_wr ();
+  chl_tier_wr_if tier1_wr ();
+  chl_tier_wr_if tier2_wr ();
+  chl_tier_wr_if tier3_wr ();
 
   logic m_axi_awvalid;
   logic m_axi_awready;
@@ -91,6 +96,9 @@ module tb_chl_mem;
       .sb1_wr(sb1_wr),
       .sb2_rd(sb2_rd),
       .out_wr(out_wr),
+      .tier1_wr(tier1_wr),
+      .tier2_wr(tier2_wr),
+      .tier3_wr(tier3_wr),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_awid(m_axi_awid),
@@ -131,29 +139,54 @@ module tb_chl_mem;
 
   // Ring map
 
-  function automatic longint stream_beats(input ring_e ring);
+  // Tier k of 1 to 3 has its own time-major ring and NUM_COARSE / 2 * NUM_SUBBANDS stage-1 streams
+  function automatic longint tm_tiles(input int tier);
+    return (tier == 0) ? longint'(cfg.tm_tiles) : longint'(cfg.tier_tm_tiles[tier-1]);
+  endfunction
+
+  function automatic longint s1_blocks(input int tier);
+    return (tier == 0) ? longint'(cfg.s1_blocks) : longint'(cfg.tier_s1_blocks[tier-1]);
+  endfunction
+
+  function automatic longint stream_beats(input ring_e ring, input int tier);
     case (ring)
-      RING_TM: return longint'(cfg.tm_tiles) * NUM_CHANNELS;
-      RING_S1: return 16 * longint'(cfg.s1_blocks);
+      RING_TM: return tm_tiles(tier) * NUM_CHANNELS;
+      RING_S1: return 16 * s1_blocks(tier);
       default: return longint'(cfg.cand_records);
     endcase
   endfunction
 
-  function automatic longint stream_count(input ring_e ring);
-    return (ring == RING_S1) ? NUM_STREAMS : 1;
+  function automatic longint stream_count(input ring_e ring, input int tier);
+    if (ring != RING_S1) return 1;
+    return (tier == 0) ? NUM_STREAMS : NUM_STREAMS / 2;
   endfunction
 
-  function automatic longint beat_addr(input ring_e ring, input int stream, input int offset,
-                                       input int beat);
+  function automatic longint beat_addr(input ring_e ring, input int tier, input int stream,
+                                       input int offset, input int beat);
     longint position;
     longint base;
-    position = (longint'(offset) + beat) % stream_beats(ring);
+    position = (longint'(offset) + beat) % stream_beats(ring, tier);
     case (ring)
-      RING_TM: base = longint'(cfg.tm_base);
-      RING_S1: base = longint'(cfg.s1_base) + 512 * longint'(stream) * longint'(cfg.s1_blocks);
+      RING_TM: base = (tier == 0) ? longint'(cfg.tm_base) : longint'(cfg.tier_tm_base[tier-1]);
+      RING_S1: begin
+        base = (tier == 0) ? longint'(cfg.s1_base) : longint'(cfg.tier_s1_base[tier-1]);
+        base += 512 * longint'(stream) * s1_blocks(tier);
+      end
       default: base = longint'(cfg.cand_base);
     endcase
     return base + BEAT_BYTES * position;
+  endfunction
+
+  // Byte lanes of part p of a tier tile: bytes p * 32 / D to (p + 1) * 32 / D - 1
+  function automatic logic [AXI_STRB_W-1:0] part_strobe(input int tier, input int part);
+    int width;
+    width = AXI_STRB_W >> tier;
+    part_strobe = '0;
+    for (int b = 0; b < width; b++) part_strobe[part*width+b] = 1'b1;
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] lane_mask(input logic [AXI_STRB_W-1:0] strobe);
+    for (int b = 0; b < AXI_STRB_W; b++) lane_mask[8*b+:8] = {8{strobe[b]}};
   endfunction
 
   function automatic logic [AXI_DATA_W-1:0] pattern(input longint addr);
@@ -210,7 +243,18 @@ module tb_chl_mem;
   // Slave bookkeeping read by the scoreboard
   bit slverr_addr[longint];
   int late_addr[longint];
-  logic [AXI_DATA_W-1:0] expected_writes[longint][$];
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strobe;
+  } write_beat_t;
+
+  write_beat_t expected_writes[longint][$];
+
+  // Bytes the bus wrote into the tier time-major rings, and the outcome of each tier burst
+  int tier_bytes[longint];
+  bit count_tier_bytes = 1'b0;
+  bit tier_burst_failed[longint];
+  int tier_bursts_failed = 0;
   bit refused_region[longint];
   int expected_rresp = 0;
   int expected_bresp = 0;
@@ -223,6 +267,19 @@ module tb_chl_mem;
 
   function automatic bit error_address(input longint addr);
     return error_phase && ((addr >> 5) % 23 == 5);
+  endfunction
+
+  // Tier whose time-major ring holds the address, 0 for none
+  function automatic int tier_of_addr(input longint addr);
+    for (int t = 1; t <= NUM_TIERS; t++) begin
+      if (addr >= longint'(cfg.tier_tm_base[t-1]) &&
+          addr < longint'(cfg.tier_tm_base[t-1]) + BEAT_BYTES * stream_beats(
+              RING_TM, t
+          )) begin
+        return t;
+      end
+    end
+    return 0;
   endfunction
 
   function automatic int latency();
@@ -361,13 +418,13 @@ module tb_chl_mem;
         burst.late = delay_all || delay_writes > 0;
         if (delay_writes > 0) delay_writes--;
         if (burst.late) expected_timeouts++;
+        if (tier_of_addr(addr) != 0) tier_burst_failed[addr] = burst.late;
         aw_queue.push_back(burst);
       end
       if (m_axi_wvalid && m_axi_wready) begin
         longint addr;
         int match;
         w_beats++;
-        check(m_axi_wstrb == '1, "WSTRB all ones");
         if (aw_queue.size() == 0) begin
           check(1'b0, "W beat follows its AW");
         end else begin
@@ -376,15 +433,27 @@ module tb_chl_mem;
           match = -1;
           if (expected_writes.exists(addr)) begin
             for (int i = 0; i < expected_writes[addr].size(); i++) begin
-              if (expected_writes[addr][i] == m_axi_wdata) begin
+              if (expected_writes[addr][i].strobe == m_axi_wstrb &&
+                  ((expected_writes[addr][i].data ^ m_axi_wdata) & lane_mask(
+                      m_axi_wstrb
+                  )) == '0) begin
                 match = i;
                 break;
               end
             end
           end
-          check(match >= 0, $sformatf("write at %h expected with this data", addr));
+          check(match >= 0, $sformatf(
+                "write at %h expected with this data and WSTRB %h", addr, m_axi_wstrb));
           if (match >= 0) expected_writes[addr].delete(match);
-          if (error_address(addr)) aw_queue[0].error = 1'b1;
+          if (count_tier_bytes && tier_of_addr(addr) != 0) begin
+            for (int b = 0; b < AXI_STRB_W; b++) begin
+              if (m_axi_wstrb[b]) tier_bytes[addr+b]++;
+            end
+          end
+          if (error_address(addr)) begin
+            aw_queue[0].error = 1'b1;
+            if (tier_of_addr(aw_queue[0].addr) != 0) tier_burst_failed[aw_queue[0].addr] = 1'b1;
+          end
           aw_queue[0].received++;
           if (aw_queue[0].received > aw_queue[0].len) begin
             wr_burst_t burst;
@@ -449,6 +518,7 @@ module tb_chl_mem;
   typedef struct {
     bit active;
     ring_e ring;
+    int tier;
     int stream;
     int offset;
     int beats;
@@ -465,30 +535,42 @@ module tb_chl_mem;
 
   // Count the run shapes that were exercised
   int ring_runs[3];
+  int tier_runs[NUM_TIERS+1][2];
+  int tier_wrapping_runs = 0;
   int wrapping_runs = 0;
   int page_crossing_runs = 0;
 
-  function automatic void note_run(input ring_e ring, input int stream, input int offset,
-                                   input int beats);
+  function automatic void note_run(input ring_e ring, input int tier, input int stream,
+                                   input int offset, input int beats);
     ring_runs[int'(ring)]++;
-    if (longint'(offset) + beats > stream_beats(ring)) wrapping_runs++;
+    if (ring != RING_CAND) tier_runs[tier][int'(ring)]++;
+    if (longint'(offset) + beats > stream_beats(ring, tier)) begin
+      wrapping_runs++;
+      if (tier != 0) tier_wrapping_runs++;
+    end
     if ((beat_addr(
-            ring, stream, offset, 0
+            ring, tier, stream, offset, 0
         ) >> 12) != (beat_addr(
-            ring, stream, offset, beats - 1
+            ring, tier, stream, offset, beats - 1
         ) >> 12)) begin
       page_crossing_runs++;
     end
   endfunction
 
-  function automatic void random_run(output ring_e ring, output int stream, output int offset,
-                                     output int beats, input int max_beats);
+  // Stage 1 writes the stage-1 rings of every tier, the other writers the base rings only
+  function automatic void random_run(output ring_e ring, output int tier, output int stream,
+                                     output int offset, output int beats, input int max_beats,
+                                     input bit any_tier, input bit tm_tiers);
     longint size;
     int pick;
     pick = $urandom_range(9);
     ring = (pick < 4) ? RING_TM : (pick < 8) ? RING_S1 : RING_CAND;
-    stream = $urandom_range(int'(stream_count(ring)) - 1);
-    size = stream_beats(ring);
+    tier = 0;
+    if (any_tier && (ring == RING_S1 || (ring == RING_TM && tm_tiers))) begin
+      tier = $urandom_range(NUM_TIERS);
+    end
+    stream = $urandom_range(int'(stream_count(ring, tier)) - 1);
+    size = stream_beats(ring, tier);
     offset = (pick % 3 == 0) ? int'(size) - 1 - $urandom_range(12) : $urandom_range(int'(size) - 1);
     pick = $urandom_range(99);
     beats = (pick < 60) ?
@@ -496,23 +578,25 @@ module tb_chl_mem;
     if (beats > max_beats) beats = max_beats;
   endfunction
 
-  task automatic read_request(input int client, input ring_e ring, input int stream,
+  task automatic read_request(input int client, input ring_e ring, input int tier, input int stream,
                               input int offset, input int beats, input logic [TAG_W-1:0] tag);
     mem_req_t request;
     request.ring = ring;
+    request.tier = TIER_W'(tier);
     request.stream = STREAM_W'(stream);
     request.offset = OFFSET_W'(offset);
     request.beats = RUN_W'(beats);
     request.tag = tag;
     rd_runs[client][tag].active = 1'b1;
     rd_runs[client][tag].ring = ring;
+    rd_runs[client][tag].tier = tier;
     rd_runs[client][tag].stream = stream;
     rd_runs[client][tag].offset = offset;
     rd_runs[client][tag].beats = beats;
     rd_runs[client][tag].received = 0;
     rd_runs[client][tag].refused = expect_refusal;
     rd_open[client]++;
-    note_run(ring, stream, offset, beats);
+    note_run(ring, tier, stream, offset, beats);
     @(posedge clk);
     #1;
     if (client == 0) begin
@@ -531,6 +615,7 @@ module tb_chl_mem;
   task automatic read_client(input int client, input int runs, input int gap, input int max_beats);
     logic [TAG_W-1:0] tag;
     ring_e ring;
+    int tier;
     int stream;
     int offset;
     int beats;
@@ -539,8 +624,8 @@ module tb_chl_mem;
       while (rd_open[client] >= MAX_OUTSTANDING_RUNS || rd_runs[client][tag].active) begin
         @(posedge clk);
       end
-      random_run(ring, stream, offset, beats, max_beats);
-      read_request(client, ring, stream, offset, beats, tag);
+      random_run(ring, tier, stream, offset, beats, max_beats, 1'b1, 1'b1);
+      read_request(client, ring, tier, stream, offset, beats, tag);
       tag++;
       repeat ($urandom_range(gap)) @(posedge clk);
     end
@@ -580,7 +665,7 @@ module tb_chl_mem;
           check(1'b0, $sformatf(
                 "client %0d beat %0d of tag %0d belongs to an open run", client, beat, tag));
         end else begin
-          addr = beat_addr(run.ring, run.stream, run.offset, int'(beat));
+          addr = beat_addr(run.ring, run.tier, run.stream, run.offset, int'(beat));
           must_error = run.refused || slverr_addr.exists(addr);
           may_error = late_addr.exists(addr) && late_addr[addr] > 0;
           check(!rd_seen.exists(key), $sformatf(
@@ -615,12 +700,20 @@ module tb_chl_mem;
     int beats;
     int acked;
     bit refused;
+    int tier;
+    longint addr;
   } wr_run_t;
 
   wr_run_t wr_runs[WR_CLIENTS][256];
   int wr_open[WR_CLIENTS];
   longint wr_runs_done = 0;
   int error_acks = 0;
+  int tier_error_acks = 0;
+  int tier_acks = 0;
+
+  // Beats of the tier burst in progress, taken back when a reset cuts it short
+  longint tier_staged_addr[NUM_TIERS][$];
+  write_beat_t tier_staged_beat[NUM_TIERS][$];
 
   function automatic logic [AXI_DATA_W-1:0] write_data(input int client, input int beat);
     logic [AXI_DATA_W-1:0] value;
@@ -630,12 +723,14 @@ module tb_chl_mem;
     return value;
   endfunction
 
-  task automatic write_run(input int client, input ring_e ring, input int stream, input int offset,
-                           input int beats, input logic [TAG_W-1:0] tag, input int gap);
+  task automatic write_run(input int client, input ring_e ring, input int tier, input int stream,
+                           input int offset, input int beats, input logic [TAG_W-1:0] tag,
+                           input int gap);
     mem_req_t request;
     logic [AXI_DATA_W-1:0] value;
     longint addr;
     request.ring = ring;
+    request.tier = TIER_W'(tier);
     request.stream = STREAM_W'(stream);
     request.offset = OFFSET_W'(offset);
     request.beats = RUN_W'(beats);
@@ -644,8 +739,9 @@ module tb_chl_mem;
     wr_runs[client][tag].beats = beats;
     wr_runs[client][tag].acked = 0;
     wr_runs[client][tag].refused = expect_refusal;
+    wr_runs[client][tag].tier = 0;
     wr_open[client]++;
-    note_run(ring, stream, offset, beats);
+    note_run(ring, tier, stream, offset, beats);
     @(posedge clk);
     #1;
     case (client)
@@ -672,8 +768,8 @@ module tb_chl_mem;
     // Present the beats in order
     for (int k = 0; k < beats; k++) begin
       value = write_data(client, k);
-      addr  = beat_addr(ring, stream, offset, k);
-      if (!expect_refusal) expected_writes[addr].push_back(value);
+      addr  = beat_addr(ring, tier, stream, offset, k);
+      if (!expect_refusal) expected_writes[addr].push_back('{value, '1});
       repeat ($urandom_range(
           99
       ) < 20 ? $urandom_range(
@@ -705,9 +801,180 @@ module tb_chl_mem;
     end
   endtask
 
+  // Tier client k offers one burst: 8 lines from an 8-aligned beat offset of its ring, with the
+  // bytes of one part
+  task automatic tier_request(input int tier, input int offset, input int part,
+                              input logic [TAG_W-1:0] tag);
+    @(posedge clk);
+    #1;
+    case (tier)
+      1: begin
+        tier1_wr.req_offset = OFFSET_W'(offset);
+        tier1_wr.req_part = PLACE_W'(part);
+        tier1_wr.req_tag = tag;
+        tier1_wr.req_valid = 1'b1;
+        `WAIT_READY(tier1_wr.req_ready)
+        tier1_wr.req_valid = 1'b0;
+      end
+      2: begin
+        tier2_wr.req_offset = OFFSET_W'(offset);
+        tier2_wr.req_part = PLACE_W'(part);
+        tier2_wr.req_tag = tag;
+        tier2_wr.req_valid = 1'b1;
+        `WAIT_READY(tier2_wr.req_ready)
+        tier2_wr.req_valid = 1'b0;
+      end
+      default: begin
+        tier3_wr.req_offset = OFFSET_W'(offset);
+        tier3_wr.req_part = PLACE_W'(part);
+        tier3_wr.req_tag = tag;
+        tier3_wr.req_valid = 1'b1;
+        `WAIT_READY(tier3_wr.req_ready)
+        tier3_wr.req_valid = 1'b0;
+      end
+    endcase
+  endtask
+
+  task automatic tier_beat(input int tier, input logic [AXI_DATA_W-1:0] value,
+                           input logic [AXI_STRB_W-1:0] strobe);
+    case (tier)
+      1: begin
+        tier1_wr.data = value;
+        tier1_wr.strb = strobe;
+        tier1_wr.data_valid = 1'b1;
+        `WAIT_READY(tier1_wr.data_ready)
+        tier1_wr.data_valid = 1'b0;
+      end
+      2: begin
+        tier2_wr.data = value;
+        tier2_wr.strb = strobe;
+        tier2_wr.data_valid = 1'b1;
+        `WAIT_READY(tier2_wr.data_ready)
+        tier2_wr.data_valid = 1'b0;
+      end
+      default: begin
+        tier3_wr.data = value;
+        tier3_wr.strb = strobe;
+        tier3_wr.data_valid = 1'b1;
+        `WAIT_READY(tier3_wr.data_ready)
+        tier3_wr.data_valid = 1'b0;
+      end
+    endcase
+  endtask
+
+  task automatic tier_write(input int tier, input int offset, input int part,
+                            input logic [TAG_W-1:0] tag, input int gap);
+    int client;
+    logic [AXI_DATA_W-1:0] value;
+    logic [AXI_STRB_W-1:0] strobe;
+    longint addr;
+    client = TIER_CLIENT + tier - 1;
+    strobe = part_strobe(tier, part);
+    addr = beat_addr(RING_TM, tier, 0, offset, 0);
+    wr_runs[client][tag].active = 1'b1;
+    wr_runs[client][tag].beats = TIER_BURST;
+    wr_runs[client][tag].acked = 0;
+    wr_runs[client][tag].refused = expect_refusal;
+    wr_runs[client][tag].tier = tier;
+    wr_runs[client][tag].addr = addr;
+    wr_open[client]++;
+    note_run(RING_TM, tier, 0, offset, TIER_BURST);
+    tier_staged_addr[tier-1].delete();
+    tier_staged_beat[tier-1].delete();
+    tier_request(tier, offset, part, tag);
+
+    // Send the lines with the part's bytes set and the other bytes 0
+    for (int k = 0; k < TIER_BURST; k++) begin
+      value = write_data(client, k) & lane_mask(strobe);
+      addr  = beat_addr(RING_TM, tier, 0, offset, k);
+      repeat ($urandom_range(
+          99
+      ) < 20 ? $urandom_range(
+          gap
+      ) : 0) begin
+        @(posedge clk);
+        #1;
+      end
+      if (!expect_refusal) begin
+        expected_writes[addr].push_back('{value, strobe});
+        tier_staged_addr[tier-1].push_back(addr);
+        tier_staged_beat[tier-1].push_back('{value, strobe});
+      end
+      tier_beat(tier, value, strobe);
+    end
+    tier_staged_addr[tier-1].delete();
+    tier_staged_beat[tier-1].delete();
+  endtask
+
+  // Take back the expected beats of a tier burst that a reset cut short
+  function automatic void drop_staged(input int tier);
+    foreach (tier_staged_addr[tier-1][i]) begin
+      longint addr;
+      addr = tier_staged_addr[tier-1][i];
+      for (int j = 0; j < expected_writes[addr].size(); j++) begin
+        if (expected_writes[addr][j] == tier_staged_beat[tier-1][i]) begin
+          expected_writes[addr].delete(j);
+          break;
+        end
+      end
+    end
+    tier_staged_addr[tier-1].delete();
+    tier_staged_beat[tier-1].delete();
+  endfunction
+
+  // Keep one burst per address open, so that the slave's outcome names one burst
+  function automatic bit tier_addr_busy(input int client, input longint addr);
+    for (int t = 0; t < 256; t++) begin
+      if (wr_runs[client][t].active && wr_runs[client][t].addr == addr) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Random tier bursts: a random slot and group, a quarter of them at the ring's end
+  task automatic tier_client(input int tier, input int bursts, input int gap);
+    logic [TAG_W-1:0] tag;
+    int client;
+    int offset;
+    int part;
+    client = TIER_CLIENT + tier - 1;
+    tag = TAG_W'($urandom);
+    for (int n = 0; n < bursts; n++) begin
+      while (wr_open[client] >= MAX_OUTSTANDING_RUNS || wr_runs[client][tag].active) begin
+        @(posedge clk);
+      end
+      offset = int'($urandom_range(int'(stream_beats(RING_TM, tier)) / TIER_BURST - 1)) *
+          TIER_BURST;
+      if ($urandom_range(3) == 0) offset = int'(stream_beats(RING_TM, tier)) - TIER_BURST;
+      part = $urandom_range(tier_factor(tier - 1) - 1);
+      while (tier_addr_busy(client, beat_addr(RING_TM, tier, 0, offset, 0))) @(posedge clk);
+      tier_write(tier, offset, part, tag, gap);
+      tag++;
+      repeat ($urandom_range(gap)) @(posedge clk);
+    end
+  endtask
+
+  // Whole tier tiles: every part of every group of channels, the parts in order as the corner
+  // turn sends them
+  task automatic tier_tile(input int tier, input int slot, input int gap);
+    logic [TAG_W-1:0] tag;
+    int client;
+    client = TIER_CLIENT + tier - 1;
+    tag = TAG_W'($urandom);
+    for (int part = 0; part < tier_factor(tier - 1); part++) begin
+      for (int group = 0; group < NUM_CHANNELS / TIER_BURST; group++) begin
+        while (wr_open[client] >= MAX_OUTSTANDING_RUNS || wr_runs[client][tag].active) begin
+          @(posedge clk);
+        end
+        tier_write(tier, slot * NUM_CHANNELS + group * TIER_BURST, part, tag, gap);
+        tag++;
+      end
+    end
+  endtask
+
   task automatic write_client(input int client, input int runs, input int gap, input int max_beats);
     logic [TAG_W-1:0] tag;
     ring_e ring;
+    int tier;
     int stream;
     int offset;
     int beats;
@@ -716,8 +983,8 @@ module tb_chl_mem;
       while (wr_open[client] >= MAX_OUTSTANDING_RUNS || wr_runs[client][tag].active) begin
         @(posedge clk);
       end
-      random_run(ring, stream, offset, beats, max_beats);
-      write_run(client, ring, stream, offset, beats, tag, gap);
+      random_run(ring, tier, stream, offset, beats, max_beats, client == 2, 1'b0);
+      write_run(client, ring, tier, stream, offset, beats, tag, gap);
       tag++;
       repeat ($urandom_range(gap)) @(posedge clk);
     end
@@ -743,11 +1010,29 @@ module tb_chl_mem;
           beats = ctt_wr.ack_beats;
           error = ctt_wr.ack_error;
         end
-        default: begin
+        2: begin
           valid = sb1_wr.ack_valid;
           tag   = sb1_wr.ack_tag;
           beats = sb1_wr.ack_beats;
           error = sb1_wr.ack_error;
+        end
+        3: begin
+          valid = tier1_wr.ack_valid;
+          tag   = tier1_wr.ack_tag;
+          beats = tier1_wr.ack_beats;
+          error = tier1_wr.ack_error;
+        end
+        4: begin
+          valid = tier2_wr.ack_valid;
+          tag   = tier2_wr.ack_tag;
+          beats = tier2_wr.ack_beats;
+          error = tier2_wr.ack_error;
+        end
+        default: begin
+          valid = tier3_wr.ack_valid;
+          tag   = tier3_wr.ack_tag;
+          beats = tier3_wr.ack_beats;
+          error = tier3_wr.ack_error;
         end
       endcase
       if (rst_n && valid) begin
@@ -758,6 +1043,24 @@ module tb_chl_mem;
         check(!wr_runs[client][tag].refused || error, $sformatf(
               "client %0d refused run %0d acked as failed", client, tag));
         if (error) error_acks++;
+
+        // A tier burst fails exactly when it was refused, answered with an error or ran out
+        if (wr_runs[client][tag].tier != 0) begin
+          bit failed;
+          failed = wr_runs[client][tag].refused ||
+              (tier_burst_failed.exists(wr_runs[client][tag].addr) &&
+               tier_burst_failed[wr_runs[client][tag].addr]);
+          check(beats == 4'(TIER_BURST) && error == failed, $sformatf(
+                "tier %0d burst at %h acknowledged for %0d beats, error %0d expected %0d",
+                wr_runs[client][tag].tier,
+                wr_runs[client][tag].addr,
+                beats,
+                error,
+                failed
+                ));
+          tier_acks++;
+          if (error) tier_error_acks++;
+        end
         wr_runs[client][tag].acked += int'(beats);
         if (wr_runs[client][tag].acked >= wr_runs[client][tag].beats) begin
           wr_runs[client][tag].active = 1'b0;
@@ -777,6 +1080,108 @@ module tb_chl_mem;
     if (rst_n) begin
       for (int i = 0; i < NUM_EVENTS; i++) event_count[i] += int'(events[i]);
       for (int i = 0; i < FAULT_W; i++) fault_count[i] += int'(faults[i]);
+    end
+  end
+
+  // Whole tier tiles: each byte of the two tiles of each tier written once, nothing else
+  task automatic check_tier_tiles();
+    int bad;
+    int seen;
+    longint line;
+    bad  = 0;
+    seen = 0;
+    for (int t = 1; t <= NUM_TIERS; t++) begin
+      for (int tile = 0; tile < 2; tile++) begin
+        int slot;
+        slot = (tile == 0) ? int'(tm_tiles(t)) - 1 : 0;
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          line = longint'(cfg.tier_tm_base[t-1]) + BEAT_BYTES * (longint'(slot) * NUM_CHANNELS + c);
+          for (int b = 0; b < BEAT_BYTES; b++) begin
+            if (!tier_bytes.exists(line + b) || tier_bytes[line+b] != 1) bad++;
+            else seen++;
+          end
+        end
+      end
+    end
+    check(bad == 0 && tier_bytes.size() == seen, $sformatf(
+          "tier tiles: %0d bytes written once, %0d bytes missed or written twice, %0d written in all",
+          seen,
+          bad,
+          tier_bytes.size()
+          ));
+  endtask
+
+  // Write arbitration: a client whose request has waited STARVE_LIMIT cycles goes first, the
+  // order out, corner turn, tiers 1 to 3, stage 1 otherwise
+  int priority_rank[WR_CLIENTS] = '{0, 1, 5, 2, 3, 4};
+  int arb_wait[WR_CLIENTS];
+  int arb_max_wait[WR_CLIENTS];
+  int starved_grants = 0;
+  longint aw_before_cut;
+
+  always @(negedge clk) begin
+    bit valid[WR_CLIENTS];
+    bit ready[WR_CLIENTS];
+    int expected;
+    int granted;
+    bit any_starving;
+    valid = '{
+        out_wr.req_valid,
+        ctt_wr.req_valid,
+        sb1_wr.req_valid,
+        tier1_wr.req_valid,
+        tier2_wr.req_valid,
+        tier3_wr.req_valid
+    };
+    ready = '{
+        out_wr.req_ready,
+        ctt_wr.req_ready,
+        sb1_wr.req_ready,
+        tier1_wr.req_ready,
+        tier2_wr.req_ready,
+        tier3_wr.req_ready
+    };
+    if (!rst_n) begin
+      for (int c = 0; c < WR_CLIENTS; c++) arb_wait[c] = 0;
+    end else begin
+      expected = -1;
+      granted = -1;
+      any_starving = 1'b0;
+      for (int c = 0; c < WR_CLIENTS; c++) begin
+        if (ready[c]) begin
+          check(granted < 0 && valid[c], "one write client granted, with a request");
+          granted = c;
+        end
+        if (valid[c] && arb_wait[c] >= int'(cfg.starve_limit) &&
+            (!any_starving || priority_rank[c] < priority_rank[expected])) begin
+          any_starving = 1'b1;
+          expected = c;
+        end
+      end
+      if (!any_starving) begin
+        for (int c = 0; c < WR_CLIENTS; c++) begin
+          if (valid[c] && (expected < 0 || priority_rank[c] < priority_rank[expected])) begin
+            expected = c;
+          end
+        end
+      end
+      if (granted >= 0) begin
+        check(granted == expected, $sformatf(
+              "write grant to client %0d, expected %0d (waits %p)", granted, expected, arb_wait));
+        if (any_starving) begin
+          for (int c = 0; c < WR_CLIENTS; c++) begin
+            if (valid[c] && priority_rank[c] < priority_rank[granted]) begin
+              starved_grants++;
+              break;
+            end
+          end
+        end
+      end
+      for (int c = 0; c < WR_CLIENTS; c++) begin
+        if (!valid[c] || ready[c]) arb_wait[c] = 0;
+        else arb_wait[c]++;
+        if (arb_wait[c] > arb_max_wait[c]) arb_max_wait[c] = arb_wait[c];
+      end
     end
   end
 
@@ -813,21 +1218,32 @@ module tb_chl_mem;
   end
 
   task automatic clear_clients();
-    sb1_rd.req_valid  = 1'b0;
-    sb2_rd.req_valid  = 1'b0;
-    ctt_wr.req_valid  = 1'b0;
-    sb1_wr.req_valid  = 1'b0;
-    out_wr.req_valid  = 1'b0;
+    sb1_rd.req_valid = 1'b0;
+    sb2_rd.req_valid = 1'b0;
+    ctt_wr.req_valid = 1'b0;
+    sb1_wr.req_valid = 1'b0;
+    out_wr.req_valid = 1'b0;
     ctt_wr.data_valid = 1'b0;
     sb1_wr.data_valid = 1'b0;
     out_wr.data_valid = 1'b0;
+    tier1_wr.req_valid = 1'b0;
+    tier2_wr.req_valid = 1'b0;
+    tier3_wr.req_valid = 1'b0;
+    tier1_wr.data_valid = 1'b0;
+    tier2_wr.data_valid = 1'b0;
+    tier3_wr.data_valid = 1'b0;
   endtask
+
+  function automatic bit writes_open();
+    for (int c = 0; c < WR_CLIENTS; c++) if (wr_open[c] != 0) return 1'b1;
+    return 1'b0;
+  endfunction
 
   task automatic wait_quiet(input string phase, input int limit);
     int waited;
     waited = 0;
-    while (!(idle && rd_open[0] == 0 && rd_open[1] == 0 && wr_open[0] == 0 && wr_open[1] == 0 &&
-             wr_open[2] == 0 && rd_bursts.size() == 0 && b_queue.size() == 0) && waited < limit) begin
+    while (!(idle && rd_open[0] == 0 && rd_open[1] == 0 && !writes_open() &&
+             rd_bursts.size() == 0 && b_queue.size() == 0) && waited < limit) begin
       @(posedge clk);
       waited++;
     end
@@ -862,6 +1278,9 @@ module tb_chl_mem;
       write_client(0, runs / 2, gap, 8);
       write_client(1, runs / 2, gap, max_beats);
       write_client(2, runs / 2, gap, max_beats);
+      tier_client(1, runs / 2, gap);
+      tier_client(2, runs / 2, gap);
+      tier_client(3, runs / 2, gap);
     join
   endtask
 
@@ -902,6 +1321,19 @@ module tb_chl_mem;
     cfg.cand_records = 16'd13;
     cfg.starve_limit = 16'd64;
     cfg.mem_timeout = 24'd0;
+    cfg.tier_enable = '1;
+    cfg.tier_tm_base[0] = 40'h04_0000_0000;
+    cfg.tier_tm_base[1] = 40'h04_1000_0000;
+    cfg.tier_tm_base[2] = 40'h05_0000_3000;
+    cfg.tier_tm_tiles[0] = 16'd40;
+    cfg.tier_tm_tiles[1] = 16'd28;
+    cfg.tier_tm_tiles[2] = 16'd22;
+    cfg.tier_s1_base[0] = 40'h06_0000_0000;
+    cfg.tier_s1_base[1] = 40'h06_8000_0000;
+    cfg.tier_s1_base[2] = 40'h07_0000_1000;
+    cfg.tier_s1_blocks[0] = 16'd36;
+    cfg.tier_s1_blocks[1] = 16'd37;
+    cfg.tier_s1_blocks[2] = 16'd41;
     clear_clients();
     for (int c = 0; c < RD_CLIENTS; c++) rd_open[c] = 0;
     for (int c = 0; c < WR_CLIENTS; c++) wr_open[c] = 0;
@@ -919,14 +1351,57 @@ module tb_chl_mem;
     mixed_traffic(150, 20, 300);
     wait_quiet("phase 1", 20000);
     fork
-      read_request(1, RING_TM, 0, 6000, 4095, 8'd77);
-      write_run(2, RING_S1, NUM_STREAMS - 1, 500, 4095, 8'd77, 0);
+      read_request(1, RING_TM, 0, 0, 6000, 4095, 8'd77);
+      write_run(2, RING_S1, 0, NUM_STREAMS - 1, 500, 4095, 8'd77, 0);
     join
     wait_quiet("phase 1 longest runs", 40000);
+    fork
+      read_request(0, RING_TM, 3, 0, 5000, 3000, 8'd78);
+      write_run(2, RING_S1, 2, NUM_STREAMS / 2 - 1, 400, 900, 8'd78, 0);
+    join
+    wait_quiet("phase 1 longest tier runs", 40000);
 
     $display("[%0d] phase 2: sustained rate", cycle);
     throughput();
     wait_quiet("phase 2", 20000);
+
+    $display("[%0d] phase 2a: whole tier tiles at the end and the start of each tier ring", cycle);
+    tier_bytes.delete();
+    count_tier_bytes = 1'b1;
+    fork
+      read_client(0, 30, 10, 64);
+      read_client(1, 30, 10, 64);
+      write_client(1, 20, 10, 64);
+      write_client(2, 20, 10, 64);
+      for (int t = 1; t <= NUM_TIERS; t++) begin
+        fork
+          automatic int tier = t;
+          begin
+            tier_tile(tier, int'(tm_tiles(tier)) - 1, 4);
+            tier_tile(tier, 0, 4);
+          end
+        join_none
+      end
+    join
+    wait fork;
+    wait_quiet("phase 2a", 40000);
+    count_tier_bytes = 1'b0;
+    check_tier_tiles();
+
+    $display("[%0d] phase 2b: every write client busy, starvation limit 12", cycle);
+    cfg.starve_limit = 16'd12;
+    fork
+      write_client(0, 40, 0, 8);
+      write_client(1, 40, 0, 24);
+      write_client(2, 40, 0, 24);
+      tier_client(1, 60, 0);
+      tier_client(2, 60, 0);
+      tier_client(3, 60, 0);
+    join
+    wait_quiet("phase 2b", 40000);
+    cfg.starve_limit = 16'd64;
+    check(starved_grants > 0, $sformatf(
+          "%0d grants went to a starving client out of order", starved_grants));
 
     $display("[%0d] phase 3: SLVERR, stray responses and late responses", cycle);
     cfg.mem_timeout = 24'(TIMEOUT_CYCLES);
@@ -942,8 +1417,8 @@ module tb_chl_mem;
     $display("[%0d] phase 4: every ID quarantined", cycle);
     delay_all = 1'b1;
     fork
-      read_request(0, RING_TM, 0, 0, 128, 8'd200);
-      write_run(1, RING_TM, 0, 3000, 64, 8'd200, 0);
+      read_request(0, RING_TM, 0, 0, 0, 128, 8'd200);
+      write_run(1, RING_TM, 0, 0, 3000, 64, 8'd200, 0);
     join
     repeat (TIMEOUT_CYCLES + 300) @(posedge clk);
     delay_all = 1'b0;
@@ -956,12 +1431,14 @@ module tb_chl_mem;
       quarantine_before = fault_count[FAULT_QUARANTINE];
       expect_refusal = 1'b1;
       fork
-        read_request(1, RING_S1, 5, 570, 20, 8'd201);
-        write_run(0, RING_CAND, 0, 11, 3, 8'd201, 0);
+        read_request(1, RING_S1, 0, 5, 570, 20, 8'd201);
+        write_run(0, RING_CAND, 0, 0, 11, 3, 8'd201, 0);
+        tier_write(2, 3 * TIER_BURST, 1, 8'd201, 0);
       join
       repeat (100) @(posedge clk);
       expect_refusal = 1'b0;
-      check(rd_open[1] == 0 && wr_open[0] == 0, "refused runs completed at once");
+      check(rd_open[1] == 0 && wr_open[0] == 0 && wr_open[TIER_CLIENT+1] == 0,
+            "refused runs completed at once");
       check(ar_count == ar_before && aw_count == aw_before, "refused runs issued no burst");
       check(fault_count[FAULT_QUARANTINE] > quarantine_before, "quarantine fault raised");
     end
@@ -972,9 +1449,10 @@ module tb_chl_mem;
     $display("[%0d] phase 5: reset with bursts outstanding", cycle);
     cfg.mem_timeout = 24'd0;
     fork
-      read_request(0, RING_TM, 0, 200, 64, 8'd90);
-      read_request(1, RING_S1, 3, 10, 40, 8'd91);
-      write_run(1, RING_TM, 0, 900, 32, 8'd92, 0);
+      read_request(0, RING_TM, 0, 0, 200, 64, 8'd90);
+      read_request(1, RING_S1, 0, 3, 10, 40, 8'd91);
+      write_run(1, RING_TM, 0, 0, 900, 32, 8'd92, 0);
+      tier_write(3, 5 * TIER_BURST, 3, 8'd92, 0);
     join
     while (aw_queue.size() != 0 || b_queue.size() == 0 || rd_bursts.size() == 0) @(posedge clk);
     reset_engine();
@@ -991,6 +1469,19 @@ module tb_chl_mem;
     mixed_traffic(8, 10, 40);
     wait_quiet("phase 5 recovery", 20000);
 
+    $display("[%0d] phase 6: reset in the middle of a tier burst", cycle);
+    aw_before_cut = aw_count;
+    tier_request(1, 11 * TIER_BURST, 1, 8'd94);
+    for (int k = 0; k < 3; k++) begin
+      tier_beat(1, write_data(TIER_CLIENT, k) & lane_mask(part_strobe(1, 1)), part_strobe(1, 1));
+    end
+    reset_engine();
+    clear_clients();
+    repeat (20) @(posedge clk);
+    check(aw_count == aw_before_cut, "no AW for the tier burst cut by the reset");
+    mixed_traffic(8, 10, 40);
+    wait_quiet("phase 6 recovery", 20000);
+
     // Compare event counts with the slave
     check(event_count[int'(EV_RRESP_ERROR)] == expected_rresp, $sformatf(
           "RRESP_ERROR %0d expected %0d", event_count[int'(EV_RRESP_ERROR)], expected_rresp));
@@ -1002,6 +1493,8 @@ module tb_chl_mem;
           "STRAY %0d expected %0d", event_count[int'(EV_STRAY)], expected_strays));
     check(expected_rresp > 0 && expected_bresp > 0 && expected_strays > 9,
           "error cases were exercised");
+    check(tier_error_acks > 1 && tier_acks > tier_error_acks, $sformatf(
+          "%0d tier bursts acknowledged, %0d of them failed", tier_acks, tier_error_acks));
     check(
         fault_count[FAULT_RRESP] > 0 && fault_count[FAULT_BRESP] > 0 &&
           fault_count[FAULT_TIMEOUT] > 0 && fault_count[FAULT_STRAY] > 0,
@@ -1021,6 +1514,13 @@ module tb_chl_mem;
         ring_runs[0] > 0 && ring_runs[1] > 0 && ring_runs[2] > 0 && wrapping_runs > 0 &&
           page_crossing_runs > 0,
         "every ring, stream wrap and page crossing exercised");
+    for (int t = 1; t <= NUM_TIERS; t++) begin
+      $display("[%0d] tier %0d: %0d time-major runs, %0d stage-1 runs", cycle, t,
+               tier_runs[t][int'(RING_TM)], tier_runs[t][int'(RING_S1)]);
+      check(tier_runs[t][int'(RING_TM)] > 0 && tier_runs[t][int'(RING_S1)] > 0, $sformatf(
+            "tier %0d rings exercised", t));
+    end
+    check(tier_wrapping_runs > 0, $sformatf("%0d tier runs past a stream end", tier_wrapping_runs));
     finish_test("tb_chl_mem");
   end
 
@@ -1032,6 +1532,9 @@ module tb_chl_mem;
       ack_monitor(0);
       ack_monitor(1);
       ack_monitor(2);
+      ack_monitor(3);
+      ack_monitor(4);
+      ack_monitor(5);
     join_none
   end
 

@@ -96,24 +96,26 @@ module chl_mem_addr_formal
       run_base[head] + (AXI_ADDR_W'(run_offset[head]) << BEAT_SHIFT);
 
   always_comb begin
-    case (run.ring)
-      RING_S1: begin
-        size_of_run = POS_W'(cfg.s1_blocks) << 4;
-        base_of_run = cfg.s1_base;
-      end
-      RING_CAND: begin
-        size_of_run = POS_W'(cfg.cand_records);
-        base_of_run = cfg.cand_base;
-      end
-      default: begin
-        size_of_run = POS_W'(cfg.tm_tiles) * POS_W'(NUM_CHANNELS);
-        base_of_run = cfg.tm_base;
-      end
-    endcase
+    if (run.ring == RING_CAND) begin
+      size_of_run = POS_W'(cfg.cand_records);
+      base_of_run = cfg.cand_base;
+    end else if (run.ring == RING_S1 && run.tier == '0) begin
+      size_of_run = POS_W'(cfg.s1_blocks) << 4;
+      base_of_run = cfg.s1_base;
+    end else if (run.ring == RING_S1) begin
+      size_of_run = POS_W'(cfg.tier_s1_blocks[run.tier-1]) << 4;
+      base_of_run = cfg.tier_s1_base[run.tier-1];
+    end else if (run.tier == '0) begin
+      size_of_run = POS_W'(cfg.tm_tiles) * POS_W'(NUM_CHANNELS);
+      base_of_run = cfg.tm_base;
+    end else begin
+      size_of_run = POS_W'(cfg.tier_tm_tiles[run.tier-1]) * POS_W'(NUM_CHANNELS);
+      base_of_run = cfg.tier_tm_base[run.tier-1];
+    end
   end
 
-  // Reset in the first cycle only, a fixed configuration with beat-aligned rings, and runs
-  // that start inside their stream. Stage-1 runs use stream 0, which keeps the multiplier
+  // Reset in the first cycle only, a fixed configuration with beat-aligned rings, and runs of
+  // any tier that start inside their stream. Stage-1 runs use stream 0, which keeps the multiplier
   // out of the proof. Any beat-aligned ring base then stands for another stream's base.
   always_comb begin
     assume (rst_n == started);
@@ -121,8 +123,13 @@ module chl_mem_addr_formal
     assume (cfg.tm_base[BEAT_SHIFT-1:0] == '0);
     assume (cfg.s1_base[BEAT_SHIFT-1:0] == '0);
     assume (cfg.cand_base[BEAT_SHIFT-1:0] == '0);
+    for (int t = 0; t < NUM_TIERS; t++) begin
+      assume (cfg.tier_tm_base[t][BEAT_SHIFT-1:0] == '0);
+      assume (cfg.tier_s1_base[t][BEAT_SHIFT-1:0] == '0);
+    end
     if (run_valid) begin
       assume (run.ring != 2'd3);
+      if (run.ring == RING_CAND) assume (run.tier == '0);
       assume (run.beats != '0);
       assume (run.stream == '0);
       assume (POS_W'(run.offset) < size_of_run);

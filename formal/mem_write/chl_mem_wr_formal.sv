@@ -19,6 +19,7 @@ module chl_mem_wr_formal
     input logic [LEN_W-1:0] burst_len,
     input logic [CLIENT_W-1:0] burst_client,
     input logic burst_last,
+    input logic [DATA_W/8-1:0] burst_strobe,
     input logic data_valid,
     input logic aw_ready,
     input logic w_ready,
@@ -44,6 +45,7 @@ module chl_mem_wr_formal
   logic [LEN_W-1:0] aw_len;
   logic w_valid;
   logic [DATA_W-1:0] w_data;
+  logic [DATA_W/8-1:0] w_strb;
   logic w_last;
   logic b_ready;
   logic [CLIENTS-1:0] ack_valid;
@@ -75,6 +77,7 @@ module chl_mem_wr_formal
       .burst_tag(burst_count),
       .burst_client(burst_client),
       .burst_last(burst_last),
+      .burst_strobe(burst_strobe),
       .run_done(run_done),
       .data_valid(data_valid),
       .data_ready(data_ready),
@@ -87,6 +90,7 @@ module chl_mem_wr_formal
       .w_valid(w_valid),
       .w_ready(w_ready),
       .w_data(w_data),
+      .w_strb(w_strb),
       .w_last(w_last),
       .b_valid(b_valid),
       .b_ready(b_ready),
@@ -117,6 +121,7 @@ module chl_mem_wr_formal
   logic [AXI_ADDR_W-1:0] entry_addr[ENTRIES];
   logic [LEN_W-1:0] entry_len[ENTRIES];
   logic [DATA_W-1:0] entry_first[ENTRIES];
+  logic [DATA_W/8-1:0] entry_strobe[ENTRIES];
   logic [SLOT_ID_W-1:0] entry_slot[ENTRIES];
 
   // Accepted bursts in order, and how far AW and W have gone through them
@@ -222,6 +227,7 @@ module chl_mem_wr_formal
         entry_addr[accept_entry] <= burst_addr;
         entry_len[accept_entry] <= burst_len;
         entry_first[accept_entry] <= beat_count;
+        entry_strobe[accept_entry] <= burst_strobe;
         staging <= 1'b1;
         staging_entry <= accept_entry;
         staged_beats <= '0;
@@ -301,6 +307,7 @@ module chl_mem_wr_formal
       if (w_valid) begin
         assert (w_count < aw_count);
         assert (w_data == entry_first[w_entry] + DATA_W'(w_beat));
+        assert (w_strb == entry_strobe[w_entry]);
         assert (w_last == (w_beat == entry_len[w_entry]));
       end
 

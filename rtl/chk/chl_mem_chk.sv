@@ -2,8 +2,12 @@
 
 module chl_mem_chk
   import chl_pkg::*;
+  import chl_tier_pkg::*;
 #(
-    parameter int NUM_CHANNELS = 1024
+    parameter int NUM_CHANNELS = 1024,
+    localparam int WR_CLIENTS = 6,
+    localparam int WR_CLIENT_W = $clog2(WR_CLIENTS),
+    localparam int CLIENTS = 2 + WR_CLIENTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,15 +46,20 @@ module chl_mem_chk
     input logic bready,
     input logic [AXI_ID_W-1:0] bid,
 
-    // Clients
-    input logic [4:0] req_valid,
-    input logic [4:0] req_ready,
-    input mem_req_t [4:0] req,
-    input logic [2:0] data_valid,
-    input logic [2:0] data_ready,
-    input logic [2:0][AXI_DATA_W-1:0] data,
-    input logic [2:0] ack_valid,
-    input logic [2:0][3:0] ack_beats,
+    // Clients, read clients first
+    input logic [CLIENTS-1:0] req_valid,
+    input logic [CLIENTS-1:0] req_ready,
+    input mem_req_t [CLIENTS-1:0] req,
+    input logic [WR_CLIENTS-1:0] data_valid,
+    input logic [WR_CLIENTS-1:0] data_ready,
+    input logic [WR_CLIENTS-1:0][AXI_DATA_W-1:0] data,
+    input logic [WR_CLIENTS-1:0] ack_valid,
+    input logic [WR_CLIENTS-1:0][3:0] ack_beats,
+
+    // Tier clients
+    input logic [NUM_TIERS-1:0][OFFSET_W-1:0] tier_offset,
+    input logic [NUM_TIERS-1:0][PLACE_W-1:0] tier_part,
+    input logic [NUM_TIERS-1:0][AXI_STRB_W-1:0] tier_strb,
 
     // Read tracker deliveries
     input logic [1:0] rsp_valid,
@@ -77,15 +86,15 @@ module chl_mem_chk
     input logic [AXI_ADDR_W-1:0] burst_addr,
     input logic [$clog2(AXI_MAX_BURST)-1:0] burst_len,
     input logic [TAG_W-1:0] burst_tag,
-    input logic [1:0] burst_client,
+    input logic [WR_CLIENT_W-1:0] burst_client,
     input logic burst_refused,
     input logic beat_valid,
     input logic beat_ready,
     input logic [AXI_DATA_W-1:0] beat,
-    input logic [2:0] wr_ack_valid,
-    input logic [2:0][TAG_W-1:0] wr_ack_tag,
-    input logic [2:0][$clog2(AXI_MAX_BURST):0] wr_ack_beats,
-    input logic [2:0] wr_ack_error,
+    input logic [WR_CLIENTS-1:0] wr_ack_valid,
+    input logic [WR_CLIENTS-1:0][TAG_W-1:0] wr_ack_tag,
+    input logic [WR_CLIENTS-1:0][$clog2(AXI_MAX_BURST):0] wr_ack_beats,
+    input logic [WR_CLIENTS-1:0] wr_ack_error,
     input logic wr_idle,
     input logic wr_timeout_event,
 
@@ -93,7 +102,7 @@ module chl_mem_chk
     input logic run_valid,
     input logic run_ready,
     input mem_req_t run,
-    input logic [1:0] run_client,
+    input logic [WR_CLIENT_W-1:0] run_client,
     input logic [RUN_W-1:0] burst_beat,
     input logic burst_last
 );
@@ -110,8 +119,19 @@ module chl_mem_chk
   logic [$clog2(RD_SLOTS+1)-1:0] rd_open_count;
   logic [$clog2(WR_SLOTS+1)-1:0] wr_open_count;
 
+  // Byte lanes and tier of each burst, from its run to its W beats
+  localparam int RUNS = 8;
+  localparam int RUN_PTR_W = $clog2(RUNS);
+  logic [AXI_STRB_W-1:0] run_strobe_queue[RUNS];
+  logic [TIER_W-1:0] run_tier_queue[RUNS];
+  logic [RUN_PTR_W-1:0] run_head;
+  logic [AXI_STRB_W-1:0] burst_queue_strobe[WR_SLOTS];
+  logic [TIER_W-1:0] burst_queue_tier[WR_SLOTS];
+  logic [$clog2(WR_SLOTS)-1:0] burst_head;
+
   // AW lengths in order, for the W beats
   logic [AXI_LEN_W-1:0] aw_lens[WR_SLOTS];
+  logic [AXI_STRB_W-1:0] aw_strobes[WR_SLOTS];
   logic [$clog2(WR_SLOTS)-1:0] aw_head;
   logic [$clog2(WR_SLOTS)-1:0] aw_tail;
   logic [$clog2(WR_SLOTS+1)-1:0] aw_pending;
@@ -164,6 +184,7 @@ module chl_mem_chk
       if (awvalid && awready) begin
         wr_open[awid[$clog2(WR_SLOTS)-1:0]] <= 1'b1;
         aw_lens[aw_tail] <= awlen;
+        aw_strobes[aw_tail] <= burst_queue_strobe[burst_head];
         aw_tail <= aw_tail + 1'b1;
       end
       if (bvalid && bready && in_range(bid, WR_SLOTS)) begin
@@ -193,7 +214,6 @@ module chl_mem_chk
   localparam int BEAT_PTR_W = $clog2(BEAT_DEPTH);
   localparam int OWED = 2 * WR_SLOTS;
   localparam int OWED_W = $clog2(OWED);
-  localparam int WR_CLIENTS = 3;
   localparam int ACK_WAIT = 2 * WR_SLOTS + 4;
   localparam int TIMER_W = $bits(cfg.mem_timeout);
 
@@ -204,7 +224,6 @@ module chl_mem_chk
   logic [AXI_ADDR_W-1:0] burst_queue_addr[WR_SLOTS];
   logic [LEN_W-1:0] burst_queue_len[WR_SLOTS];
   logic [OWED_W-1:0] burst_queue_entry[WR_SLOTS];
-  logic [WR_ID_W-1:0] burst_head;
   logic [WR_ID_W-1:0] burst_tail;
   logic [WR_ID_W:0] burst_level;
   logic [WR_ID_W:0] staged_level;
@@ -219,7 +238,7 @@ module chl_mem_chk
   logic [WR_ID_W-1:0] owed_id[OWED];
   logic [1:0] owed_rank[OWED];
   logic [TAG_W-1:0] owed_tag[OWED];
-  logic [1:0] owed_client[OWED];
+  logic [WR_CLIENT_W-1:0] owed_client[OWED];
   logic [LEN_W:0] owed_beats[OWED];
   logic [OWED-1:0] owed_free;
   logic [OWED_W-1:0] owed_pick;
@@ -239,7 +258,7 @@ module chl_mem_chk
   logic [$clog2(ACK_WAIT+2)-1:0] refused_age;
   logic b_open;
   logic [OWED_W-1:0] b_entry;
-  logic [1:0] b_client;
+  logic [WR_CLIENT_W-1:0] b_client;
   logic [TAG_W-1:0] b_tag;
 
   assign aw_head_addr = burst_queue_addr[burst_head];
@@ -268,7 +287,7 @@ module chl_mem_chk
       ack_found[c] = 1'b0;
       ack_entry[c] = '0;
       for (int e = OWED - 1; e >= 0; e--) begin
-        if (owed[e] && !acked[e] && owed_client[e] == 2'(c) && owed_tag[e] == wr_ack_tag[c] &&
+        if (owed[e] && !acked[e] && owed_client[e] == WR_CLIENT_W'(c) && owed_tag[e] == wr_ack_tag[c] &&
             owed_beats[e] == wr_ack_beats[c] && (!owed_refused[e] || wr_ack_error[c]) &&
             !(ack_found[c] && owed_rank[ack_entry[c]] > owed_rank[e])) begin
           ack_found[c] = 1'b1;
@@ -309,6 +328,8 @@ module chl_mem_chk
           burst_queue_addr[burst_tail] <= burst_addr;
           burst_queue_len[burst_tail] <= burst_len;
           burst_queue_entry[burst_tail] <= owed_pick;
+          burst_queue_strobe[burst_tail] <= run_strobe_queue[run_head];
+          burst_queue_tier[burst_tail] <= run_tier_queue[run_head];
           burst_tail <= burst_tail + 1'b1;
         end else begin
           refused_entry <= owed_pick;
@@ -416,7 +437,7 @@ module chl_mem_chk
       awaddr, awlen
   ));
   a_wstrb :
-  assert property (wvalid |-> wstrb == '1);
+  assert property (wvalid |-> wstrb == aw_strobes[aw_head]);
 
   // One burst per ID, within the slot counts
   a_arid_range :
@@ -456,14 +477,14 @@ module chl_mem_chk
                    rsp_slot[0] != rsp_slot[1] || rsp_slot[0][RD_ID_W]);
 
   // Client handshakes
-  for (genvar c = 0; c < 5; c++) begin : g_request
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_request
     a_req_stable :
     assert property (req_valid[c] && !req_ready[c] |=> req_valid[c] && $stable(req[c]));
     a_req_beats :
     assert property (req_valid[c] |-> req[c].beats != '0 && req[c].ring != 2'd3);
   end
 
-  for (genvar c = 0; c < 3; c++) begin : g_write_client
+  for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_write_client
     a_data_stable :
     assert property (data_valid[c] && !data_ready[c] |=> data_valid[c] && $stable(data[c]));
     a_ack_beats :
@@ -528,8 +549,6 @@ module chl_mem_chk
 
   // Write splitter model: each run's bursts from its start address, beat by beat, back at
   // the stream base past the stream end
-  localparam int RUNS = 8;
-  localparam int RUN_PTR_W = $clog2(RUNS);
   localparam int POS_W = RING_POS_W + CHAN_W + 1;
   localparam int S1_SLOT_BYTES = 512;
 
@@ -538,10 +557,12 @@ module chl_mem_chk
   logic [POS_W-1:0] run_offset_queue[RUNS];
   logic [RUN_W-1:0] run_beats_queue[RUNS];
   logic [TAG_W-1:0] run_tag_queue[RUNS];
-  logic [1:0] run_client_queue[RUNS];
+  logic [WR_CLIENT_W-1:0] run_client_queue[RUNS];
+  logic [AXI_STRB_W-1:0] new_run_strobe;
+  logic [TIER_W-1:0] new_run_tier;
+  logic [AXI_STRB_W-1:0] active_strobe;
   logic [RUN_PTR_W:0] runs_accepted;
   logic [RUN_PTR_W:0] runs_finished;
-  logic [RUN_PTR_W-1:0] run_head;
   logic [AXI_ADDR_W-1:0] new_run_base;
   logic [POS_W-1:0] new_run_size;
   logic split_in_run;
@@ -554,22 +575,54 @@ module chl_mem_chk
   logic [POS_W:0] split_reach;
   logic [AXI_ADDR_W-1:0] split_expected_addr;
 
+  function automatic logic [RING_POS_W-1:0] ring_blocks(input logic [TIER_W-1:0] tier);
+    return (tier == '0) ? cfg.s1_blocks : cfg.tier_s1_blocks[int'(tier)-1];
+  endfunction
+
+  function automatic logic [RING_POS_W-1:0] ring_tiles(input logic [TIER_W-1:0] tier);
+    return (tier == '0) ? cfg.tm_tiles : cfg.tier_tm_tiles[int'(tier)-1];
+  endfunction
+
   always_comb begin
     case (run.ring)
       RING_S1: begin
-        new_run_size = POS_W'(cfg.s1_blocks) * POS_W'(AXI_MAX_BURST * 2);
-        new_run_base = cfg.s1_base +
-            AXI_ADDR_W'(run.stream) * AXI_ADDR_W'(cfg.s1_blocks) * AXI_ADDR_W'(S1_SLOT_BYTES);
+        new_run_size = POS_W'(ring_blocks(run.tier)) * POS_W'(AXI_MAX_BURST * 2);
+        new_run_base = ((run.tier == '0) ? cfg.s1_base : cfg.tier_s1_base[int'(run.tier)-1]) +
+            AXI_ADDR_W'(run.stream) * AXI_ADDR_W'(ring_blocks(run.tier)) *
+            AXI_ADDR_W'(S1_SLOT_BYTES);
       end
       RING_CAND: begin
         new_run_size = POS_W'(cfg.cand_records);
         new_run_base = cfg.cand_base;
       end
       default: begin
-        new_run_size = POS_W'(cfg.tm_tiles) * POS_W'(NUM_CHANNELS);
-        new_run_base = cfg.tm_base;
+        new_run_size = POS_W'(ring_tiles(run.tier)) * POS_W'(NUM_CHANNELS);
+        new_run_base = (run.tier == '0) ? cfg.tm_base : cfg.tier_tm_base[int'(run.tier)-1];
       end
     endcase
+  end
+
+  // Byte lanes of part p of a tier tile with D parts: bytes 32 p / D to 32 (p + 1) / D - 1
+  function automatic logic [AXI_STRB_W-1:0] part_lanes(input int tier, input int part);
+    int width;
+    width = AXI_STRB_W / tier_factor(tier);
+    for (int lane = 0; lane < AXI_STRB_W; lane++) begin
+      part_lanes[lane] = lane >= part * width && lane < (part + 1) * width;
+    end
+  endfunction
+
+  // Tier clients sit between the corner turn and stage 1 in the write order
+  localparam int WR_TIER_FIRST = 2;
+
+  always_comb begin
+    new_run_strobe = '1;
+    new_run_tier   = '0;
+    for (int t = 0; t < NUM_TIERS; t++) begin
+      if (int'(run_client) == WR_TIER_FIRST + t) begin
+        new_run_strobe = part_lanes(t, int'(tier_part[t]));
+        new_run_tier   = TIER_W'(t + 1);
+      end
+    end
   end
 
   assign run_head = RUN_PTR_W'(runs_finished);
@@ -593,6 +646,9 @@ module chl_mem_chk
         run_beats_queue[RUN_PTR_W'(runs_accepted)] <= run.beats;
         run_tag_queue[RUN_PTR_W'(runs_accepted)] <= run.tag;
         run_client_queue[RUN_PTR_W'(runs_accepted)] <= run_client;
+        run_strobe_queue[RUN_PTR_W'(runs_accepted)] <= new_run_strobe;
+        run_tier_queue[RUN_PTR_W'(runs_accepted)] <= new_run_tier;
+        active_strobe <= new_run_strobe;
         runs_accepted <= runs_accepted + 1'b1;
       end
       if (burst_valid && burst_ready) begin
@@ -631,6 +687,46 @@ module chl_mem_chk
                    burst_tag == run_tag_queue[run_head] &&
                    burst_client == run_client_queue[run_head]);
 
+  // Tier writes: each request is one 8-line group inside the tier's ring, with a part of its
+  // tier, and each burst writes the lanes of its part alone, so the parts of a tier tile cover
+  // each of its bytes once
+  for (genvar t = 0; t < NUM_TIERS; t++) begin : g_tier
+    localparam int CLIENT = 2 + WR_TIER_FIRST + t;
+    localparam int WR_CLIENT = WR_TIER_FIRST + t;
+
+    a_tier_request :
+    assert property (req_valid[CLIENT] |->
+                     tier_offset[t][2:0] == '0 && int'(tier_part[t]) < tier_factor(
+        t
+    ) && longint'(tier_offset[t]) + longint'(TIER_BURST) <=
+        longint'(cfg.tier_tm_tiles[t]) * NUM_CHANNELS);
+    a_tier_run :
+    assert property (req_valid[CLIENT] |->
+                     req[CLIENT].ring == RING_TM && req[CLIENT].tier == TIER_W'(t + 1) &&
+                     req[CLIENT].beats == RUN_W'(TIER_BURST) && req[CLIENT].offset == tier_offset[t]);
+    a_tier_client_strobe :
+    assert property (data_valid[WR_CLIENT] && data_ready[WR_CLIENT] |->
+                     tier_strb[t] == active_strobe);
+  end
+
+  a_tier_burst :
+  assert property (awvalid && burst_queue_tier[burst_head] != '0 |->
+                   awlen == AXI_LEN_W'(TIER_BURST - 1) && awaddr[7:0] == '0 &&
+                   awaddr >= cfg.tier_tm_base[int'(burst_queue_tier[burst_head])-1] &&
+                   awaddr - cfg.tier_tm_base[int'(burst_queue_tier[burst_head])-1] <
+                   AXI_ADDR_W'(ring_tiles(
+      burst_queue_tier[burst_head]
+  )) * AXI_ADDR_W'(NUM_CHANNELS * BEAT_BYTES));
+  a_tier_lanes :
+  assert property (awvalid && burst_queue_tier[burst_head] != '0 |-> $countones(
+      burst_queue_strobe[burst_head]
+  ) == AXI_STRB_W / tier_factor(
+      int'(burst_queue_tier[burst_head]) - 1
+  ));
+  a_base_lanes :
+  assert property (awvalid && burst_queue_tier[burst_head] == '0 |->
+                   burst_queue_strobe[burst_head] == '1);
+
 endmodule
 
 bind chl_mem chl_mem_chk #(
@@ -668,18 +764,17 @@ bind chl_mem chl_mem_chk #(
     .bvalid(m_axi_bvalid),
     .bready(m_axi_bready),
     .bid(m_axi_bid),
-    .req_valid({
-      out_wr.req_valid, sb1_wr.req_valid, ctt_wr.req_valid, sb1_rd.req_valid, sb2_rd.req_valid
-    }),
-    .req_ready({
-      out_wr.req_ready, sb1_wr.req_ready, ctt_wr.req_ready, sb1_rd.req_ready, sb2_rd.req_ready
-    }),
-    .req({out_wr.req, sb1_wr.req, ctt_wr.req, sb1_rd.req, sb2_rd.req}),
-    .data_valid({out_wr.data_valid, sb1_wr.data_valid, ctt_wr.data_valid}),
-    .data_ready({out_wr.data_ready, sb1_wr.data_ready, ctt_wr.data_ready}),
-    .data({out_wr.data, sb1_wr.data, ctt_wr.data}),
-    .ack_valid({out_wr.ack_valid, sb1_wr.ack_valid, ctt_wr.ack_valid}),
-    .ack_beats({out_wr.ack_beats, sb1_wr.ack_beats, ctt_wr.ack_beats}),
+    .req_valid({wr_req_valid, sb1_rd.req_valid, sb2_rd.req_valid}),
+    .req_ready({wr_grant, sb1_rd.req_ready, sb2_rd.req_ready}),
+    .req({wr_reqs, sb1_rd.req, sb2_rd.req}),
+    .data_valid(wr_client_data_valid),
+    .data_ready(wr_client_data_ready),
+    .data(wr_client_data),
+    .ack_valid(wr_ack_valid),
+    .ack_beats(wr_ack_beats),
+    .tier_offset({tier3_wr.req_offset, tier2_wr.req_offset, tier1_wr.req_offset}),
+    .tier_part({tier3_wr.req_part, tier2_wr.req_part, tier1_wr.req_part}),
+    .tier_strb({tier3_wr.strb, tier2_wr.strb, tier1_wr.strb}),
     .rsp_valid({sb1_rd.rsp_valid, sb2_rd.rsp_valid}),
     .rsp_slot(rd_rsp_slot),
     .aw_queue_push(u_wr.u_aw_queue.push),
