@@ -627,6 +627,31 @@ the tiers are not yet in the RTL or the reference model.
        even 0.21 beats per cycle.
      - ``make target-rate`` with all tiers on (no overflow, no dropped
        spectrum). Not yet run.
+   * - T-mem1
+     - The specification gave no place to the tier write clients in the
+       memory engine's write order. Behind stage 1, a long stage-1 run holds
+       the tier queues full, and the corner turn's readout, which waits for
+       room in them, stops while its own writes have the higher priority.
+     - low
+     - The memory port states the base order and the starvation rule, and
+       the tier section puts the tier clients after the corner turn and
+       before stage 1.
+     - Unit ``mem`` checks every write grant against the order and the
+       starvation rule, with all six write clients busy at a starvation
+       limit of 12.
+   * - T-mem2
+     - A first version kept the tier tile poison in the memory engine, 3,072
+       flops read by the splitter. The unit did not route (258 DRC
+       violations), and the reduced-size top missed the clock by 1.03 ns on
+       the read splitter's tile limit.
+     - medium
+     - The engine keeps no tier poison. A tier burst is acknowledged with its
+       outcome, and the tier unit, the sequencer and stage 1 carry the tier
+       tile faults as they carry the base ones. The tier ring's base and
+       slot counts are selected a stage ahead of the splitter's multiply and
+       add.
+     - Unit ``mem`` (failed and timed-out tier bursts acknowledged as
+       failed); ``make pnr PNR_UNITS=mem``; ``make synth-reduced``.
 
 The reviewer checked and found to hold: the tier tile and byte map, trial
 numbering and table sizes, tier noise within √2 of the base, the group spread

@@ -901,6 +901,13 @@ outside reset. Beats of a read burst are counted by ID; ``RLAST`` is not used.
 W beats follow the order of their AW transfers and a burst's AW is issued only
 once its data is staged.
 
+Requests are served one run at a time in each direction. Reads are taken in
+the order stage 2, stage 1, and writes in the order output, corner turn,
+stage 1. A request that has waited ``STARVE_LIMIT`` cycles or more is served
+ahead of the others. When both read requests have waited that long, stage 1
+is served first, and among such write requests the order decides. A new
+``STARVE_LIMIT`` takes effect one cycle after it is written.
+
 The engine serves three rings.
 
 .. list-table::
@@ -1473,8 +1480,9 @@ Tiers are enabled one by one in ``TIER_CTRL``. With every tier disabled the
 block behaves exactly as described in the sections above.
 
 This section specifies the tiers ahead of their RTL. The block as built has
-only the tier unit, outside ``chl_top``, so it has none of the tier registers,
-tables, rings or records below, ``CONFIG.TIERS`` reads 0, and it behaves as
+only the tier unit, outside ``chl_top``, and the memory engine's tier rings,
+whose write clients are held idle, so it has none of the tier registers,
+tables or records below, ``CONFIG.TIERS`` reads 0, and it behaves as
 described in the sections above.
 
 Tier samples
@@ -1521,6 +1529,11 @@ memory port that ``WSTRB`` is all ones holds for every other write. The beats
 of 8 consecutive channels, starting at a multiple of 8, form one burst of
 8 beats per tier, so every tier write burst is 256 bytes at a 256-byte
 aligned address.
+
+The tier writes sit between the corner turn and stage 1 in the write order,
+tier 1 first, because the corner turn's readout waits for room in the tier
+queues. The full order is output, corner turn, tier 1, tier 2, tier 3,
+stage 1.
 
 The corner turn reads out a tile only when its base slot and every tier slot
 that the tile writes are no longer needed by stage 1. A block's base and tier

@@ -106,6 +106,7 @@ module chl_mem
   logic [RD_CLIENTS-1:0] rd_starving;
   logic [RD_CLIENTS-1:0] rd_grant;
   logic [STARVE_W-1:0] rd_wait[RD_CLIENTS];
+  logic [RD_CLIENTS-1:0] rd_wait_reached;
   logic rd_run_ready;
   logic rd_grant_sb1;
   mem_req_t rd_run;
@@ -140,6 +141,7 @@ module chl_mem
   logic [WR_CLIENTS-1:0] wr_starving;
   logic [WR_CLIENTS-1:0] wr_grant;
   logic [STARVE_W-1:0] wr_wait[WR_CLIENTS];
+  logic [WR_CLIENTS-1:0] wr_wait_reached;
   logic [WR_CLIENT_W-1:0] wr_grant_client;
   logic wr_run_ready;
   logic wr_run_valid;
@@ -203,13 +205,17 @@ module chl_mem
   logic stray_pulse;
   logic timeout_pulse;
 
+  function automatic logic [STARVE_W-1:0] step_wait(input logic [STARVE_W-1:0] wait_count);
+    return (wait_count == '1) ? wait_count : wait_count + 1'b1;
+  endfunction
+
   // Pick a read client, a starving one first
   assign rd_req_valid[RD_SB2] = sb2_rd.req_valid;
   assign rd_req_valid[RD_SB1] = sb1_rd.req_valid;
 
   always_comb begin
     for (int c = 0; c < RD_CLIENTS; c++) begin
-      rd_starving[c] = rd_req_valid[c] && rd_wait[c] >= cfg.starve_limit;
+      rd_starving[c] = rd_req_valid[c] && rd_wait_reached[c];
     end
   end
 
@@ -221,13 +227,22 @@ module chl_mem
   assign sb1_rd.req_ready = rd_grant[RD_SB1];
   assign sb2_rd.req_ready = rd_grant[RD_SB2];
 
+  // Count the cycles each request waits, and compare the count with the limit as it is
+  // written, so that the compare stays off the grant path. A new limit takes effect one
+  // cycle after it is written.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < RD_CLIENTS; c++) rd_wait[c] <= '0;
+      rd_wait_reached <= {RD_CLIENTS{cfg.starve_limit == '0}};
     end else begin
       for (int c = 0; c < RD_CLIENTS; c++) begin
-        if (!rd_req_valid[c] || rd_grant[c]) rd_wait[c] <= '0;
-        else if (rd_wait[c] != '1) rd_wait[c] <= rd_wait[c] + 1'b1;
+        if (!rd_req_valid[c] || rd_grant[c]) begin
+          rd_wait[c] <= '0;
+          rd_wait_reached[c] <= cfg.starve_limit == '0;
+        end else begin
+          rd_wait[c] <= step_wait(rd_wait[c]);
+          rd_wait_reached[c] <= step_wait(rd_wait[c]) >= cfg.starve_limit;
+        end
       end
     end
   end
@@ -374,7 +389,7 @@ module chl_mem
   // Pick a write client once the previous run has staged its data
   always_comb begin
     for (int c = 0; c < WR_CLIENTS; c++) begin
-      wr_starving[c] = wr_req_valid[c] && wr_wait[c] >= cfg.starve_limit;
+      wr_starving[c] = wr_req_valid[c] && wr_wait_reached[c];
     end
   end
 
@@ -409,10 +424,16 @@ module chl_mem
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < WR_CLIENTS; c++) wr_wait[c] <= '0;
+      wr_wait_reached <= {WR_CLIENTS{cfg.starve_limit == '0}};
     end else begin
       for (int c = 0; c < WR_CLIENTS; c++) begin
-        if (!wr_req_valid[c] || wr_grant[c]) wr_wait[c] <= '0;
-        else if (wr_wait[c] != '1) wr_wait[c] <= wr_wait[c] + 1'b1;
+        if (!wr_req_valid[c] || wr_grant[c]) begin
+          wr_wait[c] <= '0;
+          wr_wait_reached[c] <= cfg.starve_limit == '0;
+        end else begin
+          wr_wait[c] <= step_wait(wr_wait[c]);
+          wr_wait_reached[c] <= step_wait(wr_wait[c]) >= cfg.starve_limit;
+        end
       end
     end
   end

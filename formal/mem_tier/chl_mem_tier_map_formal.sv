@@ -1,0 +1,145 @@
+// Tier write byte map proof harness
+
+module chl_mem_tier_map_formal
+  import chl_pkg::*;
+  import chl_tier_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 1024,
+    parameter int TIER = 0,
+    localparam int LANE_W = $clog2(BEAT_BYTES),
+    localparam int LINE_W = $clog2(TIER_BURST)
+) (
+    input logic clk,
+    input logic [AXI_ADDR_W-1:0] ring_base,
+    input logic [RING_POS_W-1:0] ring_tiles,
+    input logic [RING_POS_W-1:0] slot,
+    input logic [PLACE_W-1:0] part_a,
+    input logic [PLACE_W-1:0] part_b,
+    input logic [CHAN_W-1:0] group_a,
+    input logic [CHAN_W-1:0] group_b,
+    input logic [LINE_W-1:0] line_a,
+    input logic [LINE_W-1:0] line_b,
+    input logic [LANE_W-1:0] lane_a,
+    input logic [LANE_W-1:0] lane_b,
+    input logic [AXI_ADDR_W-1:0] watched
+);
+
+  localparam int PARTS = tier_factor(TIER);
+  localparam int GROUPS = NUM_CHANNELS / TIER_BURST;
+  localparam int PART_BYTES = BEAT_BYTES / PARTS;
+  localparam int TILE_BYTES = NUM_CHANNELS * BEAT_BYTES;
+
+  mem_req_t req_a;
+  mem_req_t req_b;
+  mem_req_t req_found;
+  logic [AXI_STRB_W-1:0] strobe_a;
+  logic [AXI_STRB_W-1:0] strobe_b;
+  logic [AXI_STRB_W-1:0] strobe_found;
+  logic [OFFSET_W-1:0] offset_a;
+  logic [OFFSET_W-1:0] offset_b;
+  logic [OFFSET_W-1:0] offset_found;
+  logic [AXI_ADDR_W-1:0] tile_start;
+  logic [AXI_ADDR_W-1:0] byte_a;
+  logic [AXI_ADDR_W-1:0] byte_b;
+  logic [AXI_ADDR_W-1:0] byte_found;
+  logic [AXI_ADDR_W-1:0] watched_pos;
+  logic [PLACE_W-1:0] part_found;
+  logic [CHAN_W-1:0] group_found;
+  logic [LINE_W-1:0] line_found;
+  logic [LANE_W-1:0] lane_found;
+  logic valid_a;
+  logic valid_b;
+  logic written_a;
+  logic written_b;
+  logic in_tile;
+
+  // Requests of two parts and groups of the tile in slot p, and the request that should
+  // write the watched byte
+  assign offset_a = OFFSET_W'(slot) * OFFSET_W'(NUM_CHANNELS) + OFFSET_W'(group_a) * OFFSET_W'(TIER_BURST);
+  assign offset_b = OFFSET_W'(slot) * OFFSET_W'(NUM_CHANNELS) + OFFSET_W'(group_b) * OFFSET_W'(TIER_BURST);
+  assign offset_found = OFFSET_W'(slot) * OFFSET_W'(NUM_CHANNELS) +
+      OFFSET_W'(group_found) * OFFSET_W'(TIER_BURST);
+
+  chl_mem_tier #(
+      .TIER(TIER)
+  ) u_a (
+      .offset(offset_a),
+      .part(part_a),
+      .tag('0),
+      .req(req_a),
+      .strobe(strobe_a)
+  );
+
+  chl_mem_tier #(
+      .TIER(TIER)
+  ) u_b (
+      .offset(offset_b),
+      .part(part_b),
+      .tag('0),
+      .req(req_b),
+      .strobe(strobe_b)
+  );
+
+  chl_mem_tier #(
+      .TIER(TIER)
+  ) u_found (
+      .offset(offset_found),
+      .part(part_found),
+      .tag('0),
+      .req(req_found),
+      .strobe(strobe_found)
+  );
+
+  // A run's beat k lies at the ring base plus 32 (offset + k), which the run splitter proof
+  // shows for the tier rings
+  assign tile_start = ring_base + AXI_ADDR_W'(slot) * AXI_ADDR_W'(TILE_BYTES);
+  assign byte_a = ring_base + ((AXI_ADDR_W'(req_a.offset) + AXI_ADDR_W'(line_a)) << LANE_W) +
+      AXI_ADDR_W'(lane_a);
+  assign byte_b = ring_base + ((AXI_ADDR_W'(req_b.offset) + AXI_ADDR_W'(line_b)) << LANE_W) +
+      AXI_ADDR_W'(lane_b);
+  assign byte_found = ring_base +
+      ((AXI_ADDR_W'(req_found.offset) + AXI_ADDR_W'(line_found)) << LANE_W) +
+      AXI_ADDR_W'(lane_found);
+
+  assign valid_a = int'(part_a) < PARTS && int'(group_a) < GROUPS;
+  assign valid_b = int'(part_b) < PARTS && int'(group_b) < GROUPS;
+  assign written_a = valid_a && strobe_a[lane_a];
+  assign written_b = valid_b && strobe_b[lane_b];
+
+  // Decompose the watched byte by the specification: channel c, byte s of part s / (32 / D)
+  assign in_tile = watched >= tile_start && watched - tile_start < AXI_ADDR_W'(TILE_BYTES);
+  assign watched_pos = watched - tile_start;
+  assign lane_found = watched_pos[LANE_W-1:0];
+  assign line_found = watched_pos[LANE_W+:LINE_W];
+  assign group_found = CHAN_W'(watched_pos >> (LANE_W + LINE_W));
+  assign part_found = PLACE_W'(int'(lane_found) / PART_BYTES);
+
+  // Aligned rings of legal size inside the address space, and a slot inside the ring
+  always_comb begin
+    assume (ring_base[11:0] == '0);
+    assume (ring_tiles != '0 && longint'(ring_tiles) * NUM_CHANNELS < (longint'(1) << 24));
+    assume (slot < ring_tiles);
+    assume ((AXI_ADDR_W + 1)'(ring_base) + (AXI_ADDR_W + 1)'(ring_tiles) * (AXI_ADDR_W + 1)'(TILE_BYTES)
+            <= (AXI_ADDR_W + 1)'(1) << AXI_ADDR_W);
+  end
+
+  always_comb begin
+    // Each request is one 8-line burst at an aligned offset of the tier's ring
+    if (valid_a) begin
+      assert (req_a.ring == RING_TM && req_a.tier == TIER_W'(TIER + 1));
+      assert (req_a.beats == RUN_W'(TIER_BURST) && req_a.offset[LINE_W-1:0] == '0);
+      assert (req_a.offset == offset_a);
+      assert ($countones(strobe_a) == PART_BYTES);
+    end
+
+    // No byte outside the tile, and no byte written by two requests or lines
+    if (written_a) assert (byte_a >= tile_start && byte_a - tile_start < AXI_ADDR_W'(TILE_BYTES));
+    if (written_a && written_b && byte_a == byte_b) begin
+      assert (part_a == part_b && group_a == group_b && line_a == line_b && lane_a == lane_b);
+    end
+
+    // Every byte of the tile written by the request of its part and group
+    if (in_tile) assert (strobe_found[lane_found] && byte_found == watched);
+  end
+
+endmodule
