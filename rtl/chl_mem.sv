@@ -150,6 +150,7 @@ module chl_mem
   mem_req_t wr_run;
   mem_req_t [WR_CLIENTS-1:0] wr_reqs;
   logic [WR_CLIENTS-1:0][AXI_STRB_W-1:0] wr_strobes;
+  logic [AXI_STRB_W-1:0] wr_grant_strobe;
   logic [AXI_STRB_W-1:0] wr_run_strobe;
   logic [WR_CLIENTS-1:0] wr_client_data_valid;
   logic [WR_CLIENTS-1:0] wr_client_data_ready;
@@ -406,7 +407,18 @@ module chl_mem
   end
 
   assign wr_run_valid = |wr_req_valid && !wr_run_active;
-  assign wr_run = wr_reqs[wr_grant_client];
+
+  // Select by client number; the numbers past the last client select the first
+  always_comb begin
+    wr_run = wr_reqs[WR_OUT];
+    wr_grant_strobe = wr_strobes[WR_OUT];
+    for (int c = 1; c < WR_CLIENTS; c++) begin
+      if (wr_grant_client == WR_CLIENT_W'(c)) begin
+        wr_run = wr_reqs[c];
+        wr_grant_strobe = wr_strobes[c];
+      end
+    end
+  end
 
   always_comb begin
     for (int c = 0; c < WR_CLIENTS; c++) begin
@@ -452,7 +464,7 @@ module chl_mem
   always_ff @(posedge clk) begin
     if (|wr_grant) begin
       wr_run_client <= wr_grant_client;
-      wr_run_strobe <= wr_strobes[wr_grant_client];
+      wr_run_strobe <= wr_grant_strobe;
     end
   end
 
@@ -480,8 +492,16 @@ module chl_mem
   );
 
   // Take data beats from the client of the active run
-  assign wr_data_valid = wr_run_active && wr_client_data_valid[wr_run_client];
-  assign wr_data = wr_client_data[wr_run_client];
+  always_comb begin
+    wr_data_valid = wr_run_active && wr_client_data_valid[WR_OUT];
+    wr_data = wr_client_data[WR_OUT];
+    for (int c = 1; c < WR_CLIENTS; c++) begin
+      if (wr_run_client == WR_CLIENT_W'(c)) begin
+        wr_data_valid = wr_run_active && wr_client_data_valid[c];
+        wr_data = wr_client_data[c];
+      end
+    end
+  end
 
   always_comb begin
     for (int c = 0; c < WR_CLIENTS; c++) begin

@@ -120,6 +120,29 @@ module chl_mem_addr
   logic [PAGE_NUMBER_W-1:0] following_page;
   logic [AXI_ADDR_W-1:0] next_addr;
 
+  // Ring registers of a request's tier, tier 0 for the base rings
+  function automatic logic [RING_POS_W-1:0] tier_count(
+      input logic [TIER_W-1:0] tier, input logic [RING_POS_W-1:0] base_count,
+      input logic [NUM_TIERS-1:0][RING_POS_W-1:0] tier_counts);
+    case (tier)
+      TIER_W'(1): return tier_counts[0];
+      TIER_W'(2): return tier_counts[1];
+      TIER_W'(3): return tier_counts[2];
+      default: return base_count;
+    endcase
+  endfunction
+
+  function automatic logic [AXI_ADDR_W-1:0] tier_base(
+      input logic [TIER_W-1:0] tier, input logic [AXI_ADDR_W-1:0] base_address,
+      input logic [NUM_TIERS-1:0][AXI_ADDR_W-1:0] tier_addresses);
+    case (tier)
+      TIER_W'(1): return tier_addresses[0];
+      TIER_W'(2): return tier_addresses[1];
+      TIER_W'(3): return tier_addresses[2];
+      default: return base_address;
+    endcase
+  endfunction
+
   function automatic logic [STEP_W-1:0] limit_of(input logic [POS_W-1:0] count);
     return (count >= POS_W'(AXI_MAX_BURST)) ? MAX_STEP : STEP_W'(count);
   endfunction
@@ -152,8 +175,8 @@ module chl_mem_addr
     if (run_ready && run_valid) begin
       s0_run <= run;
       s0_client <= run_client;
-      s0_s1_blocks <= (run.tier == '0) ? cfg.s1_blocks : cfg.tier_s1_blocks[run.tier-1'b1];
-      s0_tm_tiles <= (run.tier == '0) ? cfg.tm_tiles : cfg.tier_tm_tiles[run.tier-1'b1];
+      s0_s1_blocks <= tier_count(run.tier, cfg.s1_blocks, cfg.tier_s1_blocks);
+      s0_tm_tiles <= tier_count(run.tier, cfg.tm_tiles, cfg.tier_tm_tiles);
     end
   end
 
@@ -207,9 +230,9 @@ module chl_mem_addr
       s2_size <= s1_size;
       s2_to_end <= s1_size - POS_W'(s1_offset);
       case (s1_ring)
-        RING_S1:   s2_ring_base <= (s1_tier == '0) ? cfg.s1_base : cfg.tier_s1_base[s1_tier-1'b1];
+        RING_S1:   s2_ring_base <= tier_base(s1_tier, cfg.s1_base, cfg.tier_s1_base);
         RING_CAND: s2_ring_base <= cfg.cand_base;
-        default:   s2_ring_base <= (s1_tier == '0) ? cfg.tm_base : cfg.tier_tm_base[s1_tier-1'b1];
+        default:   s2_ring_base <= tier_base(s1_tier, cfg.tm_base, cfg.tier_tm_base);
       endcase
     end
   end
