@@ -652,6 +652,19 @@ the tiers are not yet in the RTL or the reference model.
        add.
      - Unit ``mem`` (failed and timed-out tier bursts acknowledged as
        failed); ``make pnr PNR_UNITS=mem``; ``make synth-reduced``.
+   * - T-mem3
+     - With all six write clients busy, every client ahead of stage 1 starves
+       again while stage 1 waits, and the fixed order among starving clients
+       held stage 1 off for 3,515 cycles at a limit of 12. During a tile's
+       readout the corner turn and the three tiers keep the write port busy,
+       so stage 1's writes would wait for the whole readout.
+     - high
+     - Starving write clients are served in rounds, each once in the order
+       before any of them again, so a starving request waits for at most one
+       run of each other client.
+     - Unit ``mem`` checks every grant against the rounds and each client's
+       longest wait against ``STARVE_LIMIT`` plus six of the longest runs,
+       with all write clients busy at a limit of 12.
 
 The reviewer checked and found to hold: the tier tile and byte map, trial
 numbering and table sizes, tier noise within √2 of the base, the group spread
@@ -912,3 +925,25 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   (``+max_cycles``), three times the default.
 * A repeat of a complete spectrum that arrives while the spectrum is being
   released may count as duplicate or stale, as the specification allows.
+* Row T4 names a unit ``mem`` test of the partial-write poison, but the
+  memory engine keeps no tier poison. The engine's unit test checks only that
+  a failed or timed-out tier burst is acknowledged as failed, and the poison
+  must be tested where it is kept, in the sequencer and stage 1.
+* The memory engine forms ``WSTRB`` of a tier burst from the request's part
+  and does not use the client's ``strb``. A tier client whose ``strb``
+  disagrees with its part is caught only by the bound checker in simulation.
+* Verilator records the eight lines of the two tier selection functions of
+  ``chl_mem_addr`` as never run, although the unit test uses every tier ring
+  and the mutants on those lines are killed. ``chl_mem_addr`` still reaches
+  94% of its lines.
+* The proof of the tier write byte map takes the address of a run's beat
+  from the run splitter proof, whose bound is 12 cycles. No bounded job runs
+  a whole tier tile through the splitter, which takes a run every second
+  cycle.
+* The rounds of starving write clients change the base write order in one
+  case: a client that starves again while another starving client still
+  waits is now served after it. Only the top-level tests named in this
+  change's report were rerun to show that the base outputs are unchanged.
+* The read arbiter keeps its rule that stage 1 goes first when both read
+  clients are starving, so stage 2 can wait as long as stage 1 starves again
+  before each of its runs ends.

@@ -905,8 +905,10 @@ Requests are served one run at a time in each direction. Reads are taken in
 the order stage 2, stage 1, and writes in the order output, corner turn,
 stage 1. A request that has waited ``STARVE_LIMIT`` cycles or more is served
 ahead of the others. When both read requests have waited that long, stage 1
-is served first, and among such write requests the order decides. A new
-``STARVE_LIMIT`` takes effect one cycle after it is written.
+is served first. Write requests that have waited that long are served in the
+order, each once, before any of them is served again, so such a request waits
+for at most one run of each other write client. A new ``STARVE_LIMIT`` takes
+effect one cycle after it is written.
 
 The engine serves three rings.
 

@@ -139,6 +139,8 @@ module chl_mem
   // Write arbitration and the active run
   logic [WR_CLIENTS-1:0] wr_req_valid;
   logic [WR_CLIENTS-1:0] wr_starving;
+  logic [WR_CLIENTS-1:0] wr_served;
+  logic [WR_CLIENTS-1:0] wr_contending;
   logic [WR_CLIENTS-1:0] wr_grant;
   logic [STARVE_W-1:0] wr_wait[WR_CLIENTS];
   logic [WR_CLIENTS-1:0] wr_wait_reached;
@@ -394,15 +396,31 @@ module chl_mem
     end
   end
 
+  // Serve each starving client once before any of them again. Without the round, the clients
+  // ahead of a starving one starve again while it waits when every client is busy, and the
+  // last client is never served.
+  assign wr_contending = wr_starving & ~wr_served;
+
   always_comb begin
     wr_grant_client = '0;
     for (int c = WR_CLIENTS - 1; c >= 0; c--) begin
       if (wr_req_valid[c]) wr_grant_client = WR_CLIENT_W'(c);
     end
     for (int c = WR_CLIENTS - 1; c >= 0; c--) begin
-      if (wr_starving[c] && !(|(wr_starving & ((WR_CLIENTS)'(1) << c) - 1'b1))) begin
+      if (wr_contending[c] && !(|(wr_contending & ((WR_CLIENTS)'(1) << c) - 1'b1))) begin
         wr_grant_client = WR_CLIENT_W'(c);
       end
+    end
+  end
+
+  // End the round once no starving client is left unserved
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_served <= '0;
+    end else if ((wr_contending & ~wr_grant) == '0) begin
+      wr_served <= '0;
+    end else begin
+      wr_served <= wr_served | (wr_grant & wr_contending);
     end
   end
 

@@ -1111,12 +1111,15 @@ module tb_chl_mem;
           ));
   endtask
 
-  // Write arbitration: a client whose request has waited STARVE_LIMIT cycles goes first, the
-  // order out, corner turn, tiers 1 to 3, stage 1 otherwise
+  // Write arbitration: clients whose requests have waited STARVE_LIMIT cycles go first, each
+  // once in a round, and the order is out, corner turn, tiers 1 to 3, stage 1
   int priority_rank[WR_CLIENTS] = '{0, 1, 5, 2, 3, 4};
+  bit arb_served[WR_CLIENTS];
   int arb_wait[WR_CLIENTS];
   int arb_max_wait[WR_CLIENTS];
   int starved_grants = 0;
+  longint last_grant_cycle = 0;
+  int longest_run = 0;
   longint aw_before_cut;
 
   always @(negedge clk) begin
@@ -1142,7 +1145,10 @@ module tb_chl_mem;
         tier3_wr.req_ready
     };
     if (!rst_n) begin
-      for (int c = 0; c < WR_CLIENTS; c++) arb_wait[c] = 0;
+      for (int c = 0; c < WR_CLIENTS; c++) begin
+        arb_wait[c]   = 0;
+        arb_served[c] = 1'b0;
+      end
     end else begin
       expected = -1;
       granted = -1;
@@ -1152,7 +1158,7 @@ module tb_chl_mem;
           check(granted < 0 && valid[c], "one write client granted, with a request");
           granted = c;
         end
-        if (valid[c] && arb_wait[c] >= int'(cfg.starve_limit) &&
+        if (valid[c] && arb_wait[c] >= int'(cfg.starve_limit) && !arb_served[c] &&
             (!any_starving || priority_rank[c] < priority_rank[expected])) begin
           any_starving = 1'b1;
           expected = c;
@@ -1166,6 +1172,9 @@ module tb_chl_mem;
         end
       end
       if (granted >= 0) begin
+        if (int'(cycle - last_grant_cycle) > longest_run)
+          longest_run = int'(cycle - last_grant_cycle);
+        last_grant_cycle = cycle;
         check(granted == expected, $sformatf(
               "write grant to client %0d, expected %0d (waits %p)", granted, expected, arb_wait));
         if (any_starving) begin
@@ -1176,6 +1185,19 @@ module tb_chl_mem;
             end
           end
         end
+      end
+
+      // The round ends when every starving client has been served
+      if (granted >= 0 && any_starving) arb_served[granted] = 1'b1;
+      begin
+        bit open_round;
+        open_round = 1'b0;
+        for (int c = 0; c < WR_CLIENTS; c++) begin
+          if (valid[c] && !ready[c] && arb_wait[c] >= int'(cfg.starve_limit) && !arb_served[c]) begin
+            open_round = 1'b1;
+          end
+        end
+        if (!open_round) for (int c = 0; c < WR_CLIENTS; c++) arb_served[c] = 1'b0;
       end
       for (int c = 0; c < WR_CLIENTS; c++) begin
         if (!valid[c] || ready[c]) arb_wait[c] = 0;
@@ -1390,6 +1412,9 @@ module tb_chl_mem;
 
     $display("[%0d] phase 2b: every write client busy, starvation limit 12", cycle);
     cfg.starve_limit = 16'd12;
+    for (int c = 0; c < WR_CLIENTS; c++) arb_max_wait[c] = 0;
+    longest_run = 0;
+    last_grant_cycle = cycle;
     fork
       write_client(0, 40, 0, 8);
       write_client(1, 40, 0, 24);
@@ -1399,6 +1424,14 @@ module tb_chl_mem;
       tier_client(3, 60, 0);
     join
     wait_quiet("phase 2b", 40000);
+    $display("[%0d] longest wait per write client %p, longest run %0d cycles", cycle, arb_max_wait,
+             longest_run);
+
+    // A starving request waits at most for one run of each other client
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      check(arb_max_wait[c] <= 12 + WR_CLIENTS * longest_run, $sformatf(
+            "write client %0d waited %0d cycles at most", c, arb_max_wait[c]));
+    end
     cfg.starve_limit = 16'd64;
     check(starved_grants > 0, $sformatf(
           "%0d grants went to a starving client out of order", starved_grants));
