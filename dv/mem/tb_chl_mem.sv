@@ -22,6 +22,7 @@ module tb_chl_mem;
   localparam int WR_CLIENTS = 6;
   localparam int TIER_CLIENT = 3;
   localparam int MAX_CYCLES = 400_000;
+  localparam int MAX_FAILURES = 1000;
   localparam int LATE_DELAY = 1500;
   localparam int TIMEOUT_CYCLES = 400;
   localparam int MAX_OUTSTANDING_RUNS = 6;
@@ -1231,9 +1232,11 @@ module tb_chl_mem;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > MAX_CYCLES) begin
-      $display("[%0d] FAIL watchdog expired, slave holds %0d reads, %0d AW, %0d B", cycle,
-               rd_bursts.size(), aw_queue.size(), b_queue.size());
+    // Stop a broken engine early, because its stray bursts only slow the slave down
+    if (cycle > MAX_CYCLES || failed > MAX_FAILURES) begin
+      $display(
+          "[%0d] FAIL watchdog expired or %0d checks failed, slave holds %0d reads, %0d AW, %0d B",
+          cycle, failed, rd_bursts.size(), aw_queue.size(), b_queue.size());
       report_open_runs();
       stop_at_watchdog();
     end
