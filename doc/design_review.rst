@@ -469,8 +469,10 @@ cases through it. Its first version ran each tier once per super-block of 256
 tier samples, staggered so that at most one tier pass followed a base block.
 Rows T1 to T5 are that review's findings, and rows T6 to T10 were found while
 the tiers were specified. Each fix is in the interface specification
-(Downsampling tiers). None of the tests named below has been run yet, because
-the tiers are not yet in the RTL or the reference model.
+(Downsampling tiers). None of the tests named in rows T1 to T13 has been run
+yet, because the tiers are not yet in the RTL or the reference model. The rows
+T-mem1 to T-mem3 were found while the memory engine's tier part was built, and
+their tests pass.
 
 .. list-table::
    :header-rows: 1
@@ -638,7 +640,7 @@ the tiers are not yet in the RTL or the reference model.
        before stage 1.
      - Unit ``mem`` checks every write grant against the order and the
        starvation rule, with all six write clients busy at a starvation
-       limit of 12.
+       limit of 12. Passes in both simulators.
    * - T-mem2
      - A first version kept the tier tile poison in the memory engine, 3,072
        flops read by the splitter. The unit did not route (258 DRC
@@ -651,7 +653,10 @@ the tiers are not yet in the RTL or the reference model.
        slot counts are selected a stage ahead of the splitter's multiply and
        add.
      - Unit ``mem`` (failed and timed-out tier bursts acknowledged as
-       failed); ``make pnr PNR_UNITS=mem``; ``make synth-reduced``.
+       failed), which passes; ``make pnr PNR_UNITS=mem`` routes with no DRC
+       violation, 4.51 ns of setup slack and 0.37 ns of hold slack;
+       ``make synth-reduced`` has no memory engine path among its 20 worst
+       endpoints.
    * - T-mem3
      - With all six write clients busy, every client ahead of stage 1 starves
        again while stage 1 waits, and the fixed order among starving clients
@@ -664,7 +669,8 @@ the tiers are not yet in the RTL or the reference model.
        run of each other client.
      - Unit ``mem`` checks every grant against the rounds and each client's
        longest wait against ``STARVE_LIMIT`` plus six of the longest runs,
-       with all write clients busy at a limit of 12.
+       with all write clients busy at a limit of 12. The longest wait was
+       about 200 cycles, with runs of up to 98 cycles.
 
 The reviewer checked and found to hold: the tier tile and byte map, trial
 numbering and table sizes, tier noise within √2 of the base, the group spread
