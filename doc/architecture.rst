@@ -570,32 +570,31 @@ direction per cycle, and events pass a pending counter that counts coincident
 events exactly.
 
 The write arbiter has six clients: the output, the corner turn, the three tier
-clients and stage 1, in that priority order. Starving clients are served in rounds.
-A mask of the clients served in the current round is cleared once no starving
-client is left outside it, so a client that starves again waits for the
-others of the round. Each tier client (``tier1_wr`` to
-``tier3_wr``, ``chl_tier_wr_if.engine``) asks for one burst of 8 lines at a
-beat offset of its tier's time-major ring. ``chl_mem_tier`` turns the request
-into an ordinary run of 8 beats on ring ``RING_TM`` with the client's tier, so
-it passes the same splitter, tracker, timeout and acknowledgement as the base
-writes. It also forms the byte lanes of the request's part, bytes
-``part * 32 / D`` to ``(part + 1) * 32 / D - 1``. The lanes are registered
-with the run when it is granted, are kept per write slot as the burst is
-staged, and leave with each W beat through the output FIFO. Base runs carry all
-ones. The engine does not use the client's ``strb``, and the checker asserts
-that it equals the lanes of the part.
+clients and stage 1, in that priority order. Starving clients are served in
+rounds. A mask of the clients served in the current round is cleared once no
+starving client is left outside it, so a client that starves again waits for
+the others of the round. Each tier client (``tier1_wr`` to ``tier3_wr``,
+``chl_tier_wr_if.engine``) asks for one burst of 8 lines at a beat offset of
+its tier's time-major ring. ``chl_mem_tier`` turns the request into an
+ordinary run of 8 beats on ring ``RING_TM`` with the client's tier, so it
+passes the same splitter, tracker, timeout and acknowledgement as the base
+writes. It also forms the byte lanes of the request's part, bytes ``part * 32
+/ D`` to ``(part + 1) * 32 / D - 1``. The lanes are registered with the run
+when it is granted, are kept per write slot as the burst is staged, and leave
+with each W beat through the output FIFO. Base runs carry all ones. The engine
+does not use the client's ``strb``, and the checker asserts that it equals the
+lanes of the part.
 
 Each request carries its tier (``mem_req_t.tier``) into the splitter. The
 splitter selects the tier's ``S1_BLOCKS`` and ``TM_TILES`` as it captures the
 run, so the stream multiply and the stream size start from registers, and it
 selects the ring base one stage later, ahead of the base add. The burst
 generator, whose limit recurrence is the splitter's critical loop, is
-unchanged. Both arbiters compare each wait count with ``STARVE_LIMIT`` as
-the count is written and keep the result in a flop, so that the compare no
-longer lies on the path from the configuration to the grant and the client's
-ready. The engine keeps no tier poison. A failed tier burst is only
-acknowledged as failed, and the tier unit, the sequencer and stage 1 carry the
-fault.
+unchanged. Both arbiters compare each wait count with ``STARVE_LIMIT`` as the
+count is written and keep the result in a flop, so that the compare no longer
+lies on the path from the configuration to the grant and the client's ready.
+The engine keeps no tier poison. A failed tier burst is only acknowledged as
+failed, and the tier unit, the sequencer and stage 1 carry the fault.
 
 Tier unit
 ---------
