@@ -473,6 +473,10 @@ the tiers were specified. Each fix is in the interface specification
 tier passes were built. A test named below has not been run yet unless its row
 says so, because most tier units are not yet in the RTL or the reference
 model.
+(Downsampling tiers). None of the tests named in rows T1 to T13 has been run
+yet, because the tiers are not yet in the RTL or the reference model. The rows
+T-mem1 to T-mem3 were found while the memory engine's tier part was built, and
+their tests pass.
 
 .. list-table::
    :header-rows: 1
@@ -684,6 +688,48 @@ model.
        sums that a sample uses.
      - Unit ``sb2`` (stale failures left in the map entry of every later slot
        use, cleared by each slot's first part).
+   * - T-mem1
+     - The specification gave no place to the tier write clients in the
+       memory engine's write order. Behind stage 1, a long stage-1 run holds
+       the tier queues full, and the corner turn's readout, which waits for
+       room in them, stops while its own writes have the higher priority.
+     - low
+     - The memory port states the base order and the starvation rule, and
+       the tier section puts the tier clients after the corner turn and
+       before stage 1.
+     - Unit ``mem`` checks every write grant against the order and the
+       starvation rule, with all six write clients busy at a starvation
+       limit of 12. Passes in both simulators.
+   * - T-mem2
+     - A first version kept the tier tile poison in the memory engine, 3,072
+       flops read by the splitter. The unit did not route (258 DRC
+       violations), and the reduced-size top missed the clock by 1.03 ns on
+       the read splitter's tile limit.
+     - medium
+     - The engine keeps no tier poison. A tier burst is acknowledged with its
+       outcome, and the tier unit, the sequencer and stage 1 carry the tier
+       tile faults as they carry the base ones. The tier ring's base and
+       slot counts are selected a stage ahead of the splitter's multiply and
+       add.
+     - Unit ``mem`` (failed and timed-out tier bursts acknowledged as
+       failed), which passes; ``make pnr PNR_UNITS=mem`` routes with no DRC
+       violation, 4.51 ns of setup slack and 0.37 ns of hold slack;
+       ``make synth-reduced`` has no memory engine path among its 20 worst
+       endpoints.
+   * - T-mem3
+     - With all six write clients busy, every client ahead of stage 1 starves
+       again while stage 1 waits, and the fixed order among starving clients
+       held stage 1 off for 3,515 cycles at a limit of 12. During a tile's
+       readout the corner turn and the three tiers keep the write port busy,
+       so stage 1's writes would wait for the whole readout.
+     - high
+     - Starving write clients are served in rounds, each once in the order
+       before any of them again, so a starving request waits for at most one
+       run of each other client.
+     - Unit ``mem`` checks every grant against the rounds and each client's
+       longest wait against ``STARVE_LIMIT`` plus six of the longest runs,
+       with all write clients busy at a limit of 12. The longest wait was
+       about 200 cycles, with runs of up to 98 cycles.
 
 The reviewer checked and found to hold: the tier tile and byte map, trial
 numbering and table sizes, tier noise within √2 of the base, the group spread
@@ -1023,3 +1069,25 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   and an error on such a beat flags the group.
 * The tier mask rings of stage 2 (99 words of 272 bits) fill six 256 x 48
   macros, about a third of their bits.
+* Row T4 names a unit ``mem`` test of the partial-write poison, but the
+  memory engine keeps no tier poison. The engine's unit test checks only that
+  a failed or timed-out tier burst is acknowledged as failed, and the poison
+  must be tested where it is kept, in the sequencer and stage 1.
+* The memory engine forms ``WSTRB`` of a tier burst from the request's part
+  and does not use the client's ``strb``. A tier client whose ``strb``
+  disagrees with its part is caught only by the bound checker in simulation.
+* Verilator records the eight lines of the two tier selection functions of
+  ``chl_mem_addr`` as never run, although the unit test uses every tier ring
+  and the mutants on those lines are killed. ``chl_mem_addr`` still reaches
+  94% of its lines.
+* The proof of the tier write byte map takes the address of a run's beat
+  from the run splitter proof, whose bound is 12 cycles. No bounded job runs
+  a whole tier tile through the splitter, which takes a run every second
+  cycle.
+* The rounds of starving write clients change the base write order in one
+  case: a client that starves again while another starving client still
+  waits is now served after it. Only the top-level tests named in this
+  change's report were rerun to show that the base outputs are unchanged.
+* The read arbiter keeps its rule that stage 1 goes first when both read
+  clients are starving, so stage 2 can wait as long as stage 1 starves again
+  before each of its runs ends.
