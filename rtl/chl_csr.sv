@@ -4,7 +4,8 @@ module chl_csr
   import chl_pkg::*;
 #(
     parameter int NUM_CHANNELS = 1024,
-    parameter int NUM_COARSE   = 64
+    parameter int NUM_COARSE   = 64,
+    parameter bit TIERS_BUILT  = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,12 +33,15 @@ module chl_csr
     input logic [RING_POS_W-1:0] cand_write_index,
     input logic [31:0] cand_sequence,
     input logic cand_irq,
+    input logic [NUM_TIERS-1:0] tier_active,
 
     // Table swap
     output logic swap_req,
     output logic swap_history,
     output logic swap_flush,
-    input  logic swap_busy,
+    output logic [NUM_TIERS-1:0] swap_tier_history,
+    output logic [NUM_TIERS-1:0] swap_tier_flush,
+    input logic swap_busy,
 
     // Table reads
     chl_tbl_rd_if.table_side chmask_rd,
@@ -54,6 +58,8 @@ module chl_csr
 
   localparam int NUM_SUBBANDS = NUM_CHANNELS / SUBBAND_CHANNELS;
   localparam int NUM_DMS = NUM_COARSE * FINE_PER_COARSE;
+  localparam int NUM_TIER_COARSE = NUM_COARSE / 2;
+  localparam int NUM_TIER_DMS = NUM_TIER_COARSE * FINE_PER_COARSE;
   localparam int COUNT_W = $clog2(NUM_EVENTS);
 
   // Fixed addresses
@@ -83,6 +89,13 @@ module chl_csr
   localparam int IRQ_W = 4;
   localparam int FAULT_BITS = 6;
   localparam int TBL_ADDR_W = 10;
+  localparam int TBL_SEL_LSB = 0;
+  localparam int TBL_TIER_LSB = 4;
+  localparam int TIER_ACTIVE_LSB = 8;
+  localparam int CONFIG_TIERS = 24;
+  localparam int CONFIG_COARSE_LSB = 16;
+  localparam logic [31:0] CONFIG_WORD = 32'(NUM_CHANNELS) |
+      (32'(NUM_COARSE) << CONFIG_COARSE_LSB) | (32'(TIERS_BUILT) << CONFIG_TIERS);
   localparam int BASE_LO_LSB = 12;
   localparam int BASE_HI_W = AXI_ADDR_W - 32;
 
@@ -114,8 +127,36 @@ module chl_csr
     RW_CLU_CTRL,
     RW_IRQ_COAL,
     RW_TBL_SEL,
+    RW_TIER_CTRL,
+    RW_TIER1_TM_BASE_LO,
+    RW_TIER1_TM_BASE_HI,
+    RW_TIER1_TM_TILES,
+    RW_TIER1_S1_BASE_LO,
+    RW_TIER1_S1_BASE_HI,
+    RW_TIER1_S1_BLOCKS,
+    RW_TIER2_TM_BASE_LO,
+    RW_TIER2_TM_BASE_HI,
+    RW_TIER2_TM_TILES,
+    RW_TIER2_S1_BASE_LO,
+    RW_TIER2_S1_BASE_HI,
+    RW_TIER2_S1_BLOCKS,
+    RW_TIER3_TM_BASE_LO,
+    RW_TIER3_TM_BASE_HI,
+    RW_TIER3_TM_TILES,
+    RW_TIER3_S1_BASE_LO,
+    RW_TIER3_S1_BASE_HI,
+    RW_TIER3_S1_BLOCKS,
     RW_LAST
   } rw_e;
+
+  // Ring registers of a tier, in address order from TIERk_TM_BASE_LO
+  localparam int TIER_RING_REGS = 6;
+  localparam int TIER_TM_BASE_LO = 0;
+  localparam int TIER_TM_BASE_HI = 1;
+  localparam int TIER_TM_TILES = 2;
+  localparam int TIER_S1_BASE_LO = 3;
+  localparam int TIER_S1_BASE_HI = 4;
+  localparam int TIER_S1_BLOCKS = 5;
 
   localparam int NUM_RW = int'(RW_LAST);
 
@@ -145,7 +186,26 @@ module chl_csr
       16'h074,
       16'h078,
       16'h07C,
-      16'h080
+      16'h080,
+      16'h08C,
+      16'h090,
+      16'h094,
+      16'h098,
+      16'h09C,
+      16'h0A0,
+      16'h0A4,
+      16'h0A8,
+      16'h0AC,
+      16'h0B0,
+      16'h0B4,
+      16'h0B8,
+      16'h0BC,
+      16'h0C0,
+      16'h0C4,
+      16'h0C8,
+      16'h0CC,
+      16'h0D0,
+      16'h0D4
   };
 
   localparam logic [31:0] RW_MASK[NUM_RW] = '{
@@ -174,7 +234,26 @@ module chl_csr
       32'h0000_FFFF,
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
-      32'h0000_0007
+      32'h0000_0037,
+      32'h0000_0007,
+      32'hFFFF_F000,
+      32'h0000_00FF,
+      32'h0000_FFFF,
+      32'hFFFF_F000,
+      32'h0000_00FF,
+      32'h0000_FFFF,
+      32'hFFFF_F000,
+      32'h0000_00FF,
+      32'h0000_FFFF,
+      32'hFFFF_F000,
+      32'h0000_00FF,
+      32'h0000_FFFF,
+      32'hFFFF_F000,
+      32'h0000_00FF,
+      32'h0000_FFFF,
+      32'hFFFF_F000,
+      32'h0000_00FF,
+      32'h0000_FFFF
   };
 
   localparam logic [31:0] RW_RESET[NUM_RW] = '{
@@ -203,14 +282,46 @@ module chl_csr
       32'h0000_801A,
       32'h0010_1008,
       32'h0000_0001,
-      32'h0000_0000
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'd40,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'd36,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'd28,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'd36,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'd22,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'd36
   };
 
   // Mark ring and size registers
-  localparam logic [NUM_RW-1:0] RW_RING = NUM_RW'(
-      (1 << RW_TM_BASE_LO) | (1 << RW_TM_BASE_HI) | (1 << RW_TM_TILES) |
-      (1 << RW_S1_BASE_LO) | (1 << RW_S1_BASE_HI) | (1 << RW_S1_BLOCKS) |
-      (1 << RW_CAND_BASE_LO) | (1 << RW_CAND_BASE_HI) | (1 << RW_CAND_RECORDS));
+  function automatic logic [NUM_RW-1:0] ring_registers();
+    logic [NUM_RW-1:0] ring;
+    ring = '0;
+    ring[RW_TM_BASE_LO] = 1'b1;
+    ring[RW_TM_BASE_HI] = 1'b1;
+    ring[RW_TM_TILES] = 1'b1;
+    ring[RW_S1_BASE_LO] = 1'b1;
+    ring[RW_S1_BASE_HI] = 1'b1;
+    ring[RW_S1_BLOCKS] = 1'b1;
+    ring[RW_CAND_BASE_LO] = 1'b1;
+    ring[RW_CAND_BASE_HI] = 1'b1;
+    ring[RW_CAND_RECORDS] = 1'b1;
+    for (int i = RW_TIER1_TM_BASE_LO; i <= RW_TIER3_S1_BLOCKS; i++) ring[i] = 1'b1;
+    return ring;
+  endfunction
+
+  localparam logic [NUM_RW-1:0] RW_RING = ring_registers();
 
   // Decode the access
   logic access;
@@ -246,22 +357,38 @@ module chl_csr
 
   // Check the table range
   table_e tbl_sel;
+  logic [TIER_W-1:0] tbl_tier;
   logic [TBL_ADDR_W-1:0] tbl_addr;
   logic [TBL_ADDR_W:0] tbl_entries;
+  logic [TBL_ADDR_W:0] base_entries;
+  logic [TBL_ADDR_W:0] tier_entries;
   logic swap_busy_status;
   logic status_idle;
 
   always_comb begin
     case (tbl_sel)
-      TBL_CHMASK: tbl_entries = (TBL_ADDR_W + 1)'(NUM_CHANNELS);
-      TBL_K1: tbl_entries = (TBL_ADDR_W + 1)'(NUM_CHANNELS);
-      TBL_K2: tbl_entries = (TBL_ADDR_W + 1)'(NUM_SUBBANDS);
-      TBL_DMC: tbl_entries = (TBL_ADDR_W + 1)'(NUM_COARSE);
-      TBL_DMF: tbl_entries = (TBL_ADDR_W + 1)'(NUM_DMS);
-      TBL_THRESH: tbl_entries = (TBL_ADDR_W + 1)'(NUM_WIDTHS);
-      default: tbl_entries = '0;
+      TBL_CHMASK: base_entries = (TBL_ADDR_W + 1)'(NUM_CHANNELS);
+      TBL_K1: base_entries = (TBL_ADDR_W + 1)'(NUM_CHANNELS);
+      TBL_K2: base_entries = (TBL_ADDR_W + 1)'(NUM_SUBBANDS);
+      TBL_DMC: base_entries = (TBL_ADDR_W + 1)'(NUM_COARSE);
+      TBL_DMF: base_entries = (TBL_ADDR_W + 1)'(NUM_DMS);
+      TBL_THRESH: base_entries = (TBL_ADDR_W + 1)'(NUM_WIDTHS);
+      default: base_entries = '0;
     endcase
   end
+
+  // A tier has its own DMC, DMF and thresholds only, so the other tables have no entry
+  always_comb begin
+    case (tbl_sel)
+      TBL_DMC: tier_entries = (TBL_ADDR_W + 1)'(NUM_TIER_COARSE);
+      TBL_DMF: tier_entries = (TBL_ADDR_W + 1)'(NUM_TIER_DMS);
+      TBL_THRESH: tier_entries = (TBL_ADDR_W + 1)'(NUM_WIDTHS);
+      TBL_CHMASK, TBL_K1, TBL_K2: tier_entries = '0;
+      default: tier_entries = '0;
+    endcase
+  end
+
+  assign tbl_entries = (tbl_tier == '0) ? base_entries : tier_entries;
 
   // Every table access is refused while a swap is pending, because the inactive bank may
   // already be read by stages that have switched.
@@ -369,7 +496,8 @@ module chl_csr
   // Step the table address
   logic tbl_step;
 
-  assign tbl_sel  = table_e'(rw_q[RW_TBL_SEL][2:0]);
+  assign tbl_sel  = table_e'(rw_q[RW_TBL_SEL][TBL_SEL_LSB+:3]);
+  assign tbl_tier = rw_q[RW_TBL_SEL][TBL_TIER_LSB+:TIER_W];
   assign tbl_step = ready_q && tbl_access_q;
 
   always_ff @(posedge clk) begin
@@ -394,8 +522,6 @@ module chl_csr
   logic swap_wait;
   logic swap_done;
   logic active_bank;
-  logic history_pending;
-  logic flush_pending;
   logic tbl_write;
 
   assign tbl_write = tbl_write_q;
@@ -405,27 +531,56 @@ module chl_csr
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       swap_req <= 1'b0;
-      swap_history <= 1'b0;
-      swap_flush <= 1'b0;
       swap_wait <= 1'b0;
       active_bank <= 1'b0;
-      history_pending <= 1'b0;
-      flush_pending <= 1'b0;
     end else begin
       swap_req <= swap_request;
-      if (swap_request) begin
-        swap_history <= history_pending;
-        swap_flush <= flush_pending;
-        history_pending <= 1'b0;
-        flush_pending <= 1'b0;
-      end else if (tbl_write && tbl_sel inside {TBL_K1, TBL_DMC}) begin
-        history_pending <= 1'b1;
-      end else if (tbl_write && tbl_sel inside {TBL_K2, TBL_DMF}) begin
-        flush_pending <= 1'b1;
-      end
       if (swap_req) swap_wait <= 1'b1;
       else if (swap_done) swap_wait <= 1'b0;
       if (swap_done) active_bank <= !active_bank;
+    end
+  end
+
+  // Note the writes that move a history start or flush a pass, per pass tier. K1 and K2 are
+  // shared, so they mark every tier, while a tier's DMC and DMF entries mark that tier alone.
+  logic [NUM_PASSES-1:0] history_write;
+  logic [NUM_PASSES-1:0] flush_write;
+  logic [NUM_PASSES-1:0] history_pending;
+  logic [NUM_PASSES-1:0] flush_pending;
+
+  for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_swap_note
+    localparam logic [TIER_W-1:0] PASS_TIER = TIER_W'(pass);
+
+    assign history_write[pass] = tbl_write &&
+        (tbl_sel == TBL_K1 || (tbl_sel == TBL_DMC && tbl_tier == PASS_TIER));
+    assign flush_write[pass] = tbl_write &&
+        (tbl_sel == TBL_K2 || (tbl_sel == TBL_DMF && tbl_tier == PASS_TIER));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        history_pending[pass] <= 1'b0;
+        flush_pending[pass]   <= 1'b0;
+      end else if (swap_request) begin
+        history_pending[pass] <= 1'b0;
+        flush_pending[pass]   <= 1'b0;
+      end else begin
+        if (history_write[pass]) history_pending[pass] <= 1'b1;
+        if (flush_write[pass]) flush_pending[pass] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      swap_history <= 1'b0;
+      swap_flush <= 1'b0;
+      swap_tier_history <= '0;
+      swap_tier_flush <= '0;
+    end else if (swap_request) begin
+      swap_history <= history_pending[0];
+      swap_flush <= flush_pending[0];
+      swap_tier_history <= history_pending[NUM_PASSES-1:1];
+      swap_tier_flush <= flush_pending[NUM_PASSES-1:1];
     end
   end
 
@@ -475,6 +630,7 @@ module chl_csr
   // array in the cycle of the access that it decodes
   logic tbl_read_req;
   table_e tbl_read_table;
+  logic [TIER_W-1:0] tbl_read_tier;
   logic tbl_read_bank;
   logic [TBL_ADDR_W-1:0] tbl_read_addr;
 
@@ -486,6 +642,7 @@ module chl_csr
   always_ff @(posedge clk) begin
     if (tbl_read_start) begin
       tbl_read_table <= tbl_sel;
+      tbl_read_tier  <= tbl_tier;
       tbl_read_bank  <= !active_bank;
       tbl_read_addr  <= tbl_addr;
     end
@@ -501,11 +658,13 @@ module chl_csr
       .rst_n(rst_n),
       .host_wr_en(tbl_write),
       .host_wr_table(tbl_sel),
+      .host_wr_tier(tbl_tier),
       .host_wr_bank(!active_bank),
       .host_wr_addr(tbl_addr),
       .host_wr_data(wdata_q[FACTOR_W-1:0]),
       .host_rd_en(tbl_read_req),
       .host_rd_table(tbl_read_table),
+      .host_rd_tier(tbl_read_tier),
       .host_rd_bank(tbl_read_bank),
       .host_rd_addr(tbl_read_addr),
       .host_rd_valid(tbl_read_done),
@@ -541,11 +700,14 @@ module chl_csr
     else if (pipeline_idle) restart_hold <= 1'b0;
   end
 
-  // Select read data
+  // Select read data, with the read-only ACTIVE field beside TIER_CTRL.ENABLE
   logic [31:0] rw_read;
+  logic [31:0] tier_active_field;
+
+  assign tier_active_field = rw_hit[RW_TIER_CTRL] ? 32'(tier_active) << TIER_ACTIVE_LSB : '0;
 
   always_comb begin
-    rw_read = '0;
+    rw_read = tier_active_field;
     for (int i = 0; i < NUM_RW; i++) if (rw_hit[i]) rw_read = rw_read | rw_q[i];
   end
 
@@ -556,7 +718,7 @@ module chl_csr
     else begin
       case (paddr)
         ADDR_ID: read_word = BLOCK_ID;
-        ADDR_CONFIG: read_word = {8'b0, 8'(NUM_COARSE), 16'(NUM_CHANNELS)};
+        ADDR_CONFIG: read_word = CONFIG_WORD;
         ADDR_STATUS: read_word = status_word;
         ADDR_IRQ_STATUS: read_word = 32'(irq_status);
         ADDR_FAULTS: read_word = 32'(fault_status);
@@ -564,6 +726,15 @@ module chl_csr
         ADDR_CAND_SEQUENCE: read_word = cand_sequence;
         default: read_word = '0;
       endcase
+    end
+  end
+
+  // Group the ring registers by tier
+  logic [31:0] tier_ring[NUM_TIERS][TIER_RING_REGS];
+
+  for (genvar tier = 0; tier < NUM_TIERS; tier++) begin : g_tier_ring
+    for (genvar index = 0; index < TIER_RING_REGS; index++) begin : g_register
+      assign tier_ring[tier][index] = rw_q[RW_TIER1_TM_BASE_LO+TIER_RING_REGS*tier+index];
     end
   end
 
@@ -606,6 +777,23 @@ module chl_csr
     cfg.storm_limit = rw_q[RW_CLU_CTRL][31:16];
     cfg.irq_count = rw_q[RW_IRQ_COAL][7:0];
     cfg.irq_time = rw_q[RW_IRQ_COAL][31:8];
+
+    // Tier enables reach the pipeline only where the tiers are built in
+    cfg.tier_enable = TIERS_BUILT ? rw_q[RW_TIER_CTRL][NUM_TIERS-1:0] : '0;
+    for (int tier = 0; tier < NUM_TIERS; tier++) begin
+      cfg.tier_tm_base[tier] = {
+        tier_ring[tier][TIER_TM_BASE_HI][BASE_HI_W-1:0],
+        tier_ring[tier][TIER_TM_BASE_LO][31:BASE_LO_LSB],
+        BASE_LO_LSB'(0)
+      };
+      cfg.tier_tm_tiles[tier] = tier_ring[tier][TIER_TM_TILES][RING_POS_W-1:0];
+      cfg.tier_s1_base[tier] = {
+        tier_ring[tier][TIER_S1_BASE_HI][BASE_HI_W-1:0],
+        tier_ring[tier][TIER_S1_BASE_LO][31:BASE_LO_LSB],
+        BASE_LO_LSB'(0)
+      };
+      cfg.tier_s1_blocks[tier] = tier_ring[tier][TIER_S1_BLOCKS][RING_POS_W-1:0];
+    end
   end
 
   (* maybe_unused *)

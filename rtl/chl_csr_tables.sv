@@ -12,6 +12,7 @@ module chl_csr_tables
     // Register side writes, always on the inactive bank
     input logic host_wr_en,
     input table_e host_wr_table,
+    input logic [TIER_W-1:0] host_wr_tier,
     input logic host_wr_bank,
     input logic [CHAN_W-1:0] host_wr_addr,
     input logic [FACTOR_W-1:0] host_wr_data,
@@ -19,6 +20,7 @@ module chl_csr_tables
     // Register side reads, requested from flops
     input logic host_rd_en,
     input table_e host_rd_table,
+    input logic [TIER_W-1:0] host_rd_tier,
     input logic host_rd_bank,
     input logic [CHAN_W-1:0] host_rd_addr,
     output logic host_rd_valid,
@@ -41,8 +43,16 @@ module chl_csr_tables
   localparam int NUM_GROUPS = NUM_CHANNELS / GROUP_CHANNELS;
   localparam int NUM_SUBBANDS = NUM_CHANNELS / SUBBAND_CHANNELS;
   localparam int NUM_DMS = NUM_COARSE * FINE_PER_COARSE;
+  localparam int NUM_TIER_COARSE = NUM_COARSE / 2;
+  localparam int NUM_TIER_DMS = NUM_TIER_COARSE * FINE_PER_COARSE;
   localparam int K1_ADDR_W = $clog2(NUM_CHANNELS);
-  localparam int DMF_ADDR_W = $clog2(NUM_DMS);
+  localparam int TIER_DM_W = $clog2(NUM_TIER_DMS);
+  localparam int TIER_COARSE_W = $clog2(NUM_TIER_COARSE);
+
+  // One DMF RAM per bank holds the base table and then the three tier tables
+  localparam int DMF_DEPTH = NUM_DMS + NUM_TIERS * NUM_TIER_DMS;
+  localparam int DMF_ADDR_W = $clog2(DMF_DEPTH);
+  localparam int DMF_TABLE_W = DMF_ADDR_W - TIER_DM_W;
   localparam int GROUP_SEL_W = $clog2(GROUP_CHANNELS);
   localparam int GROUP_ADDR_W = $clog2(NUM_GROUPS);
   localparam int K2_ADDR_W = $clog2(NUM_SUBBANDS);
@@ -50,34 +60,57 @@ module chl_csr_tables
   localparam logic [GROUP_W:0] GROUP_LIMIT = (GROUP_W + 1)'(NUM_GROUPS);
   localparam logic [SUBBAND_W:0] K2_LIMIT = (SUBBAND_W + 1)'(NUM_SUBBANDS);
   localparam logic [COARSE_W:0] DMC_LIMIT = (COARSE_W + 1)'(NUM_COARSE);
+  localparam logic [COARSE_W:0] TIER_DMC_LIMIT = (COARSE_W + 1)'(NUM_TIER_COARSE);
   localparam logic [K1_ADDR_W-1:0] K1_TOP_ADDR = K1_ADDR_W'(NUM_CHANNELS - 1);
 
-  // Flop tables
+  // Place a DMF entry of a pass tier in the shared RAM. The base table takes the first two
+  // tier-sized parts and tier k the part k + 1, because the base has twice the tier's trials.
+  function automatic logic [DMF_ADDR_W-1:0] dmf_location(input logic [TIER_W-1:0] tier,
+                                                         input logic [DM_W-1:0] entry);
+    logic [DMF_TABLE_W-1:0] part;
+    part = (tier == '0) ? DMF_TABLE_W'(entry[TIER_DM_W]) : DMF_TABLE_W'(tier) + 1'b1;
+    return {part, entry[TIER_DM_W-1:0]};
+  endfunction
+
+  // Flop tables, the tier thresholds beside the base ones
   logic [GROUP_CHANNELS-1:0] chmask[NUM_BANKS][NUM_GROUPS];
   logic [FACTOR_W-1:0] k2[NUM_BANKS][NUM_SUBBANDS];
   logic [FACTOR_W-1:0] dmc[NUM_BANKS][NUM_COARSE];
-  logic [THRESH_W-1:0] thresh[NUM_BANKS][NUM_WIDTHS];
+  logic [FACTOR_W-1:0] tier_dmc[NUM_BANKS][NUM_TIERS][NUM_TIER_COARSE];
+  logic [THRESH_W-1:0] thresh[NUM_BANKS][NUM_PASSES][NUM_WIDTHS];
 
   // Write from the host
   logic [GROUP_ADDR_W-1:0] wr_group;
   logic [GROUP_SEL_W-1:0] wr_lane;
   logic [K2_ADDR_W-1:0] wr_k2_addr;
   logic [DMC_ADDR_W-1:0] wr_dmc_addr;
+  logic [TIER_COARSE_W-1:0] wr_tier_dmc_addr;
   logic [WIDTH_CODE_W-1:0] wr_thresh_addr;
+  logic wr_base;
 
   assign wr_group = host_wr_addr[GROUP_SEL_W+:GROUP_ADDR_W];
   assign wr_lane = host_wr_addr[GROUP_SEL_W-1:0];
   assign wr_k2_addr = host_wr_addr[K2_ADDR_W-1:0];
   assign wr_dmc_addr = host_wr_addr[DMC_ADDR_W-1:0];
+  assign wr_tier_dmc_addr = host_wr_addr[TIER_COARSE_W-1:0];
   assign wr_thresh_addr = host_wr_addr[WIDTH_CODE_W-1:0];
+  assign wr_base = host_wr_tier == '0;
 
+  // The register block refuses tier entries of the shared tables and past a tier's last entry
   always_ff @(posedge clk) begin
     if (host_wr_en) begin
       case (host_wr_table)
         TBL_CHMASK: chmask[host_wr_bank][wr_group][wr_lane] <= host_wr_data[0];
         TBL_K2: k2[host_wr_bank][wr_k2_addr] <= host_wr_data;
-        TBL_DMC: dmc[host_wr_bank][wr_dmc_addr] <= host_wr_data;
-        TBL_THRESH: thresh[host_wr_bank][wr_thresh_addr] <= host_wr_data;
+        TBL_DMC: begin
+          if (wr_base) dmc[host_wr_bank][wr_dmc_addr] <= host_wr_data;
+          for (int tier = 0; tier < NUM_TIERS; tier++) begin
+            if (host_wr_tier == TIER_W'(tier + 1)) begin
+              tier_dmc[host_wr_bank][tier][wr_tier_dmc_addr] <= host_wr_data;
+            end
+          end
+        end
+        TBL_THRESH: thresh[host_wr_bank][host_wr_tier][wr_thresh_addr] <= host_wr_data;
         TBL_K1, TBL_DMF: ;
         default: ;
       endcase
@@ -89,12 +122,14 @@ module chl_csr_tables
   logic [GROUP_SEL_W-1:0] rd_lane;
   logic [K2_ADDR_W-1:0] rd_k2_addr;
   logic [DMC_ADDR_W-1:0] rd_dmc_addr;
+  logic [TIER_COARSE_W-1:0] rd_tier_dmc_addr;
   logic [WIDTH_CODE_W-1:0] rd_thresh_addr;
 
   assign rd_group = host_rd_addr[GROUP_SEL_W+:GROUP_ADDR_W];
   assign rd_lane = host_rd_addr[GROUP_SEL_W-1:0];
   assign rd_k2_addr = host_rd_addr[K2_ADDR_W-1:0];
   assign rd_dmc_addr = host_rd_addr[DMC_ADDR_W-1:0];
+  assign rd_tier_dmc_addr = host_rd_addr[TIER_COARSE_W-1:0];
   assign rd_thresh_addr = host_rd_addr[WIDTH_CODE_W-1:0];
 
   // RAM tables, one single-port RAM per table and bank
@@ -104,7 +139,9 @@ module chl_csr_tables
   logic host_dmf_issue;
   logic host_pending;
   logic host_want;
-  logic [CHAN_W-1:0] host_ram_addr;
+  logic [K1_ADDR_W-1:0] host_k1_addr;
+  logic [DMF_ADDR_W-1:0] host_dmf_addr;
+  logic [DMF_ADDR_W-1:0] stage_dmf_addr;
   logic [FACTOR_W-1:0] k1_rd_data[NUM_BANKS];
   logic [FACTOR_W-1:0] dmf_rd_data[NUM_BANKS];
   logic [NUM_BANKS-1:0] k1_stage;
@@ -123,7 +160,13 @@ module chl_csr_tables
   assign host_dmf_issue = host_want && host_rd_table == TBL_DMF && host_dmf_free;
 
   // Select the host address by the request flops alone, since a read and a write never overlap
-  assign host_ram_addr = host_want ? host_rd_addr : host_wr_addr;
+  assign host_k1_addr = host_want ? host_rd_addr[K1_ADDR_W-1:0] : host_wr_addr[K1_ADDR_W-1:0];
+  assign host_dmf_addr = host_want ? dmf_location(
+      host_rd_tier, host_rd_addr
+  ) : dmf_location(
+      host_wr_tier, host_wr_addr
+  );
+  assign stage_dmf_addr = dmf_location(dmf_rd.addr[DM_W+:TIER_W], dmf_rd.addr[DM_W-1:0]);
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     localparam logic THIS_BANK = bank == 1;
@@ -143,19 +186,19 @@ module chl_csr_tables
         .clk(clk),
         .en(k1_stage[bank] || k1_host_read[bank] || k1_host_write[bank]),
         .we(k1_host_write[bank] && !k1_stage[bank]),
-        .addr(k1_stage[bank] ? k1_rd.addr[K1_ADDR_W-1:0] : host_ram_addr[K1_ADDR_W-1:0]),
+        .addr(k1_stage[bank] ? k1_rd.addr[K1_ADDR_W-1:0] : host_k1_addr),
         .wdata(host_wr_data),
         .rdata(k1_rd_data[bank])
     );
 
     chl_ram_1p #(
-        .DEPTH(NUM_DMS),
+        .DEPTH(DMF_DEPTH),
         .WIDTH(FACTOR_W)
     ) u_dmf (
         .clk(clk),
         .en(dmf_stage[bank] || dmf_host_read[bank] || dmf_host_write[bank]),
         .we(dmf_host_write[bank] && !dmf_stage[bank]),
-        .addr(dmf_stage[bank] ? dmf_rd.addr[DMF_ADDR_W-1:0] : host_ram_addr[DMF_ADDR_W-1:0]),
+        .addr(dmf_stage[bank] ? stage_dmf_addr : host_dmf_addr),
         .wdata(host_wr_data),
         .rdata(dmf_rd_data[bank])
     );
@@ -186,9 +229,12 @@ module chl_csr_tables
   logic dmf_bank_q;
   logic thresh_bank_q;
   logic [GROUP_W-1:0] chmask_addr_q;
+  logic [TIER_W-1:0] dmc_tier_q;
   logic [COARSE_W-1:0] dmc_addr_q;
+  logic [TIER_W-1:0] dmc_sweep_tier_q;
   logic [COARSE_W-1:0] dmc_sweep_addr_q;
   logic [SUBBAND_W-1:0] k2_addr_q;
+  logic [TIER_W-1:0] thresh_tier_q;
   logic [WIDTH_CODE_W-1:0] thresh_addr_q;
 
   always_ff @(posedge clk) begin
@@ -219,10 +265,12 @@ module chl_csr_tables
     if (k1_rd.en) k1_bank_q <= k1_rd.bank;
     if (dmc_rd.en) begin
       dmc_bank_q <= dmc_rd.bank;
+      dmc_tier_q <= dmc_rd.addr[COARSE_W+:TIER_W];
       dmc_addr_q <= dmc_rd.addr[COARSE_W-1:0];
     end
     if (dmc_sweep_rd.en) begin
       dmc_sweep_bank_q <= dmc_sweep_rd.bank;
+      dmc_sweep_tier_q <= dmc_sweep_rd.addr[COARSE_W+:TIER_W];
       dmc_sweep_addr_q <= dmc_sweep_rd.addr[COARSE_W-1:0];
     end
     if (k2_rd.en) begin
@@ -232,7 +280,31 @@ module chl_csr_tables
     if (dmf_rd.en) dmf_bank_q <= dmf_rd.bank;
     if (thresh_rd.en) begin
       thresh_bank_q <= thresh_rd.bank;
+      thresh_tier_q <= thresh_rd.addr[WIDTH_CODE_W+:TIER_W];
       thresh_addr_q <= thresh_rd.addr[WIDTH_CODE_W-1:0];
+    end
+  end
+
+  // Select coarse DMs by tier, zero past the table's last entry
+  logic [FACTOR_W-1:0] dmc_stage_entry;
+  logic [FACTOR_W-1:0] dmc_sweep_entry;
+
+  always_comb begin
+    dmc_stage_entry = '0;
+    dmc_sweep_entry = '0;
+    if (dmc_tier_q == '0 && {1'b0, dmc_addr_q} < DMC_LIMIT) begin
+      dmc_stage_entry = dmc[dmc_bank_q][dmc_addr_q[DMC_ADDR_W-1:0]];
+    end
+    if (dmc_sweep_tier_q == '0 && {1'b0, dmc_sweep_addr_q} < DMC_LIMIT) begin
+      dmc_sweep_entry = dmc[dmc_sweep_bank_q][dmc_sweep_addr_q[DMC_ADDR_W-1:0]];
+    end
+    for (int tier = 0; tier < NUM_TIERS; tier++) begin
+      if (dmc_tier_q == TIER_W'(tier + 1) && {1'b0, dmc_addr_q} < TIER_DMC_LIMIT) begin
+        dmc_stage_entry = tier_dmc[dmc_bank_q][tier][dmc_addr_q[TIER_COARSE_W-1:0]];
+      end
+      if (dmc_sweep_tier_q == TIER_W'(tier + 1) && {1'b0, dmc_sweep_addr_q} < TIER_DMC_LIMIT) begin
+        dmc_sweep_entry = tier_dmc[dmc_sweep_bank_q][tier][dmc_sweep_addr_q[TIER_COARSE_W-1:0]];
+      end
     end
   end
 
@@ -244,8 +316,12 @@ module chl_csr_tables
     thresh_stage_entry = '0;
     thresh_host_entry  = '0;
     for (int width = 0; width < NUM_WIDTHS; width++) begin
-      if (thresh_addr_q == WIDTH_CODE_W'(width)) thresh_stage_entry = thresh[thresh_bank_q][width];
-      if (rd_thresh_addr == WIDTH_CODE_W'(width)) thresh_host_entry = thresh[host_rd_bank][width];
+      if (thresh_addr_q == WIDTH_CODE_W'(width)) begin
+        thresh_stage_entry = thresh[thresh_bank_q][thresh_tier_q][width];
+      end
+      if (rd_thresh_addr == WIDTH_CODE_W'(width)) begin
+        thresh_host_entry = thresh[host_rd_bank][host_rd_tier][width];
+      end
     end
   end
 
@@ -256,13 +332,8 @@ module chl_csr_tables
           chmask[chmask_bank_q][chmask_addr_q[GROUP_ADDR_W-1:0]] : '0;
     end
     if (k1_en_q) k1_rd.data <= k1_rd_data[k1_bank_q];
-    if (dmc_en_q) begin
-      dmc_rd.data <= ({1'b0, dmc_addr_q} < DMC_LIMIT) ? dmc[dmc_bank_q][dmc_addr_q[DMC_ADDR_W-1:0]] : '0;
-    end
-    if (dmc_sweep_en_q) begin
-      dmc_sweep_rd.data <= ({1'b0, dmc_sweep_addr_q} < DMC_LIMIT) ?
-          dmc[dmc_sweep_bank_q][dmc_sweep_addr_q[DMC_ADDR_W-1:0]] : '0;
-    end
+    if (dmc_en_q) dmc_rd.data <= dmc_stage_entry;
+    if (dmc_sweep_en_q) dmc_sweep_rd.data <= dmc_sweep_entry;
     if (k2_en_q)
       k2_rd.data <= ({1'b0, k2_addr_q} < K2_LIMIT) ? k2[k2_bank_q][k2_addr_q[K2_ADDR_W-1:0]] : '0;
     if (dmf_en_q) dmf_rd.data <= dmf_rd_data[dmf_bank_q];
@@ -279,7 +350,14 @@ module chl_csr_tables
     case (host_rd_table)
       TBL_CHMASK: host_flop_data = FACTOR_W'(chmask[host_rd_bank][rd_group][rd_lane]);
       TBL_K2: host_flop_data = k2[host_rd_bank][rd_k2_addr];
-      TBL_DMC: host_flop_data = dmc[host_rd_bank][rd_dmc_addr];
+      TBL_DMC: begin
+        if (host_rd_tier == '0) host_flop_data = dmc[host_rd_bank][rd_dmc_addr];
+        for (int tier = 0; tier < NUM_TIERS; tier++) begin
+          if (host_rd_tier == TIER_W'(tier + 1)) begin
+            host_flop_data = tier_dmc[host_rd_bank][tier][rd_tier_dmc_addr];
+          end
+        end
+      end
       TBL_THRESH: host_flop_data = thresh_host_entry;
       TBL_K1, TBL_DMF: ;
       default: ;
@@ -317,17 +395,8 @@ module chl_csr_tables
     endcase
   end
 
-  // Upper address bits are unused at the reduced size, and the tier tables are not built yet
+  // Upper address bits are unused at the reduced size
   (* maybe_unused *)
-  wire unused_addr = ^{
-    host_wr_addr,
-    host_rd_addr,
-    host_ram_addr,
-    k1_rd.addr,
-    dmf_rd.addr,
-    dmc_rd.addr[TIER_W+COARSE_W-1:COARSE_W],
-    dmc_sweep_rd.addr[TIER_W+COARSE_W-1:COARSE_W],
-    thresh_rd.addr[TIER_W+WIDTH_CODE_W-1:WIDTH_CODE_W]
-  };
+  wire unused_addr = ^{host_wr_addr, host_rd_addr, k1_rd.addr, dmf_rd.addr};
 
 endmodule

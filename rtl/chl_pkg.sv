@@ -312,10 +312,31 @@ package chl_pkg;
     EV_TRIGGER_DROP   = 6'd25,
     EV_BLOCKS         = 6'd26,
     EV_TABLE_CLAMP    = 6'd27,
-    EV_SPAN           = 6'd28
+    EV_SPAN           = 6'd28,
+
+    // Own counters of each tier, in the order of the base ones
+    EV_TIER1_HITS     = 6'd29,
+    EV_TIER1_ABSORBED = 6'd30,
+    EV_TIER1_VETO     = 6'd31,
+    EV_TIER1_CANDIDATES = 6'd32,
+    EV_TIER1_BLOCKS   = 6'd33,
+    EV_TIER1_TABLE_CLAMP = 6'd34,
+    EV_TIER2_HITS     = 6'd35,
+    EV_TIER2_ABSORBED = 6'd36,
+    EV_TIER2_VETO     = 6'd37,
+    EV_TIER2_CANDIDATES = 6'd38,
+    EV_TIER2_BLOCKS   = 6'd39,
+    EV_TIER2_TABLE_CLAMP = 6'd40,
+    EV_TIER3_HITS     = 6'd41,
+    EV_TIER3_ABSORBED = 6'd42,
+    EV_TIER3_VETO     = 6'd43,
+    EV_TIER3_CANDIDATES = 6'd44,
+    EV_TIER3_BLOCKS   = 6'd45,
+    EV_TIER3_TABLE_CLAMP = 6'd46
   } event_e;
 
-  localparam int NUM_EVENTS = 29;
+  localparam int NUM_EVENTS = 47;
+  localparam int TIER_EVENTS = 6;
 
   // Sticky faults
   localparam int FAULT_W = 8;

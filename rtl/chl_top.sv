@@ -164,6 +164,9 @@ module chl_top
   logic swap_history;
   logic swap_flush;
   logic swap_busy;
+  logic [NUM_TIERS-1:0] tier_active;
+  logic [NUM_TIERS-1:0] swap_tier_history;
+  logic [NUM_TIERS-1:0] swap_tier_flush;
   logic bxs_block_start;
   logic bxs_bank;
   logic clu_release;
@@ -180,6 +183,10 @@ module chl_top
   assign events = ingest_events | norm_events | ctt_events | mem_events | sb1_events |
       sb2_events | bxs_events | clu_events | out_events;
   assign faults = mem_faults | sb1_faults | sb2_faults;
+
+  // No unit runs tier passes yet, so no block starts with a tier and the tier swap notes are
+  // left for the sequencer
+  assign tier_active = '0;
 
   chl_ingest #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -416,9 +423,12 @@ module chl_top
       .cand_write_index(cand_write_index),
       .cand_sequence(cand_sequence),
       .cand_irq(cand_irq),
+      .tier_active(tier_active),
       .swap_req(swap_req),
       .swap_history(swap_history),
       .swap_flush(swap_flush),
+      .swap_tier_history(swap_tier_history),
+      .swap_tier_flush(swap_tier_flush),
       .swap_busy(swap_busy),
       .chmask_rd(chmask_rd),
       .k1_rd(k1_rd),
@@ -429,5 +439,8 @@ module chl_top
       .dmc_sweep_rd(dmc_sweep_rd),
       .k1_top(k1_top)
   );
+
+  (* maybe_unused *)
+  wire unused_tier_notes = ^{swap_tier_history, swap_tier_flush};
 
 endmodule

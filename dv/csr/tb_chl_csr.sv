@@ -9,6 +9,9 @@ module tb_chl_csr;
   localparam int NUM_GROUPS = NUM_CHANNELS / GROUP_CHANNELS;
   localparam int NUM_DMS = NUM_COARSE * FINE_PER_COARSE;
   localparam int NUM_TABLES = 6;
+  localparam int NUM_TIER_COARSE = NUM_COARSE / 2;
+  localparam int NUM_TIER_DMS = 8 * NUM_COARSE;
+  localparam int NUM_COUNTERS = 29 + 6 * NUM_TIERS;
   localparam int WATCHDOG_CYCLES = 200_000;
   localparam int MAX_WAITS = 5;
 
@@ -37,7 +40,15 @@ module tb_chl_csr;
   localparam int A_TBL_SEL = 'h080;
   localparam int A_TBL_ADDR = 'h084;
   localparam int A_TBL_DATA = 'h088;
+  localparam int A_TIER_CTRL = 'h08C;
+  localparam int A_TIER_RING = 'h090;
+  localparam int TIER_STRIDE = 'h18;
   localparam int A_COUNT = 'h100;
+  localparam int A_TIER_COUNT = 'h174;
+  localparam int A_UNUSED = 'h0D8;
+  localparam int TIER_TBL_SHIFT = 4;
+  localparam int CONFIG_TIERS = 24;
+  localparam int TIER_TM_TILES_RESET[NUM_TIERS] = '{40, 28, 22};
 
   typedef enum {
     ACC_RO,
@@ -70,7 +81,7 @@ module tb_chl_csr;
 
   task automatic build_map();
     add_reg('h000, "ID", ACC_RO, 32'h43484C31, '0);
-    add_reg('h004, "CONFIG", ACC_RO, {8'b0, 8'(NUM_COARSE), 16'(NUM_CHANNELS)}, '0);
+    add_reg('h004, "CONFIG", ACC_RO, {7'b0, 1'b1, 8'(NUM_COARSE), 16'(NUM_CHANNELS)}, '0);
     add_reg('h008, "CTRL", ACC_RW, 0, 32'h1);
     add_reg('h00C, "STATUS", ACC_RO, 32'h1, '0);
     add_reg('h010, "IRQ_STATUS", ACC_W1C, 0, 32'hF);
@@ -101,9 +112,21 @@ module tb_chl_csr;
     add_reg('h074, "BXS_CTRL2", ACC_RW, 32'h0000801A, 32'hFFFF);
     add_reg('h078, "CLU_CTRL", ACC_RW, 32'h00101008, 32'hFFFF_FFFF);
     add_reg('h07C, "IRQ_COAL", ACC_RW, 32'h00000001, 32'hFFFF_FFFF);
-    add_reg('h080, "TBL_SEL", ACC_RW, 0, 32'h7);
+    add_reg('h080, "TBL_SEL", ACC_RW, 0, 32'h37);
     add_reg('h084, "TBL_ADDR", ACC_RW, 0, 32'h3FF);
-    for (int k = 0; k < NUM_EVENTS; k++)
+    add_reg('h08C, "TIER_CTRL", ACC_RW, 0, 32'h7);
+    for (int k = 1; k <= NUM_TIERS; k++) begin
+      int first;
+      first = A_TIER_RING + TIER_STRIDE * (k - 1);
+      add_reg(first, $sformatf("TIER%0d_TM_BASE_LO", k), ACC_RW, 0, 32'hFFFF_F000, 1);
+      add_reg(first + 'h4, $sformatf("TIER%0d_TM_BASE_HI", k), ACC_RW, 0, 32'hFF, 1);
+      add_reg(first + 'h8, $sformatf("TIER%0d_TM_TILES", k), ACC_RW, TIER_TM_TILES_RESET[k-1],
+              32'hFFFF, 1);
+      add_reg(first + 'hC, $sformatf("TIER%0d_S1_BASE_LO", k), ACC_RW, 0, 32'hFFFF_F000, 1);
+      add_reg(first + 'h10, $sformatf("TIER%0d_S1_BASE_HI", k), ACC_RW, 0, 32'hFF, 1);
+      add_reg(first + 'h14, $sformatf("TIER%0d_S1_BLOCKS", k), ACC_RW, 36, 32'hFFFF, 1);
+    end
+    for (int k = 0; k < NUM_COUNTERS; k++)
       add_reg('h100 + 4 * k, $sformatf("COUNT[%0d]", k), ACC_RO, 0, '0);
   endtask
 
@@ -153,6 +176,9 @@ module tb_chl_csr;
   logic swap_history;
   logic swap_flush;
   logic swap_busy = 1'b0;
+  logic [NUM_TIERS-1:0] tier_active = '0;
+  logic [NUM_TIERS-1:0] swap_tier_history;
+  logic [NUM_TIERS-1:0] swap_tier_flush;
 
   chl_tbl_rd_if #(
       .ADDR_W(GROUP_W),
@@ -186,7 +212,8 @@ module tb_chl_csr;
 
   chl_csr #(
       .NUM_CHANNELS(NUM_CHANNELS),
-      .NUM_COARSE  (NUM_COARSE)
+      .NUM_COARSE  (NUM_COARSE),
+      .TIERS_BUILT (1'b1)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -210,9 +237,12 @@ module tb_chl_csr;
       .cand_write_index(cand_write_index),
       .cand_sequence(cand_sequence),
       .cand_irq(cand_irq),
+      .tier_active(tier_active),
       .swap_req(swap_req),
       .swap_history(swap_history),
       .swap_flush(swap_flush),
+      .swap_tier_history(swap_tier_history),
+      .swap_tier_flush(swap_tier_flush),
       .swap_busy(swap_busy),
       .chmask_rd(chmask_rd),
       .k1_rd(k1_rd),
@@ -224,6 +254,136 @@ module tb_chl_csr;
       .k1_top(k1_top)
   );
 
+  // Second block without the tiers built in, on the same bus, whose table ports stay idle
+  logic plain_pready;
+  logic [APB_DATA_W-1:0] plain_prdata;
+  logic plain_pslverr;
+  logic plain_irq;
+  cfg_t plain_cfg;
+  logic plain_swap_req;
+  logic plain_swap_history;
+  logic plain_swap_flush;
+  logic [NUM_TIERS-1:0] plain_swap_tier_history;
+  logic [NUM_TIERS-1:0] plain_swap_tier_flush;
+  logic [FACTOR_W-1:0] plain_k1_top[2];
+  logic plain_psel;
+  bit plain_answered = 1'b0;
+
+  // End the access for the plain block once it has answered, because table reads of the other
+  // block can take longer behind its stage reads
+  always @(posedge clk) begin
+    if (!psel || pready) plain_answered <= 1'b0;
+    else if (plain_pready) plain_answered <= 1'b1;
+  end
+
+  assign plain_psel = psel && !plain_answered;
+
+  chl_tbl_rd_if #(
+      .ADDR_W(GROUP_W),
+      .DATA_W(GROUP_CHANNELS)
+  ) plain_chmask_rd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(CHAN_W),
+      .DATA_W(FACTOR_W)
+  ) plain_k1_rd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(TIER_W + COARSE_W),
+      .DATA_W(FACTOR_W)
+  ) plain_dmc_rd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(SUBBAND_W),
+      .DATA_W(FACTOR_W)
+  ) plain_k2_rd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(TIER_W + DM_W),
+      .DATA_W(FACTOR_W)
+  ) plain_dmf_rd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(TIER_W + WIDTH_CODE_W),
+      .DATA_W(THRESH_W)
+  ) plain_thresh_rd ();
+  chl_tbl_rd_if #(
+      .ADDR_W(TIER_W + COARSE_W),
+      .DATA_W(FACTOR_W)
+  ) plain_dmc_sweep_rd ();
+
+  chl_csr #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_COARSE  (NUM_COARSE)
+  ) plain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(plain_psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .pready(plain_pready),
+      .prdata(plain_prdata),
+      .pslverr(plain_pslverr),
+      .irq(plain_irq),
+      .cfg(plain_cfg),
+      .events(events),
+      .faults(faults),
+      .ingest_idle(ingest_idle),
+      .mem_idle(mem_idle),
+      .seq_idle(seq_idle),
+      .cand_write_index(cand_write_index),
+      .cand_sequence(cand_sequence),
+      .cand_irq(cand_irq),
+      .tier_active(tier_active),
+      .swap_req(plain_swap_req),
+      .swap_history(plain_swap_history),
+      .swap_flush(plain_swap_flush),
+      .swap_tier_history(plain_swap_tier_history),
+      .swap_tier_flush(plain_swap_tier_flush),
+      .swap_busy(swap_busy),
+      .chmask_rd(plain_chmask_rd),
+      .k1_rd(plain_k1_rd),
+      .dmc_rd(plain_dmc_rd),
+      .k2_rd(plain_k2_rd),
+      .dmf_rd(plain_dmf_rd),
+      .thresh_rd(plain_thresh_rd),
+      .dmc_sweep_rd(plain_dmc_sweep_rd),
+      .k1_top(plain_k1_top)
+  );
+
+  // Compare the two blocks while watched: the same answers in the same cycles, but for
+  // CONFIG.TIERS, and the same configuration with no tier enabled in the plain block
+  bit   plain_watch = 1'b0;
+  int   plain_compared = 0;
+  int   plain_mismatches = 0;
+  cfg_t cfg_without_tiers;
+
+  always_comb begin
+    cfg_without_tiers = cfg;
+    cfg_without_tiers.tier_enable = '0;
+  end
+
+  always @(posedge clk) begin
+    logic [31:0] difference;
+    if (plain_watch && rst_n) begin
+      difference = prdata ^ plain_prdata;
+      if (pready && paddr == APB_ADDR_W'(A_CONFIG) && !pwrite) begin
+        if (difference != 32'(1) << CONFIG_TIERS) plain_mismatches++;
+        difference = '0;
+      end
+      if (pready !== plain_pready || pslverr !== plain_pslverr || difference != '0 ||
+          plain_cfg !== cfg_without_tiers || plain_swap_req !== swap_req ||
+          plain_swap_tier_history !== swap_tier_history ||
+          plain_swap_tier_flush !== swap_tier_flush || plain_irq !== irq) begin
+        plain_mismatches++;
+        if (plain_mismatches <= 5) begin
+          $display("plain block differs at cycle %0d: paddr %h pready %b/%b prdata %h/%h", cycle,
+                   paddr, pready, plain_pready, prdata, plain_prdata);
+        end
+      end
+      plain_compared++;
+    end
+  end
+
   // Pulses driven in the access cycle of the next APB transfer
   logic [NUM_EVENTS-1:0] access_events = '0;
   logic [FAULT_W-1:0] access_faults = '0;
@@ -232,7 +392,9 @@ module tb_chl_csr;
   logic access_stage_bank = 1'b0;
   int access_stage_table = 1;
 
-  // APB requester
+  // APB requester, which also takes the plain block's answer in the completing cycle
+  logic [31:0] plain_rdata;
+  logic plain_err;
   int last_waits;
   int last_access_cycle;
   int access_pulse_cycle = 0;
@@ -296,6 +458,8 @@ module tb_chl_csr;
     end
     rdata = prdata;
     err = pslverr;
+    plain_rdata = plain_pready ? plain_prdata : 'x;
+    plain_err = plain_pready ? plain_pslverr : 1'bx;
     last_access_cycle = int'(cycle);
     psel <= 1'b0;
     penable <= 1'b0;
@@ -403,6 +567,13 @@ module tb_chl_csr;
     expected.storm_limit = model['h078][31:16];
     expected.irq_count = model['h07C][7:0];
     expected.irq_time = model['h07C][31:8];
+    expected.tier_enable = model[A_TIER_CTRL][NUM_TIERS-1:0];
+    for (int t = 0; t < NUM_TIERS; t++) begin
+      expected.tier_tm_base[t]   = base(A_TIER_RING + TIER_STRIDE * t);
+      expected.tier_tm_tiles[t]  = model[A_TIER_RING+TIER_STRIDE*t+'h8][15:0];
+      expected.tier_s1_base[t]   = base(A_TIER_RING + TIER_STRIDE * t + 'hC);
+      expected.tier_s1_blocks[t] = model[A_TIER_RING+TIER_STRIDE*t+'h14][15:0];
+    end
     check(cfg === expected, $sformatf("%s: cfg %h, expected %h", what, cfg, expected));
   endtask
 
@@ -481,8 +652,9 @@ module tb_chl_csr;
         read_reg(addr, data, 1);
       end
     end
-    write_reg('h08C, '1, 1);
-    write_reg(A_COUNT + 4 * NUM_EVENTS, '1, 1);
+    write_reg(A_UNUSED, '1, 1);
+    write_reg(A_COUNT + 4 * NUM_COUNTERS, '1, 1);
+    read_reg(A_COUNT + 4 * NUM_COUNTERS, data, 1);
     read_reg('h001, data, 1);
     read_reg('h102, data, 1);
 
@@ -675,6 +847,10 @@ module tb_chl_csr;
   // Tables
   localparam int RESET_TABLES[4] = '{1, 4, 3, 0};
   logic [15:0] table_model[2][NUM_TABLES][1024];
+
+  // Tier tables, apart from the base model: [bank][tier - 1][table][entry]
+  logic [15:0] tier_model[2][NUM_TIERS][NUM_TABLES][NUM_TIER_DMS];
+  bit tier_loaded[2][NUM_TIERS][NUM_TABLES];
   bit loaded[2][NUM_TABLES];
   bit history_expected;
   bit flush_expected;
@@ -693,6 +869,11 @@ module tb_chl_csr;
 
   function automatic logic [15:0] entry_mask(input int sel);
     return (sel == 0) ? 16'h1 : 16'hFFFF;
+  endfunction
+
+  // TBL_SEL value naming a table and a tier
+  function automatic logic [31:0] table_select(input int sel, input int tier);
+    return 32'(sel) | (32'(tier) << TIER_TBL_SHIFT);
   endfunction
 
   task automatic load_table(input int bank, input int sel);
@@ -722,8 +903,8 @@ module tb_chl_csr;
   // Read a stage port, data two cycles after en
   localparam int SWEEP_PORT = 6;
 
-  task automatic stage_read(input int sel, input int bank, input int addr,
-                            output logic [15:0] data);
+  task automatic stage_read(input int sel, input int bank, input int addr, output logic [15:0] data,
+                            input int tier = 0);
     case (sel)
       0: begin
         chmask_rd.en   <= 1'b1;
@@ -743,22 +924,22 @@ module tb_chl_csr;
       3: begin
         dmc_rd.en   <= 1'b1;
         dmc_rd.bank <= 1'(bank);
-        dmc_rd.addr <= COARSE_W'(addr);
+        dmc_rd.addr <= {TIER_W'(tier), COARSE_W'(addr)};
       end
       4: begin
         dmf_rd.en   <= 1'b1;
         dmf_rd.bank <= 1'(bank);
-        dmf_rd.addr <= DM_W'(addr);
+        dmf_rd.addr <= {TIER_W'(tier), DM_W'(addr)};
       end
       SWEEP_PORT: begin
         dmc_sweep_rd.en   <= 1'b1;
         dmc_sweep_rd.bank <= 1'(bank);
-        dmc_sweep_rd.addr <= COARSE_W'(addr);
+        dmc_sweep_rd.addr <= {TIER_W'(tier), COARSE_W'(addr)};
       end
       default: begin
         thresh_rd.en   <= 1'b1;
         thresh_rd.bank <= 1'(bank);
-        thresh_rd.addr <= WIDTH_CODE_W'(addr);
+        thresh_rd.addr <= {TIER_W'(tier), WIDTH_CODE_W'(addr)};
       end
     endcase
     @(posedge clk);
@@ -842,12 +1023,16 @@ module tb_chl_csr;
   int swap_requests;
   bit swap_history_seen;
   bit swap_flush_seen;
+  logic [NUM_TIERS-1:0] tier_history_seen;
+  logic [NUM_TIERS-1:0] tier_flush_seen;
 
   always @(posedge clk) begin
     if (swap_req) begin
       swap_requests++;
       swap_history_seen = swap_history;
       swap_flush_seen   = swap_flush;
+      tier_history_seen = swap_tier_history;
+      tier_flush_seen   = swap_tier_flush;
       if (swap_busy_cycles > 0) begin
         swap_busy <= 1'b1;
         fork
@@ -1338,8 +1523,8 @@ module tb_chl_csr;
     check(cfg.beam_id === 16'h4321, $sformatf("cfg.beam_id %h after the write", cfg.beam_id));
     model[A_BEAM_ID] = 32'h4321;
     timed_access(1'b0, A_BEAM_ID, '0, ACCESS_WAITS, 32'h4321, 0, "BEAM_ID read");
-    timed_access(1'b0, A_COUNT + 4 * NUM_EVENTS, '0, ACCESS_WAITS, '0, 1, "undefined read");
-    timed_access(1'b1, 'h08C, '1, ACCESS_WAITS, '0, 1, "undefined write");
+    timed_access(1'b0, A_COUNT + 4 * NUM_COUNTERS, '0, ACCESS_WAITS, '0, 1, "undefined read");
+    timed_access(1'b1, A_UNUSED, '1, ACCESS_WAITS, '0, 1, "undefined write");
 
     // Table accesses, RAM and flop tables
     for (int sel = 0; sel < NUM_TABLES; sel++) begin
@@ -1609,19 +1794,23 @@ module tb_chl_csr;
     expect_reg(A_STATUS, 32'h1, "STATUS reset, bank 0 active");
     expect_reg(A_TBL_ADDR, 0, "TBL_ADDR reset");
     write_reg(A_TBL_DATA, 32'h1);
+    table_model[1][0][0] = 16'h1;
     write_reg(A_TBL_ADDR, 0);
     expect_reg(A_TBL_DATA, 32'h1, "channel mask entry 0 of bank 1 after reset");
   endtask
 
   // Reset in each cycle of a table read, from a RAM table and from a flop table
-  task automatic reset_in_table_read(input int sel, input int low_cycle);
+  task automatic reset_in_table_read(input int sel, input int low_cycle, input int tier = 0);
     logic [15:0] value;
     logic [15:0] after;
+    logic [31:0] status;
+    int bank;
     bit completes;
     string what;
-    what  = $sformatf("table %0d read with reset in access cycle %0d", sel, low_cycle);
+    what =
+        $sformatf("tier %0d table %0d read with reset in access cycle %0d", tier, sel, low_cycle);
     value = 16'($urandom) & entry_mask(sel);
-    write_reg(A_TBL_SEL, sel);
+    write_reg(A_TBL_SEL, table_select(sel, tier));
     write_reg(A_TBL_ADDR, 1);
     write_reg(A_TBL_DATA, 32'(value));
     write_reg(A_TBL_ADDR, 1);
@@ -1660,9 +1849,13 @@ module tb_chl_csr;
 
     // A read after reset keeps its own timing and data
     after = ~value & entry_mask(sel);
-    write_reg(A_TBL_SEL, sel);
+    write_reg(A_TBL_SEL, table_select(sel, tier));
     write_reg(A_TBL_ADDR, 1);
     write_reg(A_TBL_DATA, 32'(after));
+    read_reg(A_STATUS, status);
+    bank = status[2] ? 0 : 1;
+    if (tier == 0) table_model[bank][sel][1] = after;
+    else tier_model[bank][tier-1][sel][1] = after;
     write_reg(A_TBL_ADDR, 1);
     timed_access(1'b0, A_TBL_DATA, '0, TABLE_READ_WAITS, 32'(after), 0, {what, ", next read"});
     expect_reg(A_TBL_ADDR, 2, {what, ", TBL_ADDR after the next read"});
@@ -1678,6 +1871,361 @@ module tb_chl_csr;
     end
   endtask
 
+  logic [NUM_TIERS-1:0] tier_history_expected;
+  logic [NUM_TIERS-1:0] tier_flush_expected;
+
+  function automatic int tier_entries(input int sel);
+    case (sel)
+      3: return NUM_TIER_COARSE;
+      4: return NUM_TIER_DMS;
+      5: return NUM_WIDTHS;
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic load_tier_table(input int bank, input int tier, input int sel);
+    logic [15:0] value;
+    write_reg(A_TBL_SEL, table_select(sel, tier));
+    write_reg(A_TBL_ADDR, 0);
+    for (int e = 0; e < tier_entries(sel); e++) begin
+      value = 16'($urandom);
+      write_reg(A_TBL_DATA, {16'($urandom), value});
+      tier_model[bank][tier-1][sel][e] = value;
+    end
+    expect_reg(A_TBL_ADDR, tier_entries(sel), $sformatf(
+               "TBL_ADDR after a full load of tier %0d table %0d", tier, sel));
+    tier_loaded[bank][tier-1][sel] = 1'b1;
+    if (sel == 3) tier_history_expected[tier-1] = 1'b1;
+    if (sel == 4) tier_flush_expected[tier-1] = 1'b1;
+  endtask
+
+  task automatic verify_tier_table(input int bank, input int tier, input int sel,
+                                   input string what);
+    write_reg(A_TBL_SEL, table_select(sel, tier));
+    write_reg(A_TBL_ADDR, 0);
+    for (int e = 0; e < tier_entries(sel); e++) begin
+      expect_reg(A_TBL_DATA, 32'(tier_model[bank][tier-1][sel][e]), $sformatf(
+                 "%s: tier %0d table %0d entry %0d", what, tier, sel, e));
+    end
+  endtask
+
+  // Stage ports of every loaded tier table, with {tier, entry} on the address
+  task automatic verify_tier_ports(input int bank, input string what);
+    logic [15:0] data;
+    for (int tier = 1; tier <= NUM_TIERS; tier++) begin
+      for (int sel = 3; sel <= 5; sel++) begin
+        if (!tier_loaded[bank][tier-1][sel]) continue;
+        for (int e = 0; e < tier_entries(sel); e++) begin
+          stage_read(sel, bank, e, data, tier);
+          check(data === tier_model[bank][tier-1][sel][e], $sformatf(
+                "%s: stage port of tier %0d table %0d, bank %0d, entry %0d: %h, expected %h",
+                what,
+                tier,
+                sel,
+                bank,
+                e,
+                data,
+                tier_model[bank][tier-1][sel][e]
+                ));
+          if (sel == 3) begin
+            stage_read(SWEEP_PORT, bank, e, data, tier);
+            check(data === tier_model[bank][tier-1][sel][e], $sformatf(
+                  "%s: sweep port of tier %0d, bank %0d, entry %0d: %h, expected %h",
+                  what,
+                  tier,
+                  bank,
+                  e,
+                  data,
+                  tier_model[bank][tier-1][sel][e]
+                  ));
+          end
+        end
+      end
+
+      // Past the last coarse DM and the last width
+      stage_read(3, bank, NUM_TIER_COARSE, data, tier);
+      check(data === '0, $sformatf("%s: tier %0d DMC past its last entry gave %h", what, tier, data
+            ));
+      stage_read(SWEEP_PORT, bank, NUM_TIER_COARSE, data, tier);
+      check(data === '0, $sformatf(
+            "%s: tier %0d sweep DMC past its last entry gave %h", what, tier, data));
+      stage_read(5, bank, NUM_WIDTHS, data, tier);
+      check(data === '0, $sformatf(
+            "%s: tier %0d threshold past the last width gave %h", what, tier, data));
+    end
+  endtask
+
+  // Check the notes of one swap: base, then a bit per tier
+  task automatic swap_and_check(input bit history, input bit flush,
+                                input logic [NUM_TIERS-1:0] tier_history,
+                                input logic [NUM_TIERS-1:0] tier_flush, input string what);
+    logic [31:0] data;
+    int requests_before;
+    requests_before  = swap_requests;
+    swap_busy_cycles = 4;
+    write_reg(A_CTRL, 32'h2);
+    repeat (2) @(posedge clk);
+    check(swap_requests == requests_before + 1, $sformatf("%s: one swap request", what));
+    check(swap_history_seen == history && swap_flush_seen == flush, $sformatf(
+          "%s: base history %0b flush %0b, expected %0b %0b",
+          what,
+          swap_history_seen,
+          swap_flush_seen,
+          history,
+          flush
+          ));
+    check(tier_history_seen === tier_history && tier_flush_seen === tier_flush, $sformatf(
+          "%s: tier history %b flush %b, expected %b %b",
+          what,
+          tier_history_seen,
+          tier_flush_seen,
+          tier_history,
+          tier_flush
+          ));
+    repeat (8) @(posedge clk);
+    read_reg(A_STATUS, data);
+    check(!data[1], $sformatf("%s: swap done", what));
+    write_reg(A_IRQ_STATUS, 32'h4);
+  endtask
+
+  // Write one entry of a table of the inactive bank
+  task automatic write_entry(input int sel, input int tier, input int entry);
+    logic [31:0] data;
+    logic [15:0] value;
+    int bank;
+    read_reg(A_STATUS, data);
+    bank  = data[2] ? 0 : 1;
+    value = 16'($urandom) & entry_mask(sel);
+    write_reg(A_TBL_SEL, table_select(sel, tier));
+    write_reg(A_TBL_ADDR, entry);
+    write_reg(A_TBL_DATA, 32'(value));
+    if (tier == 0) table_model[bank][sel][entry] = value;
+    else tier_model[bank][tier-1][sel][entry] = value;
+  endtask
+
+  // Tier control, ring registers and CONFIG.TIERS in both blocks
+  task automatic test_tier_registers();
+    logic [31:0] data;
+    $display("test: tier control and ring registers");
+    plain_watch = 1'b1;
+    read_reg(A_CONFIG, data);
+    check(data[CONFIG_TIERS] === 1'b1, $sformatf("CONFIG 0x%08h of the block with tiers", data));
+    check(plain_rdata === {8'b0, 8'(NUM_COARSE), 16'(NUM_CHANNELS)} && plain_err === 1'b0,
+          $sformatf("CONFIG 0x%08h of the block without tiers", plain_rdata));
+
+    // TIER_CTRL is no ring register, so it can be written while the pipeline runs
+    ingest_idle <= 1'b0;
+    write_reg(A_TIER_CTRL, 32'h5);
+    model[A_TIER_CTRL] = 32'h5;
+    expect_reg(A_TIER_CTRL, 32'h5, "TIER_CTRL.ENABLE written while running");
+    check_cfg("tiers 1 and 3 enabled");
+    for (int k = 1; k <= NUM_TIERS; k++) begin
+      write_reg(A_TIER_RING + TIER_STRIDE * (k - 1) + 'h8, 32'h99, 1);
+      write_reg(A_TIER_RING + TIER_STRIDE * (k - 1) + 'h14, 32'h99, 1);
+    end
+    check_cfg("tier rings refused while running");
+    ingest_idle <= 1'b1;
+
+    // ACTIVE follows its input and ignores writes
+    for (int active = 0; active < 8; active++) begin
+      tier_active <= NUM_TIERS'(active);
+      @(posedge clk);
+      expect_reg(A_TIER_CTRL, (32'(active) << 8) | model[A_TIER_CTRL], $sformatf(
+                 "TIER_CTRL with ACTIVE %0d", active));
+    end
+    write_reg(A_TIER_CTRL, 32'h0000_0002);
+    model[A_TIER_CTRL] = 32'h2;
+    expect_reg(A_TIER_CTRL, 32'h0000_0702, "TIER_CTRL.ACTIVE read-only");
+    write_reg(A_TIER_CTRL, 32'h0000_0007, 0, 4'b1110);
+    expect_reg(A_TIER_CTRL, 32'h0000_0702, "TIER_CTRL ignores a write without byte 0");
+    tier_active <= '0;
+
+    // The enables change at the edge that ends the write, so a block started by it takes the old
+    timed_access(1'b1, A_TIER_CTRL, 32'h6, ACCESS_WAITS, '0, 0, "TIER_CTRL write");
+    check(cfg.tier_enable === 3'b010, $sformatf(
+          "tier enables %b in the cycle that ends the write", cfg.tier_enable));
+    @(posedge clk);
+    check(cfg.tier_enable === 3'b110, $sformatf("tier enables %b after the write", cfg.tier_enable
+          ));
+    model[A_TIER_CTRL] = 32'h6;
+
+    // Every tier's ring registers reach the configuration while idle
+    for (int k = 1; k <= NUM_TIERS; k++) begin
+      for (int offset = 0; offset < TIER_STRIDE; offset += 4) begin
+        int addr;
+        logic [31:0] mask;
+        addr = A_TIER_RING + TIER_STRIDE * (k - 1) + offset;
+        foreach (regs[i]) if (regs[i].addr == addr) mask = regs[i].mask;
+        data = $urandom;
+        write_reg(addr, data);
+        model[addr] = data & mask;
+      end
+    end
+    @(posedge clk);
+    check_cfg("random tier rings");
+    read_reg(A_CONFIG, data);
+    check(plain_rdata[CONFIG_TIERS] === 1'b0, "CONFIG.TIERS of the block without tiers");
+    write_reg(A_TIER_CTRL, 32'h0);
+    model[A_TIER_CTRL] = 0;
+    @(posedge clk);
+    plain_watch = 1'b0;
+    check(plain_mismatches == 0 && plain_compared > 100, $sformatf(
+          "block without tiers: %0d of %0d cycles differ", plain_mismatches, plain_compared));
+  endtask
+
+  // Tier tables beside the base ones, in both banks and across swaps
+  task automatic test_tier_tables();
+    logic [31:0] data;
+    int host;
+    int active;
+    $display("test: tier table load, read-back, range and swap");
+    read_reg(A_STATUS, data);
+    active = data[2] ? 1 : 0;
+    host = 1 - active;
+    tier_history_expected = '0;
+    tier_flush_expected = '0;
+    for (int tier = 1; tier <= NUM_TIERS; tier++) begin
+      for (int sel = 3; sel <= 5; sel++) load_tier_table(host, tier, sel);
+    end
+    for (int tier = 1; tier <= NUM_TIERS; tier++) begin
+      for (int sel = 3; sel <= 5; sel++) verify_tier_table(host, tier, sel, "tier read-back");
+    end
+
+    // Base tables of the bank are untouched by the tier loads
+    for (int sel = 0; sel < NUM_TABLES; sel++) begin
+      if (loaded[host][sel]) verify_table(host, sel, "base table beside tier loads");
+    end
+
+    // Shared tables have no tier entries, and tier tables end at their own size
+    for (int tier = 1; tier <= NUM_TIERS; tier++) begin
+      for (int sel = 0; sel < 8; sel++) begin
+        int limit;
+        limit = tier_entries(sel);
+        write_reg(A_TBL_SEL, table_select(sel, tier));
+        write_reg(A_TBL_ADDR, limit);
+        write_reg(A_TBL_DATA, 32'h1234, 1);
+        read_reg(A_TBL_DATA, data, 1);
+        expect_reg(A_TBL_ADDR, limit, $sformatf(
+                   "TBL_ADDR holds after refused accesses to tier %0d table %0d", tier, sel));
+        if (limit > 0) begin
+          write_reg(A_TBL_ADDR, limit - 1);
+          expect_reg(A_TBL_DATA, 32'(tier_model[host][tier-1][sel][limit-1]), $sformatf(
+                     "last entry of tier %0d table %0d", tier, sel));
+        end
+      end
+    end
+
+    // One swap takes the base and tier tables together
+    swap_and_check(1'b0, 1'b0, tier_history_expected, tier_flush_expected, "swap of tier tables");
+    verify_tier_ports(host, "tier tables after the swap");
+    verify_stage_ports(host, "base tables after a swap of tier tables");
+
+    // Load the other bank and read both
+    active = host;
+    host   = 1 - active;
+    for (int tier = 1; tier <= NUM_TIERS; tier++) begin
+      for (int sel = 3; sel <= 5; sel++) load_tier_table(host, tier, sel);
+    end
+    verify_tier_ports(active, "active bank beside loads of the inactive one");
+    swap_and_check(1'b0, 1'b0, 3'b111, 3'b111, "second swap of tier tables");
+    verify_tier_ports(host, "new active bank");
+    verify_tier_ports(active, "new inactive bank");
+    for (int tier = 1; tier <= NUM_TIERS; tier++) begin
+      for (int sel = 3; sel <= 5; sel++) verify_tier_table(active, tier, sel, "inactive bank");
+    end
+
+    // Notes of single writes
+    $display("test: swap notes per tier");
+    write_entry(3, 2, 1);
+    swap_and_check(1'b0, 1'b0, 3'b010, 3'b000, "tier 2 DMC write");
+    write_entry(4, 3, NUM_TIER_DMS - 1);
+    swap_and_check(1'b0, 1'b0, 3'b000, 3'b100, "tier 3 DMF write");
+    write_entry(5, 1, 6);
+    swap_and_check(1'b0, 1'b0, 3'b000, 3'b000, "tier 1 threshold write");
+    write_entry(1, 0, 3);
+    swap_and_check(1'b1, 1'b0, 3'b111, 3'b000, "K1 write");
+    write_entry(2, 0, 2);
+    swap_and_check(1'b0, 1'b1, 3'b000, 3'b111, "K2 write");
+    write_entry(3, 0, 0);
+    swap_and_check(1'b1, 1'b0, 3'b000, 3'b000, "base DMC write");
+    write_entry(4, 0, NUM_DMS - 1);
+    swap_and_check(1'b0, 1'b1, 3'b000, 3'b000, "base DMF write");
+    write_entry(3, 1, 0);
+    write_entry(4, 2, 0);
+    write_entry(0, 0, 5);
+    swap_and_check(1'b0, 1'b0, 3'b001, 3'b010, "tier 1 DMC, tier 2 DMF and mask writes");
+    swap_and_check(1'b0, 1'b0, 3'b000, 3'b000, "swap without writes");
+
+    // Both banks on every port after the swaps
+    for (int bank = 0; bank < 2; bank++) begin
+      verify_tier_ports(bank, $sformatf("bank %0d after the note swaps", bank));
+      verify_stage_ports(bank, $sformatf("base of bank %0d after the note swaps", bank));
+    end
+  endtask
+
+  // Tier counters at their own addresses
+  task automatic test_tier_counters();
+    string names[6] = '{"HITS", "ABSORBED", "VETO", "CANDIDATES", "BLOCKS", "TABLE_CLAMP"};
+    int index;
+    int addr;
+    int last;
+    event_e counter;
+    $display("test: tier counters");
+    plain_watch = 1'b1;
+    clear_counters();
+    for (int k = 1; k <= NUM_TIERS; k++) begin
+      for (int n = 0; n < 6; n++) begin
+        index   = 29 + 6 * (k - 1) + n;
+        counter = event_e'(index);
+        check(counter.name() == $sformatf("EV_TIER%0d_%s", k, names[n]), $sformatf(
+              "event %0d is %s", index, counter.name()));
+        repeat (index - 28) begin
+          events[index] <= 1'b1;
+          @(posedge clk);
+          events[index] <= 1'b0;
+          @(posedge clk);
+        end
+        expected_count[index] = index - 28;
+      end
+    end
+    for (int k = 1; k <= NUM_TIERS; k++) begin
+      for (int n = 0; n < 6; n++) begin
+        index = 29 + 6 * (k - 1) + n;
+        addr  = A_TIER_COUNT + TIER_STRIDE * (k - 1) + 4 * n;
+        expect_reg(addr, index - 28, $sformatf("tier %0d counter %s at 0x%03h", k, names[n], addr));
+      end
+    end
+    read_counters("tier counters");
+    plain_watch = 1'b0;
+    check(plain_mismatches == 0, $sformatf(
+          "block without tiers: %0d of %0d cycles differ", plain_mismatches, plain_compared));
+
+    // Saturate the last counter, then clear it
+    last = NUM_COUNTERS - 1;
+    force dut.u_counters.g_counter[NUM_COUNTERS-1].value = 32'hFFFF_FFFE;
+    @(posedge clk);
+    release dut.u_counters.g_counter[NUM_COUNTERS-1].value;
+    for (int n = 0; n < 3; n++) begin
+      events[last] <= 1'b1;
+      @(posedge clk);
+    end
+    events <= '0;
+    @(posedge clk);
+    expect_reg(A_TIER_COUNT + TIER_STRIDE * (NUM_TIERS - 1) + 4 * 5, 32'hFFFF_FFFF,
+               "last tier counter saturates");
+    expect_reg(A_COUNT + 4 * (last - 1), expected_count[last-1], "its neighbour untouched");
+    clear_counters();
+    read_counters("after clearing the tier counters");
+  endtask
+
+  task automatic test_tier_reset_read();
+    $display("test: reset in each cycle of a tier table read");
+    for (int low_cycle = 1; low_cycle <= TABLE_READ_WAITS + 1; low_cycle++) begin
+      reset_in_table_read(4, low_cycle, 1 + (low_cycle % NUM_TIERS));
+      reset_in_table_read(3, low_cycle, 3);
+    end
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1690,15 +2238,28 @@ module tb_chl_csr;
     dmf_rd.en = 1'b0;
     thresh_rd.en = 1'b0;
     dmc_sweep_rd.en = 1'b0;
+    plain_chmask_rd.en = 1'b0;
+    plain_k1_rd.en = 1'b0;
+    plain_k2_rd.en = 1'b0;
+    plain_dmc_rd.en = 1'b0;
+    plain_dmf_rd.en = 1'b0;
+    plain_thresh_rd.en = 1'b0;
+    plain_dmc_sweep_rd.en = 1'b0;
     swap_busy_cycles = 0;
     swap_requests = 0;
     build_map();
 
+    check(NUM_EVENTS == NUM_COUNTERS, $sformatf(
+          "%0d event inputs, the specification has %0d counters", NUM_EVENTS, NUM_COUNTERS));
     apply_reset();
+    plain_watch = 1'b1;
     test_reset_values();
     test_access();
     test_slverr();
     test_interrupts();
+    plain_watch = 1'b0;
+    check(plain_mismatches == 0 && plain_compared > 1000, $sformatf(
+          "block without tiers: %0d of %0d cycles differ", plain_mismatches, plain_compared));
     test_counters();
     test_tables();
     test_swap_flush();
@@ -1710,6 +2271,10 @@ module tb_chl_csr;
     test_write_then_read();
     test_reset_access();
     test_reset_table_read();
+    test_tier_registers();
+    test_tier_tables();
+    test_tier_counters();
+    test_tier_reset_read();
 
     finish_test("tb_chl_csr");
   end

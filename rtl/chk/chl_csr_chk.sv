@@ -32,6 +32,16 @@ module chl_csr_chk
     input logic enable_clearing,
     input logic pipeline_idle,
 
+    // Tier tables and notes
+    input logic tier_table_write,
+    input logic tier_table_known,
+    input logic [NUM_TIERS-1:0] swap_tier_history,
+    input logic [NUM_TIERS-1:0] swap_tier_flush,
+    input logic [NUM_TIERS-1:0] tier_enable,
+    input logic tiers_built,
+    input logic dmf_stage_read,
+    input logic dmf_stage_in_range,
+
     // Single-port table RAMs, one bit per bank
     input logic [1:0] k1_stage,
     input logic [1:0] k1_host_read,
@@ -156,6 +166,27 @@ module chl_csr_chk
   enable_held_until_idle :
   assert property (ctrl_enable && !cfg_enable && !pipeline_idle |=> !cfg_enable);
 
+  // Tier tables: only a tier's own tables are written, and stages stay inside each table
+  tier_write_own_table :
+  assert property (tier_table_write |-> tier_table_known);
+
+  tier_dmf_in_range :
+  assert property (dmf_stage_read |-> dmf_stage_in_range);
+
+  // Tier notes change only with a swap request
+  tier_notes_on_swap :
+  assert property ($past(
+      rst_n
+  ) && ($changed(
+      swap_tier_history
+  ) || $changed(
+      swap_tier_flush
+  )) |-> swap_req);
+
+  // No tier is enabled where the tiers are not built in
+  tiers_need_build :
+  assert property (!tiers_built |-> tier_enable == '0);
+
   // Interrupt output
   irq_level :
   assert property (irq == |(irq_status & irq_enable));
@@ -206,6 +237,16 @@ bind chl_csr chl_csr_chk u_chk (
     .cfg_enable(cfg.enable),
     .enable_clearing(enable_clearing),
     .pipeline_idle(pipeline_idle),
+    .tier_table_write(tbl_write && tbl_tier != '0),
+    .tier_table_known(tbl_sel inside {TBL_DMC, TBL_DMF, TBL_THRESH} &&
+                      {1'b0, tbl_addr} < tier_entries),
+    .swap_tier_history(swap_tier_history),
+    .swap_tier_flush(swap_tier_flush),
+    .tier_enable(cfg.tier_enable),
+    .tiers_built(TIERS_BUILT),
+    .dmf_stage_read(dmf_rd.en),
+    .dmf_stage_in_range(dmf_rd.addr[chl_pkg::DM_W+:chl_pkg::TIER_W] == '0 ? 32'(dmf_rd.addr[chl_pkg::DM_W-1:0]) < NUM_DMS :
+                        32'(dmf_rd.addr[chl_pkg::DM_W-1:0]) < NUM_TIER_DMS),
     .k1_stage(u_tables.k1_stage),
     .k1_host_read(u_tables.k1_host_read),
     .k1_host_write(u_tables.k1_host_write),

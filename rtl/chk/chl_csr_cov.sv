@@ -18,7 +18,11 @@ module chl_csr_cov
     input logic decode,
     input logic tbl_range_error,
     input logic tbl_busy_error,
-    input logic ring_refused
+    input logic ring_refused,
+    input logic [NUM_TIERS-1:0] swap_tier_history,
+    input logic [NUM_TIERS-1:0] swap_tier_flush,
+    input logic tier_table_access,
+    input logic [NUM_TIERS-1:0] tier_enable
 );
 
   default clocking cb @(posedge clk);
@@ -130,6 +134,16 @@ module chl_csr_cov
   ring_register_while_running :
   cover property (decode && ring_refused);
 
+  // Tier tables and notes
+  tier_table_refused :
+  cover property (decode && tier_table_access && tbl_range_error);
+  swap_with_one_tier_history :
+  cover property (swap_req && !swap_history && $onehot(swap_tier_history));
+  swap_with_one_tier_flush :
+  cover property (swap_req && !swap_flush && $onehot(swap_tier_flush));
+  every_tier_enabled :
+  cover property (tier_enable == '1);
+
 endmodule
 
 bind chl_csr chl_csr_cov u_cov (
@@ -148,5 +162,9 @@ bind chl_csr chl_csr_cov u_cov (
     .decode(start),
     .tbl_range_error(tbl_range_error),
     .tbl_busy_error(tbl_busy_error),
-    .ring_refused(ring_refused)
+    .ring_refused(ring_refused),
+    .swap_tier_history(swap_tier_history),
+    .swap_tier_flush(swap_tier_flush),
+    .tier_table_access(tbl_data_hit && tbl_tier != '0),
+    .tier_enable(cfg.tier_enable)
 );
