@@ -305,7 +305,7 @@ module tb_chl_gate;
       host.write_ok(REG_SPECTRUM_PERIOD, patterns[i]);
       host.expect_read(REG_SPECTRUM_PERIOD, patterns[i] & 32'hFF_FFFF);
     end
-    host.expect_read_error(16'h08C);
+    host.expect_read_error(16'h0D8);
     check(host.wait_states == ACCESS_WAITS, $sformatf(
           "refused read took %0d wait states, expected %0d", host.wait_states, ACCESS_WAITS));
     host.write_ok(REG_BEAM_ID, 32'h0);

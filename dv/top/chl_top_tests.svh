@@ -414,7 +414,7 @@ task automatic test_regs();
   reg_entry_t regs[$];
   bit [31:0] value;
   bit [31:0] config_value = NUM_CHANNELS | (NUM_COARSE << 16);
-  bit [15:0] unlisted[$] = '{16'h08C, 16'h090, 16'h0FC, 16'h100 + 16'(4 * NUM_EVENTS), 16'h1FC, 16'hFFC};
+  bit [15:0] unlisted[$] = '{16'h0D8, 16'h0DC, 16'h0FC, 16'h100 + 16'(4 * NUM_EVENTS), 16'h1FC, 16'hFFC};
   bit [31:0] patterns[4] = '{32'hFFFF_FFFF, 32'hA5A5_A5A5, 32'h5A5A_5A5A, 32'h0};
   bit reached;
   bit slverr;
