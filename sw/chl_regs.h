@@ -39,7 +39,18 @@
 #define CHL_TBL_SEL            0x080u
 #define CHL_TBL_ADDR           0x084u
 #define CHL_TBL_DATA           0x088u
+#define CHL_TIER_CTRL          0x08Cu
 #define CHL_COUNT(k)           (0x100u + 4u * (unsigned)(k))
+
+/* Ring registers of tier k (1 to 3), at 0x090 + 0x18 (k - 1) */
+#define CHL_NUM_TIERS          3u
+#define CHL_TIER_REGS(k)       (0x090u + 0x18u * ((unsigned)(k) - 1u))
+#define CHL_TIER_TM_BASE_LO(k) (CHL_TIER_REGS(k) + 0x00u)
+#define CHL_TIER_TM_BASE_HI(k) (CHL_TIER_REGS(k) + 0x04u)
+#define CHL_TIER_TM_TILES(k)   (CHL_TIER_REGS(k) + 0x08u)
+#define CHL_TIER_S1_BASE_LO(k) (CHL_TIER_REGS(k) + 0x0Cu)
+#define CHL_TIER_S1_BASE_HI(k) (CHL_TIER_REGS(k) + 0x10u)
+#define CHL_TIER_S1_BLOCKS(k)  (CHL_TIER_REGS(k) + 0x14u)
 
 /* Reset values */
 #define CHL_ID_VALUE                 0x43484C31u
@@ -57,12 +68,17 @@
 #define CHL_BXS_CTRL2_RESET          0x0000801Au
 #define CHL_CLU_CTRL_RESET           0x00101008u
 #define CHL_IRQ_COAL_RESET           0x00000001u
+#define CHL_TIER1_TM_TILES_RESET     40u
+#define CHL_TIER2_TM_TILES_RESET     28u
+#define CHL_TIER3_TM_TILES_RESET     22u
+#define CHL_TIER_S1_BLOCKS_RESET     36u
 
 /* CONFIG */
 #define CHL_CONFIG_NUM_CHANNELS_SHIFT    0
 #define CHL_CONFIG_NUM_CHANNELS_MASK     0x0000FFFFu
 #define CHL_CONFIG_NUM_COARSE_SHIFT      16
 #define CHL_CONFIG_NUM_COARSE_MASK       0x00FF0000u
+#define CHL_CONFIG_TIERS                 (1u << 24)
 
 /* CTRL */
 #define CHL_CTRL_ENABLE                  (1u << 0)
@@ -102,7 +118,7 @@
 #define CHL_CAND_WRITE_INDEX_MASK        0x0000FFFFu
 #define CHL_STARVE_LIMIT_MASK            0x0000FFFFu
 #define CHL_MEM_TIMEOUT_MASK             0x00FFFFFFu
-#define CHL_TBL_SEL_MASK                 0x00000007u
+#define CHL_TBL_SEL_MASK                 0x00000037u
 #define CHL_TBL_ADDR_MASK                0x000003FFu
 #define CHL_TBL_DATA_MASK                0x0000FFFFu
 
@@ -162,6 +178,23 @@
 #define CHL_TBL_THRESH                   5u
 #define CHL_TBL_THRESH_ENTRIES           7u
 
+/* TBL_SEL: the table in bits 2:0 and the tier in bits 5:4 (0 for the base tables) */
+#define CHL_TBL_SEL_TABLE_MASK           0x00000007u
+#define CHL_TBL_SEL_TIER_SHIFT           4
+#define CHL_TBL_SEL_TIER_MASK            0x00000030u
+#define CHL_TBL_SELECT(table, tier)      ((unsigned)(table) | ((unsigned)(tier) << 4))
+
+/* Tier tables: DMC, DMF and thresholds only, by the base NUM_COARSE */
+#define CHL_TIER_DMC_ENTRIES(num_coarse) ((unsigned)(num_coarse) / 2u)
+#define CHL_TIER_DMF_ENTRIES(num_coarse) (8u * (unsigned)(num_coarse))
+
+/* TIER_CTRL */
+#define CHL_TIER_CTRL_ENABLE_SHIFT       0
+#define CHL_TIER_CTRL_ENABLE_MASK        0x00000007u
+#define CHL_TIER_CTRL_ENABLE(k)          (1u << ((unsigned)(k) - 1u))
+#define CHL_TIER_CTRL_ACTIVE_SHIFT       8
+#define CHL_TIER_CTRL_ACTIVE_MASK        0x00000700u
+
 /* Event counter indices for CHL_COUNT(k) */
 #define CHL_CNT_CRC_ERROR                0
 #define CHL_CNT_BEAM_ERROR               1
@@ -192,7 +225,35 @@
 #define CHL_CNT_BLOCKS                   26
 #define CHL_CNT_TABLE_CLAMP              27
 #define CHL_CNT_SPAN                     28
-#define CHL_NUM_COUNTERS                 29
+
+/* Own counters of tier k (1 to 3): CHL_COUNT(CHL_CNT_TIER(k, n)) at 0x174 + 0x18 (k - 1) + 4 n */
+#define CHL_TIER_CNT_HITS                0
+#define CHL_TIER_CNT_ABSORBED            1
+#define CHL_TIER_CNT_VETO                2
+#define CHL_TIER_CNT_CANDIDATES          3
+#define CHL_TIER_CNT_BLOCKS              4
+#define CHL_TIER_CNT_TABLE_CLAMP         5
+#define CHL_TIER_COUNTERS                6
+#define CHL_CNT_TIER(k, n)               (29 + 6 * ((int)(k) - 1) + (int)(n))
+#define CHL_CNT_TIER1_HITS               29
+#define CHL_CNT_TIER1_ABSORBED           30
+#define CHL_CNT_TIER1_VETO               31
+#define CHL_CNT_TIER1_CANDIDATES         32
+#define CHL_CNT_TIER1_BLOCKS             33
+#define CHL_CNT_TIER1_TABLE_CLAMP        34
+#define CHL_CNT_TIER2_HITS               35
+#define CHL_CNT_TIER2_ABSORBED           36
+#define CHL_CNT_TIER2_VETO               37
+#define CHL_CNT_TIER2_CANDIDATES         38
+#define CHL_CNT_TIER2_BLOCKS             39
+#define CHL_CNT_TIER2_TABLE_CLAMP        40
+#define CHL_CNT_TIER3_HITS               41
+#define CHL_CNT_TIER3_ABSORBED           42
+#define CHL_CNT_TIER3_VETO               43
+#define CHL_CNT_TIER3_CANDIDATES         44
+#define CHL_CNT_TIER3_BLOCKS             45
+#define CHL_CNT_TIER3_TABLE_CLAMP        46
+#define CHL_NUM_COUNTERS                 47
 
 /* Candidate record in the host ring, little-endian byte offsets */
 #define CHL_RECORD_BYTES                 32u
@@ -214,5 +275,7 @@
 #define CHL_FLAG_FAULT                   (1u << 2)
 #define CHL_FLAG_STORM                   (1u << 3)
 #define CHL_FLAG_OVERFLOW                (1u << 4)
+#define CHL_FLAG_TIER_SHIFT              5
+#define CHL_FLAG_TIER_MASK               0x60u
 
 #endif /* CHL_REGS_H */
