@@ -528,7 +528,7 @@ and registers every write for a cycle before its decode, so no path runs from
 an input port to an output port. A ``TBL_DATA`` read takes its table, bank and
 entry into a request register in its first access cycle, and only that
 register reaches the table RAMs and flop arrays. It keeps the read-write
-registers in one table of address, mask and reset value. The 28
+registers in one table of address, mask and reset value. The 47
 saturating counters are in ``chl_csr_counters``. After a disable the
 register file holds the pipeline enable low until ingest, the memory engine
 and the sequencer are idle, so a quick re-enable waits for the drain. The
@@ -544,6 +544,36 @@ and a host read-back still want one RAM in the same cycle, the stage read is
 served and the read-back waits for the next free cycle, so stage reads keep
 their full rate. The checker asserts that a host access never meets a stage
 read on one RAM.
+
+**Tier part.** The tier registers (``TIER_CTRL`` and the six ring registers of
+each tier) are rows of the same register table, and the ring registers carry
+the idle rule of the base ones. ``TIER_CTRL.ACTIVE`` is not stored in the
+register block: it is read from the input ``tier_active``, which the sequencer
+drives with the tiers it latched at the latest block start. The parameter
+``TIERS_BUILT`` sets ``CONFIG.TIERS`` and gates the tier enables in ``cfg``,
+so a top without the tiers keeps every register and table but never enables a
+tier. ``chl_top`` leaves it at 0 and ties ``tier_active`` to 0 until every unit
+takes tier passes.
+
+``TBL_SEL.TIER`` goes with the table into the range check, the write and the
+registered read request. Each tier has a DMC table of ``NUM_COARSE / 2``
+entries and a threshold table of 7 in flops beside the base ones, and the
+stage ports select them by the tier above the entry, reading 0 past the
+table's last entry as the base does. The tier DMF tables share the base DMF
+RAM of their bank, which grows to ``NUM_DMS + 3 NUM_TIER_DMS`` entries (2,560
+at full size, 320 at the reduced size). The base table fills the first two
+parts of ``NUM_TIER_DMS`` entries and tier *k* the part ``k + 1``, so the RAM
+address is the entry's low bits under a three-bit part number and the port
+keeps its two-cycle latency. The host and stage arbitration of the RAM is
+unchanged.
+
+At every swap the register block hands the sequencer one history note and one
+flush note per pass tier. The base notes are set by writes of K1 and the base
+DMC (history) and of K2 and the base DMF (flush). The notes of tier *k* are
+set by K1 or tier *k*'s DMC and by K2 or tier *k*'s DMF, because K1 and K2 are
+shared, so a swap of tier tables alone moves neither the base history start
+nor the base flush. The notes are ``swap_history``, ``swap_flush``,
+``swap_tier_history`` and ``swap_tier_flush``, valid with ``swap_req``.
 
 Memory engine
 -------------
@@ -696,8 +726,9 @@ The boxcar state RAM grows to 2,560 trials. Tier trials need no tail RAM,
 because the lead-in of each pass refills the boxcar history. Clustering
 saves the carried clusters and the short list of each pass into one of four
 contexts (the base and three tiers) in a single-port RAM, with the valid bits
-and resume stamps of the tier contexts in flops. The tier tables extend the
-table RAMs of each bank by 551 entries per tier.
+and resume stamps of the tier contexts in flops. The tier DMF tables extend
+the DMF RAM of each bank by 512 entries per tier, and the 32 DMC and 7
+threshold entries of each tier are flops (see Registers).
 
 **Budgets.** At 32.768 µs and full size with all tiers enabled, per block of
 536,871 cycles:
@@ -754,8 +785,9 @@ the estimate for the worst tier candidate is about 780 spectra, within the
 limit of 1,280. The latency target with a pulse in each tier must measure it.
 
 The tiers add about 0.77 Mbit of SRAM: the boxcar state of 1,536 tier trials
-(480 Kbit), the tier stage-1 poison maps (192 Kbit), the tier tables in both
-banks (52 Kbit) and the clustering contexts (29 Kbit). The window buffers stay
+(480 Kbit), the tier stage-1 poison maps (192 Kbit), the tier DMF tables in
+both banks (48 Kbit) and the clustering contexts (29 Kbit). The tier DMC and
+threshold tables add 3.7 Kbit of flops. The window buffers stay
 as they are. In external memory the minimum tier time-major rings take 1.25,
 0.88 and 0.69 MB beside the base ring's 2 MB, and each tier stage-1 ring of
 36 slots takes 18 MB.

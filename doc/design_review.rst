@@ -469,8 +469,8 @@ cases through it. Its first version ran each tier once per super-block of 256
 tier samples, staggered so that at most one tier pass followed a base block.
 Rows T1 to T5 are that review's findings, and rows T6 to T10 were found while
 the tiers were specified. Each fix is in the interface specification
-(Downsampling tiers). None of the tests named below has been run yet, because
-the tiers are not yet in the RTL or the reference model.
+(Downsampling tiers). None of the tests named in rows T1 to T13 has been run
+yet, because the tiers are not yet in the RTL or the reference model.
 
 .. list-table::
    :header-rows: 1
@@ -627,6 +627,33 @@ the tiers are not yet in the RTL or the reference model.
        even 0.21 beats per cycle.
      - ``make target-rate`` with all tiers on (no overflow, no dropped
        spectrum). Not yet run.
+   * - T-csr1
+     - With the tier registers in the register block before the other units
+       take tier passes, the specification said that the block has no tier
+       registers, and a write of ``TIER_CTRL.ENABLE`` would reach any unit
+       that already reads the tier enables, which would start passes that
+       the others do not take.
+     - medium
+     - While ``CONFIG.TIERS`` reads 0 the tier registers, tables and counters
+       read and write as specified but have no effect. The register block
+       has the parameter ``TIERS_BUILT``, which sets ``CONFIG.TIERS`` and
+       gates the tier enables it gives the pipeline.
+     - Unit ``csr``: a second register block without the tiers on the same
+       bus answers every access of the register tests alike, but for
+       ``CONFIG.TIERS``, and never enables a tier. Passes in both
+       simulators.
+   * - T-csr2
+     - The base swap notes are set by a write of any DMC or DMF entry, so a
+       write of tier tables alone would move the base history start or
+       flush the base pass, and the sequencer could not tell a K1 write
+       from a base DMC write when it sets a tier's history start.
+     - medium
+     - The register block keeps the notes per pass tier. The base notes are
+       set by K1 or the base DMC and by K2 or the base DMF, those of tier
+       *k* by K1 or tier *k*'s DMC and by K2 or tier *k*'s DMF, and all are
+       handed over with the swap request.
+     - Unit ``csr``: the notes of a swap after single writes of each table
+       and tier, and of a swap without writes. Passes in both simulators.
 
 The reviewer checked and found to hold: the tier tile and byte map, trial
 numbering and table sizes, tier noise within √2 of the base, the group spread
@@ -887,3 +914,8 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   (``+max_cycles``), three times the default.
 * A repeat of a complete spectrum that arrives while the spectrum is being
   released may count as duplicate or stale, as the specification allows.
+* The register block holds the tier registers, tables and counters, but no
+  other unit takes tier passes yet, so ``chl_top`` builds it without the
+  tiers (``CONFIG.TIERS`` reads 0), ties ``TIER_CTRL.ACTIVE`` and the tier
+  counter events to 0 and leaves the per-tier swap notes open. Their
+  behaviour is checked by the register block's own testbench only.

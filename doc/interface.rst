@@ -1473,9 +1473,10 @@ Tiers are enabled one by one in ``TIER_CTRL``. With every tier disabled the
 block behaves exactly as described in the sections above.
 
 This section specifies the tiers ahead of their RTL. The block as built has
-only the tier unit, outside ``chl_top``, so it has none of the tier registers,
-tables, rings or records below, ``CONFIG.TIERS`` reads 0, and it behaves as
-described in the sections above.
+the tier unit outside ``chl_top``, and the tier registers, tables and counters
+in its register block, but no other unit runs tier passes yet. Its
+``CONFIG.TIERS`` reads 0, and it behaves as described in the sections above
+(see Tier registers).
 
 Tier samples
 ~~~~~~~~~~~~
@@ -1875,6 +1876,12 @@ With ``TBL_SEL.TIER`` not 0, tables 3 (DMC, ``NUM_COARSE / 2`` entries),
 tier's own table, and a ``TBL_DATA`` access to any other table completes with
 ``PSLVERR``, as for an entry out of range. Tier tables are written into the
 inactive bank and swap with the base tables at one ``CTRL.SWAP``.
+
+While ``CONFIG.TIERS`` reads 0, the tier registers, tables and counters read
+and write as specified, with the same access timing and ``PSLVERR`` rules,
+but have no effect: no tier is enabled for any block whatever
+``TIER_CTRL.ENABLE`` holds, ``TIER_CTRL.ACTIVE`` reads 0 and the tier counters
+stay 0.
 
 With tiers enabled, the base counters ``HITS``, ``ABSORBED``, ``VETO``,
 ``CANDIDATES``, ``BLOCKS`` and ``TABLE_CLAMP`` count the base pass only. Each
