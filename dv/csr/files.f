@@ -6,4 +6,5 @@ rtl/chl_csr_counters.sv
 rtl/chl_csr_tables.sv
 rtl/chl_csr.sv
 rtl/chk/chl_csr_chk.sv
+rtl/chk/chl_csr_cov.sv
 dv/csr/tb_chl_csr.sv
