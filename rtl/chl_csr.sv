@@ -304,24 +304,13 @@ module chl_csr
       32'd36
   };
 
-  // Mark ring and size registers
-  function automatic logic [NUM_RW-1:0] ring_registers();
-    logic [NUM_RW-1:0] ring;
-    ring = '0;
-    ring[RW_TM_BASE_LO] = 1'b1;
-    ring[RW_TM_BASE_HI] = 1'b1;
-    ring[RW_TM_TILES] = 1'b1;
-    ring[RW_S1_BASE_LO] = 1'b1;
-    ring[RW_S1_BASE_HI] = 1'b1;
-    ring[RW_S1_BLOCKS] = 1'b1;
-    ring[RW_CAND_BASE_LO] = 1'b1;
-    ring[RW_CAND_BASE_HI] = 1'b1;
-    ring[RW_CAND_RECORDS] = 1'b1;
-    for (int i = RW_TIER1_TM_BASE_LO; i <= RW_TIER3_S1_BLOCKS; i++) ring[i] = 1'b1;
-    return ring;
-  endfunction
-
-  localparam logic [NUM_RW-1:0] RW_RING = ring_registers();
+  // Mark ring and size registers, the six of each tier included
+  localparam logic [NUM_RW-1:0] RW_ONE = NUM_RW'(1);
+  localparam logic [NUM_RW-1:0] RW_RING =
+      (RW_ONE << RW_TM_BASE_LO) | (RW_ONE << RW_TM_BASE_HI) | (RW_ONE << RW_TM_TILES) |
+      (RW_ONE << RW_S1_BASE_LO) | (RW_ONE << RW_S1_BASE_HI) | (RW_ONE << RW_S1_BLOCKS) |
+      (RW_ONE << RW_CAND_BASE_LO) | (RW_ONE << RW_CAND_BASE_HI) | (RW_ONE << RW_CAND_RECORDS) |
+      (((RW_ONE << (NUM_TIERS * TIER_RING_REGS)) - RW_ONE) << RW_TIER1_TM_BASE_LO);
 
   // Decode the access
   logic access;
