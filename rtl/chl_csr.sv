@@ -693,7 +693,8 @@ module chl_csr
   logic [31:0] rw_read;
   logic [31:0] tier_active_field;
 
-  assign tier_active_field = rw_hit[RW_TIER_CTRL] ? 32'(tier_active) << TIER_ACTIVE_LSB : '0;
+  assign tier_active_field = (TIERS_BUILT && rw_hit[RW_TIER_CTRL]) ?
+      32'(tier_active) << TIER_ACTIVE_LSB : '0;
 
   always_comb begin
     rw_read = tier_active_field;

@@ -370,6 +370,10 @@ module tb_chl_csr;
         if (difference != 32'(1) << CONFIG_TIERS) plain_mismatches++;
         difference = '0;
       end
+      if (pready && paddr == APB_ADDR_W'(A_TIER_CTRL) && !pwrite) begin
+        if (difference != 32'(tier_active) << 8) plain_mismatches++;
+        difference = '0;
+      end
       if (pready !== plain_pready || pslverr !== plain_pslverr || difference != '0 ||
           plain_cfg !== cfg_without_tiers || plain_swap_req !== swap_req ||
           plain_swap_tier_history !== swap_tier_history ||
@@ -2036,6 +2040,8 @@ module tb_chl_csr;
     write_reg(A_TIER_CTRL, 32'h0000_0002);
     model[A_TIER_CTRL] = 32'h2;
     expect_reg(A_TIER_CTRL, 32'h0000_0702, "TIER_CTRL.ACTIVE read-only");
+    check(plain_rdata === 32'h0000_0002, $sformatf(
+          "TIER_CTRL 0x%08h of the block without tiers, ACTIVE reads 0", plain_rdata));
     write_reg(A_TIER_CTRL, 32'h0000_0007, 0, 4'b1110);
     expect_reg(A_TIER_CTRL, 32'h0000_0702, "TIER_CTRL ignores a write without byte 0");
     tier_active <= '0;
