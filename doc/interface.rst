@@ -1503,6 +1503,10 @@ only the tier unit, outside ``chl_top``, and the memory engine's tier rings,
 whose write clients are held idle, so it has none of the tier registers,
 tables or records below, ``CONFIG.TIERS`` reads 0, and it behaves as
 described in the sections above.
+the tier unit outside ``chl_top``, and the tier registers, tables and counters
+in its register block, but no other unit runs tier passes yet. Its
+``CONFIG.TIERS`` reads 0, and it behaves as described in the sections above
+(see Tier registers).
 
 Tier samples
 ~~~~~~~~~~~~
@@ -1935,6 +1939,12 @@ With ``TBL_SEL.TIER`` not 0, tables 3 (DMC, ``NUM_COARSE / 2`` entries),
 tier's own table, and a ``TBL_DATA`` access to any other table completes with
 ``PSLVERR``, as for an entry out of range. Tier tables are written into the
 inactive bank and swap with the base tables at one ``CTRL.SWAP``.
+
+While ``CONFIG.TIERS`` reads 0, the tier registers, tables and counters read
+and write as specified, with the same access timing and ``PSLVERR`` rules,
+but have no effect: no tier is enabled for any block whatever
+``TIER_CTRL.ENABLE`` holds, ``TIER_CTRL.ACTIVE`` reads 0 and the tier counters
+stay 0.
 
 With tiers enabled, the base counters ``HITS``, ``ABSORBED``, ``VETO``,
 ``CANDIDATES``, ``BLOCKS`` and ``TABLE_CLAMP`` count the base pass only. Each
