@@ -1,4 +1,5 @@
 rtl/chl_pkg.sv
+rtl/chl_tier_pkg.sv
 rtl/chl_norm_gain_pkg.sv
 rtl/chl_clu_pkg.sv
 rtl/chl_cand_if.sv
@@ -13,6 +14,7 @@ rtl/chl_norm_if.sv
 rtl/chl_spec_if.sv
 rtl/chl_stage_if.sv
 rtl/chl_tbl_rd_if.sv
+rtl/chl_tier_done_if.sv
 rtl/chl_tile_if.sv
 rtl/chl_bxs.sv
 rtl/chl_bxs_div.sv

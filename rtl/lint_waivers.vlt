@@ -9,3 +9,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/chl_pkg.sv"
 
 // Use only the beat bits of the longest run a client asks for
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chl_mem_rd_if.sv" -match "*'rsp_beat'*"
+
+// Keep tier constants that only the tier unit uses
+lint_off -rule UNUSEDPARAM -file "*rtl/chl_tier_pkg.sv"
+
+// Check the reported tier tile position only in the sequencer's checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/chl_tier_done_if.sv" -match "*'tile_pos'*"
