@@ -98,6 +98,7 @@ module chl_top
   chl_tile_if tile ();
   chl_stage_if sb1_stage ();
   chl_stage_if sb2_stage ();
+  chl_tier_done_if seq_tier_done ();
 
   // Table reads
   chl_tbl_rd_if #(
@@ -173,6 +174,13 @@ module chl_top
   logic [INDEX_W-1:0] bxs_span_index;
   logic mem_idle;
   logic seq_idle;
+
+  // Sequencer tier outputs that the register file and the corner turn take once they build tiers
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_TIERS-1:0] seq_tier_active;
+  logic [NUM_TIERS-1:0] seq_claim_tier_enable;
+  logic [RING_POS_W-1:0] seq_claim_tier_pos[NUM_TIERS];
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [RING_POS_W-1:0] cand_write_index;
   logic [31:0] cand_sequence;
   logic cand_irq;
@@ -363,6 +371,13 @@ module chl_top
       .events(out_events)
   );
 
+  // Tie the tier inputs of the sequencer to the base pass until the tier units are wired in
+  assign seq_tier_done.done  = '0;
+  assign seq_tier_done.fault = '0;
+  for (genvar tier = 0; tier < NUM_TIERS; tier++) begin : g_seq_tier_done
+    assign seq_tier_done.tile_pos[tier] = '0;
+  end
+
   chl_seq #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_COARSE(NUM_COARSE)
@@ -371,14 +386,21 @@ module chl_top
       .rst_n(rst_n),
       .cfg(cfg),
       .tile(tile),
+      .tier_done(seq_tier_done),
       .sb1_stage(sb1_stage),
       .sb2_stage(sb2_stage),
+      .tier_enable('0),
+      .tier_active(seq_tier_active),
+      .claim_tier_enable(seq_claim_tier_enable),
+      .claim_tier_pos(seq_claim_tier_pos),
       .ingest_block_start(ingest_block_start),
       .ingest_block_index(ingest_block_index),
       .next_bank(next_bank),
       .swap_req(swap_req),
       .swap_history(swap_history),
       .swap_flush(swap_flush),
+      .swap_tier_history('0),
+      .swap_tier_flush('0),
       .swap_busy(swap_busy),
       .bxs_block_start(bxs_block_start),
       .bxs_bank(bxs_bank),

@@ -48,7 +48,10 @@ module chl_seq_chk
     input logic [COUNT_W-1:0] blocks_in_pipeline,
     input logic ingest_block_start,
     input logic block_started,
+    input logic pass_released,
     input logic block_released,
+    input logic s2_released_last,
+    input logic [2:0] enable_count,
     input logic blocks_empty,
     input logic switch_take,
     input logic [1:0] switch_valid
@@ -79,10 +82,30 @@ module chl_seq_chk
   assert property (s2_avail && !s2_start |=> s2_avail && $stable(s2_desc));
   failed_tiles_in_block_fault :
   assert property (s1_avail |-> s1_desc.tile_fault == '0 || s1_desc.fault);
+  // Passes, counted here from the pulses themselves
+  logic [COUNT_W-1:0] s1_pass_starts;
+  logic [COUNT_W-1:0] s1_pass_dones;
+  logic [COUNT_W-1:0] s2_pass_starts;
+  logic [COUNT_W-1:0] s2_pass_dones;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_pass_starts <= '0;
+      s1_pass_dones  <= '0;
+      s2_pass_starts <= '0;
+      s2_pass_dones  <= '0;
+    end else begin
+      s1_pass_starts <= s1_pass_starts + COUNT_W'(s1_start);
+      s1_pass_dones  <= s1_pass_dones + COUNT_W'(s1_done);
+      s2_pass_starts <= s2_pass_starts + COUNT_W'(s2_start);
+      s2_pass_dones  <= s2_pass_dones + COUNT_W'(s2_done);
+    end
+  end
+
   s1_done_after_start :
-  assert property (s1_done |-> s1_finished != s1_started);
+  assert property (s1_done |-> s1_pass_dones != s1_pass_starts);
   s2_done_after_start :
-  assert property (s2_done |-> s2_finished != s2_started);
+  assert property (s2_done |-> s2_pass_dones != s2_pass_starts);
 
   // Stage-1 faults are taken with done only
   s1_fault_with_done :
@@ -95,9 +118,24 @@ module chl_seq_chk
   assert property (s1_start && cfg.s1_blocks >= COUNT_W'(S1_MIN_RING_BLOCKS) |->
       COUNT_W'(s1_started - s2_finished) <= COUNT_W'(cfg.s1_blocks - REACH));
   s2_input_complete :
-  assert property (s2_start |-> s2_started != s1_finished);
+  assert property (s2_start |-> s2_pass_starts != s1_pass_dones);
   s1_slot_in_ring :
-  assert property (s1_avail && cfg.s1_blocks != '0 |-> s1_desc.s1_block < cfg.s1_blocks);
+  assert property (s1_avail && s1_desc.tier == '0 && cfg.s1_blocks != '0 |->
+      s1_desc.s1_block < cfg.s1_blocks);
+  tier_slot_in_ring :
+  assert property (s1_avail && s1_desc.tier != '0 &&
+      cfg.tier_s1_blocks[s1_desc.tier-1] != '0 |->
+      s1_desc.s1_block < cfg.tier_s1_blocks[s1_desc.tier-1] &&
+      32'(s1_desc.s1_part) < (32'd2 << (s1_desc.tier - 1)));
+  tier_tiles_in_tier_fault :
+  assert property (s1_avail && s1_desc.tier != '0 |->
+      (s1_desc.tile_fault >> (TILES_PER_BLOCK >> s1_desc.tier)) == '0);
+
+  // Tier enables from block start to tile claim
+  enable_queue_no_overflow :
+  assert property (ingest_block_start |-> enable_count < 3'd4);
+  claim_after_block_start :
+  assert property (claim |-> enable_count != '0);
   claim_needs_space :
   assert property (claim |-> space);
   tm_slots_bounded :
@@ -121,7 +159,9 @@ module chl_seq_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) blocks_model <= '0;
-    else blocks_model <= blocks_model + COUNT_W'(ingest_block_start) - COUNT_W'(clu_release);
+    else
+      blocks_model <= blocks_model + COUNT_W'(ingest_block_start) -
+          COUNT_W'(clu_release && s2_released_last);
   end
 
   release_no_underflow :
@@ -154,8 +194,8 @@ module chl_seq_chk
 
   // Nothing else holds stage 2 back
   s2_offered_once_released :
-  assert property (s2_started != s1_finished && releases_model == s2_starts_model &&
-                   !block_released |-> s2_avail);
+  assert property (s2_pass_starts != s1_pass_dones && releases_model == s2_starts_model &&
+                   !pass_released |-> s2_avail);
 
   release_after_s2_start :
   assert property (clu_release |-> releases_model != s2_starts_model);
@@ -212,7 +252,10 @@ bind chl_seq chl_seq_chk u_chk (
     .blocks_in_pipeline(blocks_in_pipeline),
     .ingest_block_start(ingest_block_start),
     .block_started(block_started),
+    .pass_released(pass_released),
     .block_released(block_released),
+    .s2_released_last(s2_released_last),
+    .enable_count(enable_count),
     .blocks_empty(blocks_empty),
     .switch_take(switch_take),
     .switch_valid(switch_valid)
