@@ -2,7 +2,9 @@
 
 module chl_out
   import chl_pkg::*;
-(
+#(
+    parameter int NUM_COARSE = 64
+) (
     input logic clk,
     input logic rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -30,10 +32,40 @@ module chl_out
   localparam int PENDING_W = 8;
   localparam int AGE_W = 24;
   localparam int SEQUENCE_LSB = 8 * 24;
+  localparam int TIER_FLAG_LSB = 5;
+  localparam int TIME_W = 16;
+  localparam int WIDE_TIME_W = TIME_W + NUM_TIERS;
+  localparam int NUM_DMS = FINE_PER_COARSE * NUM_COARSE;
+  localparam int NUM_TIER_DMS = NUM_DMS / 2;
+  localparam logic signed [WIDE_TIME_W-1:0] TIME_MAX = WIDE_TIME_W'(2 ** (TIME_W - 1) - 1);
+  localparam logic signed [WIDE_TIME_W-1:0] TIME_MIN = -WIDE_TIME_W'(2 ** (TIME_W - 1));
+
+  // Global number of the first trial of each pass
+  function automatic logic [GLOBAL_DM_W-1:0] first_trial(input logic [TIER_W-1:0] pass_tier);
+    return (pass_tier == '0) ? '0 : GLOBAL_DM_W'(NUM_DMS + NUM_TIER_DMS * (int'(pass_tier) - 1));
+  endfunction
+
+  // Scale a time in tier samples to base spectra, saturating
+  function automatic logic [TIME_W-1:0] base_time(input logic signed [TIME_W-1:0] offset,
+                                                  input logic [TIER_W-1:0] pass_tier);
+    logic signed [WIDE_TIME_W-1:0] scaled;
+    scaled = WIDE_TIME_W'(offset) <<< pass_tier;
+    if (scaled > TIME_MAX) return TIME_W'(TIME_MAX);
+    if (scaled < TIME_MIN) return TIME_W'(TIME_MIN);
+    return TIME_W'(scaled);
+  endfunction
 
   // Assemble the record
   cand_record_t record;
   logic veto;
+  logic [TIER_W-1:0] tier;
+  logic [INDEX_W-1:0] tier_last;
+  logic [GLOBAL_DM_W-1:0] trial_offset;
+
+  // A tier peak is the last base spectrum of its tier sample, D j + D - 1
+  assign tier = cand_in.cand.flags[TIER_FLAG_LSB+:TIER_W];
+  assign tier_last = ~({INDEX_W{1'b1}} << tier);
+  assign trial_offset = first_trial(tier);
 
   always_comb begin
     veto = cand_in.cand.flags[CAND_FLAG_VETO];
@@ -43,13 +75,14 @@ module chl_out
     record.hits = cand_in.cand.hits;
     record[SEQUENCE_LSB+:32] = sequence_number;
     if (!veto) begin
-      record.dm = 16'(cand_in.cand.dm);
+      record.peak_index = (cand_in.cand.peak_index << tier) | tier_last;
+      record.dm = 16'(GLOBAL_DM_W'(cand_in.cand.dm) + trial_offset);
       record.width = 8'd1 << cand_in.cand.width_code;
       record.snr = cand_in.cand.snr;
-      record.dm_low = 16'(cand_in.cand.dm_low);
-      record.dm_high = 16'(cand_in.cand.dm_high);
-      record.time_low = $unsigned(cand_in.cand.time_low);
-      record.time_high = $unsigned(cand_in.cand.time_high);
+      record.dm_low = 16'(GLOBAL_DM_W'(cand_in.cand.dm_low) + trial_offset);
+      record.dm_high = 16'(GLOBAL_DM_W'(cand_in.cand.dm_high) + trial_offset);
+      record.time_low = base_time(cand_in.cand.time_low, tier);
+      record.time_high = base_time(cand_in.cand.time_high, tier);
     end
   end
 
@@ -225,7 +258,9 @@ module chl_out
       events <= '0;
     end else begin
       events <= '0;
-      events[int'(EV_CANDIDATES)] <= accept;
+      // The tier passes count in the tiers' own counters, which the register file does not
+      // have yet
+      events[int'(EV_CANDIDATES)] <= accept && tier == '0;
       events[int'(EV_RING_FULL)] <= accept && ring_full;
       events[int'(EV_TRIGGER_DROP)] <= accept && trig_full;
     end

@@ -355,7 +355,9 @@ module chl_top
 
   // Clustering does not yet report the storm veto of a released block
 
-  chl_out u_out (
+  chl_out #(
+      .NUM_COARSE(NUM_COARSE)
+  ) u_out (
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),

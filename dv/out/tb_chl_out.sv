@@ -5,6 +5,9 @@ module tb_chl_out;
 
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam int TRIG_DEPTH = 16;
+  localparam int NUM_COARSE = 64;
+  localparam int NUM_DMS = 16 * NUM_COARSE;
+  localparam int NUM_TIER_DMS = 8 * NUM_COARSE;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -22,7 +25,9 @@ module tb_chl_out;
   logic cand_irq;
   logic [NUM_EVENTS-1:0] events;
 
-  chl_out dut (
+  chl_out #(
+      .NUM_COARSE(NUM_COARSE)
+  ) dut (
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
@@ -62,24 +67,49 @@ module tb_chl_out;
   int host_read_gap;
   bit engine_on;
 
+  // Tier of a candidate, from bits 6:5 of its flags
+  function automatic int cand_tier(input cand_t c);
+    return int'(c.flags[6:5]);
+  endfunction
+
+  // Global trial number of a trial within the pass
+  function automatic int global_trial(input int tier, input int trial);
+    if (tier == 0) return trial;
+    return NUM_DMS + NUM_TIER_DMS * (tier - 1) + trial;
+  endfunction
+
+  // Hit time in base spectra: D times the offset in tier samples, limited to 16 bits
+  function automatic logic [15:0] record_time(input int tier, input logic signed [15:0] offset);
+    int scaled;
+    scaled = int'(offset) * (1 << tier);
+    if (scaled > 32767) scaled = 32767;
+    if (scaled < -32768) scaled = -32768;
+    return 16'(scaled);
+  endfunction
+
   // Build the expected record
   function automatic logic [AXI_DATA_W-1:0] expected_record(input cand_t c, input logic [31:0] seq);
     logic [AXI_DATA_W-1:0] r;
     bit veto;
+    int tier;
+    longint unsigned factor;
     veto = c.flags[CAND_FLAG_VETO];
+    tier = cand_tier(c);
+    factor = longint'(1) << tier;
     r = '0;
     r[63:0] = c.peak_index;
     r[95:88] = c.flags;
     r[127:112] = c.hits;
     r[223:192] = seq;
     if (!veto) begin
-      r[79:64]   = 16'(c.dm);
+      r[63:0]    = factor * c.peak_index + factor - 1;
+      r[79:64]   = 16'(global_trial(tier, int'(c.dm)));
       r[87:80]   = 8'(1 << c.width_code);
       r[111:96]  = c.snr;
-      r[143:128] = 16'(c.dm_low);
-      r[159:144] = 16'(c.dm_high);
-      r[175:160] = c.time_low;
-      r[191:176] = c.time_high;
+      r[143:128] = 16'(global_trial(tier, int'(c.dm_low)));
+      r[159:144] = 16'(global_trial(tier, int'(c.dm_high)));
+      r[175:160] = record_time(tier, c.time_low);
+      r[191:176] = record_time(tier, c.time_high);
     end
     return r;
   endfunction
@@ -97,6 +127,10 @@ module tb_chl_out;
   bit record_acked[int];
   int tag_owner[int];
   int count_candidates;
+  int tier_records[4];
+  int tier_vetoes[4];
+  int saturated_times;
+  int trigger_tiers_seen;
   int count_ring_full;
   int count_trig_drop;
   int seen_candidates;
@@ -141,7 +175,16 @@ module tb_chl_out;
         logic [AXI_DATA_W-1:0] r;
         logic [RING_POS_W-1:0] next_slot;
         r = expected_record(cand.cand, model_seq);
-        count_candidates++;
+        if (cand_tier(cand.cand) == 0) count_candidates++;
+        if (cand.cand.flags[CAND_FLAG_VETO]) tier_vetoes[cand_tier(cand.cand)]++;
+        else tier_records[cand_tier(cand.cand)]++;
+        if (!cand.cand.flags[CAND_FLAG_VETO] &&
+            (r[175:160] == 16'h7fff || r[175:160] == 16'h8000 ||
+             r[191:176] == 16'h7fff || r[191:176] == 16'h8000) && cand_tier(
+                cand.cand
+            ) != 0) begin
+          saturated_times++;
+        end
         next_slot = ring_step(model_slot);
         if (next_slot == cfg.cand_read_index) begin
           count_ring_full++;
@@ -175,6 +218,10 @@ module tb_chl_out;
         logic [AXIS_W-1:0] beat;
         beat = trig_expect.pop_front();
         check(trig_data == beat, $sformatf("trigger beat %h, expected %h", trig_data, beat));
+        if (trig_last) begin
+          check(trig_data[30:29] == beat[30:29], "trigger tier in bits 30:29 of beat 1");
+          if (trig_data[30:29] != 2'd0) trigger_tiers_seen++;
+        end
         check(trig_last == (trig_expect.size() % 2 == 0), "trigger tlast position");
       end
     end
@@ -305,19 +352,32 @@ module tb_chl_out;
   int source_target;
   int source_sent;
 
+  // Candidates of every pass when tiers are on. A tier trial is below NUM_TIER_DMS, and tier
+  // times are mostly small with some at the ends of the range to reach the saturation.
+  bit tiers_on;
+
+  function automatic logic signed [15:0] random_time(input int tier);
+    if (tier == 0 || $urandom_range(3) == 0) return 16'($urandom);
+    return 16'($signed($urandom_range(1200)) - 600);
+  endfunction
+
   function automatic cand_t random_cand();
     cand_t c;
+    int tier;
+    tier = tiers_on ? $urandom_range(3) : 0;
     c.peak_index = {$urandom, $urandom};
-    c.dm = DM_W'($urandom);
+    if (tier != 0 && $urandom_range(1) == 0) c.peak_index = c.peak_index >> (tier + 2);
+    c.dm = DM_W'(tier == 0 ? $urandom : $urandom_range(NUM_TIER_DMS - 1));
     c.width_code = WIDTH_CODE_W'($urandom_range(6));
     c.snr = SNR_W'($urandom);
     c.flags = CAND_FLAG_W'($urandom_range(31));
+    c.flags[6:5] = 2'(tier);
     c.flags[CAND_FLAG_VETO] = $urandom_range(9) == 0;
     c.hits = 16'($urandom);
-    c.dm_low = DM_W'($urandom);
-    c.dm_high = DM_W'($urandom);
-    c.time_low = 16'($urandom);
-    c.time_high = 16'($urandom);
+    c.dm_low = DM_W'(tier == 0 ? $urandom : $urandom_range(NUM_TIER_DMS - 1));
+    c.dm_high = DM_W'(tier == 0 ? $urandom : $urandom_range(NUM_TIER_DMS - 1));
+    c.time_low = random_time(tier);
+    c.time_high = random_time(tier);
     return c;
   endfunction
 
@@ -423,6 +483,7 @@ module tb_chl_out;
     wr.ack_beats = '0;
     wr.ack_error = 1'b0;
     trig_ready = 1'b0;
+    tiers_on = 1'b0;
     set_phase(0, 100, 100, 3, 0, 100, 0, 64, 1, 0);
     model_reset();
 
@@ -482,6 +543,26 @@ module tb_chl_out;
     set_phase(0, 100, 100, 8, 5, 90, 0, 16, 2, 30);
     run_phase("after-reset", 120, 50);
     close_phase("after-reset");
+
+    // Records of tier passes mixed with base records, with back-pressure on both outputs
+    apply_reset();
+    tiers_on = 1'b1;
+    foreach (tier_records[tier]) begin
+      tier_records[tier] = 0;
+      tier_vetoes[tier]  = 0;
+    end
+    saturated_times = 0;
+    trigger_tiers_seen = 0;
+    set_phase(1, 70, 60, 20, 5, 60, 0, 64, 3, 100);
+    run_phase("tiers", 600, 100);
+    close_phase("tiers");
+    foreach (tier_records[tier]) begin
+      check(tier_records[tier] > 0 && tier_vetoes[tier] > 0, $sformatf(
+            "tiers: no record or veto of tier %0d", tier));
+      $display("tier %0d: %0d records, %0d vetoes", tier, tier_records[tier], tier_vetoes[tier]);
+    end
+    check(saturated_times > 0, "tiers: no tier time saturated");
+    check(trigger_tiers_seen > 0, "tiers: no trigger record of a tier");
 
     finish_test("tb_chl_out");
   end
