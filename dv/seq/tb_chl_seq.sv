@@ -182,6 +182,7 @@ module tb_chl_seq;
   int tier_slot_wraps[NUM_TIERS];
   int tier_position_wraps[NUM_TIERS];
   int tier_holds;
+  int queue_holds;
   int base_holds;
   int kept_enables;
   int glitches;
@@ -711,14 +712,14 @@ module tb_chl_seq;
   logic [NUM_TIERS-1:0] previous_enable;
 
   // Expected tile claim space: the base slot, the descriptor queue and the tier slots of the tile
-  function automatic bit expected_space(output bit base_free);
+  function automatic bit expected_space(output bit base_free, output bit queue_full);
     int block;
     int tile_number;
     int base_released;
     bit space;
     base_released = seen_s1_finished > 2 ? TILES_PER_BLOCK * (seen_s1_finished - 2) : 0;
-    base_free = seen_claims - base_released < tm_tiles &&
-        seen_claims - TILES_PER_BLOCK * seen_s2_finished < TILES_PER_BLOCK * 8;
+    queue_full = seen_claims - TILES_PER_BLOCK * seen_s2_finished >= TILES_PER_BLOCK * 8;
+    base_free = seen_claims - base_released < tm_tiles && !queue_full;
     space = base_free;
     block = seen_claims / TILES_PER_BLOCK;
     tile_number = seen_claims % TILES_PER_BLOCK;
@@ -743,6 +744,7 @@ module tb_chl_seq;
       bit pipeline_empty;
       bit space;
       bit base_free;
+      bit queue_full;
       pipeline_empty = seen_blocks == seen_blocks_released && seen_claims == seen_tiles_done;
       if (idle != pipeline_empty) begin
         cycle_errors++;
@@ -757,7 +759,7 @@ module tb_chl_seq;
       end
 
       // Claims wait for exactly the slots that the next tile writes
-      space = expected_space(base_free);
+      space = expected_space(base_free, queue_full);
       if (tile.space != space) begin
         cycle_errors++;
         check(1'b0, $sformatf(
@@ -766,6 +768,7 @@ module tb_chl_seq;
       if (seen_claims / TILES_PER_BLOCK < seen_blocks) begin
         if (base_free && !space) tier_holds++;
         if (!base_free) base_holds++;
+        if (queue_full) queue_holds++;
       end
 
       // The corner turn's tiers and tier slots for the next claim
@@ -985,13 +988,15 @@ module tb_chl_seq;
     model_history_start = '0;
     previous_enable = '0;
     tier_holds = 0;
+    queue_holds = 0;
     base_holds = 0;
     kept_enables = 0;
     glitches = 0;
     reports_before_tiles = 0;
     foreach (tier_passes_seen[pass]) tier_passes_seen[pass] = 0;
     foreach (enable_sets_seen[set]) enable_sets_seen[set] = 0;
-    tm_tiles = 32 + 8 * $urandom_range(1);
+    // With 80 tile slots the descriptor queue fills before the time-major ring
+    tm_tiles = seed % 3 == 1 ? 80 : 32 + 8 * $urandom_range(1);
 
     // Tier 1 gets fewer slots than the specification's minimum, so the corner turn waits for them.
     // The stage-1 rings are far smaller than allowed, because the positions wrap the same way at
@@ -1055,6 +1060,7 @@ module tb_chl_seq;
     check(tile_fault_blocks_seen > 0, "no block with a failed tile reached stage 1");
     check(table_only_blocks_seen > 0, "block 6 with only a table fault was not checked");
     check(tier_holds > 0, "no claim waited for a tier slot alone");
+    if (tm_tiles == 80) check(queue_holds > 0, "no claim waited for the descriptor queue");
     check(kept_enables > 0, "no block kept the tiers of the block before");
     check(glitches > 0, "no tier was cleared and set again between two block starts");
     check(reports_before_tiles > 0, "no tier tile was reported before its block's tiles");
@@ -1082,7 +1088,9 @@ module tb_chl_seq;
              fault_blocks_seen);
     $display("%0d swaps while idle, %0d ignored while busy, %0d slow stage-2 passes", idle_swaps,
              ignored_swaps, slow_stage2);
-    $display("%0d cycles held for a tier slot alone, %0d for a base slot", tier_holds, base_holds);
+    $display(
+        "%0d cycles held for a tier slot alone, %0d for a base slot, %0d for the descriptor queue",
+        tier_holds, base_holds, queue_holds);
     finish_test("sequencer test");
   end
 
