@@ -242,6 +242,35 @@ the tail of each block in the boxcar search and clustering to stage 2's block
 time. Every block that stage 2 starts is released, also at a restart, a flush
 and a disable, so the hold cannot stop the pipeline.
 
+**Tier passes.** The tier enables are sampled into a four-entry queue at each
+block start by ingest and leave it as the corner turn claims the block's last
+tile. The head gives the tiers of the next claim (``claim_tier_enable``), and
+it is copied into a per-block enable array at the block's first claim. Each
+tier has its own instance of ``chl_seq_tier``, which keeps the tier tile slot
+(``claim_tier_pos``, advanced after the last part of a tier tile), the number
+of tier slots in use, the stage-1 position as slot and part, the history start
+and one entry per descriptor slot for the tier fields of the pass. Reports of
+written tier tiles arrive in tier tile order, so a queue of the slots of the
+blocks that enable the tier, filled at their first claim, tells which block a
+report belongs to and which bit of its ``tile_fault`` it sets. A block is
+complete for stage 1 when its base tiles are formed and the last tier tile of
+every enabled tier has been reported.
+
+Each stage has a start pointer and a done pointer, each a block count with the
+tier of its current pass. The next pass is the lowest enabled tier above the
+current one, or the base pass of the next block, and the block counts advance
+only with the last pass of a block. Stage 2 takes a pass once stage 1's done
+pointer has passed it. Stage-1 memory errors are kept per pass. When stage 1
+finishes the last pass of block *N*, a per-tier shift register of the enables
+of the last ``2D`` finished blocks gives whether the tier slots of block
+``N - 2D`` are released, together with the base slots of block *N* - 2. A
+tile claim waits when its block enables a tier, the tile starts a tier tile
+and the tier has no free slot. Clustering releases the pass that stage 2
+started last, so a flag set at each stage-2 start records whether that pass
+ends its block, and only that release counts for ``idle``. Per-tier swap notes
+(K1 or the tier's DMC, K2 or the tier's DMF) travel with the base notes to the
+switch block.
+
 Stage 1
 -------
 
@@ -518,6 +547,12 @@ to 7. An acknowledge bit per tag lets acknowledgements return in any order,
 while ``CAND_WRITE_INDEX`` advances in record order. Trigger records wait in a
 16-entry FIFO and leave as two beats. Interrupt coalescing counts committed
 records and ages the oldest one not yet reported.
+
+A record of a tier pass takes its tier from flag bits 6:5. The peak's tier
+sample *j* becomes ``D j + D - 1`` by a shift with the low bits set, the trial
+fields get the global offset of the tier from a constant per tier, and the hit
+times are shifted left by the tier and saturated to 16 bits. A veto keeps the
+block's first index. The trigger record carries the flags byte unchanged.
 
 Registers
 ---------

@@ -627,6 +627,46 @@ the tiers are not yet in the RTL or the reference model.
        even 0.21 beats per cycle.
      - ``make target-rate`` with all tiers on (no overflow, no dropped
        spectrum). Not yet run.
+   * - T-seq1
+     - Read as written, "a block's base and tier slots are released
+       together" frees the tier tiles of block *N* - 2 at the end of block
+       *N*. The tier-1 pass of block *N* + 1 still reads the tier tiles of
+       block *N* - 3, so the corner turn could overwrite them first.
+     - high
+     - The specification names the slots: at the end of block *N* the base
+       slots of block *N* - 2 and the tier slots of block ``N - 2D``. Only the
+       first part of a tier tile needs a free tier slot.
+     - Unit ``seq``: tile space checked against the model on every cycle,
+       each tier slot's last reader checked at each claim, tier 1 given
+       ``16 + 8 / D`` slots so that claims wait for it.
+   * - T-seq2
+     - With one clustering release per pass, the block-level hold of
+       stage 2 and the idle count treat every release as a block, so
+       ``STATUS.IDLE`` and the end of ``SWAP_BUSY`` come while tier passes of
+       a block are still in stage 2 or clustering.
+     - medium
+     - Sequencing states the rule per pass. The sequencer holds stage 2 until
+       the previous pass is released and counts a block released with the
+       release of its last pass.
+     - Unit ``seq``: idle and ``swap_busy`` against the model on every cycle,
+       one release per pass.
+   * - T-seq3
+     - A stage-1 memory error of the base pass set the block's fault bit,
+       which every tier pass of the block copies, so tier records were
+       flagged for errors in base sums that no tier pass reads.
+     - low
+     - Stage-1 memory errors are kept per pass. Tier memory errors states
+       which faults a tier pass carries.
+     - Unit ``seq``: random stage-1 faults on every pass, each pass's
+       descriptor checked at stage 2.
+   * - T-out1
+     - Tier records placed the tier at bits 29:28 of trigger beat 1, but the
+       flags byte occupies bits 31:24, so flag bits 6:5 are bits 30:29.
+     - low
+     - The specification gives bits 30:29. The output copies the flags byte
+       unchanged.
+     - Unit ``out``, phase ``tiers`` (records of every pass, trigger beats
+       against the model).
 
 The reviewer checked and found to hold: the tier tile and byte map, trial
 numbering and table sizes, tier noise within √2 of the base, the group spread
@@ -887,3 +927,18 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   (``+max_cycles``), three times the default.
 * A repeat of a complete spectrum that arrives while the spectrum is being
   released may count as duplicate or stale, as the specification allows.
+* The sequencer issues tier passes and the output writes tier records, but in
+  ``chl_top`` the sequencer's tier enables, per-tier swap notes and tier tile
+  reports are tied to 0, and its tier outputs for the corner turn and
+  ``TIER_CTRL.ACTIVE`` are not connected. No top-level test runs a tier pass.
+* The output raises ``CANDIDATES`` for base records only, as the
+  specification requires with tiers enabled. The per-tier ``CANDIDATES`` and
+  ``VETO`` counters are not raised, because the event list has no tier events
+  yet.
+* The sequencer does not check the tier tile position in each report of the
+  tier unit against the slot it gave the corner turn. The tier tiles of a
+  tier are matched to blocks by their order only.
+* Mutant ``m041`` in ``chl_seq`` survives. It changes the reset value of the
+  formed block's gap flag, which is loaded by the block's first tile before
+  it is read. It is not proved equivalent and carries no waiver, because two
+  rows already carry reasons.

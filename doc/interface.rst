@@ -985,7 +985,9 @@ input is complete and acknowledged by memory and its output space is free, so
 no ring slot is read while it is written. Stage 2 also starts block *N* + 1 only
 after clustering has released block *N*, so that the boxcar search knows
 whether block *N* was vetoed for a storm before it forms any statistics of
-block *N* + 1. Stage 1 reads time-major tiles of
+block *N* + 1. With tiers enabled the rule holds for passes: stage 2 starts
+each pass only after clustering has released the pass that stage 2 started
+before it, and clustering releases every pass once. Stage 1 reads time-major tiles of
 blocks *N* - 2 to *N*. Stage 2's window for block *N* reaches back at most 31
 blocks, so ``S1_BLOCKS`` must be at least 36. ``TM_TILES`` must be a multiple
 of 8 and at least 24, and ``TM_TILES * NUM_CHANNELS`` must be below 2^24. With
@@ -1523,9 +1525,13 @@ of 8 consecutive channels, starting at a multiple of 8, form one burst of
 aligned address.
 
 The corner turn reads out a tile only when its base slot and every tier slot
-that the tile writes are no longer needed by stage 1. A block's base and tier
-slots are released together, when stage 1 has finished every pass of the
-block (see Tier passes). ``TIERk_TM_TILES`` must be at least::
+that the tile writes are no longer needed by stage 1. Slots are released when
+stage 1 has finished every pass of a block (see Tier passes). At the end of
+block *N* the base slots of block *N* - 2 and the tier slots of tier *k* in
+block ``N - 2D`` are released together, because the next tier pass still reads
+the 16 tier tiles before its block. A tile that starts a tier tile (base tile
+*t* with ``t mod D = 0``) needs a free slot of that tier, and the other parts
+write the slot that the first part took. ``TIERk_TM_TILES`` must be at least::
 
   16 + (8 / D) (TM_TILES / 8 - 2)
 
@@ -1779,7 +1785,8 @@ Candidate and trigger records with these differences.
      - The pass's hit count, absorbed hits included
 
 Bits 6:5 of byte 11 were reserved and are 0 in base records. The trigger
-record carries the flags byte, so its bits 29:28 of beat 1 give the tier.
+record carries the flags byte in bits 31:24 of beat 1, so its bits 30:29 give
+the tier.
 Every record takes the next sequence number, whatever its tier.
 
 Tier memory errors
@@ -1790,7 +1797,11 @@ tier tile: a failed write of any part sets it, and only the first partial
 write (part 0) of the tier tile that next takes the slot clears it, before
 that write's own result is known. Stage 1 reads every channel of a poisoned
 tier tile as 0 in every pass whose window reaches the tile, and the pass
-carries the memory fault, as the base does for a failed base tile.
+carries the memory fault, as the base does for a failed base tile. The memory
+fault flag of a tier pass is set by a failed write of the block's base tiles,
+of the block's own tier tiles of that tier, or by a memory error of the pass's
+own stage-1 reads and writes. A stage-1 error of another pass of the block does
+not set it.
 
 A tier stage-1 slot is written by *D* passes. A failed write of any of them
 poisons the slot of that stream, and only the write of the pass that next
