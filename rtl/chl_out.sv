@@ -49,10 +49,12 @@ module chl_out
   function automatic logic [TIME_W-1:0] base_time(input logic signed [TIME_W-1:0] offset,
                                                   input logic [TIER_W-1:0] pass_tier);
     logic signed [WIDE_TIME_W-1:0] scaled;
+    logic [TIME_W-1:0] limited;
     scaled = WIDE_TIME_W'(offset) <<< pass_tier;
-    if (scaled > TIME_MAX) return TIME_W'(TIME_MAX);
-    if (scaled < TIME_MIN) return TIME_W'(TIME_MIN);
-    return TIME_W'(scaled);
+    if (scaled > TIME_MAX) limited = TIME_W'(TIME_MAX);
+    else if (scaled < TIME_MIN) limited = TIME_W'(TIME_MIN);
+    else limited = TIME_W'(scaled);
+    return limited;
   endfunction
 
   // Assemble the record
