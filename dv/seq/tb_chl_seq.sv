@@ -84,6 +84,10 @@ module tb_chl_seq;
   logic bxs_block_start;
   logic bxs_bank;
   logic clu_release;
+  logic clu_release_storm;
+  logic [INDEX_W-1:0] clu_release_index;
+  logic bxs_span_set;
+  logic [INDEX_W-1:0] bxs_span_index;
   logic idle;
 
   chl_seq #(
@@ -113,10 +117,10 @@ module tb_chl_seq;
       .bxs_block_start(bxs_block_start),
       .bxs_bank(bxs_bank),
       .clu_release(clu_release),
-      .clu_release_storm(1'b0),
-      .clu_release_index('0),
-      .bxs_span_set(),
-      .bxs_span_index(),
+      .clu_release_storm(clu_release_storm),
+      .clu_release_index(clu_release_index),
+      .bxs_span_set(bxs_span_set),
+      .bxs_span_index(bxs_span_index),
       .idle(idle)
   );
 
@@ -648,9 +652,12 @@ module tb_chl_seq;
       bxs_block_start <= 1'b0;
       bxs_bank <= 1'b0;
       clu_release <= 1'b0;
+      clu_release_storm <= 1'b0;
+      clu_release_index <= '0;
     end else begin
       bxs_block_start <= 1'b0;
       clu_release <= 1'b0;
+      clu_release_storm <= 1'b0;
       if (bxs_due.size() != 0 && bxs_due[0] <= cycle) begin
         void'(bxs_due.pop_front());
         bxs_block_start <= 1'b1;
@@ -660,6 +667,8 @@ module tb_chl_seq;
       if (release_due.size() != 0 && release_due[0] <= cycle && released < bxs_started) begin
         void'(release_due.pop_front());
         clu_release <= 1'b1;
+        clu_release_storm <= $urandom_range(7) == 0;
+        clu_release_index <= blocks[passes[released].block].index;
         released++;
       end
     end
@@ -709,6 +718,9 @@ module tb_chl_seq;
   int cycle_errors;
   logic busy_before;
   logic clear_expected;
+  logic span_expected;
+  logic [INDEX_W-1:0] span_index;
+  int spans_seen;
   logic [NUM_TIERS-1:0] previous_enable;
 
   // Expected tile claim space: the base slot, the descriptor queue and the tier slots of the tile
@@ -740,6 +752,7 @@ module tb_chl_seq;
     if (!rst_n) begin
       busy_before <= 1'b0;
       clear_expected <= 1'b0;
+      span_expected <= 1'b0;
     end else begin
       bit pipeline_empty;
       bit space;
@@ -927,6 +940,19 @@ module tb_chl_seq;
       if (sb2.done && passes[seen_s2_passes_finished].last) seen_s2_finished++;
       if (sb2.done) seen_s2_passes_finished++;
       if (tile.done) seen_tiles_done++;
+      // A storm release reaches the boxcar search a cycle later with the block's first index
+      if (bxs_span_set != span_expected) begin
+        cycle_errors++;
+        check(1'b0, $sformatf("span set %0b, expected %0b", bxs_span_set, span_expected));
+      end
+      if (bxs_span_set && span_expected && bxs_span_index != span_index) begin
+        cycle_errors++;
+        check(1'b0, $sformatf("span index %0d, expected %0d", bxs_span_index, span_index));
+      end
+      if (bxs_span_set) spans_seen++;
+      span_expected <= clu_release && clu_release_storm;
+      if (clu_release && clu_release_storm) span_index <= blocks[passes[seen_released].block].index;
+
       if (clu_release) begin
         if (passes[seen_released].last) seen_blocks_released++;
         seen_released++;
@@ -989,6 +1015,7 @@ module tb_chl_seq;
     previous_enable = '0;
     tier_holds = 0;
     queue_holds = 0;
+    spans_seen = 0;
     base_holds = 0;
     kept_enables = 0;
     glitches = 0;
@@ -1060,6 +1087,7 @@ module tb_chl_seq;
     check(tile_fault_blocks_seen > 0, "no block with a failed tile reached stage 1");
     check(table_only_blocks_seen > 0, "block 6 with only a table fault was not checked");
     check(tier_holds > 0, "no claim waited for a tier slot alone");
+    check(spans_seen > 0, "no storm release reached the boxcar search");
     if (tm_tiles == 80) check(queue_holds > 0, "no claim waited for the descriptor queue");
     check(kept_enables > 0, "no block kept the tiers of the block before");
     check(glitches > 0, "no tier was cleared and set again between two block starts");
