@@ -14,6 +14,7 @@ rtl/chl_norm_if.sv
 rtl/chl_spec_if.sv
 rtl/chl_stage_if.sv
 rtl/chl_tbl_rd_if.sv
+rtl/chl_tier_beat_if.sv
 rtl/chl_tier_done_if.sv
 rtl/chl_tile_if.sv
 rtl/chl_bxs.sv
