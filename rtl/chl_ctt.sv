@@ -2,6 +2,7 @@
 
 module chl_ctt
   import chl_pkg::*;
+  import chl_tier_pkg::*;
 #(
     parameter int NUM_CHANNELS = 1024
 ) (
@@ -14,6 +15,9 @@ module chl_ctt
     chl_norm_if.sink norm_in,
     chl_mem_wr_if.client tm_wr,
     chl_tile_if.ctt tile,
+    input logic [NUM_TIERS-1:0] claim_tier_enable,
+    input logic [RING_POS_W-1:0] claim_tier_pos[NUM_TIERS],
+    chl_tier_beat_if.ctt tier_beat,
     output logic [NUM_EVENTS-1:0] events
 );
 
@@ -119,6 +123,16 @@ module chl_ctt
   logic [OUT_PTR_W-1:0] out_rd_ptr;
   logic [OUT_COUNT_W-1:0] out_count;
   logic out_pop;
+
+  // Each beat goes to the time-major write and to the tier unit
+  logic beat_ready;
+  logic base_fire;
+  logic tier_fire;
+  logic base_sent;
+  logic tier_sent;
+  logic [PLACE_W-1:0] read_place;
+  logic [NUM_TIERS-1:0] read_tier_enable;
+  logic [RING_POS_W-1:0] read_tier_pos[NUM_TIERS];
 
   // Tiles awaiting acknowledgement
   tile_info_t track_info[TRACK_DEPTH];
@@ -277,7 +291,9 @@ module chl_ctt
       (track_count < TRACK_FULL);
   assign read_issue = (read_state != READ_IDLE) && (read_channel < TILE_BEATS) &&
       (beats_pending < OUT_FULL);
-  assign out_pop = tm_wr.data_valid && tm_wr.data_ready;
+  assign base_fire = tm_wr.data_valid && tm_wr.data_ready;
+  assign tier_fire = tier_beat.valid && tier_beat.ready;
+  assign out_pop = (base_fire || base_sent) && (tier_fire || tier_sent);
   assign half_release = out_pop && (beats_sent == TILE_BEATS - 1'b1);
   assign tile_pos_wrap = (RING_POS_W + 1)'(tile_pos) + 1'b1 >= (RING_POS_W + 1)'(cfg.tm_tiles);
 
@@ -384,8 +400,42 @@ module chl_ctt
     if (valid_b) out_buffer[out_wr_ptr] <= beat_c;
   end
 
-  assign tm_wr.data_valid = (read_state == READ_STREAM) && (out_count != '0);
+  // Hand each beat to both sides, each with its own handshake, and move on once both took it
+  assign beat_ready = (read_state == READ_STREAM) && (out_count != '0);
+  assign tm_wr.data_valid = beat_ready && !base_sent;
   assign tm_wr.data = out_buffer[out_rd_ptr];
+  assign tier_beat.valid = beat_ready && !tier_sent;
+  assign tier_beat.data = out_buffer[out_rd_ptr];
+  assign tier_beat.channel = CHAN_W'(beats_sent[CHANNEL_W-1:0]);
+  assign tier_beat.place = read_place;
+  assign tier_beat.enable = read_tier_enable;
+  assign tier_beat.tier_pos = read_tier_pos;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      base_sent <= 1'b0;
+      tier_sent <= 1'b0;
+    end else if (out_pop) begin
+      base_sent <= 1'b0;
+      tier_sent <= 1'b0;
+    end else begin
+      if (base_fire) base_sent <= 1'b1;
+      if (tier_fire) tier_sent <= 1'b1;
+    end
+  end
+
+  // Take the tiers and tier slots of each tile as it is claimed
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_place <= '0;
+      read_tier_enable <= '0;
+      for (int tier = 0; tier < NUM_TIERS; tier++) read_tier_pos[tier] <= '0;
+    end else if (claim) begin
+      read_place <= half_index[read_half][BLOCK_W-1:TILE_W];
+      read_tier_enable <= claim_tier_enable;
+      read_tier_pos <= claim_tier_pos;
+    end
+  end
 
   // Track acknowledged beats per tile
   assign track_pop = track_valid[track_head] && (track_acked[track_head] == TILE_BEATS);

@@ -99,6 +99,7 @@ module chl_top
   chl_stage_if sb1_stage ();
   chl_stage_if sb2_stage ();
   chl_tier_done_if seq_tier_done ();
+  chl_tier_beat_if ctt_tier_beat ();
 
   // Table reads
   chl_tbl_rd_if #(
@@ -175,11 +176,12 @@ module chl_top
   logic mem_idle;
   logic seq_idle;
 
-  // Sequencer tier outputs that the register file and the corner turn take once they build tiers
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_TIERS-1:0] seq_tier_active;
   logic [NUM_TIERS-1:0] seq_claim_tier_enable;
   logic [RING_POS_W-1:0] seq_claim_tier_pos[NUM_TIERS];
+
+  // Tiers of the latest block, which the register file shows once it builds the tier registers
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_TIERS-1:0] seq_tier_active;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [RING_POS_W-1:0] cand_write_index;
   logic [31:0] cand_sequence;
@@ -228,6 +230,9 @@ module chl_top
       .norm_in(norm),
       .tm_wr(ctt_wr),
       .tile(tile),
+      .claim_tier_enable(seq_claim_tier_enable),
+      .claim_tier_pos(seq_claim_tier_pos),
+      .tier_beat(ctt_tier_beat),
       .events(ctt_events)
   );
 
@@ -372,6 +377,9 @@ module chl_top
       .cand_irq(cand_irq),
       .events(out_events)
   );
+
+  // Take every tier beat of the corner turn until the tier unit is wired in
+  assign ctt_tier_beat.ready = 1'b1;
 
   // Tie the tier inputs of the sequencer to the base pass until the tier units are wired in
   assign seq_tier_done.done  = '0;

@@ -30,6 +30,8 @@ module tb_chl_ctt #(
     int tile_pos;
     logic fault;
     int acked;
+    logic [NUM_TIERS-1:0] tier_enable;
+    logic [RING_POS_W-1:0] tier_pos[NUM_TIERS];
 
     function logic [AXI_DATA_W-1:0] beat(int channel);
       logic [AXI_DATA_W-1:0] value;
@@ -59,6 +61,10 @@ module tb_chl_ctt #(
   chl_norm_if norm ();
   chl_mem_wr_if wr ();
   chl_tile_if tile ();
+  chl_tier_beat_if tier_beat ();
+
+  logic [NUM_TIERS-1:0] claim_tier_enable;
+  logic [RING_POS_W-1:0] claim_tier_pos[NUM_TIERS];
 
   chl_ctt #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -69,6 +75,9 @@ module tb_chl_ctt #(
       .norm_in(norm),
       .tm_wr(wr),
       .tile(tile),
+      .claim_tier_enable(claim_tier_enable),
+      .claim_tier_pos(claim_tier_pos),
+      .tier_beat(tier_beat),
       .events(events)
   );
 
@@ -78,6 +87,15 @@ module tb_chl_ctt #(
   int phase;
   int gap_percent;
   int ready_percent;
+  int tier_ready_percent;
+  int tier_beats;
+  int tier_stalls;
+  int tier_first;
+  int base_first;
+  tile_record tier_queue[$];
+  tile_record tier_current;
+  int tier_beat_number;
+  int tier_errors;
   int space_percent;
   int tm_tiles;
   int tiles_sent;
@@ -203,23 +221,27 @@ module tb_chl_ctt #(
     phase = (tile_number / 6) % 4;
     case (phase)
       0: begin
-        gap_percent   = 0;
+        gap_percent = 0;
         ready_percent = 15;
+        tier_ready_percent = 100;
         space_percent = 100;
       end
       1: begin
-        gap_percent   = 60;
+        gap_percent = 60;
         ready_percent = 100;
+        tier_ready_percent = 20;
         space_percent = 100;
       end
       2: begin
-        gap_percent   = 5;
+        gap_percent = 5;
         ready_percent = 60;
+        tier_ready_percent = 60;
         space_percent = 40;
       end
       default: begin
-        gap_percent   = 20;
+        gap_percent = 20;
         ready_percent = 80;
+        tier_ready_percent = 90;
         space_percent = 90;
       end
     endcase
@@ -248,8 +270,9 @@ module tb_chl_ctt #(
       aligned = reset_at >= 0 && (tile_number == MEET_TILE || tile_number == reset_at);
       reset_armed = tile_number == reset_at;
       if (aligned) begin
-        gap_percent   = 0;
+        gap_percent = 0;
         ready_percent = 100;
+        tier_ready_percent = 100;
         space_percent = 100;
       end
       record = new();
@@ -293,13 +316,25 @@ module tb_chl_ctt #(
     end
   end
 
-  // Tile space and claim accounting
+  // Tile space and claim accounting. The tiers and tier slots that the sequencer offers change
+  // every cycle, and the tile takes those of its claim cycle.
   always @(posedge clk) begin
     if (!rst_n) begin
       tile.space <= 1'b0;
+      claim_tier_enable <= '0;
+      for (int tier = 0; tier < NUM_TIERS; tier++) claim_tier_pos[tier] <= '0;
     end else begin
       tile.space <= $urandom_range(99) < space_percent;
-      if (tile.claim) claims++;
+      claim_tier_enable <= NUM_TIERS'($urandom);
+      for (int tier = 0; tier < NUM_TIERS; tier++) claim_tier_pos[tier] <= RING_POS_W'($urandom);
+      if (tile.claim) begin
+        check(read_queue.size() != 0, "claim without a finished tile");
+        if (read_queue.size() != 0) begin
+          read_queue[0].tier_enable = claim_tier_enable;
+          read_queue[0].tier_pos = claim_tier_pos;
+        end
+        claims++;
+      end
       if (norm.valid && !norm.ready) stalled_cycles++;
       if (dut.read_state == 0 && !dut.half_full[dut.read_half]) idle_read_cycles++;
     end
@@ -336,6 +371,7 @@ module tb_chl_ctt #(
               wr.req.beats
               ));
           done_queue.push_back(current);
+          tier_queue.push_back(current);
           beat_number = 0;
           burst_left  = 0;
           burst_beats = 0;
@@ -394,6 +430,60 @@ module tb_chl_ctt #(
           acks[pick].record.acked += acks[pick].beats;
           acks.delete(pick);
         end
+      end
+    end
+  end
+
+  // Tier unit: take beats with back-pressure and check each against the tile's base beat
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tier_beat.ready <= 1'b0;
+    end else begin
+      tier_beat.ready <= $urandom_range(99) < tier_ready_percent;
+      if (tier_beat.valid && !tier_beat.ready) tier_stalls++;
+      if (tier_beat.valid && tier_beat.ready) begin
+        if (tier_beat_number == 0) begin
+          check(tier_queue.size() != 0, "tier beat outside a tile");
+          tier_current = tier_queue.size() != 0 ? tier_queue.pop_front() : null;
+          tier_errors  = 0;
+        end
+        if (tier_current != null) begin
+          int place;
+          bit fields_ok;
+          place = int'(tier_current.index[BLOCK_W-1:TILE_W]);
+          fields_ok = tier_beat.channel == CHAN_W'(tier_beat_number) &&
+              tier_beat.place == 3'(place) && tier_beat.enable == tier_current.tier_enable &&
+              tier_beat.tier_pos == tier_current.tier_pos &&
+              tier_beat.data == tier_current.beat(tier_beat_number);
+          if (!fields_ok) begin
+            if (tier_errors < 4) begin
+              $display("  tier beat of tile %0d channel %0d/%0d place %0d/%0d tiers %b/%b",
+                       tier_current.tile_pos, tier_beat.channel, tier_beat_number, tier_beat.place,
+                       place, tier_beat.enable, tier_current.tier_enable);
+            end
+            tier_errors++;
+          end
+          if (tier_beat_number == NUM_CHANNELS - 1) begin
+            check(tier_errors == 0, $sformatf(
+                  "tile %0d tier beats, %0d of %0d wrong",
+                  tier_current.tile_pos,
+                  tier_errors,
+                  NUM_CHANNELS
+                  ));
+          end
+        end
+        tier_beats++;
+        tier_beat_number = (tier_beat_number + 1) % NUM_CHANNELS;
+      end
+
+      // Count beats that one side took before the other
+      if (tier_beat.valid && tier_beat.ready && !(wr.data_valid && wr.data_ready) &&
+          !dut.base_sent) begin
+        tier_first++;
+      end
+      if (wr.data_valid && wr.data_ready && !(tier_beat.valid && tier_beat.ready) &&
+          !dut.tier_sent) begin
+        base_first++;
       end
     end
   end
@@ -469,6 +559,13 @@ module tb_chl_ctt #(
     reset_meets = 0;
     reset_armed = 0;
     current = null;
+    tier_current = null;
+    tier_beat_number = 0;
+    tier_beats = 0;
+    tier_stalls = 0;
+    tier_first = 0;
+    base_first = 0;
+    tier_ready_percent = 100;
     gap_percent = 0;
     ready_percent = 100;
     space_percent = 100;
@@ -492,8 +589,12 @@ module tb_chl_ctt #(
     tiles_done_before_reset = tiles_done;
     read_queue.delete();
     done_queue.delete();
+    tier_queue.delete();
     acks.delete();
     current = null;
+    tier_current = null;
+    tier_beat_number = 0;
+    tier_beats = 0;
     repeat (4) @(posedge clk);
     claims = 0;
     tiles_sent = 0;
@@ -508,8 +609,14 @@ module tb_chl_ctt #(
     check(tiles_done_before_reset >= RESET_TILE - 4, $sformatf(
           "only %0d tiles done before the reset", tiles_done_before_reset));
     check(claims == NUM_TILES, $sformatf("%0d claims for %0d tiles", claims, NUM_TILES));
-    check(read_queue.size() == 0 && done_queue.size() == 0 && acks.size() == 0,
-          "tiles left over at the end");
+    check(
+        read_queue.size() == 0 && done_queue.size() == 0 && acks.size() == 0 &&
+          tier_queue.size() == 0,
+        "tiles left over at the end");
+    check(tier_beats == NUM_TILES * NUM_CHANNELS, $sformatf(
+          "%0d tier beats for %0d tiles", tier_beats, NUM_TILES));
+    check(tier_stalls > 0, "the tier unit never held a beat");
+    check(tier_first > 0 && base_first > 0, "no beat was taken by one side before the other");
     check(stalled_cycles > 0, "input never stalled with both halves full");
     check(idle_read_cycles > 0, "readout never waited for a tile");
     check(first_write_meets >= 2, $sformatf(
@@ -520,6 +627,9 @@ module tb_chl_ctt #(
     check(events == '0, "events raised");
     $display("stalled input cycles %0d, idle readout cycles %0d, %0d cycles in all",
              stalled_cycles, idle_read_cycles, cycle);
+    $display(
+        "%0d tier beats, %0d held by the tier unit, %0d taken by it first, %0d by the write first",
+        tier_beats, tier_stalls, tier_first, base_first);
     $display("writes during the last read of the other half %0d, of a first write %0d",
              write_meets, first_write_meets);
     finish_test("corner turn test");

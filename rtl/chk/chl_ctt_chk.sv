@@ -53,7 +53,17 @@ module chl_ctt_chk
     input logic [3:0] track_valid,
     input logic [RING_POS_W-1:0] track_tile_pos[4],
     input logic [BEAT_COUNT_W-1:0] track_acked[4],
-    input logic [RING_POS_W-1:0] tile_pos
+    input logic [RING_POS_W-1:0] tile_pos,
+
+    // Tier beats
+    input logic tier_valid,
+    input logic tier_ready,
+    input logic [CHAN_W-1:0] tier_channel,
+    input logic [2:0] tier_place,
+    input logic [NUM_TIERS-1:0] tier_enable,
+    input logic [AXI_DATA_W-1:0] tier_data,
+    input logic base_sent,
+    input logic tier_sent
 );
 
   localparam int OUT_DEPTH = 4;
@@ -152,6 +162,21 @@ module chl_ctt_chk
   done_is_pulse :
   assert property (done |=> !done);
 
+  // Tier beats: held until taken, the same beat as the time-major write, each side once
+  tier_beat_held :
+  assert property (tier_valid && !tier_ready |=> tier_valid && $stable(
+      {tier_channel, tier_place, tier_enable, tier_data}
+  ));
+  tier_beat_is_base_beat :
+  assert property (tier_valid && data_valid |-> tier_data == data);
+  tier_beat_in_stream :
+  assert property (tier_valid || tier_sent |-> out_count != '0);
+  beat_pops_once_both_took :
+  assert property (out_pop |-> (data_valid && data_ready || base_sent) &&
+      (tier_valid && tier_ready || tier_sent));
+  sent_beat_not_offered :
+  assert property ((base_sent |-> !data_valid) and(tier_sent |-> !tier_valid));
+
 endmodule
 
 bind chl_ctt chl_ctt_chk #(
@@ -195,5 +220,13 @@ bind chl_ctt chl_ctt_chk #(
     .track_valid(track_valid),
     .track_tile_pos(track_tile_pos),
     .track_acked(track_acked),
-    .tile_pos(tile_pos)
+    .tile_pos(tile_pos),
+    .tier_valid(tier_beat.valid),
+    .tier_ready(tier_beat.ready),
+    .tier_channel(tier_beat.channel),
+    .tier_place(tier_beat.place),
+    .tier_enable(tier_beat.enable),
+    .tier_data(tier_beat.data),
+    .base_sent(base_sent),
+    .tier_sent(tier_sent)
 );
