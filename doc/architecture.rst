@@ -212,6 +212,15 @@ new block starts, so it passes through the same hand-off. A reset empties both
 halves and starts the fill in half 0. The reads still in the pipeline are
 dropped, and the old contents are never read.
 
+Every beat of the output buffer also goes to the tier unit, on its own
+handshake. A flag per side notes that the side has taken the current beat,
+and the buffer moves on once both have, so each side sees a valid that is held
+until its ready. The beat carries the channel, the tile's place in its block
+and the tiers and tier slots that the sequencer offered in the tile's claim
+cycle. The tier unit takes beats of a tile with no tier enabled as well, so the
+readout never depends on the enables. While the tier unit is not in the top
+level its ready is tied high and the readout keeps the base timing.
+
 Sequencer
 ---------
 
