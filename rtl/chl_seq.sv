@@ -346,7 +346,6 @@ module chl_seq
         .form(form_block),
         .form_slot(form_slot),
         .form_enable(block_enable[form_slot][tier]),
-        .form_index(form_index),
         .form_restart(form_restart),
         .form_switch_history(switch_hit && switch_tier_history[0][tier]),
         .form_switch_flush(switch_hit && switch_tier_flush[0][tier]),
@@ -356,6 +355,10 @@ module chl_seq
         .block_finish_enable(block_enable[s1_done_slot][tier]),
         .s1_slot(s1_slot),
         .s2_slot(s2_slot),
+        .s1_index(desc_queue[s1_slot].index),
+        .s2_index(desc_queue[s2_slot].index),
+        .s1_pass_start(s1_start && s1_start_tier == TIER_W'(tier + 1)),
+        .s2_pass_start(s2_start && s2_start_tier == TIER_W'(tier + 1)),
         .s1_complete(s1_complete[tier]),
         .s1_fields(s1_fields[tier]),
         .s2_fields(s2_fields[tier])

@@ -30,7 +30,6 @@ module chl_seq_tier
     input logic form,
     input logic [DESC_PTR_W-1:0] form_slot,
     input logic form_enable,
-    input logic [INDEX_W-1:0] form_index,
     input logic form_restart,
     input logic form_switch_history,
     input logic form_switch_flush,
@@ -43,9 +42,13 @@ module chl_seq_tier
     input logic block_finish,
     input logic block_finish_enable,
 
-    // Pass fields for the stage-1 and stage-2 slots
+    // Pass fields for the stage-1 and stage-2 slots, and the starts of the tier's passes
     input logic [DESC_PTR_W-1:0] s1_slot,
     input logic [DESC_PTR_W-1:0] s2_slot,
+    input logic [INDEX_W-1:0] s1_index,
+    input logic [INDEX_W-1:0] s2_index,
+    input logic s1_pass_start,
+    input logic s2_pass_start,
     output logic s1_complete,
     output blk_desc_t s1_fields,
     output blk_desc_t s2_fields
@@ -77,14 +80,18 @@ module chl_seq_tier
   logic [TILE_IN_BLOCK_W-1:0] report_tile;
   logic [DESC_PTR_W-1:0] report_slot;
 
-  // Stage-1 write position and history start
+  // Stage-1 write position and stream starts
   logic [RING_POS_W-1:0] s1_block;
   logic [TIER_PART_W-1:0] s1_part;
   logic s1_block_wrap;
-  logic [INDEX_W-1:0] history_start;
-  logic [INDEX_W-1:0] next_history_start;
   logic previous_enable;
   logic stream_start;
+
+  // History start of the tier's last pass at each stage
+  logic [INDEX_W-1:0] s1_history;
+  logic [INDEX_W-1:0] s2_history;
+  logic [INDEX_W-1:0] s1_pass_history;
+  logic [INDEX_W-1:0] s2_pass_history;
 
   // Per-block fields
   logic [DESC_DEPTH-1:0] complete;
@@ -93,7 +100,7 @@ module chl_seq_tier
   logic [RING_POS_W-1:0] block_tm_tile[DESC_DEPTH];
   logic [RING_POS_W-1:0] block_s1_block[DESC_DEPTH];
   logic [TIER_PART_W-1:0] block_s1_part[DESC_DEPTH];
-  logic [INDEX_W-1:0] block_history[DESC_DEPTH];
+  logic [DESC_DEPTH-1:0] block_stream_start;
   logic [DESC_DEPTH-1:0] block_flush;
 
   // Take a slot at the first part of a tier tile and move on after its last part
@@ -171,20 +178,17 @@ module chl_seq_tier
 
   // Start the tier's stream at a restart, after a block without the tier, or at a switch block
   // after K1 or the tier's DMC entries were written
-  assign stream_start = form_restart || !previous_enable || form_switch_history;
-  assign next_history_start = stream_start ? form_index >> SHIFT : history_start;
+  assign stream_start  = form_restart || !previous_enable || form_switch_history;
   assign s1_block_wrap = (RING_POS_W + 1)'(s1_block) + 1'b1 >= (RING_POS_W + 1)'(s1_blocks);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       previous_enable <= 1'b0;
-      history_start <= '0;
       s1_block <= '0;
       s1_part <= '0;
     end else if (form) begin
       previous_enable <= form_enable;
       if (form_enable) begin
-        history_start <= next_history_start;
         if (s1_part == LAST_PART) begin
           s1_part  <= '0;
           s1_block <= s1_block_wrap ? '0 : s1_block + 1'b1;
@@ -199,8 +203,24 @@ module chl_seq_tier
     if (form) begin
       block_s1_block[form_slot] <= s1_block;
       block_s1_part[form_slot] <= s1_part;
-      block_history[form_slot] <= next_history_start;
+      block_stream_start[form_slot] <= stream_start;
       block_flush[form_slot] <= form_switch_flush;
+    end
+  end
+
+  // A pass that starts the tier's stream has the history start I / D, and every later pass
+  // keeps that of the pass before it. Each stage follows the passes in order, so it keeps the
+  // history start of its last pass of the tier rather than one per block.
+  assign s1_pass_history = block_stream_start[s1_slot] ? s1_index >> SHIFT : s1_history;
+  assign s2_pass_history = block_stream_start[s2_slot] ? s2_index >> SHIFT : s2_history;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_history <= '0;
+      s2_history <= '0;
+    end else begin
+      if (s1_pass_start) s1_history <= s1_pass_history;
+      if (s2_pass_start) s2_history <= s2_pass_history;
     end
   end
 
@@ -211,7 +231,7 @@ module chl_seq_tier
     s1_fields = '0;
     s1_fields.tier = TIER_NUMBER;
     s1_fields.s1_part = block_s1_part[s1_slot];
-    s1_fields.history_start = block_history[s1_slot];
+    s1_fields.history_start = s1_pass_history;
     s1_fields.fault = tile_fault[s1_slot] != '0 || read_fault[s1_slot];
     s1_fields.tile_fault = tile_fault[s1_slot];
     s1_fields.flush = block_flush[s1_slot];
@@ -223,7 +243,7 @@ module chl_seq_tier
     s2_fields = '0;
     s2_fields.tier = TIER_NUMBER;
     s2_fields.s1_part = block_s1_part[s2_slot];
-    s2_fields.history_start = block_history[s2_slot];
+    s2_fields.history_start = s2_pass_history;
     s2_fields.fault = tile_fault[s2_slot] != '0 || read_fault[s2_slot];
     s2_fields.tile_fault = tile_fault[s2_slot];
     s2_fields.flush = block_flush[s2_slot];

@@ -337,7 +337,7 @@ module tb_chl_seq;
               tier_tile_t report;
               report.block = block;
               report.tile_pos = (tier_claims[tier-1] - 1) % tier_tm_tiles[tier-1];
-              report.fault = $urandom_range(23) == 0;
+              report.fault = $urandom_range(15) == 0;
               report.due = cycle + $urandom_range(300, 3);
               if (tier_tiles_in_flight[tier-1].size() != 0 &&
                   report.due <= tier_tiles_in_flight[tier-1][$].due) begin
