@@ -4,6 +4,7 @@ module tb_chl_seq;
   import chl_pkg::*;
 
   localparam int NUM_BLOCKS = 120;
+  localparam int RESET_BLOCKS = 30;
   localparam int MAX_BLOCKS = 160;
   localparam int MAX_PASSES = MAX_BLOCKS * NUM_PASSES;
   localparam int S1_BLOCKS = 36;
@@ -237,16 +238,11 @@ module tb_chl_seq;
   endfunction
 
   // Ingest and corner turn: start blocks, set the tiers, claim slots, fill tiles
-  initial begin
+  task automatic ingest_model(int count);
     logic [INDEX_W-1:0] index;
-    ingest_block_start = 1'b0;
-    ingest_block_index = '0;
-    tile.claim = 1'b0;
-    tier_enable = '0;
-    @(posedge rst_n);
     repeat (3) @(posedge clk);
     index = INDEX_W'($urandom_range(5000)) * BLOCK_SPECTRA;
-    for (int block = 0; block < NUM_BLOCKS; block++) begin
+    for (int block = 0; block < count; block++) begin
       logic restart;
       int   glitch_tier;
 
@@ -354,7 +350,7 @@ module tb_chl_seq;
       end
       index = index + INDEX_W'(BLOCK_SPECTRA);
     end
-  end
+  endtask
 
   // Acknowledge tiles in order
   always @(posedge clk) begin
@@ -477,11 +473,7 @@ module tb_chl_seq;
   endfunction
 
   // Stage 1 model
-  initial begin
-    sb1.start = 1'b0;
-    sb1.done  = 1'b0;
-    sb1.fault = '0;
-    @(posedge rst_n);
+  task automatic stage1_model();
     forever begin
       pass_t pass;
       int block;
@@ -556,14 +548,10 @@ module tb_chl_seq;
       sb1.done  <= 1'b0;
       sb1.fault <= '0;
     end
-  end
+  endtask
 
   // Stage 2 model
-  initial begin
-    sb2.start = 1'b0;
-    sb2.done  = 1'b0;
-    sb2.fault = '0;
-    @(posedge rst_n);
+  task automatic stage2_model();
     forever begin
       pass_t pass;
       int block;
@@ -644,7 +632,7 @@ module tb_chl_seq;
       @(posedge clk);
       sb2.done <= 1'b0;
     end
-  end
+  endtask
 
   // Boxcar search start and clustering release, one of each per pass
   always @(posedge clk) begin
@@ -676,15 +664,9 @@ module tb_chl_seq;
 
   // Register file: swap requests, some of them while busy. The first one flushes without a new
   // history start.
-  initial begin
+  task automatic swap_model();
     int request;
-    swap_req = 1'b0;
-    swap_history = 1'b0;
-    swap_flush = 1'b0;
-    swap_tier_history = '0;
-    swap_tier_flush = '0;
     request = 0;
-    @(posedge rst_n);
     forever begin
       repeat ($urandom_range(2500, 200)) @(posedge clk);
       swap_req <= 1'b1;
@@ -700,7 +682,7 @@ module tb_chl_seq;
       swap_tier_history <= '0;
       swap_tier_flush <= '0;
     end
-  end
+  endtask
 
   // Monitor the sequencer ports in one place, checking before counting
   int seen_blocks;
@@ -967,11 +949,8 @@ module tb_chl_seq;
     end
   end
 
-  // Reset, run and report
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    cycle = 0;
+  // Clear the models and drive the inputs idle, while reset is asserted
+  task automatic reset_models();
     passes_listed = 0;
     blocks_started = 0;
     claims = 0;
@@ -1000,7 +979,6 @@ module tb_chl_seq;
     busy_clears = 0;
     slow_stage2 = 0;
     s1_waits = 0;
-    pause_percent = 12;
     model_armed = 1'b0;
     model_armed_history = 1'b0;
     model_armed_flush = 1'b0;
@@ -1022,19 +1000,7 @@ module tb_chl_seq;
     reports_before_tiles = 0;
     foreach (tier_passes_seen[pass]) tier_passes_seen[pass] = 0;
     foreach (enable_sets_seen[set]) enable_sets_seen[set] = 0;
-    // With 80 tile slots the descriptor queue fills before the time-major ring
-    tm_tiles = seed % 3 == 1 ? 80 : 32 + 8 * $urandom_range(1);
-
-    // Tier 1 gets fewer slots than the specification's minimum, so the corner turn waits for them.
-    // The stage-1 rings are far smaller than allowed, because the positions wrap the same way at
-    // any size and a short run must wrap them.
     for (int tier = 1; tier <= NUM_TIERS; tier++) begin
-      int least;
-      int minimum;
-      least = 16 + tier_tiles(tier);
-      minimum = 16 + tier_tiles(tier) * (tm_tiles / TILES_PER_BLOCK - 2);
-      tier_tm_tiles[tier-1] = tier == 1 ? least : $urandom_range(minimum, least);
-      tier_s1_blocks[tier-1] = $urandom_range(3, 1);
       tier_claims[tier-1] = 0;
       tier_passes[tier-1] = 0;
       seen_tier_claims[tier-1] = 0;
@@ -1052,6 +1018,58 @@ module tb_chl_seq;
     slot_owner = new[tm_tiles];
     foreach (slot_owner[slot]) slot_owner[slot] = -1;
     foreach (s1_slot_owner[slot]) s1_slot_owner[slot] = -1;
+    tiles_in_flight.delete();
+    foreach (tier_tiles_in_flight[tier]) tier_tiles_in_flight[tier].delete();
+    release_due.delete();
+    bxs_due.delete();
+    ingest_block_start = 1'b0;
+    ingest_block_index = '0;
+    tile.claim = 1'b0;
+    tier_enable = '0;
+    sb1.start = 1'b0;
+    sb1.done = 1'b0;
+    sb1.fault = '0;
+    sb2.start = 1'b0;
+    sb2.done = 1'b0;
+    sb2.fault = '0;
+    swap_req = 1'b0;
+    swap_history = 1'b0;
+    swap_flush = 1'b0;
+    swap_tier_history = '0;
+    swap_tier_flush = '0;
+  endtask
+
+  // Run the models of the units around the sequencer
+  task automatic start_models(int count);
+    fork
+      ingest_model(count);
+      stage1_model();
+      stage2_model();
+      swap_model();
+    join_none
+  endtask
+
+  // Reset, run and report
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    pause_percent = 12;
+
+    // With 80 tile slots the descriptor queue fills before the time-major ring
+    tm_tiles = seed % 3 == 1 ? 80 : 32 + 8 * $urandom_range(1);
+
+    // Tier 1 gets fewer slots than the specification's minimum, so the corner turn waits for them.
+    // The stage-1 rings are far smaller than allowed, because the positions wrap the same way at
+    // any size and a short run must wrap them.
+    for (int tier = 1; tier <= NUM_TIERS; tier++) begin
+      int least;
+      int minimum;
+      least = 16 + tier_tiles(tier);
+      minimum = 16 + tier_tiles(tier) * (tm_tiles / TILES_PER_BLOCK - 2);
+      tier_tm_tiles[tier-1] = tier == 1 ? least : $urandom_range(minimum, least);
+      tier_s1_blocks[tier-1] = $urandom_range(3, 1);
+    end
     cfg = '0;
     cfg.tm_tiles = RING_POS_W'(tm_tiles);
     cfg.s1_blocks = RING_POS_W'(S1_BLOCKS);
@@ -1064,9 +1082,38 @@ module tb_chl_seq;
         seed, NUM_BLOCKS, tm_tiles, S1_BLOCKS, tier_tm_tiles[0], tier_tm_tiles[1],
         tier_tm_tiles[2], tier_s1_blocks[0], tier_s1_blocks[1], tier_s1_blocks[2]);
     rst_n = 1'b0;
+    reset_models();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
+    // Reset while stage 1 runs a tier pass and stage 2 another pass
+    start_models(RESET_BLOCKS);
+    while (!(s1_passes_started > s1_passes_finished && s1_passes_started > 20 &&
+             passes[s1_passes_started-1].tier != 0 && s2_passes_started > s2_passes_finished) &&
+           cycle < WATCHDOG_CYCLES / 4) begin
+      @(posedge clk);
+    end
+    check(s1_passes_started > s1_passes_finished && passes[s1_passes_started-1].tier != 0,
+          "no reset in a tier pass of stage 1");
+    $display("cycle %0d: reset in tier %0d pass of block %0d, %0d passes started by stage 2",
+             cycle, passes[s1_passes_started-1].tier, passes[s1_passes_started-1].block,
+             s2_passes_started);
+    rst_n <= 1'b0;
+    disable fork;
+    repeat (2) @(posedge clk);
+    check(
+        !sb1.avail && !sb2.avail && idle && tile.space && !swap_busy && !next_bank &&
+          tier_active == '0 && claim_tier_enable == '0 && !bxs_span_set,
+        "sequencer outputs in reset");
+    for (int tier = 0; tier < NUM_TIERS; tier++) begin
+      check(claim_tier_pos[tier] == '0, $sformatf("tier %0d slot in reset", tier + 1));
+    end
+    reset_models();
+    @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Run the checked blocks from the reset
+    start_models(NUM_BLOCKS);
     for (int step = 1; step <= 4; step++) begin
       wait (s2_finished >= step * NUM_BLOCKS / 4 && released == s2_passes_started);
       $display("cycle %0d: %0d blocks in %0d passes released, %0d switch blocks, %0d busy clears",
