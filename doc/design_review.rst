@@ -927,10 +927,12 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   (``+max_cycles``), three times the default.
 * A repeat of a complete spectrum that arrives while the spectrum is being
   released may count as duplicate or stale, as the specification allows.
-* The sequencer issues tier passes and the output writes tier records, but in
-  ``chl_top`` the sequencer's tier enables, per-tier swap notes and tier tile
-  reports are tied to 0, and its tier outputs for the corner turn and
-  ``TIER_CTRL.ACTIVE`` are not connected. No top-level test runs a tier pass.
+* The sequencer issues tier passes, the corner turn hands its readout to the
+  tier unit and the output writes tier records, but in ``chl_top`` the
+  sequencer's tier enables, per-tier swap notes and tier tile reports are tied
+  to 0, its ``TIER_CTRL.ACTIVE`` output is not connected, and the corner
+  turn's tier beats are taken by a ready tied high. No top-level test runs a
+  tier pass.
 * The output raises ``CANDIDATES`` for base records only, as the
   specification requires with tiers enabled. The per-tier ``CANDIDATES`` and
   ``VETO`` counters are not raised, because the event list has no tier events
