@@ -257,8 +257,11 @@ tile. The head gives the tiers of the next claim (``claim_tier_enable``), and
 it is copied into a per-block enable array at the block's first claim. Each
 tier has its own instance of ``chl_seq_tier``, which keeps the tier tile slot
 (``claim_tier_pos``, advanced after the last part of a tier tile), the number
-of tier slots in use, the stage-1 position as slot and part, the history start
-and one entry per descriptor slot for the tier fields of the pass. Reports of
+of tier slots in use, the stage-1 position as slot and part, and one entry per
+descriptor slot for the tier fields of the pass. Each entry holds a bit that
+marks a block starting the tier's stream, and each stage keeps the history
+start of its last pass of the tier, which a marked block replaces with
+``I / D``. This keeps two 64-bit starts per tier instead of one per block. Reports of
 written tier tiles arrive in tier tile order, so a queue of the slots of the
 blocks that enable the tier, filled at their first claim, tells which block a
 report belongs to and which bit of its ``tile_fault`` it sets. A block is
