@@ -1,4 +1,5 @@
 rtl/chl_pkg.sv
+rtl/chl_tier_pkg.sv
 rtl/chl_norm_gain_pkg.sv
 rtl/chl_clu_pkg.sv
 rtl/chl_tier_pkg.sv
@@ -14,6 +15,8 @@ rtl/chl_norm_if.sv
 rtl/chl_spec_if.sv
 rtl/chl_stage_if.sv
 rtl/chl_tbl_rd_if.sv
+rtl/chl_tier_beat_if.sv
+rtl/chl_tier_done_if.sv
 rtl/chl_tile_if.sv
 rtl/chl_tier_wr_if.sv
 rtl/chl_bxs.sv
@@ -56,6 +59,7 @@ rtl/chl_sb_buffer.sv
 rtl/chl_sb_delay.sv
 rtl/chl_sb_funnel.sv
 rtl/chl_seq.sv
+rtl/chl_seq_tier.sv
 rtl/chl_sram_pkg.sv
 rtl/chl_sram_1p_array.sv
 rtl/chl_sram_1p_tile.sv

@@ -101,6 +101,8 @@ module chl_top
   chl_tile_if tile ();
   chl_stage_if sb1_stage ();
   chl_stage_if sb2_stage ();
+  chl_tier_done_if seq_tier_done ();
+  chl_tier_beat_if ctt_tier_beat ();
 
   // Table reads
   chl_tbl_rd_if #(
@@ -191,6 +193,14 @@ module chl_top
   logic [INDEX_W-1:0] bxs_span_index;
   logic mem_idle;
   logic seq_idle;
+
+  logic [NUM_TIERS-1:0] seq_claim_tier_enable;
+  logic [RING_POS_W-1:0] seq_claim_tier_pos[NUM_TIERS];
+
+  // Tiers of the latest block, which the register file shows once it builds the tier registers
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_TIERS-1:0] seq_tier_active;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [RING_POS_W-1:0] cand_write_index;
   logic [31:0] cand_sequence;
   logic cand_irq;
@@ -242,6 +252,9 @@ module chl_top
       .norm_in(norm),
       .tm_wr(ctt_wr),
       .tile(tile),
+      .claim_tier_enable(seq_claim_tier_enable),
+      .claim_tier_pos(seq_claim_tier_pos),
+      .tier_beat(ctt_tier_beat),
       .events(ctt_events)
   );
 
@@ -432,7 +445,9 @@ module chl_top
 
   // Clustering does not yet report the storm veto of a released block
 
-  chl_out u_out (
+  chl_out #(
+      .NUM_COARSE(NUM_COARSE)
+  ) u_out (
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
@@ -448,6 +463,16 @@ module chl_top
       .events(out_events)
   );
 
+  // Take every tier beat of the corner turn until the tier unit is wired in
+  assign ctt_tier_beat.ready = 1'b1;
+
+  // Tie the tier inputs of the sequencer to the base pass until the tier units are wired in
+  assign seq_tier_done.done  = '0;
+  assign seq_tier_done.fault = '0;
+  for (genvar tier = 0; tier < NUM_TIERS; tier++) begin : g_seq_tier_done
+    assign seq_tier_done.tile_pos[tier] = '0;
+  end
+
   chl_seq #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_COARSE(NUM_COARSE)
@@ -456,14 +481,21 @@ module chl_top
       .rst_n(rst_n),
       .cfg(cfg),
       .tile(tile),
+      .tier_done(seq_tier_done),
       .sb1_stage(sb1_stage),
       .sb2_stage(sb2_stage),
+      .tier_enable('0),
+      .tier_active(seq_tier_active),
+      .claim_tier_enable(seq_claim_tier_enable),
+      .claim_tier_pos(seq_claim_tier_pos),
       .ingest_block_start(ingest_block_start),
       .ingest_block_index(ingest_block_index),
       .next_bank(next_bank),
       .swap_req(swap_req),
       .swap_history(swap_history),
       .swap_flush(swap_flush),
+      .swap_tier_history('0),
+      .swap_tier_flush('0),
       .swap_busy(swap_busy),
       .bxs_block_start(bxs_block_start),
       .bxs_bank(bxs_bank),

@@ -14,3 +14,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/chl_tier_wr_if.sv" -match "*'strb'*"
 
 // Use only the beat bits of the longest run a client asks for
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chl_mem_rd_if.sv" -match "*'rsp_beat'*"
+
+// Keep tier constants that only the tier unit uses
+lint_off -rule UNUSEDPARAM -file "*rtl/chl_tier_pkg.sv"
+
+// Check the reported tier tile position only in the sequencer's checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/chl_tier_done_if.sv" -match "*'tile_pos'*"
+
+// Leave the corner turn's tier beats unread until the tier unit is in the top level
+lint_off -rule UNUSEDSIGNAL -file "*rtl/chl_tier_beat_if.sv"
