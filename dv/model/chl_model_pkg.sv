@@ -324,6 +324,7 @@ package chl_model_pkg;
     chl_model_cfg bank[2];
     int active;
     int select;
+    int select_tier;
     int address;
     bit busy;
     bit delay1_written;
@@ -344,6 +345,7 @@ package chl_model_pkg;
     function void reset();
       active = 0;
       select = 0;
+      select_tier = 0;
       address = 0;
       busy = 0;
       delay1_written = 0;
@@ -355,6 +357,7 @@ package chl_model_pkg;
 
     function void write_select(logic [31:0] value, logic [3:0] strobe);
       if (strobe[0]) select = value[2:0];
+      if (strobe[0]) select_tier = value[5:4];
     endfunction
 
     function void write_address(logic [31:0] value, logic [3:0] strobe);
@@ -365,7 +368,12 @@ package chl_model_pkg;
       address = field;
     endfunction
 
+    // A tier table entry goes to the tier mirror and leaves the base tables as they are
     function void write_data(logic [31:0] value);
+      if (select_tier != 0) begin
+        step();
+        return;
+      end
       bank[1-active].set_entry(select, address, value[15:0]);
       if (select == TBL_K1 || select == TBL_DMC) delay1_written = 1;
       if (select == TBL_DMF || select == TBL_K2) delay2_written = 1;
@@ -2992,6 +3000,1313 @@ package chl_model_pkg;
       pulse_fd = 0;
       cand_fd = 0;
       lost_fd = 0;
+    endfunction
+  endclass
+
+  // Downsampling tiers
+
+  localparam int NUM_TIERS = 3;
+  localparam int TIER_LEAD = 64;
+  localparam int TIER_TILE_SAMPLES = 32;
+  localparam int TIER_S1_REACH = 512;
+  localparam int TIER_SUPER_BLOCK = 256;
+  localparam int TIER_S1_SLOT = 256;
+  localparam int TIER_BURST_BEATS = 8;
+  localparam int TIER_SELECT_SHIFT = 4;
+  localparam int TIER_FLAG_SHIFT = 5;
+  localparam int TIER_COUNTER_BASE = 29;
+  localparam int TIER_COUNTERS = 6;
+  localparam int TIER_S1_MIN_BLOCKS = 36;
+
+  // Tier factor D, rounding shift r and tier samples per block L
+  function automatic int tier_factor(int tier);
+    return 1 << tier;
+  endfunction
+
+  function automatic int tier_shift(int tier);
+    return (tier == 3) ? 2 : 1;
+  endfunction
+
+  function automatic int tier_length(int tier);
+    return BLOCK_SPECTRA >> tier;
+  endfunction
+
+  // Global number of the first trial of a tier
+  function automatic int tier_first_dm(int num_coarse, int tier);
+    return FINE_PER_COARSE * num_coarse + FINE_PER_COARSE / 2 * num_coarse * (tier - 1);
+  endfunction
+
+  // Reset value of TIERk_TM_TILES
+  function automatic int tier_default_tiles(int tier);
+    return 16 + (8 / tier_factor(tier)) * (64 / TILES_PER_BLOCK - 2);
+  endfunction
+
+  // Round and limit the sum of D base samples to one tier sample
+  function automatic int tier_sample(longint sum, int tier);
+    int shift;
+    shift = tier_shift(tier);
+    return sat127(asr(sum + (longint'(1) << (shift - 1)), shift));
+  endfunction
+
+  // Counter name of a tier counter n, and its index in COUNT
+  function automatic string tier_counter_name(int tier, int n);
+    string names[TIER_COUNTERS] = '{"HITS", "ABSORBED", "VETO", "CANDIDATES", "BLOCKS", "TABLE_CLAMP"};
+    return $sformatf("TIER%0d_%s", tier, names[n]);
+  endfunction
+
+  function automatic int tier_counter_index(int tier, int n);
+    return TIER_COUNTER_BASE + TIER_COUNTERS * (tier - 1) + n;
+  endfunction
+
+  // One tier's DMC, DMF and thresholds in one bank
+  class chl_tier_tables;
+    int tier;
+    int num_coarse;
+    int dmc[];
+    int dmf[];
+    int thresh[NUM_WIDTHS];
+
+    function new(int tier, int num_coarse);
+      this.tier = tier;
+      this.num_coarse = num_coarse;
+      dmc = new[num_coarse / 2];
+      dmf = new[FINE_PER_COARSE / 2 * num_coarse];
+      foreach (thresh[w]) thresh[w] = 0;
+    endfunction
+
+    function chl_tier_tables copy();
+      chl_tier_tables twin;
+      twin = new(tier, num_coarse);
+      foreach (dmc[d]) twin.dmc[d] = dmc[d];
+      foreach (dmf[d]) twin.dmf[d] = dmf[d];
+      foreach (thresh[w]) twin.thresh[w] = thresh[w];
+      return twin;
+    endfunction
+
+    function int num_trials();
+      return dmf.size();
+    endfunction
+
+    function int num_groups();
+      return dmc.size();
+    endfunction
+
+    // Refuse tables other than DMC, DMF and thresholds and entries out of range, as PSLVERR does
+    function bit set_entry(int table_id, int entry, int value);
+      case (table_id)
+        TBL_DMC: if (entry < dmc.size()) begin
+          dmc[entry] = value & 16'hFFFF;
+          return 1;
+        end
+        TBL_DMF: if (entry < dmf.size()) begin
+          dmf[entry] = value & 16'hFFFF;
+          return 1;
+        end
+        TBL_THRESH: if (entry < NUM_WIDTHS) begin
+          thresh[entry] = value & 16'hFFFF;
+          return 1;
+        end
+        default: return 0;
+      endcase
+      return 0;
+    endfunction
+
+    // Delays in tier samples, on the base K1 and K2 of the same bank
+    function int raw_delta1(chl_model_cfg base, int channel, int coarse);
+      return int'((longint'(dmc[coarse]) * longint'(base.k1[channel]) + 32768) >> 16);
+    endfunction
+
+    function int delta1(chl_model_cfg base, int channel, int coarse);
+      int value;
+      value = raw_delta1(base, channel, coarse);
+      return (value > DELAY1_MAX) ? DELAY1_MAX : value;
+    endfunction
+
+    function int raw_u(chl_model_cfg base, int subband, int trial);
+      return int'((longint'(dmf[trial]) * longint'(base.k2[subband]) + 32768) >> 16);
+    endfunction
+
+    function int u(chl_model_cfg base, int subband, int trial);
+      int value;
+      value = raw_u(base, subband, trial);
+      return (value > DELAY2_MAX) ? DELAY2_MAX : value;
+    endfunction
+
+    function int top(chl_model_cfg base, int subband, int coarse);
+      return u(base, subband, FINE_PER_COARSE * coarse + FINE_PER_COARSE - 1);
+    endfunction
+
+    function int delta2(chl_model_cfg base, int subband, int trial);
+      int high;
+      int value;
+      high  = top(base, subband, trial / FINE_PER_COARSE);
+      value = u(base, subband, trial);
+      if (value < high - SPREAD_MAX) value = high - SPREAD_MAX;
+      if (value > high) value = high;
+      return value;
+    endfunction
+
+    function int sweep(chl_model_cfg base, int trial);
+      return delta1(base, base.num_channels - 1, trial / FINE_PER_COARSE) +
+          delta2(base, base.num_subbands() - 1, trial);
+    endfunction
+
+    // Tell whether stage 1 or stage 2 clamps one of its terms, once per pass
+    function bit stage1_clamps(chl_model_cfg base);
+      for (int d = 0; d < num_groups(); d++)
+        for (int c = 0; c < base.num_channels; c++)
+          if (raw_delta1(base, c, d) > DELAY1_MAX) return 1;
+      return 0;
+    endfunction
+
+    function bit stage2_clamps(chl_model_cfg base);
+      for (int s = 0; s < base.num_subbands(); s++) begin
+        for (int t = 0; t < num_trials(); t++) begin
+          int high;
+          int value;
+          if (raw_u(base, s, t) > DELAY2_MAX) return 1;
+          high  = top(base, s, t / FINE_PER_COARSE);
+          value = u(base, s, t);
+          if (value < high - SPREAD_MAX || value > high) return 1;
+        end
+      end
+      return 0;
+    endfunction
+  endclass
+
+  // Read the tier tables of a table file: TBL_SEL with the tier in bits 5:4, entry and value
+  function automatic int load_tier_tables(string path, chl_tier_tables tables[NUM_TIERS]);
+    int fd;
+    int select;
+    int entry;
+    int value;
+    int lines;
+    int errors;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("model: ERROR cannot open tier table file %s", path);
+      return -1;
+    end
+    lines  = 0;
+    errors = 0;
+    while (!$feof(
+        fd
+    )) begin
+      line = "";
+      if ($fgets(line, fd) == 0) break;
+      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+      if ($sscanf(line, "%d %d %h", select, entry, value) == 3 && (select >> TIER_SELECT_SHIFT) >= 1 &&
+          (select >> TIER_SELECT_SHIFT) <= NUM_TIERS &&
+          tables[(select>>TIER_SELECT_SHIFT)-1].set_entry(select & 7, entry, value)) begin
+        lines++;
+      end else begin
+        $display("model: ERROR tier table line not understood: %s", line);
+        errors++;
+      end
+    end
+    $fclose(fd);
+    $display("model: %0d tier table entries loaded from %s", lines, path);
+    return errors > 0 ? -1 : lines;
+  endfunction
+
+  // Tier tables of both banks as the host wrote them with TBL_SEL.TIER not 0
+  //
+  // The base mirror follows the channel mask, K1 and K2 that the tiers share. A swap moves both
+  // mirrors together, and each tier notes its own DMC and DMF writes since the last one.
+  class chl_tier_mirror;
+    chl_tier_tables bank[2][NUM_TIERS];
+    int select_tier;
+    int select_table;
+    bit dmc_written[NUM_TIERS];
+    bit dmf_written[NUM_TIERS];
+    bit pending_history[NUM_TIERS];
+    bit pending_flush[NUM_TIERS];
+
+    function new(int num_coarse);
+      for (int b = 0; b < 2; b++)
+        for (int k = 0; k < NUM_TIERS; k++) bank[b][k] = new(k + 1, num_coarse);
+      reset();
+    endfunction
+
+    function void reset();
+      select_tier  = 0;
+      select_table = 0;
+      for (int k = 0; k < NUM_TIERS; k++) begin
+        dmc_written[k] = 0;
+        dmf_written[k] = 0;
+        pending_history[k] = 0;
+        pending_flush[k] = 0;
+      end
+    endfunction
+
+    function void write_select(logic [31:0] value, logic [3:0] strobe);
+      if (!strobe[0]) return;
+      select_table = value[2:0];
+      select_tier  = value[5:4];
+    endfunction
+
+    // Tell whether a TBL_DATA access with this selection completes without PSLVERR
+    function bit accepts(int address);
+      if (select_tier == 0) return 1;
+      case (select_table)
+        TBL_DMC: return address < bank[0][0].num_groups();
+        TBL_DMF: return address < bank[0][0].num_trials();
+        TBL_THRESH: return address < NUM_WIDTHS;
+        default: return 0;
+      endcase
+    endfunction
+
+    // Write an entry of the inactive bank, which the base mirror names
+    function void write_data(int inactive, int address, logic [31:0] value);
+      int k;
+      if (select_tier == 0) return;
+      k = select_tier - 1;
+      void'(bank[inactive][k].set_entry(select_table, address, value[15:0]));
+      if (select_table == TBL_DMC) dmc_written[k] = 1;
+      if (select_table == TBL_DMF) dmf_written[k] = 1;
+    endfunction
+
+    // Take the history start and flush of each tier at an accepted swap, with K1 and K2 from the base
+    function void swap(bit k1_written, bit k2_written);
+      for (int k = 0; k < NUM_TIERS; k++) begin
+        pending_history[k] |= dmc_written[k] | k1_written;
+        pending_flush[k] |= dmf_written[k] | k2_written;
+        dmc_written[k] = 0;
+        dmf_written[k] = 0;
+      end
+    endfunction
+  endclass
+
+  // One base block as a tier sees it, with the events that the tier's passes meet
+  class chl_tier_block;
+    longint unsigned number;
+    longint unsigned index;
+    bit stream_start;
+    bit enabled;
+    bit history_move;
+    bit flush;
+    bit base_storm;
+    chl_model_cfg base;
+    chl_tier_tables tables;
+    byte unsigned readout[];  // channel * 256 + t, with tile and spectrum masks applied
+    bit spectrum_mask[BLOCK_SPECTRA];
+    bit tm_write_failed[TILES_PER_BLOCK];  // a tier write burst of the base tile's part failed
+    bit tm_read_failed[longint unsigned];  // tier tile number * channels + channel
+    bit s1_write_failed[int];  // stream
+    bit group_read_failed[int];  // coarse group
+
+    function new(longint unsigned number, longint unsigned index, chl_model_cfg base,
+                 chl_tier_tables tables);
+      this.number = number;
+      this.index = index;
+      this.base = base;
+      this.tables = tables;
+      readout = new[base.num_channels * BLOCK_SPECTRA];
+      foreach (spectrum_mask[t]) spectrum_mask[t] = 0;
+      foreach (tm_write_failed[t]) tm_write_failed[t] = 0;
+      stream_start = 0;
+      enabled = 1;
+      history_move = 0;
+      flush = 0;
+      base_storm = 0;
+    endfunction
+  endclass
+
+  // One beat that a tier writes: byte address, data and the bytes it sets
+  typedef struct {
+    longint unsigned addr;
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strobe;
+  } tier_beat_t;
+
+  // A hit stream record of a tier pass, with the global trial number
+  typedef struct {
+    hit_kind_e kind;
+    int tier;
+    int dm;
+    int sweep;
+    int time_offset;
+    int width_code;
+    int snr;
+    longint unsigned block_index;
+    bit fault;
+    bit flush;
+  } tier_hit_t;
+
+  // What one tier pass gives: ring writes, sums, dedispersed samples, hits and records
+  class chl_tier_pass;
+    int tier;
+    longint unsigned number;
+    longint unsigned index;
+    longint first;  // J, the first tier time of the block
+    int position;  // P, the stage-1 ring position at the start of the pass
+    longint history;  // Hk
+    bit stream_start;
+    bit flush;
+    bit fault;
+    bit stage1_clamp;
+    bit stage2_clamp;
+    tier_beat_t tm_beats[$];
+    tier_beat_t s1_beats[$];
+    int s1_value[];  // stream * L + t
+    int dd_value[];  // trial * (64 + L) + 64 + t
+    bit dd_flag[];
+    bit trial_fault[];
+    bit group_poisoned[];
+    tier_hit_t hits[$];
+    logic [255:0] records[$];
+    bit storm;
+    bit vetoed;
+    int hit_count;
+    int absorbed;
+    int span_hits;
+
+    function new(int tier, longint unsigned number, longint unsigned index);
+      this.tier = tier;
+      this.number = number;
+      this.index = index;
+      first = longint'(index >> tier);
+      fault = 0;
+      storm = 0;
+      vetoed = 0;
+      hit_count = 0;
+      absorbed = 0;
+      span_hits = 0;
+    endfunction
+
+    function int length();
+      return tier_length(tier);
+    endfunction
+
+    function int samples();
+      return TIER_LEAD + tier_length(tier);
+    endfunction
+  endclass
+
+  // Tier boxcar search
+  //
+  // The lead-in of every pass is the boxcar history. Statistics are accumulated over a super-block
+  // of 256 tier samples and are in use for the whole super-block after it.
+  class chl_tier_bxs_model;
+    int tier;
+    int num_trials;
+    longint mu[];
+    longint sigma[];
+    bit valid[];
+    bit clip_off_next[];
+    longint n[];
+    longint n_out[];
+    longint sum1[];
+    longint sum2[];
+
+    // Span of the tier's last storm veto, in tier samples
+    bit span_valid;
+    longint span_end;
+
+    function new(int tier, int num_trials);
+      this.tier = tier;
+      this.num_trials = num_trials;
+      mu = new[num_trials];
+      sigma = new[num_trials];
+      valid = new[num_trials];
+      clip_off_next = new[num_trials];
+      n = new[num_trials];
+      n_out = new[num_trials];
+      sum1 = new[num_trials];
+      sum2 = new[num_trials];
+      stream_start();
+    endfunction
+
+    // Drop the statistics in use, the accumulation and the span, as the tier starts its stream
+    function void stream_start();
+      span_valid = 0;
+      span_end = 0;
+      for (int d = 0; d < num_trials; d++) begin
+        mu[d] = 0;
+        sigma[d] = 0;
+        valid[d] = 0;
+        clip_off_next[d] = 0;
+        n[d] = 0;
+        n_out[d] = 0;
+        sum1[d] = 0;
+        sum2[d] = 0;
+      end
+    endfunction
+
+    function void span_set(longint last);
+      span_valid = 1;
+      span_end = last;
+    endfunction
+
+    // Search one trial of a pass, lead-in first, and form the next statistics after the super-block's last pass
+    function void search_trial(int trial, int global_dm, chl_tier_pass pass, int thresh[NUM_WIDTHS],
+                               int min_count, int bxs_clip, int out_frac, int sweep);
+      int samples;
+      int base;
+      longint prefix[];
+      int flagged_prefix[];
+      longint div_w[NUM_WIDTHS];
+      longint th_w[NUM_WIDTHS];
+      bit clip_off;
+      bit fault;
+      samples = pass.samples();
+      base = trial * samples;
+      fault = pass.trial_fault[trial];
+      prefix = new[samples + 1];
+      flagged_prefix = new[samples + 1];
+      prefix[0] = 0;
+      flagged_prefix[0] = 0;
+      for (int k = 0; k < samples; k++) begin
+        prefix[k+1] = prefix[k] + pass.dd_value[base+k];
+        flagged_prefix[k+1] = flagged_prefix[k] + pass.dd_flag[base+k];
+      end
+      for (int w = 0; w < NUM_WIDTHS; w++) begin
+        div_w[w] = (sigma[trial] * BOX_RT[w]) / 4096;
+        th_w[w]  = (longint'(1) << w) * mu[trial] + (longint'(thresh[w]) * div_w[w]) / 256;
+      end
+      clip_off = !valid[trial] || clip_off_next[trial];
+
+      for (int position = TIER_LEAD; position < samples; position++) begin
+        int best;
+        longint best_score;
+
+        // Find the hit of this sample
+        best = -1;
+        best_score = 0;
+        if (valid[trial]) begin
+          for (int w = 0; w < NUM_WIDTHS; w++) begin
+            int width;
+            longint box;
+            longint score;
+            width = 1 << w;
+            if (flagged_prefix[position+1] - flagged_prefix[position+1-width] != 0) continue;
+            box = prefix[position+1] - prefix[position+1-width];
+            if (256 * box <= th_w[w]) continue;
+            score = (256 * box - width * mu[trial]) * BOX_IRT[w];
+            if (best < 0 || score > best_score) begin
+              best = w;
+              best_score = score;
+            end
+          end
+        end
+        if (best >= 0) begin
+          tier_hit_t hit;
+          longint box;
+          longint snr;
+          box = prefix[position+1] - prefix[position+1-(1<<best)];
+          snr = ((256 * box - (longint'(1) << best) * mu[trial]) * 256) / div_w[best];
+          if (snr > 65535) snr = 65535;
+          hit.kind = HIT_HIT;
+          hit.tier = tier;
+          hit.dm = global_dm;
+          hit.sweep = sweep;
+          hit.time_offset = position;
+          hit.width_code = best;
+          hit.snr = int'(snr);
+          hit.block_index = pass.index;
+          hit.fault = fault;
+          hit.flush = pass.flush;
+          pass.hits.push_back(hit);
+        end
+
+        // Accumulate the next statistics
+        if (!pass.dd_flag[base+position]) begin
+          longint x;
+          longint distance;
+          x = pass.dd_value[base+position];
+          distance = 256 * x - mu[trial];
+          if (distance < 0) distance = -distance;
+          if (clip_off || 16 * distance <= longint'(bxs_clip) * sigma[trial]) begin
+            n[trial]++;
+            sum1[trial] += x;
+            sum2[trial] += x * x;
+          end else begin
+            n_out[trial]++;
+          end
+        end
+      end
+
+      if ((pass.first + pass.length()) % TIER_SUPER_BLOCK == 0)
+        finish_super_block(trial, min_count, out_frac, pass.first + pass.length() - TIER_SUPER_BLOCK, sweep);
+    endfunction
+
+    // Form the statistics of the next super-block, which starts at tier time start + 256
+    function void finish_super_block(int trial, int min_count, int out_frac, longint start, int sweep);
+      longint block_mu;
+      longint block_sigma;
+      bit block_valid;
+      clip_off_next[trial] = 256 * n_out[trial] > longint'(out_frac) * (n[trial] + n_out[trial]);
+      block_valid = 0;
+      block_mu = 0;
+      block_sigma = 0;
+      if (n[trial] > 0 && n[trial] >= min_count) begin
+        longint magnitude;
+        longint variance;
+        magnitude = sum1[trial] < 0 ? -sum1[trial] : sum1[trial];
+        block_mu = (256 * magnitude + n[trial] / 2) / n[trial];
+        if (sum1[trial] < 0) block_mu = -block_mu;
+        variance = (16 * (n[trial] * sum2[trial] - sum1[trial] * sum1[trial])) / (n[trial] * n[trial]);
+        block_sigma = longint'(isqrt(longint'(4096) * variance));
+        block_valid = block_sigma > 0;
+      end
+      if (!block_valid) begin
+        mu[trial] = 0;
+        sigma[trial] = 0;
+      end else begin
+        if (valid[trial] && !(span_valid && start - sweep <= span_end)) begin
+          longint margin;
+          longint low_bound;
+          longint high_bound;
+          margin = sigma[trial] / 4;
+          high_bound = (mu[trial] > 0 ? mu[trial] : 0) + margin;
+          low_bound  = (mu[trial] < 0 ? mu[trial] : 0) - margin;
+          if (block_mu < low_bound) block_mu = low_bound;
+          if (block_mu > high_bound) block_mu = high_bound;
+        end
+        mu[trial] = block_mu;
+        sigma[trial] = block_sigma;
+      end
+      valid[trial] = block_valid;
+      n[trial] = 0;
+      n_out[trial] = 0;
+      sum1[trial] = 0;
+      sum2[trial] = 0;
+    endfunction
+  endclass
+
+  // Tier clustering, one pass at a time, with times in tier samples and trials by global number
+  //
+  // The carried clusters and the short list form the tier's context. It is saved at the end of a
+  // pass, stamped for the next block that ingest starts, and dropped at the start of any other pass.
+  class chl_tier_clu_model;
+    int tier;
+    int delta_dm, delta_t, storm_limit;
+    int length;
+    int run_span;
+    chl_cluster open_slot[MAX_CLUSTERS];
+    chl_cluster parked[MAX_CLUSTERS];
+    chl_cluster short_list[$];
+    chl_cluster queue[$];
+    chl_cluster queued_now[$];
+    longint first;
+    longint unsigned block_index;
+    int block_hits;
+    int events;
+    int absorbed;
+    bit run_open;
+    int run_dm;
+    longint run_first;
+    longint run_last;
+    bit narrow_seen;
+    longint narrow_last;
+    bit overflow;
+    bit storm;
+    bit vetoed;
+
+    // Saved context
+    bit context_valid;
+    longint unsigned context_stamp;
+
+    // Veto span in tier samples and the absorbing passes left
+    longint span_end;
+    int span_passes;
+    bit absorbing;
+    int span_hits;
+
+    function new(int tier, int delta_dm, int delta_t, int storm_limit);
+      this.tier = tier;
+      this.delta_dm = delta_dm;
+      this.delta_t = delta_t;
+      this.storm_limit = storm_limit;
+      length = tier_length(tier);
+      run_span = RUN_SPAN / tier_factor(tier);
+      context_valid = 0;
+      context_stamp = 0;
+      span_end = 0;
+      span_passes = 0;
+      absorbed = 0;
+    endfunction
+
+    // Invalidate the context, as reset, the rise of CTRL.ENABLE and the enable of the tier do
+    function void drop_context();
+      context_valid = 0;
+      foreach (parked[k]) parked[k] = null;
+      short_list.delete();
+    endfunction
+
+    // Set the span from a storm veto of the base pass or of a tier pass
+    function void span_set(longint last);
+      span_end = last;
+      span_passes = SPAN_BLOCKS;
+    endfunction
+
+    // Restore or drop the context, then reopen or queue the carried clusters
+    function void start_pass(longint unsigned number, longint unsigned index, bit stream_start, bit flush);
+      if (!context_valid || context_stamp != number) begin
+        foreach (parked[k]) parked[k] = null;
+        short_list.delete();
+      end
+      context_valid = 0;
+      block_index = index;
+      first = longint'(index >> tier);
+      block_hits = 0;
+      events = 0;
+      run_open = 0;
+      overflow = 0;
+      storm = 0;
+      vetoed = 0;
+      span_hits = 0;
+      if (stream_start) span_passes = 0;
+      absorbing = span_passes > 0;
+      queue.delete();
+      queued_now.delete();
+      foreach (open_slot[k]) open_slot[k] = null;
+      if (stream_start) short_list.delete();
+      foreach (parked[k]) begin
+        if (parked[k] != null) begin
+          if (stream_start || flush) enqueue(parked[k], !stream_start);
+          else open_slot[k] = parked[k];
+          parked[k] = null;
+        end
+      end
+    endfunction
+
+    function void enqueue(chl_cluster cluster, bit listed = 1);
+      if (listed) queued_now.push_back(cluster);
+      if (queue.size() < CAND_QUEUE_DEPTH) queue.push_back(cluster);
+      else overflow = 1;
+    endfunction
+
+    function void close(int slot);
+      chl_cluster cluster;
+      cluster = open_slot[slot];
+      open_slot[slot] = null;
+      if (cluster.peak_time >= first && cluster.time_high + delta_t >= first + length) begin
+        cluster.carried = 1;
+        parked[slot] = cluster;
+        return;
+      end
+      enqueue(cluster);
+    endfunction
+
+    // Storm events as in the base, with the run span of the tier
+    function bit storm_event(int dm, longint hit_time, int code, bit span = 0);
+      storm_event = 0;
+      if (!run_open || dm != run_dm) begin
+        run_open = 1;
+        run_dm = dm;
+        run_first = hit_time;
+        narrow_seen = 0;
+      end else if (hit_time > run_last + delta_t) begin
+        run_first = hit_time;
+      end else if (!span && hit_time - run_first >= run_span) begin
+        run_first = hit_time;
+        storm_event = 1;
+      end
+      run_last = hit_time;
+      if (span) return 0;
+      if ((1 << code) <= NARROW_WIDTH) begin
+        if (narrow_seen && hit_time > narrow_last + delta_t) storm_event = 1;
+        narrow_seen = 1;
+        narrow_last = hit_time;
+      end
+    endfunction
+
+    function void hit(int dm, longint hit_time, int code, int snr, int sweep, bit fault);
+      int free_slot;
+      bit is_event;
+      block_hits++;
+      if (absorbing && hit_time - sweep - (longint'(1) << code) + 1 <= span_end) begin
+        span_hits++;
+        void'(storm_event(dm, hit_time, code, 1));
+        return;
+      end
+      is_event = storm_event(dm, hit_time, code);
+      foreach (open_slot[k]) begin
+        if (open_slot[k] != null && open_slot[k].covers(dm, hit_time, code, sweep, delta_dm, delta_t)) begin
+          if (is_event && !open_slot[k].carried) events++;
+          open_slot[k].add(dm, hit_time, code, snr, sweep, fault);
+          return;
+        end
+      end
+      foreach (short_list[k]) begin
+        if (short_list[k].covers(dm, hit_time, code, sweep, delta_dm, delta_t)) begin
+          absorbed++;
+          return;
+        end
+      end
+      events++;
+      free_slot = -1;
+      foreach (open_slot[k]) begin
+        if (open_slot[k] == null && parked[k] == null) begin
+          free_slot = k;
+          break;
+        end
+      end
+      if (free_slot < 0) overflow = 1;
+      else open_slot[free_slot] = new(dm, hit_time, code, snr, sweep, fault);
+    endfunction
+
+    function void dm_end(int dm);
+      foreach (open_slot[k]) begin
+        if (open_slot[k] != null && dm > open_slot[k].dm_high + delta_dm) close(k);
+      end
+    endfunction
+
+    // A tier time difference in base spectra, limited to the record's signed 16 bits
+    function int base_offset(longint offset);
+      longint spectra;
+      spectra = offset * tier_factor(tier);
+      if (spectra < -32768) return -32768;
+      if (spectra > 32767) return 32767;
+      return int'(spectra);
+    endfunction
+
+    // Close the pass, give its records in release order and save the context for the next block
+    function void end_pass(bit fault, longint unsigned next_number, ref longint unsigned seq_number,
+                           ref logic [255:0] records[$]);
+      int flags;
+      int tier_flags;
+      foreach (open_slot[k]) if (open_slot[k] != null) close(k);
+      storm = events > storm_limit;
+      vetoed = storm || overflow;
+      tier_flags = tier << TIER_FLAG_SHIFT;
+      if (span_passes > 0) span_passes--;
+      if (storm) span_set(first + length - 1);
+      if (vetoed) begin
+        flags = tier_flags | (1 << CAND_FLAG_VETO) | (int'(fault) << CAND_FLAG_FAULT) |
+            (int'(storm) << CAND_FLAG_STORM) | (int'(overflow) << CAND_FLAG_OVERFLOW);
+        records.push_back(make_record(
+                          block_index,
+                          0,
+                          0,
+                          flags,
+                          0,
+                          block_hits > 16'hFFFF ? 16'hFFFF : block_hits,
+                          0,
+                          0,
+                          0,
+                          0,
+                          seq_number
+                          ));
+        seq_number++;
+      end else begin
+        foreach (queue[k]) begin
+          chl_cluster c;
+          c = queue[k];
+          flags = tier_flags | (int'(c.carried) << CAND_FLAG_CARRIED) |
+              (int'(fault || c.fault) << CAND_FLAG_FAULT);
+          records.push_back(make_record(
+                            longint'(tier_factor(tier)) * c.peak_time + tier_factor(tier) - 1,
+                            c.peak_dm,
+                            1 << c.peak_code,
+                            flags,
+                            c.peak_snr,
+                            c.count,
+                            c.dm_low,
+                            c.dm_high,
+                            base_offset(c.time_low - c.peak_time),
+                            base_offset(c.time_high - c.peak_time),
+                            seq_number
+                            ));
+          seq_number++;
+        end
+      end
+      next_short_list(vetoed);
+      context_valid = 1;
+      context_stamp = next_number;
+    endfunction
+
+    function void next_short_list(bit vetoed);
+      chl_cluster kept[$];
+      foreach (short_list[k])
+        if (!short_list[k].from_veto && short_list[k].reach(delta_t) >= first + length)
+          kept.push_back(short_list[k]);
+      short_list = queued_now;
+      foreach (short_list[k]) short_list[k].from_veto = vetoed;
+      foreach (kept[k]) short_list.push_back(kept[k]);
+      if (vetoed) begin
+        foreach (parked[k]) begin
+          if (parked[k] != null) begin
+            parked[k].from_veto = 1;
+            short_list.push_back(parked[k]);
+          end
+          parked[k] = null;
+        end
+      end
+      while (short_list.size() > SHORT_LIST_MAX) void'(short_list.pop_back());
+      queued_now.delete();
+    endfunction
+  endclass
+
+  // One tier: its rings, history start, stage-1 and stage-2 passes, search and clustering
+  //
+  // The caller hands over every base block in the order ingest started them, with the block's bank
+  // and the events that the tier meets, and gets the pass of each block for which the tier is enabled.
+  class chl_tier_model;
+    int tier;
+    int factor;
+    int length;
+    int num_channels;
+    int num_subbands;
+    int num_groups;
+    int num_trials;
+    int first_dm;
+
+    // Tier ring registers
+    longint unsigned tm_base;
+    int tm_tiles;
+    longint unsigned s1_base;
+    int s1_blocks;
+
+    // Search settings
+    int bxs_min_count, bxs_clip, out_frac, mask_frac;
+
+    // Tier time-major ring
+    byte unsigned slot_data[][];  // slot, channel * 32 + sample
+    longint slot_number[];
+    bit slot_poison[];
+    longint unsigned tiles_made;
+    longint tile_of_time[longint];
+
+    // Tier stage-1 ring
+    shortint s1_ring[];  // stream * ring length + position
+    bit s1_poison[];  // stream * S1 blocks + slot
+    longint unsigned position;
+
+    // Stream state
+    bit enabled_before;
+    bit any_block;
+    longint history;
+    bit tier_masked[longint];
+
+    chl_tier_bxs_model bxs;
+    chl_tier_clu_model clu;
+    longint unsigned count[string];
+    int errors;
+
+    function new(chl_model_cfg cfg, int tier);
+      this.tier = tier;
+      factor = tier_factor(tier);
+      length = tier_length(tier);
+      num_channels = cfg.num_channels;
+      num_subbands = cfg.num_subbands();
+      num_groups = cfg.num_coarse / 2;
+      num_trials = FINE_PER_COARSE * num_groups;
+      first_dm = tier_first_dm(cfg.num_coarse, tier);
+      tm_base = 0;
+      tm_tiles = tier_default_tiles(tier);
+      s1_base = 0;
+      s1_blocks = TIER_S1_MIN_BLOCKS;
+      bxs_min_count = cfg.bxs_min_count;
+      bxs_clip = cfg.bxs_clip;
+      out_frac = cfg.out_frac;
+      mask_frac = cfg.mask_frac;
+      bxs = new(tier, num_trials);
+      clu = new(tier, cfg.delta_dm, cfg.delta_t, cfg.storm_limit);
+      tiles_made = 0;
+      position = 0;
+      enabled_before = 0;
+      any_block = 0;
+      history = 0;
+      errors = 0;
+      size_rings();
+    endfunction
+
+    // Allocate the rings once the ring registers are set, as they are only while the block is idle
+    function void size_rings();
+      slot_data = new[tm_tiles];
+      foreach (slot_data[p]) slot_data[p] = new[num_channels * TIER_TILE_SAMPLES];
+      slot_number = new[tm_tiles];
+      foreach (slot_number[p]) slot_number[p] = -1;
+      slot_poison = new[tm_tiles];
+      s1_ring = new[num_groups * num_subbands * ring_length()];
+      s1_poison = new[num_groups * num_subbands * s1_blocks];
+      tile_of_time.delete();
+    endfunction
+
+    function int ring_length();
+      return TIER_S1_SLOT * s1_blocks;
+    endfunction
+
+    function void bump(string name, longint unsigned amount = 1);
+      if (!count.exists(name)) count[name] = 0;
+      count[name] += amount;
+    endfunction
+
+    function longint unsigned counter(int n);
+      string name;
+      name = tier_counter_name(tier, n);
+      return count.exists(name) ? count[name] : 0;
+    endfunction
+
+    function void model_error(string text);
+      errors++;
+      if (errors <= MESSAGE_LIMIT) $display("model: ERROR tier %0d %s", tier, text);
+    endfunction
+
+    // Drop the context, as the rise of CTRL.ENABLE does
+    function void enable();
+      clu.drop_context();
+    endfunction
+
+    // Tier sample j of a channel from the block's masked readout
+    function int sample_of(chl_tier_block block, int channel, longint j);
+      longint sum;
+      longint start;
+      sum = 0;
+      start = longint'(j) * factor - longint'(block.index);
+      for (int i = 0; i < factor; i++) begin
+        int place;
+        place = channel * BLOCK_SPECTRA + int'(start) + i;
+        sum += int'($signed(block.readout[place]));
+      end
+      return tier_sample(sum, tier);
+    endfunction
+
+    // Tier samples, tier spectrum masks and the partial beats of the block's tier tiles
+    function void write_tiles(chl_tier_block block, chl_tier_pass pass);
+      int part_bytes;
+      longint unsigned first_tile;
+      part_bytes = TIER_TILE_SAMPLES / factor;
+      first_tile = tiles_made;
+      for (int t = 0; t < length; t++) begin
+        bit masked;
+        masked = 1;
+        for (int i = 0; i < factor; i++) masked &= block.spectrum_mask[t*factor+i];
+        tier_masked[pass.first+t] = masked;
+      end
+      for (int m = 0; m < TILES_PER_BLOCK / factor; m++) begin
+        longint unsigned number;
+        longint tile_key;
+        int slot;
+        number = first_tile + m;
+        slot = int'(number % tm_tiles);
+        slot_number[slot] = longint'(number);
+        tile_key = (pass.first + m * TIER_TILE_SAMPLES) / TIER_TILE_SAMPLES;
+        tile_of_time[tile_key] = longint'(number);
+        for (int part = 0; part < factor; part++) begin
+          int base_tile;
+          base_tile = m * factor + part;
+
+          // Part 0 clears the poison before its own result is known
+          if (part == 0) slot_poison[slot] = 0;
+          for (int c = 0; c < num_channels; c++) begin
+            tier_beat_t beat;
+            beat.addr = tm_base + 32 * (longint'(slot) * num_channels + c);
+            beat.data = '0;
+            beat.strobe = '0;
+            for (int u = 0; u < part_bytes; u++) begin
+              int s;
+              int value;
+              s = part * part_bytes + u;
+              value = sample_of(block, c, pass.first + m * TIER_TILE_SAMPLES + s);
+              slot_data[slot][c*TIER_TILE_SAMPLES+s] = byte'(value);
+              beat.data[8*s+:8] = 8'(value);
+              beat.strobe[s] = 1'b1;
+            end
+            pass.tm_beats.push_back(beat);
+          end
+          if (block.tm_write_failed[base_tile]) slot_poison[slot] = 1;
+        end
+      end
+      tiles_made = first_tile + TILES_PER_BLOCK / factor;
+
+      // Forget tier spectra that no window reaches
+      begin
+        longint old[$];
+        foreach (tier_masked[j]) if (j < pass.first - DELAY2_MAX - TIER_LEAD - 2 * BLOCK_SPECTRA) old.push_back(j);
+        foreach (old[k]) tier_masked.delete(old[k]);
+        old.delete();
+        foreach (tile_of_time[j]) if (j * TIER_TILE_SAMPLES < pass.first - 2 * TIER_S1_REACH) old.push_back(j);
+        foreach (old[k]) tile_of_time.delete(old[k]);
+      end
+    endfunction
+
+    function int ring_index(int stream, longint pos);
+      return stream * ring_length() + int'(pos % ring_length());
+    endfunction
+
+    // Stage 1 of a pass: sums, the ring writes at P + t and the slot poison
+    function void stage1(chl_tier_block block, chl_tier_pass pass);
+      bit subband_failed[];
+      int delays[];
+      int streams;
+      int span;
+      int window[];
+      streams = num_groups * num_subbands;
+      subband_failed = new[num_subbands];
+      delays = new[num_channels];
+      pass.s1_value = new[streams * length];
+      pass.stage1_clamp = block.tables.stage1_clamps(block.base);
+
+      // Read the 512 + L tier samples before and in the block, zero before Hk
+      //
+      // A poisoned tier tile in the window faults the pass, and a failed read of a channel also poisons
+      // the pass's slots of its subband, whether or not a delay reaches the tile.
+      span = TIER_S1_REACH + length;
+      window = new[num_channels * span];
+      for (int k = 0; k < span; k += TIER_TILE_SAMPLES) begin
+        longint key;
+        longint number;
+        int slot;
+        key = (pass.first - TIER_S1_REACH + k) / TIER_TILE_SAMPLES;
+        if (pass.first - TIER_S1_REACH + k < history) continue;
+        if (!tile_of_time.exists(key)) begin
+          model_error($sformatf("tier time %0d read by the pass at %0d was never written", key * TIER_TILE_SAMPLES,
+                                pass.index));
+          continue;
+        end
+        number = tile_of_time[key];
+        slot = int'(number % tm_tiles);
+        if (slot_number[slot] != number) begin
+          model_error($sformatf("tier tile %0d overwritten before the pass at %0d read it", number, pass.index));
+          continue;
+        end
+        if (slot_poison[slot]) begin
+          pass.fault = 1;
+          continue;
+        end
+        for (int c = 0; c < num_channels; c++) begin
+          if (block.tm_read_failed.exists(longint'(number) * num_channels + c)) begin
+            pass.fault = 1;
+            subband_failed[c/SUBBAND_CHANNELS] = 1;
+            continue;
+          end
+          for (int u = 0; u < TIER_TILE_SAMPLES; u++)
+            window[c*span+k+u] = int'($signed(slot_data[slot][c*TIER_TILE_SAMPLES+u]));
+        end
+      end
+
+      // Sum each subband at each coarse delay
+      for (int d = 0; d < num_groups; d++) begin
+        for (int c = 0; c < num_channels; c++) delays[c] = block.tables.delta1(block.base, c, d);
+        for (int s = 0; s < num_subbands; s++) begin
+          int stream;
+          stream = d * num_subbands + s;
+          for (int t = 0; t < length; t++) begin
+            int sum;
+            sum = 0;
+            for (int k = 0; k < SUBBAND_CHANNELS; k++) begin
+              int c;
+              c = s * SUBBAND_CHANNELS + k;
+              sum += window[c*span+TIER_S1_REACH+t-delays[c]];
+            end
+            pass.s1_value[stream*length+t] = int'(wrap_signed(sum, S1_SUM_W));
+          end
+        end
+      end
+
+      // Write every stream, and clear the poison of a slot that the pass starts
+      for (int stream = 0; stream < streams; stream++) begin
+        int slot;
+        slot = int'((position % ring_length()) / TIER_S1_SLOT);
+        if (position % TIER_S1_SLOT == 0) s1_poison[stream*s1_blocks+slot] = 0;
+        for (int t = 0; t < length; t++) begin
+          int place;
+          place = ring_index(stream, position + t);
+          s1_ring[place] = shortint'(pass.s1_value[stream*length+t]);
+        end
+        for (int b = 0; b < length / 16; b++) begin
+          tier_beat_t beat;
+          longint beat_number;
+          beat_number = ((position + 16 * b) % ring_length()) / 16;
+          beat.addr = s1_base + 512 * longint'(stream) * s1_blocks + 32 * beat_number;
+          beat.strobe = '1;
+          for (int j = 0; j < 16; j++) beat.data[16*j+:16] = 16'(pass.s1_value[stream*length+16*b+j]);
+          pass.s1_beats.push_back(beat);
+        end
+        if (block.s1_write_failed.exists(stream) || subband_failed[stream%num_subbands]) begin
+          s1_poison[stream*s1_blocks+slot] = 1;
+          if (block.s1_write_failed.exists(stream)) pass.fault = 1;
+        end
+      end
+    endfunction
+
+    // Stage 2 of a pass, lead-in first, from the stage-1 ring
+    function void stage2(chl_tier_block block, chl_tier_pass pass);
+      int samples;
+      int delays[];
+      int mask_prefix[];
+      longint mask_origin;
+      samples = pass.samples();
+      pass.dd_value = new[num_trials * samples];
+      pass.dd_flag = new[num_trials * samples];
+      pass.trial_fault = new[num_trials];
+      pass.group_poisoned = new[num_groups];
+      pass.stage2_clamp = block.tables.stage2_clamps(block.base);
+      delays = new[num_subbands];
+
+      // Masked tier spectra from the history start on, as a running count
+      mask_origin = pass.first - TIER_LEAD - DELAY2_MAX;
+      mask_prefix = new[TIER_LEAD + DELAY2_MAX + length + 1];
+      mask_prefix[0] = 0;
+      for (int k = 0; k < mask_prefix.size() - 1; k++) begin
+        longint j;
+        bit masked;
+        j = mask_origin + k;
+        masked = j >= history && tier_masked.exists(j) && tier_masked[j];
+        mask_prefix[k+1] = mask_prefix[k] + masked;
+      end
+
+      // Poisoned slots in each group's windows, up to the newest sum written
+      for (int d = 0; d < num_groups; d++) begin
+        for (int s = 0; s < num_subbands; s++) begin
+          int high;
+          longint low_time;
+          longint high_time;
+          int stream;
+          high = block.tables.top(block.base, s, d);
+          stream = d * num_subbands + s;
+          low_time = pass.first - TIER_LEAD - high;
+          high_time = pass.first + length + 127 - high;
+          if (high_time > pass.first + length - 1) high_time = pass.first + length - 1;
+          for (longint x = low_time; x <= high_time; x++) begin
+            longint pos;
+            int slot;
+            pos = longint'(position) + x - pass.first;
+            if (pos < 0) continue;
+            slot = int'((pos % ring_length()) / TIER_S1_SLOT);
+            if (s1_poison[stream*s1_blocks+slot]) pass.group_poisoned[d] = 1;
+          end
+        end
+      end
+
+      for (int trial = 0; trial < num_trials; trial++) begin
+        int d;
+        int reach;
+        d = trial / FINE_PER_COARSE;
+        reach = 0;
+        for (int s = 0; s < num_subbands; s++) begin
+          delays[s] = block.tables.delta2(block.base, s, trial);
+          if (delays[s] > reach) reach = delays[s];
+        end
+        pass.trial_fault[trial] = pass.fault || pass.group_poisoned[d] || block.group_read_failed.exists(d);
+        for (int t = -TIER_LEAD; t < length; t++) begin
+          longint now;
+          bit flag;
+          int masked;
+          int mask_end;
+          longint sum;
+          now = pass.first + t;
+          flag = (now - reach - DELAY1_MAX < history) || pass.group_poisoned[d] ||
+              block.group_read_failed.exists(d);
+          mask_end = int'(now - mask_origin) + 1;
+          masked = mask_prefix[mask_end] - mask_prefix[mask_end-reach-1];
+          if (256 * masked > mask_frac * (reach + 1)) flag = 1;
+          sum = 0;
+          if (!flag) begin
+            for (int s = 0; s < num_subbands; s++) begin
+              longint pos;
+              int place;
+              pos = longint'(position) + (now - delays[s]) - pass.first;
+              place = ring_index(d * num_subbands + s, pos);
+              sum += s1_ring[place];
+            end
+          end
+          pass.dd_value[trial*samples+TIER_LEAD+t] = int'(wrap_signed(sum, S2_SUM_W));
+          pass.dd_flag[trial*samples+TIER_LEAD+t]  = flag;
+        end
+      end
+    endfunction
+
+    // Search and cluster a pass, and give its records
+    function void search(chl_tier_block block, chl_tier_pass pass, bit stream_start,
+                         ref longint unsigned seq_number);
+      bit record_fault;
+      int absorbed_before;
+      if (stream_start) bxs.stream_start();
+      if (block.base_storm) bxs.span_set(pass.first + length - 1);
+      clu.start_pass(block.number, block.index, stream_start, block.flush);
+      if (block.base_storm) clu.span_set(pass.first + length - 1);
+      clu.absorbing = clu.span_passes > 0;
+      absorbed_before = clu.absorbed;
+      record_fault = 0;
+      for (int trial = 0; trial < num_trials; trial++) begin
+        int sweep;
+        int first_hit;
+        tier_hit_t marker;
+        sweep = block.tables.sweep(block.base, trial);
+        first_hit = pass.hits.size();
+        bxs.search_trial(trial, first_dm + trial, pass, block.tables.thresh, bxs_min_count, bxs_clip, out_frac,
+                         sweep);
+        for (int k = first_hit; k < pass.hits.size(); k++) begin
+          tier_hit_t h;
+          h = pass.hits[k];
+          bump(tier_counter_name(tier, 0));
+          clu.hit(h.dm, pass.first - TIER_LEAD + h.time_offset, h.width_code, h.snr, h.sweep, h.fault);
+        end
+        marker.kind = HIT_DM_END;
+        marker.tier = tier;
+        marker.dm = first_dm + trial;
+        marker.sweep = sweep;
+        marker.time_offset = 0;
+        marker.width_code = 0;
+        marker.snr = 0;
+        marker.block_index = block.index;
+        marker.fault = pass.trial_fault[trial];
+        marker.flush = block.flush;
+        pass.hits.push_back(marker);
+        clu.dm_end(first_dm + trial);
+        record_fault |= pass.trial_fault[trial];
+      end
+      begin
+        tier_hit_t marker;
+        marker.kind = HIT_BLOCK_END;
+        marker.tier = tier;
+        marker.dm = first_dm + num_trials - 1;
+        marker.sweep = 0;
+        marker.time_offset = 0;
+        marker.width_code = 0;
+        marker.snr = 0;
+        marker.block_index = block.index;
+        marker.fault = pass.trial_fault[num_trials-1];
+        marker.flush = block.flush;
+        pass.hits.push_back(marker);
+      end
+      clu.end_pass(record_fault, block.number + 1, seq_number, pass.records);
+      pass.storm = clu.storm;
+      pass.vetoed = clu.vetoed;
+      pass.hit_count = clu.block_hits;
+      pass.absorbed = clu.absorbed - absorbed_before;
+      pass.span_hits = clu.span_hits;
+      bump(tier_counter_name(tier, 1), pass.absorbed);
+      bump(tier_counter_name(tier, 2), pass.vetoed);
+      bump(tier_counter_name(tier, 3), pass.records.size());
+      bump(tier_counter_name(tier, 4));
+      bump("SPAN", pass.span_hits);
+      if (clu.storm) bxs.span_set(pass.first + length - 1);
+    endfunction
+
+    // Take one base block: a pass when the tier is enabled for it, null otherwise
+    //
+    // The tier starts its stream at a base stream start and at its first enabled block after one
+    // that was not. A switch block that wrote K1 or the tier's DMC moves the history start only.
+    function chl_tier_pass take_block(chl_tier_block block, ref longint unsigned seq_number, input bit search_pass = 1);
+      chl_tier_pass pass;
+      bit stream_start;
+      bit newly_enabled;
+      newly_enabled = block.enabled && (!enabled_before || !any_block);
+      enabled_before = block.enabled;
+      any_block = 1;
+      if (!block.enabled) return null;
+      pass = new(tier, block.number, block.index);
+      stream_start = block.stream_start || newly_enabled;
+      if (newly_enabled) clu.drop_context();
+      if (stream_start || block.history_move) history = pass.first;
+      pass.history = history;
+      pass.stream_start = stream_start;
+      pass.flush = block.flush;
+      pass.position = int'(position % ring_length());
+      write_tiles(block, pass);
+      stage1(block, pass);
+      stage2(block, pass);
+      position += length;
+      if (pass.stage1_clamp) bump(tier_counter_name(tier, 5));
+      if (pass.stage2_clamp) bump(tier_counter_name(tier, 5));
+      if (search_pass) search(block, pass, stream_start, seq_number);
+      return pass;
     endfunction
   endclass
 
