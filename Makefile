@@ -20,6 +20,7 @@ include tools/layout.mk
 # Unit testbenches: dv/<unit>/files.f with top tb_chl_<unit>; the gate-level testbench has targets of its own
 UNIT_DIRS := $(filter-out top model gate,$(notdir $(patsubst %/,%,$(dir $(wildcard dv/*/files.f)))))
 MODEL_TOP := tb_model_selftest
+TIER_MODEL_TOP := tb_tier_selftest
 UNIT_TOP = $(if $(filter model,$(1)),$(MODEL_TOP),tb_chl_$(1))
 
 # Top-level tests
@@ -114,10 +115,11 @@ elab-full:
 # Every Verilator model is built with coverage, and each run leaves its data file for make coverage
 COV_DIR := $(BUILD)/coverage
 COV_DATA = +verilator+coverage+file+$(COV_DIR)/dat/$(1).dat
-VL_MODELS := $(UNIT_DIRS) model top
+VL_MODELS := $(UNIT_DIRS) model model_tier top
 VL_BUILDS := $(foreach m,$(VL_MODELS),--build build-$(m)=$(BUILD)/vl/$(m)/sim)
 UNIT_JOBS := $(foreach u,$(UNIT_DIRS),sim-$(u)=run-sim-$(u) vl-$(u)=run-vl-$(u)@build-$(u))
-MODEL_JOBS := sim-model=run-sim-model vl-model=run-vl-model@build-model
+MODEL_JOBS := sim-model=run-sim-model vl-model=run-vl-model@build-model \
+	sim-model_tier=run-sim-model_tier vl-model_tier=run-vl-model_tier@build-model_tier
 TOP_JOBS := $(foreach t,$(TOP_TESTS),sim-top-$(t)=run-sim-top-$(t) vl-top-$(t)=run-vl-top-$(t)@build-top)
 REGRESS = python3 dv/regress.py --parallel $(JOBS) --logs $(BUILD)/logs $(VL_BUILDS)
 
@@ -167,6 +169,26 @@ run-sim-model:
 run-vl-model: | $(BUILD)/vl/model/sim
 	@mkdir -p $(BUILD)/model
 	$(BUILD)/vl/model/sim $(VL_RUN_FLAGS) $(MODEL_TABLES) +verilator+coverage+file+$(BUILD)/model/coverage.dat
+
+# The tier self-test compares the model's tier part with vectors that the independent script writes
+TIER_VECTORS = python3 dv/model/tier_check.py --seed $(SEED) --out $(BUILD)/model/$(1)
+
+run-sim-model_tier:
+	@mkdir -p $(BUILD)/model
+	$(call TIER_VECTORS,tier_sim)
+	$(call sim_run,dv/model/files_tier.f,$(TIER_MODEL_TOP),$(SEED),,+vectors=$(BUILD)/model/tier_sim)
+
+run-vl-model_tier: | $(BUILD)/vl/model_tier/sim
+	@mkdir -p $(BUILD)/model
+	$(call TIER_VECTORS,tier_vl)
+	$(BUILD)/vl/model_tier/sim $(VL_RUN_FLAGS) +vectors=$(BUILD)/model/tier_vl \
+		+verilator+coverage+file+$(BUILD)/model/tier_coverage.dat
+
+$(BUILD)/vl/model_tier/sim: dv/model/files_tier.f $(HDL_SOURCES)
+	@mkdir -p $(@D)
+	@rm -f $@
+	+$(VERILATOR) $(VL_TEST_FLAGS) $(VL_UNOPTIMIZED_FLAGS) -f dv/model/files_tier.f --top-module $(TIER_MODEL_TOP) \
+		-Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 run-sim-top-%:
 	$(call sim_run,$(SIM_LIST) -f $(TOP_TB_LIST),tb,$(SEED),$(SIZE),+test=$*)

@@ -1,0 +1,341 @@
+// Tier model self-test
+
+module tb_tier_selftest;
+  import chl_pkg::*;
+  import chl_model_pkg::*;
+
+  localparam int WIDE = 4096;
+  localparam int MISMATCH_LINES = 30;
+
+  int passed = 0;
+  int failed = 0;
+  string vector_dir = "build/model/tier";
+
+  int num_channels;
+  int num_coarse;
+  int seed;
+  chl_model_cfg base[2];
+  chl_tier_tables tables[2][NUM_TIERS];
+  chl_tier_model tiers[NUM_TIERS];
+  longint unsigned seq_number;
+
+  // Expected lines, one ahead
+  int expect_fd;
+  string held_line;
+  bit line_held;
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= MISMATCH_LINES) $display("selftest: FAIL %s", what);
+    end
+  endfunction
+
+  // Readout hash, as the vector script computes it
+  function automatic bit [31:0] mix(bit [31:0] value);
+    value = value ^ (value >> 15);
+    value = value * 32'h2C1B3C6D;
+    value = value ^ (value >> 12);
+    value = value * 32'h297A2D39;
+    value = value ^ (value >> 15);
+    return value;
+  endfunction
+
+  function automatic int base_sample(longint unsigned index, int channel);
+    bit [31:0] spectrum;
+    bit [31:0] h;
+    spectrum = index[31:0];
+    h = spectrum * 32'h9E3779B1 + 32'(channel) * 32'h85EBCA77 + 32'(seed) * 32'hC2B2AE3D;
+    h = mix(h);
+    if ((32'(spectrum >> 3) + 32'(channel)) % 53 == 0) return h[7] ? 120 : -120;
+    return int'(h % 97) - 48;
+  endfunction
+
+  function automatic bit channel_masked(longint unsigned tile_index, int channel);
+    bit [31:0] h;
+    h = tile_index[31:0] * 32'h632BE5AB + 32'(channel) * 32'h1B873593 + 32'(seed);
+    return mix(h) % 29 == 0;
+  endfunction
+
+  // Take the next expected line of a kind, tier and block, or leave it for a later pass
+  function automatic bit next_line(string kind, int tier, int number, output string line);
+    string word;
+    int line_tier;
+    int line_number;
+    if (!line_held) begin
+      held_line = "";
+      if ($fgets(held_line, expect_fd) == 0) return 0;
+      line_held = 1;
+    end
+    if ($sscanf(held_line, "%s %d %d", word, line_tier, line_number) != 3) return 0;
+    if (word != kind || line_tier != tier || line_number != number) return 0;
+    line = held_line;
+    line_held = 0;
+    return 1;
+  endfunction
+
+  // Ring beats of the block's tier tiles: address, strobe and the strobed bytes
+  function automatic void check_tm(chl_tier_pass pass, int number);
+    string line;
+    string word;
+    int tier;
+    int block;
+    longint unsigned addr;
+    logic [31:0] strobe;
+    logic [255:0] bytes;
+    int lines;
+    logic [AXI_DATA_W-1:0] seen[longint unsigned];
+    foreach (pass.tm_beats[k]) seen[{pass.tm_beats[k].addr[31:0], pass.tm_beats[k].strobe}] = pass.tm_beats[k].data;
+    lines = 0;
+    while (next_line("tm", pass.tier, number, line)) begin
+      longint unsigned key;
+      int first_byte;
+      void'($sscanf(line, "%s %d %d %h %h %h", word, tier, block, addr, strobe, bytes));
+      key = {addr[31:0], strobe};
+      lines++;
+      first_byte = 0;
+      while (!strobe[first_byte]) first_byte++;
+      if (!seen.exists(key)) begin
+        check(0, $sformatf("tier %0d block %0d: no beat at 0x%0h with strobe %08h", tier, block, addr, strobe));
+        continue;
+      end
+      for (int b = 0; b < 32; b++) begin
+        if (!strobe[b]) continue;
+        if (seen[key][8*b+:8] == bytes[8*(b-first_byte)+:8]) passed++;
+        else check(0, $sformatf("tier %0d block %0d: beat 0x%0h byte %0d = %02h, expected %02h", tier, block, addr, b,
+                        seen[key][8*b+:8], bytes[8*(b-first_byte)+:8]));
+      end
+    end
+    if (lines > 0) check(lines == pass.tm_beats.size(),
+                         $sformatf("tier %0d block %0d: %0d ring beats, expected %0d", pass.tier, number,
+                                   pass.tm_beats.size(), lines));
+  endfunction
+
+  // Stage-1 sums and their ring beats, stream by stream
+  function automatic void check_s1(chl_tier_pass pass, int number);
+    string line;
+    string word;
+    int tier;
+    int block;
+    int stream;
+    longint unsigned addr;
+    logic [WIDE-1:0] sums;
+    int length;
+    int beats;
+    int streams;
+    length = pass.length();
+    beats = length / 16;
+    streams = 0;
+    while (next_line("s1", pass.tier, number, line)) begin
+      void'($sscanf(line, "%s %d %d %d %h %h", word, tier, block, stream, addr, sums));
+      streams++;
+      for (int t = 0; t < length; t++) begin
+        if (16'(pass.s1_value[stream*length+t]) == sums[16*t+:16]) passed++;
+        else check(0, $sformatf("tier %0d block %0d: S1 stream %0d t %0d = %0d, expected %0d", tier, block, stream, t,
+                        pass.s1_value[stream*length+t], $signed(sums[16*t+:16])));
+      end
+      for (int b = 0; b < beats; b++) begin
+        tier_beat_t beat;
+        beat = pass.s1_beats[stream*beats+b];
+        if (beat.addr == addr + 32 * b && beat.data == sums[256*b+:256] && beat.strobe == '1) passed++;
+        else check(0, $sformatf("tier %0d block %0d: stage-1 beat %0d of stream %0d at 0x%0h, expected 0x%0h", tier, block,
+                        b, stream, beat.addr, addr + 32 * b));
+      end
+    end
+    check(streams == num_coarse / 2 * (num_channels / SUBBAND_CHANNELS),
+          $sformatf("tier %0d block %0d: %0d stage-1 streams in the vectors", pass.tier, number, streams));
+  endfunction
+
+  // Dedispersed samples, lead-in first, with their flags and each trial's fault
+  function automatic void check_dd(chl_tier_pass pass, int number, ref int unflagged);
+    string line;
+    string word;
+    int tier;
+    int block;
+    int trial;
+    int fault;
+    logic [WIDE-1:0] words;
+    int samples;
+    int trials;
+    samples = pass.samples();
+    trials = 0;
+    while (next_line("dd", pass.tier, number, line)) begin
+      int bad;
+      void'($sscanf(line, "%s %d %d %d %d %h", word, tier, block, trial, fault, words));
+      trials++;
+      if (pass.trial_fault[trial] == fault) passed++;
+      else check(0, $sformatf("tier %0d block %0d: trial %0d fault %0d, expected %0d", tier,
+                                                        block, trial, pass.trial_fault[trial], fault));
+      bad = 0;
+      for (int k = 0; k < samples; k++) begin
+        logic [19:0] expected;
+        logic [19:0] seen;
+        expected = words[20*k+:20];
+        seen = {1'b0, pass.dd_flag[trial*samples+k], 18'(pass.dd_value[trial*samples+k])};
+        if (!expected[18]) unflagged++;
+        if (seen != expected) begin
+          bad++;
+          check(0, $sformatf("tier %0d block %0d: trial %0d t %0d flag %0d value %0d, expected flag %0d value %0d",
+                             tier, block, trial, k - TIER_LEAD, seen[18], $signed(seen[17:0]), expected[18],
+                             $signed(expected[17:0])));
+        end
+      end
+      if (bad == 0) passed++;
+    end
+    check(trials == pass.dd_flag.size() / samples, $sformatf("tier %0d block %0d: %0d trials in the vectors",
+                                                             pass.tier, number, trials));
+  endfunction
+
+  initial begin
+    string path;
+    string line;
+    string word;
+    int fd;
+    int blocks;
+    int passes;
+    int unflagged;
+    chl_tier_block pending[NUM_TIERS];
+    byte unsigned readout[];
+    longint unsigned index;
+    int number;
+    int bank;
+
+    if ($value$plusargs("vectors=%s", path)) vector_dir = path;
+    fd = $fopen({vector_dir, "/tier_stimulus.txt"}, "r");
+    expect_fd = $fopen({vector_dir, "/tier_expected.txt"}, "r");
+    if (fd == 0 || expect_fd == 0) begin
+      $display("selftest: FAIL cannot open the tier vectors in %s", vector_dir);
+      $display("0 passed, 1 failed");
+      $fatal(1, "no vectors");
+    end
+    line_held = 0;
+    blocks = 0;
+    passes = 0;
+    unflagged = 0;
+    seq_number = 0;
+
+    while ($fgets(line, fd) != 0) begin
+      void'($sscanf(line, "%s", word));
+      if (word == "config") begin
+        int tm_tiles;
+        int s1_blocks;
+        int mask_frac;
+        void'($sscanf(line, "%s %d %d %d %d %d %d", word, num_channels, num_coarse, seed, tm_tiles, s1_blocks,
+                      mask_frac));
+        for (int b = 0; b < 2; b++) begin
+          base[b] = new(num_channels, num_coarse);
+          base[b].mask_frac = mask_frac;
+          base[b].bank = b;
+          for (int k = 0; k < NUM_TIERS; k++) tables[b][k] = new(k + 1, num_coarse);
+        end
+        for (int k = 0; k < NUM_TIERS; k++) tiers[k] = new(base[0], k + 1);
+        $display("selftest: %0d channels, %0d coarse DMs, seed %0d", num_channels, num_coarse, seed);
+      end else if (word == "rings") begin
+        int tier;
+        longint unsigned tm_base;
+        int tm_tiles;
+        longint unsigned s1_base;
+        int s1_blocks;
+        void'($sscanf(line, "%s %d %h %d %h %d", word, tier, tm_base, tm_tiles, s1_base, s1_blocks));
+        tiers[tier-1].tm_base = tm_base;
+        tiers[tier-1].tm_tiles = tm_tiles;
+        tiers[tier-1].s1_base = s1_base;
+        tiers[tier-1].s1_blocks = s1_blocks;
+        tiers[tier-1].size_rings();
+      end else if (word == "table") begin
+        int table_bank;
+        int select;
+        int entry;
+        int value;
+        void'($sscanf(line, "%s %d %d %d %h", word, table_bank, select, entry, value));
+        if (select >> TIER_SELECT_SHIFT == 0) begin
+          base[0].set_entry(select, entry, value);
+          base[1].set_entry(select, entry, value);
+        end else begin
+          check(tables[table_bank][(select>>TIER_SELECT_SHIFT)-1].set_entry(select & 7, entry, value),
+                $sformatf("tier table line taken: %s", line));
+        end
+      end else if (word == "block") begin
+        int stream_start;
+        string enables;
+        string history;
+        string flush;
+        void'($sscanf(line, "%s %d %d %d %d %s %s %s", word, number, index, stream_start, bank, enables, history,
+                      flush));
+        readout = new[num_channels * BLOCK_SPECTRA];
+        for (int c = 0; c < num_channels; c++) begin
+          for (int t = 0; t < BLOCK_SPECTRA; t++) begin
+            int value;
+            value = base_sample(index + t, c);
+            if (channel_masked(index + (t / TILE_SPECTRA) * TILE_SPECTRA, c)) value = 0;
+            readout[c*BLOCK_SPECTRA+t] = byte'(value);
+          end
+        end
+        for (int k = 0; k < NUM_TIERS; k++) begin
+          pending[k] = new(number, index, base[bank], tables[bank][k]);
+          pending[k].stream_start = stream_start;
+          pending[k].enabled = enables[k] == "1";
+          pending[k].history_move = history[k] == "1";
+          pending[k].flush = flush[k] == "1";
+          pending[k].readout = readout;
+        end
+      end else if (word == "mask") begin
+        int start;
+        int count;
+        void'($sscanf(line, "%s %d %d", word, start, count));
+        for (int k = 0; k < NUM_TIERS; k++) begin
+          for (int t = start; t < start + count; t++) begin
+            pending[k].spectrum_mask[t] = 1;
+            for (int c = 0; c < num_channels; c++) pending[k].readout[c*BLOCK_SPECTRA+t] = 0;
+          end
+        end
+      end else if (word == "fail") begin
+        string kind;
+        int tier;
+        int first;
+        int second;
+        int fields;
+        fields = $sscanf(line, "%s %s %d %d %d", word, kind, tier, first, second);
+        if (kind == "tm") pending[tier-1].tm_write_failed[first] = 1;
+        else if (kind == "s1") pending[tier-1].s1_write_failed[first] = 1;
+        else if (kind == "group") pending[tier-1].group_read_failed[first] = 1;
+        else if (kind == "read" && fields == 5)
+          pending[tier-1].tm_read_failed[longint'(first)*num_channels+second] = 1;
+        else check(0, $sformatf("stimulus line understood: %s", line));
+      end else if (word == "end") begin
+
+        // Run the block's passes in pass order and compare each
+        for (int k = 0; k < NUM_TIERS; k++) begin
+          chl_tier_pass pass;
+          pass = tiers[k].take_block(pending[k], seq_number);
+          if (pass == null) continue;
+          passes++;
+          check_tm(pass, number);
+          check_s1(pass, number);
+          check_dd(pass, number, unflagged);
+        end
+        blocks++;
+        if (blocks % 10 == 0) $display("selftest: %0d blocks, %0d passes compared", blocks, passes);
+      end else begin
+        check(0, $sformatf("stimulus line understood: %s", line));
+      end
+    end
+    $fclose(fd);
+
+    // Every expected line taken, and the run long enough to mean something
+    if (!line_held) begin
+      held_line = "";
+      line_held = $fgets(held_line, expect_fd) != 0;
+    end
+    check(!line_held, $sformatf("expected line left over: %s", held_line));
+    check(blocks >= 80 && passes > 0 && unflagged > 100000,
+          $sformatf("%0d blocks, %0d passes and %0d unflagged samples compared", blocks, passes, unflagged));
+    foreach (tiers[k]) check(tiers[k].errors == 0, $sformatf("tier %0d model errors %0d", k + 1, tiers[k].errors));
+    $display("selftest: %0d blocks, %0d passes, %0d unflagged samples compared", blocks, passes, unflagged);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "tier self-test failed");
+    $finish;
+  end
+endmodule
