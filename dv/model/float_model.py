@@ -28,6 +28,10 @@ TIER_SHIFTS = {1: 1, 2: 1, 3: 2}
 TIER_SELECT_SHIFT = 4
 TIER_LEAD = 64
 SUPER_BLOCK = 256
+TIER_FLAG_SHIFT = 5
+DM_SCALE = 16
+# Top DM of the default base tables by channel count, which the tier k tables continue from M 2^(k - 1) to M 2^k
+DEFAULT_TOP_DM = {256: 128.0, 1024: 1000.0}
 
 DEFAULTS = {
     "num_channels": 256,
@@ -115,9 +119,18 @@ class Settings:
         return self.table_delays(self.tier_dmc[tier], self.tier_dmf[tier], trial)
 
     def sweep(self, dm):
-        """Delay of the top channel, which clustering follows."""
+        """Delay of the top channel in base spectra, which clustering follows, also for a global tier trial."""
+        if dm >= self.num_dms:
+            tier, trial = self.tier_of(dm)
+            delays, _ = self.tier_delays(tier, trial)
+            return int(delays[-1]) << tier
         delays, _ = self.delays(dm)
         return int(delays[-1])
+
+    def tier_dm_range(self, tier):
+        """Lowest and highest DM of a tier's DMF table in pc cm^-3, each entry counting DM / D."""
+        return (float(self.tier_dmf[tier][0]) * (1 << tier) / DM_SCALE,
+                float(self.tier_dmf[tier][-1]) * (1 << tier) / DM_SCALE)
 
 
 def read_table_file(path):
@@ -272,7 +285,12 @@ def read_candidates(path):
                 if not word:
                     continue
                 raw = int(word, 16).to_bytes(32, "big")[::-1]
+
+                # A tier record gives its width in tier samples and its tier in flags bits 6:5
+                tier = (raw[11] >> TIER_FLAG_SHIFT) & 3
                 candidates.append({
+                    "tier": tier,
+                    "base_width": raw[10] << tier,
                     "peak": int.from_bytes(raw[0:8], "little"),
                     "dm": int.from_bytes(raw[8:10], "little"),
                     "width": raw[10],
@@ -648,6 +666,16 @@ def self_check(args):
             report(False, f"tier {tier} has no tables")
             continue
 
+        # Default tables: tier k covers M 2^(k - 1) to M 2^k, within one table step
+        top = DEFAULT_TOP_DM.get(channels)
+        if top is not None:
+            low, high = settings.tier_dm_range(tier)
+            step = (high - low) / (settings.tier_dms - 1)
+            report(abs(low - top * factor / 2) <= step and abs(high - top * factor) <= step,
+                   f"tier {tier}: DM {low:g} to {high:g}, expected {top * factor / 2:g} to {top * factor:g}")
+            report(settings.sweep(settings.global_trial(tier, settings.tier_dms - 1)) > settings.sweep(settings.num_dms - 1),
+                   f"tier {tier}: top trial sweeps further than the base's top trial")
+
         # Pulse in a trial at three quarters of the tier, after one full super-block of statistics
         trial = 3 * settings.tier_dms // 4 + 5
         delays, reach = settings.tier_delays(tier, trial)
@@ -721,7 +749,7 @@ def associated(candidate, pulse, settings, schedule):
     reference = pulse["index"] + pulse["width"] - 1
     peak_sweep = schedule.sets[schedule.set_at(candidate["peak"])].sweep(candidate["dm"])
     pulse_sweep = schedule.sets[schedule.set_at(reference)].sweep(pulse["dm"])
-    width = max(candidate["width"], pulse["width"])
+    width = max(candidate.get("base_width", candidate["width"]), pulse["width"])
     low = candidate["peak"] - max(0, peak_sweep - pulse_sweep) - settings.delta_t - width
     high = candidate["peak"] + max(0, pulse_sweep - peak_sweep) + settings.delta_t + width
     near = (candidate["peak"] + candidate["time_low"] - settings.delta_t <= reference

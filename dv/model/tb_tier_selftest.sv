@@ -188,6 +188,145 @@ module tb_tier_selftest;
                                                              pass.tier, number, trials));
   endfunction
 
+  // Fill one trial of a hand-made pass: the lead-in and the block alternate +8 and -8 unless told otherwise
+  function automatic chl_tier_pass directed_pass(int tier, longint unsigned number, longint unsigned index);
+    chl_tier_pass pass;
+    pass = new(tier, number, index);
+    pass.dd_value = new[pass.samples()];
+    pass.dd_flag = new[pass.samples()];
+    pass.trial_fault = new[1];
+    foreach (pass.dd_value[k]) pass.dd_value[k] = (k % 2 == 0) ? 8 : -8;
+    return pass;
+  endfunction
+
+  // Hand-computed cases of the tier arithmetic, search and clustering
+  task automatic test_directed();
+    chl_tier_bxs_model bxs;
+    chl_tier_clu_model clu;
+    chl_tier_pass pass;
+    int thresh[NUM_WIDTHS];
+    logic [255:0] records[$];
+    cand_record_t record;
+    longint unsigned seq;
+    longint unsigned index;
+    longint first;
+    int hits;
+
+    // Tier samples: rounding, arithmetic shift and the limit
+    check(tier_sample(3, 1) == 2 && tier_sample(-3, 1) == -1 && tier_sample(-5, 3) == -1 && tier_sample(6, 3) == 2,
+          "tier sample rounding");
+    check(tier_sample(508, 2) == 127 && tier_sample(-508, 2) == -127 && tier_sample(254, 1) == 127,
+          "tier sample limit");
+    check(tier_first_dm(8, 1) == 128 && tier_first_dm(8, 3) == 256 && tier_first_dm(64, 2) == 1536,
+          "global number of a tier's first trial");
+    check(tier_default_tiles(1) == 40 && tier_default_tiles(2) == 28 && tier_default_tiles(3) == 22,
+          "reset values of TIERk_TM_TILES");
+    check(tier_counter_index(1, 0) == 29 && tier_counter_index(3, 5) == 46, "tier counter numbers");
+
+    // Statistics of tier 2 over the four passes of super-block 40, none formed before its last pass
+    foreach (thresh[w]) thresh[w] = 1536;
+    bxs = new(2, 1);
+    index = 40 * 256 * 4;
+    for (int k = 0; k < 4; k++) begin
+      pass = directed_pass(2, k, index + k * BLOCK_SPECTRA);
+      if (k == 0) for (int t = 0; t < TIER_LEAD; t++) pass.dd_value[t] = 5000;
+      bxs.search_trial(0, 200, pass, thresh, 128, 8'h30, 8'h1A, 50);
+      check(pass.hits.size() == 0, $sformatf("tier 2 pass %0d of the first super-block raises no hit", k));
+      if (k == 0) check(bxs.n[0] == 64 && bxs.sum2[0] == 4096, "the lead-in is not accumulated");
+      if (k < 3) check(!bxs.valid[0], $sformatf("no statistics after pass %0d of the super-block", k));
+    end
+    check(bxs.valid[0] && bxs.mu[0] == 0 && bxs.sigma[0] == 2048 && bxs.n[0] == 0,
+          $sformatf("statistics of the super-block: valid %0d mu %0d sigma %0d", bxs.valid[0], bxs.mu[0], bxs.sigma[0]));
+
+    // A width-2 boxcar across the lead-in at offset 64 (B = 200, Div = 2896, S/N = floor(51200 * 256 / 2896)),
+    // and a width-4 boxcar at offset 66 (B = 108, Div = 4096, S/N = floor(27648 * 256 / 4096))
+    pass = directed_pass(2, 4, index + 4 * BLOCK_SPECTRA);
+    pass.dd_value[TIER_LEAD-2] = -100;
+    pass.dd_value[TIER_LEAD-1] = 100;
+    pass.dd_value[TIER_LEAD] = 100;
+    pass.dd_value[TIER_LEAD+1] = -100;
+    bxs.search_trial(0, 200, pass, thresh, 128, 8'h30, 8'h1A, 50);
+    check(pass.hits.size() == 2, $sformatf("two hits, the first across the lead-in, %0d seen", pass.hits.size()));
+    if (pass.hits.size() == 2) begin
+      check(pass.hits[0].time_offset == 64 && pass.hits[0].width_code == 1 && pass.hits[0].snr == 4525 &&
+                pass.hits[0].dm == 200 && pass.hits[0].tier == 2,
+            $sformatf("hit offset %0d width code %0d snr %0d dm %0d", pass.hits[0].time_offset,
+                      pass.hits[0].width_code, pass.hits[0].snr, pass.hits[0].dm));
+      check(pass.hits[1].time_offset == 66 && pass.hits[1].width_code == 2 && pass.hits[1].snr == 1728,
+            $sformatf("hit offset %0d width code %0d snr %0d", pass.hits[1].time_offset, pass.hits[1].width_code,
+                      pass.hits[1].snr));
+    end
+
+    // A stream start in the middle of the super-block discards the accumulation of its first pass
+    bxs.stream_start();
+    for (int k = 5; k < 8; k++) begin
+      pass = directed_pass(2, k, index + k * BLOCK_SPECTRA);
+      pass.dd_value[TIER_LEAD+3] = (k == 5) ? 3000 : 8;
+      bxs.search_trial(0, 200, pass, thresh, 128, 8'h30, 8'h1A, 50);
+      check(pass.hits.size() == 0, $sformatf("no hit in pass %0d after the stream start", k));
+    end
+    check(bxs.valid[0] && bxs.sigma[0] > 2048,
+          $sformatf("statistics from the three passes after the stream start: sigma %0d", bxs.sigma[0]));
+
+    // Clustering of tier 2: a record at D j + D - 1 with times in base spectra and the tier in its flags
+    clu = new(2, 8, 16, 16);
+    seq = 7;
+    index = 64'd1_048_576;
+    first = longint'(index / 4);
+    clu.start_pass(10, index, 1, 0);
+    clu.hit(200, first + 5, 2, 3000, 100, 0);
+    clu.hit(201, first + 3, 0, 2000, 101, 0);
+    clu.dm_end(201);
+    clu.dm_end(220);
+    clu.end_pass(0, 11, seq, records);
+    check(records.size() == 1, $sformatf("one tier record, %0d seen", records.size()));
+    if (records.size() == 1) begin
+      record = records[0];
+      check(record.peak_index == 4 * (first + 5) + 3 && record.dm == 200 && record.width == 4 &&
+                record.flags == 8'h40 && record.snr == 3000 && record.hits == 2 && record.dm_low == 200 &&
+                record.dm_high == 201 && $signed(record.time_low) == -8 && record.time_high == 0 &&
+                record.sequence_number == 7,
+            $sformatf("tier record %064h", records[0]));
+    end
+
+    // A cluster carried into the tier's pass of the next block is released there, with the carried flag
+    records.delete();
+    clu.start_pass(11, index + 256, 0, 0);
+    clu.hit(210, first + 64 + 62, 1, 4000, 120, 0);
+    clu.end_pass(0, 12, seq, records);
+    check(records.size() == 0 && clu.context_valid, "the cluster at the pass end is carried in the context");
+    clu.start_pass(12, index + 512, 0, 0);
+    clu.dm_end(230);
+    clu.end_pass(0, 13, seq, records);
+    check(records.size() == 1 && records[0][95:88] == 8'h42 && records[0][63:0] == 4 * (first + 126) + 3,
+          $sformatf("carried tier record %064h", records.size() > 0 ? records[0] : 256'h0));
+
+    // A context stamped for another block is dropped with its carried cluster
+    records.delete();
+    clu.start_pass(13, index + 768, 0, 0);
+    clu.hit(210, first + 192 + 63, 1, 4000, 120, 0);
+    clu.end_pass(0, 14, seq, records);
+    clu.start_pass(15, index + 1280, 0, 0);
+    clu.end_pass(0, 16, seq, records);
+    check(records.size() == 0, $sformatf("a context of block 14 is dropped at block 15, %0d records", records.size()));
+
+    // Seventeen opened clusters veto the pass for a storm, and the next two passes absorb by the span
+    records.delete();
+    clu.start_pass(16, index + 1536, 0, 0);
+    for (int k = 0; k < 17; k++) clu.hit(128 + 20 * k, first + 384 + k, 0, 2000, 10 * k, 0);
+    clu.end_pass(0, 17, seq, records);
+    check(records.size() == 1 && records[0][95:88] == 8'h49 && records[0][63:0] == index + 1536 &&
+              records[0][127:112] == 17,
+          $sformatf("storm veto record %064h", records.size() > 0 ? records[0] : 256'h0));
+    clu.start_pass(17, index + 1792, 0, 0);
+    hits = clu.span_hits;
+    clu.hit(140, first + 448 + 5, 0, 2000, 10, 0);
+    clu.hit(141, first + 448 + 40, 0, 2000, 10, 0);
+    check(clu.span_hits == hits + 1, $sformatf("one span hit at E + S + w - 1 and none past it, %0d",
+                                                clu.span_hits - hits));
+    $display("selftest: directed tier cases done, %0d passed, %0d failed", passed, failed);
+  endtask
+
   initial begin
     string path;
     string line;
@@ -202,6 +341,7 @@ module tb_tier_selftest;
     int number;
     int bank;
 
+    test_directed();
     if ($value$plusargs("vectors=%s", path)) vector_dir = path;
     fd = $fopen({vector_dir, "/tier_stimulus.txt"}, "r");
     expect_fd = $fopen({vector_dir, "/tier_expected.txt"}, "r");
