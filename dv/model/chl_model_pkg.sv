@@ -1121,6 +1121,7 @@ package chl_model_pkg;
   endclass
 
   typedef class chl_dump;
+  typedef class chl_tier_checker;
 
   // Reference model
 
@@ -1206,6 +1207,7 @@ package chl_model_pkg;
     // Table banks
     chl_table_mirror mirror;
     chl_dump dump;
+    chl_tier_checker tiers;
     chl_model_cfg tables_now;
     chl_model_cfg tables_next;
     bit block_flush_now;
@@ -1332,6 +1334,7 @@ package chl_model_pkg;
     // Control
 
     function void enable();
+      if (tiers != null) tiers.enable();
       foreach (seeded[c]) seeded[c] = 0;
       enabled   = 1;
       started   = 0;
@@ -1366,6 +1369,7 @@ package chl_model_pkg;
 
     // Apply a pending swap at the first spectrum of a block, also one made before the model was attached
     function void begin_block(longint unsigned index);
+      if (tiers != null) tiers.block_start(index, mirror != null && mirror.switch_pending, mirror == null ? 0 : mirror.active);
       block_flush_now  = 0;
       block_switch_now = 0;
       if (mirror == null || !mirror.switch_pending) return;
@@ -1691,6 +1695,7 @@ package chl_model_pkg;
       end
       if ((tile_index % BLOCK_SPECTRA) / TILE_SPECTRA == TILES_PER_BLOCK - 1) begin
         blocks[open_block.number] = open_block;
+        if (tiers != null) tiers.block_done(open_block);
         blocks_made++;
         s1_pending.push_back(open_block);
         open_block = null;
@@ -3212,12 +3217,15 @@ package chl_model_pkg;
 
   // Tier tables of both banks as the host wrote them with TBL_SEL.TIER not 0
   //
-  // The base mirror follows the channel mask, K1 and K2 that the tiers share. A swap moves both
-  // mirrors together, and each tier notes its own DMC and DMF writes since the last one.
+  // The base mirror keeps the channel mask, K1 and K2 that the tiers share. The testbench passes
+  // every accepted access and swap to both mirrors. This one notes K1 and K2 writes, and each tier's
+  // own DMC and DMF writes, since the last swap.
   class chl_tier_mirror;
     chl_tier_tables bank[2][NUM_TIERS];
     int select_tier;
     int select_table;
+    bit k1_written;
+    bit k2_written;
     bit dmc_written[NUM_TIERS];
     bit dmf_written[NUM_TIERS];
     bit pending_history[NUM_TIERS];
@@ -3232,6 +3240,8 @@ package chl_model_pkg;
     function void reset();
       select_tier  = 0;
       select_table = 0;
+      k1_written = 0;
+      k2_written = 0;
       for (int k = 0; k < NUM_TIERS; k++) begin
         dmc_written[k] = 0;
         dmf_written[k] = 0;
@@ -3260,21 +3270,27 @@ package chl_model_pkg;
     // Write an entry of the inactive bank, which the base mirror names
     function void write_data(int inactive, int address, logic [31:0] value);
       int k;
-      if (select_tier == 0) return;
+      if (select_tier == 0) begin
+        if (select_table == TBL_K1) k1_written = 1;
+        if (select_table == TBL_K2) k2_written = 1;
+        return;
+      end
       k = select_tier - 1;
       void'(bank[inactive][k].set_entry(select_table, address, value[15:0]));
       if (select_table == TBL_DMC) dmc_written[k] = 1;
       if (select_table == TBL_DMF) dmf_written[k] = 1;
     endfunction
 
-    // Take the history start and flush of each tier at an accepted swap, with K1 and K2 from the base
-    function void swap(bit k1_written, bit k2_written);
+    // Take the history start and flush of each tier at an accepted swap
+    function void swap();
       for (int k = 0; k < NUM_TIERS; k++) begin
         pending_history[k] |= dmc_written[k] | k1_written;
         pending_flush[k] |= dmf_written[k] | k2_written;
         dmc_written[k] = 0;
         dmf_written[k] = 0;
       end
+      k1_written = 0;
+      k2_written = 0;
     endfunction
   endclass
 
@@ -3318,6 +3334,7 @@ package chl_model_pkg;
     longint unsigned addr;
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strobe;
+    longint number;
   } tier_beat_t;
 
   // A hit stream record of a tier pass, with the global trial number
@@ -3340,7 +3357,7 @@ package chl_model_pkg;
     longint unsigned number;
     longint unsigned index;
     longint first;  // J, the first tier time of the block
-    int position;  // P, the stage-1 ring position at the start of the pass
+    longint unsigned position;  // P, the stage-1 ring position at the start of the pass, counted from reset
     longint history;  // Hk
     bit stream_start;
     bit flush;
@@ -3864,9 +3881,11 @@ package chl_model_pkg;
     int bxs_min_count, bxs_clip, out_frac, mask_frac;
 
     // Tier time-major ring
-    byte unsigned slot_data[][];  // slot, channel * 32 + sample
-    longint slot_number[];
-    bit slot_poison[];
+    //
+    // Tier tiles are kept by number, so the model does not depend on how far the corner turn runs
+    // ahead. The poison of a slot is that of the tile in it, because part 0 of the next tile clears it.
+    byte unsigned tile_data[longint][];  // tile number, channel * 32 + sample
+    bit tile_poison[longint];
     longint unsigned tiles_made;
     longint tile_of_time[longint];
 
@@ -3916,11 +3935,6 @@ package chl_model_pkg;
 
     // Allocate the rings once the ring registers are set, as they are only while the block is idle
     function void size_rings();
-      slot_data = new[tm_tiles];
-      foreach (slot_data[p]) slot_data[p] = new[num_channels * TIER_TILE_SAMPLES];
-      slot_number = new[tm_tiles];
-      foreach (slot_number[p]) slot_number[p] = -1;
-      slot_poison = new[tm_tiles];
       s1_ring = new[num_groups * num_subbands * ring_length()];
       s1_poison = new[num_groups * num_subbands * s1_blocks];
       tile_of_time.delete();
@@ -3983,49 +3997,61 @@ package chl_model_pkg;
         int slot;
         number = first_tile + m;
         slot = int'(number % tm_tiles);
-        slot_number[slot] = longint'(number);
+        tile_data[number] = new[num_channels * TIER_TILE_SAMPLES];
+        tile_poison[number] = 0;
         tile_key = (pass.first + m * TIER_TILE_SAMPLES) / TIER_TILE_SAMPLES;
         tile_of_time[tile_key] = longint'(number);
         for (int part = 0; part < factor; part++) begin
           int base_tile;
           base_tile = m * factor + part;
-
-          // Part 0 clears the poison before its own result is known
-          if (part == 0) slot_poison[slot] = 0;
           for (int c = 0; c < num_channels; c++) begin
             tier_beat_t beat;
             beat.addr = tm_base + 32 * (longint'(slot) * num_channels + c);
             beat.data = '0;
             beat.strobe = '0;
+            beat.number = longint'(number);
             for (int u = 0; u < part_bytes; u++) begin
               int s;
               int value;
               s = part * part_bytes + u;
               value = sample_of(block, c, pass.first + m * TIER_TILE_SAMPLES + s);
-              slot_data[slot][c*TIER_TILE_SAMPLES+s] = byte'(value);
+              tile_data[number][c*TIER_TILE_SAMPLES+s] = byte'(value);
               beat.data[8*s+:8] = 8'(value);
               beat.strobe[s] = 1'b1;
             end
             pass.tm_beats.push_back(beat);
           end
-          if (block.tm_write_failed[base_tile]) slot_poison[slot] = 1;
+          if (block.tm_write_failed[base_tile]) tile_poison[number] = 1;
         end
       end
       tiles_made = first_tile + TILES_PER_BLOCK / factor;
-
-      // Forget tier spectra that no window reaches
-      begin
-        longint old[$];
-        foreach (tier_masked[j]) if (j < pass.first - DELAY2_MAX - TIER_LEAD - 2 * BLOCK_SPECTRA) old.push_back(j);
-        foreach (old[k]) tier_masked.delete(old[k]);
-        old.delete();
-        foreach (tile_of_time[j]) if (j * TIER_TILE_SAMPLES < pass.first - 2 * TIER_S1_REACH) old.push_back(j);
-        foreach (old[k]) tile_of_time.delete(old[k]);
-      end
     endfunction
 
+    // Forget the tier tiles that no later stage-1 pass reads, and the tier spectra that no later window reaches
+    function void prune_tiles(chl_tier_pass pass);
+      longint old[$];
+      foreach (tile_of_time[key]) begin
+        if ((key + 1) * TIER_TILE_SAMPLES <= pass.first + length - TIER_S1_REACH) begin
+          old.push_back(key);
+          tile_data.delete(tile_of_time[key]);
+          tile_poison.delete(tile_of_time[key]);
+        end
+      end
+      foreach (old[k]) tile_of_time.delete(old[k]);
+    endfunction
+
+    function void prune_masks(chl_tier_pass pass);
+      longint old[$];
+      foreach (tier_masked[j]) if (j < pass.first - DELAY2_MAX - TIER_LEAD) old.push_back(j);
+      foreach (old[k]) tier_masked.delete(old[k]);
+    endfunction
+
+    // Ring place of a position, which lies before position 0 only for sums that no pass wrote
     function int ring_index(int stream, longint pos);
-      return stream * ring_length() + int'(pos % ring_length());
+      longint place;
+      place = pos % ring_length();
+      if (place < 0) place += ring_length();
+      return stream * ring_length() + int'(place);
     endfunction
 
     // Stage 1 of a pass: sums, the ring writes at P + t and the slot poison
@@ -4052,19 +4078,14 @@ package chl_model_pkg;
         longint number;
         int slot;
         key = (pass.first - TIER_S1_REACH + k) / TIER_TILE_SAMPLES;
-        if (pass.first - TIER_S1_REACH + k < history) continue;
+        if (pass.first - TIER_S1_REACH + k < pass.history) continue;
         if (!tile_of_time.exists(key)) begin
           model_error($sformatf("tier time %0d read by the pass at %0d was never written", key * TIER_TILE_SAMPLES,
                                 pass.index));
           continue;
         end
         number = tile_of_time[key];
-        slot = int'(number % tm_tiles);
-        if (slot_number[slot] != number) begin
-          model_error($sformatf("tier tile %0d overwritten before the pass at %0d read it", number, pass.index));
-          continue;
-        end
-        if (slot_poison[slot]) begin
+        if (tile_poison[number]) begin
           pass.fault = 1;
           continue;
         end
@@ -4075,7 +4096,7 @@ package chl_model_pkg;
             continue;
           end
           for (int u = 0; u < TIER_TILE_SAMPLES; u++)
-            window[c*span+k+u] = int'($signed(slot_data[slot][c*TIER_TILE_SAMPLES+u]));
+            window[c*span+k+u] = int'($signed(tile_data[number][c*TIER_TILE_SAMPLES+u]));
         end
       end
 
@@ -4101,19 +4122,20 @@ package chl_model_pkg;
       // Write every stream, and clear the poison of a slot that the pass starts
       for (int stream = 0; stream < streams; stream++) begin
         int slot;
-        slot = int'((position % ring_length()) / TIER_S1_SLOT);
-        if (position % TIER_S1_SLOT == 0) s1_poison[stream*s1_blocks+slot] = 0;
+        slot = int'((pass.position % ring_length()) / TIER_S1_SLOT);
+        if (pass.position % TIER_S1_SLOT == 0) s1_poison[stream*s1_blocks+slot] = 0;
         for (int t = 0; t < length; t++) begin
           int place;
-          place = ring_index(stream, position + t);
+          place = ring_index(stream, pass.position + t);
           s1_ring[place] = shortint'(pass.s1_value[stream*length+t]);
         end
         for (int b = 0; b < length / 16; b++) begin
           tier_beat_t beat;
           longint beat_number;
-          beat_number = ((position + 16 * b) % ring_length()) / 16;
+          beat_number = ((pass.position + 16 * b) % ring_length()) / 16;
           beat.addr = s1_base + 512 * longint'(stream) * s1_blocks + 32 * beat_number;
           beat.strobe = '1;
+          beat.number = stream;
           for (int j = 0; j < 16; j++) beat.data[16*j+:16] = 16'(pass.s1_value[stream*length+16*b+j]);
           pass.s1_beats.push_back(beat);
         end
@@ -4146,7 +4168,7 @@ package chl_model_pkg;
         longint j;
         bit masked;
         j = mask_origin + k;
-        masked = j >= history && tier_masked.exists(j) && tier_masked[j];
+        masked = j >= pass.history && tier_masked.exists(j) && tier_masked[j];
         mask_prefix[k+1] = mask_prefix[k] + masked;
       end
 
@@ -4165,7 +4187,7 @@ package chl_model_pkg;
           for (longint x = low_time; x <= high_time; x++) begin
             longint pos;
             int slot;
-            pos = longint'(position) + x - pass.first;
+            pos = longint'(pass.position) + x - pass.first;
             if (pos < 0) continue;
             slot = int'((pos % ring_length()) / TIER_S1_SLOT);
             if (s1_poison[stream*s1_blocks+slot]) pass.group_poisoned[d] = 1;
@@ -4190,7 +4212,7 @@ package chl_model_pkg;
           int mask_end;
           longint sum;
           now = pass.first + t;
-          flag = (now - reach - DELAY1_MAX < history) || pass.group_poisoned[d] ||
+          flag = (now - reach - DELAY1_MAX < pass.history) || pass.group_poisoned[d] ||
               block.group_read_failed.exists(d);
           mask_end = int'(now - mask_origin) + 1;
           masked = mask_prefix[mask_end] - mask_prefix[mask_end-reach-1];
@@ -4200,7 +4222,7 @@ package chl_model_pkg;
             for (int s = 0; s < num_subbands; s++) begin
               longint pos;
               int place;
-              pos = longint'(position) + (now - delays[s]) - pass.first;
+              pos = longint'(pass.position) + (now - delays[s]) - pass.first;
               place = ring_index(d * num_subbands + s, pos);
               sum += s1_ring[place];
             end
@@ -4279,34 +4301,341 @@ package chl_model_pkg;
       if (clu.storm) bxs.span_set(pass.first + length - 1);
     endfunction
 
-    // Take one base block: a pass when the tier is enabled for it, null otherwise
+    // Start the pass of a base block when the tier is enabled for it, or give null: history start and tier tiles
     //
     // The tier starts its stream at a base stream start and at its first enabled block after one
     // that was not. A switch block that wrote K1 or the tier's DMC moves the history start only.
-    function chl_tier_pass take_block(chl_tier_block block, ref longint unsigned seq_number, input bit search_pass = 1);
+    function chl_tier_pass open_pass(chl_tier_block block);
       chl_tier_pass pass;
-      bit stream_start;
       bit newly_enabled;
       newly_enabled = block.enabled && (!enabled_before || !any_block);
       enabled_before = block.enabled;
       any_block = 1;
       if (!block.enabled) return null;
       pass = new(tier, block.number, block.index);
-      stream_start = block.stream_start || newly_enabled;
+      pass.stream_start = block.stream_start || newly_enabled;
       if (newly_enabled) clu.drop_context();
-      if (stream_start || block.history_move) history = pass.first;
+      if (pass.stream_start || block.history_move) history = pass.first;
       pass.history = history;
-      pass.stream_start = stream_start;
       pass.flush = block.flush;
-      pass.position = int'(position % ring_length());
       write_tiles(block, pass);
-      stage1(block, pass);
-      stage2(block, pass);
-      position += length;
-      if (pass.stage1_clamp) bump(tier_counter_name(tier, 5));
-      if (pass.stage2_clamp) bump(tier_counter_name(tier, 5));
-      if (search_pass) search(block, pass, stream_start, seq_number);
       return pass;
+    endfunction
+
+    // Stage 1 of a pass, once its tier tiles are acknowledged, at the next stage-1 ring position
+    function void run_stage1(chl_tier_block block, chl_tier_pass pass);
+      pass.position = position;
+      position += length;
+      stage1(block, pass);
+      prune_tiles(pass);
+      if (pass.stage1_clamp) bump(tier_counter_name(tier, 5));
+    endfunction
+
+    // Stage 2, the search and clustering of a pass
+    function void run_stage2(chl_tier_block block, chl_tier_pass pass, ref longint unsigned seq_number,
+                             input bit search_pass = 1);
+      stage2(block, pass);
+      prune_masks(pass);
+      if (pass.stage2_clamp) bump(tier_counter_name(tier, 5));
+      if (search_pass) search(block, pass, pass.stream_start, seq_number);
+    endfunction
+
+    // Take one base block and run its whole pass, or give null when the tier is disabled for it
+    function chl_tier_pass take_block(chl_tier_block block, ref longint unsigned seq_number, input bit search_pass = 1);
+      chl_tier_pass pass;
+      pass = open_pass(block);
+      if (pass == null) return null;
+      run_stage1(block, pass);
+      run_stage2(block, pass, seq_number, search_pass);
+      return pass;
+    endfunction
+  endclass
+
+  // Tier part of a top-level run
+  //
+  // The testbench creates it on the reference model and the tier mirror and passes every tier
+  // observation to it. The reference model tells it when ingest starts a block and when the corner
+  // turn completes one. Tier records take their sequence numbers after the base pass's, so they are
+  // entered into the reference model's expected records, which checks the ring and trigger records.
+  class chl_tier_checker;
+    chl_ref_model ref_model;
+    chl_tier_mirror mirror;
+    chl_tier_model tiers[NUM_TIERS];
+    chl_tier_tables tables_now[NUM_TIERS];
+    int enable_now;
+    int active;
+
+    // Enables, history moves and flushes of each block, taken when ingest starts it
+    int block_enables[longint unsigned];
+    int block_history[longint unsigned];
+    int block_flush[longint unsigned];
+    chl_tier_tables block_tables[longint unsigned][NUM_TIERS];
+
+    // Passes waiting for stage 1, for stage 2 and for their samples and hits, per tier
+    chl_tier_block stage1_blocks[NUM_TIERS][$];
+    chl_tier_pass stage1_passes[NUM_TIERS][$];
+    chl_tier_block stage2_blocks[NUM_TIERS][$];
+    chl_tier_pass stage2_passes[NUM_TIERS][$];
+    chl_tier_pass dd_passes[NUM_TIERS][$];
+    int dd_next[NUM_TIERS];
+    int hit_next[NUM_TIERS];
+    chl_tier_pass hit_passes[NUM_TIERS][$];
+    tier_beat_t tm_expected[NUM_TIERS][longint unsigned][$];
+    logic [AXI_DATA_W-1:0] s1_expected[NUM_TIERS][longint unsigned];
+
+    function new(chl_ref_model ref_model, chl_tier_mirror mirror);
+      this.ref_model = ref_model;
+      this.mirror = mirror;
+      for (int k = 0; k < NUM_TIERS; k++) begin
+        tiers[k] = new(ref_model.cfg, k + 1);
+        tables_now[k] = mirror.bank[ref_model.mirror == null ? 0 : ref_model.mirror.active][k].copy();
+        dd_next[k] = 0;
+        hit_next[k] = 0;
+      end
+      enable_now = 0;
+      active = 0;
+    endfunction
+
+    // Ring registers of a tier, written while the block is idle
+    function void rings(int tier, longint unsigned tm_base, int tm_tiles, longint unsigned s1_base, int s1_blocks);
+      tiers[tier-1].tm_base = tm_base;
+      tiers[tier-1].tm_tiles = tm_tiles;
+      tiers[tier-1].s1_base = s1_base;
+      tiers[tier-1].s1_blocks = s1_blocks;
+      tiers[tier-1].size_rings();
+    endfunction
+
+    // TIER_CTRL write and the rise of CTRL.ENABLE
+    function void tier_ctrl(logic [31:0] value, logic [3:0] strobe);
+      if (strobe[0]) enable_now = value[2:0];
+    endfunction
+
+    function void enable();
+      foreach (tiers[k]) tiers[k].enable();
+    endfunction
+
+    // Ingest starts a block: take the enables, and the tier tables and their effects at a switch block
+    function void block_start(longint unsigned index, bit switch_block, int bank);
+      int history;
+      int flush;
+      history = 0;
+      flush = 0;
+      if (switch_block) begin
+        for (int k = 0; k < NUM_TIERS; k++) begin
+          tables_now[k] = mirror.bank[bank][k].copy();
+          history |= int'(mirror.pending_history[k]) << k;
+          flush |= int'(mirror.pending_flush[k]) << k;
+          mirror.pending_history[k] = 0;
+          mirror.pending_flush[k] = 0;
+        end
+      end
+      active = enable_now;
+      block_enables[index] = enable_now;
+      block_history[index] = history;
+      block_flush[index] = flush;
+      for (int k = 0; k < NUM_TIERS; k++) block_tables[index][k] = tables_now[k];
+    endfunction
+
+    // The corner turn completes a block: form its tier samples and the beats of its tier tiles
+    function void block_done(chl_block block);
+      if (!block_enables.exists(block.index)) begin
+        ref_model.reject("tier block", $sformatf("block at %0d completed without a start", block.index));
+        return;
+      end
+      for (int k = 0; k < NUM_TIERS; k++) begin
+        chl_tier_block input_block;
+        chl_tier_pass pass;
+        input_block = new(block.number, block.index, block.tables, block_tables[block.index][k]);
+        input_block.stream_start = block.restart;
+        input_block.enabled = block_enables[block.index][k];
+        input_block.history_move = block_history[block.index][k];
+        input_block.flush = block_flush[block.index][k];
+        input_block.spectrum_mask = block.spectrum_mask;
+        foreach (block.tiles[t]) begin
+          for (int c = 0; c < ref_model.cfg.num_channels; c++)
+            for (int s = 0; s < TILE_SPECTRA; s++)
+              input_block.readout[c*BLOCK_SPECTRA+t*TILE_SPECTRA+s] = block.tiles[t].data[c*TILE_SPECTRA+s];
+        end
+        pass = tiers[k].open_pass(input_block);
+        if (pass == null) continue;
+        foreach (pass.tm_beats[b]) tm_expected[k][{pass.tm_beats[b].addr[31:0], pass.tm_beats[b].strobe}].push_back(
+              pass.tm_beats[b]);
+        stage1_blocks[k].push_back(input_block);
+        stage1_passes[k].push_back(pass);
+      end
+      block_enables.delete(block.index);
+      block_history.delete(block.index);
+      block_flush.delete(block.index);
+      block_tables.delete(block.index);
+    endfunction
+
+    // A tier time-major beat at its write response: the strobed bytes, and the poison of a failed write
+    function void tm_write(int tier, longint unsigned addr, logic [AXI_DATA_W-1:0] data,
+                           logic [AXI_STRB_W-1:0] strobe, bit error);
+      longint unsigned key;
+      tier_beat_t expected;
+      bit same;
+      int k;
+      k = tier - 1;
+      key = {addr[31:0], strobe};
+      if (!tm_expected[k].exists(key) || tm_expected[k][key].size() == 0) begin
+        ref_model.reject($sformatf("tier %0d ring beat", tier),
+                         $sformatf("unexpected at 0x%0h with strobe %08h", addr, strobe));
+        return;
+      end
+      expected = tm_expected[k][key].pop_front();
+      if (tm_expected[k][key].size() == 0) tm_expected[k].delete(key);
+      same = 1;
+      for (int b = 0; b < AXI_STRB_W; b++) if (strobe[b] && data[8*b+:8] != expected.data[8*b+:8]) same = 0;
+      if (!ref_model.pass(same))
+        ref_model.fail($sformatf("tier %0d ring beat", tier),
+                       $sformatf("at 0x%0h strobe %08h: %064h, expected %064h", addr, strobe, data, expected.data));
+      if (error) tiers[k].tile_poison[expected.number] = 1;
+    endfunction
+
+    // Run stage 1 of the oldest waiting pass, as its first stage-1 beat shows that it started
+    function void start_stage1(int k);
+      chl_tier_pass pass;
+      chl_tier_block input_block;
+      pass = stage1_passes[k].pop_front();
+      input_block = stage1_blocks[k].pop_front();
+      tiers[k].run_stage1(input_block, pass);
+      foreach (pass.s1_beats[b]) s1_expected[k][pass.s1_beats[b].addr] = pass.s1_beats[b].data;
+      stage2_blocks[k].push_back(input_block);
+      stage2_passes[k].push_back(pass);
+    endfunction
+
+    // A tier stage-1 beat: the sums, and the poison of its slot when the write failed
+    function void s1_write(int tier, longint unsigned addr, logic [AXI_DATA_W-1:0] data, bit error);
+      int k;
+      int stream;
+      int slot;
+      chl_tier_pass pass;
+      k = tier - 1;
+      if (!s1_expected[k].exists(addr)) begin
+        if (stage1_passes[k].size() == 0) begin
+          ref_model.reject($sformatf("tier %0d stage-1 beat", tier), $sformatf("at 0x%0h with no pass waiting", addr));
+          return;
+        end
+        start_stage1(k);
+      end
+      if (!s1_expected[k].exists(addr)) begin
+        ref_model.reject($sformatf("tier %0d stage-1 beat", tier), $sformatf("unexpected address 0x%0h", addr));
+        return;
+      end
+      if (!ref_model.pass(data == s1_expected[k][addr]))
+        ref_model.fail($sformatf("tier %0d stage-1 beat", tier),
+                       $sformatf("at 0x%0h: %064h, expected %064h", addr, data, s1_expected[k][addr]));
+      s1_expected[k].delete(addr);
+      if (!error) return;
+      stream = int'((addr - tiers[k].s1_base) / (512 * longint'(tiers[k].s1_blocks)));
+      slot = int'(((addr - tiers[k].s1_base) / 32) % (16 * tiers[k].s1_blocks) / 16);
+      tiers[k].s1_poison[stream*tiers[k].s1_blocks+slot] = 1;
+      pass = stage2_passes[k][stage2_passes[k].size()-1];
+      pass.fault = 1;
+    endfunction
+
+    // Stage 2, search and clustering of the oldest pass at its first sample, with the records after the base's
+    function void start_stage2(int k);
+      chl_tier_pass pass;
+      chl_tier_block input_block;
+      while (stage2_passes[k].size() == 0 && stage1_passes[k].size() > 0) start_stage1(k);
+      pass = stage2_passes[k].pop_front();
+      input_block = stage2_blocks[k].pop_front();
+      input_block.base_storm = ref_model.any_searched && ref_model.last_searched_index == input_block.index &&
+          ref_model.clu.storm;
+      tiers[k].run_stage2(input_block, pass, ref_model.next_sequence);
+      foreach (pass.records[r]) begin
+        cand_record_t record;
+        record = pass.records[r];
+        ref_model.expected_record[record.sequence_number] = pass.records[r];
+        ref_model.records_expected++;
+      end
+      ref_model.bump("SPAN", pass.span_hits);
+      dd_passes[k].push_back(pass);
+      hit_passes[k].push_back(pass);
+    endfunction
+
+    // A dedispersed sample of a tier pass: global trial, offset from the first lead-in sample, value, flag, fault
+    function void dd_sample(int tier, int dm, int time_offset, int value, bit flag, bit fault);
+      chl_tier_pass pass;
+      int k;
+      int samples;
+      int place;
+      int trial;
+      k = tier - 1;
+      if (dd_passes[k].size() == 0 || dd_next[k] == 0) begin
+        if (dd_passes[k].size() == 0) begin
+          if (stage2_passes[k].size() == 0 && stage1_passes[k].size() == 0) begin
+            ref_model.reject($sformatf("tier %0d sample", tier), "with no pass waiting");
+            return;
+          end
+          start_stage2(k);
+        end
+      end
+      pass = dd_passes[k][0];
+      samples = pass.samples();
+      place = dd_next[k];
+      trial = place / samples;
+      if (!ref_model.pass(dm == tiers[k].first_dm + trial && time_offset == place % samples &&
+                          flag == pass.dd_flag[place] && (flag || value == pass.dd_value[place]) &&
+                          fault == pass.trial_fault[trial]))
+        ref_model.fail($sformatf("tier %0d sample", tier),
+                       $sformatf("block %0d: dm %0d offset %0d value %0d flag %0d fault %0d, expected dm %0d offset %0d value %0d flag %0d fault %0d",
+                                 pass.index, dm, time_offset, value, flag, fault, tiers[k].first_dm + trial,
+                                 place % samples, pass.dd_value[place], pass.dd_flag[place], pass.trial_fault[trial]));
+      dd_next[k]++;
+      if (dd_next[k] == pass.dd_flag.size()) begin
+        void'(dd_passes[k].pop_front());
+        dd_next[k] = 0;
+      end
+    endfunction
+
+    // A hit stream record of a tier pass, markers included
+    function void hit(tier_hit_t h);
+      chl_tier_pass pass;
+      tier_hit_t expected;
+      int k;
+      k = h.tier - 1;
+      if (h.tier < 1 || h.tier > NUM_TIERS || hit_passes[k].size() == 0) begin
+        ref_model.reject("tier hit", $sformatf("tier %0d dm %0d with no pass searched", h.tier, h.dm));
+        return;
+      end
+      pass = hit_passes[k][0];
+      expected = pass.hits[hit_next[k]];
+      if (!ref_model.pass(h == expected))
+        ref_model.fail($sformatf("tier %0d hit", h.tier),
+                       $sformatf("block %0d: kind %0d dm %0d offset %0d width %0d snr %0d fault %0d, expected kind %0d dm %0d offset %0d width %0d snr %0d fault %0d",
+                                 pass.index, h.kind, h.dm, h.time_offset, h.width_code, h.snr, h.fault, expected.kind,
+                                 expected.dm, expected.time_offset, expected.width_code, expected.snr, expected.fault));
+      hit_next[k]++;
+      if (hit_next[k] == pass.hits.size()) begin
+        void'(hit_passes[k].pop_front());
+        hit_next[k] = 0;
+      end
+    endfunction
+
+    // Every expected tier beat, sample and hit seen, once the block is idle
+    function void final_check();
+      for (int k = 0; k < NUM_TIERS; k++) begin
+        int beats;
+        beats = 0;
+        foreach (tm_expected[k][key]) beats += tm_expected[k][key].size();
+        void'(ref_model.pass(beats == 0 && s1_expected[k].size() == 0 && stage1_passes[k].size() == 0 &&
+                             stage2_passes[k].size() == 0 && dd_passes[k].size() == 0 && hit_passes[k].size() == 0));
+        if (beats != 0 || s1_expected[k].size() != 0 || stage1_passes[k].size() != 0 || stage2_passes[k].size() != 0 ||
+            dd_passes[k].size() != 0 || hit_passes[k].size() != 0)
+          ref_model.fail($sformatf("tier %0d missing", k + 1),
+                         $sformatf("%0d ring beats, %0d stage-1 beats, %0d passes before stage 2, %0d passes with samples or hits left",
+                                   beats, s1_expected[k].size(), stage1_passes[k].size() + stage2_passes[k].size(),
+                                   dd_passes[k].size() + hit_passes[k].size()));
+        if (tiers[k].errors != 0) ref_model.reject($sformatf("tier %0d model", k + 1),
+                                                   $sformatf("%0d internal errors", tiers[k].errors));
+      end
+    endfunction
+
+    function longint unsigned counter(int tier, int n);
+      return tiers[tier-1].counter(n);
     endfunction
   endclass
 

@@ -327,6 +327,194 @@ module tb_tier_selftest;
     $display("selftest: directed tier cases done, %0d passed, %0d failed", passed, failed);
   endtask
 
+  // Noise of 8 units around 64, from a fixed sequence
+  int noise_state = 12345;
+  function automatic real noise();
+    real sum;
+    sum = 0.0;
+    for (int k = 0; k < 4; k++) begin
+      noise_state = noise_state * 1103515245 + 12345;
+      sum += real'((noise_state >>> 16) & 16'h7FFF) / 32768.0 - 0.5;
+    end
+    return sum * 1.732;
+  endfunction
+
+  // The tier part of a top-level run on the reference model: a stream with every tier enabled, a pulse in
+  // tier 1, and every expectation fed back through the observation calls in pass order
+  task automatic test_checker();
+    localparam int BLOCKS = 16;
+    localparam int TIER_TRIAL = 40;
+    localparam int PULSE_WIDTH = 8;
+    localparam longint unsigned PULSE_INDEX = 14 * 256 + 100;
+    chl_model_cfg cfg;
+    chl_ref_model model;
+    chl_tier_mirror mirror;
+    chl_tier_checker tier_part;
+    chl_tier_tables tier_tables[NUM_TIERS];
+    int delays[];
+    int channels;
+    int errors_before;
+    bit found;
+    int tier_records;
+
+    cfg = new(256, 8);
+    cfg.load_tables("dv/tests/cases/tables_reduced.txt");
+    cfg.tm_base = 64'h10_0000_0000;
+    cfg.s1_base = 64'h20_0000_0000;
+    cfg.cand_base = 64'h30_0000_0000;
+    cfg.cand_records = 256;
+    channels = cfg.num_channels;
+    mirror = new(cfg.num_coarse);
+    for (int k = 0; k < NUM_TIERS; k++) tier_tables[k] = mirror.bank[0][k];
+    check(load_tier_tables("dv/tests/cases/tables_tiers_reduced.txt", tier_tables) > 0, "tier tables loaded");
+    model = new(cfg);
+    tier_part = new(model, mirror);
+    model.tiers = tier_part;
+    for (int k = 0; k < NUM_TIERS; k++)
+      tier_part.rings(k + 1, 64'h40_0000_0000 + 64'h1_0000_0000 * k, tier_default_tiles(k + 1),
+                    64'h50_0000_0000 + 64'h1_0000_0000 * k, TIER_S1_MIN_BLOCKS);
+    tier_part.tier_ctrl(32'h7, 4'hF);
+    model.enable();
+
+    // Delays of the tier 1 pulse in base spectra
+    delays = new[channels];
+    foreach (delays[c])
+      delays[c] = 2 * (tier_tables[0].delta1(cfg, c, TIER_TRIAL / 16) + tier_tables[0].delta2(cfg, c / 32, TIER_TRIAL));
+    $display("selftest: checker stream, %0d blocks, pulse at %0d in tier 1 trial %0d (global %0d), sweep %0d",
+             BLOCKS, PULSE_INDEX, TIER_TRIAL, tier_first_dm(8, 1) + TIER_TRIAL, delays[channels-1]);
+
+    for (longint unsigned index = 0; index < BLOCKS * 256; index++) begin
+      for (int half = 0; half < 2; half++) begin
+        logic [63:0] beats[$];
+        logic [63:0] beat0;
+        logic [63:0] beat1;
+        beat0 = {16'h0000, index[47:0]};
+        beat1 = {16'h0000, 16'h0000, 16'(channels / 2), 16'(half * channels / 2)};
+        beat1[63:48] = header_crc(beat0, beat1);
+        beats.push_back(beat0);
+        beats.push_back(beat1);
+        for (int k = 0; k < channels / 2 / 8; k++) begin
+          logic [63:0] payload;
+          for (int j = 0; j < 8; j++) begin
+            int c;
+            real value;
+            c = half * channels / 2 + 8 * k + j;
+            value = 64.0 + 8.0 * noise();
+            if (longint'(index) >= longint'(PULSE_INDEX) - delays[c] &&
+                longint'(index) < longint'(PULSE_INDEX) - delays[c] + PULSE_WIDTH)
+              value += 3.0;
+            payload[8*j+:8] = 8'($rtoi(value + 0.5));
+          end
+          beats.push_back(payload);
+        end
+        model.packet(beats);
+      end
+    end
+    model.disable_stream();
+    check(model.blocks_made == BLOCKS, $sformatf("%0d blocks made", model.blocks_made));
+
+    // Tier ring beats back, as written
+    for (int k = 0; k < NUM_TIERS; k++) begin
+      longint unsigned keys[$];
+      foreach (tier_part.tm_expected[k][key]) keys.push_back(key);
+      foreach (keys[n]) begin
+        while (tier_part.tm_expected[k].exists(keys[n])) begin
+          logic [AXI_DATA_W-1:0] data;
+          longint unsigned addr;
+          data = tier_part.tm_expected[k][keys[n]][0].data;
+          addr = tier_part.tiers[k].tm_base[63:32] << 32 | keys[n][63:32];
+          tier_part.tm_write(k + 1, addr, data, keys[n][31:0], 0);
+        end
+      end
+    end
+
+    // Block by block: the base pass, then the passes of tiers 1 to 3
+    for (int n = 0; n < BLOCKS; n++) begin
+      chl_block block;
+      block = model.blocks[n];
+      foreach (block.tiles[t])
+        for (int c = 0; c < channels; c++) begin
+          logic [255:0] beat;
+          for (int s = 0; s < 32; s++) beat[8*s+:8] = block.tiles[t].data[c*32+s];
+          model.axi_write(cfg.tm_base + ((block.tiles[t].number % cfg.tm_tiles) * channels + c) * 32, beat, 0);
+        end
+      model.stage1(block);
+      for (int q = 0; q < cfg.num_coarse * cfg.num_subbands(); q++)
+        for (int b = 0; b < 16; b++) begin
+          logic [255:0] beat;
+          for (int j = 0; j < 16; j++) beat[16*j+:16] = block.s1[q*256+16*b+j];
+          model.axi_write(cfg.s1_base + (longint'(q) * cfg.s1_blocks + block.number % cfg.s1_blocks) * 512 + b * 32,
+                          beat, 0);
+        end
+      model.stage2(block);
+      for (int dm = 0; dm < cfg.num_dms(); dm++)
+        for (int t = 0; t < 256; t++) begin
+          dd_sample_t sample;
+          sample = '0;
+          sample.dm = DM_W'(dm);
+          sample.sweep = SWEEP_W'(block.tables.sweep(dm));
+          sample.time_offset = BLOCK_W'(t);
+          sample.value = S2_SUM_W'(block.dd_value[dm*256+t]);
+          sample.flag = block.dd_flag[dm*256+t];
+          sample.fault = model.trial_fault(block, dm);
+          sample.dm_first = (t == 0);
+          sample.dm_last = (t == 255);
+          sample.block_last = (dm == cfg.num_dms() - 1) && (t == 255);
+          sample.block_index = block.index;
+          sample.bank = 1'(cfg.bank);
+          model.dd_sample(sample);
+        end
+      foreach (block.hits[k]) model.hit(block.hits[k]);
+
+      for (int k = 0; k < NUM_TIERS; k++) begin
+        chl_tier_pass pass;
+        tier_part.start_stage1(k);
+        pass = tier_part.stage2_passes[k][0];
+        foreach (pass.s1_beats[b]) tier_part.s1_write(k + 1, pass.s1_beats[b].addr, pass.s1_beats[b].data, 0);
+        tier_part.start_stage2(k);
+        foreach (pass.dd_flag[place])
+          tier_part.dd_sample(k + 1, tier_part.tiers[k].first_dm + place / pass.samples(), place % pass.samples(),
+                            pass.dd_value[place], pass.dd_flag[place], pass.trial_fault[place/pass.samples()]);
+        foreach (pass.hits[h]) tier_part.hit(pass.hits[h]);
+      end
+    end
+
+    // Records of every pass in sequence order, through the ring, the host and the trigger port
+    found = 0;
+    tier_records = 0;
+    for (longint unsigned number = 0; number < model.next_sequence; number++) begin
+      cand_record_t record;
+      record = model.expected_record[number];
+      if (record.flags[6:5] != 0) begin
+        tier_records++;
+        $display("selftest: tier %0d record %0d peak %0d dm %0d width %0d snr %0d hits %0d flags %02h",
+                 record.flags[6:5], number, record.peak_index, record.dm, record.width, record.snr, record.hits,
+                 record.flags);
+      end
+      if (record.flags[6:5] == 1 && record.dm >= tier_first_dm(8, 1) + TIER_TRIAL - 1 &&
+          record.dm <= tier_first_dm(8, 1) + TIER_TRIAL + 1 && record.snr > 8 * 256 &&
+          record.peak_index + 2 * PULSE_WIDTH >= PULSE_INDEX + PULSE_WIDTH &&
+          record.peak_index <= PULSE_INDEX + 2 * PULSE_WIDTH)
+        found = 1;
+      model.axi_write(cfg.cand_base + (number % cfg.cand_records) * 32, record, 0);
+      model.record(record);
+      model.trigger(record.peak_index, {record.sequence_number[15:0], record.snr, record.flags, record.width, record.dm});
+    end
+    check(found, "tier 1 pulse found as a tier 1 record");
+    model.final_check();
+    tier_part.final_check();
+    check(model.errors == 0, $sformatf("checker stream errors %0d", model.errors));
+    for (int k = 1; k <= NUM_TIERS; k++)
+      $display("selftest: tier %0d: %0d passes, %0d hits, %0d records", k, tier_part.counter(k, 4),
+               tier_part.counter(k, 0), tier_part.counter(k, 3));
+    check(tier_part.counter(1, 4) == BLOCKS && tier_part.counter(3, 4) == BLOCKS, "every block searched in every tier");
+
+    // A tier sample that differs must be reported
+    errors_before = model.errors;
+    tier_part.dd_sample(1, 0, 0, 0, 0, 0);
+    check(model.errors > errors_before, "a stray tier sample is reported");
+  endtask
+
   initial begin
     string path;
     string line;
@@ -342,6 +530,7 @@ module tb_tier_selftest;
     int bank;
 
     test_directed();
+    test_checker();
     if ($value$plusargs("vectors=%s", path)) vector_dir = path;
     fd = $fopen({vector_dir, "/tier_stimulus.txt"}, "r");
     expect_fd = $fopen({vector_dir, "/tier_expected.txt"}, "r");
