@@ -4578,7 +4578,7 @@ package chl_model_pkg;
       place = dd_next[k];
       trial = place / samples;
       if (!ref_model.pass(dm == tiers[k].first_dm + trial && time_offset == place % samples &&
-                          flag == pass.dd_flag[place] && (flag || value == pass.dd_value[place]) &&
+                          flag == pass.dd_flag[place] && value == pass.dd_value[place] &&
                           fault == pass.trial_fault[trial]))
         ref_model.fail($sformatf("tier %0d sample", tier),
                        $sformatf("block %0d: dm %0d offset %0d value %0d flag %0d fault %0d, expected dm %0d offset %0d value %0d flag %0d fault %0d",
