@@ -4469,6 +4469,16 @@ package chl_model_pkg;
       block_tables.delete(block.index);
     endfunction
 
+    // A tier time-major write burst at its address handshake: 8 beats of 8 channels, 256 bytes aligned,
+    // inside the tier's ring
+    function void tm_burst(int tier, longint unsigned addr, int beats);
+      chl_tier_model model;
+      model = tiers[tier-1];
+      if (!ref_model.pass(beats == TIER_BURST_BEATS && addr % (TIER_BURST_BEATS * 32) == 0 && addr >= model.tm_base &&
+                          addr + TIER_BURST_BEATS * 32 <= model.tm_base + 32 * longint'(model.tm_tiles) * model.num_channels))
+        ref_model.fail($sformatf("tier %0d ring burst", tier), $sformatf("%0d beats at 0x%0h", beats, addr));
+    endfunction
+
     // A tier time-major beat at its write response: the strobed bytes, and the poison of a failed write
     function void tm_write(int tier, longint unsigned addr, logic [AXI_DATA_W-1:0] data,
                            logic [AXI_STRB_W-1:0] strobe, bit error);

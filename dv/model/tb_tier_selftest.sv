@@ -413,7 +413,13 @@ module tb_tier_selftest;
     model.disable_stream();
     check(model.blocks_made == BLOCKS, $sformatf("%0d blocks made", model.blocks_made));
 
-    // Tier ring beats back, as written
+    // Tier ring beats back, as written, after a burst check that passes and one that must fail
+    errors_before = model.errors;
+    tier_part.tm_burst(2, tier_part.tiers[1].tm_base + 256 * 5, 8);
+    check(model.errors == errors_before, "an aligned tier burst is accepted");
+    tier_part.tm_burst(2, tier_part.tiers[1].tm_base + 32 * 4, 8);
+    check(model.errors == errors_before + 1, "a tier burst that is not 256-byte aligned is reported");
+    model.errors = errors_before;
     for (int k = 0; k < NUM_TIERS; k++) begin
       longint unsigned keys[$];
       foreach (tier_part.tm_expected[k][key]) keys.push_back(key);
