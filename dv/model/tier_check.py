@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Tier vectors for the tier self-test of the reference model.
-
-The script plays a scripted stream of base blocks through the tier formulas of the interface
-specification (Downsampling tiers) and writes the stimulus and the expected tier ring beats, tier
-stage-1 sums and tier dedispersed samples. It computes every value from its formula: a tier sample
-from the base samples, a stage-1 sum from the tier samples at the tabled delays and a dedispersed
-sample from the stage-1 sums of the tier times it covers, each as of the pass that formed it.
-"""
+"""Tier vectors for the tier self-test of the reference model."""
 
 import argparse
 import sys
@@ -411,6 +404,8 @@ def run(args):
             state.position += L
             counts["passes"] += 1
         stimulus.write("end\n")
+        if (n + 1) % 20 == 0:
+            print(f"tier_check: {n + 1} blocks, {counts['passes']} passes", flush=True)
 
     stimulus.close()
     expect.close()
