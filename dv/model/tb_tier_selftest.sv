@@ -641,10 +641,10 @@ module tb_tier_selftest;
         else check(0, $sformatf("stimulus line understood: %s", line));
       end else if (word == "end") begin
 
-        // Run the block's passes in pass order and compare each
+        // Run the block's passes in pass order and compare each, leaving the search to the cases above
         for (int k = 0; k < NUM_TIERS; k++) begin
           chl_tier_pass pass;
-          pass = tiers[k].take_block(pending[k], seq_number);
+          pass = tiers[k].take_block(pending[k], seq_number, 0);
           if (pass == null) continue;
           passes++;
           check_tm(pass, number);
