@@ -325,6 +325,7 @@ package chl_model_pkg;
     chl_model_cfg bank[2];
     int active;
     int select;
+    int select_tier;
     int address;
     bit busy;
     bit delay1_written;
@@ -345,6 +346,7 @@ package chl_model_pkg;
     function void reset();
       active = 0;
       select = 0;
+      select_tier = 0;
       address = 0;
       busy = 0;
       delay1_written = 0;
@@ -356,6 +358,7 @@ package chl_model_pkg;
 
     function void write_select(logic [31:0] value, logic [3:0] strobe);
       if (strobe[0]) select = value[2:0];
+      if (strobe[0]) select_tier = value[5:4];
     endfunction
 
     function void write_address(logic [31:0] value, logic [3:0] strobe);
@@ -366,7 +369,12 @@ package chl_model_pkg;
       address = field;
     endfunction
 
+    // A tier table entry goes to the tier mirror and leaves the base tables as they are
     function void write_data(logic [31:0] value);
+      if (select_tier != 0) begin
+        step();
+        return;
+      end
       bank[1-active].set_entry(select, address, value[15:0]);
       if (select == TBL_K1 || select == TBL_DMC) delay1_written = 1;
       if (select == TBL_DMF || select == TBL_K2) delay2_written = 1;
@@ -1121,6 +1129,7 @@ package chl_model_pkg;
   endclass
 
   typedef class chl_dump;
+  typedef class chl_tier_checker;
 
   // Reference model
 
@@ -1206,6 +1215,7 @@ package chl_model_pkg;
     // Table banks
     chl_table_mirror mirror;
     chl_dump dump;
+    chl_tier_checker tiers;
     chl_model_cfg tables_now;
     chl_model_cfg tables_next;
     bit block_flush_now;
@@ -1332,6 +1342,7 @@ package chl_model_pkg;
     // Control
 
     function void enable();
+      if (tiers != null) tiers.enable();
       foreach (seeded[c]) seeded[c] = 0;
       enabled   = 1;
       started   = 0;
@@ -1366,6 +1377,7 @@ package chl_model_pkg;
 
     // Apply a pending swap at the first spectrum of a block, also one made before the model was attached
     function void begin_block(longint unsigned index);
+      if (tiers != null) tiers.block_start(index, mirror != null && mirror.switch_pending, mirror == null ? 0 : mirror.active);
       block_flush_now  = 0;
       block_switch_now = 0;
       if (mirror == null || !mirror.switch_pending) return;
@@ -1691,6 +1703,7 @@ package chl_model_pkg;
       end
       if ((tile_index % BLOCK_SPECTRA) / TILE_SPECTRA == TILES_PER_BLOCK - 1) begin
         blocks[open_block.number] = open_block;
+        if (tiers != null) tiers.block_done(open_block);
         blocks_made++;
         s1_pending.push_back(open_block);
         open_block = null;
@@ -3000,6 +3013,1647 @@ package chl_model_pkg;
       pulse_fd = 0;
       cand_fd = 0;
       lost_fd = 0;
+    endfunction
+  endclass
+
+  // Downsampling tiers
+
+  localparam int NUM_TIERS = 3;
+  localparam int TIER_LEAD = 64;
+  localparam int TIER_TILE_SAMPLES = 32;
+  localparam int TIER_S1_REACH = 512;
+  localparam int TIER_SUPER_BLOCK = 256;
+  localparam int TIER_S1_SLOT = 256;
+  localparam int TIER_BURST_BEATS = 8;
+  localparam int TIER_SELECT_SHIFT = 4;
+  localparam int TIER_FLAG_SHIFT = 5;
+  localparam int TIER_COUNTER_BASE = 29;
+  localparam int TIER_COUNTERS = 6;
+  localparam int TIER_S1_MIN_BLOCKS = 36;
+
+  // Tier factor D, rounding shift r and tier samples per block L
+  function automatic int tier_factor(int tier);
+    return 1 << tier;
+  endfunction
+
+  function automatic int tier_shift(int tier);
+    return (tier == 3) ? 2 : 1;
+  endfunction
+
+  function automatic int tier_length(int tier);
+    return BLOCK_SPECTRA >> tier;
+  endfunction
+
+  // Global number of the first trial of a tier
+  function automatic int tier_first_dm(int num_coarse, int tier);
+    return FINE_PER_COARSE * num_coarse + FINE_PER_COARSE / 2 * num_coarse * (tier - 1);
+  endfunction
+
+  // Reset value of TIERk_TM_TILES
+  function automatic int tier_default_tiles(int tier);
+    return 16 + (8 / tier_factor(tier)) * (64 / TILES_PER_BLOCK - 2);
+  endfunction
+
+  // Round and limit the sum of D base samples to one tier sample
+  function automatic int tier_sample(longint sum, int tier);
+    int shift;
+    shift = tier_shift(tier);
+    return sat127(asr(sum + (longint'(1) << (shift - 1)), shift));
+  endfunction
+
+  // Counter name of a tier counter n, and its index in COUNT
+  function automatic string tier_counter_name(int tier, int n);
+    string names[TIER_COUNTERS] = '{"HITS", "ABSORBED", "VETO", "CANDIDATES", "BLOCKS", "TABLE_CLAMP"};
+    return $sformatf("TIER%0d_%s", tier, names[n]);
+  endfunction
+
+  function automatic int tier_counter_index(int tier, int n);
+    return TIER_COUNTER_BASE + TIER_COUNTERS * (tier - 1) + n;
+  endfunction
+
+  // One tier's DMC, DMF and thresholds in one bank
+  class chl_tier_tables;
+    int tier;
+    int num_coarse;
+    int dmc[];
+    int dmf[];
+    int thresh[NUM_WIDTHS];
+
+    function new(int tier, int num_coarse);
+      this.tier = tier;
+      this.num_coarse = num_coarse;
+      dmc = new[num_coarse / 2];
+      dmf = new[FINE_PER_COARSE / 2 * num_coarse];
+      foreach (thresh[w]) thresh[w] = 0;
+    endfunction
+
+    function chl_tier_tables copy();
+      chl_tier_tables twin;
+      twin = new(tier, num_coarse);
+      foreach (dmc[d]) twin.dmc[d] = dmc[d];
+      foreach (dmf[d]) twin.dmf[d] = dmf[d];
+      foreach (thresh[w]) twin.thresh[w] = thresh[w];
+      return twin;
+    endfunction
+
+    function int num_trials();
+      return dmf.size();
+    endfunction
+
+    function int num_groups();
+      return dmc.size();
+    endfunction
+
+    // Refuse tables other than DMC, DMF and thresholds and entries out of range, as PSLVERR does
+    function bit set_entry(int table_id, int entry, int value);
+      case (table_id)
+        TBL_DMC: if (entry < dmc.size()) begin
+          dmc[entry] = value & 16'hFFFF;
+          return 1;
+        end
+        TBL_DMF: if (entry < dmf.size()) begin
+          dmf[entry] = value & 16'hFFFF;
+          return 1;
+        end
+        TBL_THRESH: if (entry < NUM_WIDTHS) begin
+          thresh[entry] = value & 16'hFFFF;
+          return 1;
+        end
+        default: return 0;
+      endcase
+      return 0;
+    endfunction
+
+    // Delays in tier samples, on the base K1 and K2 of the same bank
+    function int raw_delta1(chl_model_cfg base, int channel, int coarse);
+      return int'((longint'(dmc[coarse]) * longint'(base.k1[channel]) + 32768) >> 16);
+    endfunction
+
+    function int delta1(chl_model_cfg base, int channel, int coarse);
+      int value;
+      value = raw_delta1(base, channel, coarse);
+      return (value > DELAY1_MAX) ? DELAY1_MAX : value;
+    endfunction
+
+    function int raw_u(chl_model_cfg base, int subband, int trial);
+      return int'((longint'(dmf[trial]) * longint'(base.k2[subband]) + 32768) >> 16);
+    endfunction
+
+    function int u(chl_model_cfg base, int subband, int trial);
+      int value;
+      value = raw_u(base, subband, trial);
+      return (value > DELAY2_MAX) ? DELAY2_MAX : value;
+    endfunction
+
+    function int top(chl_model_cfg base, int subband, int coarse);
+      return u(base, subband, FINE_PER_COARSE * coarse + FINE_PER_COARSE - 1);
+    endfunction
+
+    function int delta2(chl_model_cfg base, int subband, int trial);
+      int high;
+      int value;
+      high  = top(base, subband, trial / FINE_PER_COARSE);
+      value = u(base, subband, trial);
+      if (value < high - SPREAD_MAX) value = high - SPREAD_MAX;
+      if (value > high) value = high;
+      return value;
+    endfunction
+
+    function int sweep(chl_model_cfg base, int trial);
+      return delta1(base, base.num_channels - 1, trial / FINE_PER_COARSE) +
+          delta2(base, base.num_subbands() - 1, trial);
+    endfunction
+
+    // Tell whether stage 1 or stage 2 clamps one of its terms, once per pass
+    function bit stage1_clamps(chl_model_cfg base);
+      for (int d = 0; d < num_groups(); d++)
+        for (int c = 0; c < base.num_channels; c++)
+          if (raw_delta1(base, c, d) > DELAY1_MAX) return 1;
+      return 0;
+    endfunction
+
+    function bit stage2_clamps(chl_model_cfg base);
+      for (int s = 0; s < base.num_subbands(); s++) begin
+        for (int t = 0; t < num_trials(); t++) begin
+          int high;
+          int value;
+          if (raw_u(base, s, t) > DELAY2_MAX) return 1;
+          high  = top(base, s, t / FINE_PER_COARSE);
+          value = u(base, s, t);
+          if (value < high - SPREAD_MAX || value > high) return 1;
+        end
+      end
+      return 0;
+    endfunction
+  endclass
+
+  // Read the tier tables of a table file: TBL_SEL with the tier in bits 5:4, entry and value
+  function automatic int load_tier_tables(string path, chl_tier_tables tables[NUM_TIERS]);
+    int fd;
+    int select;
+    int entry;
+    int value;
+    int lines;
+    int errors;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("model: ERROR cannot open tier table file %s", path);
+      return -1;
+    end
+    lines  = 0;
+    errors = 0;
+    while (!$feof(
+        fd
+    )) begin
+      line = "";
+      if ($fgets(line, fd) == 0) break;
+      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+      if ($sscanf(line, "%d %d %h", select, entry, value) == 3 && (select >> TIER_SELECT_SHIFT) >= 1 &&
+          (select >> TIER_SELECT_SHIFT) <= NUM_TIERS &&
+          tables[(select>>TIER_SELECT_SHIFT)-1].set_entry(select & 7, entry, value)) begin
+        lines++;
+      end else begin
+        $display("model: ERROR tier table line not understood: %s", line);
+        errors++;
+      end
+    end
+    $fclose(fd);
+    $display("model: %0d tier table entries loaded from %s", lines, path);
+    return errors > 0 ? -1 : lines;
+  endfunction
+
+  // Tier tables of both banks as the host wrote them with TBL_SEL.TIER not 0
+  //
+  // The base mirror keeps the channel mask, K1 and K2 that the tiers share. The testbench passes
+  // every accepted access and swap to both mirrors. This one notes K1 and K2 writes, and each tier's
+  // own DMC and DMF writes, since the last swap.
+  class chl_tier_mirror;
+    chl_tier_tables bank[2][NUM_TIERS];
+    int select_tier;
+    int select_table;
+    bit k1_written;
+    bit k2_written;
+    bit dmc_written[NUM_TIERS];
+    bit dmf_written[NUM_TIERS];
+    bit pending_history[NUM_TIERS];
+    bit pending_flush[NUM_TIERS];
+
+    function new(int num_coarse);
+      for (int b = 0; b < 2; b++)
+        for (int k = 0; k < NUM_TIERS; k++) bank[b][k] = new(k + 1, num_coarse);
+      reset();
+    endfunction
+
+    function void reset();
+      select_tier  = 0;
+      select_table = 0;
+      k1_written = 0;
+      k2_written = 0;
+      for (int k = 0; k < NUM_TIERS; k++) begin
+        dmc_written[k] = 0;
+        dmf_written[k] = 0;
+        pending_history[k] = 0;
+        pending_flush[k] = 0;
+      end
+    endfunction
+
+    function void write_select(logic [31:0] value, logic [3:0] strobe);
+      if (!strobe[0]) return;
+      select_table = value[2:0];
+      select_tier  = value[5:4];
+    endfunction
+
+    // Tell whether a TBL_DATA access with this selection completes without PSLVERR
+    function bit accepts(int address);
+      if (select_tier == 0) return 1;
+      case (select_table)
+        TBL_DMC: return address < bank[0][0].num_groups();
+        TBL_DMF: return address < bank[0][0].num_trials();
+        TBL_THRESH: return address < NUM_WIDTHS;
+        default: return 0;
+      endcase
+    endfunction
+
+    // Write an entry of the inactive bank, which the base mirror names
+    function void write_data(int inactive, int address, logic [31:0] value);
+      int k;
+      if (select_tier == 0) begin
+        if (select_table == TBL_K1) k1_written = 1;
+        if (select_table == TBL_K2) k2_written = 1;
+        return;
+      end
+      k = select_tier - 1;
+      void'(bank[inactive][k].set_entry(select_table, address, value[15:0]));
+      if (select_table == TBL_DMC) dmc_written[k] = 1;
+      if (select_table == TBL_DMF) dmf_written[k] = 1;
+    endfunction
+
+    // Take the history start and flush of each tier at an accepted swap
+    function void swap();
+      for (int k = 0; k < NUM_TIERS; k++) begin
+        pending_history[k] |= dmc_written[k] | k1_written;
+        pending_flush[k] |= dmf_written[k] | k2_written;
+        dmc_written[k] = 0;
+        dmf_written[k] = 0;
+      end
+      k1_written = 0;
+      k2_written = 0;
+    endfunction
+  endclass
+
+  // One base block as a tier sees it, with the events that the tier's passes meet
+  class chl_tier_block;
+    longint unsigned number;
+    longint unsigned index;
+    bit stream_start;
+    bit enabled;
+    bit history_move;
+    bit flush;
+    bit base_storm;
+    chl_model_cfg base;
+    chl_tier_tables tables;
+    byte unsigned readout[];  // channel * 256 + t, with tile and spectrum masks applied
+    bit spectrum_mask[BLOCK_SPECTRA];
+    bit tm_write_failed[TILES_PER_BLOCK];  // a tier write burst of the base tile's part failed
+    bit tm_read_failed[longint unsigned];  // tier tile number * channels + channel
+    bit s1_write_failed[int];  // stream
+    bit group_read_failed[int];  // coarse group
+
+    function new(longint unsigned number, longint unsigned index, chl_model_cfg base,
+                 chl_tier_tables tables);
+      this.number = number;
+      this.index = index;
+      this.base = base;
+      this.tables = tables;
+      readout = new[base.num_channels * BLOCK_SPECTRA];
+      foreach (spectrum_mask[t]) spectrum_mask[t] = 0;
+      foreach (tm_write_failed[t]) tm_write_failed[t] = 0;
+      stream_start = 0;
+      enabled = 1;
+      history_move = 0;
+      flush = 0;
+      base_storm = 0;
+    endfunction
+  endclass
+
+  // One beat that a tier writes: byte address, data and the bytes it sets
+  typedef struct {
+    longint unsigned addr;
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strobe;
+    longint number;
+  } tier_beat_t;
+
+  // A hit stream record of a tier pass, with the global trial number
+  typedef struct {
+    hit_kind_e kind;
+    int tier;
+    int dm;
+    int sweep;
+    int time_offset;
+    int width_code;
+    int snr;
+    longint unsigned block_index;
+    bit fault;
+    bit flush;
+  } tier_hit_t;
+
+  // What one tier pass gives: ring writes, sums, dedispersed samples, hits and records
+  class chl_tier_pass;
+    int tier;
+    longint unsigned number;
+    longint unsigned index;
+    longint first;  // J, the first tier time of the block
+    longint unsigned position;  // P, the stage-1 ring position at the start of the pass, counted from reset
+    longint history;  // Hk
+    bit stream_start;
+    bit flush;
+    bit fault;
+    bit stage1_clamp;
+    bit stage2_clamp;
+    tier_beat_t tm_beats[$];
+    tier_beat_t s1_beats[$];
+    int s1_value[];  // stream * L + t
+    int dd_value[];  // trial * (64 + L) + 64 + t
+    bit dd_flag[];
+    bit trial_fault[];
+    bit group_poisoned[];
+    tier_hit_t hits[$];
+    logic [255:0] records[$];
+    bit storm;
+    bit vetoed;
+    int hit_count;
+    int absorbed;
+    int span_hits;
+
+    function new(int tier, longint unsigned number, longint unsigned index);
+      this.tier = tier;
+      this.number = number;
+      this.index = index;
+      first = longint'(index >> tier);
+      fault = 0;
+      storm = 0;
+      vetoed = 0;
+      hit_count = 0;
+      absorbed = 0;
+      span_hits = 0;
+    endfunction
+
+    function int length();
+      return tier_length(tier);
+    endfunction
+
+    function int samples();
+      return TIER_LEAD + tier_length(tier);
+    endfunction
+  endclass
+
+  // Tier boxcar search
+  //
+  // The lead-in of every pass is the boxcar history. Statistics are accumulated over a super-block
+  // of 256 tier samples and are in use for the whole super-block after it.
+  class chl_tier_bxs_model;
+    int tier;
+    int num_trials;
+    longint mu[];
+    longint sigma[];
+    bit valid[];
+    bit clip_off_next[];
+    longint n[];
+    longint n_out[];
+    longint sum1[];
+    longint sum2[];
+
+    // Span of the tier's last storm veto, in tier samples
+    bit span_valid;
+    longint span_end;
+
+    function new(int tier, int num_trials);
+      this.tier = tier;
+      this.num_trials = num_trials;
+      mu = new[num_trials];
+      sigma = new[num_trials];
+      valid = new[num_trials];
+      clip_off_next = new[num_trials];
+      n = new[num_trials];
+      n_out = new[num_trials];
+      sum1 = new[num_trials];
+      sum2 = new[num_trials];
+      stream_start();
+    endfunction
+
+    // Drop the statistics in use, the accumulation and the span, as the tier starts its stream
+    function void stream_start();
+      span_valid = 0;
+      span_end = 0;
+      for (int d = 0; d < num_trials; d++) begin
+        mu[d] = 0;
+        sigma[d] = 0;
+        valid[d] = 0;
+        clip_off_next[d] = 0;
+        n[d] = 0;
+        n_out[d] = 0;
+        sum1[d] = 0;
+        sum2[d] = 0;
+      end
+    endfunction
+
+    function void span_set(longint last);
+      span_valid = 1;
+      span_end = last;
+    endfunction
+
+    // Search one trial of a pass, lead-in first, and form the next statistics after the super-block's last pass
+    function void search_trial(int trial, int global_dm, chl_tier_pass pass, int thresh[NUM_WIDTHS],
+                               int min_count, int bxs_clip, int out_frac, int sweep);
+      int samples;
+      int base;
+      longint prefix[];
+      int flagged_prefix[];
+      longint div_w[NUM_WIDTHS];
+      longint th_w[NUM_WIDTHS];
+      bit clip_off;
+      bit fault;
+      samples = pass.samples();
+      base = trial * samples;
+      fault = pass.trial_fault[trial];
+      prefix = new[samples + 1];
+      flagged_prefix = new[samples + 1];
+      prefix[0] = 0;
+      flagged_prefix[0] = 0;
+      for (int k = 0; k < samples; k++) begin
+        prefix[k+1] = prefix[k] + pass.dd_value[base+k];
+        flagged_prefix[k+1] = flagged_prefix[k] + pass.dd_flag[base+k];
+      end
+      for (int w = 0; w < NUM_WIDTHS; w++) begin
+        div_w[w] = (sigma[trial] * BOX_RT[w]) / 4096;
+        th_w[w]  = (longint'(1) << w) * mu[trial] + (longint'(thresh[w]) * div_w[w]) / 256;
+      end
+      clip_off = !valid[trial] || clip_off_next[trial];
+
+      for (int position = TIER_LEAD; position < samples; position++) begin
+        int best;
+        longint best_score;
+
+        // Find the hit of this sample
+        best = -1;
+        best_score = 0;
+        if (valid[trial]) begin
+          for (int w = 0; w < NUM_WIDTHS; w++) begin
+            int width;
+            longint box;
+            longint score;
+            width = 1 << w;
+            if (flagged_prefix[position+1] - flagged_prefix[position+1-width] != 0) continue;
+            box = prefix[position+1] - prefix[position+1-width];
+            if (256 * box <= th_w[w]) continue;
+            score = (256 * box - width * mu[trial]) * BOX_IRT[w];
+            if (best < 0 || score > best_score) begin
+              best = w;
+              best_score = score;
+            end
+          end
+        end
+        if (best >= 0) begin
+          tier_hit_t hit;
+          longint box;
+          longint snr;
+          box = prefix[position+1] - prefix[position+1-(1<<best)];
+          snr = ((256 * box - (longint'(1) << best) * mu[trial]) * 256) / div_w[best];
+          if (snr > 65535) snr = 65535;
+          hit.kind = HIT_HIT;
+          hit.tier = tier;
+          hit.dm = global_dm;
+          hit.sweep = sweep;
+          hit.time_offset = position;
+          hit.width_code = best;
+          hit.snr = int'(snr);
+          hit.block_index = pass.index;
+          hit.fault = fault;
+          hit.flush = pass.flush;
+          pass.hits.push_back(hit);
+        end
+
+        // Accumulate the next statistics
+        if (!pass.dd_flag[base+position]) begin
+          longint x;
+          longint distance;
+          x = pass.dd_value[base+position];
+          distance = 256 * x - mu[trial];
+          if (distance < 0) distance = -distance;
+          if (clip_off || 16 * distance <= longint'(bxs_clip) * sigma[trial]) begin
+            n[trial]++;
+            sum1[trial] += x;
+            sum2[trial] += x * x;
+          end else begin
+            n_out[trial]++;
+          end
+        end
+      end
+
+      if ((pass.first + pass.length()) % TIER_SUPER_BLOCK == 0)
+        finish_super_block(trial, min_count, out_frac, pass.first + pass.length() - TIER_SUPER_BLOCK, sweep);
+    endfunction
+
+    // Form the statistics of the next super-block, which starts at tier time start + 256
+    function void finish_super_block(int trial, int min_count, int out_frac, longint start, int sweep);
+      longint block_mu;
+      longint block_sigma;
+      bit block_valid;
+      clip_off_next[trial] = 256 * n_out[trial] > longint'(out_frac) * (n[trial] + n_out[trial]);
+      block_valid = 0;
+      block_mu = 0;
+      block_sigma = 0;
+      if (n[trial] > 0 && n[trial] >= min_count) begin
+        longint magnitude;
+        longint variance;
+        magnitude = sum1[trial] < 0 ? -sum1[trial] : sum1[trial];
+        block_mu = (256 * magnitude + n[trial] / 2) / n[trial];
+        if (sum1[trial] < 0) block_mu = -block_mu;
+        variance = (16 * (n[trial] * sum2[trial] - sum1[trial] * sum1[trial])) / (n[trial] * n[trial]);
+        block_sigma = longint'(isqrt(longint'(4096) * variance));
+        block_valid = block_sigma > 0;
+      end
+      if (!block_valid) begin
+        mu[trial] = 0;
+        sigma[trial] = 0;
+      end else begin
+        if (valid[trial] && !(span_valid && start - sweep <= span_end)) begin
+          longint margin;
+          longint low_bound;
+          longint high_bound;
+          margin = sigma[trial] / 4;
+          high_bound = (mu[trial] > 0 ? mu[trial] : 0) + margin;
+          low_bound  = (mu[trial] < 0 ? mu[trial] : 0) - margin;
+          if (block_mu < low_bound) block_mu = low_bound;
+          if (block_mu > high_bound) block_mu = high_bound;
+        end
+        mu[trial] = block_mu;
+        sigma[trial] = block_sigma;
+      end
+      valid[trial] = block_valid;
+      n[trial] = 0;
+      n_out[trial] = 0;
+      sum1[trial] = 0;
+      sum2[trial] = 0;
+    endfunction
+  endclass
+
+  // Tier clustering, one pass at a time, with times in tier samples and trials by global number
+  //
+  // The carried clusters and the short list form the tier's context. It is saved at the end of a
+  // pass, stamped for the next block that ingest starts, and dropped at the start of any other pass.
+  class chl_tier_clu_model;
+    int tier;
+    int delta_dm, delta_t, storm_limit;
+    int length;
+    int run_span;
+    chl_cluster open_slot[MAX_CLUSTERS];
+    chl_cluster parked[MAX_CLUSTERS];
+    chl_cluster short_list[$];
+    chl_cluster queue[$];
+    chl_cluster queued_now[$];
+    longint first;
+    longint unsigned block_index;
+    int block_hits;
+    int events;
+    int absorbed;
+    bit run_open;
+    int run_dm;
+    longint run_first;
+    longint run_last;
+    bit narrow_seen;
+    longint narrow_last;
+    bit overflow;
+    bit storm;
+    bit vetoed;
+
+    // Saved context
+    bit context_valid;
+    longint unsigned context_stamp;
+
+    // Veto span in tier samples and the absorbing passes left
+    longint span_end;
+    int span_passes;
+    bit absorbing;
+    int span_hits;
+
+    function new(int tier, int delta_dm, int delta_t, int storm_limit);
+      this.tier = tier;
+      this.delta_dm = delta_dm;
+      this.delta_t = delta_t;
+      this.storm_limit = storm_limit;
+      length = tier_length(tier);
+      run_span = RUN_SPAN / tier_factor(tier);
+      context_valid = 0;
+      context_stamp = 0;
+      span_end = 0;
+      span_passes = 0;
+      absorbed = 0;
+    endfunction
+
+    // Invalidate the context, as reset, the rise of CTRL.ENABLE and the enable of the tier do
+    function void drop_context();
+      context_valid = 0;
+      foreach (parked[k]) parked[k] = null;
+      short_list.delete();
+    endfunction
+
+    // Set the span from a storm veto of the base pass or of a tier pass
+    function void span_set(longint last);
+      span_end = last;
+      span_passes = SPAN_BLOCKS;
+    endfunction
+
+    // Restore or drop the context, then reopen or queue the carried clusters
+    function void start_pass(longint unsigned number, longint unsigned index, bit stream_start, bit flush);
+      if (!context_valid || context_stamp != number) begin
+        foreach (parked[k]) parked[k] = null;
+        short_list.delete();
+      end
+      context_valid = 0;
+      block_index = index;
+      first = longint'(index >> tier);
+      block_hits = 0;
+      events = 0;
+      run_open = 0;
+      overflow = 0;
+      storm = 0;
+      vetoed = 0;
+      span_hits = 0;
+      if (stream_start) span_passes = 0;
+      absorbing = span_passes > 0;
+      queue.delete();
+      queued_now.delete();
+      foreach (open_slot[k]) open_slot[k] = null;
+      if (stream_start) short_list.delete();
+      foreach (parked[k]) begin
+        if (parked[k] != null) begin
+          if (stream_start || flush) enqueue(parked[k], !stream_start);
+          else open_slot[k] = parked[k];
+          parked[k] = null;
+        end
+      end
+    endfunction
+
+    function void enqueue(chl_cluster cluster, bit listed = 1);
+      if (listed) queued_now.push_back(cluster);
+      if (queue.size() < CAND_QUEUE_DEPTH) queue.push_back(cluster);
+      else overflow = 1;
+    endfunction
+
+    function void close(int slot);
+      chl_cluster cluster;
+      cluster = open_slot[slot];
+      open_slot[slot] = null;
+      if (cluster.peak_time >= first && cluster.time_high + delta_t >= first + length) begin
+        cluster.carried = 1;
+        parked[slot] = cluster;
+        return;
+      end
+      enqueue(cluster);
+    endfunction
+
+    // Storm events as in the base, with the run span of the tier
+    function bit storm_event(int dm, longint hit_time, int code, bit span = 0);
+      storm_event = 0;
+      if (!run_open || dm != run_dm) begin
+        run_open = 1;
+        run_dm = dm;
+        run_first = hit_time;
+        narrow_seen = 0;
+      end else if (hit_time > run_last + delta_t) begin
+        run_first = hit_time;
+      end else if (!span && hit_time - run_first >= run_span) begin
+        run_first = hit_time;
+        storm_event = 1;
+      end
+      run_last = hit_time;
+      if (span) return 0;
+      if ((1 << code) <= NARROW_WIDTH) begin
+        if (narrow_seen && hit_time > narrow_last + delta_t) storm_event = 1;
+        narrow_seen = 1;
+        narrow_last = hit_time;
+      end
+    endfunction
+
+    function void hit(int dm, longint hit_time, int code, int snr, int sweep, bit fault);
+      int free_slot;
+      bit is_event;
+      block_hits++;
+      if (absorbing && hit_time - sweep - (longint'(1) << code) + 1 <= span_end) begin
+        span_hits++;
+        void'(storm_event(dm, hit_time, code, 1));
+        return;
+      end
+      is_event = storm_event(dm, hit_time, code);
+      foreach (open_slot[k]) begin
+        if (open_slot[k] != null && open_slot[k].covers(dm, hit_time, code, sweep, delta_dm, delta_t)) begin
+          if (is_event && !open_slot[k].carried) events++;
+          open_slot[k].add(dm, hit_time, code, snr, sweep, fault);
+          return;
+        end
+      end
+      foreach (short_list[k]) begin
+        if (short_list[k].covers(dm, hit_time, code, sweep, delta_dm, delta_t)) begin
+          absorbed++;
+          return;
+        end
+      end
+      events++;
+      free_slot = -1;
+      foreach (open_slot[k]) begin
+        if (open_slot[k] == null && parked[k] == null) begin
+          free_slot = k;
+          break;
+        end
+      end
+      if (free_slot < 0) overflow = 1;
+      else open_slot[free_slot] = new(dm, hit_time, code, snr, sweep, fault);
+    endfunction
+
+    function void dm_end(int dm);
+      foreach (open_slot[k]) begin
+        if (open_slot[k] != null && dm > open_slot[k].dm_high + delta_dm) close(k);
+      end
+    endfunction
+
+    // A tier time difference in base spectra, limited to the record's signed 16 bits
+    function int base_offset(longint offset);
+      longint spectra;
+      spectra = offset * tier_factor(tier);
+      if (spectra < -32768) return -32768;
+      if (spectra > 32767) return 32767;
+      return int'(spectra);
+    endfunction
+
+    // Close the pass, give its records in release order and save the context for the next block
+    function void end_pass(bit fault, longint unsigned next_number, ref longint unsigned seq_number,
+                           ref logic [255:0] records[$]);
+      int flags;
+      int tier_flags;
+      foreach (open_slot[k]) if (open_slot[k] != null) close(k);
+      storm = events > storm_limit;
+      vetoed = storm || overflow;
+      tier_flags = tier << TIER_FLAG_SHIFT;
+      if (span_passes > 0) span_passes--;
+      if (storm) span_set(first + length - 1);
+      if (vetoed) begin
+        flags = tier_flags | (1 << CAND_FLAG_VETO) | (int'(fault) << CAND_FLAG_FAULT) |
+            (int'(storm) << CAND_FLAG_STORM) | (int'(overflow) << CAND_FLAG_OVERFLOW);
+        records.push_back(make_record(
+                          block_index,
+                          0,
+                          0,
+                          flags,
+                          0,
+                          block_hits > 16'hFFFF ? 16'hFFFF : block_hits,
+                          0,
+                          0,
+                          0,
+                          0,
+                          seq_number
+                          ));
+        seq_number++;
+      end else begin
+        foreach (queue[k]) begin
+          chl_cluster c;
+          c = queue[k];
+          flags = tier_flags | (int'(c.carried) << CAND_FLAG_CARRIED) |
+              (int'(fault || c.fault) << CAND_FLAG_FAULT);
+          records.push_back(make_record(
+                            longint'(tier_factor(tier)) * c.peak_time + tier_factor(tier) - 1,
+                            c.peak_dm,
+                            1 << c.peak_code,
+                            flags,
+                            c.peak_snr,
+                            c.count,
+                            c.dm_low,
+                            c.dm_high,
+                            base_offset(c.time_low - c.peak_time),
+                            base_offset(c.time_high - c.peak_time),
+                            seq_number
+                            ));
+          seq_number++;
+        end
+      end
+      next_short_list(vetoed);
+      context_valid = 1;
+      context_stamp = next_number;
+    endfunction
+
+    function void next_short_list(bit vetoed);
+      chl_cluster kept[$];
+      foreach (short_list[k])
+        if (!short_list[k].from_veto && short_list[k].reach(delta_t) >= first + length)
+          kept.push_back(short_list[k]);
+      short_list = queued_now;
+      foreach (short_list[k]) short_list[k].from_veto = vetoed;
+      foreach (kept[k]) short_list.push_back(kept[k]);
+      if (vetoed) begin
+        foreach (parked[k]) begin
+          if (parked[k] != null) begin
+            parked[k].from_veto = 1;
+            short_list.push_back(parked[k]);
+          end
+          parked[k] = null;
+        end
+      end
+      while (short_list.size() > SHORT_LIST_MAX) void'(short_list.pop_back());
+      queued_now.delete();
+    endfunction
+  endclass
+
+  // One tier: its rings, history start, stage-1 and stage-2 passes, search and clustering
+  //
+  // The caller hands over every base block in the order ingest started them, with the block's bank
+  // and the events that the tier meets, and gets the pass of each block for which the tier is enabled.
+  class chl_tier_model;
+    int tier;
+    int factor;
+    int length;
+    int num_channels;
+    int num_subbands;
+    int num_groups;
+    int num_trials;
+    int first_dm;
+
+    // Tier ring registers
+    longint unsigned tm_base;
+    int tm_tiles;
+    longint unsigned s1_base;
+    int s1_blocks;
+
+    // Search settings
+    int bxs_min_count, bxs_clip, out_frac, mask_frac;
+
+    // Tier time-major ring
+    //
+    // Tier tiles are kept by number, so the model does not depend on how far the corner turn runs
+    // ahead. The poison of a slot is that of the tile in it, because part 0 of the next tile clears it.
+    byte unsigned tile_data[longint][];  // tile number, channel * 32 + sample
+    bit tile_poison[longint];
+    longint unsigned tiles_made;
+    longint tile_of_time[longint];
+
+    // Tier stage-1 ring
+    shortint s1_ring[];  // stream * ring length + position
+    bit s1_poison[];  // stream * S1 blocks + slot
+    longint unsigned position;
+
+    // Stream state
+    bit enabled_before;
+    bit any_block;
+    longint history;
+    bit tier_masked[longint];
+
+    chl_tier_bxs_model bxs;
+    chl_tier_clu_model clu;
+    longint unsigned count[string];
+    int errors;
+
+    function new(chl_model_cfg cfg, int tier);
+      this.tier = tier;
+      factor = tier_factor(tier);
+      length = tier_length(tier);
+      num_channels = cfg.num_channels;
+      num_subbands = cfg.num_subbands();
+      num_groups = cfg.num_coarse / 2;
+      num_trials = FINE_PER_COARSE * num_groups;
+      first_dm = tier_first_dm(cfg.num_coarse, tier);
+      tm_base = 0;
+      tm_tiles = tier_default_tiles(tier);
+      s1_base = 0;
+      s1_blocks = TIER_S1_MIN_BLOCKS;
+      bxs_min_count = cfg.bxs_min_count;
+      bxs_clip = cfg.bxs_clip;
+      out_frac = cfg.out_frac;
+      mask_frac = cfg.mask_frac;
+      bxs = new(tier, num_trials);
+      clu = new(tier, cfg.delta_dm, cfg.delta_t, cfg.storm_limit);
+      tiles_made = 0;
+      position = 0;
+      enabled_before = 0;
+      any_block = 0;
+      history = 0;
+      errors = 0;
+      size_rings();
+    endfunction
+
+    // Allocate the rings once the ring registers are set, as they are only while the block is idle
+    function void size_rings();
+      s1_ring = new[num_groups * num_subbands * ring_length()];
+      s1_poison = new[num_groups * num_subbands * s1_blocks];
+      tile_of_time.delete();
+    endfunction
+
+    function int ring_length();
+      return TIER_S1_SLOT * s1_blocks;
+    endfunction
+
+    function void bump(string name, longint unsigned amount = 1);
+      if (!count.exists(name)) count[name] = 0;
+      count[name] += amount;
+    endfunction
+
+    function longint unsigned counter(int n);
+      string name;
+      name = tier_counter_name(tier, n);
+      return count.exists(name) ? count[name] : 0;
+    endfunction
+
+    function void model_error(string text);
+      errors++;
+      if (errors <= MESSAGE_LIMIT) $display("model: ERROR tier %0d %s", tier, text);
+    endfunction
+
+    // Drop the context, as the rise of CTRL.ENABLE does
+    function void enable();
+      clu.drop_context();
+    endfunction
+
+    // Tier sample j of a channel from the block's masked readout
+    function int sample_of(chl_tier_block block, int channel, longint j);
+      longint sum;
+      longint start;
+      sum = 0;
+      start = longint'(j) * factor - longint'(block.index);
+      for (int i = 0; i < factor; i++) begin
+        int place;
+        place = channel * BLOCK_SPECTRA + int'(start) + i;
+        sum += int'($signed(block.readout[place]));
+      end
+      return tier_sample(sum, tier);
+    endfunction
+
+    // Tier samples, tier spectrum masks and the partial beats of the block's tier tiles
+    function void write_tiles(chl_tier_block block, chl_tier_pass pass);
+      int part_bytes;
+      longint unsigned first_tile;
+      part_bytes = TIER_TILE_SAMPLES / factor;
+      first_tile = tiles_made;
+      for (int t = 0; t < length; t++) begin
+        bit masked;
+        masked = 1;
+        for (int i = 0; i < factor; i++) masked &= block.spectrum_mask[t*factor+i];
+        tier_masked[pass.first+t] = masked;
+      end
+      for (int m = 0; m < TILES_PER_BLOCK / factor; m++) begin
+        longint unsigned number;
+        longint tile_key;
+        int slot;
+        number = first_tile + m;
+        slot = int'(number % tm_tiles);
+        tile_data[number] = new[num_channels * TIER_TILE_SAMPLES];
+        tile_poison[number] = 0;
+        tile_key = (pass.first + m * TIER_TILE_SAMPLES) / TIER_TILE_SAMPLES;
+        tile_of_time[tile_key] = longint'(number);
+        for (int part = 0; part < factor; part++) begin
+          int base_tile;
+          base_tile = m * factor + part;
+          for (int c = 0; c < num_channels; c++) begin
+            tier_beat_t beat;
+            beat.addr = tm_base + 32 * (longint'(slot) * num_channels + c);
+            beat.data = '0;
+            beat.strobe = '0;
+            beat.number = longint'(number);
+            for (int u = 0; u < part_bytes; u++) begin
+              int s;
+              int value;
+              s = part * part_bytes + u;
+              value = sample_of(block, c, pass.first + m * TIER_TILE_SAMPLES + s);
+              tile_data[number][c*TIER_TILE_SAMPLES+s] = byte'(value);
+              beat.data[8*s+:8] = 8'(value);
+              beat.strobe[s] = 1'b1;
+            end
+            pass.tm_beats.push_back(beat);
+          end
+          if (block.tm_write_failed[base_tile]) tile_poison[number] = 1;
+        end
+      end
+      tiles_made = first_tile + TILES_PER_BLOCK / factor;
+    endfunction
+
+    // Forget the tier tiles that no later stage-1 pass reads, and the tier spectra that no later window reaches
+    function void prune_tiles(chl_tier_pass pass);
+      longint old[$];
+      foreach (tile_of_time[key]) begin
+        if ((key + 1) * TIER_TILE_SAMPLES <= pass.first + length - TIER_S1_REACH) begin
+          old.push_back(key);
+          tile_data.delete(tile_of_time[key]);
+          tile_poison.delete(tile_of_time[key]);
+        end
+      end
+      foreach (old[k]) tile_of_time.delete(old[k]);
+    endfunction
+
+    function void prune_masks(chl_tier_pass pass);
+      longint old[$];
+      foreach (tier_masked[j]) if (j < pass.first - DELAY2_MAX - TIER_LEAD) old.push_back(j);
+      foreach (old[k]) tier_masked.delete(old[k]);
+    endfunction
+
+    // Ring place of a position, which lies before position 0 only for sums that no pass wrote
+    function int ring_index(int stream, longint pos);
+      longint place;
+      place = pos % ring_length();
+      if (place < 0) place += ring_length();
+      return stream * ring_length() + int'(place);
+    endfunction
+
+    // Stage 1 of a pass: sums, the ring writes at P + t and the slot poison
+    function void stage1(chl_tier_block block, chl_tier_pass pass);
+      bit subband_failed[];
+      int delays[];
+      int streams;
+      int span;
+      int window[];
+      streams = num_groups * num_subbands;
+      subband_failed = new[num_subbands];
+      delays = new[num_channels];
+      pass.s1_value = new[streams * length];
+      pass.stage1_clamp = block.tables.stage1_clamps(block.base);
+
+      // Read the 512 + L tier samples before and in the block, zero before Hk
+      //
+      // A poisoned tier tile in the window faults the pass, and a failed read of a channel also poisons
+      // the pass's slots of its subband, whether or not a delay reaches the tile.
+      span = TIER_S1_REACH + length;
+      window = new[num_channels * span];
+      for (int k = 0; k < span; k += TIER_TILE_SAMPLES) begin
+        longint key;
+        longint number;
+        int slot;
+        key = (pass.first - TIER_S1_REACH + k) / TIER_TILE_SAMPLES;
+        if (pass.first - TIER_S1_REACH + k < pass.history) continue;
+        if (!tile_of_time.exists(key)) begin
+          model_error($sformatf("tier time %0d read by the pass at %0d was never written", key * TIER_TILE_SAMPLES,
+                                pass.index));
+          continue;
+        end
+        number = tile_of_time[key];
+        if (tile_poison[number]) begin
+          pass.fault = 1;
+          continue;
+        end
+        for (int c = 0; c < num_channels; c++) begin
+          if (block.tm_read_failed.exists(longint'(number) * num_channels + c)) begin
+            pass.fault = 1;
+            subband_failed[c/SUBBAND_CHANNELS] = 1;
+            continue;
+          end
+          for (int u = 0; u < TIER_TILE_SAMPLES; u++)
+            window[c*span+k+u] = int'($signed(tile_data[number][c*TIER_TILE_SAMPLES+u]));
+        end
+      end
+
+      // Sum each subband at each coarse delay
+      for (int d = 0; d < num_groups; d++) begin
+        for (int c = 0; c < num_channels; c++) delays[c] = block.tables.delta1(block.base, c, d);
+        for (int s = 0; s < num_subbands; s++) begin
+          int stream;
+          stream = d * num_subbands + s;
+          for (int t = 0; t < length; t++) begin
+            int sum;
+            sum = 0;
+            for (int k = 0; k < SUBBAND_CHANNELS; k++) begin
+              int c;
+              c = s * SUBBAND_CHANNELS + k;
+              sum += window[c*span+TIER_S1_REACH+t-delays[c]];
+            end
+            pass.s1_value[stream*length+t] = int'(wrap_signed(sum, S1_SUM_W));
+          end
+        end
+      end
+
+      // Write every stream, and clear the poison of a slot that the pass starts
+      for (int stream = 0; stream < streams; stream++) begin
+        int slot;
+        slot = int'((pass.position % ring_length()) / TIER_S1_SLOT);
+        if (pass.position % TIER_S1_SLOT == 0) s1_poison[stream*s1_blocks+slot] = 0;
+        for (int t = 0; t < length; t++) begin
+          int place;
+          place = ring_index(stream, pass.position + t);
+          s1_ring[place] = shortint'(pass.s1_value[stream*length+t]);
+        end
+        for (int b = 0; b < length / 16; b++) begin
+          tier_beat_t beat;
+          longint beat_number;
+          beat_number = ((pass.position + 16 * b) % ring_length()) / 16;
+          beat.addr = s1_base + 512 * longint'(stream) * s1_blocks + 32 * beat_number;
+          beat.strobe = '1;
+          beat.number = stream;
+          for (int j = 0; j < 16; j++) beat.data[16*j+:16] = 16'(pass.s1_value[stream*length+16*b+j]);
+          pass.s1_beats.push_back(beat);
+        end
+        if (block.s1_write_failed.exists(stream) || subband_failed[stream%num_subbands]) begin
+          s1_poison[stream*s1_blocks+slot] = 1;
+          if (block.s1_write_failed.exists(stream)) pass.fault = 1;
+        end
+      end
+    endfunction
+
+    // Stage 2 of a pass, lead-in first, from the stage-1 ring
+    function void stage2(chl_tier_block block, chl_tier_pass pass);
+      int samples;
+      int delays[];
+      int mask_prefix[];
+      longint mask_origin;
+      samples = pass.samples();
+      pass.dd_value = new[num_trials * samples];
+      pass.dd_flag = new[num_trials * samples];
+      pass.trial_fault = new[num_trials];
+      pass.group_poisoned = new[num_groups];
+      pass.stage2_clamp = block.tables.stage2_clamps(block.base);
+      delays = new[num_subbands];
+
+      // Masked tier spectra from the history start on, as a running count
+      mask_origin = pass.first - TIER_LEAD - DELAY2_MAX;
+      mask_prefix = new[TIER_LEAD + DELAY2_MAX + length + 1];
+      mask_prefix[0] = 0;
+      for (int k = 0; k < mask_prefix.size() - 1; k++) begin
+        longint j;
+        bit masked;
+        j = mask_origin + k;
+        masked = j >= pass.history && tier_masked.exists(j) && tier_masked[j];
+        mask_prefix[k+1] = mask_prefix[k] + masked;
+      end
+
+      // Poisoned slots in each group's windows, up to the newest sum written
+      for (int d = 0; d < num_groups; d++) begin
+        for (int s = 0; s < num_subbands; s++) begin
+          int high;
+          longint low_time;
+          longint high_time;
+          int stream;
+          high = block.tables.top(block.base, s, d);
+          stream = d * num_subbands + s;
+          low_time = pass.first - TIER_LEAD - high;
+          high_time = pass.first + length + 127 - high;
+          if (high_time > pass.first + length - 1) high_time = pass.first + length - 1;
+          for (longint x = low_time; x <= high_time; x++) begin
+            longint pos;
+            int slot;
+            pos = longint'(pass.position) + x - pass.first;
+            if (pos < 0) continue;
+            slot = int'((pos % ring_length()) / TIER_S1_SLOT);
+            if (s1_poison[stream*s1_blocks+slot]) pass.group_poisoned[d] = 1;
+          end
+        end
+      end
+
+      for (int trial = 0; trial < num_trials; trial++) begin
+        int d;
+        int reach;
+        d = trial / FINE_PER_COARSE;
+        reach = 0;
+        for (int s = 0; s < num_subbands; s++) begin
+          delays[s] = block.tables.delta2(block.base, s, trial);
+          if (delays[s] > reach) reach = delays[s];
+        end
+        pass.trial_fault[trial] = pass.fault || pass.group_poisoned[d] || block.group_read_failed.exists(d);
+        for (int t = -TIER_LEAD; t < length; t++) begin
+          longint now;
+          bit flag;
+          int masked;
+          int mask_end;
+          longint sum;
+          now = pass.first + t;
+          flag = (now - reach - DELAY1_MAX < pass.history) || pass.group_poisoned[d] ||
+              block.group_read_failed.exists(d);
+          mask_end = int'(now - mask_origin) + 1;
+          masked = mask_prefix[mask_end] - mask_prefix[mask_end-reach-1];
+          if (256 * masked > mask_frac * (reach + 1)) flag = 1;
+          sum = 0;
+          if (!flag) begin
+            for (int s = 0; s < num_subbands; s++) begin
+              longint pos;
+              int place;
+              pos = longint'(pass.position) + (now - delays[s]) - pass.first;
+              place = ring_index(d * num_subbands + s, pos);
+              sum += s1_ring[place];
+            end
+          end
+          pass.dd_value[trial*samples+TIER_LEAD+t] = int'(wrap_signed(sum, S2_SUM_W));
+          pass.dd_flag[trial*samples+TIER_LEAD+t]  = flag;
+        end
+      end
+    endfunction
+
+    // Search and cluster a pass, and give its records
+    function void search(chl_tier_block block, chl_tier_pass pass, bit stream_start,
+                         ref longint unsigned seq_number);
+      bit record_fault;
+      int absorbed_before;
+      if (stream_start) bxs.stream_start();
+      if (block.base_storm) bxs.span_set(pass.first + length - 1);
+      clu.start_pass(block.number, block.index, stream_start, block.flush);
+      if (block.base_storm) clu.span_set(pass.first + length - 1);
+      clu.absorbing = clu.span_passes > 0;
+      absorbed_before = clu.absorbed;
+      record_fault = 0;
+      for (int trial = 0; trial < num_trials; trial++) begin
+        int sweep;
+        int first_hit;
+        tier_hit_t marker;
+        sweep = block.tables.sweep(block.base, trial);
+        first_hit = pass.hits.size();
+        bxs.search_trial(trial, first_dm + trial, pass, block.tables.thresh, bxs_min_count, bxs_clip, out_frac,
+                         sweep);
+        for (int k = first_hit; k < pass.hits.size(); k++) begin
+          tier_hit_t h;
+          h = pass.hits[k];
+          bump(tier_counter_name(tier, 0));
+          clu.hit(h.dm, pass.first - TIER_LEAD + h.time_offset, h.width_code, h.snr, h.sweep, h.fault);
+        end
+        marker.kind = HIT_DM_END;
+        marker.tier = tier;
+        marker.dm = first_dm + trial;
+        marker.sweep = sweep;
+        marker.time_offset = 0;
+        marker.width_code = 0;
+        marker.snr = 0;
+        marker.block_index = block.index;
+        marker.fault = pass.trial_fault[trial];
+        marker.flush = block.flush;
+        pass.hits.push_back(marker);
+        clu.dm_end(first_dm + trial);
+        record_fault |= pass.trial_fault[trial];
+      end
+      begin
+        tier_hit_t marker;
+        marker.kind = HIT_BLOCK_END;
+        marker.tier = tier;
+        marker.dm = first_dm + num_trials - 1;
+        marker.sweep = 0;
+        marker.time_offset = 0;
+        marker.width_code = 0;
+        marker.snr = 0;
+        marker.block_index = block.index;
+        marker.fault = pass.trial_fault[num_trials-1];
+        marker.flush = block.flush;
+        pass.hits.push_back(marker);
+      end
+      clu.end_pass(record_fault, block.number + 1, seq_number, pass.records);
+      pass.storm = clu.storm;
+      pass.vetoed = clu.vetoed;
+      pass.hit_count = clu.block_hits;
+      pass.absorbed = clu.absorbed - absorbed_before;
+      pass.span_hits = clu.span_hits;
+      bump(tier_counter_name(tier, 1), pass.absorbed);
+      bump(tier_counter_name(tier, 2), pass.vetoed);
+      bump(tier_counter_name(tier, 3), pass.records.size());
+      bump(tier_counter_name(tier, 4));
+      bump("SPAN", pass.span_hits);
+      if (clu.storm) bxs.span_set(pass.first + length - 1);
+    endfunction
+
+    // Start the pass of a base block when the tier is enabled for it, or give null: history start and tier tiles
+    //
+    // The tier starts its stream at a base stream start and at its first enabled block after one
+    // that was not. A switch block that wrote K1 or the tier's DMC moves the history start only.
+    function chl_tier_pass open_pass(chl_tier_block block);
+      chl_tier_pass pass;
+      bit newly_enabled;
+      newly_enabled = block.enabled && (!enabled_before || !any_block);
+      enabled_before = block.enabled;
+      any_block = 1;
+      if (!block.enabled) return null;
+      pass = new(tier, block.number, block.index);
+      pass.stream_start = block.stream_start || newly_enabled;
+      if (newly_enabled) clu.drop_context();
+      if (pass.stream_start || block.history_move) history = pass.first;
+      pass.history = history;
+      pass.flush = block.flush;
+      write_tiles(block, pass);
+      return pass;
+    endfunction
+
+    // Stage 1 of a pass, once its tier tiles are acknowledged, at the next stage-1 ring position
+    function void run_stage1(chl_tier_block block, chl_tier_pass pass);
+      pass.position = position;
+      position += length;
+      stage1(block, pass);
+      prune_tiles(pass);
+      if (pass.stage1_clamp) bump(tier_counter_name(tier, 5));
+    endfunction
+
+    // Stage 2, the search and clustering of a pass
+    function void run_stage2(chl_tier_block block, chl_tier_pass pass, ref longint unsigned seq_number,
+                             input bit search_pass = 1);
+      stage2(block, pass);
+      prune_masks(pass);
+      if (pass.stage2_clamp) bump(tier_counter_name(tier, 5));
+      if (search_pass) search(block, pass, pass.stream_start, seq_number);
+    endfunction
+
+    // Take one base block and run its whole pass, or give null when the tier is disabled for it
+    function chl_tier_pass take_block(chl_tier_block block, ref longint unsigned seq_number, input bit search_pass = 1);
+      chl_tier_pass pass;
+      pass = open_pass(block);
+      if (pass == null) return null;
+      run_stage1(block, pass);
+      run_stage2(block, pass, seq_number, search_pass);
+      return pass;
+    endfunction
+  endclass
+
+  // Tier part of a top-level run
+  //
+  // The testbench creates it on the reference model and the tier mirror and passes every tier
+  // observation to it. The reference model tells it when ingest starts a block and when the corner
+  // turn completes one. Tier records take their sequence numbers after the base pass's, so they are
+  // entered into the reference model's expected records, which checks the ring and trigger records.
+  class chl_tier_checker;
+    chl_ref_model ref_model;
+    chl_tier_mirror mirror;
+    chl_tier_model tiers[NUM_TIERS];
+    chl_tier_tables tables_now[NUM_TIERS];
+    int enable_now;
+    int active;
+
+    // Enables, history moves and flushes of each block, taken when ingest starts it
+    int block_enables[longint unsigned];
+    int block_history[longint unsigned];
+    int block_flush[longint unsigned];
+    chl_tier_tables block_tables[longint unsigned][NUM_TIERS];
+
+    // Passes waiting for stage 1, for stage 2 and for their samples and hits, per tier
+    chl_tier_block stage1_blocks[NUM_TIERS][$];
+    chl_tier_pass stage1_passes[NUM_TIERS][$];
+    chl_tier_block stage2_blocks[NUM_TIERS][$];
+    chl_tier_pass stage2_passes[NUM_TIERS][$];
+    chl_tier_pass dd_passes[NUM_TIERS][$];
+    int dd_next[NUM_TIERS];
+    int hit_next[NUM_TIERS];
+    chl_tier_pass hit_passes[NUM_TIERS][$];
+    tier_beat_t tm_expected[NUM_TIERS][longint unsigned][$];
+    logic [AXI_DATA_W-1:0] s1_expected[NUM_TIERS][longint unsigned];
+
+    function new(chl_ref_model ref_model, chl_tier_mirror mirror);
+      this.ref_model = ref_model;
+      this.mirror = mirror;
+      for (int k = 0; k < NUM_TIERS; k++) begin
+        tiers[k] = new(ref_model.cfg, k + 1);
+        tables_now[k] = mirror.bank[ref_model.mirror == null ? 0 : ref_model.mirror.active][k].copy();
+        dd_next[k] = 0;
+        hit_next[k] = 0;
+      end
+      enable_now = 0;
+      active = 0;
+    endfunction
+
+    // Ring registers of a tier, written while the block is idle
+    function void rings(int tier, longint unsigned tm_base, int tm_tiles, longint unsigned s1_base, int s1_blocks);
+      tiers[tier-1].tm_base = tm_base;
+      tiers[tier-1].tm_tiles = tm_tiles;
+      tiers[tier-1].s1_base = s1_base;
+      tiers[tier-1].s1_blocks = s1_blocks;
+      tiers[tier-1].size_rings();
+    endfunction
+
+    // TIER_CTRL write and the rise of CTRL.ENABLE
+    function void tier_ctrl(logic [31:0] value, logic [3:0] strobe);
+      if (strobe[0]) enable_now = value[2:0];
+    endfunction
+
+    function void enable();
+      foreach (tiers[k]) tiers[k].enable();
+    endfunction
+
+    // Ingest starts a block: take the enables, and the tier tables and their effects at a switch block
+    function void block_start(longint unsigned index, bit switch_block, int bank);
+      int history;
+      int flush;
+      history = 0;
+      flush = 0;
+      if (switch_block) begin
+        for (int k = 0; k < NUM_TIERS; k++) begin
+          tables_now[k] = mirror.bank[bank][k].copy();
+          history |= int'(mirror.pending_history[k]) << k;
+          flush |= int'(mirror.pending_flush[k]) << k;
+          mirror.pending_history[k] = 0;
+          mirror.pending_flush[k] = 0;
+        end
+      end
+      active = enable_now;
+      block_enables[index] = enable_now;
+      block_history[index] = history;
+      block_flush[index] = flush;
+      for (int k = 0; k < NUM_TIERS; k++) block_tables[index][k] = tables_now[k];
+    endfunction
+
+    // The corner turn completes a block: form its tier samples and the beats of its tier tiles
+    function void block_done(chl_block block);
+      if (!block_enables.exists(block.index)) begin
+        ref_model.reject("tier block", $sformatf("block at %0d completed without a start", block.index));
+        return;
+      end
+      for (int k = 0; k < NUM_TIERS; k++) begin
+        chl_tier_block input_block;
+        chl_tier_pass pass;
+        input_block = new(block.number, block.index, block.tables, block_tables[block.index][k]);
+        input_block.stream_start = block.restart;
+        input_block.enabled = block_enables[block.index][k];
+        input_block.history_move = block_history[block.index][k];
+        input_block.flush = block_flush[block.index][k];
+        input_block.spectrum_mask = block.spectrum_mask;
+        foreach (block.tiles[t]) begin
+          for (int c = 0; c < ref_model.cfg.num_channels; c++)
+            for (int s = 0; s < TILE_SPECTRA; s++)
+              input_block.readout[c*BLOCK_SPECTRA+t*TILE_SPECTRA+s] = block.tiles[t].data[c*TILE_SPECTRA+s];
+        end
+        pass = tiers[k].open_pass(input_block);
+        if (pass == null) continue;
+        foreach (pass.tm_beats[b]) tm_expected[k][{pass.tm_beats[b].addr[31:0], pass.tm_beats[b].strobe}].push_back(
+              pass.tm_beats[b]);
+        stage1_blocks[k].push_back(input_block);
+        stage1_passes[k].push_back(pass);
+      end
+      block_enables.delete(block.index);
+      block_history.delete(block.index);
+      block_flush.delete(block.index);
+      block_tables.delete(block.index);
+    endfunction
+
+    // A tier time-major write burst at its address handshake: 8 beats of 8 channels, 256 bytes aligned,
+    // inside the tier's ring
+    function void tm_burst(int tier, longint unsigned addr, int beats);
+      chl_tier_model model;
+      model = tiers[tier-1];
+      if (!ref_model.pass(beats == TIER_BURST_BEATS && addr % (TIER_BURST_BEATS * 32) == 0 && addr >= model.tm_base &&
+                          addr + TIER_BURST_BEATS * 32 <= model.tm_base + 32 * longint'(model.tm_tiles) * model.num_channels))
+        ref_model.fail($sformatf("tier %0d ring burst", tier), $sformatf("%0d beats at 0x%0h", beats, addr));
+    endfunction
+
+    // A tier time-major beat at its write response: the strobed bytes, and the poison of a failed write
+    function void tm_write(int tier, longint unsigned addr, logic [AXI_DATA_W-1:0] data,
+                           logic [AXI_STRB_W-1:0] strobe, bit error);
+      longint unsigned key;
+      tier_beat_t expected;
+      bit same;
+      int k;
+      k = tier - 1;
+      key = {addr[31:0], strobe};
+      if (!tm_expected[k].exists(key) || tm_expected[k][key].size() == 0) begin
+        ref_model.reject($sformatf("tier %0d ring beat", tier),
+                         $sformatf("unexpected at 0x%0h with strobe %08h", addr, strobe));
+        return;
+      end
+      expected = tm_expected[k][key].pop_front();
+      if (tm_expected[k][key].size() == 0) tm_expected[k].delete(key);
+      same = 1;
+      for (int b = 0; b < AXI_STRB_W; b++) if (strobe[b] && data[8*b+:8] != expected.data[8*b+:8]) same = 0;
+      if (!ref_model.pass(same))
+        ref_model.fail($sformatf("tier %0d ring beat", tier),
+                       $sformatf("at 0x%0h strobe %08h: %064h, expected %064h", addr, strobe, data, expected.data));
+      if (error) tiers[k].tile_poison[expected.number] = 1;
+    endfunction
+
+    // Run stage 1 of the oldest waiting pass, as its first stage-1 beat shows that it started
+    function void start_stage1(int k);
+      chl_tier_pass pass;
+      chl_tier_block input_block;
+      pass = stage1_passes[k].pop_front();
+      input_block = stage1_blocks[k].pop_front();
+      tiers[k].run_stage1(input_block, pass);
+      foreach (pass.s1_beats[b]) s1_expected[k][pass.s1_beats[b].addr] = pass.s1_beats[b].data;
+      stage2_blocks[k].push_back(input_block);
+      stage2_passes[k].push_back(pass);
+    endfunction
+
+    // A tier stage-1 beat: the sums, and the poison of its slot when the write failed
+    function void s1_write(int tier, longint unsigned addr, logic [AXI_DATA_W-1:0] data, bit error);
+      int k;
+      int stream;
+      int slot;
+      chl_tier_pass pass;
+      k = tier - 1;
+      if (!s1_expected[k].exists(addr)) begin
+        if (stage1_passes[k].size() == 0) begin
+          ref_model.reject($sformatf("tier %0d stage-1 beat", tier), $sformatf("at 0x%0h with no pass waiting", addr));
+          return;
+        end
+        start_stage1(k);
+      end
+      if (!s1_expected[k].exists(addr)) begin
+        ref_model.reject($sformatf("tier %0d stage-1 beat", tier), $sformatf("unexpected address 0x%0h", addr));
+        return;
+      end
+      if (!ref_model.pass(data == s1_expected[k][addr]))
+        ref_model.fail($sformatf("tier %0d stage-1 beat", tier),
+                       $sformatf("at 0x%0h: %064h, expected %064h", addr, data, s1_expected[k][addr]));
+      s1_expected[k].delete(addr);
+      if (!error) return;
+      stream = int'((addr - tiers[k].s1_base) / (512 * longint'(tiers[k].s1_blocks)));
+      slot = int'(((addr - tiers[k].s1_base) / 32) % (16 * tiers[k].s1_blocks) / 16);
+      tiers[k].s1_poison[stream*tiers[k].s1_blocks+slot] = 1;
+      pass = stage2_passes[k][stage2_passes[k].size()-1];
+      pass.fault = 1;
+    endfunction
+
+    // Stage 2, search and clustering of the oldest pass at its first sample, with the records after the base's
+    function void start_stage2(int k);
+      chl_tier_pass pass;
+      chl_tier_block input_block;
+      while (stage2_passes[k].size() == 0 && stage1_passes[k].size() > 0) start_stage1(k);
+      pass = stage2_passes[k].pop_front();
+      input_block = stage2_blocks[k].pop_front();
+      input_block.base_storm = ref_model.any_searched && ref_model.last_searched_index == input_block.index &&
+          ref_model.clu.storm;
+      tiers[k].run_stage2(input_block, pass, ref_model.next_sequence);
+      foreach (pass.records[r]) begin
+        cand_record_t record;
+        record = pass.records[r];
+        ref_model.expected_record[record.sequence_number] = pass.records[r];
+        ref_model.records_expected++;
+      end
+      ref_model.bump("SPAN", pass.span_hits);
+      dd_passes[k].push_back(pass);
+      hit_passes[k].push_back(pass);
+    endfunction
+
+    // A dedispersed sample of a tier pass: global trial, offset from the first lead-in sample, value, flag, fault
+    function void dd_sample(int tier, int dm, int time_offset, int value, bit flag, bit fault);
+      chl_tier_pass pass;
+      int k;
+      int samples;
+      int place;
+      int trial;
+      k = tier - 1;
+      if (dd_passes[k].size() == 0 || dd_next[k] == 0) begin
+        if (dd_passes[k].size() == 0) begin
+          if (stage2_passes[k].size() == 0 && stage1_passes[k].size() == 0) begin
+            ref_model.reject($sformatf("tier %0d sample", tier), "with no pass waiting");
+            return;
+          end
+          start_stage2(k);
+        end
+      end
+      pass = dd_passes[k][0];
+      samples = pass.samples();
+      place = dd_next[k];
+      trial = place / samples;
+      if (!ref_model.pass(dm == tiers[k].first_dm + trial && time_offset == place % samples &&
+                          flag == pass.dd_flag[place] && value == pass.dd_value[place] &&
+                          fault == pass.trial_fault[trial]))
+        ref_model.fail($sformatf("tier %0d sample", tier),
+                       $sformatf("block %0d: dm %0d offset %0d value %0d flag %0d fault %0d, expected dm %0d offset %0d value %0d flag %0d fault %0d",
+                                 pass.index, dm, time_offset, value, flag, fault, tiers[k].first_dm + trial,
+                                 place % samples, pass.dd_value[place], pass.dd_flag[place], pass.trial_fault[trial]));
+      dd_next[k]++;
+      if (dd_next[k] == pass.dd_flag.size()) begin
+        void'(dd_passes[k].pop_front());
+        dd_next[k] = 0;
+      end
+    endfunction
+
+    // A hit stream record of a tier pass, markers included
+    function void hit(tier_hit_t h);
+      chl_tier_pass pass;
+      tier_hit_t expected;
+      int k;
+      k = h.tier - 1;
+      if (h.tier < 1 || h.tier > NUM_TIERS || hit_passes[k].size() == 0) begin
+        ref_model.reject("tier hit", $sformatf("tier %0d dm %0d with no pass searched", h.tier, h.dm));
+        return;
+      end
+      pass = hit_passes[k][0];
+      expected = pass.hits[hit_next[k]];
+      if (!ref_model.pass(h == expected))
+        ref_model.fail($sformatf("tier %0d hit", h.tier),
+                       $sformatf("block %0d: kind %0d dm %0d offset %0d width %0d snr %0d fault %0d, expected kind %0d dm %0d offset %0d width %0d snr %0d fault %0d",
+                                 pass.index, h.kind, h.dm, h.time_offset, h.width_code, h.snr, h.fault, expected.kind,
+                                 expected.dm, expected.time_offset, expected.width_code, expected.snr, expected.fault));
+      hit_next[k]++;
+      if (hit_next[k] == pass.hits.size()) begin
+        void'(hit_passes[k].pop_front());
+        hit_next[k] = 0;
+      end
+    endfunction
+
+    // Every expected tier beat, sample and hit seen, once the block is idle
+    function void final_check();
+      for (int k = 0; k < NUM_TIERS; k++) begin
+        int beats;
+        beats = 0;
+        foreach (tm_expected[k][key]) beats += tm_expected[k][key].size();
+        void'(ref_model.pass(beats == 0 && s1_expected[k].size() == 0 && stage1_passes[k].size() == 0 &&
+                             stage2_passes[k].size() == 0 && dd_passes[k].size() == 0 && hit_passes[k].size() == 0));
+        if (beats != 0 || s1_expected[k].size() != 0 || stage1_passes[k].size() != 0 || stage2_passes[k].size() != 0 ||
+            dd_passes[k].size() != 0 || hit_passes[k].size() != 0)
+          ref_model.fail($sformatf("tier %0d missing", k + 1),
+                         $sformatf("%0d ring beats, %0d stage-1 beats, %0d passes before stage 2, %0d passes with samples or hits left",
+                                   beats, s1_expected[k].size(), stage1_passes[k].size() + stage2_passes[k].size(),
+                                   dd_passes[k].size() + hit_passes[k].size()));
+        if (tiers[k].errors != 0) ref_model.reject($sformatf("tier %0d model", k + 1),
+                                                   $sformatf("%0d internal errors", tiers[k].errors));
+      end
+    endfunction
+
+    function longint unsigned counter(int tier, int n);
+      return tiers[tier-1].counter(n);
     endfunction
   endclass
 
