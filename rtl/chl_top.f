@@ -2,7 +2,6 @@ rtl/chl_pkg.sv
 rtl/chl_tier_pkg.sv
 rtl/chl_norm_gain_pkg.sv
 rtl/chl_clu_pkg.sv
-rtl/chl_tier_pkg.sv
 rtl/chl_cand_if.sv
 rtl/chl_clu_cluster_if.sv
 rtl/chl_clu_scan_if.sv
