@@ -467,18 +467,12 @@ Downsampling tiers
 The tier plan was reviewed by a reviewer who had no part in it and worked
 cases through it. Its first version ran each tier once per super-block of 256
 tier samples, staggered so that at most one tier pass followed a base block.
-Rows T1 to T5 are that review's findings, and rows T6 to T10 were found while
+Rows T1 to T5 are that review's findings, and rows T6 to T13 were found while
 the tiers were specified. Each fix is in the interface specification
-(Downsampling tiers). Rows T-sb2-1 and T-sb2-2 were found while stage 2's
-tier passes were built. A test named below has not been run yet unless its row
-says so, because most tier units are not yet in the RTL or the reference
-model.
-(Downsampling tiers). None of the tests named in rows T1 to T13 has been run
-yet, because the tiers are not yet in the RTL or the reference model. The rows
-T-mem1 to T-mem3 were found while the memory engine's tier part was built, and
-their tests pass.
-(Downsampling tiers). None of the tests named in rows T1 to T13 has been run
-yet, because the tiers are not yet in the RTL or the reference model.
+(Downsampling tiers). Rows named after a unit (T-sb2-1, T-mem1 and the like)
+were found while that unit's tier part was built. A row's test has been run
+where the row gives its result, and the tier top-level tests are named in
+Tier top-level tests below.
 
 .. list-table::
    :header-rows: 1
