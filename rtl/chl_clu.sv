@@ -15,6 +15,7 @@ module chl_clu
     output logic release_block,
     output logic release_storm,
     output logic [INDEX_W-1:0] release_index,
+    output logic [TIER_W-1:0] release_tier,
     output logic [NUM_EVENTS-1:0] events
 );
 
@@ -29,12 +30,35 @@ module chl_clu
   logic scan_open;
   logic have_previous;
   logic [INDEX_W-1:0] current_index;
-  logic [INDEX_W-1:0] previous_index;
   logic [INDEX_W-1:0] next_index;
   logic [INDEX_W/2:0] next_low;
   logic contiguous;
   logic reopen;
   logic marker;
+  logic scan_start;
+
+  // Pass and tier contexts
+  logic [TIER_W-1:0] pass_tier;
+  logic [BLOCK_W:0] pass_length;
+  logic [INDEX_W-1:0] current_base;
+  logic [INDEX_W-1:0] previous_base[NUM_PASSES];
+  logic block_contiguous;
+  logic [SEQUENCE_W-1:0] block_sequence;
+  logic [NUM_TIERS-1:0] context_valid;
+  logic [SEQUENCE_W-1:0] context_stamp[NUM_TIERS];
+  logic [NUM_TIERS-1:0] tier_selected;
+  logic tier_kept;
+  logic enable_seen;
+  logic [TIER_W-1:0] live_tier;
+  logic [CLUSTER_W:0] swap_count;
+  logic [CLUSTER_W-1:0] swap_slot;
+  logic [MAX_CLUSTERS-1:0] swap_hot;
+  logic swap_read;
+  logic load;
+  logic load_kept;
+  context_t saved;
+  context_t restored;
+  logic [$bits(context_t)-1:0] restored_bits;
 
   // Hit decisions
   logic scan_hit;
@@ -48,9 +72,13 @@ module chl_clu
 
   // Slots, storm measure and close path
   logic [MAX_CLUSTERS-1:0] pick_mask;
+  logic [MAX_CLUSTERS-1:0] close_pick_mask;
   logic [MAX_CLUSTERS-1:0] pick_hot;
   cluster_t picked;
   logic pick_carries;
+  logic pick_parked;
+  logic record_sent;
+  logic [TIER_W-1:0] sent_tier;
   logic close_step;
   logic park;
   logic block_done;
@@ -91,8 +119,38 @@ module chl_clu
   assign scan.consume = scan_hit ||
       (state == ST_CLOSE && close_mask == '0 && close_mode == CLOSE_DM_END) || state == ST_RELEASE;
 
-  // Step through records
-  assign contiguous = have_previous && scan.hit.block_index == next_index;
+  // Step through records. The base continues its stream when the block follows the one before,
+  // and a tier when its context is kept and the base pass of the block continued.
+  assign scan_start = state == ST_IDLE && scan.valid && !scan_open;
+
+  always_comb begin
+    for (int k = 0; k < NUM_TIERS; k++) tier_selected[k] = scan.hit.tier == TIER_W'(k + 1);
+  end
+
+  always_comb begin
+    tier_kept = 1'b0;
+    for (int k = 0; k < NUM_TIERS; k++) begin
+      if (tier_selected[k] && context_valid[k] && context_stamp[k] == block_sequence) begin
+        tier_kept = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_tier   <= '0;
+      pass_length <= pass_span('0);
+      contiguous  <= 1'b0;
+    end else if (scan_start) begin
+      pass_tier   <= scan.hit.tier;
+      pass_length <= pass_span(scan.hit.tier);
+      if (scan.hit.tier == '0) begin
+        contiguous <= have_previous && scan.hit.block_index == next_index;
+      end else begin
+        contiguous <= tier_kept && block_contiguous;
+      end
+    end
+  end
 
   // Queue the carried clusters instead of opening them again after a stream start or a flush
   assign reopen = contiguous && !scan.hit.flush;
@@ -107,7 +165,9 @@ module chl_clu
     end else begin
       unique case (state)
         ST_IDLE: begin
-          if (scan.valid && !scan_open) begin
+          if (scan_start && scan.hit.tier != live_tier) begin
+            state <= ST_LOAD;
+          end else if (scan_start) begin
             state <= ST_START;
           end else if (scan.valid && scan.hit.kind == HIT_DM_END) begin
             close_mask <= clusters.open_mask & scan.dm_passed;
@@ -118,6 +178,9 @@ module chl_clu
             close_mode <= CLOSE_BLOCK_END;
             state <= ST_CLOSE;
           end
+        end
+        ST_LOAD: begin
+          if (swap_count == (CLUSTER_W + 1)'(MAX_CLUSTERS)) state <= ST_START;
         end
         ST_START: begin
           scan_open <= 1'b1;
@@ -141,7 +204,7 @@ module chl_clu
         end
         ST_RELEASE: begin
           scan_open <= 1'b0;
-          have_previous <= 1'b1;
+          if (pass_tier == '0) have_previous <= 1'b1;
           state <= ST_IDLE;
         end
         default: state <= ST_IDLE;
@@ -149,13 +212,99 @@ module chl_clu
     end
   end
 
+  // Swap the context of the pass that ran last for the one of the starting pass, one slot a
+  // cycle: read the incoming slot, then write it over the flops as the outgoing slot is saved
+  assign swap_read = state == ST_LOAD && swap_count != (CLUSTER_W + 1)'(MAX_CLUSTERS);
+  assign load = state == ST_LOAD && swap_count != '0;
+  assign swap_slot = CLUSTER_W'(swap_count - 1'b1);
+  assign swap_hot = load ? MAX_CLUSTERS'(1) << swap_slot : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_tier  <= '0;
+      swap_count <= '0;
+    end else if (state == ST_LOAD) begin
+      swap_count <= swap_count + 1'b1;
+      if (swap_count == (CLUSTER_W + 1)'(MAX_CLUSTERS)) live_tier <= pass_tier;
+    end else begin
+      swap_count <= '0;
+    end
+  end
+
+  // Drop a tier context that is not valid or stamped for another block: it restores with no
+  // parked cluster and an empty short list
+  always_ff @(posedge clk) begin
+    if (!rst_n) load_kept <= 1'b0;
+    else if (scan_start) load_kept <= scan.hit.tier == '0 || tier_kept;
+  end
+
+  assign saved.parked  = pick_parked;
+  assign saved.cluster = picked;
+
+  chl_ram_1w1r #(
+      .DEPTH(CONTEXT_DEPTH),
+      .WIDTH($bits(context_t))
+  ) u_contexts (
+      .clk(clk),
+      .wr_en(load),
+      .wr_addr({live_tier, swap_slot}),
+      .wr_data(saved),
+      .rd_en(swap_read),
+      .rd_addr({pass_tier, swap_count[CLUSTER_W-1:0]}),
+      .rd_data(restored_bits)
+  );
+
+  assign restored = restored_bits;
+
+  // Stamp each tier context for the next block when its pass ends. Contexts of a tier that had
+  // no pass in the block before are cleared as the base pass starts, so that a short stamp never
+  // wraps onto a stale one.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_seen <= 1'b0;
+      block_sequence <= '0;
+      block_contiguous <= 1'b0;
+    end else begin
+      enable_seen <= cfg.enable;
+      if (scan_start && scan.hit.tier == '0) begin
+        block_sequence   <= block_sequence + 1'b1;
+        block_contiguous <= have_previous && scan.hit.block_index == next_index;
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NUM_TIERS; k++) begin : g_context
+    logic saving;
+
+    assign saving = state == ST_RELEASE && pass_tier == TIER_W'(k + 1);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        context_valid[k] <= 1'b0;
+      end else if (cfg.enable && !enable_seen) begin
+        context_valid[k] <= 1'b0;
+      end else if (scan_start && scan.hit.tier == '0) begin
+        if (context_stamp[k] != block_sequence + 1'b1) context_valid[k] <= 1'b0;
+      end else if (saving) begin
+        context_valid[k] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (saving) context_stamp[k] <= block_sequence + 1'b1;
+    end
+  end
+
   // Add the block length in two halves. The low half is formed from the index a cycle ahead,
   // which holds because the release comes at least three cycles after the start.
   always_ff @(posedge clk) begin
-    if (state == ST_START) current_index <= scan.hit.block_index;
+    if (state == ST_START) begin
+      current_index <= scan.hit.block_index;
+      current_base  <= scan.hit.block_index >> scan.hit.tier;
+    end
     next_low <= {1'b0, current_index[INDEX_W/2-1:0]} + (INDEX_W / 2 + 1)'(BLOCK_SPECTRA);
-    if (state == ST_RELEASE) begin
-      previous_index <= current_index;
+    if (state == ST_RELEASE) previous_base[pass_tier] <= current_base;
+    if (state == ST_RELEASE && pass_tier == '0) begin
       next_index <= {
         current_index[INDEX_W-1:INDEX_W/2] + (INDEX_W / 2)'(next_low[INDEX_W/2]),
         next_low[INDEX_W/2-1:0]
@@ -168,16 +317,22 @@ module chl_clu
       .clk(clk),
       .rst_n(rst_n),
       .delta_t(cfg.clu_delta_t),
+      .pass_length(pass_length),
       .reopen_start(state == ST_START && reopen),
       .close_step(close_step),
       .park(park),
       .vetoed_done(block_done && block_vetoed),
       .pick_mask(pick_mask),
+      .load(load),
+      .load_hot(swap_hot),
+      .load_parked(restored.parked && load_kept),
+      .load_cluster(restored.cluster),
       .scan(scan.update),
       .clusters(clusters.store),
       .pick_hot(pick_hot),
       .picked(picked),
       .pick_carries(pick_carries),
+      .pick_parked(pick_parked),
       .free_none(free_none),
       .joins_carried(joins_carried)
   );
@@ -189,6 +344,8 @@ module chl_clu
       .delta_t(cfg.clu_delta_t),
       .storm_limit(cfg.storm_limit),
       .block_start(state == ST_START),
+      .pass_tier(pass_tier),
+      .pass_length(pass_length),
       .contiguous(contiguous),
       .marker(marker),
       .time_offset(scan.hit.time_offset),
@@ -209,6 +366,8 @@ module chl_clu
       .clk(clk),
       .rst_n(rst_n),
       .delta_t(cfg.clu_delta_t),
+      .pass_tier(pass_tier),
+      .pass_length(pass_length),
       .state(state),
       .close_mode(close_mode),
       .close_mask(close_mask),
@@ -221,11 +380,22 @@ module chl_clu
       .lost_hit(opens && free_none),
       .record_fault(state == ST_IDLE && scan.valid && scan_open && scan.hit.fault),
       .current_index(current_index),
-      .previous_index(previous_index),
+      .current_base(current_base),
+      .previous_base(previous_base[pass_tier]),
       .block_hits(block_hits),
+      .load(load),
+      .swap_slot(swap_slot),
+      .load_listed(restored.listed && load_kept),
+      .load_vetoed(restored.vetoed && load_kept),
+      .load_window(restored.window),
+      .load_bounds(restored.bounds),
+      .saved_listed(saved.listed),
+      .saved_vetoed(saved.vetoed),
+      .saved_window(saved.window),
+      .saved_bounds(saved.bounds),
       .short_list(short_list.store),
       .cand_out(cand_out),
-      .pick_mask(pick_mask),
+      .pick_mask(close_pick_mask),
       .close_step(close_step),
       .park(park),
       .block_done(block_done),
@@ -233,24 +403,33 @@ module chl_clu
       .skip(skip),
       .release_block(release_block),
       .release_storm(release_storm),
-      .release_index(release_index)
+      .release_index(release_index),
+      .release_tier(sent_tier),
+      .record_sent(record_sent)
   );
 
+  // Pick each slot in turn for the context save
+  assign pick_mask = close_pick_mask | swap_hot;
+  assign release_tier = sent_tier;
+
   // Count absorbed hits, span hits and vetoes a cycle late, so the hit compare stays off the
-  // counter inputs
+  // counter inputs. The base pass counts in the base counters, every tier in its own, and span
+  // hits of every pass in SPAN. Base records are counted by the output.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       events <= '0;
     end else begin
       events <= '0;
-      events[int'(EV_ABSORBED)] <= absorbed;
-      events[int'(EV_VETO)] <= skip;
+      events[int'(EV_ABSORBED)] <= absorbed && pass_tier == '0;
+      events[int'(EV_VETO)] <= skip && sent_tier == '0;
       events[int'(EV_SPAN)] <= span_hit;
+      for (int k = 0; k < NUM_TIERS; k++) begin
+        events[int'(EV_TIER1_ABSORBED)+TIER_EVENTS*k] <= absorbed && pass_tier == TIER_W'(k + 1);
+        events[int'(EV_TIER1_VETO)+TIER_EVENTS*k] <= skip && sent_tier == TIER_W'(k + 1);
+        events[int'(EV_TIER1_CANDIDATES)+TIER_EVENTS*k] <= record_sent &&
+            sent_tier == TIER_W'(k + 1);
+      end
     end
   end
-
-  // Every pass reaching clustering is a base pass until the tier contexts are built
-  (* maybe_unused *)
-  wire unused_tier = ^scan.hit.tier;
 
 endmodule

@@ -7,6 +7,8 @@ module chl_clu_close
     input logic clk,
     input logic rst_n,
     input logic [7:0] delta_t,
+    input logic [TIER_W-1:0] pass_tier,
+    input logic [BLOCK_W:0] pass_length,
     input state_e state,
     input close_e close_mode,
     input logic [MAX_CLUSTERS-1:0] close_mask,
@@ -19,8 +21,19 @@ module chl_clu_close
     input logic lost_hit,
     input logic record_fault,
     input logic [INDEX_W-1:0] current_index,
-    input logic [INDEX_W-1:0] previous_index,
+    input logic [INDEX_W-1:0] current_base,
+    input logic [INDEX_W-1:0] previous_base,
     input logic [BLOCK_HITS_W-1:0] block_hits,
+    input logic load,
+    input logic [CLUSTER_W-1:0] swap_slot,
+    input logic load_listed,
+    input logic load_vetoed,
+    input window_t load_window,
+    input bounds_t load_bounds,
+    output logic saved_listed,
+    output logic saved_vetoed,
+    output window_t saved_window,
+    output bounds_t saved_bounds,
     chl_clu_short_if.store short_list,
     chl_cand_if.source cand_out,
     output logic [MAX_CLUSTERS-1:0] pick_mask,
@@ -31,7 +44,9 @@ module chl_clu_close
     output logic skip,
     output logic release_block,
     output logic release_storm,
-    output logic [INDEX_W-1:0] release_index
+    output logic [INDEX_W-1:0] release_index,
+    output logic [TIER_W-1:0] release_tier,
+    output logic record_sent
 );
 
   offset_t reach_edge;
@@ -52,6 +67,7 @@ module chl_clu_close
   logic [INDEX_HIGH_W-1:0] written_high_up;
   logic [INDEX_HIGH_W-1:0] written_high_down;
   logic written_restart;
+  logic [TIER_W-1:0] written_tier;
   logic [INDEX_SPLIT:0] peak_low;
   logic [INDEX_HIGH_W-1:0] peak_high;
   cand_t closing_cand;
@@ -81,12 +97,13 @@ module chl_clu_close
   logic pending_overflow;
   logic pending_fault;
   logic [INDEX_W-1:0] pending_index;
+  logic [TIER_W-1:0] pending_tier;
   logic [BLOCK_HITS_W-1:0] pending_hits;
   logic hand_over;
   logic [QUEUE_W-1:0] wr_ptr;
   logic [QUEUE_W:0] queue_level;
 
-  always_ff @(posedge clk) reach_edge <= WINDOW_W'(BLOCK_SPECTRA) - WINDOW_W'(delta_t);
+  always_ff @(posedge clk) reach_edge <= WINDOW_W'(pass_length) - WINDOW_W'(delta_t);
 
   // Close the lowest cluster of the close mask, or drop the lowest of the drop mask. The close
   // mask is empty during the keep walk, and the drop mask is cleared when the walk ends.
@@ -96,7 +113,7 @@ module chl_clu_close
   assign queue_room = !queue_full || block_queued == (QUEUE_W + 1)'(CAND_QUEUE_DEPTH);
   assign close_step = state == ST_CLOSE && close_mask != '0 && (park || queue_room);
   assign push = close_step && !park && block_queued != (QUEUE_W + 1)'(CAND_QUEUE_DEPTH);
-  assign close_base = close_mode == CLOSE_RESTART ? previous_index : current_index;
+  assign close_base = close_mode == CLOSE_RESTART ? previous_base : current_base;
   assign close_end = state == ST_CLOSE && close_mask == '0 && close_mode == CLOSE_BLOCK_END;
 
   // Hold the closing cluster for a cycle and write its record and short-list entry from the
@@ -114,6 +131,7 @@ module chl_clu_close
       written_high_up <= step_up(close_base[INDEX_W-1:INDEX_SPLIT]);
       written_high_down <= step_down(close_base[INDEX_W-1:INDEX_SPLIT]);
       written_restart <= close_mode == CLOSE_RESTART;
+      written_tier <= pass_tier;
       write_addr <= wr_ptr;
       written_slot <= block_queued[QUEUE_W-1:0];
     end
@@ -136,6 +154,7 @@ module chl_clu_close
     closing_cand.snr = written.peak_snr;
     closing_cand.flags[CAND_FLAG_CARRIED] = written.carried || written_restart;
     closing_cand.flags[CAND_FLAG_FAULT] = written.fault;
+    closing_cand.flags[CAND_FLAG_TIER+:TIER_W] = written_tier;
     closing_cand.hits = written.hits;
     closing_cand.dm_low = written.range.dm_low;
     closing_cand.dm_high = written.range.dm_high;
@@ -224,8 +243,18 @@ module chl_clu_close
         end
       end
       if (drop_write) next_vetoed[keep_slot[QUEUE_W-1:0]] <= 1'b1;
+      if (load) begin
+        next_valid[swap_slot]  <= load_listed;
+        next_vetoed[swap_slot] <= load_vetoed;
+      end
     end
   end
+
+  // Give one entry of the next short list to the context save
+  assign saved_listed = next_valid[swap_slot];
+  assign saved_vetoed = next_vetoed[swap_slot];
+  assign saved_window = next_window[swap_slot];
+  assign saved_bounds = next_bounds[swap_slot];
 
   // Write the next short list through one port: a queued cluster with its reach, a kept entry,
   // or a dropped cluster of a vetoed block. Each is written one block back, ready for the
@@ -233,8 +262,7 @@ module chl_clu_close
   // still those of the block before. The move of the reach is folded into its constant.
   assign list_write = write_valid || keep_write || drop_write;
   assign list_slot = write_valid ? written_slot : keep_slot[QUEUE_W-1:0];
-  assign written_distance = written_restart ? WINDOW_W'(2 * BLOCK_SPECTRA) :
-      WINDOW_W'(BLOCK_SPECTRA);
+  assign written_distance = written_restart ? WINDOW_W'(pass_length) << 1 : WINDOW_W'(pass_length);
 
   always_comb begin
     logic signed [SWEEP_W:0] rise;
@@ -260,9 +288,9 @@ module chl_clu_close
     end else begin
       list_entry.dm_low = moved_source.dm_low;
       list_entry.dm_high = moved_source.dm_high;
-      list_entry.window = shifted(moved_source.window, WINDOW_W'(BLOCK_SPECTRA));
-      list_entry.time_high = moved_source.time_high - WINDOW_W'(BLOCK_SPECTRA);
-      list_entry.reach = moved_source.reach - WINDOW_W'(BLOCK_SPECTRA);
+      list_entry.window = shifted(moved_source.window, WINDOW_W'(pass_length));
+      list_entry.time_high = moved_source.time_high - WINDOW_W'(pass_length);
+      list_entry.reach = moved_source.reach - WINDOW_W'(pass_length);
     end
   end
 
@@ -283,6 +311,9 @@ module chl_clu_close
       next_bounds[list_slot].dm_high <= list_entry.dm_high;
       next_bounds[list_slot].time_high <= list_entry.time_high;
       next_bounds[list_slot].reach <= list_entry.reach;
+    end else if (load) begin
+      next_window[swap_slot] <= load_window;
+      next_bounds[swap_slot] <= load_bounds;
     end
   end
 
@@ -300,6 +331,7 @@ module chl_clu_close
       pending_overflow <= block_overflow;
       pending_fault <= block_fault;
       pending_index <= current_index;
+      pending_tier <= pass_tier;
       pending_hits <= block_hits;
     end
   end
@@ -318,6 +350,7 @@ module chl_clu_close
       .pending_overflow(pending_overflow),
       .pending_fault(pending_fault),
       .pending_index(pending_index),
+      .pending_tier(pending_tier),
       .pending_hits(pending_hits),
       .hand_over(hand_over),
       .wr_ptr(wr_ptr),
@@ -326,7 +359,9 @@ module chl_clu_close
       .cand_out(cand_out),
       .release_block(release_block),
       .release_storm(release_storm),
-      .release_index(release_index)
+      .release_index(release_index),
+      .release_tier(release_tier),
+      .record_sent(record_sent)
   );
 
 endmodule

@@ -28,6 +28,7 @@ module chl_clu_match
   logic in_short;
   reach_t in_reach;
   window_t in_window;
+  hit_t arriving;
   offset_t arriving_time;
   offset_t arriving_width;
   offset_t arriving_base;
@@ -65,15 +66,23 @@ module chl_clu_match
     end
   end
 
+  // Count tier times from the pass's first tier sample, past the lead-in of the boxcar search
+  always_comb begin
+    arriving = hit_in.hit;
+    if (hit_in.hit.tier != '0) begin
+      arriving.time_offset = hit_in.hit.time_offset - BLOCK_W'(LEAD_SAMPLES);
+    end
+  end
+
   // Form the bounds and the window of the arriving hit
-  assign arriving_time = WINDOW_W'(hit_in.hit.time_offset);
+  assign arriving_time = WINDOW_W'(arriving.time_offset);
   assign arriving_width = WINDOW_W'(1) << hit_in.hit.width_code;
   assign arriving_base = arriving_time - WINDOW_W'(hit_in.hit.sweep);
   assign delta_time = WINDOW_W'(delta_t);
 
   always_ff @(posedge clk) begin
     if (hit_in.valid && hit_in.ready) begin
-      pre_hit <= hit_in.hit;
+      pre_hit <= arriving;
       pre_short <= hit_in.hit.sweep < SWEEP_W'(SPAN_SWEEP);
       pre_reach.dm_down <= WIDE_DM_W'(hit_in.hit.dm) - WIDE_DM_W'(delta_dm);
       pre_reach.dm_up <= WIDE_DM_W'(hit_in.hit.dm) + WIDE_DM_W'(delta_dm);

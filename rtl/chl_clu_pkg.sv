@@ -23,13 +23,18 @@ package chl_clu_pkg;
   localparam int SPAN_BLOCKS = 2;
   localparam int SPAN_SWEEP = 2560;
   localparam int SPAN_COUNT_W = $clog2(SPAN_BLOCKS + 1);
+  localparam int LEAD_SAMPLES = MAX_WIDTH;
+  localparam int CONTEXT_DEPTH = NUM_PASSES * MAX_CLUSTERS;
+  localparam int SEQUENCE_W = 4;
+  localparam int CAND_FLAG_TIER = 5;
 
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_START,
     ST_CLOSE,
     ST_RELEASE,
-    ST_KEEP
+    ST_KEEP,
+    ST_LOAD
   } state_e;
 
   typedef enum logic [1:0] {
@@ -119,6 +124,21 @@ package chl_clu_pkg;
     offset_t reach;
   } bounds_t;
 
+  // One slot of a saved context: the cluster and its parked bit, and the next short-list entry
+  typedef struct packed {
+    logic parked;
+    logic listed;
+    logic vetoed;
+    cluster_t cluster;
+    window_t window;
+    bounds_t bounds;
+  } context_t;
+
+  // Tier samples in a pass of the given tier
+  function automatic logic [BLOCK_W:0] pass_span(input logic [TIER_W-1:0] tier);
+    return (BLOCK_W + 1)'(BLOCK_SPECTRA) >> tier;
+  endfunction
+
   function automatic logic [CLUSTER_W-1:0] lowest(input logic [MAX_CLUSTERS-1:0] mask);
     for (int k = 0; k < MAX_CLUSTERS; k++) begin
       if (mask[k]) return CLUSTER_W'(k);
@@ -207,10 +227,13 @@ package chl_clu_pkg;
     return RECORD_W'(difference);
   endfunction
 
-  // Move the start of a range one block back, stopping at the floor
-  function automatic logic signed [EARLY_W-1:0] earlier(input logic signed [EARLY_W-1:0] time_low);
-    if (time_low < EARLY_FLOOR + EARLY_W'(BLOCK_SPECTRA)) return EARLY_FLOOR;
-    return time_low - EARLY_W'(BLOCK_SPECTRA);
+  // Move the start of a range one pass back, stopping at the floor
+  function automatic logic signed [EARLY_W-1:0] earlier(input logic signed [EARLY_W-1:0] time_low,
+                                                        input logic [BLOCK_W:0] length);
+    logic signed [EARLY_W-1:0] distance;
+    distance = signed'(EARLY_W'(length));
+    if (time_low < EARLY_FLOOR + distance) return EARLY_FLOOR;
+    return time_low - distance;
   endfunction
 
 endpackage

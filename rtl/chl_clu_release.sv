@@ -18,6 +18,7 @@ module chl_clu_release
     input logic pending_overflow,
     input logic pending_fault,
     input logic [INDEX_W-1:0] pending_index,
+    input logic [TIER_W-1:0] pending_tier,
     input logic [BLOCK_HITS_W-1:0] pending_hits,
     output logic hand_over,
     output logic [QUEUE_W-1:0] wr_ptr,
@@ -26,11 +27,14 @@ module chl_clu_release
     chl_cand_if.source cand_out,
     output logic release_block,
     output logic release_storm,
-    output logic [INDEX_W-1:0] release_index
+    output logic [INDEX_W-1:0] release_index,
+    output logic [TIER_W-1:0] release_tier,
+    output logic record_sent
 );
 
   localparam int CAND_W = $bits(cand_t);
   localparam int HITS_W = 16;
+  localparam int FLAG_TIER = 5;
 
   typedef enum logic [1:0] {
     OUT_IDLE,
@@ -140,6 +144,7 @@ module chl_clu_release
       active_fault  <= pending_fault;
       active_storm  <= pending_storm;
       release_index <= pending_index;
+      release_tier  <= pending_tier;
     end
     if (out_state == OUT_SEND && !out_valid) begin
       out_cand <= queued;
@@ -151,9 +156,13 @@ module chl_clu_release
       out_cand.flags[CAND_FLAG_FAULT] <= pending_fault;
       out_cand.flags[CAND_FLAG_STORM] <= pending_storm;
       out_cand.flags[CAND_FLAG_OVERFLOW] <= pending_overflow;
+      out_cand.flags[FLAG_TIER+:TIER_W] <= pending_tier;
       out_cand.hits <= pending_hits > BLOCK_HITS_W'(16'hFFFF) ? 16'hFFFF : HITS_W'(pending_hits);
     end
   end
+
+  // Note each record that leaves, for the tier counters
+  assign record_sent = pop || skip;
 
   // Tell the boxcar search which released block was vetoed for a storm
   assign release_storm = release_block && active_storm;

@@ -7,16 +7,22 @@ module chl_clu_slots
     input logic clk,
     input logic rst_n,
     input logic [7:0] delta_t,
+    input logic [BLOCK_W:0] pass_length,
     input logic reopen_start,
     input logic close_step,
     input logic park,
     input logic vetoed_done,
     input logic [MAX_CLUSTERS-1:0] pick_mask,
+    input logic load,
+    input logic [MAX_CLUSTERS-1:0] load_hot,
+    input logic load_parked,
+    input cluster_t load_cluster,
     chl_clu_scan_if.update scan,
     chl_clu_cluster_if.store clusters,
     output logic [MAX_CLUSTERS-1:0] pick_hot,
     output cluster_t picked,
     output logic pick_carries,
+    output logic pick_parked,
     output logic free_none,
     output logic joins_carried
 );
@@ -55,9 +61,9 @@ module chl_clu_slots
   // one-hot, so that no encoder and decoder lie on the park decision.
   assign pick_hot = first(pick_mask);
 
-  // Find every cluster whose peak lies in the block and whose time range reaches within DELTA_T
+  // Find every cluster whose peak lies in the pass and whose time range reaches within DELTA_T
   // of its end, so the park decision needs no compare after the pick
-  always_ff @(posedge clk) carry_edge <= WIDE_REL_W'(BLOCK_SPECTRA) - WIDE_REL_W'(delta_t);
+  always_ff @(posedge clk) carry_edge <= WIDE_REL_W'(pass_length) - WIDE_REL_W'(delta_t);
 
   always_comb begin
     for (int k = 0; k < MAX_CLUSTERS; k++) begin
@@ -67,6 +73,7 @@ module chl_clu_slots
   end
 
   assign pick_carries = (pick_hot & carry_mask) != '0;
+  assign pick_parked  = (pick_hot & clusters.parked_mask) != '0;
 
   always_comb begin
     picked = '0;
@@ -80,6 +87,9 @@ module chl_clu_slots
     if (!rst_n) begin
       clusters.open_mask   <= '0;
       clusters.parked_mask <= '0;
+    end else if (load) begin
+      clusters.parked_mask <= load_parked ? clusters.parked_mask | load_hot :
+          clusters.parked_mask & ~load_hot;
     end else if (reopen_start) begin
       clusters.open_mask   <= clusters.open_mask | clusters.parked_mask;
       clusters.parked_mask <= '0;
@@ -108,12 +118,16 @@ module chl_clu_slots
     assign set_peak = opens || joins && peak_raised[k];
 
     always_ff @(posedge clk) begin
-      if (reopen) begin
+      if (load && load_hot[k]) begin
+        clusters.cluster[k] <= load_cluster;
+      end else if (reopen) begin
         clusters.cluster[k].carried <= 1'b1;
-        clusters.cluster[k].range.time_low <= earlier(clusters.cluster[k].range.time_low);
-        clusters.cluster[k].range.time_high <= clusters.cluster[k].range.time_high - REL_W'(BLOCK_SPECTRA);
-        clusters.cluster[k].peak_time <= clusters.cluster[k].peak_time - REL_W'(BLOCK_SPECTRA);
-        clusters.cluster[k].window <= shifted(clusters.cluster[k].window, WINDOW_W'(BLOCK_SPECTRA));
+        clusters.cluster[k].range.time_low <= earlier(
+            clusters.cluster[k].range.time_low, pass_length
+        );
+        clusters.cluster[k].range.time_high <= clusters.cluster[k].range.time_high - REL_W'(pass_length);
+        clusters.cluster[k].peak_time <= clusters.cluster[k].peak_time - REL_W'(pass_length);
+        clusters.cluster[k].window <= shifted(clusters.cluster[k].window, WINDOW_W'(pass_length));
       end else begin
         if (opens || joins && hit_dm < WIDE_DM_W'(clusters.cluster[k].range.dm_low)) begin
           clusters.cluster[k].range.dm_low <= scan.hit.dm;

@@ -9,6 +9,8 @@ module chl_clu_storm
     input logic [7:0] delta_t,
     input logic [15:0] storm_limit,
     input logic block_start,
+    input logic [TIER_W-1:0] pass_tier,
+    input logic [BLOCK_W:0] pass_length,
     input logic contiguous,
     input logic marker,
     input logic [BLOCK_W-1:0] time_offset,
@@ -38,7 +40,12 @@ module chl_clu_storm
   logic [BLOCK_W-1:0] narrow_last;
   logic [BLOCK_W-1:0] narrow_gap;
   logic new_event;
-  logic [SPAN_COUNT_W-1:0] span_left;
+  logic [BLOCK_W-1:0] run_span;
+  offset_t pass_end[NUM_PASSES];
+  logic [SPAN_COUNT_W-1:0] span_left[NUM_PASSES];
+  offset_t pass_span_end[NUM_PASSES];
+  logic [NUM_PASSES-1:0] pass_absorbing;
+  logic [NUM_PASSES-1:0] set_by_base;
 
   // Find the storm events of a DM trial besides opened clusters: a run of hits split at RUN_SPAN
   // samples, and a narrow hit more than DELTA_T after the previous narrow hit. Hits that continue
@@ -48,7 +55,8 @@ module chl_clu_storm
   assign run_gap = time_offset - run_last;
   assign run_length = time_offset - run_first;
   assign run_break = !trial_seen || run_gap > BLOCK_W'(delta_t);
-  assign run_split = !run_break && run_length >= BLOCK_W'(RUN_SPAN);
+  assign run_span = BLOCK_W'(RUN_SPAN >> pass_tier);
+  assign run_split = !run_break && run_length >= run_span;
   assign narrow = width_code <= WIDTH_CODE_W'(NARROW_CODE);
   assign narrow_gap = time_offset - narrow_last;
   assign narrow_break = narrow && narrow_seen && narrow_gap > BLOCK_W'(delta_t);
@@ -93,26 +101,55 @@ module chl_clu_storm
     end
   end
 
-  // Keep the span of the last storm veto. Its end E is held from the block being scanned and
-  // moves one block back at each start, and the next two blocks of the stream absorb.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      span_end <= SPAN_FLOOR;
-      span_left <= '0;
-      span_absorbing <= 1'b0;
-    end else if (block_done && storm) begin
-      span_end  <= offset_t'(BLOCK_SPECTRA - 1);
-      span_left <= SPAN_COUNT_W'(SPAN_BLOCKS);
-    end else if (block_start && !contiguous) begin
-      span_end <= SPAN_FLOOR;
-      span_left <= '0;
-      span_absorbing <= 1'b0;
-    end else if (block_start) begin
-      if (span_end < SPAN_FLOOR + offset_t'(BLOCK_SPECTRA)) span_end <= SPAN_FLOOR;
-      else span_end <= span_end - offset_t'(BLOCK_SPECTRA);
-      if (span_left != '0) span_left <= span_left - 1'b1;
-      span_absorbing <= span_left != '0;
+  // Keep the span of the last storm veto for each pass, the base and every tier. Its end E is held
+  // from the pass being scanned and moves one pass back at each start of that pass, and the next
+  // two passes of the stream absorb. A base storm veto sets every tier's span as well, with E at
+  // the tier's last sample of the block. It is held one pass further out, because the tier's pass
+  // of the same block is the first to absorb.
+  for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_span
+    logic selected;
+
+    assign selected = pass_tier == TIER_W'(pass);
+    assign pass_end[pass] = offset_t'((BLOCK_SPECTRA >> pass) - 1);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pass_span_end[pass] <= SPAN_FLOOR;
+        span_left[pass] <= '0;
+        pass_absorbing[pass] <= 1'b0;
+        set_by_base[pass] <= 1'b0;
+      end else if (block_done && storm && selected) begin
+        pass_span_end[pass] <= pass_end[pass];
+        span_left[pass] <= SPAN_COUNT_W'(SPAN_BLOCKS);
+        set_by_base[pass] <= 1'b0;
+      end else if (block_done && storm && pass_tier == '0) begin
+        pass_span_end[pass] <= pass_end[pass] + offset_t'(BLOCK_SPECTRA >> pass);
+        span_left[pass] <= SPAN_COUNT_W'(SPAN_BLOCKS);
+        set_by_base[pass] <= 1'b1;
+      end else if (block_start && !contiguous && (pass_tier == '0 || selected && !set_by_base[pass])) begin
+        // A base stream start clears every span, and a tier's own stream start its own unless
+        // the base pass of the same block set it
+        pass_span_end[pass] <= SPAN_FLOOR;
+        span_left[pass] <= '0;
+        pass_absorbing[pass] <= 1'b0;
+        set_by_base[pass] <= 1'b0;
+      end else if (block_start && selected) begin
+        if (pass_span_end[pass] < SPAN_FLOOR + offset_t'(pass_length)) begin
+          pass_span_end[pass] <= SPAN_FLOOR;
+        end else begin
+          pass_span_end[pass] <= pass_span_end[pass] - offset_t'(pass_length);
+        end
+        if (span_left[pass] != '0) span_left[pass] <= span_left[pass] - 1'b1;
+        pass_absorbing[pass] <= span_left[pass] != '0;
+        set_by_base[pass] <= 1'b0;
+      end else if (block_start && pass_tier == '0) begin
+        set_by_base[pass] <= 1'b0;
+      end
     end
   end
+
+  // Give the span of the pass being scanned
+  assign span_end = pass_span_end[pass_tier];
+  assign span_absorbing = pass_absorbing[pass_tier];
 
 endmodule

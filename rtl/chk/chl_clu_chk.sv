@@ -293,7 +293,7 @@ bind chl_clu chl_clu_chk u_chk (
     .rd_en(u_close.u_release.rd_en),
     .rd_ptr(u_close.u_release.rd_ptr),
     .have_previous(have_previous),
-    .previous_index(previous_index),
+    .previous_index(previous_base[0]),
     .next_index(next_index),
     .pop(u_close.u_release.pop),
     .skip(skip),
