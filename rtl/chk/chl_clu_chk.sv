@@ -55,7 +55,16 @@ module chl_clu_chk
     input logic [MAX_CLUSTERS-1:0] match,
     input logic [MAX_CLUSTERS-1:0] dm_passed,
     input logic [7:0] delta_t,
-    input logic [7:0] delta_dm
+    input logic [7:0] delta_dm,
+    input logic [TIER_W-1:0] pass_tier,
+    input logic [BLOCK_W:0] pass_length,
+    input logic [TIER_W-1:0] live_tier,
+    input logic [CLUSTER_W:0] swap_count,
+    input logic load_kept,
+    input logic [MAX_CLUSTERS-1:0] next_valid,
+    input logic [MAX_CLUSTERS-1:0] next_vetoed,
+    input logic [NUM_TIERS-1:0] context_valid,
+    input logic [TIER_W-1:0] release_tier
 );
 
   logic [MAX_CLUSTERS-1:0] peak_early;
@@ -260,6 +269,53 @@ module chl_clu_chk
   assert property (state == ST_IDLE && scan_valid && scanned.kind == HIT_DM_END |->
                    (dm_passed & open_mask) == (rule_passed & open_mask));
 
+  // Tier contexts are swapped only between passes, with nothing open and no record in flight,
+  // one slot a cycle
+  swap_between_passes :
+  assert property (state == ST_LOAD |-> open_mask == '0 && !write_valid && !push);
+
+  swap_length :
+  assert property (state == ST_LOAD && swap_count == (CLUSTER_W + 1)'(MAX_CLUSTERS) |=>
+                   state == ST_START);
+
+  swap_steps :
+  assert property (state == ST_LOAD && swap_count != (CLUSTER_W + 1)'(MAX_CLUSTERS) |=>
+                   state == ST_LOAD && swap_count == $past(
+      swap_count
+  ) + 1'b1);
+
+  live_context_of_pass :
+  assert property (state == ST_START |-> live_tier == pass_tier);
+
+  // A dropped context starts the pass with no parked cluster and an empty short list
+  dropped_context_empty :
+  assert property (state == ST_START && !load_kept |-> parked_mask == '0 && next_valid == '0 &&
+                   next_vetoed == '0);
+
+  base_context_kept :
+  assert property (state == ST_START && pass_tier == '0 |-> load_kept);
+
+  // Only the end of a tier's own pass makes its context valid
+  for (genvar k = 0; k < NUM_TIERS; k++) begin : g_context
+    context_set_by_pass :
+    assert property ($rose(
+        context_valid[k]
+    ) |-> $past(
+        state == ST_RELEASE && pass_tier == TIER_W'(k + 1)
+    ));
+  end
+
+  // Each pass has its own length in tier samples, and its hits lie inside it
+  pass_length_of_tier :
+  assert property (state == ST_START |-> pass_length == (BLOCK_W + 1)'(BLOCK_SPECTRA >> pass_tier));
+
+  hit_inside_pass :
+  assert property (take_hit |-> (BLOCK_W + 1)'(scanned.time_offset) < pass_length);
+
+  // Every record leaves with the tier of the pass being released
+  record_of_released_tier :
+  assert property (cand_valid |-> cand.flags[5+:TIER_W] == release_tier);
+
 endmodule
 
 bind chl_clu chl_clu_chk u_chk (
@@ -314,5 +370,14 @@ bind chl_clu chl_clu_chk u_chk (
     .match(scan.match),
     .dm_passed(scan.dm_passed),
     .delta_t(cfg.clu_delta_t),
-    .delta_dm(cfg.clu_delta_dm)
+    .delta_dm(cfg.clu_delta_dm),
+    .pass_tier(pass_tier),
+    .pass_length(pass_length),
+    .live_tier(live_tier),
+    .swap_count(swap_count),
+    .load_kept(load_kept),
+    .next_valid(u_close.next_valid),
+    .next_vetoed(u_close.next_vetoed),
+    .context_valid(context_valid),
+    .release_tier(release_tier)
 );

@@ -12,6 +12,7 @@ module chl_clu_span_chk
     input logic block_done,
     input logic storm,
     input logic [INDEX_W-1:0] current_index,
+    input logic contiguous,
     input hit_t scanned,
     input logic scan_hit,
     input logic span_hit,
@@ -27,13 +28,15 @@ module chl_clu_span_chk
     input logic [INDEX_W-1:0] release_index
 );
 
-  logic signed [WIDE_INDEX_W-1:0] model_end;
-  logic [1:0] model_left;
-  logic model_absorbing;
-  logic model_valid;
+  logic signed [WIDE_INDEX_W-1:0] model_end[NUM_PASSES];
+  logic [1:0] model_left[NUM_PASSES];
+  logic [NUM_PASSES-1:0] model_absorbing;
+  logic [NUM_PASSES-1:0] model_valid;
+  logic [NUM_PASSES-1:0] model_from_base;
   logic model_previous_valid;
   logic [INDEX_W-1:0] model_previous;
   logic model_continues;
+  logic [TIER_W-1:0] tier;
   logic signed [WIDE_INDEX_W-1:0] hit_first;
   logic rule_short;
   logic rule_span;
@@ -47,44 +50,67 @@ module chl_clu_span_chk
       rst_n
   ));
 
-  // Follow the span in absolute indices: a storm veto ends at I + 255, the next two blocks of
-  // the same stream absorb, and trials with a short sweep absorb in every later block of it
-  assign model_continues = model_previous_valid &&
-      scanned.block_index == model_previous + INDEX_W'(BLOCK_SPECTRA);
+  // Follow the span of each pass in absolute tier samples: a storm veto ends at the pass's last
+  // sample, the next two passes of the same stream absorb, and trials with a short sweep absorb in
+  // every later pass of it. A base storm veto sets every tier's span, which its own stream start
+  // keeps in the same block. The base follows its stream by the block index, and a tier by the
+  // design's own decision, which the testbench checks on the records.
+  assign tier = scanned.tier;
+  assign model_continues = tier == '0 ? model_previous_valid &&
+      scanned.block_index == model_previous + INDEX_W'(BLOCK_SPECTRA) : contiguous;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      model_left <= '0;
-      model_absorbing <= 1'b0;
-      model_valid <= 1'b0;
+      model_left <= '{default: '0};
+      model_absorbing <= '0;
+      model_valid <= '0;
+      model_from_base <= '0;
       model_previous_valid <= 1'b0;
     end else if (block_done) begin
-      model_previous_valid <= 1'b1;
-      model_previous <= current_index;
-      if (storm) begin
-        model_end   <= WIDE_INDEX_W'(current_index) + WIDE_INDEX_W'(BLOCK_SPECTRA - 1);
-        model_left  <= 2'd2;
-        model_valid <= 1'b1;
+      if (tier == '0) begin
+        model_previous_valid <= 1'b1;
+        model_previous <= current_index;
+      end
+      for (int pass = 0; pass < NUM_PASSES; pass++) begin
+        if (storm && (TIER_W'(pass) == tier || tier == '0)) begin
+          model_end[pass] <= WIDE_INDEX_W'(current_index >> pass) +
+              WIDE_INDEX_W'((BLOCK_SPECTRA >> pass) - 1);
+          model_left[pass] <= 2'd2;
+          model_valid[pass] <= 1'b1;
+          model_from_base[pass] <= TIER_W'(pass) != tier;
+        end
       end
     end else if (state == ST_START) begin
-      model_absorbing <= model_continues && model_left != '0;
-      if (!model_continues) model_valid <= 1'b0;
-      if (!model_continues || model_left == '0) model_left <= '0;
-      else model_left <= model_left - 1'b1;
+      for (int pass = 0; pass < NUM_PASSES; pass++) begin
+        if (tier == '0 && !model_continues ||
+            TIER_W'(pass) == tier && !model_continues && !model_from_base[pass]) begin
+          model_valid[pass] <= 1'b0;
+          model_left[pass] <= '0;
+          model_absorbing[pass] <= 1'b0;
+          model_from_base[pass] <= 1'b0;
+        end else if (TIER_W'(pass) == tier) begin
+          model_absorbing[pass] <= model_left[pass] != '0;
+          if (model_left[pass] != '0) model_left[pass] <= model_left[pass] - 1'b1;
+          model_from_base[pass] <= 1'b0;
+        end else if (tier == '0) begin
+          model_from_base[pass] <= 1'b0;
+        end
+      end
     end
   end
 
-  // Find the first spectrum of the hit's boxcar, i - S(d) - w + 1
-  assign hit_first = WIDE_INDEX_W'(current_index) + WIDE_INDEX_W'(scanned.time_offset) -
+  // Find the first sample of the hit's boxcar, j - S(d) - w + 1
+  assign hit_first = WIDE_INDEX_W'(current_index >> tier) + WIDE_INDEX_W'(scanned.time_offset) -
       WIDE_INDEX_W'(scanned.sweep) - (WIDE_INDEX_W'(1) << scanned.width_code) + WIDE_INDEX_W'(1);
   assign rule_short = scanned.sweep < SWEEP_W'(SPAN_SWEEP);
-  assign rule_span = (model_absorbing || (model_valid && rule_short)) && hit_first <= model_end;
+  assign rule_span = (model_absorbing[tier] || (model_valid[tier] && rule_short)) &&
+      hit_first <= model_end[tier];
 
   span_follows_rule :
   assert property (scan_hit |-> span_hit == rule_span);
 
   span_only_absorbing :
-  assert property (span_hit |-> model_absorbing || rule_short);
+  assert property (span_hit |-> model_absorbing[tier] || rule_short);
 
   // A span hit changes no cluster, no short-list entry and no event count
   for (genvar k = 0; k < MAX_CLUSTERS; k++) begin : g_bits
@@ -105,7 +131,10 @@ module chl_clu_span_chk
   assert property (span_hit |=> $stable(short_bits) && $stable(short_valid));
 
   span_counts_no_event :
-  assert property (span_hit |=> $stable(block_events) && !events[int'(EV_ABSORBED)]);
+  assert property (span_hit |=> $stable(
+      block_events
+  ) && !events[int'(EV_ABSORBED)] && !events[int'(EV_TIER1_ABSORBED)] &&
+      !events[int'(EV_TIER2_ABSORBED)] && !events[int'(EV_TIER3_ABSORBED)]);
 
   span_counted :
   assert property (events[int'(EV_SPAN)] == $past(span_hit));
@@ -149,6 +178,7 @@ bind chl_clu chl_clu_span_chk u_span_chk (
     .block_done(block_done),
     .storm(storm),
     .current_index(current_index),
+    .contiguous(contiguous),
     .scanned(scan.hit),
     .scan_hit(scan_hit),
     .span_hit(span_hit),
