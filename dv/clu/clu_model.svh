@@ -54,6 +54,12 @@ class clu_model;
   int delta_t;
   int storm_limit;
 
+  // Pass of this stream: its tier, tier samples per block, and the block's first base index
+  int tier = 0;
+  longint length = BLOCK_SPECTRA;
+  longint first_index;
+  bit span_from_base;
+
   cluster_t slot[SLOTS];
   range_t short_list[$];
   range_t next_short[$];
@@ -189,7 +195,7 @@ class clu_model;
 
   function void close(int k, bit restart, bit listed = 1);
     cand_t c;
-    if (!restart && slot[k].peak_time >= index && slot[k].time_high + delta_t >= index + 256) begin
+    if (!restart && slot[k].peak_time >= index && slot[k].time_high + delta_t >= index + length) begin
       slot[k].open   = 0;
       slot[k].parked = 1;
       slot[k].carries++;
@@ -210,6 +216,7 @@ class clu_model;
     c.snr = SNR_W'(slot[k].peak_snr);
     c.flags[CAND_FLAG_CARRIED] = slot[k].carried || restart;
     c.flags[CAND_FLAG_FAULT] = slot[k].fault;
+    c.flags[6:5] = 2'(tier);
     c.hits = slot[k].hits > 65535 ? 16'hFFFF : 16'(slot[k].hits);
     c.dm_low = DM_W'(slot[k].dm_low);
     c.dm_high = DM_W'(slot[k].dm_high);
@@ -222,8 +229,20 @@ class clu_model;
 
   // A flushed block queues the carried clusters as a stream start does, but keeps its short list
   function void start(longint block_index, bit flush);
-    bit contiguous = have_previous && block_index == previous_index + 256;
-    index = block_index;
+    bit contiguous = have_previous && block_index == previous_index + length;
+    begin_pass(block_index, block_index, flush, contiguous, 0);
+  endfunction
+
+  // Start a pass at the given first tier sample. A dropped context has no parked cluster and no
+  // short list. A stream start clears the span, unless the base pass of the same block set it.
+  function void begin_pass(longint pass_index, longint base_index, bit flush, bit contiguous,
+                           bit dropped);
+    if (dropped) begin
+      foreach (slot[k]) slot[k].parked = 0;
+      next_short.delete();
+    end
+    first_index = base_index;
+    index = pass_index;
     block_hits = 0;
     opened = 0;
     events = 0;
@@ -234,10 +253,11 @@ class clu_model;
     queue.delete();
 
     // Count down the absorbing blocks of the stream, and clear the span at a stream start
-    if (!contiguous) begin
+    if (!contiguous && !span_from_base) begin
       span_left  = 0;
       span_valid = 0;
     end
+    span_from_base = 0;
     absorbing = span_left > 0;
     if (absorbing) span_left--;
 
@@ -261,7 +281,7 @@ class clu_model;
 
   function void hit(hit_t h);
     longint dm = h.dm;
-    longint time_abs = h.block_index + h.time_offset;
+    longint time_abs = index + h.time_offset - (h.tier != 0 ? 64 : 0);
     bit new_run;
     bit span;
     block_hits++;
@@ -276,7 +296,7 @@ class clu_model;
       run_first   = time_abs;
     end else if (time_abs - run_last > delta_t) begin
       run_first = time_abs;
-    end else if (!span && time_abs - run_first >= RUN_SPAN) begin
+    end else if (!span && time_abs - run_first >= (RUN_SPAN >> tier)) begin
       new_run   = 1;
       run_first = time_abs;
     end
@@ -421,11 +441,11 @@ class clu_model;
           0, short_list[j].sweep_high - short_list[j].peak_sweep
       ) + delta_t + 64;
       if (short_list[j].vetoed) begin
-        if (reach >= index + 256) vetoed_expired++;
+        if (reach >= index + length) vetoed_expired++;
         continue;
       end
-      if (reach >= index + 256) begin
-        if (short_list[j].peak_time + delta_t + 64 < index + 256) kept_by_sweep++;
+      if (reach >= index + length) begin
+        if (short_list[j].peak_time + delta_t + 64 < index + length) kept_by_sweep++;
         if (next_short.size() < QUEUE) begin
           range_t entry = short_list[j];
           if (entry.kept > 0) kept_again++;
@@ -457,23 +477,24 @@ class clu_model;
 
     // A storm veto sets the span for the next blocks of the stream, an overflow alone does not
     if (storm) begin
-      span_end   = index + BLOCK_SPECTRA - 1;
+      span_end   = index + length - 1;
       span_left  = SPAN_BLOCKS;
       span_valid = 1;
     end
     release_storm.push_back(storm);
-    release_index.push_back(index);
+    release_index.push_back(first_index);
     block_events[index] = int'(events);
 
     if (storm) note = {note, ", storm"};
     if (overflow) note = {note, ", overflow"};
     if (absorbing) note = {note, ", absorbing"};
-    $display("Model: block 0x%0h with %0d hits, %0d clusters opened, %0d events, %0d queued%s",
-             index, block_hits, opened, events, queue.size(), note);
+    $display("Model: tier %0d block 0x%0h with %0d hits, %0d clusters opened, %0d events, %0d queued%s",
+             tier, index, block_hits, opened, events, queue.size(), note);
     if (storm || overflow) begin
       cand_t v = '0;
-      v.peak_index = index;
+      v.peak_index = first_index;
       v.flags[CAND_FLAG_VETO] = 1;
+      v.flags[6:5] = 2'(tier);
       v.flags[CAND_FLAG_FAULT] = block_fault;
       v.flags[CAND_FLAG_STORM] = storm;
       v.flags[CAND_FLAG_OVERFLOW] = overflow;
@@ -492,5 +513,126 @@ class clu_model;
     previous_index = index;
     have_previous = 1;
     scan_open = 0;
+  endfunction
+endclass
+
+// Tier passes: one stream model for the base and each tier, with the saved tier contexts, their
+// valid bits and stamps, and the spans that a base storm veto sets
+class clu_pass_model;
+  clu_model pass[4];
+  int block_sequence;
+  bit base_contiguous;
+  bit context_valid[4];
+  int context_stamp[4];
+
+  // Expected output of every pass, in release order
+  cand_t released[$];
+  bit release_storm[$];
+  longint release_index[$];
+  int release_tier[$];
+  int absorbed[4];
+  int vetoes[4];
+  int records[4];
+  int span_hits;
+
+  // Cases reached
+  int tier_carried;
+  int tier_reopened;
+  int dropped_parked;
+  int dropped_listed;
+  int restart_queued;
+  int flush_queued;
+  int base_span_set;
+  int tier_span_hits;
+  int tier_storms;
+
+  function new(int delta_dm, int delta_t, int storm_limit);
+    for (int p = 0; p < 4; p++) begin
+      pass[p] = new();
+      pass[p].tier = p;
+      pass[p].length = BLOCK_SPECTRA >> p;
+      pass[p].delta_dm = delta_dm;
+      pass[p].delta_t = delta_t;
+      pass[p].storm_limit = storm_limit;
+      context_valid[p] = 0;
+      context_stamp[p] = 0;
+    end
+  endfunction
+
+  // The tier contexts are dropped when the block enable rises
+  function void enable_rise();
+    for (int p = 1; p < 4; p++) context_valid[p] = 0;
+  endfunction
+
+  static function int parked_count(clu_model m);
+    int count = 0;
+    foreach (m.slot[k]) if (m.slot[k].parked) count++;
+    return count;
+  endfunction
+
+  function void begin_record(hit_t h);
+    clu_model m = pass[h.tier];
+    longint pass_index = h.block_index >> h.tier;
+    if (h.tier == 0) begin
+      bit contiguous = m.have_previous && h.block_index == m.previous_index + BLOCK_SPECTRA;
+      block_sequence++;
+      base_contiguous = contiguous;
+      for (int p = 1; p < 4; p++) begin
+        if (context_stamp[p] != block_sequence) context_valid[p] = 0;
+        pass[p].span_from_base = 0;
+        if (!contiguous) begin
+          pass[p].span_left  = 0;
+          pass[p].span_valid = 0;
+        end
+      end
+      m.begin_pass(pass_index, h.block_index, h.flush, contiguous, 0);
+    end else begin
+      bit kept = context_valid[h.tier] && context_stamp[h.tier] == block_sequence;
+      bit contiguous = kept && base_contiguous;
+      int parked = parked_count(m);
+      if (!kept && parked > 0) dropped_parked++;
+      if (!kept && m.next_short.size() > 0) dropped_listed++;
+      if (kept && !base_contiguous && parked > 0) restart_queued++;
+      if (contiguous && h.flush && parked > 0) flush_queued++;
+      if (contiguous && !h.flush && parked > 0) tier_reopened++;
+      m.begin_pass(pass_index, h.block_index, h.flush, contiguous, !kept);
+    end
+  endfunction
+
+  function void record(hit_t h);
+    clu_model m = pass[h.tier];
+    int spans = m.span_hits;
+    if (!m.scan_open) begin_record(h);
+    m.record(h);
+    span_hits += m.span_hits - spans;
+    if (h.tier != 0) tier_span_hits += m.span_hits - spans;
+    if (h.kind == HIT_BLOCK_END) begin
+      bit storm = m.release_storm[$];
+      if (h.tier != 0) begin
+        context_valid[h.tier] = 1;
+        context_stamp[h.tier] = block_sequence + 1;
+        tier_carried += parked_count(m);
+        if (storm) tier_storms++;
+      end else if (storm) begin
+        // A base storm veto sets every tier's span at the tier's last sample of the block
+        base_span_set++;
+        for (int p = 1; p < 4; p++) begin
+          pass[p].span_end = (h.block_index >> p) + pass[p].length - 1;
+          pass[p].span_left = clu_model::SPAN_BLOCKS;
+          pass[p].span_valid = 1;
+          pass[p].span_from_base = 1;
+        end
+      end
+      foreach (m.released[i]) begin
+        released.push_back(m.released[i]);
+        records[h.tier]++;
+      end
+      release_storm.push_back(storm);
+      release_index.push_back(h.block_index);
+      release_tier.push_back(h.tier);
+      m.released.delete();
+      absorbed[h.tier] = m.absorbed;
+      vetoes[h.tier] = m.vetoes;
+    end
   endfunction
 endclass

@@ -21,6 +21,12 @@ module tb_chl_clu;
   localparam int PAST_SPAN_BLOCK = 34;
   localparam int PAST_SPAN_DM = 15;
   localparam int PAST_SPAN_OFFSET = 127;
+  localparam int TIER_BLOCKS = 12;
+  localparam int TIER_DMS = 64;
+  localparam int TIER_LEAD = 64;
+  localparam int TIER_RESTART_BLOCK = 4;
+  localparam int TIER_MERGE_DM = 5;
+  localparam int TIER_MERGE_TIME = 20;
 
   // Veto expected of a block
   typedef enum int {
@@ -43,6 +49,7 @@ module tb_chl_clu;
   logic release_block;
   logic release_storm;
   logic [INDEX_W-1:0] release_index;
+  logic [TIER_W-1:0] release_tier;
   logic [NUM_EVENTS-1:0] events;
 
   chl_clu u_dut (
@@ -54,6 +61,7 @@ module tb_chl_clu;
       .release_block(release_block),
       .release_storm(release_storm),
       .release_index(release_index),
+      .release_tier(release_tier),
       .events(events)
   );
 
@@ -577,6 +585,203 @@ module tb_chl_clu;
     stream_first[NUM_BLOCKS] = stream.size();
   endtask
 
+  // Tier passes: each block has its base pass and the passes of its enabled tiers, with hits
+  // laid on a grid per pass in tier samples
+  bit tier_grid[TIER_BLOCKS][4][NUM_DMS][BLOCK_SPECTRA];
+  logic [SNR_W-1:0] tier_snr[TIER_BLOCKS][4][NUM_DMS][BLOCK_SPECTRA];
+  logic [WIDTH_CODE_W-1:0] tier_code[TIER_BLOCKS][4][NUM_DMS][BLOCK_SPECTRA];
+  longint tier_index[TIER_BLOCKS];
+  logic [NUM_TIERS-1:0] tier_enable[TIER_BLOCKS];
+  bit tier_flush[TIER_BLOCKS];
+  string tier_name[TIER_BLOCKS];
+  hit_t tier_stream[$];
+  int tier_first[TIER_BLOCKS + 1];
+  int tier_passes[TIER_BLOCKS + 1];
+  clu_pass_model tier_model;
+  int tier_release_tier[$];
+  int tier_phase = 0;
+  int tier_absorbed_events[4];
+  int tier_veto_events[4];
+  int tier_record_events[4];
+  int merge_found[4];
+
+  function automatic int tier_sweep(int tier, int dm);
+    return tier == 0 ? 2 * dm : SWEEP_STEP * dm;
+  endfunction
+
+  function automatic void tier_put(int b, int tier, int dm, int t, int snr, int code);
+    if (t < 0 || t >= (BLOCK_SPECTRA >> tier) || dm < 0 || dm >= NUM_DMS) return;
+    tier_grid[b][tier][dm][t] = 1;
+    tier_snr[b][tier][dm][t]  = SNR_W'(snr);
+    tier_code[b][tier][dm][t] = WIDTH_CODE_W'(code);
+  endfunction
+
+  // Narrow hits 12 samples apart, each opening a cluster of its own
+  function automatic void tier_row(int b, int tier, int dm, int first, int count);
+    for (int k = 0; k < count; k++) tier_put(b, tier, dm, first + 12 * k, 2000, 0);
+  endfunction
+
+  function automatic void build_tier_stimulus();
+    foreach (tier_grid[b, p, d, t]) tier_grid[b][p][d][t] = 0;
+    for (int b = 0; b < TIER_BLOCKS; b++) begin
+      tier_index[b] = 64'h0000_00CD_0000_0000 + longint'(b) * BLOCK_SPECTRA;
+      if (b >= TIER_RESTART_BLOCK) tier_index[b] += 40 * BLOCK_SPECTRA;
+      tier_enable[b] = 3'b111;
+      tier_flush[b] = b == TIER_RESTART_BLOCK + 1;
+      tier_name[b] = "tier passes";
+    end
+    tier_enable[1] = 3'b101;
+
+    // Background in the upper trials of every pass
+    for (int b = 0; b < TIER_BLOCKS; b++) begin
+      for (int p = 0; p < 4; p++) begin
+        for (int i = 0; i < 6; i++) begin
+          tier_put(b, p, draw(44, TIER_DMS - 1), draw(0, (BLOCK_SPECTRA >> p) - 1), draw(1500, 6000),
+                   draw(0, 6));
+        end
+      end
+    end
+
+    // The same hits in the base and tier 1 make a record in each
+    for (int p = 0; p < 2; p++) begin
+      tier_put(0, p, TIER_MERGE_DM, TIER_MERGE_TIME, 4000, 2);
+      tier_put(0, p, TIER_MERGE_DM + 1, TIER_MERGE_TIME + 1, 3000, 2);
+    end
+
+    // Clusters on each tier's pass end are carried: tier 1 into a block that reopens them, tier 2
+    // over a block without its pass, tier 3 over a rise of the block enable
+    tier_put(0, 1, 10, 126, 5000, 1);
+    tier_put(0, 1, 11, 127, 4000, 1);
+    tier_put(1, 1, 11, 1, 6000, 1);
+    tier_put(1, 1, 12, 3, 2000, 1);
+    tier_put(0, 2, 10, 62, 5000, 1);
+    tier_put(2, 2, 10, 1, 3000, 1);
+    tier_put(2, 3, 20, 30, 5000, 1);
+    tier_put(3, 3, 20, 0, 3000, 1);
+    tier_name[0] = "tier contexts carried out, the same hits in the base and tier 1";
+    tier_name[1] = "tier 1 reopens its carried cluster, tier 2 disabled";
+    tier_name[2] = "tier 2 context stamped for another block";
+    tier_name[3] = "tier 3 context invalid after the enable rises";
+
+    // A restart queues tier 1's carried cluster, and a flushed block the next one while its
+    // short list absorbs
+    tier_put(3, 1, 15, 125, 5000, 2);
+    tier_put(TIER_RESTART_BLOCK, 1, 16, 126, 5000, 2);
+    tier_put(TIER_RESTART_BLOCK, 1, 25, 120, 5000, 2);
+    tier_put(TIER_RESTART_BLOCK + 1, 1, 16, 2, 3000, 2);
+    tier_put(TIER_RESTART_BLOCK + 1, 1, 27, 10, 3000, 2);
+    tier_name[TIER_RESTART_BLOCK] = "restart with tier 1 carrying";
+    tier_name[TIER_RESTART_BLOCK+1] = "flushed with tier 1 carrying";
+
+    // Storm in tier 1, then span hits in its next passes
+    tier_row(6, 1, 0, 4, 9);
+    tier_row(6, 1, 10, 4, 9);
+    tier_row(6, 1, 20, 4, 9);
+    tier_put(7, 1, 10, 20, 4000, 0);
+    tier_put(7, 1, 0, 50, 4000, 0);
+    tier_put(8, 1, 30, 10, 4000, 0);
+    tier_name[6] = "storm in tier 1";
+    tier_name[7] = "span hits in tier 1's first absorbing pass";
+
+    // Storm in the base, which sets every tier's span: the tier passes of its block absorb, and
+    // the next ones by the boxcar and sweep
+    for (int k = 0; k < 26; k++) tier_put(8, 0, 0, 5 + 9 * k, 2000, 0);
+    for (int p = 1; p < 4; p++) begin
+      tier_put(8, p, 2, 3, 4000, 0);
+      tier_put(8, p, 12, (BLOCK_SPECTRA >> p) - 2, 4000, 3);
+      tier_put(9, p, 10, 20, 4000, 0);
+      tier_put(9, p, 0, 24, 4000, 0);
+      tier_put(10, p, 30, 10, 4000, 0);
+      tier_put(10, p, 2, 12, 4000, 0);
+    end
+    tier_name[8] = "base storm, tier passes absorb";
+    tier_name[9] = "second absorbing pass of every tier";
+    tier_name[10] = "trials with a short sweep past the absorbing passes";
+    tier_name[11] = "quiet";
+
+    // Build the record stream, pass by pass
+    tier_stream.delete();
+    for (int b = 0; b < TIER_BLOCKS; b++) begin
+      tier_first[b] = tier_stream.size();
+      for (int p = 0; p < 4; p++) begin
+        int trials = p == 0 ? NUM_DMS : TIER_DMS;
+        int lead = p == 0 ? 0 : TIER_LEAD;
+        if (p != 0 && !tier_enable[b][p-1]) continue;
+        for (int d = 0; d < trials; d++) begin
+          for (int t = 0; t < (BLOCK_SPECTRA >> p); t++) begin
+            if (tier_grid[b][p][d][t]) begin
+              tier_stream.push_back('{kind: HIT_HIT, tier: TIER_W'(p), dm: DM_W'(d),
+                                    sweep: SWEEP_W'(tier_sweep(p, d)),
+                                    time_offset: BLOCK_W'(t + lead), width_code: tier_code[b][p][d][t],
+                                    snr: tier_snr[b][p][d][t], block_index: tier_index[b], fault: 1'b0,
+                                    flush: tier_flush[b]});
+            end
+          end
+          tier_stream.push_back('{kind: HIT_DM_END, tier: TIER_W'(p), dm: DM_W'(d), sweep: 0,
+                                time_offset: 0, width_code: 0, snr: 0, block_index: tier_index[b],
+                                fault: 1'b0, flush: tier_flush[b]});
+        end
+        tier_stream.push_back('{kind: HIT_BLOCK_END, tier: TIER_W'(p), dm: DM_W'(trials - 1),
+                              sweep: 0, time_offset: 0, width_code: 0, snr: 0,
+                              block_index: tier_index[b], fault: 1'b0, flush: tier_flush[b]});
+      end
+    end
+    tier_first[TIER_BLOCKS] = tier_stream.size();
+    tier_passes[0] = 0;
+    for (int b = 0; b < TIER_BLOCKS; b++) begin
+      tier_passes[b+1] = tier_passes[b] + 1 + $countones(tier_enable[b]);
+    end
+  endfunction
+
+  task automatic drive_tier(input int first, input int blocks);
+    for (int i = tier_first[first]; i < tier_first[first+blocks]; i++) begin
+      for (int b = first; b < first + blocks; b++) begin
+        if (i == tier_first[b]) begin
+          $display("[%0d] tier block %0d at index 0x%0h, tiers %b: %s", cycle, b, tier_index[b],
+                   tier_enable[b], tier_name[b]);
+        end
+      end
+      while (draw(0, 99) < gap_pct) begin
+        hit.valid <= 1'b0;
+        @(posedge clk);
+      end
+      hit.valid <= 1'b1;
+      hit.hit   <= tier_stream[i];
+      @(negedge clk);
+      while (!hit.ready) @(negedge clk);
+      @(posedge clk);
+    end
+    hit.valid <= 1'b0;
+  endtask
+
+  // Expected output of the tier blocks, with the block enable rising before the given block
+  task automatic run_tier_model(input int rise_block);
+    tier_model = new(cfg.clu_delta_dm, cfg.clu_delta_t, cfg.storm_limit);
+    for (int b = 0; b < TIER_BLOCKS; b++) begin
+      if (b == rise_block) tier_model.enable_rise();
+      for (int i = tier_first[b]; i < tier_first[b+1]; i++) tier_model.record(tier_stream[i]);
+    end
+    model = new();
+    model.released = tier_model.released;
+    model.release_storm = tier_model.release_storm;
+    model.release_index = tier_model.release_index;
+    model.absorbed = tier_model.absorbed[0];
+    model.vetoes = tier_model.vetoes[0];
+    model.span_hits = tier_model.span_hits;
+    tier_release_tier = tier_model.release_tier;
+    expected_cands = model.released.size();
+    $display("Model: %0d tier blocks, %0d records, %0d, %0d, %0d and %0d by pass", TIER_BLOCKS,
+             expected_cands, tier_model.records[0], tier_model.records[1], tier_model.records[2],
+             tier_model.records[3]);
+    $display("Model: %0d tier clusters carried, %0d reopened, %0d queued at a restart, %0d at a flush",
+             tier_model.tier_carried, tier_model.tier_reopened, tier_model.restart_queued,
+             tier_model.flush_queued);
+    $display("Model: %0d contexts dropped with parked clusters, %0d with a short list",
+             tier_model.dropped_parked, tier_model.dropped_listed);
+    $display("Model: %0d tier storms, %0d base storms setting tier spans, %0d tier span hits",
+             tier_model.tier_storms, tier_model.base_span_set, tier_model.tier_span_hits);
+  endtask
+
   // Expected candidates
   clu_model model = new();
   int cand_index = 0;
@@ -780,6 +985,26 @@ module tb_chl_clu;
       end
       cand_index++;
     end
+    if (rst_n && checking && release_block && tier_phase != 0) begin
+      if (releases < tier_release_tier.size()) begin
+        check(int'(release_tier) == tier_release_tier[releases], $sformatf(
+              "release %0d: tier %0d, expected %0d", releases, release_tier,
+              tier_release_tier[releases]));
+      end
+    end
+    if (rst_n && checking && cand.valid && cand.ready && tier_phase != 0 &&
+        !cand.cand.flags[CAND_FLAG_VETO] && cand.cand.dm == DM_W'(TIER_MERGE_DM) &&
+        (cand.cand.peak_index == tier_index[0] + TIER_MERGE_TIME ||
+         cand.cand.peak_index == (tier_index[0] >> 1) + TIER_MERGE_TIME)) begin
+      merge_found[cand.cand.flags[6:5]]++;
+    end
+    if (rst_n && checking) begin
+      for (int k = 0; k < NUM_TIERS; k++) begin
+        if (events[int'(EV_TIER1_ABSORBED)+TIER_EVENTS*k]) tier_absorbed_events[k+1]++;
+        if (events[int'(EV_TIER1_VETO)+TIER_EVENTS*k]) tier_veto_events[k+1]++;
+        if (events[int'(EV_TIER1_CANDIDATES)+TIER_EVENTS*k]) tier_record_events[k+1]++;
+      end
+    end
     if (rst_n && checking && release_block) begin
       if (releases < model.release_index.size()) begin
         check(
@@ -939,6 +1164,58 @@ module tb_chl_clu;
     drive(AFTER_RESET, NUM_BLOCKS - AFTER_RESET);
     $display("[%0d] all records sent after the storm and reset", cycle);
     settle(NUM_BLOCKS - AFTER_RESET);
+
+    // Tier passes, with the block enable rising before tier block 3
+    reset_quietly();
+    cfg.storm_limit = 16'(STORM_LIMIT);
+    cfg.enable = 1'b1;
+    build_tier_stimulus();
+    run_tier_model(3);
+    check(tier_model.tier_carried > 3, "tier stimulus carries clusters in tier passes");
+    check(tier_model.tier_reopened > 0, "tier stimulus reopens a carried tier cluster");
+    check(tier_model.dropped_parked >= 2, "tier stimulus drops two contexts with parked clusters");
+    check(tier_model.restart_queued > 0, "tier stimulus queues a carried tier cluster at a restart");
+    check(tier_model.flush_queued > 0, "tier stimulus queues a carried tier cluster at a flush");
+    check(tier_model.tier_storms > 0, "tier stimulus vetoes a tier pass for a storm");
+    check(tier_model.base_span_set > 0, "tier stimulus sets the tier spans by a base storm");
+    check(tier_model.tier_span_hits > 8, "tier stimulus raises span hits in tier passes");
+    check(tier_model.absorbed[1] > 0, "tier stimulus absorbs hits in a tier short list");
+    check(tier_model.pass[1].flush_absorbed > 0,
+          "tier stimulus absorbs a hit in the kept short list of a flushed tier pass");
+    clear_counts();
+    foreach (tier_absorbed_events[p]) begin
+      tier_absorbed_events[p] = 0;
+      tier_veto_events[p] = 0;
+      tier_record_events[p] = 0;
+      merge_found[p] = 0;
+    end
+    tier_phase = 1;
+    checking = 1;
+    rst_n <= 1'b1;
+    drive_tier(0, 3);
+    wait (releases >= tier_passes[3]);
+    repeat (4) @(posedge clk);
+    cfg.enable <= 1'b0;
+    repeat (4) @(posedge clk);
+    cfg.enable <= 1'b1;
+    repeat (4) @(posedge clk);
+    drive_tier(3, TIER_BLOCKS - 3);
+    $display("[%0d] all tier records sent", cycle);
+    settle(tier_passes[TIER_BLOCKS]);
+    for (int p = 1; p < 4; p++) begin
+      check(tier_absorbed_events[p] == tier_model.absorbed[p], $sformatf(
+            "tier %0d absorbed events %0d, expected %0d", p, tier_absorbed_events[p],
+            tier_model.absorbed[p]));
+      check(tier_veto_events[p] == tier_model.vetoes[p], $sformatf(
+            "tier %0d veto events %0d, expected %0d", p, tier_veto_events[p],
+            tier_model.vetoes[p]));
+      check(tier_record_events[p] == tier_model.records[p], $sformatf(
+            "tier %0d record events %0d, expected %0d", p, tier_record_events[p],
+            tier_model.records[p]));
+    end
+    check(merge_found[0] == 1 && merge_found[1] == 1, $sformatf(
+          "%0d base and %0d tier 1 records for the same hits, expected one each", merge_found[0],
+          merge_found[1]));
     finish();
   end
 
