@@ -585,6 +585,10 @@ module tb_chl_clu;
     stream_first[NUM_BLOCKS] = stream.size();
   endtask
 
+  clu_model model = new();
+  int cand_index = 0;
+  int expected_cands = 0;
+
   // Tier passes: each block has its base pass and the passes of its enabled tiers, with hits
   // laid on a grid per pass in tier samples
   bit tier_grid[TIER_BLOCKS][4][NUM_DMS][BLOCK_SPECTRA];
@@ -783,9 +787,6 @@ module tb_chl_clu;
   endtask
 
   // Expected candidates
-  clu_model model = new();
-  int cand_index = 0;
-  int expected_cands = 0;
   int releases = 0;
   int absorbed_events = 0;
   int veto_events = 0;
