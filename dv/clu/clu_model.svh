@@ -545,6 +545,8 @@ class clu_pass_model;
   int base_span_set;
   int tier_span_hits;
   int tier_storms;
+  int span_kept_at_start;
+  int span_cleared_at_start;
 
   function new(int delta_dm, int delta_t, int storm_limit);
     for (int p = 0; p < 4; p++) begin
@@ -595,6 +597,8 @@ class clu_pass_model;
       if (kept && !base_contiguous && parked > 0) restart_queued++;
       if (contiguous && h.flush && parked > 0) flush_queued++;
       if (contiguous && !h.flush && parked > 0) tier_reopened++;
+      if (!contiguous && m.span_valid && m.span_from_base) span_kept_at_start++;
+      if (!contiguous && m.span_valid && !m.span_from_base) span_cleared_at_start++;
       m.begin_pass(pass_index, h.block_index, h.flush, contiguous, !kept);
     end
   endfunction

@@ -635,6 +635,8 @@ module tb_chl_clu;
       tier_name[b] = "tier passes";
     end
     tier_enable[1] = 3'b101;
+    tier_enable[7] = 3'b011;
+    tier_enable[8] = 3'b101;
 
     // Background in the upper trials of every pass
     for (int b = 0; b < TIER_BLOCKS; b++) begin
@@ -674,6 +676,8 @@ module tb_chl_clu;
     tier_put(TIER_RESTART_BLOCK, 1, 25, 120, 5000, 2);
     tier_put(TIER_RESTART_BLOCK + 1, 1, 16, 2, 3000, 2);
     tier_put(TIER_RESTART_BLOCK + 1, 1, 27, 10, 3000, 2);
+    tier_put(TIER_RESTART_BLOCK, 3, 20, 30, 5000, 6);
+    tier_put(TIER_RESTART_BLOCK + 2, 3, 24, 5, 3000, 6);
     tier_name[TIER_RESTART_BLOCK] = "restart with tier 1 carrying";
     tier_name[TIER_RESTART_BLOCK+1] = "flushed with tier 1 carrying";
 
@@ -685,10 +689,10 @@ module tb_chl_clu;
     tier_put(7, 1, 0, 50, 4000, 0);
     tier_put(8, 1, 30, 10, 4000, 0);
     tier_name[6] = "storm in tier 1";
-    tier_name[7] = "span hits in tier 1's first absorbing pass";
 
-    // Storm in the base, which sets every tier's span: the tier passes of its block absorb, and
-    // the next ones by the boxcar and sweep
+    // Storm in the base, which sets every tier's span: the tier passes of its block absorb, also
+    // that of tier 3, whose stream starts there, and the next ones by the boxcar and sweep. Tier
+    // 2 starts its stream after the storm block, which leaves the base span as it is.
     for (int k = 0; k < 26; k++) tier_put(8, 0, 0, 5 + 9 * k, 2000, 0);
     for (int p = 1; p < 4; p++) begin
       tier_put(8, p, 2, 3, 4000, 0);
@@ -698,7 +702,10 @@ module tb_chl_clu;
       tier_put(10, p, 30, 10, 4000, 0);
       tier_put(10, p, 2, 12, 4000, 0);
     end
-    tier_name[8] = "base storm, tier passes absorb";
+    tier_put(10, 0, NUM_DMS - 1, 10, 4000, 6);
+    tier_put(10, 0, NUM_DMS - 1, 200, 4000, 6);
+    tier_name[7] = "span hits in tier 1's first absorbing pass, tier 3 disabled";
+    tier_name[8] = "base storm, tier passes absorb, tier 2 disabled";
     tier_name[9] = "second absorbing pass of every tier";
     tier_name[10] = "trials with a short sweep past the absorbing passes";
     tier_name[11] = "quiet";
@@ -1180,6 +1187,12 @@ module tb_chl_clu;
     check(tier_model.tier_storms > 0, "tier stimulus vetoes a tier pass for a storm");
     check(tier_model.base_span_set > 0, "tier stimulus sets the tier spans by a base storm");
     check(tier_model.tier_span_hits > 8, "tier stimulus raises span hits in tier passes");
+    check(tier_model.span_kept_at_start > 0,
+          "tier stimulus keeps a base storm's span over a tier stream start in its block");
+    check(tier_model.span_cleared_at_start > 0,
+          "tier stimulus clears a tier's span at its stream start after the storm block");
+    check(tier_model.pass[3].absorbed > 0,
+          "tier stimulus absorbs a hit in the entry of a cluster queued at a flushed tier pass");
     check(tier_model.absorbed[1] > 0, "tier stimulus absorbs hits in a tier short list");
     check(tier_model.pass[1].flush_absorbed > 0,
           "tier stimulus absorbs a hit in the kept short list of a flushed tier pass");
