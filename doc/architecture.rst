@@ -582,8 +582,9 @@ Clustering
 
 ``chl_clu`` holds 32 clusters in flops with block-relative 12-bit times and
 takes one hit per cycle. It keeps the scan sequence (start, close, keep and
-release of a block), the block index and the decision on each scanned record,
-and it is split into four modules around them.
+release of a block), the block index, the swap of the tier contexts and the
+decision on each scanned record, and it is split into four modules around
+them.
 
 .. list-table::
    :header-rows: 1
@@ -678,6 +679,52 @@ is consumed without being taken. It counts in the block's hits and raises the
 the run tracking of its trial (the seen flag, the last hit and, when it
 starts a run, the first hit) but never splits a run, and the narrow tracking
 ignores it.
+
+**Tier passes.** Clustering takes each pass of a block as a scan of its own,
+with the pass's tier held for the whole scan. Times count in tier samples from
+the pass's first tier sample *J*, which the compare stage forms by taking the
+64 lead-in samples off the offset of every tier hit, so the cluster logic is
+the same for every pass. Only the pass length ``L = 256 / D`` changes: it sets
+the carry edge, the reach edge, the shift of parked clusters, short-list
+entries and the veto span at each start, and the run span of ``224 / D``. A
+record of a tier pass carries its peak as the tier sample ``J`` plus the peak
+offset, trials within the pass and times in tier samples, with the tier in
+flag bits 6:5, and the output converts them. A veto record keeps the block's
+first index *I*, as does the release index that the sequencer passes to the
+boxcar search.
+
+The carried clusters and the next short list of the pass that ran last stay
+in the flops. When a pass of another tier starts, a swap of 33 cycles writes
+them, one slot a cycle, into that tier's context in a RAM of 128 words
+(4 contexts of 32 slots, 383 bits a word, 49 Kbit) and reads the starting
+pass's context back into the same flops. With every tier disabled no swap
+takes place and the scan runs as before. Each word holds a slot's cluster
+with its parked bit, and the next short-list entry of the same position with
+its listed and vetoed bits. The RAM sits behind the one-write one-read
+wrapper, because the swap reads one context and writes the other in the same
+cycle.
+
+A tier context has a valid bit and a 4-bit stamp, the sequence number of the
+next block, both in flops. A base pass start counts the block, and it clears
+the valid bit of every tier whose stamp names another block, so that the
+short stamp never wraps onto an old context. A rise of ``CTRL.ENABLE`` and
+reset also clear them. A tier pass keeps its context when the bit is set and
+the stamp matches. A dropped context restores with no parked cluster and an
+empty short list, so its clusters release nothing. A kept context continues
+the tier's stream when the base pass of the same block continued the base
+stream. Otherwise the pass queues the parked clusters with the carried flag,
+with their peaks taken from the tier's previous first sample, as the base
+does at a restart, and a flushed pass queues them and keeps its short list.
+
+Each pass keeps a veto span of its own. A base storm veto also sets every
+tier's span, held one pass length further out, so that the tier's pass of
+the same block is its first absorbing pass. A flag per tier marks such a
+span, which the tier's own stream start in that block keeps. A base stream
+start clears every span. Absorbed hits, vetoes and released records of a
+tier pass raise the tier's own events, base records are counted by the
+output, and span hits of every pass count in ``SPAN``. The tier of each
+released pass leaves with the release (``release_tier``), for the boxcar
+search's tier spans.
 
 Output
 ------
@@ -928,9 +975,10 @@ use, because a tier window reaches back up to 250 blocks.
 
 The boxcar state RAM grows to 2,560 trials. Tier trials need no tail RAM,
 because the lead-in of each pass refills the boxcar history. Clustering
-saves the carried clusters and the short list of each pass into one of four
-contexts (the base and three tiers) in a single-port RAM, with the valid bits
-and resume stamps of the tier contexts in flops. The tier DMF tables extend
+swaps the carried clusters and the short list of the pass that ran last for
+those of the starting pass, through a one-write one-read RAM of four contexts
+(the base and three tiers, 49 Kbit), with the valid bits and resume stamps of
+the tier contexts in flops (see Clustering). The tier DMF tables extend
 the DMF RAM of each bank by 512 entries per tier, and the 32 DMC and 7
 threshold entries of each tier are flops (see Registers).
 
