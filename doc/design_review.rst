@@ -799,6 +799,38 @@ yet, because the tiers are not yet in the RTL or the reference model.
        unchanged.
      - Unit ``out``, phase ``tiers`` (records of every pass, trigger beats
        against the model).
+   * - T-clu1
+     - A tier context whose valid bit is cleared when the tier is enabled
+       would be lost when ``TIER_CTRL.ENABLE`` is cleared and set again
+       between two block starts, where Tier requests that meet keeps it.
+     - low
+     - Clustering sees a tier's enable only as its passes. A context saved
+       in a block is stamped for the next block, and a base pass start clears
+       every context stamped for another one, so a tier that had no pass in
+       the block before always starts with its context dropped. Only a rise
+       of ``CTRL.ENABLE`` and reset clear the bits directly.
+     - Unit ``clu``, tier blocks 1 and 2 (tier 2 off for one block, its
+       carried cluster releases nothing). Passes in both simulators.
+   * - T-clu2
+     - A context stamped with the index of the block that resumes it never
+       matches at a restart, whose index jumps, so the clusters carried into
+       it could not be queued as Tier clustering requires.
+     - medium
+     - The stamp is a sequence number of blocks, counted at each base pass
+       start, as the specification states.
+     - Unit ``clu``, tier block 4 (restart with tier 1 carrying, queued with
+       the carried flag at the tier's previous first sample). Passes in both
+       simulators.
+   * - T-clu3
+     - A base storm veto sets the tier spans after the base pass, ahead of
+       the tier passes of the same block, and the tier's stream may start in
+       that block. Which passes absorb was open.
+     - low
+     - The span ends at the tier's last sample of the block, the tier's pass
+       of that block is its first absorbing pass, and the tier's own stream
+       start in that block keeps the span, as the boxcar search does.
+     - Unit ``clu``, tier blocks 8 to 10 (tier 3 starting its stream in the
+       storm block, tier 2 after it). Passes in both simulators.
 
 The reviewer checked and found to hold: the tier tile and byte map, trial
 numbering and table sizes, tier noise within √2 of the base, the group spread
@@ -1182,3 +1214,29 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   formed block's gap flag, which is loaded by the block's first tile before
   it is read. It is not proved equivalent and carries no waiver, because two
   rows already carry reasons.
+* Clustering's tier passes add the output ``release_tier`` to ``chl_clu``,
+  which the top level does not connect yet, so ``make lint`` stops at
+  Verilator's missing-pin warning on ``u_clu``. With a copy of the top level
+  that wires it to the boxcar search's ``span_tier``, both linters pass. The
+  tier counters ``ABSORBED``, ``VETO`` and ``CANDIDATES`` are raised on
+  ``events`` by clustering, and no top-level test runs a tier pass through
+  clustering yet.
+* The clustering contexts take 49 Kbit (128 words of 383 bits) in a
+  one-write one-read RAM, against the 29 Kbit of the tier budget in the
+  architecture. Each word keeps the sweep windows of the cluster and of the
+  short-list entry, which could be formed again from their peaks after a
+  swap.
+* A tier pass that clustering ends after ``CTRL.ENABLE`` has fallen and
+  risen again saves a valid context, which the next block then resumes. No
+  test covers an enable toggle that short.
+* The veto-span checker of clustering follows a tier's stream by the
+  design's own decision to keep the tier context. That decision is checked
+  only against the unit testbench's model, on the records.
+* Mutant rows ``m015`` and ``m022`` of clustering point at lines that the
+  tier passes moved (now lines 186 of ``chl_clu.sv`` and 115 of
+  ``chl_clu_close.sv``), and ``make mutants-relocate`` has to move them. Rows
+  ``m220`` to ``m229`` were run on a table of their own rows.
+* Clustering has no cover points for its tier cases, because the coverage
+  plan lists every cover point and is kept outside the clustering files. The
+  unit testbench checks that its stimulus reaches each case through the
+  model instead.
