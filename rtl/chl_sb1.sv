@@ -107,7 +107,7 @@ module chl_sb1
   blk_desc_t desc;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [TILES-1:0] zero_tiles;
-  logic [RECENT_W-1:0] block_number;
+  logic [RECENT_W-1:0] pass_number;
   logic [RING_POS_W-1:0] first_pos;
 
   // Pass shape
@@ -276,7 +276,7 @@ module chl_sb1
       .series_offset(series_offset),
       .first_pos(first_pos),
       .zero_tiles(zero_tiles),
-      .block_number(block_number)
+      .pass_number(pass_number)
   );
 
   assign base_pass = desc.tier == '0;
@@ -647,14 +647,14 @@ module chl_sb1
     end
   end
 
-  // Report the run against the block in progress
+  // Report the run against the block or tier slot use in progress
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       poison_valid <= 1'b0;
     end else begin
       poison_valid <= run_close;
     end
-    poison_block <= block_number - 1'b1;
+    poison_block <= pass_number - 1'b1;
     poison_coarse <= run_series[s1_wr.ack_tag[RUN_SLOT_W-1:0]].coarse;
     poison_subband <= run_series[s1_wr.ack_tag[RUN_SLOT_W-1:0]].subband;
     poison_failed  <= run_failed[s1_wr.ack_tag[RUN_SLOT_W-1:0]] || s1_wr.ack_error ||

@@ -35,7 +35,7 @@ module chl_sb1_pass
     // Tiles of the window
     output logic [RING_POS_W-1:0] first_pos,
     output logic [TILES-1:0] zero_tiles,
-    output logic [RECENT_W-1:0] block_number
+    output logic [RECENT_W-1:0] pass_number
 );
 
   localparam int HISTORY_TILES = S1_HISTORY_BLOCKS * TILES_PER_BLOCK;
@@ -52,6 +52,8 @@ module chl_sb1_pass
   logic [TILES-1:0] window_tiles;
   logic [TILES_PER_BLOCK-1:0] block_failed;
   logic [TILES-1:0] pass_failed;
+  logic [RECENT_W-1:0] block_number;
+  logic [RECENT_W-1:0] pass_count[NUM_PASSES];
 
   // Take the descriptor
   always_ff @(posedge clk) begin
@@ -127,6 +129,23 @@ module chl_sb1_pass
     if (!rst_n) block_number <= '0;
     else if (mask_step && desc.tier == '0) block_number <= block_number + 1'b1;
   end
+
+  // Number each tier's slot uses by the passes that start a slot
+  assign pass_count[0] = block_number;
+
+  for (genvar tier = 1; tier < NUM_PASSES; tier++) begin : g_slot_use
+    logic slot_start;
+
+    assign slot_start = mask_step && desc.tier == TIER_W'(tier) && desc.s1_part == '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) pass_count[tier] <= '0;
+      else if (slot_start) pass_count[tier] <= pass_count[tier] + 1'b1;
+    end
+  end
+
+  // Stage 2 files a base run under its block and a tier run under its slot use
+  assign pass_number = pass_count[desc.tier];
 
   // Keep the faults of the 16 tiles before the block in each tier's ring
   for (genvar tier = 0; tier < NUM_PASSES; tier++) begin : g_past_fault
