@@ -317,18 +317,31 @@ module tb_chl_sb1
   bit run_reported_failed[2][NUM_STREAMS];
   int run_wrong_block = 0;
   int blocks_started = 0;
+  int slot_uses[NUM_TIERS] = '{0, 0, 0};
+  int tier_reports = 0;
   int read_poisoned_runs = 0;
+
+  // A base run is filed under its block, a tier run under its tier's slot use
+  function automatic int expected_report_number();
+    if (pass_tier == 0) return blocks_started - 1;
+    return slot_uses[pass_tier-1] - 1;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       blocks_started <= 0;
+      slot_uses <= '{0, 0, 0};
     end else begin
-      // Blocks are numbered by their base passes
+      // Blocks are numbered by their base passes and slot uses by the tier passes at part 0
       if (stage.start && pass_tier == 0) blocks_started <= blocks_started + 1;
+      if (stage.start && pass_tier != 0 && pass_part[0] == 0) begin
+        slot_uses[pass_tier-1] <= slot_uses[pass_tier-1] + 1;
+      end
       if (poison_valid) begin
         run_reports[error_set][poison_coarse*NUM_SUBBANDS+poison_subband]++;
         run_reported_failed[error_set][poison_coarse*NUM_SUBBANDS+poison_subband] = poison_failed;
-        if (poison_block != RECENT_W'(blocks_started - 1)) run_wrong_block++;
+        if (poison_block != RECENT_W'(expected_report_number())) run_wrong_block++;
+        if (pass_tier != 0) tier_reports++;
         if (poison_tier != TIER_W'(pass_tier) || poison_slot != RING_POS_W'(pass_slot[error_set]) ||
             poison_part != TIER_PART_W'(pass_part[error_set]))
           bad_reports++;
@@ -962,6 +975,7 @@ module tb_chl_sb1
       ack_error_pct = 0;
 
       tier_passes();
+      check(tier_reports > 0, "tier runs reported against their slot uses");
       run_block("base after tier passes", 256 * 300, 0, 1'b1, 11, 5, TABLES_PLAIN);
     end
 
