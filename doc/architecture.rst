@@ -8,10 +8,14 @@ takes precedence where the two differ.
 Organization
 ------------
 
-The block has one clock and one synchronous reset. Eleven units talk through
+The block has one clock and one synchronous reset. Twelve units talk through
 SystemVerilog interfaces with modports, declared beside the package
 ``chl_pkg``. The top module ``chl_top`` has flat ports and only wires the units
-together. Every unit has a bound checker module in ``rtl/chk`` that carries its
+together. It builds the register block with the tiers, so ``CONFIG.TIERS``
+reads 1, and gathers the tier counters of stage 1, stage 2 and the boxcar
+search into the event vector. The boxcar search takes every veto span as one
+of the base pass, which also sets the span of every tier, because clustering
+does not yet report the tier of a vetoed pass. Every unit has a bound checker module in ``rtl/chk`` that carries its
 concurrent assertions.
 
 .. list-table::
@@ -63,6 +67,19 @@ concurrent assertions.
      - stages
      - ``chl_csr``
      - A table read in a given bank, data two cycles later
+   * - ``chl_tier_beat_if``
+     - ``chl_ctt``
+     - ``chl_tier``
+     - One readout beat with its tile place, tiers and tier slots
+   * - ``chl_tier_wr_if``
+     - ``chl_tier``
+     - ``chl_mem``
+     - One 8-beat tier burst with its part, its data with strobes, and one
+       acknowledgement per burst
+   * - ``chl_tier_done_if``
+     - ``chl_tier``
+     - ``chl_seq``
+     - A written tier tile per tier, with its slot and fault bit
 
 RAMs
 ----
@@ -807,10 +824,9 @@ Tier unit
 ---------
 
 ``chl_tier`` forms the samples of the three downsampling tiers from the corner
-turn's readout and writes them into the tier time-major rings. It is not yet
-instantiated in ``chl_top``. Every readout beat (one channel of base tile *t*)
-is offered to the unit beside the base write and is taken only when both
-accept it. The beat carries its channel, the tile's place in its block
+turn's readout and writes them into the tier time-major rings. Every readout
+beat (one channel of base tile *t*) is offered to the unit beside the base
+write and is taken only when both accept it. The beat carries its channel, the tile's place in its block
 (``t mod 8``), the tiers enabled for the block and, per tier, the slot of the
 tier tile that the base tile fills. The corner turn claims those slots, so the
 unit keeps no ring position and no state from one tile to the next.
@@ -899,9 +915,10 @@ assertions in the bound checkers.
 Downsampling tiers
 ------------------
 
-The tiers are specified in the interface specification (Downsampling tiers)
-and are not yet part of the RTL. This section gives the structure they are
-built with and the budgets they must meet.
+The tiers are specified in the interface specification (Downsampling tiers).
+Every unit except clustering has its tier part, and ``chl_top`` wires them
+together. This section gives the structure they are built with and the
+budgets they must meet.
 
 A new unit, ``chl_tier``, sits on the corner turn's readout beside the base
 write. For each readout beat (one channel's 32 samples of base tile *t*) it

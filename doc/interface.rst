@@ -1500,15 +1500,16 @@ sections holds for a tier unless this section states otherwise.
 Tiers are enabled one by one in ``TIER_CTRL``. With every tier disabled the
 block behaves exactly as described in the sections above.
 
-This section specifies the tiers ahead of their RTL. The block as built has
-only the tier unit, outside ``chl_top``, and the memory engine's tier rings,
-whose write clients are held idle, so it has none of the tier registers,
-tables or records below, ``CONFIG.TIERS`` reads 0, and it behaves as
-described in the sections above.
-the tier unit outside ``chl_top``, and the tier registers, tables and counters
-in its register block, but no other unit runs tier passes yet. Its
-``CONFIG.TIERS`` reads 0, and it behaves as described in the sections above
-(see Tier registers).
+The block as built has the tiers in its top level, and ``CONFIG.TIERS`` reads
+1. The tier unit writes the tier rings, and the sequencer, stage 1, stage 2
+and the boxcar search run the tier passes. Clustering has no tier part yet. It
+takes the hits of a tier pass as those of a base pass, so the records of tier
+passes, the tier counters ``ABSORBED``, ``VETO`` and ``CANDIDATES`` and the
+span of a vetoed tier pass are not yet as specified below. Note also that the
+block stops at the first tile when a tier is enabled, because the corner
+turn's readout waits for room in the tier queues while its own write run holds
+the memory port (see Known issues in the design review). With every tier
+disabled the block runs as described in the sections above.
 
 Tier samples
 ~~~~~~~~~~~~

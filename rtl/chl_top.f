@@ -59,6 +59,8 @@ rtl/chl_sb_delay.sv
 rtl/chl_sb_funnel.sv
 rtl/chl_seq.sv
 rtl/chl_seq_tier.sv
+rtl/chl_tier_map.sv
+rtl/chl_tier.sv
 rtl/chl_sram_pkg.sv
 rtl/chl_sram_1p_array.sv
 rtl/chl_sram_1p_tile.sv

@@ -4,7 +4,7 @@ module chl_top
   import chl_pkg::*;
 #(
     parameter int NUM_CHANNELS = 1024,
-    parameter int NUM_COARSE = 64
+    parameter int NUM_COARSE   = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -145,11 +145,9 @@ module chl_top
   logic [NUM_EVENTS-1:0] sb1_events;
   logic [NUM_EVENTS-1:0] sb2_events;
   logic [NUM_EVENTS-1:0] bxs_events;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The register file has no tier counters yet
   logic [NUM_TIERS-1:0] bxs_tier_hits;
   logic [NUM_TIERS-1:0] bxs_tier_passes;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_EVENTS-1:0] tier_events;
   logic [NUM_EVENTS-1:0] clu_events;
   logic [NUM_EVENTS-1:0] out_events;
   logic [NUM_EVENTS-1:0] events;
@@ -164,12 +162,13 @@ module chl_top
   logic [$clog2(NUM_COARSE)-1:0] poison_coarse;
   logic [$clog2(NUM_CHANNELS / SUBBAND_CHANNELS)-1:0] poison_subband;
   logic poison_failed;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Stage 2 and the register file take the tier reports once tier passes are issued.
   logic [TIER_W-1:0] poison_tier;
-  logic [RING_POS_W-1:0] poison_slot;
   logic [TIER_PART_W-1:0] poison_part;
   logic [NUM_TIERS-1:0] sb1_tier_clamp;
+  logic [NUM_TIERS-1:0] sb2_tier_clamp;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Stage 2 keys its tier poison by slot use, not by slot
+  logic [RING_POS_W-1:0] poison_slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Status and hand-offs
@@ -196,22 +195,24 @@ module chl_top
 
   logic [NUM_TIERS-1:0] seq_claim_tier_enable;
   logic [RING_POS_W-1:0] seq_claim_tier_pos[NUM_TIERS];
-
-  // Tiers of the latest block, which the register file shows once it builds the tier registers
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_TIERS-1:0] seq_tier_active;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [RING_POS_W-1:0] cand_write_index;
   logic [31:0] cand_sequence;
   logic cand_irq;
 
   assign events = ingest_events | norm_events | ctt_events | mem_events | sb1_events |
-      sb2_events | bxs_events | clu_events | out_events;
+      sb2_events | bxs_events | clu_events | out_events | tier_events;
   assign faults = mem_faults | sb1_faults | sb2_faults;
 
-  // No unit runs tier passes yet, so no block starts with a tier and the tier swap notes are
-  // left for the sequencer
-  assign tier_active = '0;
+  // Place the tier counters of stage 1, stage 2 and the boxcar search
+  always_comb begin
+    tier_events = '0;
+    for (int tier = 0; tier < NUM_TIERS; tier++) begin
+      tier_events[int'(EV_TIER1_HITS)+TIER_EVENTS*tier] = bxs_tier_hits[tier];
+      tier_events[int'(EV_TIER1_BLOCKS)+TIER_EVENTS*tier] = bxs_tier_passes[tier];
+      tier_events[int'(EV_TIER1_TABLE_CLAMP)+TIER_EVENTS*tier] =
+          sb1_tier_clamp[tier] | sb2_tier_clamp[tier];
+    end
+  end
 
   chl_ingest #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -258,53 +259,21 @@ module chl_top
       .events(ctt_events)
   );
 
-  // Keep the tier write clients idle until the tier unit is wired in
-  assign tier1_wr.req_valid = 1'b0;
-  assign tier1_wr.req_offset = '0;
-  assign tier1_wr.req_part = '0;
-  assign tier1_wr.req_tag = '0;
-  assign tier1_wr.data_valid = 1'b0;
-  assign tier1_wr.data = '0;
-  assign tier1_wr.strb = '0;
-  assign tier2_wr.req_valid = 1'b0;
-  assign tier2_wr.req_offset = '0;
-  assign tier2_wr.req_part = '0;
-  assign tier2_wr.req_tag = '0;
-  assign tier2_wr.data_valid = 1'b0;
-  assign tier2_wr.data = '0;
-  assign tier2_wr.strb = '0;
-  assign tier3_wr.req_valid = 1'b0;
-  assign tier3_wr.req_offset = '0;
-  assign tier3_wr.req_part = '0;
-  assign tier3_wr.req_tag = '0;
-  assign tier3_wr.data_valid = 1'b0;
-  assign tier3_wr.data = '0;
-  assign tier3_wr.strb = '0;
-
-  wire unused_tier_wr = ^{
-    tier1_wr.req_ready,
-    tier1_wr.data_ready,
-    tier1_wr.ack_valid,
-    tier1_wr.ack_tag,
-    tier1_wr.ack_beats,
-    tier1_wr.ack_error,
-    tier2_wr.req_ready,
-    tier2_wr.data_ready,
-    tier2_wr.ack_valid,
-    tier2_wr.ack_tag,
-    tier2_wr.ack_beats,
-    tier2_wr.ack_error,
-    tier3_wr.req_ready,
-    tier3_wr.data_ready,
-    tier3_wr.ack_valid,
-    tier3_wr.ack_tag,
-    tier3_wr.ack_beats,
-    tier3_wr.ack_error
-  };
+  chl_tier #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_tier (
+      .clk(clk),
+      .rst_n(rst_n),
+      .beat_in(ctt_tier_beat),
+      .tier1_wr(tier1_wr),
+      .tier2_wr(tier2_wr),
+      .tier3_wr(tier3_wr),
+      .done_out(seq_tier_done)
+  );
 
   chl_mem #(
       .NUM_CHANNELS(NUM_CHANNELS),
-      .NUM_COARSE(NUM_COARSE)
+      .NUM_COARSE  (NUM_COARSE)
   ) u_mem (
       .clk(clk),
       .rst_n(rst_n),
@@ -357,7 +326,7 @@ module chl_top
 
   chl_sb1 #(
       .NUM_CHANNELS(NUM_CHANNELS),
-      .NUM_COARSE(NUM_COARSE)
+      .NUM_COARSE  (NUM_COARSE)
   ) u_sb1 (
       .clk(clk),
       .rst_n(rst_n),
@@ -380,15 +349,9 @@ module chl_top
       .faults(sb1_faults)
   );
 
-  // Stage 1 reports base runs only, and the register file has no tier counters, until the
-  // tiers are wired in
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_TIERS-1:0] sb2_tier_clamp;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   chl_sb2 #(
       .NUM_CHANNELS(NUM_CHANNELS),
-      .NUM_COARSE(NUM_COARSE)
+      .NUM_COARSE  (NUM_COARSE)
   ) u_sb2 (
       .clk(clk),
       .rst_n(rst_n),
@@ -401,8 +364,8 @@ module chl_top
       .dmc_sweep_rd(dmc_sweep_rd),
       .k1_top(k1_top),
       .poison_valid(poison_valid),
-      .poison_tier(TIER_W'(0)),
-      .poison_part(TIER_PART_W'(0)),
+      .poison_tier(poison_tier),
+      .poison_part(poison_part),
       .poison_block(poison_block),
       .poison_coarse(poison_coarse),
       .poison_subband(poison_subband),
@@ -412,6 +375,7 @@ module chl_top
       .faults(sb2_faults)
   );
 
+  // Hold the span at the base pass until clustering reports the tier of a vetoed pass
   chl_bxs #(
       .NUM_COARSE(NUM_COARSE)
   ) u_bxs (
@@ -424,7 +388,7 @@ module chl_top
       .block_start(bxs_block_start),
       .block_bank(bxs_bank),
       .span_set(bxs_span_set),
-      .span_tier('0),
+      .span_tier(TIER_W'(0)),
       .span_index(bxs_span_index),
       .events(bxs_events),
       .tier_hits(bxs_tier_hits),
@@ -463,19 +427,9 @@ module chl_top
       .events(out_events)
   );
 
-  // Take every tier beat of the corner turn until the tier unit is wired in
-  assign ctt_tier_beat.ready = 1'b1;
-
-  // Tie the tier inputs of the sequencer to the base pass until the tier units are wired in
-  assign seq_tier_done.done  = '0;
-  assign seq_tier_done.fault = '0;
-  for (genvar tier = 0; tier < NUM_TIERS; tier++) begin : g_seq_tier_done
-    assign seq_tier_done.tile_pos[tier] = '0;
-  end
-
   chl_seq #(
       .NUM_CHANNELS(NUM_CHANNELS),
-      .NUM_COARSE(NUM_COARSE)
+      .NUM_COARSE  (NUM_COARSE)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
@@ -484,8 +438,8 @@ module chl_top
       .tier_done(seq_tier_done),
       .sb1_stage(sb1_stage),
       .sb2_stage(sb2_stage),
-      .tier_enable('0),
-      .tier_active(seq_tier_active),
+      .tier_enable(cfg.tier_enable),
+      .tier_active(tier_active),
       .claim_tier_enable(seq_claim_tier_enable),
       .claim_tier_pos(seq_claim_tier_pos),
       .ingest_block_start(ingest_block_start),
@@ -494,8 +448,8 @@ module chl_top
       .swap_req(swap_req),
       .swap_history(swap_history),
       .swap_flush(swap_flush),
-      .swap_tier_history('0),
-      .swap_tier_flush('0),
+      .swap_tier_history(swap_tier_history),
+      .swap_tier_flush(swap_tier_flush),
       .swap_busy(swap_busy),
       .bxs_block_start(bxs_block_start),
       .bxs_bank(bxs_bank),
@@ -509,7 +463,8 @@ module chl_top
 
   chl_csr #(
       .NUM_CHANNELS(NUM_CHANNELS),
-      .NUM_COARSE(NUM_COARSE)
+      .NUM_COARSE  (NUM_COARSE),
+      .TIERS_BUILT (1'b1)
   ) u_csr (
       .clk(clk),
       .rst_n(rst_n),
@@ -549,8 +504,5 @@ module chl_top
       .dmc_sweep_rd(dmc_sweep_rd),
       .k1_top(k1_top)
   );
-
-  (* maybe_unused *)
-  wire unused_tier_notes = ^{swap_tier_history, swap_tier_flush};
 
 endmodule

@@ -14,6 +14,7 @@ rtl/chk/chl_sb1_chk.sv
 rtl/chk/chl_sb2_chk.sv
 rtl/chk/chl_seq_chk.sv
 rtl/chk/chl_seq_tier_chk.sv
+rtl/chk/chl_tier_chk.sv
 rtl/chk/chl_bxs_cov.sv
 rtl/chk/chl_clu_cov.sv
 rtl/chk/chl_csr_cov.sv

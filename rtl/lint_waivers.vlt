@@ -21,5 +21,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/chl_tier_pkg.sv"
 // Check the reported tier tile position only in the sequencer's checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chl_tier_done_if.sv" -match "*'tile_pos'*"
 
-// Leave the corner turn's tier beats unread until the tier unit is in the top level
-lint_off -rule UNUSEDSIGNAL -file "*rtl/chl_tier_beat_if.sv"
+// Read only the channel bits of the built size in the tier unit
+lint_off -rule UNUSEDSIGNAL -file "*rtl/chl_tier_beat_if.sv" -match "*'channel'*"
