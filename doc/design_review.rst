@@ -1182,3 +1182,49 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   formed block's gap flag, which is loaded by the block's first tile before
   it is read. It is not proved equivalent and carries no waiver, because two
   rows already carry reasons.
+* With any tier enabled the block stops at the first tile. The corner turn
+  asks the memory engine for one write run of ``NUM_CHANNELS`` beats per
+  tile and hands each readout beat to the tier unit at the same time. The
+  tier unit queues 16 lines per tier and asks for its burst only after 8,
+  but the engine grants no other run until the corner turn's run has staged
+  all its beats. Once a tier queue is full the readout waits for it, the
+  run waits for the readout, and the tier burst waits for the run. In the
+  top-level test ``tier_smoke`` two base bursts are written, and from then
+  on ``tier1_wr.req_valid`` stays high with ``req_ready`` low. Breaking the
+  cycle needs a change of architecture (for example, write runs of one burst
+  whose data is in hand before the request), so it is not made here.
+* The AXI memory model of the top-level testbench refuses every write beat
+  whose ``WSTRB`` is not all ones, and it stores each beat whole. Tier
+  partial beats therefore count as errors, and the part written last clears
+  the bytes of the other parts. Every top-level run with a tier enabled fails
+  until the model merges the strobed bytes of tier ring writes.
+* ``tier_smoke`` fails on the two faults above. On a copy of the design in
+  which the tier queues held 512 lines and the memory model merged strobed
+  bytes, it passed in the simulator at seed 1: the reference model and the
+  tier checker agreed on 3,372,921 checks (every base and tier sample and
+  hit, every tier ring and stage-1 beat), with 16 passes of each tier and 36
+  tier 1 hits. That copy was an experiment only and is not part of the
+  design.
+* ``tier_smoke`` does not compare records or triggers, and checks only the
+  tier counters ``HITS``, ``BLOCKS`` and ``TABLE_CLAMP``, because clustering
+  has no tier part yet. Clustering takes the hits of a tier pass as those of
+  a base pass, and ``chl_top`` ties the boxcar search's ``span_tier`` to the
+  base until clustering reports the tier of a vetoed pass.
+* The tier 3 pulse of ``tier_smoke`` cannot raise a hit, because a tier 3
+  sample is unflagged only from ``511 + max_s delta2k(s, T)`` tier samples
+  after the history start, which is past the 16 blocks (512 tier samples) of
+  the run. Tier 2 raised no hit in the experiment either. Only tier 1 was
+  seen to detect its pulse.
+* The ``TABLE_CLAMP`` counter of a tier is fed by stage 1 and stage 2 through
+  one event bit, as the base counter is. A clamp that both stages report in
+  the same cycle counts once where the specification counts it once per
+  stage.
+* Stage 1 reports every run of a tier pass with ``poison_block`` set to the
+  number of the base block less one, while stage 2 files a tier report under
+  the tier's slot use number modulo 64, as the Stage 2 section of the
+  architecture describes. A failed tier stage-1 write would therefore poison
+  the wrong slot use, and the samples whose window reads the failed slot
+  would not be flagged. This was found by reading the two units. No
+  top-level run has shown it, because every tier run stops at the first
+  tile, and ``chl_top`` leaves the ``poison_slot`` report of stage 1
+  unconnected.
