@@ -74,7 +74,7 @@ module chl_clu_span_chk
       for (int pass = 0; pass < NUM_PASSES; pass++) begin
         if (storm && (TIER_W'(pass) == tier || tier == '0)) begin
           model_end[pass] <= WIDE_INDEX_W'(current_index >> pass) +
-              WIDE_INDEX_W'((BLOCK_SPECTRA >> pass) - 1);
+              WIDE_INDEX_W'(32'(BLOCK_SPECTRA >> pass) - 32'd1);
           model_left[pass] <= 2'd2;
           model_valid[pass] <= 1'b1;
           model_from_base[pass] <= TIER_W'(pass) != tier;
