@@ -13,9 +13,9 @@ SystemVerilog interfaces with modports, declared beside the package
 ``chl_pkg``. The top module ``chl_top`` has flat ports and only wires the units
 together. It builds the register block with the tiers, so ``CONFIG.TIERS``
 reads 1, and gathers the tier counters of stage 1, stage 2 and the boxcar
-search into the event vector. The boxcar search takes every veto span as one
-of the base pass, which also sets the span of every tier, because clustering
-does not yet report the tier of a vetoed pass. Every unit has a bound checker module in ``rtl/chk`` that carries its
+search into the event vector. The boxcar search takes the tier of each veto
+span from clustering's ``release_tier``, beside the span set and index that
+the sequencer forwards one cycle after the release. Every unit has a bound checker module in ``rtl/chk`` that carries its
 concurrent assertions.
 
 .. list-table::
@@ -963,8 +963,7 @@ Downsampling tiers
 ------------------
 
 The tiers are specified in the interface specification (Downsampling tiers).
-Every unit except clustering has its tier part, and ``chl_top`` wires them
-together. This section gives the structure they are built with and the
+Every unit has its tier part, and ``chl_top`` wires them together. This section gives the structure they are built with and the
 budgets they must meet.
 
 A new unit, ``chl_tier``, sits on the corner turn's readout beside the base

@@ -188,6 +188,7 @@ module chl_top
   logic clu_release;
   logic clu_release_storm;
   logic [INDEX_W-1:0] clu_release_index;
+  logic [TIER_W-1:0] clu_release_tier;
   logic bxs_span_set;
   logic [INDEX_W-1:0] bxs_span_index;
   logic mem_idle;
@@ -375,7 +376,6 @@ module chl_top
       .faults(sb2_faults)
   );
 
-  // Hold the span at the base pass until clustering reports the tier of a vetoed pass
   chl_bxs #(
       .NUM_COARSE(NUM_COARSE)
   ) u_bxs (
@@ -388,7 +388,7 @@ module chl_top
       .block_start(bxs_block_start),
       .block_bank(bxs_bank),
       .span_set(bxs_span_set),
-      .span_tier(TIER_W'(0)),
+      .span_tier(clu_release_tier),
       .span_index(bxs_span_index),
       .events(bxs_events),
       .tier_hits(bxs_tier_hits),
@@ -404,6 +404,7 @@ module chl_top
       .release_block(clu_release),
       .release_storm(clu_release_storm),
       .release_index(clu_release_index),
+      .release_tier(clu_release_tier),
       .events(clu_events)
   );
 
