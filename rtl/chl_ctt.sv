@@ -26,10 +26,11 @@ module chl_ctt
   localparam int CHANNEL_W = $clog2(NUM_CHANNELS);
   localparam int HALVES = 2;
   localparam int BEAT_COUNT_W = CHANNEL_W + 1;
-  // Four buffered beats cover the three cycles from bank read to buffer at full rate
-  localparam int OUT_DEPTH = 4;
+  // Two bursts of buffer let the readout stream while one side lags by a burst
+  localparam int OUT_DEPTH = 16;
   localparam int OUT_PTR_W = $clog2(OUT_DEPTH);
   localparam int OUT_COUNT_W = OUT_PTR_W + 1;
+  localparam int RUN_BEATS = 8;
   // A slow acknowledgement may leave several earlier tiles open while later ones stream
   localparam int TRACK_DEPTH = 4;
   localparam int TRACK_PTR_W = $clog2(TRACK_DEPTH);
@@ -39,6 +40,10 @@ module chl_ctt
   localparam logic [BEAT_COUNT_W-1:0] TILE_BEATS = BEAT_COUNT_W'(NUM_CHANNELS);
   localparam logic [OFFSET_W-1:0] TILE_OFFSET_STEP = OFFSET_W'(NUM_CHANNELS);
   localparam logic [OUT_COUNT_W-1:0] OUT_FULL = OUT_COUNT_W'(OUT_DEPTH);
+  localparam logic [OUT_COUNT_W-1:0] RUN_IN_HAND = OUT_COUNT_W'(RUN_BEATS);
+  localparam logic [RUN_W-1:0] RUN_LENGTH = RUN_W'(RUN_BEATS);
+  localparam logic [OFFSET_W-1:0] RUN_OFFSET_STEP = OFFSET_W'(RUN_BEATS);
+  localparam logic [BEAT_COUNT_W-1:0] LAST_RUN_START = BEAT_COUNT_W'(NUM_CHANNELS - RUN_BEATS);
   localparam logic [TRACK_COUNT_W-1:0] TRACK_FULL = TRACK_COUNT_W'(TRACK_DEPTH);
   localparam int LANE_W = $clog2(GROUP_CHANNELS);
   localparam int GROUP_SEL_W = CHANNEL_W - LANE_W;
@@ -47,9 +52,14 @@ module chl_ctt
 
   typedef enum logic [1:0] {
     READ_IDLE,
-    READ_REQUEST,
     READ_STREAM
   } read_state_e;
+
+  typedef enum logic [1:0] {
+    RUN_IDLE,
+    RUN_REQUEST,
+    RUN_DATA
+  } run_state_e;
 
   typedef struct packed {
     logic [INDEX_W-1:0] index;
@@ -98,11 +108,9 @@ module chl_ctt
   logic claim;
   logic half_release;
   logic [BEAT_COUNT_W-1:0] read_channel;
-  logic [BEAT_COUNT_W-1:0] beats_sent;
   logic [BANK_W-1:0] read_rotation;
   logic [CHANNEL_W-1:0] read_address;
   logic read_issue;
-  logic [OUT_COUNT_W-1:0] beats_pending;
   logic valid_a;
   logic read_half_a;
   logic [BANK_W-1:0] rotation_a;
@@ -117,19 +125,30 @@ module chl_ctt
   logic [OFFSET_W-1:0] tile_offset;
   logic tile_pos_wrap;
 
-  // Output buffer
+  // Output buffer, pointers one bit wider than the index
   logic [AXI_DATA_W-1:0] out_buffer[OUT_DEPTH];
-  logic [OUT_PTR_W-1:0] out_wr_ptr;
-  logic [OUT_PTR_W-1:0] out_rd_ptr;
-  logic [OUT_COUNT_W-1:0] out_count;
-  logic out_pop;
+  logic [OUT_COUNT_W-1:0] out_issue_ptr;
+  logic [OUT_COUNT_W-1:0] out_wr_ptr;
+  logic [OUT_COUNT_W-1:0] base_ptr;
+  logic [OUT_COUNT_W-1:0] tier_ptr;
+  logic [OUT_COUNT_W-1:0] base_count;
+  logic [OUT_COUNT_W-1:0] tier_count;
+  logic [OUT_COUNT_W-1:0] out_used;
 
-  // Each beat goes to the time-major write and to the tier unit
-  logic beat_ready;
+  // Base runs and tier beats read the buffer each at their own pace
+  run_state_e run_state;
   logic base_fire;
   logic tier_fire;
-  logic base_sent;
-  logic tier_sent;
+  logic [BEAT_COUNT_W-1:0] base_beats;
+  logic [BEAT_COUNT_W-1:0] tier_beats;
+  logic [BEAT_COUNT_W-1:0] run_start;
+  logic [RUN_W-1:0] run_left;
+  logic run_last;
+  logic run_next;
+  logic base_end;
+  logic tier_end;
+  logic [OFFSET_W-1:0] run_offset;
+  logic [TAG_W-1:0] read_tag;
   logic [PLACE_W-1:0] read_place;
   logic [NUM_TIERS-1:0] read_tier_enable;
   logic [RING_POS_W-1:0] read_tier_pos[NUM_TIERS];
@@ -289,12 +308,13 @@ module chl_ctt
 
   assign claim = (read_state == READ_IDLE) && half_full[read_half] && tile.space &&
       (track_count < TRACK_FULL);
-  assign read_issue = (read_state != READ_IDLE) && (read_channel < TILE_BEATS) &&
-      (beats_pending < OUT_FULL);
+  assign read_issue = (read_state == READ_STREAM) && (read_channel < TILE_BEATS) &&
+      (out_used < OUT_FULL);
   assign base_fire = tm_wr.data_valid && tm_wr.data_ready;
   assign tier_fire = tier_beat.valid && tier_beat.ready;
-  assign out_pop = (base_fire || base_sent) && (tier_fire || tier_sent);
-  assign half_release = out_pop && (beats_sent == TILE_BEATS - 1'b1);
+  assign base_end = (base_beats == TILE_BEATS) || (base_fire && base_beats == TILE_BEATS - 1'b1);
+  assign tier_end = (tier_beats == TILE_BEATS) || (tier_fire && tier_beats == TILE_BEATS - 1'b1);
+  assign half_release = (read_state == READ_STREAM) && base_end && tier_end;
   assign tile_pos_wrap = (RING_POS_W + 1)'(tile_pos) + 1'b1 >= (RING_POS_W + 1)'(cfg.tm_tiles);
 
   assign tile.claim = claim;
@@ -305,32 +325,17 @@ module chl_ctt
       read_state <= READ_IDLE;
       read_half <= 1'b0;
       read_channel <= '0;
-      beats_sent <= '0;
       tile_pos <= '0;
       tile_offset <= '0;
-      tm_wr.req_valid <= 1'b0;
-      tm_wr.req <= '0;
+      read_tag <= '0;
     end else begin
       case (read_state)
         READ_IDLE: begin
           if (claim) begin
-            tm_wr.req_valid <= 1'b1;
-            tm_wr.req.ring <= RING_TM;
-            tm_wr.req.tier <= '0;
-            tm_wr.req.stream <= '0;
-            tm_wr.req.offset <= tile_offset;
-            tm_wr.req.beats <= RUN_W'(NUM_CHANNELS);
-            tm_wr.req.tag <= tile_pos[TAG_W-1:0];
+            read_tag <= tile_pos[TAG_W-1:0];
             tile_pos <= tile_pos_wrap ? '0 : tile_pos + 1'b1;
             tile_offset <= tile_pos_wrap ? '0 : tile_offset + TILE_OFFSET_STEP;
             read_channel <= '0;
-            beats_sent <= '0;
-            read_state <= READ_REQUEST;
-          end
-        end
-        READ_REQUEST: begin
-          if (tm_wr.req_ready) begin
-            tm_wr.req_valid <= 1'b0;
             read_state <= READ_STREAM;
           end
         end
@@ -344,7 +349,6 @@ module chl_ctt
       endcase
 
       if (read_issue) read_channel <= read_channel + 1'b1;
-      if (out_pop) beats_sent <= beats_sent + 1'b1;
     end
   end
 
@@ -353,11 +357,9 @@ module chl_ctt
     if (!rst_n) begin
       valid_a <= 1'b0;
       valid_b <= 1'b0;
-      beats_pending <= '0;
     end else begin
       valid_a <= read_issue;
       valid_b <= valid_a;
-      beats_pending <= beats_pending + OUT_COUNT_W'(read_issue) - OUT_COUNT_W'(out_pop);
     end
   end
 
@@ -383,46 +385,105 @@ module chl_ctt
     end
   end
 
-  // Output buffer
+  // Output buffer occupancy. An entry is reserved at its bank read and freed once both sides
+  // passed it, so the side that lags holds the space.
+  assign base_count = out_wr_ptr - base_ptr;
+  assign tier_count = out_wr_ptr - tier_ptr;
+  assign out_used   = out_issue_ptr - ((base_count > tier_count) ? base_ptr : tier_ptr);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      out_issue_ptr <= '0;
       out_wr_ptr <= '0;
-      out_rd_ptr <= '0;
-      out_count  <= '0;
+      base_ptr <= '0;
+      tier_ptr <= '0;
     end else begin
+      if (read_issue) out_issue_ptr <= out_issue_ptr + 1'b1;
       if (valid_b) out_wr_ptr <= out_wr_ptr + 1'b1;
-      if (out_pop) out_rd_ptr <= out_rd_ptr + 1'b1;
-      out_count <= out_count + OUT_COUNT_W'(valid_b) - OUT_COUNT_W'(out_pop);
+      if (base_fire) base_ptr <= base_ptr + 1'b1;
+      if (tier_fire) tier_ptr <= tier_ptr + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_b) out_buffer[out_wr_ptr] <= beat_c;
+    if (valid_b) out_buffer[out_wr_ptr[OUT_PTR_W-1:0]] <= beat_c;
   end
 
-  // Hand each beat to both sides, each with its own handshake, and move on once both took it
-  assign beat_ready = (read_state == READ_STREAM) && (out_count != '0);
-  assign tm_wr.data_valid = beat_ready && !base_sent;
-  assign tm_wr.data = out_buffer[out_rd_ptr];
-  assign tier_beat.valid = beat_ready && !tier_sent;
-  assign tier_beat.data = out_buffer[out_rd_ptr];
-  assign tier_beat.channel = CHAN_W'(beats_sent[CHANNEL_W-1:0]);
+  // Ask for a run only once all its beats are buffered, so a granted run never waits for the
+  // tier side. A run that closes goes straight to the next one if its beats are in hand.
+  assign run_last = base_fire && (run_left == RUN_W'(1));
+  assign run_next = (run_start <= LAST_RUN_START) && (base_count >= RUN_IN_HAND);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_state <= RUN_IDLE;
+      run_left <= '0;
+      run_start <= '0;
+      run_offset <= '0;
+      base_beats <= '0;
+      tier_beats <= '0;
+      tm_wr.req_valid <= 1'b0;
+      tm_wr.req <= '0;
+    end else begin
+      case (run_state)
+        RUN_IDLE: begin
+          if (read_state == READ_STREAM && run_next) begin
+            tm_wr.req_valid <= 1'b1;
+            run_state <= RUN_REQUEST;
+          end
+        end
+        RUN_REQUEST: begin
+          if (tm_wr.req_ready) begin
+            tm_wr.req_valid <= 1'b0;
+            run_left <= RUN_LENGTH;
+            run_start <= run_start + BEAT_COUNT_W'(RUN_BEATS);
+            run_offset <= run_offset + RUN_OFFSET_STEP;
+            run_state <= RUN_DATA;
+          end
+        end
+        RUN_DATA: begin
+          if (base_fire) run_left <= run_left - 1'b1;
+          if (run_last) begin
+            // The beat leaving now still counts in base_count
+            if (run_start <= LAST_RUN_START && base_count > RUN_IN_HAND) begin
+              tm_wr.req_valid <= 1'b1;
+              run_state <= RUN_REQUEST;
+            end else begin
+              run_state <= RUN_IDLE;
+            end
+          end
+        end
+        default: run_state <= RUN_IDLE;
+      endcase
+
+      tm_wr.req.ring <= RING_TM;
+      tm_wr.req.tier <= '0;
+      tm_wr.req.stream <= '0;
+      tm_wr.req.offset <= run_offset;
+      tm_wr.req.beats <= RUN_LENGTH;
+      tm_wr.req.tag <= read_tag;
+
+      if (claim) begin
+        run_start  <= '0;
+        run_offset <= tile_offset;
+        base_beats <= '0;
+        tier_beats <= '0;
+      end else begin
+        if (base_fire) base_beats <= base_beats + 1'b1;
+        if (tier_fire) tier_beats <= tier_beats + 1'b1;
+      end
+    end
+  end
+
+  // Hand buffered beats to the run and to the tier unit
+  assign tm_wr.data_valid = run_state == RUN_DATA;
+  assign tm_wr.data = out_buffer[base_ptr[OUT_PTR_W-1:0]];
+  assign tier_beat.valid = (read_state == READ_STREAM) && (tier_count != '0);
+  assign tier_beat.data = out_buffer[tier_ptr[OUT_PTR_W-1:0]];
+  assign tier_beat.channel = CHAN_W'(tier_beats[CHANNEL_W-1:0]);
   assign tier_beat.place = read_place;
   assign tier_beat.enable = read_tier_enable;
   assign tier_beat.tier_pos = read_tier_pos;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      base_sent <= 1'b0;
-      tier_sent <= 1'b0;
-    end else if (out_pop) begin
-      base_sent <= 1'b0;
-      tier_sent <= 1'b0;
-    end else begin
-      if (base_fire) base_sent <= 1'b1;
-      if (tier_fire) tier_sent <= 1'b1;
-    end
-  end
 
   // Take the tiers and tier slots of each tile as it is claimed
   always_ff @(posedge clk) begin
