@@ -46,9 +46,12 @@ module chl_ctt_chk
     input logic wr_half,
     input logic [1:0] half_write,
     input logic [1:0] half_read,
-    input logic [2:0] out_count,
-    input logic out_pop,
     input logic valid_b,
+    input logic [4:0] out_used,
+    input logic [4:0] base_count,
+    input logic [4:0] tier_count,
+    input logic [4:0] base_ptr,
+    input logic [4:0] tier_ptr,
     input logic [2:0] track_count,
     input logic [3:0] track_valid,
     input logic [RING_POS_W-1:0] track_tile_pos[4],
@@ -61,15 +64,15 @@ module chl_ctt_chk
     input logic [CHAN_W-1:0] tier_channel,
     input logic [2:0] tier_place,
     input logic [NUM_TIERS-1:0] tier_enable,
-    input logic [AXI_DATA_W-1:0] tier_data,
-    input logic base_sent,
-    input logic tier_sent
+    input logic [AXI_DATA_W-1:0] tier_data
 );
 
-  localparam int OUT_DEPTH = 4;
+  localparam int OUT_DEPTH = 16;
   localparam int TRACK_DEPTH = 4;
 
   logic ack_matches;
+  logic [RUN_W-1:0] run_left;
+  logic run_open;
   logic [GROUP_CHANNELS*GROUP_CHANNELS-1:0] lane_clash;
 
   always_comb begin
@@ -85,6 +88,19 @@ module chl_ctt_chk
       for (int second = first + 1; second < GROUP_CHANNELS; second++) begin
         lane_clash[first*GROUP_CHANNELS+second] = lane_bank[first] == lane_bank[second];
       end
+    end
+  end
+
+  // Beats still due on the open run
+  assign run_open = run_left != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_left <= '0;
+    end else if (req_valid && req_ready) begin
+      run_left <= req.beats;
+    end else if (data_valid && data_ready && run_open) begin
+      run_left <= run_left - 1'b1;
     end
   end
 
@@ -144,11 +160,26 @@ module chl_ctt_chk
 
   // Output buffer
   out_no_overflow :
-  assert property (out_count <= 3'(OUT_DEPTH));
+  assert property (out_used <= 5'(OUT_DEPTH) && base_count <= 5'(OUT_DEPTH) &&
+      tier_count <= 5'(OUT_DEPTH));
   out_push_with_room :
-  assert property (valid_b |-> out_count < 3'(OUT_DEPTH) || out_pop);
-  out_no_underflow :
-  assert property (out_pop |-> out_count != '0);
+  assert property (valid_b |-> base_count < 5'(OUT_DEPTH) && tier_count < 5'(OUT_DEPTH));
+  base_no_underflow :
+  assert property (data_valid |-> base_count != '0);
+  tier_no_underflow :
+  assert property (tier_valid |-> tier_count != '0);
+
+  // Runs with their data in hand: every beat buffered at the request, then offered without a gap
+  run_one_burst :
+  assert property (req_valid |-> req.beats == RUN_W'(8) && req.offset[2:0] == '0);
+  run_data_in_hand :
+  assert property (req_valid |-> base_count >= 5'(req.beats));
+  run_not_reopened :
+  assert property (req_valid |-> !run_open);
+  run_data_unbroken :
+  assert property (run_open |-> data_valid);
+  run_data_inside_run :
+  assert property (data_valid |-> run_open);
 
   // Acknowledgement tracking
   track_no_overflow :
@@ -162,20 +193,13 @@ module chl_ctt_chk
   done_is_pulse :
   assert property (done |=> !done);
 
-  // Tier beats: held until taken, the same beat as the time-major write, each side once
+  // Tier beats: held until taken, the same beat as the time-major write at the same entry
   tier_beat_held :
   assert property (tier_valid && !tier_ready |=> tier_valid && $stable(
       {tier_channel, tier_place, tier_enable, tier_data}
   ));
   tier_beat_is_base_beat :
-  assert property (tier_valid && data_valid |-> tier_data == data);
-  tier_beat_in_stream :
-  assert property (tier_valid || tier_sent |-> out_count != '0);
-  beat_pops_once_both_took :
-  assert property (out_pop |-> (data_valid && data_ready || base_sent) &&
-      (tier_valid && tier_ready || tier_sent));
-  sent_beat_not_offered :
-  assert property ((base_sent |-> !data_valid) and(tier_sent |-> !tier_valid));
+  assert property (tier_valid && data_valid && tier_ptr == base_ptr |-> tier_data == data);
 
 endmodule
 
@@ -213,9 +237,12 @@ bind chl_ctt chl_ctt_chk #(
     .wr_half(wr_half),
     .half_write(half_write),
     .half_read(half_read),
-    .out_count(out_count),
-    .out_pop(out_pop),
     .valid_b(valid_b),
+    .out_used(out_used),
+    .base_count(base_count),
+    .tier_count(tier_count),
+    .base_ptr(base_ptr),
+    .tier_ptr(tier_ptr),
     .track_count(track_count),
     .track_valid(track_valid),
     .track_tile_pos(track_tile_pos),
@@ -226,7 +253,5 @@ bind chl_ctt chl_ctt_chk #(
     .tier_channel(tier_beat.channel),
     .tier_place(tier_beat.place),
     .tier_enable(tier_beat.enable),
-    .tier_data(tier_beat.data),
-    .base_sent(base_sent),
-    .tier_sent(tier_sent)
+    .tier_data(tier_beat.data)
 );
