@@ -8,6 +8,10 @@ module tb_chl_ctt #(
 
   localparam int NUM_GROUPS = NUM_CHANNELS / GROUP_CHANNELS;
   localparam int BURST_MAX = 8;
+  localparam int RUN_BEATS = 8;
+  // The tier unit queues 16 lines and asks for a burst of 8
+  localparam int TIER_QUEUE_LINES = 16;
+  localparam int TIER_BURST_LINES = 8;
   localparam int WATCHDOG_CYCLES = 600_000 * (NUM_CHANNELS / 256);
   localparam int BEAT_COUNT_W = $clog2(NUM_CHANNELS) + 1;
   localparam logic [BEAT_COUNT_W-1:0] LAST_CHANNEL = BEAT_COUNT_W'(NUM_CHANNELS - 1);
@@ -92,6 +96,25 @@ module tb_chl_ctt #(
   int tier_stalls;
   int tier_first;
   int base_first;
+  int base_total;
+  int tier_total;
+  int tier_model;
+  int full_rate;
+  int tier_lines;
+  int tier_burst_left;
+  int tier_bursts;
+  int tier_full_cycles;
+  bit tier_withhold;
+  bit withhold_phase;
+  int withhold_stretches;
+  int withhold_cycles;
+  int run_left;
+  int runs;
+  int claim_cycle;
+  int readout_tiles;
+  int readout_sum;
+  int readout_min;
+  int readout_max;
   tile_record tier_queue[$];
   tile_record tier_current;
   int tier_beat_number;
@@ -219,6 +242,7 @@ module tb_chl_ctt #(
   // Pick the pacing of producer, memory and tile space
   task automatic set_phase(int tile_number);
     phase = (tile_number / 6) % 4;
+    withhold_phase = phase == 1 || phase == 3;
     case (phase)
       0: begin
         gap_percent = 0;
@@ -245,6 +269,11 @@ module tb_chl_ctt #(
         space_percent = 90;
       end
     endcase
+    if (full_rate != 0) begin
+      ready_percent = 100;
+      tier_ready_percent = 100;
+      space_percent = 100;
+    end
   endtask
 
   // Send tiles, numbered from the last reset. With reset_at set, the first beat of that tile
@@ -274,6 +303,7 @@ module tb_chl_ctt #(
         ready_percent = 100;
         tier_ready_percent = 100;
         space_percent = 100;
+        withhold_phase = 1'b0;
       end
       record = new();
       record.index = index;
@@ -332,15 +362,30 @@ module tb_chl_ctt #(
         if (read_queue.size() != 0) begin
           read_queue[0].tier_enable = claim_tier_enable;
           read_queue[0].tier_pos = claim_tier_pos;
+          tier_queue.push_back(read_queue[0]);
         end
         claims++;
+        claim_cycle = cycle;
       end
       if (norm.valid && !norm.ready) stalled_cycles++;
       if (dut.read_state == 0 && !dut.half_full[dut.read_half]) idle_read_cycles++;
     end
   end
 
-  // Memory write responder
+  // Time the readout of each tile from its claim until both sides took its last beat
+  always @(posedge clk) begin
+    if (rst_n && dut.half_release) begin
+      int span;
+      span = cycle - claim_cycle;
+      readout_tiles++;
+      readout_sum += span;
+      if (readout_min == 0 || span < readout_min) readout_min = span;
+      if (span > readout_max) readout_max = span;
+    end
+  end
+
+  // Memory engine model. Like the real engine it serves one write run at a time, so a tier
+  // burst waits while a corner-turn run is open and a corner-turn request waits for a tier burst.
   always @(posedge clk) begin
     if (!rst_n) begin
       wr.req_ready <= 1'b0;
@@ -349,39 +394,51 @@ module tb_chl_ctt #(
       wr.ack_tag <= '0;
       wr.ack_beats <= '0;
       wr.ack_error <= 1'b0;
+      run_left = 0;
+      tier_burst_left = 0;
+      tier_lines = 0;
+      tier_withhold = 1'b0;
     end else begin
-      wr.req_ready  <= $urandom_range(3) != 0;
-      wr.data_ready <= $urandom_range(99) < ready_percent;
+      bit request_fire;
+      request_fire = wr.req_valid && wr.req_ready;
 
-      // Check the request against the next tile
-      if (wr.req_valid && wr.req_ready) begin
-        check(read_queue.size() != 0, "request without a finished tile");
-        if (read_queue.size() != 0) begin
-          current = read_queue.pop_front();
+      // Check each run against the next beats of its tile
+      if (request_fire) begin
+        check(run_left == 0, "request while a run is open");
+        check(tier_burst_left == 0, "request granted during a tier burst");
+        if (current == null || beat_number >= NUM_CHANNELS) begin
+          check(read_queue.size() != 0, "request without a finished tile");
+          if (read_queue.size() != 0) begin
+            current = read_queue.pop_front();
+            done_queue.push_back(current);
+            beat_number = 0;
+            burst_left  = 0;
+            burst_beats = 0;
+            data_errors = 0;
+          end
+        end
+        if (current != null) begin
           check(
               wr.req.ring == RING_TM && wr.req.stream == '0 &&
-                    wr.req.offset == OFFSET_W'(current.tile_pos * NUM_CHANNELS) &&
-                    wr.req.beats == RUN_W'(NUM_CHANNELS) &&
+                    wr.req.offset == OFFSET_W'(current.tile_pos * NUM_CHANNELS + beat_number) &&
+                    wr.req.beats == RUN_W'(RUN_BEATS) &&
                     wr.req.tag == TAG_W'(current.tile_pos),
               $sformatf(
-              "request for tile %0d: offset %0d tag %0d beats %0d",
+              "request for tile %0d beat %0d: offset %0d tag %0d beats %0d",
               current.tile_pos,
+              beat_number,
               wr.req.offset,
               wr.req.tag,
               wr.req.beats
               ));
-          done_queue.push_back(current);
-          tier_queue.push_back(current);
-          beat_number = 0;
-          burst_left  = 0;
-          burst_beats = 0;
-          data_errors = 0;
         end
+        run_left = int'(wr.req.beats);
+        runs++;
       end
 
-      // Compare data beats and close bursts of up to eight beats
+      // Compare data beats and close bursts of up to eight beats inside the run
       if (wr.data_valid && wr.data_ready) begin
-        if (current == null || beat_number >= NUM_CHANNELS) begin
+        if (current == null || beat_number >= NUM_CHANNELS || run_left == 0) begin
           check(1'b0, "data beat outside a request");
         end else begin
           ack_entry_t entry;
@@ -394,11 +451,14 @@ module tb_chl_ctt #(
           end
           if (burst_left == 0) begin
             burst_left = $urandom_range(BURST_MAX, 1);
-            if (burst_left > NUM_CHANNELS - beat_number) burst_left = NUM_CHANNELS - beat_number;
+            if (burst_left > run_left) burst_left = run_left;
             burst_beats = burst_left;
           end
           burst_left--;
           beat_number++;
+          base_total++;
+          run_left--;
+          if (run_left == 0) tier_withhold = 1'b0;
           if (burst_left == 0) begin
             entry.due = cycle + $urandom_range(80, 4);
             entry.tag = TAG_W'(current.tile_pos);
@@ -415,6 +475,24 @@ module tb_chl_ctt #(
           end
         end
       end
+
+      // Grant the tier unit its burst once no run is open, and drain its queue
+      if (tier_model != 0) begin
+        if (tier_burst_left == 0 && run_left == 0 && !request_fire &&
+            tier_lines >= TIER_BURST_LINES) begin
+          tier_burst_left = TIER_BURST_LINES;
+          tier_bursts++;
+        end else if (tier_burst_left != 0 && $urandom_range(3) != 0) begin
+          tier_burst_left--;
+          tier_lines--;
+        end
+      end
+
+      wr.req_ready <= $urandom_range(
+          3
+      ) != 0 && tier_burst_left == 0 &&
+          !(tier_model != 0 && run_left == 0 && tier_lines >= TIER_BURST_LINES);
+      wr.data_ready <= $urandom_range(99) < ready_percent;
 
       // Return one acknowledgement a cycle, in random order
       wr.ack_valid <= 1'b0;
@@ -439,9 +517,14 @@ module tb_chl_ctt #(
     if (!rst_n) begin
       tier_beat.ready <= 1'b0;
     end else begin
-      tier_beat.ready <= $urandom_range(99) < tier_ready_percent;
       if (tier_beat.valid && !tier_beat.ready) tier_stalls++;
       if (tier_beat.valid && tier_beat.ready) begin
+        if (tier_total >= base_total) tier_first++;
+        tier_total++;
+        if (tier_model != 0) begin
+          tier_lines++;
+          check(tier_lines <= TIER_QUEUE_LINES, "tier beat into a full tier queue");
+        end
         if (tier_beat_number == 0) begin
           check(tier_queue.size() != 0, "tier beat outside a tile");
           tier_current = tier_queue.size() != 0 ? tier_queue.pop_front() : null;
@@ -474,18 +557,30 @@ module tb_chl_ctt #(
         end
         tier_beats++;
         tier_beat_number = (tier_beat_number + 1) % NUM_CHANNELS;
-      end
 
-      // Count beats that one side took before the other
-      if (tier_beat.valid && tier_beat.ready && !(wr.data_valid && wr.data_ready) &&
-          !dut.base_sent) begin
-        tier_first++;
+        // Withhold ready until a base burst is written, only where the corner turn can write one
+        // without the tier side
+        if (tier_model != 0 && withhold_phase && !tier_withhold && $urandom_range(
+                15
+            ) == 0 && (run_left != 0 || (current == tier_current && beat_number + RUN_BEATS <=
+                                         NUM_CHANNELS && beat_number <= tier_beat_number))) begin
+          tier_withhold = 1'b1;
+          withhold_stretches++;
+        end
       end
-      if (wr.data_valid && wr.data_ready && !(tier_beat.valid && tier_beat.ready) &&
-          !dut.tier_sent) begin
-        base_first++;
-      end
+      if (tier_withhold) withhold_cycles++;
+      if (tier_lines >= TIER_QUEUE_LINES) tier_full_cycles++;
+
+      tier_beat.ready <= $urandom_range(
+          99
+      ) < tier_ready_percent && !tier_withhold &&
+          !(tier_model != 0 && tier_lines >= TIER_QUEUE_LINES);
     end
+  end
+
+  // Count beats that the write took before the tier unit
+  always @(posedge clk) begin
+    if (rst_n && wr.data_valid && wr.data_ready && base_total >= tier_total) base_first++;
   end
 
   // Check finished tiles in order
@@ -547,6 +642,8 @@ module tb_chl_ctt #(
   // Reset, run and report
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("tier_model=%d", tier_model)) tier_model = 1;
+    if (!$value$plusargs("full_rate=%d", full_rate)) full_rate = 0;
     void'($urandom(seed));
     cycle = 0;
     tiles_sent = 0;
@@ -565,6 +662,19 @@ module tb_chl_ctt #(
     tier_stalls = 0;
     tier_first = 0;
     base_first = 0;
+    base_total = 0;
+    tier_total = 0;
+    tier_bursts = 0;
+    tier_full_cycles = 0;
+    withhold_phase = 1'b0;
+    withhold_stretches = 0;
+    withhold_cycles = 0;
+    runs = 0;
+    claim_cycle = 0;
+    readout_tiles = 0;
+    readout_sum = 0;
+    readout_min = 0;
+    readout_max = 0;
     tier_ready_percent = 100;
     gap_percent = 0;
     ready_percent = 100;
@@ -595,8 +705,15 @@ module tb_chl_ctt #(
     tier_current = null;
     tier_beat_number = 0;
     tier_beats = 0;
+    base_total = 0;
+    tier_total = 0;
     repeat (4) @(posedge clk);
     claims = 0;
+    runs = 0;
+    readout_tiles = 0;
+    readout_sum = 0;
+    readout_min = 0;
+    readout_max = 0;
     tiles_sent = 0;
     rst_n <= 1'b1;
 
@@ -625,6 +742,14 @@ module tb_chl_ctt #(
           ));
     check(reset_meets == 1, $sformatf("%0d such meets in reset, expected 1", reset_meets));
     check(events == '0, "events raised");
+    check(runs == NUM_TILES * NUM_CHANNELS / RUN_BEATS, $sformatf(
+          "%0d write runs for %0d tiles", runs, NUM_TILES));
+    if (tier_model != 0) begin
+      check(tier_bursts > 0 && tier_full_cycles > 0, "the tier queue never filled");
+      check(withhold_stretches > 0, "the tier unit never withheld ready");
+    end
+    check(readout_tiles == NUM_TILES, $sformatf(
+          "%0d tile readouts timed for %0d tiles", readout_tiles, NUM_TILES));
     $display("stalled input cycles %0d, idle readout cycles %0d, %0d cycles in all",
              stalled_cycles, idle_read_cycles, cycle);
     $display(
@@ -632,6 +757,11 @@ module tb_chl_ctt #(
         tier_beats, tier_stalls, tier_first, base_first);
     $display("writes during the last read of the other half %0d, of a first write %0d",
              write_meets, first_write_meets);
+    $display(
+        "%0d write runs, %0d tier bursts, tier queue full %0d cycles, %0d withheld stretches of %0d cycles",
+        runs, tier_bursts, tier_full_cycles, withhold_stretches, withhold_cycles);
+    $display("readout cycles per tile: min %0d mean %0d max %0d over %0d tiles", readout_min,
+             readout_tiles != 0 ? readout_sum / readout_tiles : 0, readout_max, readout_tiles);
     finish_test("corner turn test");
   end
 
