@@ -194,32 +194,47 @@ Each group beat is written into 8 of 32 byte-wide banks through
 halves in a single-port RAM of ``NUM_CHANNELS`` bytes. The tile mask (one
 flop per channel) and the spectrum mask (32 flops) of each half sit beside the
 banks. A full half is read one channel per cycle from all 32 banks. The
-registered word is rotated by ``c mod 32``, masked and placed in a four-beat
-buffer that feeds the memory engine under back-pressure, while the other half
-fills. Up to four written tiles wait for their acknowledgements in a table
-matched by tag, and tiles are reported done in order.
+registered word is rotated by ``c mod 32``, masked and placed in a 16-beat
+output buffer, while the other half fills. Up to four written tiles wait for
+their acknowledgements in a table matched by tag, and tiles are reported done
+in order.
 
 A half is written only while it is not full and read only while it is, so its
-RAM never sees a write and a read in one cycle. The last group write of a
-tile reaches the RAM one cycle after its beat, and the end beat that marks the
-half full comes at the earliest in that cycle, so the first read of the half
-follows the last write by at least two cycles. The half is released with the
-last beat taken from the output buffer, three or more cycles after its last
-read, and only then accepts the next tile. The first write of a new tile can
-therefore fall in the cycle of the last read of a tile, but always on the
-other half. A restart or flush completes the block with fill tiles before the
-new block starts, so it passes through the same hand-off. A reset empties both
-halves and starts the fill in half 0. The reads still in the pipeline are
-dropped, and the old contents are never read.
+RAM never sees a write and a read in one cycle. The last group write of a tile
+reaches the RAM one cycle after its beat, and the end beat that marks the half
+full comes at the earliest in that cycle, so the first read of the half
+follows the last write by at least two cycles. The half is released once both
+readers of the output buffer have taken its last beat, three or more cycles
+after its last read, and only then accepts the next tile. The first write of a
+new tile can therefore fall in the cycle of the last read of a tile, but
+always on the other half. A restart or flush completes the block with fill
+tiles before the new block starts, so it passes through the same hand-off. A
+reset empties both halves and starts the fill in half 0. The reads still in
+the pipeline are dropped, and the old contents are never read.
 
-Every beat of the output buffer also goes to the tier unit, on its own
-handshake. A flag per side notes that the side has taken the current beat,
-and the buffer moves on once both have, so each side sees a valid that is held
-until its ready. The beat carries the channel, the tile's place in its block
-and the tiers and tier slots that the sequencer offered in the tile's claim
-cycle. The tier unit takes beats of a tile with no tier enabled as well, so the
-readout never depends on the enables. While the tier unit is not in the top
-level its ready is tied high and the readout keeps the base timing.
+The output buffer has two readers, the time-major write and the tier unit,
+each with its own pointer and handshake. An entry is freed once both pointers
+have passed it, and a bank read is issued only while an entry is free, so the
+reader that lags holds the readout. A tile is written as runs of one burst (8
+beats, at offset ``p * NUM_CHANNELS + 8 k`` with the tile's tag), and a run is
+requested only when its 8 beats are already in the buffer. Its beats then
+follow the accepted request with no gap, so a granted run never waits for the
+tier unit. This matters because the memory engine serves one write run at a
+time. With a whole tile as one run, as in a first version, the run waited for
+readout beats, the readout waited for a full tier queue, and the tier burst
+that would empty the queue waited for the run. With 16 entries the readout
+keeps streaming while either reader lags by a burst. The base side spends one
+request cycle per run, so a tile takes at least ``9 NUM_CHANNELS / 8`` cycles
+to read out when nothing else holds it, against the ``4 NUM_CHANNELS + 32``
+cycles in which the normalizer fills a half at full rate. The acknowledgements
+of all runs of a tile carry its tag and add up to ``NUM_CHANNELS`` beats, and
+an error on any of them marks the tile as failed.
+
+The tier beat carries the channel, the tile's place in its block and the tiers
+and tier slots that the sequencer offered in the tile's claim cycle. The tier
+unit takes beats of a tile with no tier enabled as well, so the readout never
+depends on the enables. While the tier unit is not in the top level its ready
+is tied high and only the base writes hold the readout.
 
 Sequencer
 ---------

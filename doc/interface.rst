@@ -409,6 +409,12 @@ the tile's spectrum *s*. A sample reads as 0 when its spectrum is masked (a
 fill or a zero-DM spectrum) or its channel is masked for the tile by the tile
 statistic.
 
+Each tile is written as runs of 8 beats in channel order, every run tagged
+with the tile slot. A run is requested only when all its beats are ready, so
+its data beats are offered from the cycle after the request is taken until its
+last beat, with no gap. The tile is done when the acknowledged beats of its
+runs add up to ``NUM_CHANNELS``, and it is failed when any of them failed.
+
 Delay tables
 ------------
 
