@@ -825,6 +825,28 @@ Tier top-level tests below.
        start in that block keeps the span, as the boxcar search does.
      - Unit ``clu``, tier blocks 8 to 10 (tier 3 starting its stream in the
        storm block, tier 2 after it). Passes in both simulators.
+   * - T-ctt1
+     - With a tier enabled the block stopped at the first tile. The corner
+       turn asked for one write run of ``NUM_CHANNELS`` beats per tile and
+       moved its output buffer on only when the base write and the tier unit
+       had both taken a beat. Once a tier queue held 16 lines the readout
+       waited for it, the run waited for the readout, and the tier burst that
+       would empty the queue waited for the run, because the memory engine
+       grants no other write run while one is open.
+     - high
+     - The corner turn writes runs of one burst (8 beats) and requests a run
+       only when all its beats are in the output buffer. The buffer holds 16
+       beats and has a read pointer per side, and an entry is freed once both
+       sides have passed it. The acknowledgements of a tile's runs add up to
+       ``NUM_CHANNELS`` beats under the tile's tag. The checker asserts that
+       a run's beats follow its request with no gap and that neither side
+       reads an empty buffer or writes a full one.
+     - Unit ``ctt``, with an engine model that grants no tier burst while a
+       run is open, a tier queue of 16 lines that asks for bursts of 8, and
+       stretches in which the tier side withholds ready until a base burst is
+       written. The first version stops there at the cycle watchdog with no
+       tile done, and the fix passes in both simulators. Mutants ``m260`` to
+       ``m264`` are killed.
 
 The reviewer checked and found to hold: the tier tile and byte map, trial
 numbering and table sizes, tier noise within √2 of the base, the group spread
@@ -1234,3 +1256,25 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   plan lists every cover point and is kept outside the clustering files. The
   unit testbench checks that its stimulus reaches each case through the
   model instead.
+* The corner turn's output buffer holds 16 beats of 256 bits in flops,
+  because each of its two readers needs a read port of its own. ``make
+  synth-unit UNIT=ctt`` gives 44,213 cells and 3.89 mm² at full size, against
+  26,799 cells and 3.59 mm² with the four-beat buffer, and meets 64 MHz by
+  0.12 ns.
+* Each run of the corner turn takes a request cycle, during which no base
+  beat moves, so the readout of a tile takes at least ``9 NUM_CHANNELS / 8``
+  cycles. The unit test prints the readout time of each tile, from its claim
+  to its release. Run by hand in the simulator with the plusargs
+  ``+full_rate=1 +tier_model=0`` (every ready high but the request ready,
+  which is high three cycles in four, and no tier bursts), a tile takes 303 to
+  319 cycles at 256 channels, against 259 for the first version. That run
+  fails its own check that the tier unit held a beat, as it must. With the
+  default stimulus and the tier bursts sharing the engine it takes 697 to
+  2,239 cycles (mean 1,186, seed 1, ``make run-sim-ctt``).
+* Mutant rows ``m020`` and ``m050`` of the corner turn point at lines that
+  the short runs moved (now lines 256 and 502 of ``chl_ctt.sv``), and ``make
+  mutants-relocate`` has to move them. The line of row ``m051`` (the flag
+  that the base side had taken the current beat) is gone. Rows ``m260`` to
+  ``m264`` were run on a table of their own rows.
+* The corner-turn unit test ran at 256 channels only. No top-level test was
+  run against the change.
