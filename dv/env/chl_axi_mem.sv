@@ -89,7 +89,11 @@ module chl_axi_mem
   chl_axi_burst write_addresses[$];
   chl_axi_burst writes[$];
   logic [AXI_DATA_W-1:0] write_beats[$];
+  logic [AXI_STRB_W-1:0] write_strobes[$];
   bit write_lasts[$];
+
+  // Address ranges whose writes may set part of WSTRB, such as the tier time-major rings
+  chl_error_range partial_ranges[$];
   chl_axi_burst read_current;
   bit read_holding;
   bit write_holding;
@@ -167,6 +171,11 @@ module chl_axi_mem
     return 0;
   endfunction
 
+  function automatic bit partial_allowed(longint unsigned addr);
+    foreach (partial_ranges[i]) if (addr >= partial_ranges[i].low && addr <= partial_ranges[i].high) return 1;
+    return 0;
+  endfunction
+
   function automatic void accept_read();
     chl_axi_burst burst = new();
 
@@ -213,7 +222,11 @@ module chl_axi_mem
     while (write_addresses.size() > 0 && write_beats.size() > 0) begin
       chl_axi_burst burst = write_addresses[0];
       bit last = write_lasts.pop_front();
+      logic [AXI_STRB_W-1:0] strobe = write_strobes.pop_front();
+      longint unsigned beat_addr = burst.addr + BEAT_BYTES * burst.data.size();
 
+      check(&strobe || partial_allowed(beat_addr), $sformatf("WSTRB 0x%08h not all ones at 0x%010h", strobe, beat_addr));
+      burst.strobes.push_back(strobe);
       burst.data.push_back(write_beats.pop_front());
       if (burst.data.size() < burst.beats) begin
         check(!last, $sformatf("WLAST on beat %0d of a %0d-beat burst at 0x%010h", burst.data.size(),
@@ -225,7 +238,8 @@ module chl_axi_mem
 
       // Complete the burst
       void'(write_addresses.pop_front());
-      if (!burst.error[0]) foreach (burst.data[i]) store.write(burst.addr + BEAT_BYTES * i, burst.data[i]);
+      if (!burst.error[0])
+        foreach (burst.data[i]) store.write_bytes(burst.addr + BEAT_BYTES * i, burst.data[i], burst.strobes[i]);
       burst.due = cycle + draw_latency();
       if (drop_writes > 0 && cycle >= drop_after) begin
         chl_write_report report = new();
@@ -279,6 +293,7 @@ module chl_axi_mem
     write_addresses.delete();
     write_beats.delete();
     write_lasts.delete();
+    write_strobes.delete();
     read_current = null;
     write_current = null;
     read_holding = 0;
@@ -321,8 +336,8 @@ module chl_axi_mem
       if (arvalid && arready) accept_read();
       if (awvalid && awready) accept_write_address();
       if (wvalid && wready) begin
-        check(&wstrb, $sformatf("WSTRB 0x%08h not all ones", wstrb));
         write_beats.push_back(wdata);
+        write_strobes.push_back(wstrb);
         write_lasts.push_back(wlast);
       end
       match_writes();

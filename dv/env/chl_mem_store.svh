@@ -27,6 +27,18 @@ class chl_mem_store;
     beats[addr>>5] = data;
   endfunction
 
+  // Write the bytes that WSTRB sets
+  function void write_bytes(longint unsigned addr, logic [255:0] data, logic [31:0] strobe);
+    logic [255:0] merged;
+    if (&strobe) begin
+      write(addr, data);
+      return;
+    end
+    merged = read(addr);
+    for (int b = 0; b < 32; b++) if (strobe[b]) merged[8*b+:8] = data[8*b+:8];
+    write(addr, merged);
+  endfunction
+
   function bit written(longint unsigned addr);
     return beats.exists(addr >> 5);
   endfunction
@@ -42,6 +54,7 @@ class chl_axi_burst;
   bit dropped;
   bit error[$];
   logic [255:0] data[$];
+  logic [31:0] strobes[$];
 endclass
 
 class chl_error_range;
