@@ -3,6 +3,8 @@
 module tb_tier_selftest;
   import chl_pkg::*;
   import chl_model_pkg::*;
+  // Name the model's NUM_TIERS, which chl_pkg gives as well
+  import chl_model_pkg::NUM_TIERS;
 
   localparam int WIDE = 4096;
   localparam int MISMATCH_LINES = 30;
