@@ -1088,6 +1088,8 @@ package chl_model_pkg;
     ring_e ring[];
     longint unsigned block_number[];
     longint unsigned item[];  // tile number * channels + channel, or coarse group
+    int tier[];  // tier of a tier ring beat, else 0
+    bit tier_stage1[];
 
     function new(longint unsigned addr, int beats, longint unsigned start, int timeout);
       this.addr = addr;
@@ -1099,7 +1101,10 @@ package chl_model_pkg;
       ring = new[beats];
       block_number = new[beats];
       item = new[beats];
+      tier = new[beats];
+      tier_stage1 = new[beats];
       foreach (ring[k]) ring[k] = RING_CAND;
+      foreach (tier[k]) tier[k] = 0;
     endfunction
   endclass
 
@@ -1130,6 +1135,20 @@ package chl_model_pkg;
 
   typedef class chl_dump;
   typedef class chl_tier_checker;
+
+  // A hit stream record of a tier pass, with the global trial number
+  typedef struct {
+    hit_kind_e kind;
+    int tier;
+    int dm;
+    int sweep;
+    int time_offset;
+    int width_code;
+    int snr;
+    longint unsigned block_index;
+    bit fault;
+    bit flush;
+  } tier_hit_t;
 
   // Reference model
 
@@ -2084,12 +2103,18 @@ package chl_model_pkg;
     // Observations
 
     function void axi_write(longint unsigned addr, logic [255:0] data, bit error);
+      bit tier_stage1;
       longint unsigned tm_size;
       longint unsigned s1_size;
       longint unsigned cand_size;
       tm_size   = longint'(cfg.tm_tiles) * cfg.num_channels * BEAT_BYTES;
       s1_size   = longint'(cfg.num_coarse) * cfg.num_subbands() * cfg.s1_blocks * 512;
       cand_size = longint'(cfg.cand_records) * BEAT_BYTES;
+      if (tiers != null && tiers.ring_of(addr, tier_stage1) != 0) begin
+        // Tier time-major beats carry a WSTRB, so the testbench passes them to the checker itself
+        if (tier_stage1) tiers.s1_write(tiers.ring_of(addr, tier_stage1), addr, data, error);
+        return;
+      end
       if (addr >= cfg.tm_base && addr < cfg.tm_base + tm_size)
         tm_write(addr - cfg.tm_base, data, error);
       else if (addr >= cfg.s1_base && addr < cfg.s1_base + s1_size)
@@ -2224,6 +2249,16 @@ package chl_model_pkg;
     endfunction
 
     function void dd_sample(dd_sample_t s);
+      if (s.tier != 0) begin
+        if (tiers == null) reject("dd tier", $sformatf("tier %0d sample with no tier checker", s.tier));
+        else tiers.dd_sample(int'(s.tier), tiers.tiers[int'(s.tier)-1].first_dm + int'(s.dm), int'(s.time_offset),
+                             int'(s.value), s.flag, s.fault);
+        return;
+      end
+      base_dd_sample(s);
+    endfunction
+
+    function void base_dd_sample(dd_sample_t s);
       chl_block block;
       int dm;
       int t;
@@ -2333,6 +2368,25 @@ package chl_model_pkg;
     endfunction
 
     function void hit(hit_t h);
+      tier_hit_t seen;
+      if (h.tier != 0) begin
+        if (tiers == null) begin
+          reject("hit tier", $sformatf("tier %0d hit with no tier checker", h.tier));
+          return;
+        end
+        seen.kind = h.kind;
+        seen.tier = int'(h.tier);
+        seen.dm = tiers.tiers[int'(h.tier)-1].first_dm + int'(h.dm);
+        seen.sweep = int'(h.sweep);
+        seen.time_offset = int'(h.time_offset);
+        seen.width_code = int'(h.width_code);
+        seen.snr = int'(h.snr);
+        seen.block_index = h.block_index;
+        seen.fault = h.fault;
+        seen.flush = h.flush;
+        tiers.hit(seen);
+        return;
+      end
       hw_hits.push_back(h);
       compare_hits();
     endfunction
@@ -2351,10 +2405,17 @@ package chl_model_pkg;
     endfunction
 
     function void place_read(chl_read_burst burst, int k, longint unsigned addr);
+      bit tier_stage1;
       longint unsigned tm_size;
       longint unsigned s1_size;
       tm_size = longint'(cfg.tm_tiles) * cfg.num_channels * BEAT_BYTES;
       s1_size = longint'(cfg.num_coarse) * cfg.num_subbands() * cfg.s1_blocks * 512;
+      if (tiers != null && tiers.ring_of(addr, tier_stage1) != 0) begin
+        burst.tier[k] = tiers.ring_of(addr, tier_stage1);
+        burst.tier_stage1[k] = tier_stage1;
+        burst.item[k] = addr;
+        return;
+      end
       if (addr >= cfg.tm_base && addr < cfg.tm_base + tm_size) begin
         longint unsigned beat;
         longint unsigned number;
@@ -2463,6 +2524,10 @@ package chl_model_pkg;
 
     function void read_failed(chl_read_burst burst, int k);
       chl_block block;
+      if (burst.tier[k] != 0) begin
+        tiers.read_failed(burst.tier[k], burst.tier_stage1[k], burst.item[k]);
+        return;
+      end
       if (burst.ring[k] == RING_CAND || !blocks.exists(burst.block_number[k])) return;
       block = blocks[burst.block_number[k]];
       if (burst.ring[k] == RING_TM) begin
@@ -2889,6 +2954,7 @@ package chl_model_pkg;
       end
       if (!pass(hw_hits.size() == 0))
         fail("final hits", $sformatf("%0d hits not expected", hw_hits.size()));
+      if (tiers != null && flushed) tiers.final_check();
 
       $display("model: %0d spectra released, %0d tiles, %0d blocks, %0d searched", released,
                tiles_made, blocks_made, dd_block_number);
@@ -3345,19 +3411,6 @@ package chl_model_pkg;
     longint number;
   } tier_beat_t;
 
-  // A hit stream record of a tier pass, with the global trial number
-  typedef struct {
-    hit_kind_e kind;
-    int tier;
-    int dm;
-    int sweep;
-    int time_offset;
-    int width_code;
-    int snr;
-    longint unsigned block_index;
-    bit fault;
-    bit flush;
-  } tier_hit_t;
 
   // What one tier pass gives: ring writes, sums, dedispersed samples, hits and records
   class chl_tier_pass;
@@ -4389,6 +4442,8 @@ package chl_model_pkg;
     int hit_next[NUM_TIERS];
     chl_tier_pass hit_passes[NUM_TIERS][$];
     tier_beat_t tm_expected[NUM_TIERS][longint unsigned][$];
+    tier_beat_t tm_early[NUM_TIERS][$];  // seen before the model completed the beat's block
+    bit tm_early_error[NUM_TIERS][$];
     logic [AXI_DATA_W-1:0] s1_expected[NUM_TIERS][longint unsigned];
 
     function new(chl_ref_model ref_model, chl_tier_mirror mirror);
@@ -4411,6 +4466,84 @@ package chl_model_pkg;
       tiers[tier-1].s1_base = s1_base;
       tiers[tier-1].s1_blocks = s1_blocks;
       tiers[tier-1].size_rings();
+    endfunction
+
+    // Tier whose time-major or stage-1 ring holds an address, else 0
+    function int ring_of(longint unsigned addr, output bit stage1);
+      stage1 = 0;
+      for (int k = 0; k < NUM_TIERS; k++) begin
+        chl_tier_model model;
+        model = tiers[k];
+        if (addr >= model.tm_base && addr < model.tm_base + 32 * longint'(model.tm_tiles) * model.num_channels)
+          return k + 1;
+        if (addr >= model.s1_base &&
+            addr < model.s1_base + 512 * longint'(model.s1_blocks) * model.num_groups * model.num_subbands) begin
+          stage1 = 1;
+          return k + 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // A failed tier read beat
+    //
+    // A stage-1 ring beat fails its coarse group in the oldest pass whose stage 2 has not started. A
+    // time-major beat zeroes its channel of the tier tile in the oldest pass whose stage 1 has not
+    // started. The samples of a pass are formed at its first sample, so a window read that fails
+    // after that is reported as not modelled.
+    function void read_failed(int tier, bit stage1, longint unsigned addr);
+      chl_tier_model model;
+      int k;
+      k = tier - 1;
+      model = tiers[k];
+      if (stage1) begin
+        int stream;
+        int group;
+        stream = int'((addr - model.s1_base) / (512 * longint'(model.s1_blocks)));
+        group = stream / model.num_subbands;
+        while (stage2_blocks[k].size() == 0 && stage1_passes[k].size() > 0) start_stage1(k);
+        if (stage2_blocks[k].size() == 0) begin
+          ref_model.reject($sformatf("tier %0d stage-1 read", tier),
+                           $sformatf("failed at 0x%0h with no pass waiting for stage 2 (not modelled)", addr));
+          return;
+        end
+        $display("model: tier %0d stage-1 ring read failed for block %0d, coarse group %0d", tier,
+                 stage2_blocks[k][0].index, group);
+        stage2_blocks[k][0].group_read_failed[group] = 1;
+      end else begin
+        longint unsigned beat;
+        longint number;
+        longint first;
+        int slot;
+        int channel;
+        beat = (addr - model.tm_base) / 32;
+        slot = int'(beat / model.num_channels);
+        channel = int'(beat % model.num_channels);
+        if (stage1_blocks[k].size() == 0) begin
+          ref_model.reject($sformatf("tier %0d time-major read", tier),
+                           $sformatf("failed at 0x%0h with no pass waiting for stage 1 (not modelled)", addr));
+          return;
+        end
+
+        // The newest tier tile of the pass's read window that sits in the slot
+        first = longint'(stage1_blocks[k][0].index >> tier) - TIER_S1_REACH;
+        number = -1;
+        for (longint key = (first + TIER_S1_REACH + tier_length(tier) - 1) / TIER_TILE_SAMPLES;
+             key >= 0 && key * TIER_TILE_SAMPLES + TIER_TILE_SAMPLES > first; key--) begin
+          if (model.tile_of_time.exists(key) && model.tile_of_time[key] % model.tm_tiles == slot) begin
+            number = model.tile_of_time[key];
+            break;
+          end
+        end
+        if (number < 0) begin
+          ref_model.reject($sformatf("tier %0d time-major read", tier),
+                           $sformatf("slot %0d outside the window of the pass at %0d", slot, stage1_blocks[k][0].index));
+          return;
+        end
+        $display("model: tier %0d time-major read failed for block %0d, tier tile %0d channel %0d", tier,
+                 stage1_blocks[k][0].index, number, channel);
+        stage1_blocks[k][0].tm_read_failed[longint'(number) * model.num_channels + channel] = 1;
+      end
     endfunction
 
     // TIER_CTRL write and the rise of CTRL.ENABLE
@@ -4470,6 +4603,7 @@ package chl_model_pkg;
               pass.tm_beats[b]);
         stage1_blocks[k].push_back(input_block);
         stage1_passes[k].push_back(pass);
+        replay_early(k);
       end
       block_enables.delete(block.index);
       block_history.delete(block.index);
@@ -4488,19 +4622,46 @@ package chl_model_pkg;
     endfunction
 
     // A tier time-major beat at its write response: the strobed bytes, and the poison of a failed write
+    //
+    // The corner turn writes the part of a base tile as soon as it reads the tile out, which is before
+    // the model has the block's last tile. A beat that no completed block expects waits for the next
+    // block that the model completes.
     function void tm_write(int tier, longint unsigned addr, logic [AXI_DATA_W-1:0] data,
                            logic [AXI_STRB_W-1:0] strobe, bit error);
+      tier_beat_t early;
+      int k;
+      k = tier - 1;
+      if (!tm_expected[k].exists({addr[31:0], strobe})) begin
+        early.addr = addr;
+        early.data = data;
+        early.strobe = strobe;
+        early.number = 0;
+        tm_early[k].push_back(early);
+        tm_early_error[k].push_back(error);
+        return;
+      end
+      tm_compare(tier, addr, data, strobe, error);
+    endfunction
+
+    // Take the waiting beats that a newly completed block expects, in the order they were written
+    function void replay_early(int k);
+      tier_beat_t early[$];
+      bit early_error[$];
+      early = tm_early[k];
+      early_error = tm_early_error[k];
+      tm_early[k].delete();
+      tm_early_error[k].delete();
+      foreach (early[b]) tm_write(k + 1, early[b].addr, early[b].data, early[b].strobe, early_error[b]);
+    endfunction
+
+    function void tm_compare(int tier, longint unsigned addr, logic [AXI_DATA_W-1:0] data,
+                             logic [AXI_STRB_W-1:0] strobe, bit error);
       longint unsigned key;
       tier_beat_t expected;
       bit same;
       int k;
       k = tier - 1;
       key = {addr[31:0], strobe};
-      if (!tm_expected[k].exists(key) || tm_expected[k][key].size() == 0) begin
-        ref_model.reject($sformatf("tier %0d ring beat", tier),
-                         $sformatf("unexpected at 0x%0h with strobe %08h", addr, strobe));
-        return;
-      end
       expected = tm_expected[k][key].pop_front();
       if (tm_expected[k][key].size() == 0) tm_expected[k].delete(key);
       same = 1;
@@ -4639,6 +4800,9 @@ package chl_model_pkg;
         int beats;
         beats = 0;
         foreach (tm_expected[k][key]) beats += tm_expected[k][key].size();
+        foreach (tm_early[k][b])
+          ref_model.reject($sformatf("tier %0d ring beat", k + 1),
+                           $sformatf("unexpected at 0x%0h with strobe %08h", tm_early[k][b].addr, tm_early[k][b].strobe));
         void'(ref_model.pass(beats == 0 && s1_expected[k].size() == 0 && stage1_passes[k].size() == 0 &&
                              stage2_passes[k].size() == 0 && dd_passes[k].size() == 0 && hit_passes[k].size() == 0));
         if (beats != 0 || s1_expected[k].size() != 0 || stage1_passes[k].size() != 0 || stage2_passes[k].size() != 0 ||
