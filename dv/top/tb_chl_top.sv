@@ -537,6 +537,7 @@ module tb;
   `include "chl_cover2_tests.svh"
   `include "chl_window_tests.svh"
   `include "chl_probe_tests.svh"
+  `include "chl_tier_cases.svh"
 
   // Summary
   task automatic report_and_finish();
@@ -611,6 +612,7 @@ module tb;
         if (!known) run_cover2_test(test_name, known);
         if (!known) run_window_test(test_name, known);
         if (!known) run_probe_test(test_name, known);
+        if (!known) run_tier_case(test_name, known);
         if (!known) check(0, $sformatf("unknown test %s", test_name));
       end
     endcase
