@@ -5,7 +5,7 @@ localparam bit [15:0] TIER_REG_RINGS = 16'h090;
 localparam int TIER_REG_STRIDE = 'h18;
 localparam bit [15:0] TIER_REG_COUNT = 16'h174;
 localparam int TIER_CONFIG_BIT = 24;
-localparam int TIER_COUNT = 3;
+localparam int CASE_TIERS = 3;
 localparam int TIER_COUNTERS_EACH = 6;
 localparam int TIER_TRIALS = FINE_PER_COARSE / 2 * NUM_COARSE;
 localparam int TIER_GROUPS = NUM_COARSE / 2;
@@ -27,13 +27,13 @@ localparam real TIER_SNR = 15.0;
 localparam real TIER3_SNR = 20.0;
 
 // Tier tables, rings and enables of the run
-int tier_dmc[TIER_COUNT][TIER_GROUPS];
-int tier_dmf[TIER_COUNT][TIER_TRIALS];
-int tier_thresh[TIER_COUNT][TIER_THRESHOLDS];
-longint unsigned tier_tm_base[TIER_COUNT];
-int tier_tm_tiles[TIER_COUNT];
-longint unsigned tier_s1_base[TIER_COUNT];
-int tier_s1_blocks[TIER_COUNT];
+int tier_dmc[CASE_TIERS][TIER_GROUPS];
+int tier_dmf[CASE_TIERS][TIER_TRIALS];
+int tier_thresh[CASE_TIERS][TIER_THRESHOLDS];
+longint unsigned case_tm_base[CASE_TIERS];
+int case_tm_tiles[CASE_TIERS];
+longint unsigned case_s1_base[CASE_TIERS];
+int case_s1_blocks[CASE_TIERS];
 int tier_enables;
 bit tier_attached;
 
@@ -50,14 +50,14 @@ typedef struct {
 tier_pulse_t tier_pulses[$];
 
 // Tier samples seen per tier and block: all, flagged, with the fault bit
-int tier_dd_count[TIER_COUNT + 1][longint unsigned];
-int tier_dd_flagged[TIER_COUNT + 1][longint unsigned];
-int tier_dd_fault[TIER_COUNT + 1][longint unsigned];
-int tier_group0_flagged[TIER_COUNT + 1][longint unsigned];
+int tier_dd_count[CASE_TIERS + 1][longint unsigned];
+int tier_dd_flagged[CASE_TIERS + 1][longint unsigned];
+int tier_dd_fault[CASE_TIERS + 1][longint unsigned];
+int tier_group0_flagged[CASE_TIERS + 1][longint unsigned];
 
 `ifndef CHL_NO_MODEL
-chl_tier_mirror  tier_mirror;
-chl_tier_checker tier_checker;
+chl_tier_mirror  case_mirror;
+chl_tier_checker case_checker;
 `endif
 
 function automatic int tier_factor_of(int tier);
@@ -97,7 +97,7 @@ endfunction
 
 // Fill every tier's tables: DMF from TIER_BASE_SWEEP / 2 to TIER_BASE_SWEEP, DMC at the middle of each group
 function automatic void tier_make_tables();
-  for (int k = 0; k < TIER_COUNT; k++) begin
+  for (int k = 0; k < CASE_TIERS; k++) begin
     for (int i = 0; i < TIER_TRIALS; i++)
     tier_dmf[k][i] = int'($floor(real'(TIER_BASE_SWEEP) / 2.0 * (1.0 + real'(i) / real'(TIER_TRIALS - 1)) + 0.5));
     for (int d = 0; d < TIER_GROUPS; d++) tier_dmc[k][d] = tier_dmf[k][FINE_PER_COARSE*d+FINE_PER_COARSE/2];
@@ -106,34 +106,34 @@ function automatic void tier_make_tables();
 endfunction
 
 // Place the tier rings above the base rings
-function automatic void tier_place_rings(int tiles[TIER_COUNT], int s1_blocks);
+function automatic void tier_place_rings(int tiles[CASE_TIERS], int s1_blocks);
   longint unsigned next = settings.align(settings.cand_base + longint'(settings.cand_records) * BEAT_BYTES + 64'h1000);
-  for (int k = 0; k < TIER_COUNT; k++) begin
-    tier_tm_tiles[k] = tiles[k];
-    tier_s1_blocks[k] = s1_blocks;
-    tier_tm_base[k] = next;
+  for (int k = 0; k < CASE_TIERS; k++) begin
+    case_tm_tiles[k] = tiles[k];
+    case_s1_blocks[k] = s1_blocks;
+    case_tm_base[k] = next;
     next = settings.align(next + longint'(tiles[k]) * NUM_CHANNELS * BEAT_BYTES + 64'h1000);
-    tier_s1_base[k] = next;
+    case_s1_base[k] = next;
     next = settings.align(next + longint'(TIER_GROUPS) * NUM_SUBBANDS * 512 * s1_blocks + 64'h1000);
   end
 endfunction
 
 // Tier ring registers, only while idle
 task automatic tier_program_rings();
-  for (int k = 0; k < TIER_COUNT; k++) begin
+  for (int k = 0; k < CASE_TIERS; k++) begin
     bit [15:0] base = TIER_REG_RINGS + 16'(TIER_REG_STRIDE * k);
-    host.write_ok(base, tier_tm_base[k][31:0]);
-    host.write_ok(base + 4, 32'(tier_tm_base[k][39:32]));
-    host.write_ok(base + 8, tier_tm_tiles[k]);
-    host.write_ok(base + 12, tier_s1_base[k][31:0]);
-    host.write_ok(base + 16, 32'(tier_s1_base[k][39:32]));
-    host.write_ok(base + 20, tier_s1_blocks[k]);
+    host.write_ok(base, case_tm_base[k][31:0]);
+    host.write_ok(base + 4, 32'(case_tm_base[k][39:32]));
+    host.write_ok(base + 8, case_tm_tiles[k]);
+    host.write_ok(base + 12, case_s1_base[k][31:0]);
+    host.write_ok(base + 16, 32'(case_s1_base[k][39:32]));
+    host.write_ok(base + 20, case_s1_blocks[k]);
   end
   u_mem.partial_ranges.delete();
-  for (int k = 0; k < TIER_COUNT; k++) begin
+  for (int k = 0; k < CASE_TIERS; k++) begin
     chl_error_range range = new();
-    range.low  = tier_tm_base[k];
-    range.high = tier_tm_base[k] + longint'(tier_tm_tiles[k]) * NUM_CHANNELS * BEAT_BYTES - 1;
+    range.low  = case_tm_base[k];
+    range.high = case_tm_base[k] + longint'(case_tm_tiles[k]) * NUM_CHANNELS * BEAT_BYTES - 1;
     u_mem.partial_ranges.push_back(range);
   end
 endtask
@@ -161,7 +161,7 @@ task automatic tier_load_table(int tier, int table_id);
 endtask
 
 task automatic tier_load_tables();
-  for (int k = 1; k <= TIER_COUNT; k++) begin
+  for (int k = 1; k <= CASE_TIERS; k++) begin
     tier_load_table(k, TBL_DMC);
     tier_load_table(k, TBL_DMF);
     tier_load_table(k, TBL_THRESH);
@@ -175,13 +175,13 @@ task automatic tier_write_ctrl(int enables);
 endtask
 
 // Base setup of the stream tests with the tier tables, rings and enables, every block at TIER_PERIOD
-task automatic tier_prepare(int tiles[TIER_COUNT]);
+task automatic tier_prepare(int tiles[CASE_TIERS]);
   prepare(TIER_BASE_SWEEP);
   tier_make_tables();
   tier_place_rings(tiles, 36);
   if (!$test$plusargs("period=")) source.period = TIER_PERIOD;
   tier_pulses.delete();
-  for (int k = 0; k <= TIER_COUNT; k++) begin
+  for (int k = 0; k <= CASE_TIERS; k++) begin
     tier_dd_count[k].delete();
     tier_dd_flagged[k].delete();
     tier_dd_fault[k].delete();
@@ -218,11 +218,11 @@ endtask
 task automatic tier_start_stream();
   attach_model();
 `ifndef CHL_NO_MODEL
-  tier_checker = new(model, tier_mirror);
-  for (int k = 0; k < TIER_COUNT; k++)
-  tier_checker.rings(k + 1, tier_tm_base[k], tier_tm_tiles[k], tier_s1_base[k], tier_s1_blocks[k]);
-  tier_checker.tier_ctrl(tier_enables, 4'h1);
-  model.tiers = tier_checker;
+  case_checker = new(model, case_mirror);
+  for (int k = 0; k < CASE_TIERS; k++)
+  case_checker.rings(k + 1, case_tm_base[k], case_tm_tiles[k], case_s1_base[k], case_s1_blocks[k]);
+  case_checker.tier_ctrl(tier_enables, 4'h1);
+  model.tiers = case_checker;
   if (dump != null) tier_dump_tables();
 `endif
   tier_attached = 1;
@@ -244,7 +244,7 @@ endtask
 function automatic void tier_dump_tables();
   int fd = $fopen({dump_dir, "/settings.txt"}, "a");
   if (fd == 0) return;
-  for (int k = 1; k <= TIER_COUNT; k++) begin
+  for (int k = 1; k <= CASE_TIERS; k++) begin
     foreach (tier_dmc[k-1][d]) $fwrite(fd, "table %0d %0d %0h\n", TBL_DMC | (k << 4), d, tier_dmc[k-1][d]);
     foreach (tier_dmf[k-1][i]) $fwrite(fd, "table %0d %0d %0h\n", TBL_DMF | (k << 4), i, tier_dmf[k-1][i]);
     foreach (tier_thresh[k-1][w]) $fwrite(fd, "table %0d %0d %0h\n", TBL_THRESH | (k << 4), w, tier_thresh[k-1][w]);
@@ -285,30 +285,30 @@ task automatic tier_add_pulse(int tier, int trial, longint unsigned index, int w
 endtask
 
 // Follow the tier tables into both banks, TIER_CTRL into the checker, and count tier samples
-int tier_table_address;
+int case_table_address;
 int tier_active_before;
 
 `ifndef CHL_NO_MODEL
-initial tier_mirror = new(NUM_COARSE);
+initial case_mirror = new(NUM_COARSE);
 
 always @(posedge clk) begin
   if (!rst_n) begin
-    tier_mirror.reset();
-    tier_table_address = 0;
+    case_mirror.reset();
+    case_table_address = 0;
   end else if (apb_bus.psel && apb_bus.penable && apb_bus.pready && !apb_bus.pslverr) begin
-    if (apb_bus.pwrite && apb_bus.paddr == REG_TBL_SEL) tier_mirror.write_select(apb_bus.pwdata, apb_bus.pstrb);
+    if (apb_bus.pwrite && apb_bus.paddr == REG_TBL_SEL) case_mirror.write_select(apb_bus.pwdata, apb_bus.pstrb);
     if (apb_bus.pwrite && apb_bus.paddr == REG_TBL_ADDR) begin
-      automatic logic [9:0] field = 10'(tier_table_address);
+      automatic logic [9:0] field = 10'(case_table_address);
       if (apb_bus.pstrb[0]) field[7:0] = apb_bus.pwdata[7:0];
       if (apb_bus.pstrb[1]) field[9:8] = apb_bus.pwdata[9:8];
-      tier_table_address = field;
+      case_table_address = field;
     end
     if (apb_bus.paddr == REG_TBL_DATA) begin
-      if (apb_bus.pwrite) tier_mirror.write_data(1 - table_mirror.active, tier_table_address, apb_bus.pwdata);
-      tier_table_address = (tier_table_address + 1) % 1024;
+      if (apb_bus.pwrite) case_mirror.write_data(1 - table_mirror.active, case_table_address, apb_bus.pwdata);
+      case_table_address = (case_table_address + 1) % 1024;
     end
-    if (apb_bus.pwrite && apb_bus.paddr == TIER_REG_CTRL && tier_attached && model_on && tier_checker != null)
-      tier_checker.tier_ctrl(apb_bus.pwdata, apb_bus.pstrb);
+    if (apb_bus.pwrite && apb_bus.paddr == TIER_REG_CTRL && tier_attached && model_on && case_checker != null)
+      case_checker.tier_ctrl(apb_bus.pwdata, apb_bus.pstrb);
   end
 end
 
@@ -316,7 +316,7 @@ end
 always @(negedge clk) begin
   if (!rst_n) tier_active_before = 0;
   else if (table_mirror.active != tier_active_before) begin
-    tier_mirror.swap();
+    case_mirror.swap();
     tier_active_before = table_mirror.active;
   end
 end
@@ -326,7 +326,7 @@ always @(posedge clk) begin
   if (rst_n && u_dut.dd.valid && u_dut.dd.ready) begin
     automatic int k = int'(u_dut.dd.sample.tier);
     automatic longint unsigned index = u_dut.dd.sample.block_index;
-    if (k <= TIER_COUNT) begin
+    if (k <= CASE_TIERS) begin
       if (!tier_dd_count[k].exists(index)) begin
         tier_dd_count[k][index] = 0;
         tier_dd_flagged[k][index] = 0;
@@ -356,13 +356,13 @@ logic [AXI_STRB_W-1:0] tier_w_strobe[$];
 tier_aw_t tier_done_aw[int];
 logic [AXI_DATA_W-1:0] tier_done_data[int][$];
 logic [AXI_STRB_W-1:0] tier_done_strobe[int][$];
-int tier_partial_beats[TIER_COUNT];
-int tier_write_errors[TIER_COUNT];
+int tier_partial_beats[CASE_TIERS];
+int tier_write_errors[CASE_TIERS];
 
 function automatic int tier_tm_ring_of(longint unsigned addr);
-  for (int k = 0; k < TIER_COUNT; k++)
-  if (tier_tm_tiles[k] > 0 && addr >= tier_tm_base[k] &&
-        addr < tier_tm_base[k] + longint'(tier_tm_tiles[k]) * NUM_CHANNELS * BEAT_BYTES)
+  for (int k = 0; k < CASE_TIERS; k++)
+  if (case_tm_tiles[k] > 0 && addr >= case_tm_base[k] &&
+        addr < case_tm_base[k] + longint'(case_tm_tiles[k]) * NUM_CHANNELS * BEAT_BYTES)
     return k + 1;
   return 0;
 endfunction
@@ -384,7 +384,7 @@ always @(posedge clk) begin
       aw.tier = tier_attached ? tier_tm_ring_of(m_axi_awaddr) : 0;
       tier_aw_queue.push_back(aw);
 `ifndef CHL_NO_MODEL
-      if (aw.tier != 0 && model_on && tier_checker != null) tier_checker.tm_burst(aw.tier, aw.addr, aw.beats);
+      if (aw.tier != 0 && model_on && case_checker != null) case_checker.tm_burst(aw.tier, aw.addr, aw.beats);
 `endif
     end
     if (m_axi_wvalid && m_axi_wready) begin
@@ -412,9 +412,9 @@ always @(posedge clk) begin
       automatic tier_aw_t aw = tier_done_aw[int'(m_axi_bid)];
       if (m_axi_bresp != 2'b00) tier_write_errors[aw.tier-1]++;
 `ifndef CHL_NO_MODEL
-      if (model_on && tier_checker != null)
+      if (model_on && case_checker != null)
         foreach (tier_done_data[aw.id][b])
-        tier_checker.tm_write(aw.tier, aw.addr + BEAT_BYTES * b, tier_done_data[aw.id][b], tier_done_strobe[aw.id][b],
+        case_checker.tm_write(aw.tier, aw.addr + BEAT_BYTES * b, tier_done_data[aw.id][b], tier_done_strobe[aw.id][b],
                               m_axi_bresp != 2'b00);
 `endif
       tier_done_aw.delete(aw.id);
@@ -437,15 +437,15 @@ task automatic tier_expect_active(int enables, string what);
 endtask
 
 // The tier counters against the model's, and BLOCKS against the passes that the test expects
-task automatic tier_check_counters(int passes[TIER_COUNT]);
+task automatic tier_check_counters(int passes[CASE_TIERS]);
   bit [31:0] value;
-  for (int k = 1; k <= TIER_COUNT; k++) begin
+  for (int k = 1; k <= CASE_TIERS; k++) begin
     for (int n = 0; n < TIER_COUNTERS_EACH; n++) begin
       host.read_ok(TIER_REG_COUNT + 16'(TIER_REG_STRIDE * (k - 1) + 4 * n), value);
 `ifndef CHL_NO_MODEL
-      if (model != null && tier_checker != null)
-        check(value == 32'(tier_checker.counter(k, n)), $sformatf(
-              "tier %0d counter %0d: model %0d, seen %0d", k, n, tier_checker.counter(k, n), value));
+      if (model != null && case_checker != null)
+        check(value == 32'(case_checker.counter(k, n)), $sformatf(
+              "tier %0d counter %0d: model %0d, seen %0d", k, n, case_checker.counter(k, n), value));
 `endif
       if (n == 4 && passes[k-1] >= 0)
         check(value == passes[k-1], $sformatf("tier %0d BLOCKS: %0d passes expected, %0d counted", k, passes[k-1], value
@@ -541,7 +541,7 @@ endfunction
 
 // Every pulse found in its own tier (a boundary pulse in either tier), each once where the test asks, every
 // record's fields, and no candidate far from every pulse
-task automatic tier_check_records(logic [255:0] records[$], output int tier_records[TIER_COUNT + 1]);
+task automatic tier_check_records(logic [255:0] records[$], output int tier_records[CASE_TIERS + 1]);
   cand_record_t record;
 
   foreach (tier_records[k]) tier_records[k] = 0;
@@ -614,11 +614,11 @@ task automatic tier_check_records(logic [255:0] records[$], output int tier_reco
 endtask
 
 // Disable, drain and take the model's results
-task automatic tier_finish(int passes[TIER_COUNT]);
-  int tier_records[TIER_COUNT + 1];
+task automatic tier_finish(int passes[CASE_TIERS]);
+  int tier_records[CASE_TIERS + 1];
   stop_stream();
   expect_counter(EV_OVERFLOW, 0);
-  for (int k = 0; k < TIER_COUNT; k++)
+  for (int k = 0; k < CASE_TIERS; k++)
     $display(
         "[%0d] tb: tier %0d: %0d partial beats, %0d failed bursts, %0d samples",
         cycle,
@@ -629,7 +629,7 @@ task automatic tier_finish(int passes[TIER_COUNT]);
             k + 1
         )
     );
-  for (int k = 0; k < TIER_COUNT; k++)
+  for (int k = 0; k < CASE_TIERS; k++)
     if (tier_enables != 0 || passes[k] > 0)
       check(passes[k] <= 0 || tier_partial_beats[k] > 0, $sformatf("tier %0d wrote no partial beat", k + 1));
   tier_check_counters(passes);
@@ -640,7 +640,7 @@ task automatic tier_finish(int passes[TIER_COUNT]);
   detach_model(1);
   tier_attached = 0;
 `ifndef CHL_NO_MODEL
-  tier_checker = null;
+  case_checker = null;
 `endif
 endtask
 
@@ -650,13 +650,13 @@ endtask
 task automatic tier_preview();
 `ifndef CHL_NO_MODEL
   logic [255:0] predicted[$];
-  int tier_records[TIER_COUNT + 1];
+  int tier_records[CASE_TIERS + 1];
   longint unsigned first_sequence;
-  if (!$test$plusargs("tier_preview") || model == null || tier_checker == null) return;
+  if (!$test$plusargs("tier_preview") || model == null || case_checker == null) return;
   first_sequence = model.next_sequence;
-  for (int k = 0; k < TIER_COUNT; k++) begin
-    while (tier_checker.stage1_passes[k].size() > 0) tier_checker.start_stage1(k);
-    while (tier_checker.stage2_passes[k].size() > 0) tier_checker.start_stage2(k);
+  for (int k = 0; k < CASE_TIERS; k++) begin
+    while (case_checker.stage1_passes[k].size() > 0) case_checker.start_stage1(k);
+    while (case_checker.stage2_passes[k].size() > 0) case_checker.start_stage2(k);
   end
   for (longint unsigned n = 0; n < model.next_sequence; n++)
   if (model.expected_record.exists(n)) predicted.push_back(model.expected_record[n]);
@@ -671,17 +671,17 @@ task automatic tier_preview();
   tier_previewing = 1;
   tier_check_records(predicted, tier_records);
   tier_previewing = 0;
-  for (int k = 1; k <= TIER_COUNT; k++)
+  for (int k = 1; k <= CASE_TIERS; k++)
   $display(
       "preview: tier %0d: %0d passes, %0d hits, %0d records",
       k,
-      tier_checker.counter(
+      case_checker.counter(
           k, 4
       ),
-      tier_checker.counter(
+      case_checker.counter(
           k, 0
       ),
-      tier_checker.counter(
+      case_checker.counter(
           k, 3
       )
   );
@@ -709,8 +709,8 @@ localparam int TIER_RESTART_OFFSET = 240;
 localparam int TIER_JUMP_BLOCKS = 16;
 
 task automatic test_tier_dms();
-  int tiles[TIER_COUNT] = '{40, 28, 22};
-  int passes[TIER_COUNT];
+  int tiles[CASE_TIERS] = '{40, 28, 22};
+  int passes[CASE_TIERS];
   int trials[3] = '{1, TIER_TRIALS / 2, TIER_TRIALS - 2};
   longint unsigned restart_point = TIER_RESTART_BLOCK * BLOCK_SPECTRA + TIER_RESTART_OFFSET;
   longint unsigned jump = (TIER_RESTART_BLOCK + TIER_JUMP_BLOCKS) * BLOCK_SPECTRA;
@@ -745,16 +745,16 @@ task automatic test_tier_dms();
   foreach (passes[k]) passes[k] = TIER_RESTART_BLOCK + 1 + 2;
   tier_finish(passes);
   expect_counter(EV_RESYNC, 1);
-  for (int k = 1; k <= TIER_COUNT; k++)
+  for (int k = 1; k <= CASE_TIERS; k++)
     check(tier_pass_seen(k, jump), $sformatf("tier %0d pass of the first block after the restart not seen whole", k));
 endtask
 
 // A gap just under RESYNC_LIMIT with the smallest tier rings, then pulses that straddle a block boundary where
 // each tier's time-major ring wraps
 task automatic test_tier_wrap();
-  int tiles[TIER_COUNT];
-  int passes[TIER_COUNT];
-  int wrap_block[TIER_COUNT] = '{12, 20, 24};
+  int tiles[CASE_TIERS];
+  int passes[CASE_TIERS];
+  int wrap_block[CASE_TIERS] = '{12, 20, 24};
   longint unsigned gap_first = 2 * BLOCK_SPECTRA + 8;
   int gap_length = 1000;
   bit slverr;
@@ -774,7 +774,7 @@ task automatic test_tier_wrap();
 
   // Wraps at tier tiles 2 x 24 (block 12), 2 x 20 (block 20) and 24 (block 24)
   source.add_gap(gap_first, gap_length);
-  for (int k = 1; k <= TIER_COUNT; k++)
+  for (int k = 1; k <= CASE_TIERS; k++)
     tier_add_pulse(k, 40, wrap_block[k-1] * BLOCK_SPECTRA - TIER_WIDTH * tier_factor_of(k) / 2, TIER_WIDTH, TIER_SNR);
 
   tier_start_stream();
@@ -797,8 +797,8 @@ endtask
 
 // Tier enables, a swap of tier tables and a reset while the stream runs
 task automatic test_tier_live();
-  int tiles[TIER_COUNT] = '{40, 28, 22};
-  int passes[TIER_COUNT];
+  int tiles[CASE_TIERS] = '{40, 28, 22};
+  int passes[CASE_TIERS];
   bit slverr;
   bit [31:0] value;
 
@@ -880,8 +880,8 @@ task automatic tier_wait_spectrum(longint unsigned index);
 endtask
 
 task automatic tier_reset_run();
-  int tiles[TIER_COUNT] = '{40, 28, 22};
-  int passes[TIER_COUNT] = '{4, 4, 4};
+  int tiles[CASE_TIERS] = '{40, 28, 22};
+  int passes[CASE_TIERS] = '{4, 4, 4};
   longint unsigned first = 64'h2_0000;
 
   source = new(source_bus, tables, longint'(seed) * 19 + 7);
@@ -901,7 +901,7 @@ task automatic tier_reset_run();
   detach_model(0);
   tier_attached = 0;
 `ifndef CHL_NO_MODEL
-  tier_checker = null;
+  case_checker = null;
 `endif
   source.abort = 1;
   apply_reset(8);
@@ -929,8 +929,8 @@ localparam int TIER_SLVERR_BLOCK = 8;
 localparam int TIER_SLVERR_BLOCKS = 14;
 
 task automatic test_tier_slverr();
-  int tiles[TIER_COUNT] = '{40, 28, 22};
-  int passes[TIER_COUNT];
+  int tiles[CASE_TIERS] = '{40, 28, 22};
+  int passes[CASE_TIERS];
   chl_error_range window_read = new();
   chl_error_range partial_write = new();
   chl_error_range s1_write = new();
@@ -943,7 +943,7 @@ task automatic test_tier_slverr();
   settings.irq_enable = settings.irq_enable | (1 << IRQ_FAULT);
   apply_reset(8);
   tier_configure(7);
-  stream_bytes = longint'(512) * tier_s1_blocks[0];
+  stream_bytes = longint'(512) * case_s1_blocks[0];
 
   // A pulse in tier 1's coarse group 0 in the block whose group-0 window read fails, and one four blocks later,
   // after a super-block whose statistics that read does not touch
@@ -951,16 +951,16 @@ task automatic test_tier_slverr();
   tier_add_pulse(1, 6, target + 4 * BLOCK_SPECTRA + 128, TIER_WIDTH, TIER_SNR);
 
   // Tier 1's group-0 streams, armed once the base pass of the target block starts on dd
-  window_read.low = tier_s1_base[0];
-  window_read.high = tier_s1_base[0] + longint'(NUM_SUBBANDS) * stream_bytes - 1;
+  window_read.low = case_s1_base[0];
+  window_read.high = case_s1_base[0] + longint'(NUM_SUBBANDS) * stream_bytes - 1;
   window_read.reads = 1;
   window_read.remaining = 1;
   window_read.after = 64'hFFFF_FFFF_FFFF;
   u_mem.error_ranges.push_back(window_read);
 
   // One write burst of tier 3's ring, armed in block 5
-  partial_write.low = tier_tm_base[2];
-  partial_write.high = tier_tm_base[2] + longint'(tier_tm_tiles[2]) * NUM_CHANNELS * BEAT_BYTES - 1;
+  partial_write.low = case_tm_base[2];
+  partial_write.high = case_tm_base[2] + longint'(case_tm_tiles[2]) * NUM_CHANNELS * BEAT_BYTES - 1;
   partial_write.writes = 1;
   partial_write.remaining = 1;
   partial_write.after = 64'hFFFF_FFFF_FFFF;
@@ -968,8 +968,8 @@ task automatic test_tier_slverr();
 
   // The tier-1 stage-1 write of block 7, the second pass of slot 3, in stream 8 (coarse group 1, subband 0):
   // positions 896 to 1023 are beats 56 to 63 of the stream
-  s1_write.low = tier_s1_base[0] + 8 * stream_bytes + 56 * BEAT_BYTES;
-  s1_write.high = tier_s1_base[0] + 8 * stream_bytes + 64 * BEAT_BYTES - 1;
+  s1_write.low = case_s1_base[0] + 8 * stream_bytes + 56 * BEAT_BYTES;
+  s1_write.high = case_s1_base[0] + 8 * stream_bytes + 64 * BEAT_BYTES - 1;
   s1_write.writes = 1;
   s1_write.remaining = 1;
   s1_write.after = 0;
