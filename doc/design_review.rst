@@ -805,6 +805,23 @@ numbering and table sizes, tier noise within √2 of the base, the group spread
 of 512 tier trials within 128, no pass that mixes two banks, and the 36-slot
 tier stage-1 rings with the lead-in.
 
+**Tier top-level tests.** Four top-level tests run the tiers at the reduced
+size, bit for bit against the tier checker of the reference model, and
+check every record's tier fields (see the testbench's guide). They stand for
+the top-level tests that the rows name. ``tier_wrap`` covers T1 (the
+smallest tier rings for a base ring of 32 tiles, all tiers on, a gap of
+1,000 spectra and a pulse in each tier across its ring wrap). ``tier_live``
+covers T3 (a tier disabled while it carries a cluster and enabled again, a
+reset in mid-traffic with all tiers on and a run without pulses after it,
+and in Verilator a clustering RAM of random contents at the first enable),
+T6 and T12. ``tier_slverr`` covers the top-level parts of T4 (SLVERR on one
+tier-3 burst) and T7 (SLVERR on the tier-1 stage-1 write of the second pass
+of a slot). ``tier_dms`` covers T5 and T8 (a pulse in each tier just before
+a restart in mid-block, each released once) and T9 (a base pulse carried
+over the tier passes, one record). T2 is a full-size latency run and T10 a
+storm run, and neither is written yet. None of the four tests passes on the
+design as it stands (see Known issues).
+
 Veto span
 ---------
 
@@ -1182,3 +1199,38 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   formed block's gap flag, which is loaded by the block's first tile before
   it is read. It is not proved equivalent and carries no waiver, because two
   rows already carry reasons.
+* The tier tests ``tier_dms``, ``tier_wrap``, ``tier_live`` and
+  ``tier_slverr`` fail in both simulators, because ``chl_top`` is built
+  without the tiers. ``CONFIG.TIERS`` reads 0, no tier pass, partial beat,
+  tier record or tier counter appears, and the tier checker reports every
+  expected tier pass missing. Run with ``+tier_preview``, the reference model
+  predicts a record in its own tier for every pulse that the tests require,
+  within the tests' windows, and the float model gives the pulses of
+  ``tier_dms`` an S/N within 0.1 of the model's records. The planned errors
+  of ``tier_slverr`` are never taken without tier traffic, so the preview
+  does not cover them.
+* The reference model ties a failed tier stage-1 read to the oldest pass of
+  its tier whose stage 2 has not started, and reports a failure after that
+  pass's first sample as not modelled. ``tier_slverr`` therefore fails a read
+  of coarse group 0, which stage 2 reads before the pass's first sample. A
+  failed read of a later group would fail the run even with a correct
+  design. Failed tier time-major reads are modelled, but no test makes one.
+* ``tier_slverr`` arms its window read error at the first base sample of
+  block 8 on ``dd``. Should stage 2 read tier 1's group-0 windows of another
+  pass first, the error lands there, and the check that every group-0
+  sample of block 8 is flagged fails.
+* The random clustering RAM of row T3 is met only in Verilator, which starts
+  every run with random memory contents. The simulator runs start from its
+  own initial state.
+* The tier tests take tier tables that continue a base sweep of 112
+  samples, because a tier needs 511 tier samples and its sweep after a
+  stream start before its samples are unflagged (about 24 blocks at tier 3
+  with these tables). The default tier tables, with sweeps up to about 1,000
+  tier samples, are not run at the top level.
+* The tier record checks of the testbench accept any record within two
+  blocks of a pulse, so a false record near a pulse is left to the reference
+  model, which compares every record.
+* The introduction of Downsampling tiers in the interface specification
+  holds two versions of its last paragraph, the second starting in
+  mid-sentence, and the opening paragraph of the tier rows above repeats two
+  sentences. Both are left to their owners.
