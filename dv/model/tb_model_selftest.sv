@@ -294,7 +294,8 @@ module tb_model_selftest;
     expect_equal("span end moved by the second storm", clu.span_end, 1535);
     expect_equal("absorbing blocks started again", clu.span_blocks, 2);
 
-    // Absorb on the moved bound for two blocks, then no more in the third
+    // Absorb on the moved bound for two blocks. In the third, only a trial whose sweep is below the
+    // sweep bound still absorbs, and a trial of a longer sweep on the same bound does not.
     clu.storm_limit = 4096;
     for (int block = 1; block <= 3; block++) begin
       longint unsigned index;
@@ -304,7 +305,11 @@ module tb_model_selftest;
       expect_equal($sformatf("block %0d after the second storm absorbing", block), clu.absorbing, block < 3);
       clu.hit(120, index + 100, 2, 900, index + 100 - 1535 - 3);
       clu.hit(121, index + 101, 2, 900, index + 100 - 1535 - 3);
-      expect_equal($sformatf("span hits of block %0d after the second storm", block), clu.span_hits, block < 3);
+      expect_equal($sformatf("span hits of block %0d after the second storm", block), clu.span_hits, 1);
+      if (block == 3) begin
+        clu.hit(300, index + 150, 2, 900, 2600);
+        expect_equal("long-sweep hit of the third block taken", clu.span_hits, 1);
+      end
       clu.block_end(0, next_sequence, records);
     end
 
