@@ -43,8 +43,10 @@ module chl_seq
     input logic clu_release,
     input logic clu_release_storm,
     input logic [INDEX_W-1:0] clu_release_index,
+    input logic [TIER_W-1:0] clu_release_tier,
     output logic bxs_span_set,
     output logic [INDEX_W-1:0] bxs_span_index,
+    output logic [TIER_W-1:0] bxs_span_tier,
     output logic idle
 );
 
@@ -497,9 +499,12 @@ module chl_seq
     end
   end
 
-  // Pass the first index of a storm-vetoed block to the boxcar search with the release
+  // Pass the first index and the tier of a storm-vetoed pass to the boxcar search with the release
   always_ff @(posedge clk) begin
-    if (clu_release && clu_release_storm) bxs_span_index <= clu_release_index;
+    if (clu_release && clu_release_storm) begin
+      bxs_span_index <= clu_release_index;
+      bxs_span_tier  <= clu_release_tier;
+    end
   end
 
   always_comb begin

@@ -191,6 +191,7 @@ module chl_top
   logic [TIER_W-1:0] clu_release_tier;
   logic bxs_span_set;
   logic [INDEX_W-1:0] bxs_span_index;
+  logic [TIER_W-1:0] bxs_span_tier;
   logic mem_idle;
   logic seq_idle;
 
@@ -388,7 +389,7 @@ module chl_top
       .block_start(bxs_block_start),
       .block_bank(bxs_bank),
       .span_set(bxs_span_set),
-      .span_tier(clu_release_tier),
+      .span_tier(bxs_span_tier),
       .span_index(bxs_span_index),
       .events(bxs_events),
       .tier_hits(bxs_tier_hits),
@@ -457,8 +458,10 @@ module chl_top
       .clu_release(clu_release),
       .clu_release_storm(clu_release_storm),
       .clu_release_index(clu_release_index),
+      .clu_release_tier(clu_release_tier),
       .bxs_span_set(bxs_span_set),
       .bxs_span_index(bxs_span_index),
+      .bxs_span_tier(bxs_span_tier),
       .idle(seq_idle)
   );
 

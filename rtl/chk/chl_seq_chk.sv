@@ -33,8 +33,10 @@ module chl_seq_chk
     input logic clu_release,
     input logic clu_release_storm,
     input logic [INDEX_W-1:0] clu_release_index,
+    input logic [TIER_W-1:0] clu_release_tier,
     input logic bxs_span_set,
     input logic [INDEX_W-1:0] bxs_span_index,
+    input logic [TIER_W-1:0] bxs_span_tier,
 
     // Internal state
     input logic [2:0] tile_in_block,
@@ -200,11 +202,13 @@ module chl_seq_chk
   release_after_s2_start :
   assert property (clu_release |-> releases_model != s2_starts_model);
 
-  // Storm releases reach the boxcar search one cycle later, with the block's first index
+  // Storm releases reach the boxcar search one cycle later, with the pass's first index and tier
   span_set_follows_release :
   assert property ($past(rst_n) |-> bxs_span_set == $past(clu_release && clu_release_storm));
   span_index_follows_release :
   assert property (bxs_span_set |-> bxs_span_index == $past(clu_release_index));
+  span_tier_follows_release :
+  assert property (bxs_span_set |-> bxs_span_tier == $past(clu_release_tier));
 
   // Table swap
   swap_ignored_while_busy :
@@ -239,8 +243,10 @@ bind chl_seq chl_seq_chk u_chk (
     .clu_release(clu_release),
     .clu_release_storm(clu_release_storm),
     .clu_release_index(clu_release_index),
+    .clu_release_tier(clu_release_tier),
     .bxs_span_set(bxs_span_set),
     .bxs_span_index(bxs_span_index),
+    .bxs_span_tier(bxs_span_tier),
     .tile_in_block(tile_in_block),
     .blocks_formed(blocks_formed),
     .s1_started(s1_started),
