@@ -87,8 +87,10 @@ module tb_chl_seq;
   logic clu_release;
   logic clu_release_storm;
   logic [INDEX_W-1:0] clu_release_index;
+  logic [TIER_W-1:0] clu_release_tier;
   logic bxs_span_set;
   logic [INDEX_W-1:0] bxs_span_index;
+  logic [TIER_W-1:0] bxs_span_tier;
   logic idle;
 
   chl_seq #(
@@ -120,8 +122,10 @@ module tb_chl_seq;
       .clu_release(clu_release),
       .clu_release_storm(clu_release_storm),
       .clu_release_index(clu_release_index),
+      .clu_release_tier(clu_release_tier),
       .bxs_span_set(bxs_span_set),
       .bxs_span_index(bxs_span_index),
+      .bxs_span_tier(bxs_span_tier),
       .idle(idle)
   );
 
@@ -642,6 +646,7 @@ module tb_chl_seq;
       clu_release <= 1'b0;
       clu_release_storm <= 1'b0;
       clu_release_index <= '0;
+      clu_release_tier <= '0;
     end else begin
       bxs_block_start <= 1'b0;
       clu_release <= 1'b0;
@@ -657,6 +662,7 @@ module tb_chl_seq;
         clu_release <= 1'b1;
         clu_release_storm <= $urandom_range(7) == 0;
         clu_release_index <= blocks[passes[released].block].index;
+        clu_release_tier <= TIER_W'(passes[released].tier);
         released++;
       end
     end
@@ -702,6 +708,7 @@ module tb_chl_seq;
   logic clear_expected;
   logic span_expected;
   logic [INDEX_W-1:0] span_index;
+  logic [TIER_W-1:0] span_tier;
   int spans_seen;
   logic [NUM_TIERS-1:0] previous_enable;
 
@@ -931,9 +938,14 @@ module tb_chl_seq;
         cycle_errors++;
         check(1'b0, $sformatf("span index %0d, expected %0d", bxs_span_index, span_index));
       end
+      if (bxs_span_set && span_expected && bxs_span_tier != span_tier) begin
+        cycle_errors++;
+        check(1'b0, $sformatf("span tier %0d, expected %0d", bxs_span_tier, span_tier));
+      end
       if (bxs_span_set) spans_seen++;
       span_expected <= clu_release && clu_release_storm;
       if (clu_release && clu_release_storm) span_index <= blocks[passes[seen_released].block].index;
+      if (clu_release && clu_release_storm) span_tier <= TIER_W'(passes[seen_released].tier);
 
       if (clu_release) begin
         if (passes[seen_released].last) seen_blocks_released++;
