@@ -276,6 +276,15 @@ task automatic configure_tiers();
              tier_tm_tiles[k], tier_s1_base[k], tier_s1_blocks[k]);
   end
 
+  // Let the memory model take the partial beats of the tier time-major rings
+  u_mem.partial_ranges.delete();
+  for (int k = 0; k < TIER_COUNT; k++) begin
+    chl_error_range range = new();
+    range.low  = tier_tm_base[k];
+    range.high = tier_tm_base[k] + longint'(tier_tm_tiles[k]) * NUM_CHANNELS * BEAT_BYTES - 1;
+    u_mem.partial_ranges.push_back(range);
+  end
+
 `ifndef CHL_NO_MODEL
   // Load the tier tables into the inactive bank before the swap of configure
   for (int k = 0; k < TIER_COUNT; k++) tier_file_tables[k] = new(k + 1, NUM_COARSE);
