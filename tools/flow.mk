@@ -3,9 +3,10 @@
 SIM_VERSION_CMD := poppy --version
 SYNTH_VERSION_CMD := gatesyn --version
 
-# Run a testbench in the simulator: file list, top, seed, parameters, plusargs
+# Run a testbench in the simulator: file list, top, seed, parameters, plusargs. A run that fails
+# stops at its 200th error, so that a failing assertion does not run on to the cycle watchdog.
 define sim_run
-poppy sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3) $(foreach p,$(4),-G $(p)) +seed=$(3) $(5)
+poppy sim --timescale 1ns/1ps --stop-after-errors 200 -f $(1) --top $(2) --seed $(3) $(foreach p,$(4),-G $(p)) +seed=$(3) $(5)
 endef
 
 # Read the whole design and refuse latches, loops, undriven and multiply driven nets, then
