@@ -1030,9 +1030,9 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   12 cycles). Induction did not close: ``abc pdr`` gave no answer in 10 and
   20 minutes, and k-induction of the read tracker fails its step from an
   unreachable state.
-* ``make synth-reduced`` misses 64 MHz on its layout estimate, by 0.33 ns on
-  the RTL as it stands, on ingest's drain path from ``newest`` into
-  ``drain_invalid``, and the synthesis check fails the target for it. The
+* ``make synth-reduced`` missed 64 MHz on its layout estimate, by 0.33 ns on
+  the RTL before the tier parts, on ingest's drain path from ``newest`` into
+  ``drain_invalid``, and the synthesis check failed the target for it. The
   ``TBL_DATA`` read path that missed by 0.39 ns is gone with the registered
   read request. The best run, on the registered read request, missed by
   0.26 ns on the burst-limit recurrence of the memory engine's write
@@ -1182,3 +1182,35 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   formed block's gap flag, which is loaded by the block's first tile before
   it is read. It is not proved equivalent and carries no waiver, because two
   rows already carry reasons.
+* ``make synth-reduced`` with the tier parts of stage 2, the memory engine,
+  the register file, the sequencer, the corner turn and the output misses
+  64 MHz by 2.28 ns on its layout estimate (1,113,638 cells, of which 227,048
+  are registers, area 26,787,984), and the synthesis check fails the target
+  for it. The path runs in the normalizer, from its lane state
+  (``u_norm.state_q[1][139]``) into the carry-save square of lane 1
+  (``u_square.sum_word[19]``), and the 20 worst endpoints all lie there. The
+  normalizer is not among the changed units, so no fix was tried. Its RTL is
+  unchanged since earlier runs that missed by 0.26 to 1.02 ns elsewhere, so
+  the worst path at this size still moves between runs. The port-to-port
+  check passes with the three allowed reset paths.
+* The unit runs of synthesis, layout and equivalence build the table read
+  interface at its default widths (10 address bits, 16 data bits), because
+  nothing sets the parameters of an interface port of a unit's top.
+  ``chl_top`` gives the DMF read 12 address bits, so in the unit runs of
+  ``chl_sb2`` and ``chl_csr`` the tier bits of that address are lost: stage 2
+  drives only its low 10 bits, and the register block reads bits 11 and 10
+  past the end of its port, whose value synthesis picks. The layout and
+  equivalence figures of these two units are therefore of that build, not of
+  the units as ``chl_top`` connects them. ``make synth`` and ``make
+  synth-reduced`` build them at the widths of ``chl_top``.
+* ``make equiv`` gives no answer for ``chl_sb2`` and ``chl_csr`` with their
+  tier parts, so neither unit is proved equal to its RTL. The proof of the
+  synthesized netlist against the RTL ran out of its budget of 1,800 s on
+  both, and of 3,600 s on a second run (``EQUIV_BUDGET_S=3600``). On the register
+  block a difference may rest on the tier address bits that it reads past
+  the end of its port in the unit build (above). The
+  routed netlist of each was proved equal to its synthesized one. The same
+  units before their tier parts were proved in under a minute, and the runs
+  here had about a quarter of a core each on a loaded machine. A run that
+  lets unreset registers take any value after reset was not tried, because
+  it proves less and gave no answer on stage 2 before.

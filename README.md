@@ -218,9 +218,9 @@ requirements. This tree adds to it: APB accesses answered from registers, a
 failed time-major read flagged in stage 2, clustering that follows the
 dispersion sweep, a boxcar mean held near zero, the veto span of a storm veto
 in clustering, and the first part of the downsampling tiers. It is not a new
-release. The units whose RTL changed
-(ingest, sb1, sb2, bxs, clu, csr and seq) are laid out and proved equivalent
-to their RTL again, and the others are unchanged since 1.0. Misses and open
+release. Every unit except norm is laid out again on its RTL as changed
+since 1.0, and every unit except sb2 and csr (with their tier parts) is
+proved equivalent to its RTL. Misses and open
 faults are listed under Known issues in `doc/design_review.rst`.
 
 ## Measured results
@@ -241,11 +241,11 @@ not again, and every other figure was measured on the design as it stands.
 | One candidate for the S/N 100 pulse of `bright` at `ALPHA_SHIFT` 12 | one record | 1.0: not met at full size (25 more records of its sweep); top `bright_alpha12` gives the one record at the reduced size | `make target-bright-alpha12` |
 | Stage 1 compute cycles per block | 262,144 | 262,144 (263,049 from start to done) | `make cycles` |
 | Stage 2 compute cycles per block | 262,144 | 262,144 (263,146 from start to done) | `make cycles` |
-| Synthesis, slow corner | 64 MHz | 540,825 cells (97,704 registers), 27.77 mm², clock met by 0.03 ns on the layout estimate; the only port-to-port paths are the three from `rst_n` to `s_axis_tready`, `m_axi_rready` and `m_axi_bready` that `syn/port_paths_allowed.txt` allows as the reset qualification, checked from every input port | `make synth` |
+| Synthesis, slow corner | 64 MHz | 559,028 cells (102,234 registers), 28.45 mm², clock met by 0.03 ns on the layout estimate, with the tier parts of sb2, mem, csr, seq, ctt and out (540,825 cells and 27.77 mm² before them); the only port-to-port paths are the three from `rst_n` to `s_axis_tready`, `m_axi_rready` and `m_axi_bready` that `syn/port_paths_allowed.txt` allows as the reset qualification, checked from every input port | `make synth` |
 | Synthesis of clustering after its split and the veto span, slow corner | 64 MHz | 114,075 cells (19,468 registers), 2.14 mm², clock met by 0.28 ns on the layout estimate; 121,845 cells, 2.24 mm² and 0.53 ns before the split | `make synth-unit UNIT=clu` |
-| Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 0.33 ns on the layout estimate (1,143,648 cells), on ingest's drain path; the best run missed by 0.26 ns on the memory engine's write splitter, and the `TBL_DATA` read path of 0.39 ns is gone (known issues); port-to-port paths as at full size | `make synth-reduced` |
-| Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all eleven units routed with no DRC, worst setup +0.70 ns (`chl_csr`) and worst hold +0.36 ns (`chl_ctt`) over both corners; bxs, clu, csr and seq laid out again on the RTL as it stands, four units at 1.0 | `make pnr` |
-| Equivalence of each routed unit | proved | all eleven proved through the synthesized netlist, bxs, clu, csr and seq again on the RTL as it stands, four at 1.0 | `make equiv` |
+| Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 2.28 ns on the layout estimate (1,113,638 cells, 26.79 mm²), in the normalizer's lane square, which the tier parts do not change; before them 0.33 ns on ingest's drain path (1,143,648 cells), and the best run 0.26 ns on the memory engine's write splitter (known issues); port-to-port paths as at full size | `make synth-reduced` |
+| Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all eleven units routed with no DRC, worst setup +1.86 ns (`chl_sb2`) and worst hold +0.35 ns (`chl_csr`) over both corners; sb2, mem, csr, seq, ctt and out laid out again with their tier parts, sb2 and csr with the tier bits of the DMF read address cut off (known issues), and norm at 1.0 | `make pnr` |
+| Equivalence of each routed unit | proved | not met: nine of eleven proved through the synthesized netlist, mem, seq, ctt and out again with their tier parts; sb2 and csr with their tier parts gave no answer in the budget of 3,600 s, and only their routed netlists are proved equal to their synthesized ones (known issues) | `make equiv` |
 | Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | both pass on the netlist of `make synth` above: 1 passed, and 44,910 passed with 0 failed | `make gate-xreset`, `make gate-test` |
 | Line and branch coverage per RTL file | 90% | every measured RTL file passes: lines 95.5% to 100%, branches 91.2% to 100%, with interfaces, packages and assignment-only files excluded for stated reasons; `chl_tier` is not measured, because it is not in `chl_top` | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 269 points, 268 hit, 1 waived with its reason (`dv/coverage/cover_waivers.txt`); the five points lost with the sweep clustering are hit again | `make coverage` |
