@@ -142,10 +142,10 @@ module chl_sb2_load
   logic [RECENT_W-1:0] current_block;
   logic [RECENT_W-1:0] earlier_blocks;
   logic recent_full;
-  logic [RECENT_W-1:0] next_use[NUM_TIERS];
-  logic [RECENT_W-1:0] current_use[NUM_TIERS];
-  logic [RECENT_W-1:0] earlier_uses[NUM_TIERS];
-  logic [NUM_TIERS-1:0] uses_full;
+  logic [RECENT_W-1:0] next_use[NUM_PASSES];
+  logic [RECENT_W-1:0] current_use[NUM_PASSES];
+  logic [RECENT_W-1:0] earlier_uses[NUM_PASSES];
+  logic [NUM_PASSES-1:0] uses_full;
   logic [RECENT_W-1:0] pass_current;
   logic [RECENT_W-1:0] pass_earlier;
   logic scan_start;
@@ -391,15 +391,15 @@ module chl_sb2_load
       earlier_uses <= '{default: '0};
       uses_full <= '0;
     end else if (block_start && tier != '0 && s1_part == '0) begin
-      next_use[tier-1] <= next_use[tier-1] + 1'b1;
-      current_use[tier-1] <= next_use[tier-1];
-      earlier_uses[tier-1] <= uses_full[tier-1] ? '1 : next_use[tier-1];
-      if (next_use[tier-1] == '1) uses_full[tier-1] <= 1'b1;
+      next_use[tier] <= next_use[tier] + 1'b1;
+      current_use[tier] <= next_use[tier];
+      earlier_uses[tier] <= uses_full[tier] ? '1 : next_use[tier];
+      if (next_use[tier] == '1) uses_full[tier] <= 1'b1;
     end
   end
 
-  assign pass_current = tier == '0 ? current_block : current_use[tier-1];
-  assign pass_earlier = tier == '0 ? earlier_blocks : earlier_uses[tier-1];
+  assign pass_current = tier == '0 ? current_block : current_use[tier];
+  assign pass_earlier = tier == '0 ? earlier_blocks : earlier_uses[tier];
 
   // Queue the result of every stage-1 run. A slot is read only while it holds one of the last
   // S2_REACH_BLOCKS blocks, or of a tier's last 33 slot uses, so the map is indexed by block number

@@ -77,8 +77,8 @@ module chl_sb2_chk
     input logic [RECENT_W-1:0] poison_block,
     input logic [RECENT_W-1:0] current_block,
     input logic stage2_started,
-    input logic [RECENT_W-1:0] current_use[NUM_TIERS],
-    input logic [NUM_TIERS-1:0] uses_started,
+    input logic [RECENT_W-1:0] current_use[NUM_PASSES],
+    input logic [NUM_PASSES-1:0] uses_started,
     input logic signed [14:0] reach_first,
     input logic signed [14:0] reach_last,
     input logic scan_read,
@@ -123,7 +123,7 @@ module chl_sb2_chk
     endcase
   end
   assign use_ahead = poison_tier == '0 ? poison_block - current_block :
-      poison_block - current_use[poison_tier-1];
+      poison_block - current_use[poison_tier];
 
   assign transfer = out_valid && out_ready;
 
@@ -265,7 +265,7 @@ module chl_sb2_chk
   assert property (poison_valid && poison_tier == '0 && stage2_started |->
                    use_ahead != '0 && use_ahead < RECENT_W'(S1_RECENT_BLOCKS - S2_REACH_BLOCKS));
   poison_use_ahead :
-  assert property (poison_valid && poison_tier != '0 && uses_started[poison_tier-1] |->
+  assert property (poison_valid && poison_tier != '0 && uses_started[poison_tier] |->
                    (use_ahead != '0 || poison_part != '0) &&
                    use_ahead < RECENT_W'(S1_RECENT_BLOCKS - S2_REACH_BLOCKS));
   update_no_overflow :
@@ -354,8 +354,8 @@ bind chl_sb2 chl_sb2_chk #(
     .current_block(u_load.current_block),
     .stage2_started(u_load.recent_full || u_load.next_block != '0),
     .current_use(u_load.current_use),
-    .uses_started(u_load.uses_full | {u_load.next_use[2] != '0, u_load.next_use[1] != '0,
-                                      u_load.next_use[0] != '0}),
+    .uses_started(u_load.uses_full | {u_load.next_use[3] != '0, u_load.next_use[2] != '0,
+                                      u_load.next_use[1] != '0, 1'b0}),
     .reach_first(u_load.reach_first),
     .reach_last(u_load.reach_last),
     .scan_read(u_load.scan_read),
