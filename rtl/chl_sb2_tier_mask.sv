@@ -58,21 +58,21 @@ module chl_sb2_tier_mask
     logic [WORD_BITS-1:0] masks;
   } ring_word_t;
 
-  // Tier state
-  logic [POS_W-1:0] ring_pos[NUM_TIERS];
-  logic [CUMULATIVE_W-1:0] running[NUM_TIERS];
-  logic [LEAD-1:0] recent[NUM_TIERS];
+  // Tier state, indexed by the tier
+  logic [POS_W-1:0] ring_pos[NUM_PASSES];
+  logic [CUMULATIVE_W-1:0] running[NUM_PASSES];
+  logic [LEAD-1:0] recent[NUM_PASSES];
 
   // Pass set-up, indexed by cycles after the pass start
   logic [2:1] pass_valid;
-  logic [TIER_IDX_W-1:0] pass_tier;
+  logic [TIER_W-1:0] pass_tier;
   logic [TIER_W-1:0] pass_shift;
   logic [POS_W-1:0] pass_pos;
   logic fresh_word;
   logic [MAX_PART-1:0] pass_masks;
   logic [PART_COUNT_W-1:0] pass_count;
   logic [LEAD_COUNT_W-1:0] lead_count;
-  logic [OUTPUTS-1:0] entering;
+  logic [BLOCK_SPECTRA-1:0] entering;
   logic [CUMULATIVE_W-1:0] front_count;
 
   // Ring port
@@ -109,11 +109,11 @@ module chl_sb2_tier_mask
   logic [OUTPUTS-1:0] next_leaving;
   logic [COUNT_W-1:0] window_count;
   logic [THRESHOLD_W-1:0] window_threshold;
-  logic [OUTPUTS-1:0] leaving;
+  logic [BLOCK_SPECTRA-1:0] leaving;
 
-  function automatic logic [RAM_ADDR_W-1:0] ring_addr(logic [TIER_IDX_W-1:0] ring,
+  function automatic logic [RAM_ADDR_W-1:0] ring_addr(logic [TIER_W-1:0] ring_tier,
                                                       logic [RING_IDX_W-1:0] word);
-    return RAM_ADDR_W'(ring * RING_WORDS) + RAM_ADDR_W'(word);
+    return RAM_ADDR_W'(TIER_IDX_W'(ring_tier - 1'b1) * RING_WORDS) + RAM_ADDR_W'(word);
   endfunction
 
   // Form the tier spectra of the pass: masked when all D base spectra are
@@ -127,10 +127,10 @@ module chl_sb2_tier_mask
           default: if (i < MAX_PART / 4) pass_masks[i] <= &spectrum_mask[8*i+:8];
         endcase
       end
-      pass_tier  <= TIER_IDX_W'(tier - 1'b1);
+      pass_tier  <= tier;
       pass_shift <= tier;
-      pass_pos   <= ring_pos[tier-1];
-      fresh_word <= ring_pos[tier-1][WORD_W-1:0] == '0;
+      pass_pos   <= ring_pos[tier];
+      fresh_word <= ring_pos[tier][WORD_W-1:0] == '0;
     end
   end
 
@@ -177,7 +177,7 @@ module chl_sb2_tier_mask
   // Keep the lead-in and the pass's masks, and the count up to the first lead-in sample
   always_ff @(posedge clk) begin
     if (pass_valid[2]) begin
-      entering <= {pass_masks, recent[pass_tier]};
+      entering <= BLOCK_SPECTRA'({pass_masks, recent[pass_tier]});
       front_count <= running[pass_tier] - CUMULATIVE_W'(lead_count);
     end
   end
@@ -288,7 +288,7 @@ module chl_sb2_tier_mask
       if (sample_time == '0) begin
         window_count <= next_count;
         window_threshold <= next_threshold;
-        leaving <= next_leaving;
+        leaving <= BLOCK_SPECTRA'(next_leaving);
       end else begin
         window_count <= window_count + COUNT_W'(entering[sample_time]) -
             COUNT_W'(leaving[sample_time]);
