@@ -295,7 +295,7 @@ module chl_sb2
       last_dm <= tier_pass ? DM_W'(NUM_DMS / 2 - 1) : DM_W'(NUM_DMS - 1);
       padded = outputs + (BLOCK_W + 1)'(SPREAD_MAX + 2 * BEAT_ROUND);
       pass_beats <= RUN_W'(padded >> ROUND_W);
-      ring_blocks <= tier_pass ? cfg.tier_s1_blocks[desc.tier-1] : cfg.s1_blocks;
+      ring_blocks <= RING_POS_W'({cfg.tier_s1_blocks, cfg.s1_blocks} >> (RING_POS_W * desc.tier));
       slot_limit <= desc.tier == TIER_W'(NUM_TIERS) ? SLOT_CNT_W'(OUT_SLOTS - 1) :
           SLOT_CNT_W'(OUT_SLOTS);
     end
