@@ -1260,7 +1260,12 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   because each of its two readers needs a read port of its own. ``make
   synth-unit UNIT=ctt`` gives 44,213 cells and 3.89 mm² at full size, against
   26,799 cells and 3.59 mm² with the four-beat buffer, and meets 64 MHz by
-  0.12 ns.
+  0.12 ns. ``make pnr-ctt`` routed it with no DRC or antenna violation and
+  no unrouted net, with a worst setup slack of 4.07 ns (slow corner) and a
+  worst hold slack of 0.32 ns (fast corner), and passed ``check_layout.py``
+  (10 passed, 0 failed). ``make equiv EQ_RUN=unit_ctt`` proved the
+  synthesized netlist equal to the RTL and the routed netlist equal to the
+  synthesized one.
 * Each run of the corner turn takes a request cycle, during which no base
   beat moves, so the readout of a tile takes at least ``9 NUM_CHANNELS / 8``
   cycles. The unit test prints the readout time of each tile, from its claim
@@ -1276,5 +1281,8 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   mutants-relocate`` has to move them. The line of row ``m051`` (the flag
   that the base side had taken the current beat) is gone. Rows ``m260`` to
   ``m264`` were run on a table of their own rows.
-* The corner-turn unit test ran at 256 channels only. No top-level test was
-  run against the change.
+* The corner-turn unit test ran at 256 channels only. Of the top-level
+  tests, only ``smoke``, ``memfault`` and ``wrap`` were run against the
+  change, in the simulator at seed 1, and they pass. In this top level the
+  tier unit is not instantiated and its ready is tied high, so no top-level
+  test here runs a tier queue.
