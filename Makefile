@@ -68,7 +68,7 @@ help:
 	@echo "make equiv    routed netlists proved equal to their RTL"
 	@echo "make gate-test    the synthesized top passes the register and stream test"
 	@echo "make gate-xreset  the synthesized top leaves reset from X with every control output known"
-	@echo "make cycles   compute cycles per block and pass of both dedispersion stages at full size"
+	@echo "make cycles   cycles of every pass of both dedispersion stages at full size, and the worst block"
 
 # ---------------------------------------------------------------- lint
 LINT_WAIVERS := rtl/lint_waivers.vlt
@@ -204,13 +204,42 @@ $(BUILD)/vl/top/sim: $(HDL_SOURCES)
 		|| (tail -40 $(@D)/build.log; exit 1)
 
 # ---------------------------------------------------------------- measurements
-# Compute cycles per block of both dedispersion stages at full size, for stage 1 the cycles of
-# the base pass and of one pass of each tier
+# Compute cycles of every pass of both dedispersion stages at full size, then the worst block, which
+# runs the base pass and all three tier passes, against the block time at 32.768 us (256 spectra of
+# 2,097 cycles). A pass line missing from either log fails the target.
+CYCLES_DIR := $(BUILD)/cycles
+BLOCK_CYCLES := 536832
+
 cycles:
+	@mkdir -p $(CYCLES_DIR)
 	@echo "cycles: stage 1 at full size, base pass and tier passes 1 to 3"
-	$(call sim_run,dv/sb1/files.f,tb_chl_sb1_full,$(SEED),,+check)
-	@echo "cycles: stage 2 at full size"
-	$(call sim_run,dv/sb2/files.f,tb_chl_sb2_full,$(SEED),,)
+	set -o pipefail; $(call sim_run,dv/sb1/files.f,tb_chl_sb1_full,$(SEED),,+check) | tee $(CYCLES_DIR)/stage1.log
+	@echo "cycles: stage 2 at full size, base pass and tier passes 1 to 3"
+	set -o pipefail; $(call sim_run,dv/sb2/files.f,tb_chl_sb2_full,$(SEED),,) | tee $(CYCLES_DIR)/stage2.log
+	@echo "cycles: worst block against $(BLOCK_CYCLES) cycles" | tee $(CYCLES_DIR)/summary.log
+	@set -o pipefail; awk -v limit=$(BLOCK_CYCLES) ' \
+		FNR == 1 { stage++ } \
+		stage == 1 && /^  tier [0-3] pass done after [0-9]+ cycles, [0-9]+ compute cycles/ { note(1, $$2, $$6, $$8) } \
+		stage == 2 && /^block full size:/ { pass = 0 } \
+		stage == 2 && /^tier [1-3] pass full size:/ { pass = $$2 } \
+		stage == 2 && /^  done after [0-9]+ cycles, [0-9]+ compute cycles/ && pass != "" { note(2, pass, $$3, $$5); pass = "" } \
+		function note(s, p, total, compute) { if (!((s, p) in run)) { run[s, p] = total + 0; work[s, p] = compute + 0 } } \
+		END { \
+			status = 0; \
+			for (s = 1; s <= 2; s++) { \
+				sum = 0; \
+				for (p = 0; p <= 3; p++) { \
+					name = p == 0 ? "base pass" : "tier " p " pass"; \
+					if (!((s, p) in run) || run[s, p] <= 0) { printf "cycles: stage %d %s missing from the log\n", s, name; status = 1; continue } \
+					printf "cycles: stage %d %-11s %7d cycles from start to done, %7d compute cycles\n", s, name, run[s, p], work[s, p]; \
+					sum += run[s, p] \
+				} \
+				printf "cycles: stage %d worst block %d of %d cycles (%.1f%%), %s\n", s, sum, limit, 100 * sum / limit, \
+					sum <= limit ? "within the block time" : "OVER the block time"; \
+				if (sum > limit) status = 1 \
+			} \
+			exit status \
+		}' $(CYCLES_DIR)/stage1.log $(CYCLES_DIR)/stage2.log | tee -a $(CYCLES_DIR)/summary.log
 
 # ---------------------------------------------------------------- formal
 # The bounded proof of the whole tier unit takes several minutes, so it runs outside CI
