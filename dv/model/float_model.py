@@ -812,6 +812,10 @@ def main():
     parser.add_argument("--max-false", type=int, default=2)
     parser.add_argument("--require-strong", action="store_true",
                         help="fail when a pulse is below the minimum float S/N")
+    parser.add_argument("--per-tier", action="store_true",
+                        help="also require the detection fraction in each tier that holds pulses")
+    parser.add_argument("--min-tier-pulses", type=int, default=0,
+                        help="fail when a tier holds fewer pulses of the minimum float S/N")
     args = parser.parse_args()
 
     if args.self_check:
@@ -933,6 +937,25 @@ def main():
     needed = math.ceil(args.detect_fraction * len(eligible))
     report(len(eligible) > 0 and found >= needed,
            f"{found} of {len(eligible)} pulses found, {needed} needed")
+
+    # Detection per tier, the base counted as tier 0
+    def tier_of_pulse(pulse):
+        return settings.tier_of(pulse["dm"])[0] if pulse["dm"] >= settings.num_dms else 0
+
+    for tier in (0,) + TIERS:
+        members = [p for p in eligible if tier_of_pulse(p) == tier]
+        placed = [p for p in pulses if tier_of_pulse(p) == tier]
+        hits = sum(1 for p in members if p["found"])
+        name = "base" if tier == 0 else f"tier {tier}"
+        if placed:
+            log(f"{name}: {hits} of {len(members)} pulses found, {len(placed)} injected")
+        if args.per_tier and members:
+            tier_needed = math.ceil(args.detect_fraction * len(members))
+            report(hits >= tier_needed, f"{name}: {hits} of {len(members)} pulses found, {tier_needed} needed")
+        if args.min_tier_pulses and tier > 0:
+            report(len(members) >= args.min_tier_pulses,
+                   f"{name}: {len(members)} pulses of float S/N {args.min_snr} or more, "
+                   f"{args.min_tier_pulses} needed")
     report(len(false) <= args.max_false,
            f"{len(false)} unmatched candidates above S/N {args.false_snr}, "
            f"{args.max_false} allowed ({vetoes} veto records)")
