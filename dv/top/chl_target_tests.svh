@@ -198,14 +198,15 @@ function automatic bit target_other_pulse(int p, cand_record_t record);
   return 0;
 endfunction
 
+// Full rate with all three tiers enabled on the default tier tables
 task automatic target_rate();
   bit ready;
 
-  target_prepare(ready);
+  target_tier_prepare(ready);
   if (!ready) return;
   apply_reset(8);
-  configure();
-  $display("[%0d] tb: rate run, %0d spectra at %0d cycles each, TM_TILES %0d, read latency %0d to %0d cycles",
+  target_tier_configure();
+  $display("[%0d] tb: rate run with every tier, %0d spectra at %0d cycles each, TM_TILES %0d, read latency %0d to %0d cycles",
            cycle, TARGET_RATE_SPECTRA, source_period, settings.tm_tiles, u_mem.latency_min, u_mem.latency_max);
 
   start_stream();
@@ -218,6 +219,7 @@ task automatic target_rate();
   expect_counter(EV_DUPLICATE, 0);
   expect_counter(EV_STALE, 0);
   expect_counter(EV_TIMEOUT, 0);
+  target_tier_check_passes();
   detach_model(1);
 endtask
 
@@ -401,6 +403,6 @@ task automatic run_target_test(string name, output bit known);
     "target_rate": target_rate();
     "target_detect": target_detect();
     "target_latency": target_latency();
-    default: known = 1'b0;
+    default: run_tier_target_test(name, known);
   endcase
 endtask

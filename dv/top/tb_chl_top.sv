@@ -530,6 +530,7 @@ module tb;
 
   `include "chl_top_tests.svh"
   `include "chl_target_tests.svh"
+  `include "chl_tier_target_tests.svh"
   `include "chl_corner_tests.svh"
   `include "chl_cover_tests.svh"
   `include "chl_storm_tests.svh"
