@@ -5,7 +5,8 @@ TARGET_SIM := $(TARGET_BUILD)/vl/top/sim
 TARGET_TABLES := dv/tests/cases/tables_full.txt
 TARGET_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) +tables=$(TARGET_TABLES)
 
-.PHONY: targets target-rate target-detect target-latency target-bright target-bright-alpha12
+.PHONY: targets target-rate target-detect target-latency target-bright target-bright-alpha12 tier-targets \
+	target-tier-detect target-tier-latency tier-check-rate tier-check-detect tier-check-latency
 
 targets: target-rate target-detect target-latency target-bright
 
@@ -16,7 +17,7 @@ $(TARGET_SIM): $(HDL_SOURCES)
 		$(foreach p,$(FULL),-G$(p)) -Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 \
 		|| (tail -40 $(@D)/build.log; exit 1)
 
-# 2,048 spectra at 2,097 cycles each, with drain
+# 2,048 spectra at 2,097 cycles each, with drain, and every tier enabled on the default tier tables
 target-rate: $(TARGET_SIM)
 	set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=target_rate +max_cycles=6000000 | tee $(TARGET_BUILD)/rate.log
 
@@ -63,3 +64,51 @@ target-bright: $(TARGET_SIM)
 target-bright-alpha12: $(TARGET_SIM)
 	set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=bright_alpha12 +period=1100 +max_cycles=16000000 \
 		| tee $(TARGET_BUILD)/bright_alpha12.log
+
+# ---------------------------------------------------------------- tier targets
+TARGET_TIER_TABLES := dv/tests/cases/tables_tiers_full.txt
+TIER_FLOAT_FLAGS := --require-strong --per-tier
+
+tier-targets: target-tier-detect target-tier-latency
+
+# 30 pulses in each tier's DM range with the impairments of target-detect, at 2,097 cycles per spectrum because
+# the tier passes need most of the block time. The run is 344 blocks long: tier 3's top trials need 272 blocks
+# of history before their statistics are valid, then the pulses fill a window of 64 blocks.
+target-tier-detect: $(TARGET_SIM)
+	@rm -rf $(TARGET_BUILD)/tier_detect && mkdir -p $(TARGET_BUILD)/tier_detect
+	set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=target_tier_detect +max_cycles=200000000 \
+		+dump=$(TARGET_BUILD)/tier_detect | tee $(TARGET_BUILD)/tier_detect.log; sim_status=$$?; \
+	python3 dv/model/float_model.py $(TARGET_BUILD)/tier_detect --tier-tables $(TARGET_TIER_TABLES) \
+		$(TIER_FLOAT_FLAGS) --min-tier-pulses 30 | tee $(TARGET_BUILD)/tier_detect_float.log; float_status=$$?; \
+	echo "targets: tier detection simulation status $$sim_status, float model status $$float_status"; \
+	test $$sim_status -eq 0 && test $$float_status -eq 0
+
+# A base pulse and two pulses in each tier, at a block start and a block end, all at 2,097 cycles per spectrum,
+# 170 blocks in all
+target-tier-latency: $(TARGET_SIM)
+	set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=target_tier_latency +max_cycles=100000000 \
+		| tee $(TARGET_BUILD)/tier_latency.log
+
+# Reduced-size tries of the three tier tests, to check that each runs and checks what it says. They give no
+# target figure. The detection try places 6 pulses per tier in a window of 16 blocks.
+TIER_CHECK_DIR := $(BUILD)/tier_check
+TIER_CHECK_FLAGS = $(VL_RUN_FLAGS) +seed=$(SEED) +reduced_check
+
+tier-check-rate: | $(BUILD)/vl/top/sim
+	@mkdir -p $(TIER_CHECK_DIR)
+	set -o pipefail; $(BUILD)/vl/top/sim $(TIER_CHECK_FLAGS) +test=target_rate +max_cycles=3000000 \
+		| tee $(TIER_CHECK_DIR)/rate.log
+
+tier-check-detect: | $(BUILD)/vl/top/sim
+	@rm -rf $(TIER_CHECK_DIR)/detect && mkdir -p $(TIER_CHECK_DIR)/detect
+	set -o pipefail; $(BUILD)/vl/top/sim $(TIER_CHECK_FLAGS) +test=target_tier_detect +tier_pulses=6 +tier_window=16 \
+		+max_cycles=14000000 +dump=$(TIER_CHECK_DIR)/detect | tee $(TIER_CHECK_DIR)/detect.log; sim_status=$$?; \
+	python3 dv/model/float_model.py $(TIER_CHECK_DIR)/detect --tier-tables dv/tests/cases/tables_tiers_reduced.txt \
+		$(TIER_FLOAT_FLAGS) --min-tier-pulses 6 | tee $(TIER_CHECK_DIR)/detect_float.log; float_status=$$?; \
+	echo "tier check: detection simulation status $$sim_status, float model status $$float_status"; \
+	test $$sim_status -eq 0 && test $$float_status -eq 0
+
+tier-check-latency: | $(BUILD)/vl/top/sim
+	@mkdir -p $(TIER_CHECK_DIR)
+	set -o pipefail; $(BUILD)/vl/top/sim $(TIER_CHECK_FLAGS) +test=target_tier_latency +max_cycles=12000000 \
+		| tee $(TIER_CHECK_DIR)/latency.log
