@@ -1182,3 +1182,39 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   formed block's gap flag, which is loaded by the block's first tile before
   it is read. It is not proved equivalent and carries no waiver, because two
   rows already carry reasons.
+* The tier targets have not been measured, because ``chl_top`` is built
+  without the tiers (``CONFIG.TIERS`` reads 0). ``make target-rate`` now
+  enables all three tiers on the default tier tables and requires
+  ``CONFIG.TIERS``, ``TIER_CTRL.ACTIVE`` at 111 and one pass of every tier
+  for each base block, so it fails until the tiers are in ``chl_top``. Its
+  figure in the README was measured before this change, without tiers.
+  ``make target-tier-detect`` and ``make target-tier-latency`` have not been
+  run at full size. Their reduced-size tries (``make tier-check-rate``,
+  ``tier-check-detect`` and ``tier-check-latency``) run to the end on the
+  base chain and fail on exactly these tier checks.
+* The tier target runs attach the base reference model only. With the tiers
+  in ``chl_top``, tier samples, hits, tier ring beats and tier records must
+  be routed to the tier checker of the reference model, or the base model
+  takes them as base observations and reports mismatches. The runs are
+  written for the tier checker that the top-level tier tests attach, and
+  take it over once both are on one branch.
+* The tier targets send every spectrum at 2,097 cycles, because the passes
+  of a block with every tier take 89.1% of the block time in stage 2 (``make
+  cycles``), so the 1,100 cycles per spectrum of ``target-detect`` would
+  overflow the reorder window. The top trials of tier 3 need 8,244 tier
+  samples of history and one super-block of statistics, 272 blocks, before
+  a pulse can be searched. The detection run is therefore 344 blocks (about
+  185 million cycles) and the latency run 170 blocks (about 91 million). At
+  the reduced size the simulator ran about 3,000 cycles a second on the
+  loaded machine, which would give the two runs 17 and 8 hours, and a
+  full-size model has four times the channels.
+* ``make cycles`` adds up the passes as the stage testbenches run them one
+  at a time, each from start to done. It counts no gap between the passes of
+  one block, and it does not measure the boxcar search, clustering or the
+  output, which the review also puts near 89% of the block time with every
+  tier.
+* Each tier pulse of the tier targets starts on a tier sample, lasts a whole
+  number of tier samples and follows its trial's tabled delays exactly, times
+  *D*. The runs therefore show neither the S/N lost to a pulse that straddles
+  tier samples nor a DM between two trials. The floating-point model sets the
+  S/N that the block is compared with in either case.
