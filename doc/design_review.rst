@@ -467,18 +467,12 @@ Downsampling tiers
 The tier plan was reviewed by a reviewer who had no part in it and worked
 cases through it. Its first version ran each tier once per super-block of 256
 tier samples, staggered so that at most one tier pass followed a base block.
-Rows T1 to T5 are that review's findings, and rows T6 to T10 were found while
+Rows T1 to T5 are that review's findings, and rows T6 to T13 were found while
 the tiers were specified. Each fix is in the interface specification
-(Downsampling tiers). Rows T-sb2-1 and T-sb2-2 were found while stage 2's
-tier passes were built. A test named below has not been run yet unless its row
-says so, because most tier units are not yet in the RTL or the reference
-model.
-(Downsampling tiers). None of the tests named in rows T1 to T13 has been run
-yet, because the tiers are not yet in the RTL or the reference model. The rows
-T-mem1 to T-mem3 were found while the memory engine's tier part was built, and
-their tests pass.
-(Downsampling tiers). None of the tests named in rows T1 to T13 has been run
-yet, because the tiers are not yet in the RTL or the reference model.
+(Downsampling tiers). Rows named after a unit (T-sb2-1, T-mem1 and the like)
+were found while that unit's tier part was built. A row's test has been run
+where the row gives its result, and the tier top-level tests are named in
+Tier top-level tests below.
 
 .. list-table::
    :header-rows: 1
@@ -799,6 +793,38 @@ yet, because the tiers are not yet in the RTL or the reference model.
        unchanged.
      - Unit ``out``, phase ``tiers`` (records of every pass, trigger beats
        against the model).
+   * - T-clu1
+     - A tier context whose valid bit is cleared when the tier is enabled
+       would be lost when ``TIER_CTRL.ENABLE`` is cleared and set again
+       between two block starts, where Tier requests that meet keeps it.
+     - low
+     - Clustering sees a tier's enable only as its passes. A context saved
+       in a block is stamped for the next block, and a base pass start clears
+       every context stamped for another one, so a tier that had no pass in
+       the block before always starts with its context dropped. Only a rise
+       of ``CTRL.ENABLE`` and reset clear the bits directly.
+     - Unit ``clu``, tier blocks 1 and 2 (tier 2 off for one block, its
+       carried cluster releases nothing). Passes in both simulators.
+   * - T-clu2
+     - A context stamped with the index of the block that resumes it never
+       matches at a restart, whose index jumps, so the clusters carried into
+       it could not be queued as Tier clustering requires.
+     - medium
+     - The stamp is a sequence number of blocks, counted at each base pass
+       start, as the specification states.
+     - Unit ``clu``, tier block 4 (restart with tier 1 carrying, queued with
+       the carried flag at the tier's previous first sample). Passes in both
+       simulators.
+   * - T-clu3
+     - A base storm veto sets the tier spans after the base pass, ahead of
+       the tier passes of the same block, and the tier's stream may start in
+       that block. Which passes absorb was open.
+     - low
+     - The span ends at the tier's last sample of the block, the tier's pass
+       of that block is its first absorbing pass, and the tier's own stream
+       start in that block keeps the span, as the boxcar search does.
+     - Unit ``clu``, tier blocks 8 to 10 (tier 3 starting its stream in the
+       storm block, tier 2 after it). Passes in both simulators.
 
 The reviewer checked and found to hold: the tier tile and byte map, trial
 numbering and table sizes, tier noise within √2 of the base, the group spread
@@ -1182,6 +1208,78 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   formed block's gap flag, which is loaded by the block's first tile before
   it is read. It is not proved equivalent and carries no waiver, because two
   rows already carry reasons.
+* With any tier enabled the block stops at the first tile. The corner turn
+  asks the memory engine for one write run of ``NUM_CHANNELS`` beats per
+  tile and hands each readout beat to the tier unit at the same time. The
+  tier unit queues 16 lines per tier and asks for its burst only after 8,
+  but the engine grants no other run until the corner turn's run has staged
+  all its beats. Once a tier queue is full the readout waits for it, the
+  run waits for the readout, and the tier burst waits for the run. In the
+  top-level test ``tier_smoke`` two base bursts are written, and from then
+  on ``tier1_wr.req_valid`` stays high with ``req_ready`` low. Breaking the
+  cycle needs a change of architecture (for example, write runs of one burst
+  whose data is in hand before the request), so it is not made here.
+* The AXI memory model of the top-level testbench refuses every write beat
+  whose ``WSTRB`` is not all ones, and it stores each beat whole. Tier
+  partial beats therefore count as errors, and the part written last clears
+  the bytes of the other parts. Every top-level run with a tier enabled fails
+  until the model merges the strobed bytes of tier ring writes.
+* ``tier_smoke`` fails on the two faults above. On a copy of the design in
+  which the tier queues held 512 lines and the memory model merged strobed
+  bytes, it passed in the simulator at seed 1: the reference model and the
+  tier checker agreed on 3,372,921 checks (every base and tier sample and
+  hit, every tier ring and stage-1 beat), with 16 passes of each tier and 36
+  tier 1 hits. That copy was an experiment only and is not part of the
+  design.
+* ``tier_smoke`` does not compare records or triggers, and checks only the
+  tier counters ``HITS``, ``BLOCKS`` and ``TABLE_CLAMP``, because clustering
+  has no tier part yet. Clustering takes the hits of a tier pass as those of
+  a base pass, and ``chl_top`` ties the boxcar search's ``span_tier`` to the
+  base until clustering reports the tier of a vetoed pass.
+* The tier 3 pulse of ``tier_smoke`` cannot raise a hit, because a tier 3
+  sample is unflagged only from ``511 + max_s delta2k(s, T)`` tier samples
+  after the history start, which is past the 16 blocks (512 tier samples) of
+  the run. Tier 2 raised no hit in the experiment either. Only tier 1 was
+  seen to detect its pulse.
+* The ``TABLE_CLAMP`` counter of a tier is fed by stage 1 and stage 2 through
+  one event bit, as the base counter is. A clamp that both stages report in
+  the same cycle counts once where the specification counts it once per
+  stage.
+* Stage 1 reports every run of a tier pass with ``poison_block`` set to the
+  number of the base block less one, while stage 2 files a tier report under
+  the tier's slot use number modulo 64, as the Stage 2 section of the
+  architecture describes. A failed tier stage-1 write would therefore poison
+  the wrong slot use, and the samples whose window reads the failed slot
+  would not be flagged. This was found by reading the two units. No
+  top-level run has shown it, because every tier run stops at the first
+  tile, and ``chl_top`` leaves the ``poison_slot`` report of stage 1
+  unconnected.
+* Clustering's tier passes add the output ``release_tier`` to ``chl_clu``,
+  which the top level does not connect yet, so ``make lint`` stops at
+  Verilator's missing-pin warning on ``u_clu``. With a copy of the top level
+  that wires it to the boxcar search's ``span_tier``, both linters pass. The
+  tier counters ``ABSORBED``, ``VETO`` and ``CANDIDATES`` are raised on
+  ``events`` by clustering, and no top-level test runs a tier pass through
+  clustering yet.
+* The clustering contexts take 49 Kbit (128 words of 383 bits) in a
+  one-write one-read RAM, against the 29 Kbit of the tier budget in the
+  architecture. Each word keeps the sweep windows of the cluster and of the
+  short-list entry, which could be formed again from their peaks after a
+  swap.
+* A tier pass that clustering ends after ``CTRL.ENABLE`` has fallen and
+  risen again saves a valid context, which the next block then resumes. No
+  test covers an enable toggle that short.
+* The veto-span checker of clustering follows a tier's stream by the
+  design's own decision to keep the tier context. That decision is checked
+  only against the unit testbench's model, on the records.
+* Mutant rows ``m015`` and ``m022`` of clustering point at lines that the
+  tier passes moved (now lines 186 of ``chl_clu.sv`` and 115 of
+  ``chl_clu_close.sv``), and ``make mutants-relocate`` has to move them. Rows
+  ``m220`` to ``m229`` were run on a table of their own rows.
+* Clustering has no cover points for its tier cases, because the coverage
+  plan lists every cover point and is kept outside the clustering files. The
+  unit testbench checks that its stimulus reaches each case through the
+  model instead.
 * The tier targets have not been measured, because ``chl_top`` is built
   without the tiers (``CONFIG.TIERS`` reads 0). ``make target-rate`` now
   enables all three tiers on the default tier tables and requires
