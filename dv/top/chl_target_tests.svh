@@ -209,7 +209,7 @@ task automatic target_rate();
   $display("[%0d] tb: rate run with every tier, %0d spectra at %0d cycles each, TM_TILES %0d, read latency %0d to %0d cycles",
            cycle, TARGET_RATE_SPECTRA, source_period, settings.tm_tiles, u_mem.latency_min, u_mem.latency_max);
 
-  start_stream();
+  target_tier_start();
   target_send(0, TARGET_RATE_SPECTRA);
   stop_stream();
 

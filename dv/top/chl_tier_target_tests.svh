@@ -236,6 +236,11 @@ task automatic target_tier_prepare(output bit ready);
   ready = target_tier_load(path);
   check(ready, $sformatf("cannot read the tier tables of every tier from %s", path));
   if (ready) $display("tb: tier tables from %s", path);
+
+  // Follow the tier table writes from the next reset on, for the tier checker
+`ifndef CHL_NO_MODEL
+  tier_mirror = new(NUM_COARSE);
+`endif
 endtask
 
 // Place each tier's rings after the base rings, each tier time-major ring at its reset size or the
@@ -283,6 +288,8 @@ function automatic int target_tier_entry(int k, int kind, int entry);
 endfunction
 
 // Registers, base and tier tables and the tier rings, with every tier enabled, then the swap
+//
+// The rings are also given to the tier checker's routing of the memory port.
 task automatic target_tier_configure();
   bit [31:0] config_value;
   bit [31:0] control;
@@ -298,6 +305,10 @@ task automatic target_tier_configure();
     host.write_ok(rings + 16'd12, target_tier_s1_base[k][31:0]);
     host.write_ok(rings + 16'd16, 32'(target_tier_s1_base[k][39:32]));
     host.write_ok(rings + 16'd20, TARGET_TIER_S1_BLOCKS);
+    tier_tm_base[k] = target_tier_tm_base[k];
+    tier_tm_tiles[k] = target_tier_tm_tiles[k];
+    tier_s1_base[k] = target_tier_s1_base[k];
+    tier_s1_blocks[k] = TARGET_TIER_S1_BLOCKS;
     $display("tb: tier %0d rings: time-major at 0x%0h, %0d tiles, stage 1 at 0x%0h, %0d blocks", k + 1,
              target_tier_tm_base[k], target_tier_tm_tiles[k], target_tier_s1_base[k], TARGET_TIER_S1_BLOCKS);
   end
@@ -313,6 +324,11 @@ task automatic target_tier_configure();
                                                       control[TARGET_TIERS-1:0]));
   $display("[%0d] tb: registers, tables and tier rings loaded, TIER_CTRL 0x%08h, CONFIG.TIERS %0d", cycle, control,
            config_value[TARGET_CONFIG_TIERS]);
+endtask
+
+// Attach the reference model with the tier checker and enable the stream with every tier
+task automatic target_tier_start();
+  start_tier_stream((1 << TARGET_TIERS) - 1);
 endtask
 
 // Every tier searched every block that the base searched, with the default tables unclamped
@@ -334,6 +350,9 @@ task automatic target_tier_check_passes();
     host.read_counter(first + TARGET_TIER_COUNT_CLAMP, value);
     check(value == 0, $sformatf("tier %0d: TABLE_CLAMP %0d with the default tables", k + 1, value));
   end
+
+  // Every tier sample, hit and ring beat that the tier checker expects
+  finish_tier_checks();
 endtask
 
 // Tier of a record, from flag bits 6:5
@@ -428,7 +447,7 @@ task automatic target_tier_detect();
     target_tier_feed_pulses();
   join_none
 
-  start_stream();
+  target_tier_start();
   target_send(0, total_blocks * BLOCK_SPECTRA);
   stop_stream();
 
@@ -497,7 +516,7 @@ task automatic target_tier_latency();
     target_watch_outputs();
   join_none
 
-  start_stream();
+  target_tier_start();
   target_send(warm_blocks * BLOCK_SPECTRA, total_blocks * BLOCK_SPECTRA);
   $display("[%0d] tb: source done at spectrum %0d", cycle, source.next_index - 1);
   stop_stream();

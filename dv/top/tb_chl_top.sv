@@ -530,7 +530,6 @@ module tb;
 
   `include "chl_top_tests.svh"
   `include "chl_target_tests.svh"
-  `include "chl_tier_target_tests.svh"
   `include "chl_corner_tests.svh"
   `include "chl_cover_tests.svh"
   `include "chl_storm_tests.svh"
@@ -539,6 +538,7 @@ module tb;
   `include "chl_window_tests.svh"
   `include "chl_probe_tests.svh"
   `include "chl_tier_tests.svh"
+  `include "chl_tier_target_tests.svh"
 
   // Summary
   task automatic report_and_finish();
