@@ -439,7 +439,9 @@ task automatic target_tier_detect();
   total_blocks = int'(window_end / BLOCK_SPECTRA) + TARGET_TIER_TAIL_BLOCKS;
   $display("tb: tier detection run, %0d blocks at %0d cycles per spectrum, pulses up to block %0d, tones in %0d channels",
            total_blocks, source_period, window_end / BLOCK_SPECTRA, source.rfi_channels.size());
-  for (int tier = 1; tier <= TARGET_TIERS; tier++) target_tier_place(tier, per_tier, window_end, 130, 200);
+  // Plan tier pulses at S/N 15 to 22, because narrow tier pulses kept only about 76% of the planned S/N in the
+  // float model at the reduced size, and every pulse must reach float S/N 10
+  for (int tier = 1; tier <= TARGET_TIERS; tier++) target_tier_place(tier, per_tier, window_end, 150, 220);
 
   apply_reset(8);
   target_tier_configure();
