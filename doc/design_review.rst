@@ -1280,22 +1280,33 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   plan lists every cover point and is kept outside the clustering files. The
   unit testbench checks that its stimulus reaches each case through the
   model instead.
-* The tier targets have not been measured, because ``chl_top`` is built
-  without the tiers (``CONFIG.TIERS`` reads 0). ``make target-rate`` now
-  enables all three tiers on the default tier tables and requires
-  ``CONFIG.TIERS``, ``TIER_CTRL.ACTIVE`` at 111 and one pass of every tier
-  for each base block, so it fails until the tiers are in ``chl_top``. Its
-  figure in the README was measured before this change, without tiers.
-  ``make target-tier-detect`` and ``make target-tier-latency`` have not been
-  run at full size. Their reduced-size tries (``make tier-check-rate``,
-  ``tier-check-detect`` and ``tier-check-latency``) run to the end on the
-  base chain and fail on exactly these tier checks.
-* The tier target runs attach the base reference model only. With the tiers
-  in ``chl_top``, tier samples, hits, tier ring beats and tier records must
-  be routed to the tier checker of the reference model, or the base model
-  takes them as base observations and reports mismatches. The runs are
-  written for the tier checker that the top-level tier tests attach, and
-  take it over once both are on one branch.
+* The tier targets have not been measured at full size. The tiers are wired
+  into ``chl_top`` now, but no reduced-size run with a tier enabled passes
+  (see the two faults of ``tier_smoke`` above), so the full-size runs were
+  not started. ``make target-rate`` enables all three tiers on the default
+  tier tables and requires ``CONFIG.TIERS``, ``TIER_CTRL.ACTIVE`` at 111,
+  one pass of every tier for each base block and every tier observation of
+  the tier checker, so it fails until those faults are fixed. Its figure in
+  the README was measured before this change, without tiers.
+* The reduced-size tries were run on the design before the tier wiring,
+  where ``CONFIG.TIERS`` reads 0. ``make tier-check-rate`` ran to the end
+  with ``OVERFLOW`` 0, ``MISSING`` 0 and 0 mismatches in 1,402,647
+  reference-model checks, and failed on exactly its five tier checks
+  (``CONFIG.TIERS``, ``TIER_CTRL.ACTIVE`` and no pass of any tier for 8 base
+  blocks). ``tier-check-detect`` and ``tier-check-latency`` were stopped at
+  3.6 and 1.8 million cycles, because they ran at about 2,300 cycles a
+  second and would not have ended in the time of this change. They had
+  planned their pulses, loaded the tier rings and tables and failed on
+  ``CONFIG.TIERS``. The floating-point model, run on the first 9,783 spectra
+  of the stopped detection try, gave its four complete tier pulses float S/N
+  12.28, 11.59, 14.66 and 19.82 for the planned 13.7, 15.3, 16.0 and 19.7.
+  Detection could not be judged, because the stopped run had written no
+  record to its dump. The tier pulses are now planned at S/N 15 to 22.
+* The tier target runs take the tier checker of the top-level tier tests,
+  which compares every tier sample, hit and tier ring beat with the
+  reference model. Records and triggers are not compared with the model in
+  these runs, because that checker leaves them out. Detection is judged by
+  the floating-point model and latency by the testbench.
 * The tier targets send every spectrum at 2,097 cycles, because the passes
   of a block with every tier take 89.1% of the block time in stage 2 (``make
   cycles``), so the 1,100 cycles per spectrum of ``target-detect`` would

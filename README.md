@@ -245,9 +245,9 @@ not again, and every other figure was measured on the design as it stands.
 | Stage 2 compute cycles per block | 262,144 | 262,144 (263,146 from start to done) | `make cycles` |
 | Stage 1, worst block with every tier (base pass and tier passes 1 to 3, each from start to done) | within the block time of 536,832 cycles | 396,086 cycles (73.8%): 262,979, 66,226, 33,439 and 33,442 | `make cycles` |
 | Stage 2, worst block with every tier | within the block time of 536,832 cycles | 478,371 cycles (89.1%): 263,146, 99,145, 66,260 and 49,820 | `make cycles` |
-| Full rate over 2,048 spectra with every tier enabled on the default tier tables | no overflow, no dropped spectrum, one pass of every tier per block | not run at full size, because `chl_top` is built without the tiers; the reduced-size try runs to the end with `OVERFLOW` 0, `MISSING` 0 and 0 mismatches in 1,402,647 reference-model checks, and fails on `CONFIG.TIERS` 0 and 0 passes of each tier for 8 base blocks | `make target-rate`, `make tier-check-rate` |
-| Tier detection: 30 pulses of float S/N 10 or more in each tier's DM range, with the impairments of `target-detect` | at least 95% found in each tier, at most 2 unmatched candidates above 8 sigma | not run at full size (no tiers in `chl_top`) | `make target-tier-detect` |
-| Latency of base and tier records, with a tier pulse at a block start and at a block end in each tier | within 1,280 spectra | not run at full size (no tiers in `chl_top`) | `make target-tier-latency` |
+| Full rate over 2,048 spectra with every tier enabled on the default tier tables | no overflow, no dropped spectrum, one pass of every tier per block | not run at full size, because no reduced-size run with a tier enabled passes (known issues); on the design before the tier wiring the reduced-size try ran to the end with `OVERFLOW` 0, `MISSING` 0 and 0 mismatches in 1,402,647 reference-model checks, and failed on `CONFIG.TIERS` 0 and 0 passes of each tier for 8 base blocks | `make target-rate`, `make tier-check-rate` |
+| Tier detection: 30 pulses of float S/N 10 or more in each tier's DM range, with the impairments of `target-detect` | at least 95% found in each tier, at most 2 unmatched candidates above 8 sigma | not run at full size; the reduced-size try was stopped before its end (known issues) | `make target-tier-detect` |
+| Latency of base and tier records, with a tier pulse at a block start and at a block end in each tier | within 1,280 spectra | not run at full size; the reduced-size try was stopped before its end (known issues) | `make target-tier-latency` |
 | Synthesis, slow corner | 64 MHz | 540,825 cells (97,704 registers), 27.77 mm², clock met by 0.03 ns on the layout estimate; the only port-to-port paths are the three from `rst_n` to `s_axis_tready`, `m_axi_rready` and `m_axi_bready` that `syn/port_paths_allowed.txt` allows as the reset qualification, checked from every input port | `make synth` |
 | Synthesis of clustering after its split and the veto span, slow corner | 64 MHz | 114,075 cells (19,468 registers), 2.14 mm², clock met by 0.28 ns on the layout estimate; 121,845 cells, 2.24 mm² and 0.53 ns before the split | `make synth-unit UNIT=clu` |
 | Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 0.33 ns on the layout estimate (1,143,648 cells), on ingest's drain path; the best run missed by 0.26 ns on the memory engine's write splitter, and the `TBL_DATA` read path of 0.39 ns is gone (known issues); port-to-port paths as at full size | `make synth-reduced` |
