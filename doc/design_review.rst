@@ -1301,7 +1301,9 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   of the stopped detection try, gave its four complete tier pulses float S/N
   12.28, 11.59, 14.66 and 19.82 for the planned 13.7, 15.3, 16.0 and 19.7.
   Detection could not be judged, because the stopped run had written no
-  record to its dump. The tier pulses are now planned at S/N 15 to 22.
+  record to its dump. The tier pulses are now planned at S/N 15 to 22. No
+  try was made on the design with the tiers wired, because its testbench
+  build did not finish in the time of this change.
 * The tier target runs take the tier checker of the top-level tier tests,
   which compares every tier sample, hit and tier ring beat with the
   reference model. Records and triggers are not compared with the model in
