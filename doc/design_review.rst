@@ -1418,3 +1418,52 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   change, in the simulator at seed 1, and they pass. In this top level the
   tier unit is not instantiated and its ready is tied high, so no top-level
   test here runs a tier queue.
+* The tier targets have not been measured at full size. The tiers are wired
+  into ``chl_top`` now, but no reduced-size run with a tier enabled passes
+  (see the two faults of ``tier_smoke`` above), so the full-size runs were
+  not started. ``make target-rate`` enables all three tiers on the default
+  tier tables and requires ``CONFIG.TIERS``, ``TIER_CTRL.ACTIVE`` at 111,
+  one pass of every tier for each base block and every tier observation of
+  the tier checker, so it fails until those faults are fixed. Its figure in
+  the README was measured before this change, without tiers.
+* The reduced-size tries were run on the design before the tier wiring,
+  where ``CONFIG.TIERS`` reads 0. ``make tier-check-rate`` ran to the end
+  with ``OVERFLOW`` 0, ``MISSING`` 0 and 0 mismatches in 1,402,647
+  reference-model checks, and failed on exactly its five tier checks
+  (``CONFIG.TIERS``, ``TIER_CTRL.ACTIVE`` and no pass of any tier for 8 base
+  blocks). ``tier-check-detect`` and ``tier-check-latency`` were stopped at
+  3.6 and 1.8 million cycles, because they ran at about 2,300 cycles a
+  second and would not have ended in the time of this change. They had
+  planned their pulses, loaded the tier rings and tables and failed on
+  ``CONFIG.TIERS``. The floating-point model, run on the first 9,783 spectra
+  of the stopped detection try, gave its four complete tier pulses float S/N
+  12.28, 11.59, 14.66 and 19.82 for the planned 13.7, 15.3, 16.0 and 19.7.
+  Detection could not be judged, because the stopped run had written no
+  record to its dump. The tier pulses are now planned at S/N 15 to 22. No
+  try was made on the design with the tiers wired, because its testbench
+  build did not finish in the time of this change.
+* The tier target runs take the tier checker of the top-level tier tests,
+  which compares every tier sample, hit and tier ring beat with the
+  reference model. Records and triggers are not compared with the model in
+  these runs, because that checker leaves them out. Detection is judged by
+  the floating-point model and latency by the testbench.
+* The tier targets send every spectrum at 2,097 cycles, because the passes
+  of a block with every tier take 89.1% of the block time in stage 2 (``make
+  cycles``), so the 1,100 cycles per spectrum of ``target-detect`` would
+  overflow the reorder window. The top trials of tier 3 need 8,244 tier
+  samples of history and one super-block of statistics, 272 blocks, before
+  a pulse can be searched. The detection run is therefore 344 blocks (about
+  185 million cycles) and the latency run 170 blocks (about 91 million). At
+  the reduced size the simulator ran about 3,000 cycles a second on the
+  loaded machine, which would give the two runs 17 and 8 hours, and a
+  full-size model has four times the channels.
+* ``make cycles`` adds up the passes as the stage testbenches run them one
+  at a time, each from start to done. It counts no gap between the passes of
+  one block, and it does not measure the boxcar search, clustering or the
+  output, which the review also puts near 89% of the block time with every
+  tier.
+* Each tier pulse of the tier targets starts on a tier sample, lasts a whole
+  number of tier samples and follows its trial's tabled delays exactly, times
+  *D*. The runs therefore show neither the S/N lost to a pulse that straddles
+  tier samples nor a DM between two trials. The floating-point model sets the
+  S/N that the block is compared with in either case.

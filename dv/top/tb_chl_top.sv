@@ -539,6 +539,7 @@ module tb;
   `include "chl_probe_tests.svh"
   `include "chl_tier_tests.svh"
   `include "chl_tier_cases.svh"
+  `include "chl_tier_target_tests.svh"
 
   // Summary
   task automatic report_and_finish();
