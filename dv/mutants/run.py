@@ -182,6 +182,17 @@ def main():
 
     rows = read_rows(args.table)
 
+    # Reject a table whose ids repeat, because the status of one row would be written to all
+    seen = {}
+    for row in rows:
+        seen.setdefault(row["id"], []).append(row["line"])
+    repeated = {row_id: lines for row_id, lines in seen.items() if len(lines) > 1}
+    for row_id, lines in sorted(repeated.items()):
+        print(f"mutants: id {row_id} names {len(lines)} rows (lines {', '.join(lines)})")
+    if repeated:
+        print(f"0 passed, {len(rows)} failed")
+        return 1
+
     # Reject a table with more waived survivors than allowed
     reasons = [row for row in rows if row["waiver"] not in ("", "-")
                and not row["waiver"].startswith("equivalent:")]
