@@ -1182,3 +1182,7 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   formed block's gap flag, which is loaded by the block's first tile before
   it is read. It is not proved equivalent and carries no waiver, because two
   rows already carry reasons.
+* An equivalence proof of mutant ``m041`` with eqy was tried on the whole
+  sequencer, with the gap flag and the tile count left unmatched so that one
+  partition holds both. It did not finish its partition step within ten
+  minutes, so ``make mutants`` still ends with this row failed.

@@ -249,7 +249,7 @@ not again, and every other figure was measured on the design as it stands.
 | Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | both pass on the netlist of `make synth` above: 1 passed, and 44,910 passed with 0 failed | `make gate-xreset`, `make gate-test` |
 | Line and branch coverage per RTL file | 90% | every measured RTL file passes: lines 95.5% to 100%, branches 91.2% to 100%, with interfaces, packages and assignment-only files excluded for stated reasons; `chl_tier` is not measured, because it is not in `chl_top` | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 269 points, 268 hit, 1 waived with its reason (`dv/coverage/cover_waivers.txt`); the five points lost with the sweep clustering are hit again | `make coverage` |
-| Mutants caught | 30, at most two waived | 30 of 32 killed by their unit tests, 2 waived with their reasons (`dv/mutants/mutants.txt`) | `make mutants` |
+| Mutants caught | 30, at most two waived | not met: of 87 rows, 83 are killed by their unit tests, `m043` is proved equivalent, `m002` and `m028` are waived with their reasons, and `m041` in `chl_seq` survives with neither a proof nor a waiver (known issues), so the run gives 86 passed and 1 failed (`dv/mutants/mutants.txt`) | `make mutants` |
 | Whole CI run on 8 cores | at most 30 min and 200 processor minutes | 25:06 wall and 145.6 processor minutes, 469 passed and 0 failed | `.ci/run` |
 
 Per-unit synthesis and layout figures are in `tools/README.rst`.
