@@ -1186,3 +1186,15 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   sequencer, with the gap flag and the tile count left unmatched so that one
   partition holds both. It did not finish its partition step within ten
   minutes, so ``make mutants`` still ends with this row failed.
+* The model self-test fails one check in both simulators (``sim-model`` and
+  ``vl-model``, 405 passed and 1 failed). In the clustering model, two hits
+  in DM trials 120 and 121 of the third block after the second storm are
+  still counted as span hits (1, where the self-test expects 0). The check
+  is older than the model's rule that absorbs span hits past the two
+  absorbing blocks in trials with a sweep shorter than ten blocks. That rule
+  is the likely cause, but this was not traced, and which of the two is
+  right has not been settled.
+* The tier self-test does not build in the simulator (``sim-model_tier``),
+  because its testbench imports both ``chl_pkg`` and ``chl_model_pkg``,
+  which each declare ``NUM_TIERS``. Verilator accepts the two imports, and
+  ``vl-model_tier`` passes (1,288,858 checks).
