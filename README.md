@@ -247,8 +247,8 @@ not again, and every other figure was measured on the design as it stands.
 | Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all eleven units routed with no DRC, worst setup +0.70 ns (`chl_csr`) and worst hold +0.36 ns (`chl_ctt`) over both corners; bxs, clu, csr and seq laid out again on the RTL as it stands, four units at 1.0 | `make pnr` |
 | Equivalence of each routed unit | proved | all eleven proved through the synthesized netlist, bxs, clu, csr and seq again on the RTL as it stands, four at 1.0 | `make equiv` |
 | Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | both pass on the netlist of `make synth` above: 1 passed, and 44,910 passed with 0 failed | `make gate-xreset`, `make gate-test` |
-| Line and branch coverage per RTL file | 90% | every measured RTL file of `chl_top` passes on the data of the 14 unit testbenches and 21 of the 44 top-level coverage runs (the other 23 did not finish in time): lines 94.2% (`chl_mem_addr`) to 100%, branches 90.0% (`chl_norm_lane`) to 100%, and every file passes on the unit data alone. The tier files `chl_bxs_tier`, `chl_sb1_pass`, `chl_sb2_tier_mask`, `chl_seq_tier` and `chl_mem_tier` are reached by their unit testbenches only, at 100% of lines and 97.6% to 100% of branches. `chl_tier` is not in `chl_top` and reaches 100% of both in its own testbench. Interfaces, packages and assignment-only files are excluded for stated reasons | `make coverage COV_REPORT_FLAGS=--no-run` |
-| Cover points of the test plan | every point hit or waived with its reason | not measured in full: of 282 points, 239 are hit and 1 is waived on the same data, and each of the other 42 is listed in the plan as hit only by top-level tests whose runs did not finish. Every tier point is hit by the unit testbenches of the boxcar search and the register block | `make coverage COV_REPORT_FLAGS=--no-run` |
+| Line and branch coverage per RTL file | 90% | every measured RTL file of `chl_top` passes on the data of the 14 unit testbenches and 25 of the 44 top-level coverage runs (the other 19 did not run in time): lines 94.2% (`chl_mem_addr`) to 100%, branches 92.5% (`chl_norm_lane`) to 100%, and every file passes on the unit data alone. The tier files `chl_bxs_tier`, `chl_sb1_pass`, `chl_sb2_tier_mask`, `chl_seq_tier` and `chl_mem_tier` are reached by their unit testbenches only, at 100% of lines and 97.6% to 100% of branches. `chl_tier` is not in `chl_top` and reaches 100% of both in its own testbench. Interfaces, packages and assignment-only files are excluded for stated reasons | `make coverage COV_REPORT_FLAGS=--no-run` |
+| Cover points of the test plan | every point hit or waived with its reason | not measured in full: of 282 points, 254 are hit and 1 is waived on the same data, and each of the other 27 is listed in the plan as hit only by top-level tests whose runs did not finish. Every tier point is hit by the unit testbenches of the boxcar search and the register block | `make coverage COV_REPORT_FLAGS=--no-run` |
 | Mutants caught | 30, at most two waived | not met: of 87 rows, 83 are killed by their unit tests, `m043` is proved equivalent, `m002` and `m028` are waived with their reasons, and `m041` in `chl_seq` survives with neither a proof nor a waiver (known issues), so the run gives 86 passed and 1 failed (`dv/mutants/mutants.txt`) | `make mutants` |
 | Whole CI run on 8 cores | at most 30 min and 200 processor minutes | 25:06 wall and 145.6 processor minutes, 469 passed and 0 failed | `.ci/run` |
 
