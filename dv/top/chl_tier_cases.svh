@@ -18,7 +18,7 @@ localparam int TIER_S1_SLOT_SUMS = 256;
 // TIER_BASE_SWEEP / 2 to TIER_BASE_SWEEP tier samples, so the tiers follow on from the base and from
 // each other. The small sweep lets tier 3 form valid statistics by its third super-block.
 localparam int TIER_BASE_SWEEP = 112;
-localparam int TIER_PERIOD = 140;
+localparam int TIER_PERIOD = 300;
 localparam int TIER_WIDTH = 4;
 localparam real TIER_SNR = 15.0;
 
