@@ -704,6 +704,11 @@ its listed and vetoed bits. The RAM sits behind the one-write one-read
 wrapper, because the swap reads one context and writes the other in the same
 cycle.
 
+With the tier passes, ``make synth-unit UNIT=clu`` gives 134,946 cells, of
+which 20,586 are registers, against 114,119 and 19,470 before, and meets the
+15.62 ns clock by the layout estimate with 0.16 ns to spare (0.92 ns before).
+The context RAM takes twelve two-port macros of 256 by 32 bits.
+
 A tier context has a valid bit and a 4-bit stamp, the sequence number of the
 next block, both in flops. A base pass start counts the block, and it clears
 the valid bit of every tier whose stamp names another block, so that the

@@ -1225,7 +1225,8 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   one-write one-read RAM, against the 29 Kbit of the tier budget in the
   architecture. Each word keeps the sweep windows of the cluster and of the
   short-list entry, which could be formed again from their peaks after a
-  swap.
+  swap. Synthesis maps the 128 words to twelve two-port macros of 256 words,
+  so half of each macro is unused.
 * A tier pass that clustering ends after ``CTRL.ENABLE`` has fallen and
   risen again saves a valid context, which the next block then resumes. No
   test covers an enable toggle that short.
