@@ -709,7 +709,10 @@ which 20,586 are registers, against 114,119 and 19,470 before, and meets the
 15.62 ns clock by the layout estimate with 0.16 ns to spare (0.92 ns before).
 The context RAM takes twelve two-port macros of 256 by 32 bits. ``make equiv
 EQ_RUN=unit_clu EQ_NETLIST=synth`` proves that netlist equal to the RTL, with
-the macros compared at their pins, in 721 s on one thread.
+the macros compared at their pins, in 721 s on one thread. ``make pnr-clu``
+lays the unit out with a worst setup slack of 3.83 ns at the slow corner, a
+worst hold slack of 0.31 ns at the fast one and no router DRC violation. The
+routed netlist has not been proved against the RTL.
 
 A tier context has a valid bit and a 4-bit stamp, the sequence number of the
 next block, both in flops. A base pass start counts the block, and it clears
