@@ -927,8 +927,8 @@ at full size.
        on the sweep bound, and a short-sweep trial on both sides of the
        span end; a short-sweep trial of the third block in both spans); the
        span checker; the cluster replay of the full-size ``storm_impulse``
-       hit stream. ``make target-bright`` has not been run with the bound
-       (known issues).
+       hit stream; ``make target-bright`` (``storm_impulse`` and
+       ``storm_sigma``, one veto each and the pulse found).
 
 Known issues
 ------------
@@ -946,7 +946,10 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   listed with this best figure. A rerun with the veto span gave the same
   records and no veto, and the reference model agreed on every one of
   37,562,800 checks. No storm veto occurs in this run, so the sweep bound of
-  the veto span (row V8) cannot change it.
+  the veto span (row V8) cannot change it. A run on the RTL of the veto span
+  with its sweep bound, before the tiers were wired in, was started but had
+  not finished by the end of this change, so these figures are not shown on
+  that RTL.
 * Top ``storm_impulse`` fails at seed 1 in both simulators, with and without
   the veto span: the S/N 12 pulse of width 8 in DM trial 42, three blocks
   after the storm, is found once at DM trial 40 (S/N 13.05), and the test
@@ -960,24 +963,26 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   second without valid statistics, because nearly every sample lies outside
   the clip, so the second raises no hit. ``span_double`` therefore puts a
   noise step before the impulses.
-* ``make target-bright`` at full size. Before the sweep bound (row V8),
-  ``storm_impulse`` vetoed the storm block, the next two blocks absorbed
-  217,763 span hits, and the third block after the storm raised 17,168 hits
-  and was vetoed as a storm again, so the S/N 12 pulse placed in it gave no
-  candidate. The reference model agreed with the design on every one of
-  59,630,290 checks, the same figures as before span hits were followed for
-  the runs of their trial (row V7). The cluster replay of that run's hit
-  stream with the sweep bound gives one veto, 234,788 span hits and one
-  candidate at DM trial 341, width 8, S/N 13.61 for the pulse. The
-  floating-point model gives the pulse S/N 13.57 with the storm block as the
-  only veto. The hits up to the third block after the storm do not depend on
-  the bound, because the vetoes before it are the same. ``make
-  target-bright`` itself has not been run on the RTL with the bound, because
-  its full-size build and runs did not fit in the time of that change, so
-  the target is not shown met by a run of the design. ``storm_sigma`` has not
-  been run at full size since span hits were followed for their runs, and
-  its last figures (one veto with 197 hits, 17 span hits in the next block,
-  then the pulse at S/N 10.7 and no other record) predate row V7.
+* ``make target-bright`` at full size was run on the RTL of the veto span
+  with its sweep bound, before the tiers were wired in, with its tests in
+  separate runs and a dump for the floating-point model. ``storm_impulse``
+  passes. Its storm block is the only veto (183,482 hits), the blocks after
+  it absorb 234,788 span hits (``SPAN``, equal to the count on the hit
+  stream), and the third block after the storm (17,168 hits) gives one
+  candidate at DM trial 341, width 8, S/N 13.61 for the pulse in trial 341,
+  against a float S/N of 13.57. ``storm_sigma``
+  passes with one veto (197 hits), 17 span hits in the next block and the
+  pulse at DM trial 341, S/N 10.73 (float 10.70). Neither run gives a
+  candidate above S/N 8 that matches no pulse, and the reference model
+  agreed with the design on every one of 59,630,290 and 59,212,131 checks.
+  The figures of ``storm_impulse`` are those that the cluster replay had
+  predicted for the bound. The floating-point model takes the storm vetoes
+  from the reference model's list, so it does not decide the veto itself.
+  ``bright_dm`` was started but stopped after 3 million of its 30 million
+  cycles, because at the load of the machine (about 3,000 cycles a second)
+  it could not finish in the time of this change. It has not been run with
+  the veto span, so the target stays not shown met for the three S/N 100
+  pulses.
 * The sweep bound of the veto span, 2,560 samples, is set from the plateau
   of ``storm_impulse`` at full size, whose hits after the absorbing blocks
   lay in trials with sweeps of 1,748 samples or less. A pulse up to ten
@@ -1095,7 +1100,10 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   and the reference model agreed on every one of 92,490,042 checks. Its
   misses are the pulses in DM trial 991 (found at 997 and 993) and in trial
   136 (found at 132). No storm veto occurs in this run, so the sweep bound
-  cannot change it.
+  cannot change it. ``make target-detect`` was not run on the RTL of the
+  veto span with its sweep bound, before the tiers were wired in, for want
+  of time, and ``make target-rate`` was started on it but had not finished
+  by the end of this change.
 * A full-size top-level test needs a cycle limit of about 12 million
   (``+max_cycles``), three times the default.
 * A repeat of a complete spectrum that arrives while the spectrum is being
