@@ -1102,8 +1102,8 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   136 (found at 132). No storm veto occurs in this run, so the sweep bound
   cannot change it. ``make target-detect`` was not run on the RTL of the
   veto span with its sweep bound, before the tiers were wired in, for want
-  of time, and ``make target-rate`` was started on it but had not finished
-  by the end of this change.
+  of time. ``make target-rate`` passes on it with ``OVERFLOW`` and
+  ``MISSING`` 0 and 0 mismatches in 11,531,287 reference-model checks.
 * A full-size top-level test needs a cycle limit of about 12 million
   (``+max_cycles``), three times the default.
 * A repeat of a complete spectrum that arrives while the spectrum is being

@@ -232,7 +232,7 @@ not again, and every other figure was measured on the design as it stands.
 
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
-| Full rate at 32.768 µs over 2,048 spectra, read latency 0.5 to 2 µs, half the AXI ready cycles withheld | no overflow, no dropped spectrum | `OVERFLOW` 0, `MISSING` 0, every check of the reference model met (11,531,287 checks, 0 mismatches), with the veto span before the run tracking of span hits; a run on the sweep bound of the veto span was started but had not finished | `make target-rate` |
+| Full rate at 32.768 µs over 2,048 spectra, read latency 0.5 to 2 µs, half the AXI ready cycles withheld | no overflow, no dropped spectrum | `OVERFLOW` 0, `MISSING` 0, every check of the reference model met (11,531,287 checks, 0 mismatches), on the RTL of the veto span with its sweep bound, before the tiers were wired in | `make target-rate` |
 | Detection of 100 dispersed pulses of float S/N 10 or more over 64 blocks, with RFI, impulses, loss, duplication and reordering | at least 95 found | 97 of 100 found within one DM trial, one width and 5% of the float S/N, and 0 mismatches in 92,490,042 reference-model checks, with the veto span before its sweep bound (not run since) | `make target-detect` |
 | Candidates above 8 sigma matching no pulse, same run | at most 2 | 0, and no veto, with the veto span before its sweep bound | `make target-detect` |
 | Candidate and trigger latency from the pulse's lowest-frequency end | within 1,280 spectra | worst 672 spectra over eight pulses, for the 64-sample pulse at S/N 100, with the veto span before its sweep bound; a run on the sweep bound was started but had not finished | `make target-latency` |
