@@ -988,8 +988,9 @@ Downsampling tiers
 ------------------
 
 The tiers are specified in the interface specification (Downsampling tiers).
-Every unit has its tier part, and ``chl_top`` wires them together. This section gives the structure they are built with and the
-budgets they must meet.
+Every unit has its tier part, and ``chl_top`` wires them together. This
+section gives the structure they are built with and the budgets they must
+meet.
 
 A new unit, ``chl_tier``, sits on the corner turn's readout beside the base
 write. For each readout beat (one channel's 32 samples of base tile *t*) it

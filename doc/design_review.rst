@@ -847,6 +847,31 @@ Tier top-level tests below.
        written. The first version stops there at the cycle watchdog with no
        tile done, and the fix passes in both simulators. Mutants ``m260`` to
        ``m264`` are killed.
+   * - T-sb1-1
+     - Stage 1 reported every run of a tier pass under the number of the base
+       block less one, while stage 2 files a tier report under the tier's
+       slot use, so a failed tier stage-1 write would poison another slot
+       use and leave unflagged the samples whose windows read the failed
+       slot.
+     - high
+     - Stage 1 numbers each tier's slot uses from 0 after reset, one for each
+       pass that starts a slot (part 0), and reports a tier run under its
+       pass's slot use. Base blocks are numbered by base passes as before.
+     - Unit ``sb1``: every run report of the tier passes, failed writes
+       among them, is checked against a count of slot uses that the
+       testbench keeps from its own descriptors. The design before the fix
+       fails 13 checks there, and the fix passes in both simulators.
+   * - T-seq4
+     - The sequencer delays a storm release by a cycle before it sets the
+       boxcar search's span with the pass's first index, but the span's tier
+       came straight from clustering, whose release tier may move on in that
+       cycle.
+     - low
+     - The sequencer takes the tier with the index at the release and passes
+       both to the boxcar search in the same cycle.
+     - Unit ``seq`` (the tier of each storm release, random releases over
+       tier passes) and the sequencer checker's ``span_tier_follows_release``.
+       Passes in both simulators.
 
 The reviewer checked and found to hold: the tier tile and byte map, trial
 numbering and table sizes, tier noise within √2 of the base, the group spread
@@ -867,8 +892,9 @@ tier-3 burst) and T7 (SLVERR on the tier-1 stage-1 write of the second pass
 of a slot). ``tier_dms`` covers T5 and T8 (a pulse in each tier just before
 a restart in mid-block, each released once) and T9 (a base pulse carried
 over the tier passes, one record). T2 is a full-size latency run and T10 a
-storm run, and neither is written yet. None of the four tests passes on the
-design as it stands (see Known issues).
+storm run, and neither is written yet. ``tier_live`` passes, and
+``tier_dms``, ``tier_wrap`` and ``tier_slverr`` fail on the design as it
+stands (see Known issues), beside ``tier_smoke``, which passes.
 
 Veto span
 ---------
@@ -1000,9 +1026,7 @@ Known issues
 
 Each line below is a test that fails, a target that is missed, a check that
 could not be run or a weakness found by reasoning, with its reason. Test runs
-that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
-
-* ``make target-latency`` finds the 64-sample pulse of S/N 100 once, at
+that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``make target-latency`` finds the 64-sample pulse of S/N 100 once, at
   S/N 99.1 with its trigger 672 spectra after its lowest-frequency end, but
   three records of S/N 6.1 to 6.9 in lower DM trials of its sweep (trials 287
   to 343), 1,300 to 1,700 spectra ahead of it, are released on their own.
@@ -1016,6 +1040,7 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   twelve records, the worst latency of 672 spectra and 0 mismatches in
   37,562,800 reference-model checks, and fails on the three records in the
   sweep only.
+
 * Top ``storm_impulse`` fails at seed 1 in both simulators, with and without
   the veto span: the S/N 12 pulse of width 8 in DM trial 42, three blocks
   after the storm, is found once at DM trial 40 (S/N 13.05), and the test
@@ -1024,11 +1049,13 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   sweep, so noise picks the peak among them. At the reduced size the
   impulses raise no hit after their own block, so the span absorbs nothing
   there, and ``SPAN`` stays 0.
+
 * A storm of two consecutive blocks of impulses is vetoed only in its first
   block at the reduced size. The first block leaves most trials of the
   second without valid statistics, because nearly every sample lies outside
   the clip, so the second raises no hit. ``span_double`` therefore puts a
   noise step before the impulses.
+
 * ``make target-bright`` at full size was run on the RTL of the veto span
   with its sweep bound, before the tiers were wired in, with its tests in
   separate runs and a dump for the floating-point model. ``storm_impulse``
@@ -1049,6 +1076,7 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   it could not finish in the time of this change. It has not been run with
   the veto span, so the target stays not shown met for the three S/N 100
   pulses.
+
 * The sweep bound of the veto span, 2,560 samples, is set from the plateau
   of ``storm_impulse`` at full size, whose hits after the absorbing blocks
   lay in trials with sweeps of 1,748 samples or less. A pulse up to ten
@@ -1059,6 +1087,7 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   still raise hits after the absorbing blocks. No register sets the bound.
   At the reduced size every sweep is below the bound (1,003 samples at
   most), so every trial absorbs for its whole sweep, at most four blocks.
+
 * Span hits are followed for the runs of their trial (row V7). A real pulse
   just past the span, in a trial whose span hits run up to it within
   ``DELTA_T`` and began 224 samples or more before it, therefore counts one
@@ -1066,18 +1095,22 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   block that holds a real pulse could be vetoed. The unit case of a pulse
   just past the span under a plateau, ``span_pulse`` and ``span_double``
   find their pulses, but no full-size run has checked it.
+
 * At ``ALPHA_SHIFT`` 12, a block with three times the input noise from a
   block start gave 15 to 21 candidates and only 6 storm events, so it was
   not vetoed (top ``noise_step`` run at that setting). At the reset value
   the normalizer follows the step and the test passes.
+
 * Width-64 boxcars on the sweep of an S/N 12 pulse can be pushed over S/N 6
   by noise and give extra records. At ``ALPHA_SHIFT`` 12 they filled the
   4-record ring of top ``smoke`` at seed 1, and 9 of 25 seeds gave such
   records (1 of 15 at 6). The reference model and the floating-point model
   give the same records, and pulse-free runs of 60 blocks give no record
   (``probe_smoke``). Smoke runs at seed 1 in ``make test``, where it passes.
+
 * A cluster carried for many blocks can start further back than the 16-bit
   earliest hit time of its record, which then saturates.
+
 * A restart packet that arrives while an earlier restart still completes
   its block is admitted only when its slot holds no data, and otherwise
   counts as overflow. A restart packet whose slot is being drained when it
@@ -1086,21 +1119,26 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   there with the groups it named missing, because no spare slot keeps the
   old samples. The reference model does not model this last case, and no
   top-level test reaches it.
+
 * The reference model infers requests that fail at once from their absence
   at the ports. It assumes the specified read order of the stages, takes
   the candidate write index to be 0 when it is attached, releases a
   quarantined read ID at the last beat of its late response, and uses the
   ``MEM_TIMEOUT`` it was configured with. A stage-2 read and a record write
   that fail at once are reached only by the model self-test.
+
 * The reference model does not model reorder-window overflow. Top
   ``overflow`` runs without the model and checks the counters and the pulse.
+
 * A write response whose ID is that of a burst in its AW handshake cycle is
   taken as that burst's response. Only a slave that breaks AXI ordering can
   send it, and the formal job assumes it away.
+
 * The read-tracker, write-tracker and splitter proofs are bounded (18, 18 and
   12 cycles). Induction did not close: ``abc pdr`` gave no answer in 10 and
   20 minutes, and k-induction of the read tracker fails its step from an
   unreachable state.
+
 * ``make synth-reduced`` missed 64 MHz on its layout estimate, by 0.33 ns on
   the RTL before the tier parts, on ingest's drain path from ``newest`` into
   ``drain_invalid``, and the synthesis check failed the target for it. The
@@ -1112,23 +1150,18 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   at this size moves between units from run to run. Two attempts were made,
   and the miss stays listed with the best figure. The reduced-size top is
   not laid out, because its small RAMs become flops.
+
 * ``make synth`` meets 64 MHz with only 0.03 ns to spare on its layout
   estimate, and runs of nearly the same RTL have moved by about 0.15 ns.
   Every unit meets the clock after routing, and the top is not laid out as a
   whole.
-* The downsampling tiers are specified, and ``chl_tier`` is built with its
-  testbench and proofs, but it is not part of ``chl_top``. The tier changes of
-  the memory engine, the sequencer, both stages, the boxcar search,
-  clustering, the output and the register file are not built, so no tier test
-  of the review table (T1 to T13) has run, and the line and branch coverage of
-  ``chl_tier`` is not measured, because coverage reads the files of
-  ``chl_top``. The tier budgets are calculations, and finding T13 (memory-bound
-  stage-1 tier passes) has no fix yet.
+
 * The floating-point model's detection check on the dump of top
   ``bright_alpha12`` (``make float-top-bright_alpha12``) finds the S/N 100
   pulse of width 64 at DM trial 61 where it lies at 64, more than one trial
   away. The same holds with the floating-point model of version 1.0. This run
   is not part of ``make test``.
+
 * One cover point is waived with its reason
   (``dv/coverage/cover_waivers.txt``): a candidate write answered with
   SLVERR. A hit absorbed by the short list, as the counters see it, is hit
@@ -1140,25 +1173,32 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   without the storm flag. The points that only unit testbenches reach count
   through the cover modules bound into the clustering, boxcar and ingest
   testbenches.
+
 * The clustering split moved five pure functions (the lowest and first set
   bit of a slot mask, the two index steps and the sweep-window test) into the
   package ``chl_clu_pkg``, where Verilator records no line or branch point.
   Their bodies are excluded from line and branch coverage with that reason,
   so no coverage figure covers them, although every clustering test runs
   them.
+
 * The equivalence jobs take the registers of the reference as free at
   power-up and compare SRAM macros at their pins only.
+
 * Two mutants are waived (``m002`` in ``chl_ingest`` and ``m028`` in
   ``chl_ctt``): each changes the reset value of a register that is only read
   after it has been loaded.
+
 * The tail-RAM guard of the boxcar prefetch never acts at 256 spectra per
   block, so ``tail_port_shared`` restates it. ``tail_write_apart`` checks the
   timing that makes it unneeded.
+
 * Stage 2 reads stage-1 beats that its windows do not use (the slot one block
   ahead for low-delay groups). An error on such a beat still flags the group.
+
 * At full size with the narrow tables that the stream tests generate, pulses
   in neighbouring DM trials merge into one cluster. The full-size targets use
   the default tables.
+
 * In ``make target-detect``, three of 100 width-64 pulses were found more than
   one DM trial away from their true trial, because neighbouring trials give
   nearly the same S/N for wide pulses. The run with the veto span found 97
@@ -1170,165 +1210,94 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   veto span with its sweep bound, before the tiers were wired in, for want
   of time. ``make target-rate`` passes on it with ``OVERFLOW`` and
   ``MISSING`` 0 and 0 mismatches in 11,531,287 reference-model checks.
+
 * A full-size top-level test needs a cycle limit of about 12 million
   (``+max_cycles``), three times the default.
+
 * A repeat of a complete spectrum that arrives while the spectrum is being
   released may count as duplicate or stale, as the specification allows.
-* The boxcar search counts the hits and passes of each tier on outputs of
-  its own (``tier_hits``, ``tier_passes``), which ``chl_top`` leaves open
-  because the register file has no tier counters yet. ``EV_HITS`` and
-  ``EV_BLOCKS`` count the base pass only. The tier of a released storm veto
-  is tied to 0 at the top until the sequencer drives it, so every release
-  there is taken as a base veto.
-* The tier passes of the boxcar search are tested in its unit testbench only.
-  No top-level test issues a tier pass, because the other units do not take
-  them yet.
-* ``make synth-reduced`` with the tier passes of the boxcar search misses
-  64 MHz by 1.02 ns (area 27,159,102), on a path from ``rst_n`` through the
-  incrementer of the ``BLOCKS`` counter in the register file. The run of the
-  same tree before the change missed by 0.76 ns (area 27,100,517) in ingest.
-  No boxcar endpoint is among the 20 worst endpoints of either run.
-* Stage 1's tier reports (the tier, stage-1 slot and part of each run report)
-  and its per-tier clamp pulses are not connected in ``chl_top`` until stage 2
-  and the register file take them, and no tier pass is issued there, so only
-  the stage-1 testbench runs tier passes through stage 1.
+
 * At the reduced size a tier pass of stage 1 is bound by its tile loads,
   because each subband loads up to 640 beats for 128 to 256 compute cycles.
   In the stage-1 testbench (80% request ready, one beat a cycle) the tier
   passes take about 5,400, 5,100 and 4,500 cycles for 2,048, 1,024 and 1,024
   compute cycles, beside about 9,100 for the base pass. At full size the
   compute cycles bind (``make cycles``).
-* Stage 2 takes tier passes, but stage 1 does not yet report tier runs, so
-  ``chl_top`` ties the tier and part fields of the poison report to 0 and
-  leaves stage 2's tier clamp output open until the register file has the
-  tiers' ``TABLE_CLAMP`` counters. Stage 1 must number a tier's slot uses as
-  stage 2 does (one per pass that starts a slot) and must number base blocks
-  by base passes only. No top-level test runs a tier pass.
+
 * A report for the part that starts a tier stage-1 slot replaces the slot's
   poison bit. Should that report arrive after the report of a later part of
   the same slot, which needs a write response held back for a whole pass, the
   later part's failure is lost.
+
 * As in the base, stage 2 reads beats of a tier window that no sample uses,
   and an error on such a beat flags the group.
+
 * The tier mask rings of stage 2 (99 words of 272 bits) fill six 256 x 48
   macros, about a third of their bits.
+
 * Row T4 names a unit ``mem`` test of the partial-write poison, but the
   memory engine keeps no tier poison. The engine's unit test checks only that
   a failed or timed-out tier burst is acknowledged as failed, and the poison
   must be tested where it is kept, in the sequencer and stage 1.
+
 * The memory engine forms ``WSTRB`` of a tier burst from the request's part
   and does not use the client's ``strb``. A tier client whose ``strb``
   disagrees with its part is caught only by the bound checker in simulation.
+
 * Verilator records the eight lines of the two tier selection functions of
   ``chl_mem_addr`` as never run, although the unit test uses every tier ring
   and the mutants on those lines are killed. ``chl_mem_addr`` still reaches
   94% of its lines.
+
 * The proof of the tier write byte map takes the address of a run's beat
   from the run splitter proof, whose bound is 12 cycles. No bounded job runs
   a whole tier tile through the splitter, which takes a run every second
   cycle.
+
 * The rounds of starving write clients change the base write order in one
   case: a client that starves again while another starving client still
   waits is now served after it. Only the top-level tests named in this
   change's report were rerun to show that the base outputs are unchanged.
+
 * The read arbiter keeps its rule that stage 1 goes first when both read
   clients are starving, so stage 2 can wait as long as stage 1 starves again
   before each of its runs ends.
-* The register block holds the tier registers, tables and counters, but no
-  other unit takes tier passes yet, so ``chl_top`` builds it without the
-  tiers (``CONFIG.TIERS`` reads 0), ties ``TIER_CTRL.ACTIVE`` and the tier
-  counter events to 0 and leaves the per-tier swap notes open. Their
-  behaviour is checked by the register block's own testbench only.
-* The sequencer issues tier passes, the corner turn hands its readout to the
-  tier unit and the output writes tier records, but in ``chl_top`` the
-  sequencer's tier enables, per-tier swap notes and tier tile reports are tied
-  to 0, its ``TIER_CTRL.ACTIVE`` output is not connected, and the corner
-  turn's tier beats are taken by a ready tied high. No top-level test runs a
-  tier pass.
-* The output raises ``CANDIDATES`` for base records only, as the
-  specification requires with tiers enabled. The per-tier ``CANDIDATES`` and
-  ``VETO`` counters are not raised, because the event list has no tier events
-  yet.
+
 * The sequencer does not check the tier tile position in each report of the
   tier unit against the slot it gave the corner turn. The tier tiles of a
   tier are matched to blocks by their order only.
-* Mutant ``m041`` in ``chl_seq`` survives. It changes the reset value of the
-  formed block's gap flag, which is loaded by the block's first tile before
-  it is read. It is not proved equivalent and carries no waiver, because two
-  rows already carry reasons.
-* With any tier enabled the block stops at the first tile. The corner turn
-  asks the memory engine for one write run of ``NUM_CHANNELS`` beats per
-  tile and hands each readout beat to the tier unit at the same time. The
-  tier unit queues 16 lines per tier and asks for its burst only after 8,
-  but the engine grants no other run until the corner turn's run has staged
-  all its beats. Once a tier queue is full the readout waits for it, the
-  run waits for the readout, and the tier burst waits for the run. In the
-  top-level test ``tier_smoke`` two base bursts are written, and from then
-  on ``tier1_wr.req_valid`` stays high with ``req_ready`` low. Breaking the
-  cycle needs a change of architecture (for example, write runs of one burst
-  whose data is in hand before the request), so it is not made here.
-* The AXI memory model of the top-level testbench refuses every write beat
-  whose ``WSTRB`` is not all ones, and it stores each beat whole. Tier
-  partial beats therefore count as errors, and the part written last clears
-  the bytes of the other parts. Every top-level run with a tier enabled fails
-  until the model merges the strobed bytes of tier ring writes.
-* ``tier_smoke`` fails on the two faults above. On a copy of the design in
-  which the tier queues held 512 lines and the memory model merged strobed
-  bytes, it passed in the simulator at seed 1: the reference model and the
-  tier checker agreed on 3,372,921 checks (every base and tier sample and
-  hit, every tier ring and stage-1 beat), with 16 passes of each tier and 36
-  tier 1 hits. That copy was an experiment only and is not part of the
-  design.
-* ``tier_smoke`` does not compare records or triggers, and checks only the
-  tier counters ``HITS``, ``BLOCKS`` and ``TABLE_CLAMP``, because clustering
-  has no tier part yet. Clustering takes the hits of a tier pass as those of
-  a base pass, and ``chl_top`` ties the boxcar search's ``span_tier`` to the
-  base until clustering reports the tier of a vetoed pass.
+
 * The tier 3 pulse of ``tier_smoke`` cannot raise a hit, because a tier 3
   sample is unflagged only from ``511 + max_s delta2k(s, T)`` tier samples
   after the history start, which is past the 16 blocks (512 tier samples) of
   the run. Tier 2 raised no hit in the experiment either. Only tier 1 was
   seen to detect its pulse.
+
 * The ``TABLE_CLAMP`` counter of a tier is fed by stage 1 and stage 2 through
   one event bit, as the base counter is. A clamp that both stages report in
   the same cycle counts once where the specification counts it once per
   stage.
-* Stage 1 reports every run of a tier pass with ``poison_block`` set to the
-  number of the base block less one, while stage 2 files a tier report under
-  the tier's slot use number modulo 64, as the Stage 2 section of the
-  architecture describes. A failed tier stage-1 write would therefore poison
-  the wrong slot use, and the samples whose window reads the failed slot
-  would not be flagged. This was found by reading the two units. No
-  top-level run has shown it, because every tier run stops at the first
-  tile, and ``chl_top`` leaves the ``poison_slot`` report of stage 1
-  unconnected.
-* Clustering's tier passes add the output ``release_tier`` to ``chl_clu``,
-  which the top level does not connect yet, so ``make lint`` stops at
-  Verilator's missing-pin warning on ``u_clu``. With a copy of the top level
-  that wires it to the boxcar search's ``span_tier``, both linters pass. The
-  tier counters ``ABSORBED``, ``VETO`` and ``CANDIDATES`` are raised on
-  ``events`` by clustering, and no top-level test runs a tier pass through
-  clustering yet.
+
 * The clustering contexts take 49 Kbit (128 words of 383 bits) in a
   one-write one-read RAM, against the 29 Kbit of the tier budget in the
   architecture. Each word keeps the sweep windows of the cluster and of the
   short-list entry, which could be formed again from their peaks after a
   swap. Synthesis maps the 128 words to twelve two-port macros of 256 words,
   so half of each macro is unused.
+
 * A tier pass that clustering ends after ``CTRL.ENABLE`` has fallen and
   risen again saves a valid context, which the next block then resumes. No
   test covers an enable toggle that short.
+
 * The veto-span checker of clustering follows a tier's stream by the
   design's own decision to keep the tier context. That decision is checked
   only against the unit testbench's model, on the records.
-* Mutant rows ``m015`` and ``m022`` of clustering point at lines that the
-  tier passes moved (now lines 186 of ``chl_clu.sv`` and 115 of
-  ``chl_clu_close.sv``), and ``make mutants-relocate`` has to move them. Rows
-  ``m220`` to ``m229`` were run on a table of their own rows.
+
 * Clustering has no cover points for its tier cases, because the coverage
   plan lists every cover point and is kept outside the clustering files. The
   unit testbench checks that its stimulus reaches each case through the
   model instead.
+
 * The corner turn's output buffer holds 16 beats of 256 bits in flops,
   because each of its two readers needs a read port of its own. ``make
   synth-unit UNIT=ctt`` gives 44,213 cells and 3.89 mm² at full size, against
@@ -1339,6 +1308,7 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   (10 passed, 0 failed). ``make equiv EQ_RUN=unit_ctt`` proved the
   synthesized netlist equal to the RTL and the routed netlist equal to the
   synthesized one.
+
 * Each run of the corner turn takes a request cycle, during which no base
   beat moves, so the readout of a tile takes at least ``9 NUM_CHANNELS / 8``
   cycles. The unit test prints the readout time of each tile, from its claim
@@ -1349,48 +1319,33 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   fails its own check that the tier unit held a beat, as it must. With the
   default stimulus and the tier bursts sharing the engine it takes 697 to
   2,239 cycles (mean 1,186, seed 1, ``make run-sim-ctt``).
-* Mutant rows ``m020`` and ``m050`` of the corner turn point at lines that
-  the short runs moved (now lines 256 and 502 of ``chl_ctt.sv``), and ``make
-  mutants-relocate`` has to move them. The line of row ``m051`` (the flag
-  that the base side had taken the current beat) is gone. Rows ``m260`` to
-  ``m264`` were run on a table of their own rows.
-* The corner-turn unit test ran at 256 channels only. No top-level test was
-  run against the change.
-* The tier tests ``tier_dms``, ``tier_wrap``, ``tier_live`` and
-  ``tier_slverr`` fail in both simulators, because ``chl_top`` is built
-  without the tiers. ``CONFIG.TIERS`` reads 0, no tier pass, partial beat,
-  tier record or tier counter appears, and the tier checker reports every
-  expected tier pass missing. Run with ``+tier_preview``, the reference model
-  predicts a record in its own tier for every pulse that the tests require,
-  within the tests' windows, and the float model gives the pulses of
-  ``tier_dms`` an S/N within 0.1 of the model's records. The planned errors
-  of ``tier_slverr`` are never taken without tier traffic, so the preview
-  does not cover them.
+
 * The reference model ties a failed tier stage-1 read to the oldest pass of
   its tier whose stage 2 has not started, and reports a failure after that
   pass's first sample as not modelled. ``tier_slverr`` therefore fails a read
   of coarse group 0, which stage 2 reads before the pass's first sample. A
   failed read of a later group would fail the run even with a correct
   design. Failed tier time-major reads are modelled, but no test makes one.
+
 * ``tier_slverr`` arms its window read error at the first base sample of
   block 8 on ``dd``. Should stage 2 read tier 1's group-0 windows of another
   pass first, the error lands there, and the check that every group-0
   sample of block 8 is flagged fails.
+
 * The random clustering RAM of row T3 is met only in Verilator, which starts
   every run with random memory contents. The simulator runs start from its
   own initial state.
+
 * The tier tests take tier tables that continue a base sweep of 112
   samples, because a tier needs 511 tier samples and its sweep after a
   stream start before its samples are unflagged (about 24 blocks at tier 3
   with these tables). The default tier tables, with sweeps up to about 1,000
   tier samples, are not run at the top level.
+
 * The tier record checks of the testbench accept any record within two
   blocks of a pulse, so a false record near a pulse is left to the reference
   model, which compares every record.
-* The introduction of Downsampling tiers in the interface specification
-  holds two versions of its last paragraph, the second starting in
-  mid-sentence, and the opening paragraph of the tier rows above repeats two
-  sentences. Both are left to their owners.
+
 * ``make synth-reduced`` with the tier parts of stage 2, the memory engine,
   the register file, the sequencer, the corner turn and the output misses
   64 MHz by 2.28 ns on its layout estimate (1,113,638 cells, of which 227,048
@@ -1402,6 +1357,7 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   unchanged since earlier runs that missed by 0.26 to 1.02 ns elsewhere, so
   the worst path at this size still moves between runs. The port-to-port
   check passes with the three allowed reset paths.
+
 * The unit runs of synthesis, layout and equivalence build the table read
   interface at its default widths (10 address bits, 16 data bits), because
   nothing sets the parameters of an interface port of a unit's top.
@@ -1412,6 +1368,7 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   equivalence figures of these two units are therefore of that build, not of
   the units as ``chl_top`` connects them. ``make synth`` and ``make
   synth-reduced`` build them at the widths of ``chl_top``.
+
 * ``make equiv`` gives no answer for ``chl_sb2`` and ``chl_csr`` with their
   tier parts, so neither unit is proved equal to its RTL. The proof of the
   synthesized netlist against the RTL ran out of its budget of 1,800 s on
@@ -1423,40 +1380,13 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   here had about a quarter of a core each on a loaded machine. A run that
   lets unreset registers take any value after reset was not tried, because
   it proves less and gave no answer on stage 2 before.
-* The corner-turn unit test ran at 256 channels only. Of the top-level
-  tests, only ``smoke``, ``memfault`` and ``wrap`` were run against the
-  change, in the simulator at seed 1, and they pass. In this top level the
-  tier unit is not instantiated and its ready is tied high, so no top-level
-  test here runs a tier queue.
-* The tier targets have not been measured at full size. The tiers are wired
-  into ``chl_top`` now, but no reduced-size run with a tier enabled passes
-  (see the two faults of ``tier_smoke`` above), so the full-size runs were
-  not started. ``make target-rate`` enables all three tiers on the default
-  tier tables and requires ``CONFIG.TIERS``, ``TIER_CTRL.ACTIVE`` at 111,
-  one pass of every tier for each base block and every tier observation of
-  the tier checker, so it fails until those faults are fixed. Its figure in
-  the README was measured before this change, without tiers.
-* The reduced-size tries were run on the design before the tier wiring,
-  where ``CONFIG.TIERS`` reads 0. ``make tier-check-rate`` ran to the end
-  with ``OVERFLOW`` 0, ``MISSING`` 0 and 0 mismatches in 1,402,647
-  reference-model checks, and failed on exactly its five tier checks
-  (``CONFIG.TIERS``, ``TIER_CTRL.ACTIVE`` and no pass of any tier for 8 base
-  blocks). ``tier-check-detect`` and ``tier-check-latency`` were stopped at
-  3.6 and 1.8 million cycles, because they ran at about 2,300 cycles a
-  second and would not have ended in the time of this change. They had
-  planned their pulses, loaded the tier rings and tables and failed on
-  ``CONFIG.TIERS``. The floating-point model, run on the first 9,783 spectra
-  of the stopped detection try, gave its four complete tier pulses float S/N
-  12.28, 11.59, 14.66 and 19.82 for the planned 13.7, 15.3, 16.0 and 19.7.
-  Detection could not be judged, because the stopped run had written no
-  record to its dump. The tier pulses are now planned at S/N 15 to 22. No
-  try was made on the design with the tiers wired, because its testbench
-  build did not finish in the time of this change.
+
 * The tier target runs take the tier checker of the top-level tier tests,
   which compares every tier sample, hit and tier ring beat with the
   reference model. Records and triggers are not compared with the model in
   these runs, because that checker leaves them out. Detection is judged by
   the floating-point model and latency by the testbench.
+
 * The tier targets send every spectrum at 2,097 cycles, because the passes
   of a block with every tier take 89.1% of the block time in stage 2 (``make
   cycles``), so the 1,100 cycles per spectrum of ``target-detect`` would
@@ -1467,29 +1397,55 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   the reduced size the simulator ran about 3,000 cycles a second on the
   loaded machine, which would give the two runs 17 and 8 hours, and a
   full-size model has four times the channels.
+
 * ``make cycles`` adds up the passes as the stage testbenches run them one
   at a time, each from start to done. It counts no gap between the passes of
   one block, and it does not measure the boxcar search, clustering or the
   output, which the review also puts near 89% of the block time with every
   tier.
+
 * Each tier pulse of the tier targets starts on a tier sample, lasts a whole
   number of tier samples and follows its trial's tabled delays exactly, times
   *D*. The runs therefore show neither the S/N lost to a pulse that straddles
   tier samples nor a DM between two trials. The floating-point model sets the
   S/N that the block is compared with in either case.
-* An equivalence proof of mutant ``m041`` with eqy was tried on the whole
-  sequencer, with the gap flag and the tile count left unmatched so that one
-  partition holds both. It did not finish its partition step within ten
-  minutes, so ``make mutants`` still ends with this row failed.
-* The model self-test fails one check in both simulators (``sim-model`` and
-  ``vl-model``, 405 passed and 1 failed). In the clustering model, two hits
-  in DM trials 120 and 121 of the third block after the second storm are
-  still counted as span hits (1, where the self-test expects 0). The check
-  is older than the model's rule that absorbs span hits past the two
-  absorbing blocks in trials with a sweep shorter than ten blocks. That rule
-  is the likely cause, but this was not traced, and which of the two is
-  right has not been settled.
-* The tier self-test does not build in the simulator (``sim-model_tier``),
-  because its testbench imports both ``chl_pkg`` and ``chl_model_pkg``,
-  which each declare ``NUM_TIERS``. Verilator accepts the two imports, and
-  ``vl-model_tier`` passes (1,288,858 checks).
+
+* With every tier enabled, ``tier_smoke`` and ``tier_live`` pass in the
+  simulator, bit for bit against the reference model and its tier checker
+  (4,235,358 and 5,315,739 checks). ``tier_dms`` and ``tier_wrap`` fail in
+  the simulator on clustering's checker: in a tier pass
+  ``dm_end_closes_passed`` fails once, and from then on the candidate queue
+  of clustering holds more than its depth (``queue_bound``), so records are
+  lost or corrupted. ``tier_slverr`` fails because the tier-3 pass of the
+  block whose tier-3 burst was answered with SLVERR does not carry the
+  memory fault. Its samples are zeroed and flagged as the specification
+  requires, but their fault bit is 0 (49,672 mismatches). All three are in
+  ``dv/known_failures.txt``. The tiers are therefore not yet fit for use.
+
+* The tier tests send every spectrum at 300 cycles at the reduced size. At
+  140 cycles, as first written, the block overflowed with every tier on
+  (``OVERFLOW`` 321 and 384 in ``tier_live`` and ``tier_slverr``), because
+  the tier passes of stage 1 are bound by their tile loads at this size.
+
+* The tier targets (``make target-rate`` with every tier enabled, ``make
+  target-tier-detect`` and ``make target-tier-latency``) have not been run
+  at full size. At the speed of the reduced-size runs the two tier runs would
+  take about 17 and 8 hours, and the faults above would fail them. ``make
+  cycles`` gives the worst block with every tier at 73.8% of the block time
+  in stage 1 and 89.1% in stage 2, summed from the passes as the stage
+  testbenches run them one at a time.
+
+* The full-size ``make target-rate`` figure (0 mismatches in 11,531,287
+  checks) was measured with every tier disabled, before the test was changed
+  to enable them.
+
+* Mutant ``m041`` changes the reset value of the sequencer's gap flag, which
+  is loaded at a block's first tile before any descriptor takes it. An eqy
+  proof on the whole sequencer did not get past its partition step in 10
+  minutes, so the row is proved equivalent by ``formal/seq_gap``, which
+  restates the flag, the tile count and the descriptor's use of the flag.
+  That proof holds for the logic as restated, not for the sequencer's
+  netlist.
+
+* The top-level tier tests add 10 runs to ``make test``, so the CI run takes
+  longer than before the tiers (see the README's run time).

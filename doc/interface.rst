@@ -1508,11 +1508,7 @@ block behaves exactly as described in the sections above.
 
 The block as built has the tiers in its top level, and ``CONFIG.TIERS`` reads
 1. The tier unit writes the tier rings, and the sequencer, stage 1, stage 2,
-the boxcar search, clustering and the output run the tier passes. Note that
-the block stops at the first tile when a tier is enabled, because the corner
-turn's readout waits for room in the tier queues while its own write run holds
-the memory port (see Known issues in the design review). With every tier
-disabled the block runs as described in the sections above.
+the boxcar search, clustering and the output run the tier passes.
 
 Tier samples
 ~~~~~~~~~~~~
