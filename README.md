@@ -77,17 +77,26 @@ SystemVerilog for one 64 MHz clock, with IHP SG13G2 as the reference flow.
   statistics RAMs.
 
 The downsampling tiers, the first item of the later work, are specified in
-`doc/interface.rst` (Downsampling tiers) with their design review. Their
-tier unit `chl_tier` is built, with its own testbench and formal proofs of its
-write map, but it is not yet part of `chl_top`: the block searches the base
-DM trials only, and the tier registers and tables do not exist yet.
+`doc/interface.rst` (Downsampling tiers) and built into `chl_top`, so
+`CONFIG.TIERS` reads 1. With the tiers enabled in `TIER_CTRL`, the tier unit
+`chl_tier` sums 2, 4 or 8 base spectra into tier samples and writes them into
+three tier time-major rings with partial-beat writes, and every block is
+searched in up to four passes (the base, then tiers 1 to 3), each with
+`NUM_COARSE / 2` coarse DMs and `8 NUM_COARSE` DM trials of its own, its own
+tables in the A/B banks, its own clustering context and veto span, and tier
+records with the tier in flag bits 6:5. The tiers are not yet fit for use:
+two of the five top-level tier tests fail on clustering's candidate queue,
+one on the memory fault of a tier pass after a failed tier burst, and none of
+the full-size tier targets has been run (Known issues in
+`doc/design_review.rst`). With every tier disabled, as after reset, the block
+behaves as before the tiers.
 
 ## Documents
 
 | Document | Contents |
 | --- | --- |
 | `doc/interface.rst` | Ports, packet and record formats, registers, tables and the algorithm to the bit |
-| `doc/architecture.rst` | Microarchitecture of the eleven units |
+| `doc/architecture.rst` | Microarchitecture of the twelve units |
 | `doc/design_review.rst` | Design review findings, the tests that cover them, and the known issues |
 | `dv/top/README.rst` | The top-level testbench and its tests |
 | `dv/coverage/plan.rst` | The cover points of the test plan and the tests that hit them |
@@ -219,11 +228,11 @@ Version 1.0 of Chilwa-SPS was released with every feature of the
 requirements. This tree adds to it: APB accesses answered from registers, a
 failed time-major read flagged in stage 2, clustering that follows the
 dispersion sweep, a boxcar mean held near zero, the veto span of a storm veto
-in clustering, and the first part of the downsampling tiers. It is not a new
-release. Every unit except norm is laid out again on its RTL as changed
-since 1.0, and every unit except sb2 and csr (with their tier parts) is
-proved equivalent to its RTL. Misses and open
-faults are listed under Known issues in `doc/design_review.rst`.
+in clustering with its sweep bound, and the downsampling tiers, which are
+built and wired in but fail some of their tests. It is not a new release.
+The layout and equivalence figures of each unit, and the RTL they were run
+on, are in `tools/README.rst`. Misses and open faults are listed under Known
+issues in `doc/design_review.rst`.
 
 ## Measured results
 
