@@ -56,7 +56,7 @@ synth-unit:
 # ---------------------------------------------------------------- layout
 # The stock flow scripts run with the router executable, and the synthesized netlist stands in
 # for the flow's own synthesis. Each unit is laid out at full size from one configuration.
-PNR_UNITS ?= ingest norm ctt mem sb1 sb2 bxs clu out csr seq
+PNR_UNITS ?= ingest norm ctt tier mem sb1 sb2 bxs clu out csr seq
 PNR_CORES ?= $(shell nproc)
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
