@@ -261,7 +261,7 @@ not again, and every other figure was measured on the design as it stands.
 | Synthesis of clustering with its tier passes, slow corner | 64 MHz | 134,946 cells (20,586 registers), clock met by 0.16 ns on the layout estimate; 114,119 cells and 0.92 ns before the tier passes, and 121,845 cells before the split of clustering | `make synth-unit UNIT=clu` |
 | Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 2.28 ns on the layout estimate (1,113,638 cells, 26.79 mm²), in the normalizer's lane square, whose RTL the tiers do not change, on the same RTL as `make synth` above; before the tier parts 0.33 ns on ingest's drain path (1,143,648 cells), and the best run 0.26 ns on the memory engine's write splitter (known issues); port-to-port paths as at full size | `make synth-reduced` |
 | Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all twelve units routed with no DRC, worst setup +1.86 ns (`chl_sb2`) and worst hold +0.31 ns (`chl_clu`) over both corners; the tier unit, clustering, the corner turn, stage 1, the boxcar search, stage 2, the memory engine, the register block, the sequencer and the output laid out on their tier changes (stage 1 and the sequencer before their last small fixes, and sb2 and csr with the tier bits of the DMF read address cut off, known issues), ingest on the registered table read and norm at 1.0 | `make pnr` |
-| Equivalence of each routed unit | proved | not met: ten of twelve proved through the synthesized netlist, the tier unit, the corner turn, the memory engine, the sequencer and the output with their tier changes; clustering's synthesized netlist is proved equal to its RTL but its routed netlist was not compared; sb2 and csr with their tier parts gave no answer in the budget of 3,600 s, and only their routed netlists are proved equal to their synthesized ones (known issues) | `make equiv` |
+| Equivalence of each routed unit | proved | not met: nine of twelve proved through the synthesized netlist, the tier unit, the corner turn, the memory engine, the sequencer and the output with their tier changes; clustering's synthesized netlist is proved equal to its RTL but its routed netlist was not compared; sb2 and csr with their tier parts gave no answer in the budget of 3,600 s, and only their routed netlists are proved equal to their synthesized ones (known issues) | `make equiv` |
 | Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | both passed on the netlist of the full-size synthesis before the tier parts (1 passed, and 44,910 passed with 0 failed); not run on a netlist with the tiers | `make gate-xreset`, `make gate-test` |
 | Line and branch coverage per RTL file | 90% | every measured RTL file of `chl_top` passes on the data of the 14 unit testbenches and 25 of the 44 top-level coverage runs (the other 19 did not run in time): lines 94.2% (`chl_mem_addr`) to 100%, branches 92.5% (`chl_norm_lane`) to 100%, and every file passes on the unit data alone. The tier files `chl_bxs_tier`, `chl_sb1_pass`, `chl_sb2_tier_mask`, `chl_seq_tier` and `chl_mem_tier` are reached by their unit testbenches only, at 100% of lines and 97.6% to 100% of branches. `chl_tier` is not in `chl_top` and reaches 100% of both in its own testbench. Interfaces, packages and assignment-only files are excluded for stated reasons | `make coverage COV_REPORT_FLAGS=--no-run` |
 | Cover points of the test plan | every point hit or waived with its reason | not measured in full: of 282 points, 254 are hit and 1 is waived on the same data, and each of the other 27 is listed in the plan as hit only by top-level tests whose runs did not finish. Every tier point is hit by the unit testbenches of the boxcar search and the register block | `make coverage COV_REPORT_FLAGS=--no-run` |
