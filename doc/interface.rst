@@ -1860,8 +1860,9 @@ A tier write burst that fails poisons its tier tile. The poison is kept per
 tier tile: a failed write of any part sets it, and only the first partial
 write (part 0) of the tier tile that next takes the slot clears it, before
 that write's own result is known. Stage 1 reads every channel of a poisoned
-tier tile as 0 in every pass whose window reaches the tile, and the pass
-carries the memory fault, as the base does for a failed base tile. The memory
+tier tile as 0 in every pass whose window reaches the tile. Only the pass of
+the block that holds the tile carries the memory fault, as the base does for
+a failed base tile. The memory
 fault flag of a tier pass is set by a failed write of the block's base tiles,
 of the block's own tier tiles of that tier, or by a memory error of the pass's
 own stage-1 reads and writes. A stage-1 error of another pass of the block does

@@ -4130,8 +4130,9 @@ package chl_model_pkg;
 
       // Read the 512 + L tier samples before and in the block, zero before Hk
       //
-      // A poisoned tier tile in the window faults the pass, and a failed read of a channel also poisons
-      // the pass's slots of its subband, whether or not a delay reaches the tile.
+      // A poisoned tier tile reads as 0 in every pass whose window reaches it, but faults only the pass
+      // of its own block. A failed read of a channel faults the pass and poisons the pass's slots of its
+      // subband, whether or not a delay reaches the tile.
       span = TIER_S1_REACH + length;
       window = new[num_channels * span];
       for (int k = 0; k < span; k += TIER_TILE_SAMPLES) begin
@@ -4147,7 +4148,7 @@ package chl_model_pkg;
         end
         number = tile_of_time[key];
         if (tile_poison[number]) begin
-          pass.fault = 1;
+          if (key * TIER_TILE_SAMPLES >= pass.first) pass.fault = 1;
           continue;
         end
         for (int c = 0; c < num_channels; c++) begin
