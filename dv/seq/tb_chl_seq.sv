@@ -9,6 +9,9 @@ module tb_chl_seq;
   localparam int MAX_PASSES = MAX_BLOCKS * NUM_PASSES;
   localparam int S1_BLOCKS = 36;
   localparam int WATCHDOG_CYCLES = 900_000;
+  // A failed tier-3 tile in a block with every tier, then a block with no fault of its own
+  localparam int TIER_FAULT_BLOCK = 14;
+  localparam int CLEAN_AFTER_BLOCK = TIER_FAULT_BLOCK + 1;
 
   // One block as the pipeline models see it
   typedef struct {
@@ -196,6 +199,8 @@ module tb_chl_seq;
   int kept_enables;
   int glitches;
   int reports_before_tiles;
+  int tier_fault_block_passes[2];
+  int clean_after_block_passes[2];
 
   initial begin
     clk = 1'b0;
@@ -301,6 +306,7 @@ module tb_chl_seq;
         entry.tile = tile_number;
         entry.tile_pos = claims % tm_tiles;
         entry.fault = !(block inside {[5 : 7]}) && $urandom_range(29) == 0;
+        if (block == CLEAN_AFTER_BLOCK) entry.fault = 1'b0;
         case ($urandom_range(
             19
         ))
@@ -338,6 +344,8 @@ module tb_chl_seq;
               report.block = block;
               report.tile_pos = (tier_claims[tier-1] - 1) % tier_tm_tiles[tier-1];
               report.fault = $urandom_range(15) == 0;
+              if (tier == NUM_TIERS && block == TIER_FAULT_BLOCK) report.fault = 1'b1;
+              if (tier == NUM_TIERS && block == CLEAN_AFTER_BLOCK) report.fault = 1'b0;
               report.due = cycle + $urandom_range(300, 3);
               if (tier_tiles_in_flight[tier-1].size() != 0 &&
                   report.due <= tier_tiles_in_flight[tier-1][$].due) begin
@@ -476,6 +484,31 @@ module tb_chl_seq;
     return 1'b1;
   endfunction
 
+  // Check the tier-3 pass of the block whose tier tile failed and of the block after it, which
+  // reads that tile in its window but must not carry its fault
+  function automatic void check_tier_fault_attribution(int block, blk_desc_t desc, int stage);
+    if (block == TIER_FAULT_BLOCK) begin
+      check(desc.fault && desc.tile_fault[0], $sformatf(
+            "stage %0d tier-3 pass of block %0d: fault %0b tiles %b, expected its failed tier tile",
+            stage + 1,
+            block,
+            desc.fault,
+            desc.tile_fault
+            ));
+      tier_fault_block_passes[stage]++;
+    end
+    if (block == CLEAN_AFTER_BLOCK) begin
+      check(!desc.fault && desc.tile_fault == '0, $sformatf(
+            "stage %0d tier-3 pass of block %0d: fault %0b tiles %b, expected no fault",
+            stage + 1,
+            block,
+            desc.fault,
+            desc.tile_fault
+            ));
+      clean_after_block_passes[stage]++;
+    end
+  endfunction
+
   // Stage 1 model
   task automatic stage1_model();
     forever begin
@@ -521,6 +554,7 @@ module tb_chl_seq;
                 expected_desc(block, pass.tier, 1'b0)
             )
             ));
+      if (pass.tier == NUM_TIERS) check_tier_fault_attribution(block, sb1.desc, 0);
       sb1.start <= 1'b1;
       s1_passes_started++;
       if (pass.tier == 0) s1_slot_owner[block%S1_BLOCKS] = block;
@@ -542,6 +576,11 @@ module tb_chl_seq;
             if ($urandom_range(5) == 0) fault[FAULT_TABLE] = 1'b1;
           end
         endcase
+        // Keep the tier-3 pass after the failed tier tile free of its own memory errors
+        if (block == CLEAN_AFTER_BLOCK && pass.tier == NUM_TIERS) begin
+          fault[FAULT_RRESP] = 1'b0;
+          fault[FAULT_BRESP] = 1'b0;
+        end
         blocks[block].memory_fault[pass.tier] = fault[FAULT_RRESP] || fault[FAULT_BRESP];
         sb1.fault <= fault;
       end
@@ -593,6 +632,7 @@ module tb_chl_seq;
             )
             ));
       tier_passes_seen[pass.tier]++;
+      if (pass.tier == NUM_TIERS) check_tier_fault_attribution(block, sb2.desc, 1);
       if (pass.tier == 0) begin
         if (sb2.desc.flush) flush_blocks_seen++;
         if (blocks[block].memory_fault[0] && !blocks[block].fault) fault_blocks_seen++;
@@ -964,6 +1004,8 @@ module tb_chl_seq;
   // Clear the models and drive the inputs idle, while reset is asserted
   task automatic reset_models();
     passes_listed = 0;
+    tier_fault_block_passes = '{0, 0};
+    clean_after_block_passes = '{0, 0};
     blocks_started = 0;
     claims = 0;
     tiles_done = 0;
@@ -1151,6 +1193,16 @@ module tb_chl_seq;
     check(kept_enables > 0, "no block kept the tiers of the block before");
     check(glitches > 0, "no tier was cleared and set again between two block starts");
     check(reports_before_tiles > 0, "no tier tile was reported before its block's tiles");
+    for (int stage = 0; stage < 2; stage++) begin
+      check(tier_fault_block_passes[stage] == 1 && clean_after_block_passes[stage] == 1, $sformatf(
+            "stage %0d: tier-3 passes of blocks %0d and %0d seen %0d and %0d times, expected once each",
+            stage + 1,
+            TIER_FAULT_BLOCK,
+            CLEAN_AFTER_BLOCK,
+            tier_fault_block_passes[stage],
+            clean_after_block_passes[stage]
+            ));
+    end
     for (int set = 0; set < 8; set++) begin
       check(enable_sets_seen[set] > 0, $sformatf("no block with tiers %b", NUM_TIERS'(set)));
     end
