@@ -19,6 +19,8 @@ module tb_chl_tier #(
   localparam int RESET_PLACE = 3;
   localparam int FULL_RATE_BLOCK = 2;
   localparam int ACK_DELAY_MAX = 40;
+  // The first tier-3 burst of this block fails, in a block with every tier and no random errors
+  localparam int FORCED_ERROR_BLOCK = 6;
 
   // One tier tile as the reference expects it
   class tier_tile;
@@ -26,6 +28,7 @@ module tb_chl_tier #(
     int slot;
     int parts_sent;
     bit fault;
+    bit forced;
     bit [7:0] value[TILE_BYTES];
   endclass
 
@@ -35,6 +38,7 @@ module tb_chl_tier #(
     logic [TAG_W-1:0] tag;
     int beat;
     bit error;
+    bit forced;
   } burst_t;
 
   typedef struct {
@@ -100,6 +104,8 @@ module tb_chl_tier #(
   int tiles_checked[TIERS];
   int faults_reported[TIERS];
   int errors_injected;
+  bit forced_error_armed;
+  int forced_error_reports;
   int saturated_high;
   int saturated_low;
   int masked_samples;
@@ -204,6 +210,7 @@ module tb_chl_tier #(
         open_tile[tier].slot = next_slot[tier];
         open_tile[tier].parts_sent = 0;
         open_tile[tier].fault = 1'b0;
+        open_tile[tier].forced = 1'b0;
         pending[tier].push_back(open_tile[tier]);
         next_slot[tier] = (next_slot[tier] + 1) % ring_tiles[tier];
       end
@@ -328,6 +335,12 @@ module tb_chl_tier #(
           burst.tag = wr[tier].req_tag;
           burst.beat = 0;
           burst.error = $urandom_range(99) < ack_error_percent;
+          burst.forced = 1'b0;
+          if (tier == TIERS - 1 && forced_error_armed) begin
+            burst.error = 1'b1;
+            burst.forced = 1'b1;
+            forced_error_armed = 1'b0;
+          end
           check(burst.offset % GROUP_CHANNELS == 0, "burst at a multiple of 8 channels");
           bursts[tier].push_back(burst);
         end
@@ -356,6 +369,7 @@ module tb_chl_tier #(
               end
             end
             if (target != null && bursts[tier][0].error) target.fault = 1'b1;
+            if (target != null && bursts[tier][0].forced) target.forced = 1'b1;
             bursts[tier][0].beat++;
             if (bursts[tier][0].beat == GROUP_CHANNELS) begin
               ack_t ack;
@@ -422,6 +436,13 @@ module tb_chl_tier #(
                   tile.fault
                   ));
             if (done.fault[tier]) faults_reported[tier]++;
+            if (tile.forced) begin
+              check(done.fault[tier], $sformatf(
+                    "tier 3 tile at slot %0d with the failed first burst reported without its fault",
+                    tile.slot
+                    ));
+              forced_error_reports++;
+            end
             wrong = 0;
             for (int offset = 0; offset < TILE_BYTES; offset++) begin
               int address;
@@ -484,6 +505,8 @@ module tb_chl_tier #(
       faults_reported[tier] = 0;
     end
     errors_injected = 0;
+    forced_error_armed = 1'b0;
+    forced_error_reports = 0;
     saturated_high = 0;
     saturated_low = 0;
     masked_samples = 0;
@@ -530,6 +553,7 @@ module tb_chl_tier #(
           block, block_tiers, gap_percent, req_ready_percent, data_ready_percent,
           ack_error_percent, wobble ? ", enable field changing" : "");
       current_block = block;
+      if (block == FORCED_ERROR_BLOCK) forced_error_armed = 1'b1;
       run_block(block, block_tiers, wobble, block == RESET_BLOCK);
     end
 
@@ -564,6 +588,11 @@ module tb_chl_tier #(
     check(stalled_cycles > 0, "readout held back");
     check(enable_changes > 0, "enable field changed inside a block");
     check(stray_writes == 0, "writes outside the open tier tiles");
+    check(!forced_error_armed && forced_error_reports == 1, $sformatf(
+          "tier-3 tile with the failed first burst of block %0d reported %0d times, expected once",
+          FORCED_ERROR_BLOCK,
+          forced_error_reports
+          ));
     $display("saturated %0d high and %0d low, %0d masked tier samples, %0d failed bursts",
              saturated_high, saturated_low, masked_samples, errors_injected);
     $display("readout held back for %0d cycles, %0d cycles in all", stalled_cycles, cycle);
