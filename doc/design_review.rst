@@ -847,6 +847,31 @@ Tier top-level tests below.
        written. The first version stops there at the cycle watchdog with no
        tile done, and the fix passes in both simulators. Mutants ``m260`` to
        ``m264`` are killed.
+   * - T-top1
+     - In ``tier_slverr`` the failed tier-3 burst is the first partial write
+       of the tier-3 tile of block 1280. The tier unit reports that tile as
+       failed, and the tier-3 pass of block 1280 zeroes the tile and carries
+       the memory fault, as the reference model expects. The tier-3 passes of
+       blocks 1536 to 3328 also read the tile in their stage-1 window and zero
+       it, but carry no fault, while the reference model sets the fault on
+       every pass whose window reaches a poisoned tier tile. The run ends with
+       49,672 mismatches, all of them on the fault bit.
+     - low
+     - None in the RTL, because no fault is lost or given to another block.
+       The design follows Tier memory errors, under which a tier pass carries
+       the failed writes of its block's own tier tiles only, as a base pass
+       carries only its own block's failed tiles. The paragraph's first
+       sentence can also be read as faulting every pass whose window reaches
+       the tile, which is what the reference model does. The specification
+       has to settle the rule before the model or the design changes.
+     - Unit ``seq`` fails the tier-3 tile of block 14 and checks that the
+       tier-3 pass of block 14 carries the fault and tile bit 0 at both
+       stages while that of block 15 carries none. Unit ``tier`` fails the
+       first tier-3 burst of block 6 and checks that exactly that tile is
+       reported failed. Both pass in both simulators. On a copy of the
+       sequencer that also gives a tier pass the tier faults of the block
+       before it, the ``seq`` case fails. Mutants ``m235`` to ``m239`` are
+       killed. ``tier_slverr`` still fails as described.
 
 The reviewer checked and found to hold: the tier tile and byte map, trial
 numbering and table sizes, tier noise within √2 of the base, the group spread
