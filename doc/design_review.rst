@@ -886,9 +886,10 @@ Tier top-level tests below.
        The design follows Tier memory errors, under which a tier pass carries
        the failed writes of its block's own tier tiles only, as a base pass
        carries only its own block's failed tiles. The paragraph's first
-       sentence can also be read as faulting every pass whose window reaches
-       the tile, which is what the reference model does. The specification
-       has to settle the rule before the model or the design changes.
+       sentence could also be read as faulting every pass whose window
+       reaches the tile, which is what the reference model did. The
+       specification now says that only the pass of the block that holds the
+       tile carries the fault, and the model follows it.
      - Unit ``seq`` fails the tier-3 tile of block 14 and checks that the
        tier-3 pass of block 14 carries the fault and tile bit 0 at both
        stages while that of block 15 carries none. Unit ``tier`` fails the
