@@ -111,7 +111,9 @@ module chl_clu
   assign absorbed = take_hit && scan.match == '0 && scan.short_match != '0;
   assign opens = take_hit && scan.match == '0 && scan.short_match == '0;
   assign continues = absorbed || joins_carried;
-  assign marker = state == ST_IDLE && scan.valid && scan.hit.kind != HIT_HIT;
+  // Hold a marker for the cycle in which the compare is redone after a block start. Its DM terms
+  // are still those of the slots before the swap, which may hold a context never written.
+  assign marker = state == ST_IDLE && scan.valid && !scan.stale && scan.hit.kind != HIT_HIT;
 
   assign scan.take_hit = take_hit;
   assign scan.opens = opens;
@@ -169,11 +171,11 @@ module chl_clu
             state <= ST_LOAD;
           end else if (scan_start) begin
             state <= ST_START;
-          end else if (scan.valid && scan.hit.kind == HIT_DM_END) begin
+          end else if (marker && scan.hit.kind == HIT_DM_END) begin
             close_mask <= clusters.open_mask & scan.dm_passed;
             close_mode <= CLOSE_DM_END;
             state <= ST_CLOSE;
-          end else if (scan.valid && scan.hit.kind == HIT_BLOCK_END) begin
+          end else if (marker && scan.hit.kind == HIT_BLOCK_END) begin
             close_mask <= clusters.open_mask;
             close_mode <= CLOSE_BLOCK_END;
             state <= ST_CLOSE;
