@@ -51,6 +51,7 @@ module chl_clu_chk
     input cluster_t clusters[MAX_CLUSTERS],
     input logic take_hit,
     input logic scan_valid,
+    input logic scan_stale,
     input hit_t scanned,
     input logic [MAX_CLUSTERS-1:0] match,
     input logic [MAX_CLUSTERS-1:0] dm_passed,
@@ -266,8 +267,16 @@ module chl_clu_chk
   end
 
   dm_end_closes_passed :
-  assert property (state == ST_IDLE && scan_valid && scanned.kind == HIT_DM_END |->
+  assert property (state == ST_IDLE && scan_valid && !scan_stale && scanned.kind == HIT_DM_END |->
                    (dm_passed & open_mask) == (rule_passed & open_mask));
+
+  // A record whose compare predates the block start is held until the compare is redone, also a
+  // marker, because a context swap has replaced the slots it was compared with
+  stale_record_held :
+  assert property (state == ST_IDLE && scan_valid && scan_stale |=> state == ST_IDLE && scan_valid &&
+                   $stable(
+      scanned
+  ));
 
   // Tier contexts are swapped only between passes, with nothing open and no record in flight,
   // one slot a cycle
@@ -366,6 +375,7 @@ bind chl_clu chl_clu_chk u_chk (
     .clusters(clusters.cluster),
     .take_hit(take_hit),
     .scan_valid(scan.valid),
+    .scan_stale(scan.stale),
     .scanned(scan.hit),
     .match(scan.match),
     .dm_passed(scan.dm_passed),
