@@ -27,6 +27,8 @@ module tb_chl_clu;
   localparam int TIER_RESTART_BLOCK = 4;
   localparam int TIER_MERGE_DM = 5;
   localparam int TIER_MERGE_TIME = 20;
+  localparam int SWAP_BLOCKS = 2;
+  localparam int SWAP_DM = 10;
 
   // Veto expected of a block
   typedef enum int {
@@ -709,10 +711,13 @@ module tb_chl_clu;
     tier_name[9] = "second absorbing pass of every tier";
     tier_name[10] = "trials with a short sweep past the absorbing passes";
     tier_name[11] = "quiet";
+    build_tier_stream(TIER_BLOCKS);
+  endfunction
 
-    // Build the record stream, pass by pass
+  // Build the record stream of the first tier blocks, pass by pass
+  function automatic void build_tier_stream(input int blocks);
     tier_stream.delete();
-    for (int b = 0; b < TIER_BLOCKS; b++) begin
+    for (int b = 0; b < blocks; b++) begin
       tier_first[b] = tier_stream.size();
       for (int p = 0; p < 4; p++) begin
         int trials = p == 0 ? NUM_DMS : TIER_DMS;
@@ -737,11 +742,29 @@ module tb_chl_clu;
                               block_index: tier_index[b], fault: 1'b0, flush: tier_flush[b]});
       end
     end
-    tier_first[TIER_BLOCKS] = tier_stream.size();
+    tier_first[blocks] = tier_stream.size();
     tier_passes[0] = 0;
-    for (int b = 0; b < TIER_BLOCKS; b++) begin
+    for (int b = 0; b < blocks; b++) begin
       tier_passes[b+1] = tier_passes[b] + 1 + $countones(tier_enable[b]);
     end
+  endfunction
+
+  // A base cluster carried over a tier 3 pass whose context was never written, into a base pass
+  // that opens with the DM_END of trial 0. The marker must wait for the compare that follows the
+  // swap and the reopen.
+  function automatic void build_swap_stimulus();
+    foreach (tier_grid[b, p, d, t]) tier_grid[b][p][d][t] = 0;
+    for (int b = 0; b < SWAP_BLOCKS; b++) begin
+      tier_index[b] = 64'h0000_00EF_0000_0000 + longint'(b) * BLOCK_SPECTRA;
+      tier_enable[b] = 3'b100;
+      tier_flush[b] = 1'b0;
+      tier_name[b] = "base carries over a tier 3 pass";
+    end
+    tier_put(0, 0, SWAP_DM, BLOCK_SPECTRA - 2, 5000, 1);
+    tier_put(0, 0, SWAP_DM + 1, BLOCK_SPECTRA - 1, 4000, 1);
+    tier_put(1, 0, SWAP_DM + 1, 1, 3000, 1);
+    tier_name[1] = "base reopens its cluster after the swap, trial 0 empty";
+    build_tier_stream(SWAP_BLOCKS);
   endfunction
 
   task automatic drive_tier(input int first, input int blocks);
@@ -766,9 +789,9 @@ module tb_chl_clu;
   endtask
 
   // Expected output of the tier blocks, with the block enable rising before the given block
-  task automatic run_tier_model(input int rise_block);
+  task automatic run_tier_model(input int rise_block, input int blocks = TIER_BLOCKS);
     tier_model = new(cfg.clu_delta_dm, cfg.clu_delta_t, cfg.storm_limit);
-    for (int b = 0; b < TIER_BLOCKS; b++) begin
+    for (int b = 0; b < blocks; b++) begin
       if (b == rise_block) tier_model.enable_rise();
       for (int i = tier_first[b]; i < tier_first[b+1]; i++) tier_model.record(tier_stream[i]);
     end
@@ -781,7 +804,7 @@ module tb_chl_clu;
     model.span_hits = tier_model.span_hits;
     tier_release_tier = tier_model.release_tier;
     expected_cands = model.released.size();
-    $display("Model: %0d tier blocks, %0d records, %0d, %0d, %0d and %0d by pass", TIER_BLOCKS,
+    $display("Model: %0d tier blocks, %0d records, %0d, %0d, %0d and %0d by pass", blocks,
              expected_cands, tier_model.records[0], tier_model.records[1], tier_model.records[2],
              tier_model.records[3]);
     $display("Model: %0d tier clusters carried, %0d reopened, %0d queued at a restart, %0d at a flush",
@@ -1172,6 +1195,23 @@ module tb_chl_clu;
     drive(AFTER_RESET, NUM_BLOCKS - AFTER_RESET);
     $display("[%0d] all records sent after the storm and reset", cycle);
     settle(NUM_BLOCKS - AFTER_RESET);
+
+    // A context swap before a base pass that reopens a cluster, run while the context rows are
+    // still unwritten
+    reset_quietly();
+    cfg.enable = 1'b1;
+    build_swap_stimulus();
+    run_tier_model(-1, SWAP_BLOCKS);
+    check(tier_model.records[0] == 1, $sformatf(
+          "swap stimulus gives %0d base records, expected one", tier_model.records[0]));
+    check(tier_model.pass[0].carried == 1, "swap stimulus carries the base cluster over the swap");
+    clear_counts();
+    tier_phase = 1;
+    checking = 1;
+    rst_n <= 1'b1;
+    drive_tier(0, SWAP_BLOCKS);
+    $display("[%0d] all swap records sent", cycle);
+    settle(tier_passes[SWAP_BLOCKS]);
 
     // Tier passes, with the block enable rising before tier block 3
     reset_quietly();
