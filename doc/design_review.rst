@@ -825,6 +825,32 @@ Tier top-level tests below.
        start in that block keeps the span, as the boxcar search does.
      - Unit ``clu``, tier blocks 8 to 10 (tier 3 starting its stream in the
        storm block, tier 2 after it). Passes in both simulators.
+   * - T-clu4
+     - With every tier on, ``make run-sim-top-tier_dms`` and
+       ``make run-sim-top-tier_wrap`` failed the clustering assertion
+       ``dm_end_closes_passed`` once and then ``queue_bound`` on every cycle.
+       A base pass that reopens its carried clusters after a tier pass can
+       start with the DM_END of trial 0. Clustering took that marker in the
+       cycle in which the compare is redone after the block start, so it used
+       DM terms formed against the slots of the tier pass before the context
+       swap. Slots restored from a context row never written are unknown in
+       the simulator, and the close mask, the push and the queue level became
+       unknown with them. With known values a DM_END of trial 0 closes no
+       cluster whatever the terms, so no record was wrong outside simulation.
+     - medium
+     - The RTL was wrong and the checker's rule was right. A marker now waits
+       for the refreshed compare, as a hit already did. The checker tests the
+       DM_END rule in the cycle the marker is taken, and a new assertion
+       (``stale_record_held``) requires a record whose compare predates the
+       block start to be held unchanged for that cycle.
+     - Unit ``clu``, two blocks ahead of the tier blocks, run before any
+       context row is written (a base cluster carried over a tier 3 pass with
+       no hits, reopened in a base pass with trial 0 empty, one record). On
+       the RTL before the fix it fails in the simulator as the top level did,
+       and the new assertion also fails there on the existing base blocks.
+       With the fix the unit passes in both simulators, and both top-level
+       runs pass at seed 1 in the simulator. Neither top-level run was made
+       in Verilator.
    * - T-ctt1
      - With a tier enabled the block stopped at the first tile. The corner
        turn asked for one write run of ``NUM_CHANNELS`` beats per tile and
