@@ -103,7 +103,7 @@ module chl_clu
       .scan(scan.compare)
   );
 
-  // Take the scanned hit. Consume a span hit ahead of every compare, and only count it.
+  // Take a hit or marker on a fresh compare. A span hit is consumed ahead of every compare.
   assign scan_hit = state == ST_IDLE && scan.valid && scan_open && !scan.stale &&
       scan.hit.kind == HIT_HIT;
   assign span_hit = scan_hit && scan.span;
@@ -111,8 +111,6 @@ module chl_clu
   assign absorbed = take_hit && scan.match == '0 && scan.short_match != '0;
   assign opens = take_hit && scan.match == '0 && scan.short_match == '0;
   assign continues = absorbed || joins_carried;
-  // Hold a marker for the cycle in which the compare is redone after a block start. Its DM terms
-  // are still those of the slots before the swap, which may hold a context never written.
   assign marker = state == ST_IDLE && scan.valid && !scan.stale && scan.hit.kind != HIT_HIT;
 
   assign scan.take_hit = take_hit;
