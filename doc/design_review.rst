@@ -835,8 +835,8 @@ Tier top-level tests below.
        DM terms formed against the slots of the tier pass before the context
        swap. Slots restored from a context row never written are unknown in
        the simulator, and the close mask, the push and the queue level became
-       unknown with them. With known values a DM_END of trial 0 closes no
-       cluster whatever the terms, so no record was wrong outside simulation.
+       unknown with them. A DM_END of trial 0 closes no cluster whatever the
+       terms, so with known RAM contents the fault changes no record.
      - medium
      - The RTL was wrong and the checker's rule was right. A marker now waits
        for the refreshed compare, as a hit already did. The checker tests the
@@ -847,10 +847,10 @@ Tier top-level tests below.
        context row is written (a base cluster carried over a tier 3 pass with
        no hits, reopened in a base pass with trial 0 empty, one record). On
        the RTL before the fix it fails in the simulator as the top level did,
-       and the new assertion also fails there on the existing base blocks.
-       With the fix the unit passes in both simulators, and both top-level
-       runs pass at seed 1 in the simulator. Neither top-level run was made
-       in Verilator.
+       and the new assertion fails on the existing base blocks in both
+       simulators. With the fix the unit passes in both simulators, and both
+       top-level runs pass at seed 1 in the simulator. Neither top-level run
+       was made in Verilator. Mutants ``m230`` and ``m231`` are killed.
    * - T-ctt1
      - With a tier enabled the block stopped at the first tile. The corner
        turn asked for one write run of ``NUM_CHANNELS`` beats per tile and
