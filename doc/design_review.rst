@@ -923,7 +923,7 @@ Tier top-level tests below.
        reported failed. Both pass in both simulators. On a copy of the
        sequencer that also gives a tier pass the tier faults of the block
        before it, the ``seq`` case fails. Mutants ``m235`` to ``m239`` are
-       killed. ``tier_slverr`` still fails as described.
+       killed. ``tier_slverr`` passes with the model so changed.
 
 The reviewer checked and found to hold: the tier tile and byte map, trial
 numbering and table sizes, tier noise within √2 of the base, the group spread
@@ -944,9 +944,8 @@ tier-3 burst) and T7 (SLVERR on the tier-1 stage-1 write of the second pass
 of a slot). ``tier_dms`` covers T5 and T8 (a pulse in each tier just before
 a restart in mid-block, each released once) and T9 (a base pulse carried
 over the tier passes, one record). T2 is a full-size latency run and T10 a
-storm run, and neither is written yet. ``tier_live`` passes, and
-``tier_dms``, ``tier_wrap`` and ``tier_slverr`` fail on the design as it
-stands (see Known issues), beside ``tier_smoke``, which passes.
+storm run, and neither is written yet. All four pass in the simulator, as
+does ``tier_smoke`` (see Known issues).
 
 Veto span
 ---------
@@ -1462,18 +1461,14 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   tier samples nor a DM between two trials. The floating-point model sets the
   S/N that the block is compared with in either case.
 
-* With every tier enabled, ``tier_smoke`` and ``tier_live`` pass in the
-  simulator, bit for bit against the reference model and its tier checker
-  (4,235,358 and 5,315,739 checks). ``tier_dms`` and ``tier_wrap`` fail in
-  the simulator on clustering's checker: in a tier pass
-  ``dm_end_closes_passed`` fails once, and from then on the candidate queue
-  of clustering holds more than its depth (``queue_bound``), so records are
-  lost or corrupted. ``tier_slverr`` fails because the tier-3 pass of the
-  block whose tier-3 burst was answered with SLVERR does not carry the
-  memory fault. Its samples are zeroed and flagged as the specification
-  requires, but their fault bit is 0 (49,672 mismatches). All three are in
-  ``dv/known_failures.txt``. The tiers are therefore not yet fit for use.
-
+* With every tier enabled, the five top-level tier tests pass in the
+  simulator at seed 1, bit for bit against the reference model and its tier
+  checker: ``tier_smoke`` (4,235,358 checks), ``tier_dms`` (7,976,197),
+  ``tier_wrap`` (6,937,197), ``tier_live`` (5,315,739) and ``tier_slverr``
+  (3,714,605). ``tier_dms`` and ``tier_wrap`` passed only after the fix of
+  row T-clu4, and ``tier_slverr`` after the reference model was brought to
+  the fault rule of row T-top1. Their Verilator runs are those of
+  ``make test`` in the CI run that the README's run time names.
 * The tier tests send every spectrum at 300 cycles at the reduced size. At
   140 cycles, as first written, the block overflowed with every tier on
   (``OVERFLOW`` 321 and 384 in ``tier_live`` and ``tier_slverr``), because

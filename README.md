@@ -84,12 +84,11 @@ three tier time-major rings with partial-beat writes, and every block is
 searched in up to four passes (the base, then tiers 1 to 3), each with
 `NUM_COARSE / 2` coarse DMs and `8 NUM_COARSE` DM trials of its own, its own
 tables in the A/B banks, its own clustering context and veto span, and tier
-records with the tier in flag bits 6:5. The tiers are not yet fit for use:
-two of the five top-level tier tests fail on clustering's candidate queue,
-one on the memory fault of a tier pass after a failed tier burst, and none of
-the full-size tier targets has been run (Known issues in
-`doc/design_review.rst`). With every tier disabled, as after reset, the block
-behaves as before the tiers.
+records with the tier in flag bits 6:5. The five top-level tier tests pass
+at the reduced size, but none of the full-size tier targets has been run, so
+the tiers are not yet shown to meet the requirements' figures (Known issues
+in `doc/design_review.rst`). With every tier disabled, as after reset, the
+block behaves as before the tiers.
 
 ## Documents
 
@@ -229,7 +228,8 @@ requirements. This tree adds to it: APB accesses answered from registers, a
 failed time-major read flagged in stage 2, clustering that follows the
 dispersion sweep, a boxcar mean held near zero, the veto span of a storm veto
 in clustering with its sweep bound, and the downsampling tiers, which are
-built and wired in but fail some of their tests. It is not a new release.
+built, wired in and tested at the reduced size, but not yet measured at full
+size. It is not a new release.
 The layout and equivalence figures of each unit, and the RTL they were run
 on, are in `tools/README.rst`. Misses and open faults are listed under Known
 issues in `doc/design_review.rst`.
