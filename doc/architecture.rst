@@ -897,8 +897,10 @@ Tier unit
 
 ``chl_tier`` forms the samples of the three downsampling tiers from the corner
 turn's readout and writes them into the tier time-major rings. Every readout
-beat (one channel of base tile *t*) is offered to the unit beside the base
-write and is taken only when both accept it. The beat carries its channel, the tile's place in its block
+beat (one channel of base tile *t*) is offered to the unit from the corner
+turn's output buffer, which the base write reads with a pointer of its own,
+so the unit may lag the base write by up to the buffer's depth. The beat
+carries its channel, the tile's place in its block
 (``t mod 8``), the tiers enabled for the block and, per tier, the slot of the
 tier tile that the base tile fills. The corner turn claims those slots, so the
 unit keeps no ring position and no state from one tile to the next.
