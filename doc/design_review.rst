@@ -1091,7 +1091,6 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   twelve records, the worst latency of 672 spectra and 0 mismatches in
   37,562,800 reference-model checks, and fails on the three records in the
   sweep only.
-
 * Top ``storm_impulse`` fails at seed 1 in both simulators, with and without
   the veto span: the S/N 12 pulse of width 8 in DM trial 42, three blocks
   after the storm, is found once at DM trial 40 (S/N 13.05), and the test
@@ -1469,6 +1468,7 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   row T-clu4, and ``tier_slverr`` after the reference model was brought to
   the fault rule of row T-top1. Their Verilator runs are those of
   ``make test`` in the CI run that the README's run time names.
+
 * The tier tests send every spectrum at 300 cycles at the reduced size. At
   140 cycles, as first written, the block overflowed with every tier on
   (``OVERFLOW`` 321 and 384 in ``tier_live`` and ``tier_slverr``), because
@@ -1496,3 +1496,7 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
 
 * The top-level tier tests add 10 runs to ``make test``, so the CI run takes
   longer than before the tiers (see the README's run time).
+* Three RTL files are past the split at about 600 lines of logic, counted
+  without comments and blank lines: ``chl_bxs.sv`` (818, grown with its tier
+  passes), ``chl_ingest.sv`` (717) and ``chl_csr.sv`` (678, grown with the
+  tier registers). None was split in this change.
