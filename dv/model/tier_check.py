@@ -311,7 +311,7 @@ def run(args):
             state.tiles_made += TILES_PER_BLOCK // D
 
             # Stage 1: the tier samples J - 512 ... J + L - 1, zero before Hk, in a poisoned tile and in a
-            # failed read
+            # failed read. Only a poisoned tile of the block's own faults the pass.
             fault = bool(failed_streams)
             span = np.arange(J - S1_REACH, J + L)
             window = np.zeros((num_channels, len(span)), dtype=np.int64)
@@ -321,7 +321,8 @@ def run(args):
                     continue
                 key = x // TILE
                 if key in state.poisoned_tiles:
-                    fault = True
+                    if x >= J:
+                        fault = True
                     continue
                 window[:, k] = state.samples[x]
             for c in failed_channels:
