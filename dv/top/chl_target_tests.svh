@@ -403,6 +403,6 @@ task automatic run_target_test(string name, output bit known);
     "target_rate": target_rate();
     "target_detect": target_detect();
     "target_latency": target_latency();
-    default: run_tier_target_test(name, known);
+    default: known = 1'b0;
   endcase
 endtask

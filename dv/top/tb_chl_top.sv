@@ -541,6 +541,24 @@ module tb;
   `include "chl_tier_cases.svh"
   `include "chl_tier_target_tests.svh"
 
+  // Run the tier tests from an initial block of their own. The simulator builds each initial block
+  // as one function, and with the tier tests inlined the main one took a single compiler process
+  // past the run time limit.
+  string tier_test_name;
+  bit tier_test_go = 1'b0;
+  bit tier_test_done = 1'b0;
+  bit tier_test_known = 1'b0;
+
+  initial begin
+    bit known;
+    wait (tier_test_go);
+    run_tier_test(tier_test_name, known);
+    if (!known) run_tier_case(tier_test_name, known);
+    if (!known) run_tier_target_test(tier_test_name, known);
+    tier_test_known = known;
+    tier_test_done  = 1'b1;
+  end
+
   // Summary
   task automatic report_and_finish();
     int total_checks;
@@ -614,8 +632,12 @@ module tb;
         if (!known) run_cover2_test(test_name, known);
         if (!known) run_window_test(test_name, known);
         if (!known) run_probe_test(test_name, known);
-        if (!known) run_tier_test(test_name, known);
-        if (!known) run_tier_case(test_name, known);
+        if (!known) begin
+          tier_test_name = test_name;
+          tier_test_go = 1'b1;
+          wait (tier_test_done);
+          known = tier_test_known;
+        end
         if (!known) check(0, $sformatf("unknown test %s", test_name));
       end
     endcase

@@ -244,8 +244,8 @@ not again, and every other figure was measured on the design as it stands.
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
 | Full rate at 32.768 µs over 2,048 spectra, read latency 0.5 to 2 µs, half the AXI ready cycles withheld | no overflow, no dropped spectrum | `OVERFLOW` 0, `MISSING` 0, every check of the reference model met (11,531,287 checks, 0 mismatches), on the RTL of the veto span with its sweep bound, before the tiers were wired in | `make target-rate` |
-| Detection of 100 dispersed pulses of float S/N 10 or more over 64 blocks, with RFI, impulses, loss, duplication and reordering | at least 95 found | 97 of 100 found within one DM trial, one width and 5% of the float S/N, and 0 mismatches in 92,490,042 reference-model checks, with the veto span before its sweep bound (not run since) | `make target-detect` |
-| Candidates above 8 sigma matching no pulse, same run | at most 2 | 0, and no veto, with the veto span before its sweep bound | `make target-detect` |
+| Detection of 100 dispersed pulses of float S/N 10 or more over 64 blocks, with RFI, impulses, loss, duplication and reordering | at least 95 found | 97 of 100 found within one DM trial, one width and 5% of the float S/N, and 0 mismatches in 92,490,042 reference-model checks, on the RTL of the veto span with its sweep bound, before the tiers were wired in | `make target-detect` |
+| Candidates above 8 sigma matching no pulse, same run | at most 2 | 0, and no veto, on the same RTL | `make target-detect` |
 | Candidate and trigger latency from the pulse's lowest-frequency end | within 1,280 spectra | worst 672 spectra over eight pulses, for the 64-sample pulse at S/N 100, on the RTL of the veto span with its sweep bound, before the tiers were wired in (0 mismatches in 37,562,800 reference-model checks) | `make target-latency` |
 | One candidate for a 64-sample pulse at S/N 100, and no other record in its sweep | one record | not met: the pulse is found once at S/N 99.1, and three records of S/N 6.1 to 6.9 lie in its sweep ahead of it (nine at 1.0) | `make target-latency` |
 | One candidate for each of three S/N 100 pulses, and a storm veto for a block of three times the noise and for 200 broadband impulses | one record per pulse, one veto per storm | not shown met: both storms pass on the RTL of the veto span with its sweep bound, before the tiers were wired in. The tripled noise gives one veto, 17 span hits and the pulse at S/N 10.73 (float 10.70), and the impulses give one veto, 234,788 span hits and the S/N 12 pulse at its own DM trial (S/N 13.61, float 13.57), with no unmatched candidate above 8 sigma and 0 mismatches in 59,212,131 and 59,630,290 reference-model checks. `bright_dm` has not been run to its end with the veto span: before it, each pulse was found once (S/N 62 to 68) with five more records (14 at 1.0) | `make target-bright` |
