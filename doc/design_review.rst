@@ -1258,9 +1258,7 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   136 (found at 132). A rerun on the RTL of the veto span with its sweep
   bound, before the tiers were wired in, gave the same figures (97 of 100,
   no unmatched candidate above S/N 8, no veto, 0 mismatches in 92,490,042
-  checks). ``make target-detect`` was not run on the RTL of the
-  veto span with its sweep bound, before the tiers were wired in, for want
-  of time. ``make target-rate`` passes on it with ``OVERFLOW`` and
+  checks). ``make target-rate`` passes on it with ``OVERFLOW`` and
   ``MISSING`` 0 and 0 mismatches in 11,531,287 reference-model checks.
 
 * A full-size top-level test needs a cycle limit of about 12 million
