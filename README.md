@@ -160,10 +160,22 @@ The whole of `.ci/run` must finish within 30 minutes on 8 cores and take at
 most 200 processor minutes (user and system time), so that a 2-core machine
 finishes it well inside CI's limit of 120 minutes.
 
-The figures below are those that `bash .ci/run` printed at its end, run in a
-clean clone with an empty HOME on this 8-core machine. A gate-level
-simulation on two threads shared the machine for the first five minutes of
-the run.
+The figures below are those that `bash .ci/run` printed at its end for the
+tree before the downsampling tiers, run in a clean clone with an empty HOME on
+this 8-core machine. A gate-level simulation on two threads shared the
+machine for the first five minutes of the run.
+
+The tiers add ten top-level runs, longer unit tests and a larger top-level
+testbench, and no complete CI run of this tree was made. A `.ci/run` of the
+tree just before its last two fixes, beside two full-size target runs, took
+1,876 s of wall time in `make test`, with 92.1 processor minutes in runs and
+66.7 in builds. Its top-level Verilator build stopped at the per-process
+limit of 1,200 processor seconds, because the testbench's main initial block,
+with every tier test inlined, made one C++ file of 10.7 MB, so none of the
+Verilator top-level runs was made. The tier tests now run from an initial
+block of their own, which takes the largest file to 5.8 MB. Both figures of
+the target above are therefore unmeasured for this tree and likely missed,
+and the known issues say so.
 
 | Step | Wall time | Processor time | Result |
 | --- | --- | --- | --- |
