@@ -1121,11 +1121,12 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   The figures of ``storm_impulse`` are those that the cluster replay had
   predicted for the bound. The floating-point model takes the storm vetoes
   from the reference model's list, so it does not decide the veto itself.
-  ``bright_dm`` was started but stopped after 3 million of its 30 million
-  cycles, because at the load of the machine (about 3,000 cycles a second)
-  it could not finish in the time of this change. It has not been run with
-  the veto span, so the target stays not shown met for the three S/N 100
-  pulses.
+  ``bright_dm``, run to its end on the same RTL, finds each S/N 100 pulse
+  once (S/N 67.97, 64.54 and 62.42) with five more records of S/N 6.19 to
+  6.55 in their sweeps and no veto, the same five as before the veto span,
+  and the reference model agreed on every one of 154,599,720 checks. The
+  test therefore fails on its count of 3 records, so the target stays missed
+  for the three S/N 100 pulses, with this figure.
 
 * The sweep bound of the veto span, 2,560 samples, is set from the plateau
   of ``storm_impulse`` at full size, whose hits after the absorbing blocks

@@ -260,7 +260,7 @@ not again, and every other figure was measured on the design as it stands.
 | Candidates above 8 sigma matching no pulse, same run | at most 2 | 0, and no veto, on the same RTL | `make target-detect` |
 | Candidate and trigger latency from the pulse's lowest-frequency end | within 1,280 spectra | worst 672 spectra over eight pulses, for the 64-sample pulse at S/N 100, on the RTL of the veto span with its sweep bound, before the tiers were wired in (0 mismatches in 37,562,800 reference-model checks) | `make target-latency` |
 | One candidate for a 64-sample pulse at S/N 100, and no other record in its sweep | one record | not met: the pulse is found once at S/N 99.1, and three records of S/N 6.1 to 6.9 lie in its sweep ahead of it (nine at 1.0) | `make target-latency` |
-| One candidate for each of three S/N 100 pulses, and a storm veto for a block of three times the noise and for 200 broadband impulses | one record per pulse, one veto per storm | not shown met: both storms pass on the RTL of the veto span with its sweep bound, before the tiers were wired in. The tripled noise gives one veto, 17 span hits and the pulse at S/N 10.73 (float 10.70), and the impulses give one veto, 234,788 span hits and the S/N 12 pulse at its own DM trial (S/N 13.61, float 13.57), with no unmatched candidate above 8 sigma and 0 mismatches in 59,212,131 and 59,630,290 reference-model checks. `bright_dm` has not been run to its end with the veto span: before it, each pulse was found once (S/N 62 to 68) with five more records (14 at 1.0) | `make target-bright` |
+| One candidate for each of three S/N 100 pulses, and a storm veto for a block of three times the noise and for 200 broadband impulses | one record per pulse, one veto per storm | not met for `bright_dm`, met for both storms: both storms pass on the RTL of the veto span with its sweep bound, before the tiers were wired in. The tripled noise gives one veto, 17 span hits and the pulse at S/N 10.73 (float 10.70), and the impulses give one veto, 234,788 span hits and the S/N 12 pulse at its own DM trial (S/N 13.61, float 13.57), with no unmatched candidate above 8 sigma and 0 mismatches in 59,212,131 and 59,630,290 reference-model checks. `bright_dm` on the same RTL finds each pulse once (S/N 62.4 to 68.0) with five more records of S/N 6.2 to 6.6 and no veto, as before the veto span (14 more at 1.0), with 0 mismatches in 154,599,720 reference-model checks | `make target-bright` |
 | One candidate for the S/N 100 pulse of `bright` at `ALPHA_SHIFT` 12 | one record | 1.0: not met at full size (25 more records of its sweep); top `bright_alpha12` gives the one record at the reduced size | `make target-bright-alpha12` |
 | Stage 1 compute cycles per block | 262,144 | 262,144 (263,049 from start to done) | `make cycles` |
 | Stage 2 compute cycles per block | 262,144 | 262,144 (263,146 from start to done) | `make cycles` |
