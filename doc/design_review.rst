@@ -1467,9 +1467,9 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   ``tier_wrap`` (6,937,197), ``tier_live`` (5,315,739) and ``tier_slverr``
   (3,714,605). ``tier_dms`` and ``tier_wrap`` passed only after the fix of
   row T-clu4, and ``tier_slverr`` after the reference model was brought to
-  the fault rule of row T-top1. In Verilator, ``tier_smoke``, ``tier_wrap``,
-  ``tier_live`` and ``tier_slverr`` pass with the same check counts on the
-  final tree, built on its own with ``make build/vl/top/sim``.
+  the fault rule of row T-top1. In Verilator all five pass with the same
+  check counts on the final tree, built on its own with ``make
+  build/vl/top/sim``.
 
 * The tier tests send every spectrum at 300 cycles at the reduced size. At
   140 cycles, as first written, the block overflowed with every tier on
