@@ -1,6 +1,7 @@
 # Chilwa-SPS layout settings for the OpenROAD flow scripts, IHP SG13G2
 #
-# The caller sets DESIGN_NAME, SYNTH_NETLIST_FILES (the synthesized netlist) and CHL_ROOT.
+# The caller sets DESIGN_NAME (the unit, or its wrapper in syn/unit), SYNTH_NETLIST_FILES (the
+# synthesized netlist) and CHL_ROOT.
 
 export PLATFORM = ihp-sg13g2
 export DESIGN_NAME ?= chl_out
@@ -22,7 +23,7 @@ export HOLD_SLACK_MARGIN = 0.5
 
 # Repair stage 2 and the boxcar search to 0.7 ns. Routing took 0.30 and 0.41 ns from
 # their input-port paths at 0.5 ns (stage 2 ended at 0.1995 ns, the boxcar search at 0.09 ns).
-ifneq ($(filter chl_sb2 chl_bxs,$(DESIGN_NAME)),)
+ifneq ($(filter chl_sb2 chl_sb2_unit chl_bxs chl_bxs_unit,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN = 0.7
 endif
 
