@@ -12,27 +12,33 @@ UNIT ?= out
 # SYN_UNIT_PARAMS=NUM_COARSE=8 SYN_UNIT_RUN=unit_bxs_reduced
 SYN_UNIT_PARAMS ?=
 SYN_UNIT_RUN ?= unit_$(UNIT)
+# A unit with table read ports is synthesized inside its wrapper in syn/unit, which builds each
+# interface at the widths that chl_top gives it, because an interface port of a synthesis top
+# takes the interface's default parameters. $(1) unit
+SYN_WRAPPER_DIR := syn/unit
+syn_unit_wrapper = $(wildcard $(SYN_WRAPPER_DIR)/chl_$(1)_unit.sv)
+syn_unit_top = $(if $(call syn_unit_wrapper,$(1)),chl_$(1)_unit,chl_$(1))
 EQUIV_BUDGET_S ?= 1800
 EQUIV_THREADS ?= 2
 # Paths from an input port to an output port that a synthesis run of the top may hold
 SYN_PORT_PATHS := syn/port_paths_allowed.txt
 
-# Keep the design sources of a list, drop the testbench and checkers, and add the macro tiling.
-# $(1) source list, $(2) output list
+# Keep the design sources of a list, drop the testbench and checkers, and add the macro tiling
+# and any further sources. $(1) source list, $(2) output list, $(3) further sources
 define syn_file_list
 	@mkdir -p $(dir $(2))
 	@grep -v -e '^dv/' -e '^rtl/chk/' -e '^rtl/sram/' -e '^-f rtl/sram/' -e '^ *$$' -e '^//' $(1) \
 		| awk '!seen[$$0]++' > $(2).tmp
-	@for source in $(SYN_SRAM_SOURCES); do \
+	@for source in $(SYN_SRAM_SOURCES) $(3); do \
 		grep -qx "$$source" $(2).tmp || echo "$$source" >> $(2).tmp; done
 	@awk '/_pkg\.sv$$/ {print; next} {rest[++count] = $$0} END {for (line = 1; line <= count; line++) print rest[line]}' \
 		$(2).tmp > $(2)
 	@rm -f $(2).tmp
 endef
 
-# Synthesize: $(1) top, $(2) source list, $(3) run name, $(4) parameters
+# Synthesize: $(1) top, $(2) source list, $(3) run name, $(4) parameters, $(5) further sources
 define syn_run
-	$(call syn_file_list,$(2),$(SYN_BUILD)/$(3)/files.f)
+	$(call syn_file_list,$(2),$(SYN_BUILD)/$(3)/files.f,$(5))
 	@echo "synth: $(1) into $(SYN_BUILD)/$(3)"
 	SYNTH_THREADS=$(SYN_THREADS) gatesyn --run-record $(SYN_BUILD)/$(3)/run.json $(SYN_SCRIPT) \
 		$(1) $(SYN_BUILD)/$(3)/files.f $(SYN_BUILD)/$(3) $(4) > $(SYN_BUILD)/$(3)/synth.log 2>&1 \
@@ -51,7 +57,7 @@ synth-reduced:
 	$(call syn_run,chl_top,$(RTL_LIST),reduced,$(SYN_REDUCED_PARAMS))
 
 synth-unit:
-	$(call syn_run,chl_$(UNIT),dv/$(UNIT)/files.f,$(SYN_UNIT_RUN),$(SYN_UNIT_PARAMS))
+	$(call syn_run,$(call syn_unit_top,$(UNIT)),dv/$(UNIT)/files.f,$(SYN_UNIT_RUN),$(SYN_UNIT_PARAMS),$(call syn_unit_wrapper,$(UNIT)))
 
 # ---------------------------------------------------------------- layout
 # The stock flow scripts run with the router executable, and the synthesized netlist stands in
@@ -64,14 +70,15 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 pnr-%:
 	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-unit UNIT=$*
 	@mkdir -p $(abspath $(SYN_BUILD)/pnr_$*)
-	@echo "pnr: chl_$*, slow and fast corners, in $(SYN_BUILD)/pnr_$*"
+	@echo "pnr: $(call syn_unit_top,$*), slow and fast corners, in $(SYN_BUILD)/pnr_$*"
 	$(MAKE) --no-print-directory -C $(abspath $(SYN_BUILD)/pnr_$*) -f $(FLOW_HOME)/Makefile \
 		DESIGN_CONFIG=$(abspath syn/config.mk) CHL_ROOT=$(CURDIR) \
 		WORK_HOME=$(abspath $(SYN_BUILD)/pnr_$*) FLOW_VARIANT=base \
-		DESIGN_NAME=chl_$* SYNTH_NETLIST_FILES=$(abspath $(SYN_BUILD)/unit_$*/chl_$*.v) \
+		DESIGN_NAME=$(call syn_unit_top,$*) \
+		SYNTH_NETLIST_FILES=$(abspath $(SYN_BUILD)/unit_$*/$(call syn_unit_top,$*).v) \
 		OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_CORES) finish \
 		> $(SYN_BUILD)/pnr_$*/flow.log 2>&1 || (tail -40 $(SYN_BUILD)/pnr_$*/flow.log; exit 1)
-	python3 syn/check_layout.py $(SYN_BUILD)/pnr_$* chl_$*
+	python3 syn/check_layout.py $(SYN_BUILD)/pnr_$* $(call syn_unit_top,$*)
 
 # ---------------------------------------------------------------- equivalence
 # Prove a netlist equal to its RTL: EQ_RUN names the synthesis run (full, reduced, unit_out ..),
@@ -91,7 +98,7 @@ EQ_UNSET ?= fixed
 comma := ,
 empty :=
 space := $(empty) $(empty)
-EQ_TOP = $(if $(filter unit_%,$(EQ_RUN)),chl_$(patsubst unit_%,%,$(EQ_RUN)),chl_top)
+EQ_TOP = $(if $(filter unit_%,$(EQ_RUN)),$(call syn_unit_top,$(patsubst unit_%,%,$(EQ_RUN))),chl_top)
 EQ_DIR = $(SYN_BUILD)/$(EQ_RUN)/eq
 EQ_LAYOUT_DIR = $(SYN_BUILD)/$(EQ_RUN)/eq_layout
 EQ_SYNTH = $(SYN_BUILD)/$(EQ_RUN)/$(EQ_TOP).v
