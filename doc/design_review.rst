@@ -1202,10 +1202,14 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   and the miss stays listed with the best figure. The reduced-size top is
   not laid out, because its small RAMs become flops.
 
-* ``make synth`` meets 64 MHz with only 0.03 ns to spare on its layout
-  estimate, and runs of nearly the same RTL have moved by about 0.15 ns.
-  Every unit meets the clock after routing, and the top is not laid out as a
-  whole.
+* ``make synth`` with the tiers wired into ``chl_top`` meets 64 MHz with only
+  0.08 ns to spare on its layout estimate (670,630 cells, of which 116,272
+  are registers, 34.39 mm²), on ingest's path from ``class_index`` into
+  ``newest_plus``, and runs of nearly the same RTL have moved by about
+  0.15 ns. The timing of the same netlist with ideal clocks and wire loads by
+  fan-out gives -2.76 ns, from ``rst_n`` into the upper bits of the register
+  block's event counters. Every unit meets the clock after routing, and the
+  top is not laid out as a whole.
 
 * The floating-point model's detection check on the dump of top
   ``bright_alpha12`` (``make float-top-bright_alpha12``) finds the S/N 100
@@ -1397,17 +1401,34 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   blocks of a pulse, so a false record near a pulse is left to the reference
   model, which compares every record.
 
-* ``make synth-reduced`` with the tier parts of stage 2, the memory engine,
-  the register file, the sequencer, the corner turn and the output misses
-  64 MHz by 2.28 ns on its layout estimate (1,113,638 cells, of which 227,048
-  are registers, area 26,787,984), and the synthesis check fails the target
-  for it. The path runs in the normalizer, from its lane state
-  (``u_norm.state_q[1][139]``) into the carry-save square of lane 1
-  (``u_square.sum_word[19]``), and the 20 worst endpoints all lie there. The
-  normalizer is not among the changed units, so no fix was tried. Its RTL is
-  unchanged since earlier runs that missed by 0.26 to 1.02 ns elsewhere, so
-  the worst path at this size still moves between runs. The port-to-port
-  check passes with the three allowed reset paths.
+* ``make synth-reduced`` with the tiers wired into ``chl_top`` misses 64 MHz
+  by 1.22 ns on its layout estimate (1,213,577 cells, of which 241,023 are
+  registers, area 30,163,729), and the synthesis check fails the target for
+  it. The worst path runs in ingest's classifier, from ``hdr_index`` into the
+  upper bits of ``class_index``. At this size synthesis builds the repeated
+  modules apart and takes the slack from a timing of the whole design with
+  ideal clocks, where the estimate of the top module alone meets the clock
+  by 0.05 ns. A timing report of every failing endpoint on this netlist, run
+  by hand outside the make targets, gives 280 endpoints in six units:
+  clustering 178 (worst -0.98 ns, into the window bounds of ``u_close``),
+  ingest 71 (-1.22 ns, the classifier and the drain path from ``newest``
+  into ``drain_invalid``), stage 1 7 (-0.75 ns), the memory engine 4
+  (-0.57 ns), the sequencer 14 (-0.27 ns) and the boxcar search 6
+  (-0.11 ns). None lies in the normalizer. The port-to-port check passes
+  with the three allowed reset paths.
+
+* The run of ``make synth-reduced`` before the tiers were wired in missed by
+  2.28 ns in the normalizer, from its lane state (``u_norm.state_q[1][139]``)
+  into the carry-save square of lane 1 (``u_square.sum_word[19]``). The lane
+  RTL is unchanged since, and the same square now has no failing endpoint, so
+  that path moved with the rest of the netlist and was not a path of the
+  lane that cannot meet the clock. In the lane, built apart, the latest path
+  from a port into a register has 1.6 ns to spare. Both misses are below
+  the 15% of the period at which synthesis gives the clock up and relaxes
+  every path, so no far-missed path relaxes the clock in either run. No RTL
+  change was tried, because no fix in one unit can meet the clock while five
+  other units miss it too, and the miss stays listed with its figure. The
+  full-size top, which is the size laid out, meets the clock (above).
 
 * The unit runs of synthesis, layout and equivalence build the table read
   interface at its default widths (10 address bits, 16 data bits), because
