@@ -1208,8 +1208,13 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   ``newest_plus``, and runs of nearly the same RTL have moved by about
   0.15 ns. The timing of the same netlist with ideal clocks and wire loads by
   fan-out gives -2.76 ns, from ``rst_n`` into the upper bits of the register
-  block's event counters. Every unit meets the clock after routing, and the
-  top is not laid out as a whole.
+  block's event counters. A report of every endpoint that fails in that
+  timing, run by hand outside the make targets, gives 1,503: 1,376 in the
+  window registers of clustering's ``u_close`` (worst -1.62 ns, from
+  ``swap_count``), 64 in the register block, 61 in the boxcar search
+  (-0.50 ns) and 2 in stage 1 (-0.66 ns), and none in the normalizer. Every
+  unit meets the clock after routing, and the top is not laid out as a
+  whole.
 
 * The floating-point model's detection check on the dump of top
   ``bright_alpha12`` (``make float-top-bright_alpha12``) finds the S/N 100
@@ -1429,6 +1434,22 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   change was tried, because no fix in one unit can meet the clock while five
   other units miss it too, and the miss stays listed with its figure. The
   full-size top, which is the size laid out, meets the clock (above).
+
+* ``make gate-xreset`` fails on the full-size netlist with the tiers wired
+  in. Bits 7 to 0 of ``m_axi_wstrb`` are unknown in every one of the 256
+  cycles after reset, while ``m_axi_wvalid`` is low, and every other control
+  output is known. Since the tier bursts write partial beats, the strobes
+  travel with the data through the write engine's output FIFO
+  (``chl_mem_fifo`` in ``chl_mem_wr``), whose entries have no reset, so the
+  strobes of an empty FIFO are unknown. The testbench counts
+  ``m_axi_wstrb`` as a control because the strobes were constant before the
+  tier writes. AXI reads the strobes only with ``WVALID`` high, so no
+  transfer is affected, but the test fails until the strobe field is reset
+  or the testbench treats the strobes as a payload, and neither was changed.
+  ``make gate-test`` fails on the same strobe bits alone (44,909 checks
+  passed and 2 failed). The strobes stay unknown for 97,793 cycles after
+  reset, until write bursts have filled every FIFO entry, and every
+  register, table, host and memory check of that run passes.
 
 * The unit runs of synthesis, layout and equivalence build the table read
   interface at its default widths (10 address bits, 16 data bits), because
