@@ -2,6 +2,7 @@
 
 module chl_csr
   import chl_pkg::*;
+  import chl_csr_pkg::*;
 #(
     parameter int NUM_CHANNELS = 1024,
     parameter int NUM_COARSE   = 64,
@@ -56,303 +57,84 @@ module chl_csr
     output logic [FACTOR_W-1:0] k1_top[2]
 );
 
+
   localparam int NUM_SUBBANDS = NUM_CHANNELS / SUBBAND_CHANNELS;
   localparam int NUM_DMS = NUM_COARSE * FINE_PER_COARSE;
   localparam int NUM_TIER_COARSE = NUM_COARSE / 2;
   localparam int NUM_TIER_DMS = NUM_TIER_COARSE * FINE_PER_COARSE;
   localparam int COUNT_W = $clog2(NUM_EVENTS);
-
-  // Fixed addresses
-  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 16'h000;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CONFIG = 16'h004;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 16'h008;
-  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 16'h00C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h010;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FAULTS = 16'h018;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CAND_WRITE_INDEX = 16'h060;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CAND_SEQUENCE = 16'h064;
-  localparam logic [APB_ADDR_W-1:0] ADDR_TBL_ADDR = 16'h084;
-  localparam logic [APB_ADDR_W-1:0] ADDR_TBL_DATA = 16'h088;
-  localparam logic [APB_ADDR_W-1:0] ADDR_COUNT = 16'h100;
-  localparam logic [APB_ADDR_W-1:0] ADDR_COUNT_END = APB_ADDR_W'(16'h100 + 4 * NUM_EVENTS);
-
-  localparam logic [31:0] BLOCK_ID = 32'h43484C31;
-
-  // Field positions
-  localparam int CTRL_ENABLE = 0;
-  localparam int CTRL_SWAP = 1;
-  localparam int CTRL_CLEAR_COUNTERS = 2;
-  localparam int IRQ_CAND = 0;
-  localparam int IRQ_FAULT = 1;
-  localparam int IRQ_SWAP_DONE = 2;
-  localparam int IRQ_VETO = 3;
-  localparam int IRQ_W = 4;
-  localparam int FAULT_BITS = 6;
-  localparam int TBL_ADDR_W = 10;
-  localparam int TBL_SEL_LSB = 0;
-  localparam int TBL_TIER_LSB = 4;
-  localparam int TIER_ACTIVE_LSB = 8;
-  localparam int CONFIG_TIERS = 24;
-  localparam int CONFIG_COARSE_LSB = 16;
   localparam logic [31:0] CONFIG_WORD = 32'(NUM_CHANNELS) |
       (32'(NUM_COARSE) << CONFIG_COARSE_LSB) | (32'(TIERS_BUILT) << CONFIG_TIERS);
-  localparam int BASE_LO_LSB = 12;
-  localparam int BASE_HI_W = AXI_ADDR_W - 32;
 
-  // Read-write registers
-  typedef enum int {
-    RW_CTRL,
-    RW_IRQ_ENABLE,
-    RW_BEAM_ID,
-    RW_RESYNC_LIMIT,
-    RW_STALE_LIMIT,
-    RW_SPECTRUM_PERIOD,
-    RW_NORM_CTRL,
-    RW_SEED_VAR,
-    RW_RFI_CTRL,
-    RW_TM_BASE_LO,
-    RW_TM_BASE_HI,
-    RW_TM_TILES,
-    RW_S1_BASE_LO,
-    RW_S1_BASE_HI,
-    RW_S1_BLOCKS,
-    RW_CAND_BASE_LO,
-    RW_CAND_BASE_HI,
-    RW_CAND_RECORDS,
-    RW_CAND_READ_INDEX,
-    RW_STARVE_LIMIT,
-    RW_MEM_TIMEOUT,
-    RW_BXS_CTRL,
-    RW_BXS_CTRL2,
-    RW_CLU_CTRL,
-    RW_IRQ_COAL,
-    RW_TBL_SEL,
-    RW_TIER_CTRL,
-    RW_TIER1_TM_BASE_LO,
-    RW_TIER1_TM_BASE_HI,
-    RW_TIER1_TM_TILES,
-    RW_TIER1_S1_BASE_LO,
-    RW_TIER1_S1_BASE_HI,
-    RW_TIER1_S1_BLOCKS,
-    RW_TIER2_TM_BASE_LO,
-    RW_TIER2_TM_BASE_HI,
-    RW_TIER2_TM_TILES,
-    RW_TIER2_S1_BASE_LO,
-    RW_TIER2_S1_BASE_HI,
-    RW_TIER2_S1_BLOCKS,
-    RW_TIER3_TM_BASE_LO,
-    RW_TIER3_TM_BASE_HI,
-    RW_TIER3_TM_TILES,
-    RW_TIER3_S1_BASE_LO,
-    RW_TIER3_S1_BASE_HI,
-    RW_TIER3_S1_BLOCKS,
-    RW_LAST
-  } rw_e;
+  // Register port between the access path and the registers
+  chl_csr_reg_if reg_port ();
 
-  // Ring registers of a tier, in address order from TIERk_TM_BASE_LO
-  localparam int TIER_RING_REGS = 6;
-  localparam int TIER_TM_BASE_LO = 0;
-  localparam int TIER_TM_BASE_HI = 1;
-  localparam int TIER_TM_TILES = 2;
-  localparam int TIER_S1_BASE_LO = 3;
-  localparam int TIER_S1_BASE_HI = 4;
-  localparam int TIER_S1_BLOCKS = 5;
-
-  localparam int NUM_RW = int'(RW_LAST);
-
-  localparam logic [APB_ADDR_W-1:0] RW_ADDR[NUM_RW] = '{
-      16'h008,
-      16'h014,
-      16'h01C,
-      16'h020,
-      16'h024,
-      16'h028,
-      16'h02C,
-      16'h030,
-      16'h034,
-      16'h038,
-      16'h03C,
-      16'h040,
-      16'h044,
-      16'h048,
-      16'h04C,
-      16'h050,
-      16'h054,
-      16'h058,
-      16'h05C,
-      16'h068,
-      16'h06C,
-      16'h070,
-      16'h074,
-      16'h078,
-      16'h07C,
-      16'h080,
-      16'h08C,
-      16'h090,
-      16'h094,
-      16'h098,
-      16'h09C,
-      16'h0A0,
-      16'h0A4,
-      16'h0A8,
-      16'h0AC,
-      16'h0B0,
-      16'h0B4,
-      16'h0B8,
-      16'h0BC,
-      16'h0C0,
-      16'h0C4,
-      16'h0C8,
-      16'h0CC,
-      16'h0D0,
-      16'h0D4
-  };
-
-  localparam logic [31:0] RW_MASK[NUM_RW] = '{
-      32'h0000_0001,
-      32'h0000_000F,
-      32'h0000_FFFF,
-      32'h0000_FFFF,
-      32'h0000_FFFF,
-      32'h00FF_FFFF,
-      32'h00FF_FF0F,
-      32'h00FF_FFFF,
-      32'h00FF_FFFF,
-      32'hFFFF_F000,
-      32'h0000_00FF,
-      32'h0000_FFFF,
-      32'hFFFF_F000,
-      32'h0000_00FF,
-      32'h0000_FFFF,
-      32'hFFFF_F000,
-      32'h0000_00FF,
-      32'h0000_FFFF,
-      32'h0000_FFFF,
-      32'h0000_FFFF,
-      32'h00FF_FFFF,
-      32'h00FF_01FF,
-      32'h0000_FFFF,
-      32'hFFFF_FFFF,
-      32'hFFFF_FFFF,
-      32'h0000_0037,
-      32'h0000_0007,
-      32'hFFFF_F000,
-      32'h0000_00FF,
-      32'h0000_FFFF,
-      32'hFFFF_F000,
-      32'h0000_00FF,
-      32'h0000_FFFF,
-      32'hFFFF_F000,
-      32'h0000_00FF,
-      32'h0000_FFFF,
-      32'hFFFF_F000,
-      32'h0000_00FF,
-      32'h0000_FFFF,
-      32'hFFFF_F000,
-      32'h0000_00FF,
-      32'h0000_FFFF,
-      32'hFFFF_F000,
-      32'h0000_00FF,
-      32'h0000_FFFF
-  };
-
-  localparam logic [31:0] RW_RESET[NUM_RW] = '{
-      32'h0000_0000,
-      32'h0000_0000,
-      32'h0000_0000,
-      32'd1024,
-      32'd64,
-      32'h0000_0000,
-      32'h00FF_4006,
-      32'd25600,
-      32'h0000_0000,
-      32'h0000_0000,
-      32'h0000_0000,
-      32'd64,
-      32'h0000_0000,
-      32'h0000_0000,
-      32'd36,
-      32'h0000_0000,
-      32'h0000_0000,
-      32'd16,
-      32'h0000_0000,
-      32'd64,
-      32'd65535,
-      32'h0030_0080,
-      32'h0000_801A,
-      32'h0010_1008,
-      32'h0000_0001,
-      32'h0000_0000,
-      32'h0000_0000,
-      32'h0000_0000,
-      32'h0000_0000,
-      32'd40,
-      32'h0000_0000,
-      32'h0000_0000,
-      32'd36,
-      32'h0000_0000,
-      32'h0000_0000,
-      32'd28,
-      32'h0000_0000,
-      32'h0000_0000,
-      32'd36,
-      32'h0000_0000,
-      32'h0000_0000,
-      32'd22,
-      32'h0000_0000,
-      32'h0000_0000,
-      32'd36
-  };
-
-  // Mark ring and size registers, the six of each tier included
-  localparam logic [NUM_RW-1:0] RW_ONE = NUM_RW'(1);
-  localparam logic [NUM_RW-1:0] RW_RING =
-      (RW_ONE << RW_TM_BASE_LO) | (RW_ONE << RW_TM_BASE_HI) | (RW_ONE << RW_TM_TILES) |
-      (RW_ONE << RW_S1_BASE_LO) | (RW_ONE << RW_S1_BASE_HI) | (RW_ONE << RW_S1_BLOCKS) |
-      (RW_ONE << RW_CAND_BASE_LO) | (RW_ONE << RW_CAND_BASE_HI) | (RW_ONE << RW_CAND_RECORDS) |
-      (((RW_ONE << (NUM_TIERS * TIER_RING_REGS)) - RW_ONE) << RW_TIER1_TM_BASE_LO);
-
-  // Decode the access
-  logic access;
-  logic start;
-  logic [NUM_RW-1:0] rw_hit;
+  // Take accesses and answer them
   logic rw_any;
-  logic ro_any;
   logic count_hit;
   logic tbl_addr_hit;
-  logic tbl_data_hit;
-  logic defined;
-  logic ring_refused;
-  logic tbl_range_error;
-  logic tbl_busy_error;
-  logic error;
-  logic write_accept;
   logic tbl_read_start;
-
-  assign access = psel && penable;
-
-  for (genvar i = 0; i < NUM_RW; i++) begin : g_hit
-    assign rw_hit[i] = paddr == RW_ADDR[i];
-  end
-
-  assign rw_any = |rw_hit;
-  assign ro_any = paddr inside {ADDR_ID, ADDR_CONFIG, ADDR_STATUS, ADDR_IRQ_STATUS, ADDR_FAULTS,
-                                ADDR_CAND_WRITE_INDEX, ADDR_CAND_SEQUENCE};
-  assign count_hit = paddr >= ADDR_COUNT && paddr < ADDR_COUNT_END;
-  assign tbl_addr_hit = paddr == ADDR_TBL_ADDR;
-  assign tbl_data_hit = paddr == ADDR_TBL_DATA;
-  assign defined = paddr[1:0] == 2'b00 && (rw_any || ro_any || count_hit || tbl_addr_hit ||
-      tbl_data_hit);
-
-  // Check the table range
-  table_e tbl_sel;
-  logic [TIER_W-1:0] tbl_tier;
-  logic [TBL_ADDR_W-1:0] tbl_addr;
-  logic [TBL_ADDR_W:0] tbl_entries;
-  logic [TBL_ADDR_W:0] base_entries;
-  logic [TBL_ADDR_W:0] tier_entries;
+  logic tbl_read_done;
+  logic tbl_step;
+  logic tbl_in_range;
+  logic [FACTOR_W-1:0] tbl_rd_data;
+  logic [APB_DATA_W-1:0] read_word;
   logic swap_busy_status;
   logic status_idle;
+
+  chl_csr_apb u_access (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pready(pready),
+      .prdata(prdata),
+      .pslverr(pslverr),
+      .regs(reg_port.access),
+      .read_word(read_word),
+      .tbl_in_range(tbl_in_range),
+      .swap_busy(swap_busy_status),
+      .ring_writable(status_idle),
+      .rw_any(rw_any),
+      .count_hit(count_hit),
+      .tbl_addr_hit(tbl_addr_hit),
+      .tbl_read_start(tbl_read_start),
+      .tbl_read_done(tbl_read_done),
+      .tbl_rd_data(tbl_rd_data),
+      .tbl_step(tbl_step)
+  );
+
+  // Hold the ring and control registers
+  logic ctrl_enable;
+  logic pipeline_idle;
+  logic [IRQ_W-1:0] irq_enable;
+  table_e tbl_sel;
+  logic [TIER_W-1:0] tbl_tier;
+
+  chl_csr_regs #(
+      .TIERS_BUILT(TIERS_BUILT)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs(reg_port.registers),
+      .pipeline_idle(pipeline_idle),
+      .tier_active(tier_active),
+      .ctrl_enable(ctrl_enable),
+      .irq_enable(irq_enable),
+      .tbl_sel(tbl_sel),
+      .tbl_tier(tbl_tier),
+      .cfg(cfg)
+  );
+
+  // Check the table range
+  logic [TBL_ADDR_W-1:0] tbl_addr;
+  logic [  TBL_ADDR_W:0] tbl_entries;
+  logic [  TBL_ADDR_W:0] base_entries;
+  logic [  TBL_ADDR_W:0] tier_entries;
 
   always_comb begin
     case (tbl_sel)
@@ -379,115 +161,14 @@ module chl_csr
 
   assign tbl_entries = (tbl_tier == '0) ? base_entries : tier_entries;
 
-  // Every table access is refused while a swap is pending, because the inactive bank may
-  // already be read by stages that have switched.
-  assign tbl_range_error = tbl_data_hit && {1'b0, tbl_addr} >= tbl_entries;
-  assign tbl_busy_error = tbl_data_hit && swap_busy_status;
-  assign ring_refused = pwrite && |(rw_hit & RW_RING) && !status_idle;
-  assign error = !defined || tbl_range_error || tbl_busy_error || ring_refused;
-
-  // Take each access in its first access cycle and answer from flops in a later one, so that no
-  // path runs from an input port to an output port.
-  logic taken;
-  logic ready_q;
-  logic slverr_q;
-  logic [APB_DATA_W-1:0] prdata_q;
-  logic tbl_reading;
-  logic tbl_access_q;
-  logic tbl_read_done;
-  logic [FACTOR_W-1:0] tbl_rd_data;
-  logic [APB_DATA_W-1:0] read_word;
-
-  assign start = access && !taken;
-  assign write_accept = start && pwrite && !error;
-  assign tbl_read_start = start && tbl_data_hit && !pwrite && !error;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      taken <= 1'b0;
-      ready_q <= 1'b0;
-      slverr_q <= 1'b0;
-      prdata_q <= '0;
-      tbl_reading <= 1'b0;
-      tbl_access_q <= 1'b0;
-    end else begin
-      if (start) taken <= 1'b1;
-      else if (ready_q) taken <= 1'b0;
-      ready_q  <= (start && !tbl_read_start) || (tbl_reading && tbl_read_done);
-      slverr_q <= start && error;
-      if (start && !pwrite && !error && !tbl_data_hit) prdata_q <= read_word;
-      else if (tbl_reading && tbl_read_done) prdata_q <= APB_DATA_W'(tbl_rd_data);
-      else prdata_q <= '0;
-      if (tbl_read_start) tbl_reading <= 1'b1;
-      else if (tbl_read_done) tbl_reading <= 1'b0;
-      if (start) tbl_access_q <= tbl_data_hit && !error;
-      else if (ready_q) tbl_access_q <= 1'b0;
-    end
-  end
-
-  assign pready  = ready_q;
-  assign pslverr = slverr_q;
-  assign prdata  = prdata_q;
-
-  // Register the write before it is decoded
-  localparam int STROBES = APB_DATA_W / 8;
-
-  logic [NUM_RW-1:0] rw_write_q;
-  logic ctrl_write_q;
-  logic tbl_addr_write_q;
-  logic tbl_write_q;
-  logic [IRQ_W-1:0] irq_clear_q;
-  logic [FAULT_BITS-1:0] fault_clear_q;
-  logic [APB_DATA_W-1:0] wdata_q;
-  logic [STROBES-1:0] wstrb_q;
-  logic [31:0] strobe_mask;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rw_write_q <= '0;
-      ctrl_write_q <= 1'b0;
-      tbl_addr_write_q <= 1'b0;
-      tbl_write_q <= 1'b0;
-      irq_clear_q <= '0;
-      fault_clear_q <= '0;
-    end else begin
-      rw_write_q <= write_accept ? rw_hit : '0;
-      ctrl_write_q <= write_accept && paddr == ADDR_CTRL && pstrb[0];
-      tbl_addr_write_q <= write_accept && tbl_addr_hit;
-      tbl_write_q <= write_accept && tbl_data_hit;
-      irq_clear_q <= (write_accept && paddr == ADDR_IRQ_STATUS && pstrb[0]) ? pwdata[IRQ_W-1:0] : '0;
-      fault_clear_q <= (write_accept && paddr == ADDR_FAULTS && pstrb[0]) ?
-          pwdata[FAULT_BITS-1:0] : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (write_accept) begin
-      wdata_q <= pwdata;
-      wstrb_q <= pstrb;
-    end
-  end
-
-  assign strobe_mask = {{8{wstrb_q[3]}}, {8{wstrb_q[2]}}, {8{wstrb_q[1]}}, {8{wstrb_q[0]}}};
-
-  // Write the registers
-  logic [31:0] rw_q[NUM_RW];
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < NUM_RW; i++) begin
-      if (!rst_n) rw_q[i] <= RW_RESET[i];
-      else if (rw_write_q[i]) begin
-        rw_q[i] <= (rw_q[i] & ~(RW_MASK[i] & strobe_mask)) | (wdata_q & RW_MASK[i] & strobe_mask);
-      end
-    end
-  end
-
   // Step the table address
-  logic tbl_step;
+  logic tbl_addr_write_q;
+  logic [APB_DATA_W-1:0] wdata_q;
+  logic [1:0] wstrb_q;
 
-  assign tbl_sel  = table_e'(rw_q[RW_TBL_SEL][TBL_SEL_LSB+:3]);
-  assign tbl_tier = rw_q[RW_TBL_SEL][TBL_TIER_LSB+:TIER_W];
-  assign tbl_step = ready_q && tbl_access_q;
+  assign tbl_addr_write_q = reg_port.tbl_addr_write;
+  assign wdata_q = reg_port.wdata;
+  assign wstrb_q = reg_port.wstrb[1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -500,10 +181,14 @@ module chl_csr
     end
   end
 
+  assign tbl_in_range = {1'b0, tbl_addr} < tbl_entries;
+
   // Decode control actions
+  logic ctrl_write_q;
   logic swap_request;
   logic clear_counters;
 
+  assign ctrl_write_q   = reg_port.ctrl_write;
   assign swap_request   = ctrl_write_q && wdata_q[CTRL_SWAP] && !swap_busy_status;
   assign clear_counters = ctrl_write_q && wdata_q[CTRL_CLEAR_COUNTERS];
 
@@ -513,7 +198,7 @@ module chl_csr
   logic active_bank;
   logic tbl_write;
 
-  assign tbl_write = tbl_write_q;
+  assign tbl_write = reg_port.tbl_write;
   assign swap_done = swap_wait && !swap_busy;
   assign swap_busy_status = swap_req || swap_wait || swap_busy;
 
@@ -588,8 +273,8 @@ module chl_csr
     irq_set[IRQ_VETO] = events[int'(EV_VETO)];
   end
 
-  assign irq_clear   = irq_clear_q;
-  assign fault_clear = fault_clear_q;
+  assign irq_clear   = reg_port.irq_clear;
+  assign fault_clear = reg_port.fault_clear;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -601,7 +286,7 @@ module chl_csr
     end
   end
 
-  assign irq = |(irq_status & rw_q[RW_IRQ_ENABLE][IRQ_W-1:0]);
+  assign irq = |(irq_status & irq_enable);
 
   // Count events
   logic [31:0] count_value;
@@ -670,39 +355,14 @@ module chl_csr
 
   // Form the status
   logic [31:0] status_word;
-  logic pipeline_idle;
 
   assign pipeline_idle = ingest_idle && mem_idle && seq_idle;
-  assign status_idle   = !rw_q[RW_CTRL][CTRL_ENABLE] && pipeline_idle;
+  assign status_idle   = !ctrl_enable && pipeline_idle;
   assign status_word   = {28'b0, !ingest_idle, active_bank, swap_busy_status, status_idle};
 
-  // Hold the enable low after a disable until the pipeline has drained, also when software sets
-  // CTRL.ENABLE again in between, because ingest alone cannot tell when the last block has left.
-  logic enable_clearing;
-  logic restart_hold;
-
-  assign enable_clearing = ctrl_write_q && rw_q[RW_CTRL][CTRL_ENABLE] && !wdata_q[CTRL_ENABLE];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) restart_hold <= 1'b0;
-    else if (enable_clearing) restart_hold <= 1'b1;
-    else if (pipeline_idle) restart_hold <= 1'b0;
-  end
-
-  // Select read data, with the read-only ACTIVE field beside TIER_CTRL.ENABLE
-  logic [31:0] rw_read;
-  logic [31:0] tier_active_field;
-
-  assign tier_active_field = (TIERS_BUILT && rw_hit[RW_TIER_CTRL]) ?
-      32'(tier_active) << TIER_ACTIVE_LSB : '0;
-
+  // Select read data
   always_comb begin
-    rw_read = tier_active_field;
-    for (int i = 0; i < NUM_RW; i++) if (rw_hit[i]) rw_read = rw_read | rw_q[i];
-  end
-
-  always_comb begin
-    if (rw_any) read_word = rw_read;
+    if (rw_any) read_word = reg_port.read_data;
     else if (count_hit) read_word = count_value;
     else if (tbl_addr_hit) read_word = 32'(tbl_addr);
     else begin
@@ -716,73 +376,6 @@ module chl_csr
         ADDR_CAND_SEQUENCE: read_word = cand_sequence;
         default: read_word = '0;
       endcase
-    end
-  end
-
-  // Group the ring registers by tier
-  logic [31:0] tier_ring[NUM_TIERS][TIER_RING_REGS];
-
-  for (genvar tier = 0; tier < NUM_TIERS; tier++) begin : g_tier_ring
-    for (genvar index = 0; index < TIER_RING_REGS; index++) begin : g_register
-      assign tier_ring[tier][index] = rw_q[RW_TIER1_TM_BASE_LO+TIER_RING_REGS*tier+index];
-    end
-  end
-
-  // Drive the configuration
-  always_comb begin
-    cfg = '0;
-    cfg.enable = rw_q[RW_CTRL][CTRL_ENABLE] && !restart_hold;
-    cfg.beam_id = rw_q[RW_BEAM_ID][15:0];
-    cfg.resync_limit = rw_q[RW_RESYNC_LIMIT][15:0];
-    cfg.stale_limit = rw_q[RW_STALE_LIMIT][15:0];
-    cfg.spectrum_period = rw_q[RW_SPECTRUM_PERIOD][23:0];
-    cfg.norm_alpha_shift = rw_q[RW_NORM_CTRL][3:0];
-    cfg.norm_clip_sq = rw_q[RW_NORM_CTRL][15:8];
-    cfg.sat_level = rw_q[RW_NORM_CTRL][23:16];
-    cfg.norm_seed_var = rw_q[RW_SEED_VAR][VAR_W-1:0];
-    cfg.kurt_low = rw_q[RW_RFI_CTRL][7:0];
-    cfg.kurt_high = rw_q[RW_RFI_CTRL][15:8];
-    cfg.zero_dm_sq = rw_q[RW_RFI_CTRL][23:16];
-    cfg.tm_base = {
-      rw_q[RW_TM_BASE_HI][BASE_HI_W-1:0], rw_q[RW_TM_BASE_LO][31:BASE_LO_LSB], BASE_LO_LSB'(0)
-    };
-    cfg.tm_tiles = rw_q[RW_TM_TILES][RING_POS_W-1:0];
-    cfg.s1_base = {
-      rw_q[RW_S1_BASE_HI][BASE_HI_W-1:0], rw_q[RW_S1_BASE_LO][31:BASE_LO_LSB], BASE_LO_LSB'(0)
-    };
-    cfg.s1_blocks = rw_q[RW_S1_BLOCKS][RING_POS_W-1:0];
-    cfg.cand_base = {
-      rw_q[RW_CAND_BASE_HI][BASE_HI_W-1:0], rw_q[RW_CAND_BASE_LO][31:BASE_LO_LSB], BASE_LO_LSB'(0)
-    };
-    cfg.cand_records = rw_q[RW_CAND_RECORDS][RING_POS_W-1:0];
-    cfg.cand_read_index = rw_q[RW_CAND_READ_INDEX][RING_POS_W-1:0];
-    cfg.starve_limit = rw_q[RW_STARVE_LIMIT][15:0];
-    cfg.mem_timeout = rw_q[RW_MEM_TIMEOUT][23:0];
-    cfg.bxs_min_count = rw_q[RW_BXS_CTRL][8:0];
-    cfg.bxs_clip = rw_q[RW_BXS_CTRL][23:16];
-    cfg.bxs_out_frac = rw_q[RW_BXS_CTRL2][7:0];
-    cfg.mask_frac = rw_q[RW_BXS_CTRL2][15:8];
-    cfg.clu_delta_dm = rw_q[RW_CLU_CTRL][7:0];
-    cfg.clu_delta_t = rw_q[RW_CLU_CTRL][15:8];
-    cfg.storm_limit = rw_q[RW_CLU_CTRL][31:16];
-    cfg.irq_count = rw_q[RW_IRQ_COAL][7:0];
-    cfg.irq_time = rw_q[RW_IRQ_COAL][31:8];
-
-    // Tier enables reach the pipeline only where the tiers are built in
-    cfg.tier_enable = TIERS_BUILT ? rw_q[RW_TIER_CTRL][NUM_TIERS-1:0] : '0;
-    for (int tier = 0; tier < NUM_TIERS; tier++) begin
-      cfg.tier_tm_base[tier] = {
-        tier_ring[tier][TIER_TM_BASE_HI][BASE_HI_W-1:0],
-        tier_ring[tier][TIER_TM_BASE_LO][31:BASE_LO_LSB],
-        BASE_LO_LSB'(0)
-      };
-      cfg.tier_tm_tiles[tier] = tier_ring[tier][TIER_TM_TILES][RING_POS_W-1:0];
-      cfg.tier_s1_base[tier] = {
-        tier_ring[tier][TIER_S1_BASE_HI][BASE_HI_W-1:0],
-        tier_ring[tier][TIER_S1_BASE_LO][31:BASE_LO_LSB],
-        BASE_LO_LSB'(0)
-      };
-      cfg.tier_s1_blocks[tier] = tier_ring[tier][TIER_S1_BLOCKS][RING_POS_W-1:0];
     end
   end
 

@@ -1,4 +1,5 @@
 rtl/chl_pkg.sv
+rtl/chl_csr_pkg.sv
 rtl/chl_tier_pkg.sv
 rtl/chl_norm_gain_pkg.sv
 rtl/chl_clu_pkg.sv
@@ -6,6 +7,7 @@ rtl/chl_cand_if.sv
 rtl/chl_clu_cluster_if.sv
 rtl/chl_clu_scan_if.sv
 rtl/chl_clu_short_if.sv
+rtl/chl_csr_reg_if.sv
 rtl/chl_dd_if.sv
 rtl/chl_hit_if.sv
 rtl/chl_mem_rd_if.sv
@@ -32,7 +34,9 @@ rtl/chl_clu_slots.sv
 rtl/chl_clu_storm.sv
 rtl/chl_clu.sv
 rtl/chl_csr.sv
+rtl/chl_csr_apb.sv
 rtl/chl_csr_counters.sv
+rtl/chl_csr_regs.sv
 rtl/chl_csr_tables.sv
 rtl/chl_ctt.sv
 rtl/chl_ctt_map.sv

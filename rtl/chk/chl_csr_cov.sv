@@ -159,12 +159,12 @@ bind chl_csr chl_csr_cov u_cov (
     .ctrl_action(ctrl_write_q),
     .swap_bit(wdata_q[CTRL_SWAP]),
     .clear_counters(clear_counters),
-    .decode(start),
-    .tbl_range_error(tbl_range_error),
-    .tbl_busy_error(tbl_busy_error),
-    .ring_refused(ring_refused),
+    .decode(u_access.start),
+    .tbl_range_error(u_access.tbl_range_error),
+    .tbl_busy_error(u_access.tbl_busy_error),
+    .ring_refused(u_access.ring_refused),
     .swap_tier_history(swap_tier_history),
     .swap_tier_flush(swap_tier_flush),
-    .tier_table_access(tbl_data_hit && tbl_tier != '0),
+    .tier_table_access(u_access.tbl_data_hit && tbl_tier != '0),
     .tier_enable(cfg.tier_enable)
 );
