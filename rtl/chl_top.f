@@ -1,5 +1,6 @@
 rtl/chl_pkg.sv
 rtl/chl_csr_pkg.sv
+rtl/chl_ingest_pkg.sv
 rtl/chl_tier_pkg.sv
 rtl/chl_norm_gain_pkg.sv
 rtl/chl_clu_pkg.sv
@@ -10,6 +11,8 @@ rtl/chl_clu_short_if.sv
 rtl/chl_csr_reg_if.sv
 rtl/chl_dd_if.sv
 rtl/chl_hit_if.sv
+rtl/chl_ingest_class_if.sv
+rtl/chl_ingest_pkt_if.sv
 rtl/chl_mem_rd_if.sv
 rtl/chl_mem_wr_if.sv
 rtl/chl_norm_if.sv
@@ -41,6 +44,9 @@ rtl/chl_csr_tables.sv
 rtl/chl_ctt.sv
 rtl/chl_ctt_map.sv
 rtl/chl_ingest.sv
+rtl/chl_ingest_class.sv
+rtl/chl_ingest_out.sv
+rtl/chl_ingest_parse.sv
 rtl/chl_mem.sv
 rtl/chl_mem_addr.sv
 rtl/chl_mem_fifo.sv

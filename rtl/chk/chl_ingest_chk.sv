@@ -193,7 +193,7 @@ bind chl_ingest chl_ingest_chk #(
     .release_fire(release_fire),
     .ram_wr_en(ram_wr_en),
     .ram_wr_slot(ram_wr_addr[RAM_ADDR_W-1-:SLOT_W]),
-    .out_count(out_count),
-    .out_pop(out_pop),
-    .out_push(out_push)
+    .out_count(u_out.out_count),
+    .out_pop(u_out.out_pop),
+    .out_push(u_out.out_push)
 );

@@ -130,11 +130,11 @@ bind chl_ingest chl_ingest_cov u_cov (
     .completing(completing),
     .stop_after(stop_after),
     .head(head),
-    .commit_pending(commit_pending),
-    .abandon_pending(abandon_pending),
-    .class_kind(class_kind),
-    .class_index(class_index),
-    .class_empties(class_empties),
-    .class_write_ok(class_write_ok),
+    .commit_pending(pkt.commit_pending),
+    .abandon_pending(pkt.abandon_pending),
+    .class_kind(cls.kind),
+    .class_index(cls.index),
+    .class_empties(cls.empties),
+    .class_write_ok(cls.write_ok),
     .slot_used(slot_used)
 );
