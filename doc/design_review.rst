@@ -1502,3 +1502,21 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   without comments and blank lines: ``chl_bxs.sv`` (818, grown with its tier
   passes), ``chl_ingest.sv`` (717) and ``chl_csr.sv`` (678, grown with the
   tier registers). None was split in this change.
+
+* The register block and ingest are now split below the limit of about 600
+  lines of logic. ``chl_csr.sv`` (314 lines of logic) keeps the table
+  address, the swap notes, the status and the read multiplexer, and
+  instantiates the access path ``chl_csr_apb`` (117), the registers
+  ``chl_csr_regs`` (101), the counters and the tables. The register map
+  moved into ``chl_csr_pkg`` (242). ``chl_ingest.sv`` (424) keeps the window
+  and its release and restart control, and instantiates the parser
+  ``chl_ingest_parse`` (180), the classifier ``chl_ingest_class`` (125) and
+  the output stage ``chl_ingest_out`` (87). ``chl_bxs.sv`` is still past the
+  limit.
+
+* The segmented index functions of ingest moved into the package
+  ``chl_ingest_pkg``, because the window control and the classifier both use
+  them, and the function that joins the halves of a ring base moved into
+  ``chl_csr_pkg``. Verilator records no line or branch point in a package, so
+  these bodies are excluded from line and branch coverage and no coverage
+  figure covers them, although every ingest and register test runs them.
