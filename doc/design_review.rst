@@ -1520,3 +1520,13 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   ``chl_csr_pkg``. Verilator records no line or branch point in a package, so
   these bodies are excluded from line and branch coverage and no coverage
   figure covers them, although every ingest and register test runs them.
+
+* The two items above on the table read widths and on the missing answer of
+  ``make equiv`` no longer hold for the register block. After its split it
+  was synthesized inside its wrapper, which builds the table reads at the
+  widths of ``chl_top`` and sets ``TIERS_BUILT`` as ``chl_top`` does, and
+  ``make pnr PNR_UNITS=csr`` routed it with no DRC and with 1.27 ns of setup
+  and 0.45 ns of hold slack as the worst over both corners. ``make equiv
+  EQ_RUN=unit_csr`` proved the synthesized netlist equal to the RTL in 146 s
+  and the routed netlist equal to the synthesized one in 32 s. The RTL before
+  the split, synthesized the same way, gives the same 78,343 cells.
