@@ -1544,3 +1544,31 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   without comments and blank lines: ``chl_bxs.sv`` (818, grown with its tier
   passes), ``chl_ingest.sv`` (717) and ``chl_csr.sv`` (678, grown with the
   tier registers). None was split in this change.
+
+* The register block and ingest are now split below the limit of about 600
+  lines of logic. ``chl_csr.sv`` (314 lines of logic) keeps the table
+  address, the swap notes, the status and the read multiplexer, and
+  instantiates the access path ``chl_csr_apb`` (117), the registers
+  ``chl_csr_regs`` (101), the counters and the tables. The register map
+  moved into ``chl_csr_pkg`` (242). ``chl_ingest.sv`` (424) keeps the window
+  and its release and restart control, and instantiates the parser
+  ``chl_ingest_parse`` (180), the classifier ``chl_ingest_class`` (125) and
+  the output stage ``chl_ingest_out`` (87). ``chl_bxs.sv`` is still past the
+  limit.
+
+* The segmented index functions of ingest moved into the package
+  ``chl_ingest_pkg``, because the window control and the classifier both use
+  them, and the function that joins the halves of a ring base moved into
+  ``chl_csr_pkg``. Verilator records no line or branch point in a package, so
+  these bodies are excluded from line and branch coverage and no coverage
+  figure covers them, although every ingest and register test runs them.
+
+* The two items above on the table read widths and on the missing answer of
+  ``make equiv`` no longer hold for the register block. After its split it
+  was synthesized inside its wrapper, which builds the table reads at the
+  widths of ``chl_top`` and sets ``TIERS_BUILT`` as ``chl_top`` does, and
+  ``make pnr PNR_UNITS=csr`` routed it with no DRC and with 1.27 ns of setup
+  and 0.45 ns of hold slack as the worst over both corners. ``make equiv
+  EQ_RUN=unit_csr`` proved the synthesized netlist equal to the RTL in 146 s
+  and the routed netlist equal to the synthesized one in 32 s. The RTL before
+  the split, synthesized the same way, gives the same 78,343 cells.
