@@ -63,13 +63,7 @@ module chl_bxs_prep
     output logic [MAX_WIDTH-2:0] shadow_flag,
 
     // Thresholds, one bank per trial in turn
-    output logic signed [MU_W-1:0] bank_mu[2],
-    output logic [1:0] bank_valid,
-    output logic [1:0] bank_clip_off,
-    output logic [CLIP_W-1:0] bank_clip[2],
-    output logic [DIVISOR_W-1:0] bank_divisor[2][NUM_WIDTHS],
-    output logic signed [TH_W-1:0] bank_threshold[2][NUM_WIDTHS],
-    output logic [ACC_W-1:0] bank_acc[2]
+    chl_bxs_bank_if.source bank
 );
 
   localparam int TAIL_OFFSET_W = $clog2(MAX_WIDTH);
@@ -563,24 +557,24 @@ module chl_bxs_prep
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bank_valid <= '0;
-      bank_clip_off <= '1;
+      bank.valid <= '0;
+      bank.clip_off <= '1;
     end else if (thresh_valid[4] && thresh_code[4] == '0) begin
-      bank_valid[!active_sel] <= shadow_valid;
-      bank_clip_off[!active_sel] <= shadow_clip_off;
+      bank.valid[!active_sel] <= shadow_valid;
+      bank.clip_off[!active_sel] <= shadow_clip_off;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (thresh_valid[2]) bank_divisor[!active_sel][thresh_code[2]] <= divisor_now;
+    if (thresh_valid[2]) bank.divisor[!active_sel][thresh_code[2]] <= divisor_now;
     if (thresh_valid[4]) begin
-      bank_threshold[!active_sel][thresh_code[4]] <=
+      bank.threshold[!active_sel][thresh_code[4]] <=
           add_threshold(TH_W'(shadow_mu) <<< thresh_code[4], TH_W'(spread >> 8));
     end
     if (thresh_valid[4] && thresh_code[4] == '0) begin
-      bank_mu[!active_sel]   <= shadow_mu;
-      bank_clip[!active_sel] <= clip_product;
-      bank_acc[!active_sel]  <= shadow_acc;
+      bank.mu[!active_sel]   <= shadow_mu;
+      bank.clip[!active_sel] <= clip_product;
+      bank.acc[!active_sel]  <= shadow_acc;
     end
   end
 

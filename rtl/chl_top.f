@@ -1,4 +1,5 @@
 rtl/chl_pkg.sv
+rtl/chl_bxs_pkg.sv
 rtl/chl_tier_pkg.sv
 rtl/chl_norm_gain_pkg.sv
 rtl/chl_clu_pkg.sv
@@ -18,11 +19,18 @@ rtl/chl_tier_beat_if.sv
 rtl/chl_tier_done_if.sv
 rtl/chl_tile_if.sv
 rtl/chl_tier_wr_if.sv
+rtl/chl_bxs_bank_if.sv
+rtl/chl_bxs_fin_if.sv
+rtl/chl_bxs_pick_if.sv
+rtl/chl_bxs_slot_if.sv
+rtl/chl_bxs_trial_if.sv
 rtl/chl_bxs.sv
 rtl/chl_bxs_div.sv
 rtl/chl_bxs_fin.sv
 rtl/chl_bxs_mul.sv
 rtl/chl_bxs_prep.sv
+rtl/chl_bxs_queue.sv
+rtl/chl_bxs_search.sv
 rtl/chl_bxs_sqrt.sv
 rtl/chl_bxs_tier.sv
 rtl/chl_clu_close.sv

@@ -130,5 +130,5 @@ bind chl_bxs chl_bxs_cov u_cov (
     .tier_close(u_tier.pass_close),
     .tier_span_all(u_tier.pass_span_all && u_tier.pass_span_valid),
     .acc_write(acc_wr_en),
-    .marker_beside_lead(lead_out && advance && (marker_dm_end || marker_block_end))
+    .marker_beside_lead(lead_out && advance && (u_queue.marker_dm_end || u_queue.marker_block_end))
 );
