@@ -80,6 +80,29 @@ module chl_seq
     return next;
   endfunction
 
+  // Descriptor of the pass at a stage pointer. A tier pass takes its own fields with the stream
+  // fields of its block, and keeps the tile faults of the block but not the read faults of the
+  // base pass.
+  function automatic blk_desc_t pass_desc(input blk_desc_t entry, input logic read_fault,
+                                          input blk_desc_t [NUM_TIERS-1:0] fields,
+                                          input logic [TIER_W-1:0] pass);
+    blk_desc_t desc;
+    desc = entry;
+    desc.fault = entry.fault || read_fault;
+    for (int tier = 0; tier < NUM_TIERS; tier++) begin
+      if (pass == TIER_W'(tier + 1)) begin
+        desc = fields[tier];
+        desc.index = entry.index;
+        desc.bank = entry.bank;
+        desc.restart = entry.restart;
+        desc.gap = entry.gap;
+        desc.fault = fields[tier].fault || entry.fault;
+        desc.spectrum_mask = entry.spectrum_mask;
+      end
+    end
+    return desc;
+  endfunction
+
   // Block ordinals since reset
   logic [COUNT_W-1:0] blocks_formed;
   logic [COUNT_W-1:0] s1_started;
@@ -169,10 +192,8 @@ module chl_seq
   logic s1_tiers_complete;
   logic s2_input_done;
   logic [NUM_TIERS-1:0] s1_complete;
-  blk_desc_t s1_fields[NUM_TIERS];
-  blk_desc_t s2_fields[NUM_TIERS];
-  blk_desc_t s1_base_desc;
-  blk_desc_t s2_base_desc;
+  blk_desc_t [NUM_TIERS-1:0] s1_fields;
+  blk_desc_t [NUM_TIERS-1:0] s2_fields;
 
   // Table swap
   logic swap_accept;
@@ -404,39 +425,12 @@ module chl_seq
   assign s1_lead_max = cfg.s1_blocks > REACH ? cfg.s1_blocks - REACH : '0;
 
   // Pass descriptors
-  always_comb begin
-    s1_base_desc = desc_queue[s1_slot];
-    s1_base_desc.fault = desc_queue[s1_slot].fault || base_read_fault[s1_slot];
-    sb1_stage.desc = s1_base_desc;
-    for (int tier = 0; tier < NUM_TIERS; tier++) begin
-      if (s1_start_tier == TIER_W'(tier + 1)) begin
-        sb1_stage.desc = s1_fields[tier];
-        sb1_stage.desc.index = s1_base_desc.index;
-        sb1_stage.desc.bank = s1_base_desc.bank;
-        sb1_stage.desc.restart = s1_base_desc.restart;
-        sb1_stage.desc.gap = s1_base_desc.gap;
-        sb1_stage.desc.fault = s1_fields[tier].fault || desc_queue[s1_slot].fault;
-        sb1_stage.desc.spectrum_mask = s1_base_desc.spectrum_mask;
-      end
-    end
-  end
-
-  always_comb begin
-    s2_base_desc = desc_queue[s2_slot];
-    s2_base_desc.fault = desc_queue[s2_slot].fault || base_read_fault[s2_slot];
-    sb2_stage.desc = s2_base_desc;
-    for (int tier = 0; tier < NUM_TIERS; tier++) begin
-      if (s2_start_tier == TIER_W'(tier + 1)) begin
-        sb2_stage.desc = s2_fields[tier];
-        sb2_stage.desc.index = s2_base_desc.index;
-        sb2_stage.desc.bank = s2_base_desc.bank;
-        sb2_stage.desc.restart = s2_base_desc.restart;
-        sb2_stage.desc.gap = s2_base_desc.gap;
-        sb2_stage.desc.fault = s2_fields[tier].fault || desc_queue[s2_slot].fault;
-        sb2_stage.desc.spectrum_mask = s2_base_desc.spectrum_mask;
-      end
-    end
-  end
+  assign sb1_stage.desc = pass_desc(
+      desc_queue[s1_slot], base_read_fault[s1_slot], s1_fields, s1_start_tier
+  );
+  assign sb2_stage.desc = pass_desc(
+      desc_queue[s2_slot], base_read_fault[s2_slot], s2_fields, s2_start_tier
+  );
 
   // Stage 2 takes a pass once stage 1 has finished it
   assign s2_input_done = (s2_started != s1_finished) || (s2_start_tier < s1_done_tier);
