@@ -29,14 +29,9 @@ module chl_sb2_mask
   localparam int COUNT_W = SPAN_W;
   // Cumulative counts wrap. Only differences across at most REACH_BLOCKS blocks are used.
   localparam int CUMULATIVE_W = 16;
-  localparam int FRAC_W = 8;
-  localparam int NIBBLE_W = FRAC_W / 2;
-  localparam int THRESHOLD_W = SPAN_W + FRAC_W;
   localparam int PIECE_BITS = 16;
   localparam int PIECES = BLOCK_SPECTRA / PIECE_BITS;
   localparam int PIECE_W = $clog2(PIECES);
-  localparam int PIECE_COUNT_W = $clog2(PIECE_BITS + 1);
-  localparam int ABOVE_W = $clog2(BLOCK_SPECTRA + 1);
   localparam logic [DEPTH_W-1:0] REACH = DEPTH_W'(REACH_BLOCKS);
   localparam logic [POS_W-1:0] LAST_POS = POS_W'(RING_BLOCKS - 1);
   localparam logic [SPAN_W-1:0] BACK_ROUND = SPAN_W'(BLOCK_SPECTRA);
@@ -61,36 +56,18 @@ module chl_sb2_mask
   logic [BLOCK_SPECTRA-1:0] ring_rdata;
 
   // Trial setup pipeline, indexed by cycles after the trial start
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The last two stages are observed by the bound checker only.
   logic [4:1] setup_valid;
-  logic [FRAC_W-1:0] frac_1;
-  logic [SPAN_W-1:0] span_1;
-  logic [BLOCK_W-1:0] offset[1:4];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SPAN_W-1:0] rounded;
+  logic [DEPTH_W-1:0] blocks_back;
+  logic [DEPTH_W-1:0] kept;
   logic [POS_W-1:0] first_pos;
   logic [POS_W-1:0] second_pos;
   logic [POS_W-1:0] cumulative_pos;
-  logic first_live[1:4];
-  logic second_live[1:4];
-  logic [THRESHOLD_W-1:0] partial_high;
-  logic [THRESHOLD_W-1:0] partial_low;
-  logic [THRESHOLD_W-1:0] setup_threshold;
   logic [CUMULATIVE_W-1:0] setup_cumulative;
   logic [COUNT_W-1:0] setup_base[3:4];
-  logic [BLOCK_SPECTRA-1:0] first_q;
-  logic [BLOCK_SPECTRA-1:0] second_q;
-  logic [PIECE_COUNT_W-1:0] piece_count[PIECES];
-  logic [ABOVE_W-1:0] above_count;
-
-  // Next trial, and the trial being counted
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Observed by the bound checker only.
-  logic next_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [COUNT_W-1:0] next_count;
-  logic [THRESHOLD_W-1:0] next_threshold;
-  logic [BLOCK_SPECTRA-1:0] next_leaving;
-  logic [COUNT_W-1:0] window_count;
-  logic [THRESHOLD_W-1:0] window_threshold;
-  logic [BLOCK_SPECTRA-1:0] leaving;
 
   function automatic logic [POS_W-1:0] ring_back(logic [POS_W-1:0] pos, logic [DEPTH_W-1:0] back);
     logic signed [POS_W+1:0] diff;
@@ -182,44 +159,19 @@ module chl_sb2_mask
     for (int pos = 0; pos < RING_BLOCKS; pos++) cumulative_padded[pos] = cumulative[pos];
   end
 
-  // Locate the first leaving spectrum and the window span
-  always_ff @(posedge clk) begin
-    logic [ SPAN_W-1:0] rounded;
-    logic [DEPTH_W-1:0] back;
-    logic [DEPTH_W-1:0] kept;
-    if (!rst_n) begin
-      setup_valid <= '0;
-    end else begin
-      setup_valid <= {setup_valid[3:1], trial_start};
-    end
+  // Locate the two blocks of the window. A delay under 256 makes the current block the second
+  // one read. It was written to the ring at the block start, before any trial of the block is
+  // set up.
+  assign rounded = SPAN_W'(trial_delay) + BACK_ROUND;
+  assign blocks_back = DEPTH_W'(rounded >> BLOCK_W);
+  assign kept = blocks_back - 1'b1 < depth ? blocks_back - 1'b1 : depth;
 
-    // A delay under 256 makes the current block the second one read. It was written to the
-    // ring at the block start, before any trial of the block is set up.
-    rounded = SPAN_W'(trial_delay) + BACK_ROUND;
-    back = DEPTH_W'(rounded >> BLOCK_W);
-    kept = back - 1'b1 < depth ? back - 1'b1 : depth;
+  always_ff @(posedge clk) begin
     if (trial_start) begin
-      span_1 <= SPAN_W'(trial_delay) + 1'b1;
-      frac_1 <= mask_frac;
-      offset[1] <= ~BLOCK_W'(trial_delay);
-      first_live[1] <= back <= depth;
-      second_live[1] <= back - 1'b1 <= depth;
-      first_pos <= ring_back(ring_pos, back);
-      second_pos <= ring_back(ring_pos, back - 1'b1);
+      first_pos <= ring_back(ring_pos, blocks_back);
+      second_pos <= ring_back(ring_pos, blocks_back - 1'b1);
       cumulative_pos <= ring_back(ring_pos, kept);
     end
-    for (int k = 2; k <= 4; k++) begin
-      offset[k] <= offset[k-1];
-      first_live[k] <= first_live[k-1];
-      second_live[k] <= second_live[k-1];
-    end
-  end
-
-  // Scale the span by the fraction in two steps
-  always_ff @(posedge clk) begin
-    partial_high <= THRESHOLD_W'(span_1 * frac_1[FRAC_W-1:NIBBLE_W]);
-    partial_low <= THRESHOLD_W'(span_1 * frac_1[NIBBLE_W-1:0]);
-    setup_threshold <= (partial_high << NIBBLE_W) + partial_low;
   end
 
   // Take the cumulative count where the window starts
@@ -229,65 +181,27 @@ module chl_sb2_mask
     setup_base[4] <= setup_base[3];
   end
 
-  // Register the two blocks as they return
-  always_ff @(posedge clk) begin
-    if (setup_valid[2]) first_q <= ring_rdata;
-    if (setup_valid[3]) second_q <= ring_rdata;
-  end
-
-  // Count the first block past the window start
-  always_ff @(posedge clk) begin
-    logic [BLOCK_SPECTRA-1:0] above;
-    above = first_q & ~({BLOCK_SPECTRA{1'b1}} >> (BLOCK_W'(BLOCK_SPECTRA - 1) - offset[3]));
-    if (!first_live[3]) above = '0;
-    for (int piece = 0; piece < PIECES; piece++) begin
-      piece_count[piece] <= PIECE_COUNT_W'($countones(above[piece*PIECE_BITS+:PIECE_BITS]));
-    end
-  end
-
-  always_comb begin
-    above_count = '0;
-    for (int piece = 0; piece < PIECES; piece++) above_count += ABOVE_W'(piece_count[piece]);
-  end
-
-  // Hand the first window count to the next trial
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      next_valid <= 1'b0;
-    end else if (setup_valid[4]) begin
-      next_valid <= 1'b1;
-    end else if (sample_valid && sample_advance && sample_time == '0) begin
-      next_valid <= 1'b0;
-    end
-  end
-
-  // Align the leaving spectra to the trial
-  always_ff @(posedge clk) begin
-    logic [BLOCK_SPECTRA-1:0] first;
-    logic [BLOCK_SPECTRA-1:0] second;
-    first  = first_live[4] ? first_q : '0;
-    second = second_live[4] ? second_q : '0;
-    if (setup_valid[4]) begin
-      next_count <= setup_base[4] + COUNT_W'(above_count);
-      next_threshold <= setup_threshold;
-      next_leaving <= BLOCK_SPECTRA'({second, first} >> offset[4]);
-    end
-  end
-
-  // Slide the window by one spectrum per sample
-  always_ff @(posedge clk) begin
-    if (sample_valid && sample_advance) begin
-      if (sample_time == '0) begin
-        window_count <= next_count;
-        window_threshold <= next_threshold;
-        leaving <= next_leaving;
-      end else begin
-        window_count <= window_count + COUNT_W'(spectrum_mask[sample_time]) -
-            COUNT_W'(leaving[sample_time]);
-      end
-    end
-  end
-
-  assign sample_masked = {window_count, BLOCK_W'(0)} > (COUNT_W + BLOCK_W)'(window_threshold);
+  // Count the window from the first leaving spectrum on
+  chl_sb2_window #(
+      .COUNT_BELOW(1'b0),
+      .LEAVING_W  (BLOCK_SPECTRA)
+  ) u_window (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mask_frac(mask_frac),
+      .trial_start(trial_start),
+      .trial_delay(trial_delay),
+      .trial_offset(~BLOCK_W'(trial_delay)),
+      .trial_first_live(blocks_back <= depth),
+      .trial_second_live(blocks_back - 1'b1 <= depth),
+      .setup_valid(setup_valid),
+      .ring_rdata(ring_rdata),
+      .setup_base(setup_base[4]),
+      .entering(spectrum_mask),
+      .sample_valid(sample_valid),
+      .sample_advance(sample_advance),
+      .sample_time(sample_time),
+      .sample_masked(sample_masked)
+  );
 
 endmodule

@@ -40,16 +40,8 @@ module chl_sb2_tier_mask
   localparam int CUMULATIVE_W = 16;
   localparam int RAM_W = WORD_BITS + CUMULATIVE_W;
 
-  // Window count and threshold, as in the base
-  localparam int SPAN_W = DELAY_BITS + 1;
-  localparam int COUNT_W = SPAN_W;
-  localparam int FRAC_W = 8;
-  localparam int NIBBLE_W = FRAC_W / 2;
-  localparam int THRESHOLD_W = SPAN_W + FRAC_W;
-  localparam int PIECE_BITS = 16;
-  localparam int PIECES = WORD_BITS / PIECE_BITS;
-  localparam int PIECE_COUNT_W = $clog2(PIECE_BITS + 1);
-  localparam int BELOW_W = $clog2(WORD_BITS + 1);
+  // Window count, as in the base
+  localparam int COUNT_W = DELAY_BITS + 1;
   localparam int LEAD_COUNT_W = $clog2(LEAD + 1);
   localparam int PART_COUNT_W = $clog2(MAX_PART + 1);
 
@@ -84,32 +76,17 @@ module chl_sb2_tier_mask
   ring_word_t ram_rdata;
 
   // Trial set-up, indexed by cycles after the trial start
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The last two stages are observed by the bound checker only.
   logic [4:1] setup_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [RAM_ADDR_W-1:0] first_addr;
   logic [RAM_ADDR_W-1:0] second_addr;
-  logic [WORD_W-1:0] offset[1:4];
-  logic [SPAN_W-1:0] span_1;
-  logic [FRAC_W-1:0] frac_1;
-  logic [THRESHOLD_W-1:0] partial_high;
-  logic [THRESHOLD_W-1:0] partial_low;
-  logic [THRESHOLD_W-1:0] setup_threshold;
-  ring_word_t first_q;
-  logic [WORD_BITS-1:0] second_q;
+  logic [POS_W:0] lead;
+  logic signed [POS_W+1:0] start;
+  logic [RING_IDX_W-1:0] first_word;
+  logic [CUMULATIVE_W-1:0] first_preceding;
   logic [CUMULATIVE_W-1:0] first_before;
-  logic [PIECE_COUNT_W-1:0] piece_count[PIECES];
-  logic [BELOW_W-1:0] below_count;
-
-  // Next trial, and the trial being counted
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Observed by the bound checker only.
-  logic next_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [COUNT_W-1:0] next_count;
-  logic [THRESHOLD_W-1:0] next_threshold;
-  logic [OUTPUTS-1:0] next_leaving;
-  logic [COUNT_W-1:0] window_count;
-  logic [THRESHOLD_W-1:0] window_threshold;
-  logic [BLOCK_SPECTRA-1:0] leaving;
 
   function automatic logic [RAM_ADDR_W-1:0] ring_addr(logic [TIER_W-1:0] ring_tier,
                                                       logic [RING_IDX_W-1:0] word);
@@ -210,92 +187,49 @@ module chl_sb2_tier_mask
   );
 
   // Place the trial's window at the spectrum before its first one
-  always_ff @(posedge clk) begin
-    logic [POS_W:0] lead;
-    logic signed [POS_W+1:0] start;
-    logic [RING_IDX_W-1:0] first_word;
-    if (!rst_n) begin
-      setup_valid <= '0;
-    end else begin
-      setup_valid <= {setup_valid[3:1], trial_start};
-    end
+  always_comb begin
     lead  = (POS_W + 1)'(trial_delay) + (POS_W + 1)'(LEAD + 1);
     start = $signed({2'b0, pass_pos}) - $signed({1'b0, lead});
     if (start < 0) start = start + (POS_W + 2)'(RING_SPECTRA);
     first_word = RING_IDX_W'(start[POS_W-1:WORD_W]);
+  end
+
+  always_ff @(posedge clk) begin
     if (trial_start) begin
       first_addr <= ring_addr(pass_tier, first_word);
       second_addr <= ring_addr(
           pass_tier, first_word == RING_IDX_W'(RING_WORDS - 1) ? '0 : first_word + 1'b1
       );
-      offset[1] <= start[WORD_W-1:0];
-      span_1 <= SPAN_W'(trial_delay) + 1'b1;
-      frac_1 <= mask_frac;
-    end
-    for (int k = 2; k <= 4; k++) offset[k] <= offset[k-1];
-  end
-
-  // Scale the span by the fraction in two steps
-  always_ff @(posedge clk) begin
-    partial_high <= THRESHOLD_W'(span_1 * frac_1[FRAC_W-1:NIBBLE_W]);
-    partial_low <= THRESHOLD_W'(span_1 * frac_1[NIBBLE_W-1:0]);
-    setup_threshold <= (partial_high << NIBBLE_W) + partial_low;
-  end
-
-  // Register the two words as they return
-  always_ff @(posedge clk) begin
-    if (setup_valid[2]) first_q <= ram_rdata;
-    if (setup_valid[3]) second_q <= ram_rdata.masks;
-  end
-
-  // Count the masks of the first word up to the window's first spectrum
-  always_ff @(posedge clk) begin
-    logic [WORD_BITS-1:0] below;
-    below = first_q.masks & ({WORD_BITS{1'b1}} >> (WORD_W'(WORD_BITS - 1) - offset[3]));
-    for (int piece = 0; piece < PIECES; piece++) begin
-      piece_count[piece] <= PIECE_COUNT_W'($countones(below[piece*PIECE_BITS+:PIECE_BITS]));
-    end
-    first_before <= first_q.preceding;
-  end
-
-  always_comb begin
-    below_count = '0;
-    for (int piece = 0; piece < PIECES; piece++) below_count += BELOW_W'(piece_count[piece]);
-  end
-
-  // Hand the first window count to the next trial
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      next_valid <= 1'b0;
-    end else if (setup_valid[4]) begin
-      next_valid <= 1'b1;
-    end else if (sample_valid && sample_advance && sample_time == '0) begin
-      next_valid <= 1'b0;
     end
   end
 
+  // Take the count before the first word as it returns
   always_ff @(posedge clk) begin
-    if (setup_valid[4]) begin
-      next_count <= COUNT_W'(front_count - first_before - CUMULATIVE_W'(below_count));
-      next_threshold <= setup_threshold;
-      next_leaving <= OUTPUTS'({second_q, first_q.masks} >> offset[4]);
-    end
+    if (setup_valid[2]) first_preceding <= ram_rdata.preceding;
+    first_before <= first_preceding;
   end
 
-  // Slide the window by one spectrum per sample
-  always_ff @(posedge clk) begin
-    if (sample_valid && sample_advance) begin
-      if (sample_time == '0) begin
-        window_count <= next_count;
-        window_threshold <= next_threshold;
-        leaving <= BLOCK_SPECTRA'(next_leaving);
-      end else begin
-        window_count <= window_count + COUNT_W'(entering[sample_time]) -
-            COUNT_W'(leaving[sample_time]);
-      end
-    end
-  end
-
-  assign sample_masked = {window_count, BLOCK_W'(0)} > (COUNT_W + BLOCK_W)'(window_threshold);
+  // Count the window from the spectrum before the trial's first one
+  chl_sb2_window #(
+      .COUNT_BELOW(1'b1),
+      .LEAVING_W  (OUTPUTS)
+  ) u_window (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mask_frac(mask_frac),
+      .trial_start(trial_start),
+      .trial_delay(trial_delay),
+      .trial_offset(start[WORD_W-1:0]),
+      .trial_first_live(1'b1),
+      .trial_second_live(1'b1),
+      .setup_valid(setup_valid),
+      .ring_rdata(ram_rdata.masks),
+      .setup_base(COUNT_W'(front_count - first_before)),
+      .entering(entering),
+      .sample_valid(sample_valid),
+      .sample_advance(sample_advance),
+      .sample_time(sample_time),
+      .sample_masked(sample_masked)
+  );
 
 endmodule

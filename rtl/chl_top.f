@@ -54,6 +54,7 @@ rtl/chl_sb2.sv
 rtl/chl_sb2_load.sv
 rtl/chl_sb2_mask.sv
 rtl/chl_sb2_tier_mask.sv
+rtl/chl_sb2_window.sv
 rtl/chl_sb_buffer.sv
 rtl/chl_sb_delay.sv
 rtl/chl_sb_funnel.sv

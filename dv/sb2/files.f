@@ -19,6 +19,7 @@ rtl/chl_sb_funnel.sv
 rtl/chl_sb2_load.sv
 rtl/chl_sb2_mask.sv
 rtl/chl_sb2_tier_mask.sv
+rtl/chl_sb2_window.sv
 rtl/chl_sb2.sv
 rtl/chk/chl_sb2_chk.sv
 dv/sb2/tb_chl_sb2.sv
