@@ -644,17 +644,33 @@ module tb_chl_sb2
     else if (stage.start && stage.desc.tier == '0) blocks_started <= blocks_started + 1;
   end
 
-  // Report one stage-1 run result, as stage 1 does when its last burst is acknowledged
-  task automatic report_run(int block, int stream, bit run_failed);
+  // Write one stage-1 run result to the poison map, as stage 1 does when its last burst is
+  // acknowledged
+  task automatic send_run(int tier, int part, int block, int stream, bit run_failed);
     @(posedge clk);
     poison_valid   <= 1'b1;
+    poison_tier    <= TIER_W'(tier);
+    poison_part    <= TIER_PART_W'(part);
     poison_block   <= RECENT_W'(block);
     poison_coarse  <= $bits(poison_coarse)'(stream / NUM_SUBBANDS);
     poison_subband <= $bits(poison_subband)'(stream % NUM_SUBBANDS);
     poison_failed  <= run_failed;
-    run_history[block%S1_RECENT_BLOCKS][stream] = run_failed;
     @(posedge clk);
     poison_valid <= 1'b0;
+  endtask
+
+  // Return the poison port to the base pass after a series of tier results
+  task automatic end_tier_runs();
+    @(posedge clk);
+    poison_valid <= 1'b0;
+    poison_tier  <= '0;
+    poison_part  <= '0;
+  endtask
+
+  // Report one stage-1 run result of a base block
+  task automatic report_run(int block, int stream, bit run_failed);
+    run_history[block%S1_RECENT_BLOCKS][stream] = run_failed;
+    send_run(0, 0, block, stream, run_failed);
   endtask
 
   // Mark every run of every recent block as written without error
@@ -801,18 +817,126 @@ module tb_chl_sb2
     check(clean > 0, "some groups of these blocks are not flagged");
   endtask
 
+  // Running counts at the start of the pass under test
+  int clamp_mark;
+  int table_fault_mark;
+  longint issue_mark;
+
+  // Clear the results of the pass under test and mark the running counts
+  function automatic void start_results();
+    mask_flags = 0;
+    low_dm_mask_flags = 0;
+    foreach (got_flag[dm, t]) got_flag[dm][t] = 1'b0;
+    expect_dm = 0;
+    expect_time = 0;
+    mismatches = 0;
+    order_errors = 0;
+    sweep_errors = 0;
+    samples = 0;
+    block_clamp = 1'b0;
+    watchdog_mark = cycle;
+    read_requests = 0;
+    bad_requests = 0;
+    clamp_mark = clamp_events;
+    table_fault_mark = table_faults;
+    issue_mark = issue_cycles;
+  endfunction
+
+  // Offer one pass and take it off the port once the stage starts it
+  task automatic offer_pass(blk_desc_t desc);
+    @(posedge clk);
+    stage.desc  <= desc;
+    stage.avail <= 1'b1;
+    @(posedge clk iff stage.start);
+    stage.avail <= 1'b0;
+  endtask
+
+  // Run one pass to its done pulse and give its fault bits
+  task automatic drive_pass(blk_desc_t desc, longint nominal,
+                            output logic [FAULT_W-1:0] fault_bits);
+    longint start_cycle;
+    offer_pass(desc);
+    start_cycle = cycle;
+    @(posedge clk iff stage.done);
+    fault_bits = stage.fault;
+    $display("  done after %0d cycles, %0d compute cycles (%0d nominal)", cycle - start_cycle,
+             issue_cycles - issue_mark, nominal);
+  endtask
+
+  // Show the closest load write after a compute read, and start a new measure
+  function automatic void show_closest_write();
+    $display("  closest load write after a compute read of the same RAM: %0d cycles",
+             closest_write);
+    closest_write = -1;
+  endfunction
+
+  // Count the groups flagged by read errors and by failed runs, and clear the poison flags
+  function automatic void take_flagged_groups(output bit any_error, output int error_groups,
+                                              output int poison_groups);
+    any_error = 1'b0;
+    error_groups = 0;
+    foreach (group_error[i]) begin
+      any_error |= group_error[i];
+      error_groups += int'(group_error[i]);
+    end
+    poison_groups = 0;
+    foreach (group_poison[i]) poison_groups += int'(group_poison[i]);
+    last_poison = group_poison;
+    foreach (group_poison[i]) group_poison[i] = 1'b0;
+  endfunction
+
+  // Check the stream of samples and requests of the passes since start_results
+  function automatic void check_stream(int requests, int sample_count, longint compute_cycles);
+    check(read_requests == requests, $sformatf(
+          "%0d window requests, expected %0d", read_requests, requests));
+    check(bad_requests == 0, "window request fields");
+    check(samples == sample_count, $sformatf("%0d samples", samples));
+    check(order_errors == 0, $sformatf("%0d samples out of order or with wrong fields", order_errors
+          ));
+    check(mismatches == 0, $sformatf("%0d dedispersed samples differ", mismatches));
+    check(sweep_errors == 0, $sformatf("%0d samples with a wrong sweep", sweep_errors));
+    check(issue_cycles - issue_mark == compute_cycles, "compute cycle count");
+  endfunction
+
+  // Check the fault bits and the table fault pulses of one pass
+  function automatic void check_pass_faults(logic [FAULT_W-1:0] fault_bits, bit any_error);
+    check(fault_bits[FAULT_TABLE] == block_clamp, $sformatf(
+          "table fault %0b, expected %0b", fault_bits[FAULT_TABLE], block_clamp));
+    check(fault_bits[FAULT_RRESP] == any_error, "read error fault");
+    check(table_faults - table_fault_mark == int'(block_clamp), "table fault pulse count");
+  endfunction
+
+  // Reset the stage some cycles into the pass that the model follows, then check that every
+  // port is quiet
+  task automatic reset_in_pass(blk_desc_t desc, int delay);
+    int busy_ports;
+    watchdog_mark = cycle;
+    offer_pass(desc);
+    repeat (delay) @(posedge clk);
+    rst_n <= 1'b0;
+    forget_tiers();
+    forget_blocks();
+    @(posedge clk);
+    busy_ports = 0;
+    repeat (4) begin
+      @(posedge clk);
+      busy_ports += int'(s1_rd.req_valid) + int'(dd.valid) + int'(stage.start) +
+          int'(stage.done) + int'(events != '0) + int'(tier_clamp != '0) + int'(faults != '0);
+    end
+    check(busy_ports == 0, $sformatf("%0d port cycles active in reset", busy_ports));
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+  endtask
+
   // Run one block through the stage
   task automatic run_block(string name, longint index, longint history, bit bank, int s1_block,
                            bit fault, table_mode_e mode, int base, bit flush = 1'b0,
                            logic [BLOCK_SPECTRA-1:0] mask = '0, bit keep_tables = 1'b0);
     blk_desc_t desc;
-    int clamp_before;
-    int faults_before;
-    longint start_cycle;
-    longint issue_before;
     logic [FAULT_W-1:0] fault_bits;
     bit any_error;
     int error_groups;
+    int poison_groups;
 
     if (!keep_tables) fill_tables(bank, mode, base);
     foreach (group_error[i]) group_error[i] = 1'b0;
@@ -830,72 +954,25 @@ module tb_chl_sb2
     cfg.mask_frac = 8'(mask_frac);
     present_block(index, mask);
     build_mask_prefix();
-    mask_flags = 0;
-    low_dm_mask_flags = 0;
-    foreach (got_flag[dm, t]) got_flag[dm][t] = 1'b0;
+    start_results();
     probe_flag = 1'bx;
-    expect_dm = 0;
-    expect_time = 0;
-    mismatches = 0;
-    order_errors = 0;
-    sweep_errors = 0;
-    samples = 0;
-    block_clamp = 1'b0;
     $display("block %s: index %0d, history %0d, bank %0d, slot %0d, flush %0b, %0d masked spectra",
              name, index, history, bank, s1_block, flush, $countones(mask));
 
-    watchdog_mark = cycle;
-    read_requests = 0;
-    bad_requests  = 0;
-    clamp_before  = clamp_events;
-    faults_before = table_faults;
-    issue_before  = issue_cycles;
-
-    @(posedge clk);
-    stage.desc  <= desc;
-    stage.avail <= 1'b1;
-    @(posedge clk iff stage.start);
-    stage.avail <= 1'b0;
-    start_cycle = cycle;
-    @(posedge clk iff stage.done);
-    fault_bits = stage.fault;
-    $display("  done after %0d cycles, %0d compute cycles (%0d nominal)", cycle - start_cycle,
-             issue_cycles - issue_before, COMPUTE_CYCLES);
-    $display("  closest load write after a compute read of the same RAM: %0d cycles",
-             closest_write);
-    closest_write = -1;
+    drive_pass(desc, COMPUTE_CYCLES, fault_bits);
+    show_closest_write();
     repeat (2) @(posedge clk);
 
-    any_error = 1'b0;
-    error_groups = 0;
-    foreach (group_error[i]) begin
-      any_error |= group_error[i];
-      error_groups += int'(group_error[i]);
-    end
+    take_flagged_groups(any_error, error_groups, poison_groups);
     if (error_groups > 0) $display("  %0d groups flagged by read errors", error_groups);
-    error_groups = 0;
-    foreach (group_poison[i]) error_groups += int'(group_poison[i]);
-    if (error_groups > 0) $display("  %0d groups flagged by failed stage-1 runs", error_groups);
-    last_poison = group_poison;
-    foreach (group_poison[i]) group_poison[i] = 1'b0;
+    if (poison_groups > 0) $display("  %0d groups flagged by failed stage-1 runs", poison_groups);
     if (mask_flags > 0) begin
       $display("  %0d samples flagged by the masked fraction, %0d in coarse group 0", mask_flags,
                low_dm_mask_flags);
     end
-    check(read_requests == NUM_COARSE * NUM_SUBBANDS, $sformatf(
-          "%0d window requests, expected %0d", read_requests, NUM_COARSE * NUM_SUBBANDS));
-    check(bad_requests == 0, "window request fields");
-    check(samples == NUM_DMS * BLOCK_SPECTRA, $sformatf("%0d samples", samples));
-    check(order_errors == 0, $sformatf("%0d samples out of order or with wrong fields", order_errors
-          ));
-    check(mismatches == 0, $sformatf("%0d dedispersed samples differ", mismatches));
-    check(sweep_errors == 0, $sformatf("%0d samples with a wrong sweep", sweep_errors));
-    check(issue_cycles - issue_before == COMPUTE_CYCLES, "compute cycle count");
-    check(fault_bits[FAULT_TABLE] == block_clamp, $sformatf(
-          "table fault %0b, expected %0b", fault_bits[FAULT_TABLE], block_clamp));
-    check(fault_bits[FAULT_RRESP] == any_error, "read error fault");
-    check(clamp_events - clamp_before == int'(block_clamp), "clamp event count");
-    check(table_faults - faults_before == int'(block_clamp), "table fault pulse count");
+    check_stream(NUM_COARSE * NUM_SUBBANDS, NUM_DMS * BLOCK_SPECTRA, COMPUTE_CYCLES);
+    check_pass_faults(fault_bits, any_error);
+    check(clamp_events - clamp_mark == int'(block_clamp), "clamp event count");
     $display("  %0d passed, %0d failed so far", passed, failed);
   endtask
 
@@ -984,8 +1061,6 @@ module tb_chl_sb2
     blk_desc_t desc[2];
     logic [FAULT_W-1:0] fault_bits[2];
     longint done_cycle;
-    longint issue_before;
-    int clamp_before;
     int timeouts_before;
     bit second_error;
 
@@ -1009,23 +1084,9 @@ module tb_chl_sb2
     cfg.mask_frac = 8'(mask_frac);
     present_block(index, '0);
     build_mask_prefix();
-    mask_flags = 0;
-    low_dm_mask_flags = 0;
-    expect_dm = 0;
-    expect_time = 0;
-    mismatches = 0;
-    order_errors = 0;
-    sweep_errors = 0;
-    samples = 0;
-    block_clamp = 1'b0;
+    start_results();
     $display("blocks %s: index %0d and %0d, slot %0d, restart %0b", name, index,
              index + BLOCK_SPECTRA, s1_block, restart);
-
-    watchdog_mark = cycle;
-    read_requests = 0;
-    bad_requests = 0;
-    clamp_before = clamp_events;
-    issue_before = issue_cycles;
     timeouts_before = timeouts;
 
     @(posedge clk);
@@ -1044,37 +1105,25 @@ module tb_chl_sb2
     @(posedge clk iff stage.done);
     fault_bits[1] = stage.fault;
     $display("  done, %0d compute cycles (%0d nominal), %0d runs timed out",
-             issue_cycles - issue_before, 2 * COMPUTE_CYCLES, timeouts - timeouts_before);
-    $display("  closest load write after a compute read of the same RAM: %0d cycles",
-             closest_write);
-    closest_write = -1;
+             issue_cycles - issue_mark, 2 * COMPUTE_CYCLES, timeouts - timeouts_before);
+    show_closest_write();
     repeat (2) @(posedge clk);
     second_error = 1'b0;
     foreach (group_error[i]) second_error |= group_error[i];
 
-    check(read_requests == 2 * NUM_COARSE * NUM_SUBBANDS, $sformatf(
-          "%0d window requests, expected %0d", read_requests, 2 * NUM_COARSE * NUM_SUBBANDS));
-    check(bad_requests == 0, "window request fields");
     check(!queued_valid, "the second block followed the first");
-    check(samples == 2 * NUM_DMS * BLOCK_SPECTRA, $sformatf("%0d samples", samples));
-    check(order_errors == 0, $sformatf("%0d samples out of order or with wrong fields", order_errors
-          ));
-    check(mismatches == 0, $sformatf("%0d dedispersed samples differ", mismatches));
-    check(sweep_errors == 0, $sformatf("%0d samples with a wrong sweep", sweep_errors));
-    check(issue_cycles - issue_before == 2 * COMPUTE_CYCLES, "compute cycle count");
+    check_stream(2 * NUM_COARSE * NUM_SUBBANDS, 2 * NUM_DMS * BLOCK_SPECTRA, 2 * COMPUTE_CYCLES);
     check(fault_bits[0][FAULT_TABLE] == first_clamp && fault_bits[1][FAULT_TABLE] == block_clamp,
           "table faults");
     check(fault_bits[0][FAULT_RRESP] == first_error && fault_bits[1][FAULT_RRESP] == second_error,
           "read error faults");
-    check(clamp_events - clamp_before == int'(first_clamp) + int'(block_clamp),
-          "clamp event count");
+    check(clamp_events - clamp_mark == int'(first_clamp) + int'(block_clamp), "clamp event count");
     $display("  %0d passed, %0d failed so far", passed, failed);
   endtask
 
   // Reset in the middle of a block, then check that every port is quiet
   task automatic reset_mid_block(int delay);
     blk_desc_t desc;
-    int busy_ports;
     fill_tables(1'b0, TABLES_PLAIN, 100);
     foreach (group_error[i]) group_error[i] = 1'b0;
     desc = '0;
@@ -1085,25 +1134,7 @@ module tb_chl_sb2
     expect_dm   = 0;
     expect_time = 0;
     $display("reset %0d cycles into a block", delay);
-    watchdog_mark = cycle;
-    @(posedge clk);
-    stage.desc  <= desc;
-    stage.avail <= 1'b1;
-    @(posedge clk iff stage.start);
-    stage.avail <= 1'b0;
-    repeat (delay) @(posedge clk);
-    rst_n <= 1'b0;
-    forget_blocks();
-    @(posedge clk);
-    busy_ports = 0;
-    repeat (4) begin
-      @(posedge clk);
-      busy_ports += int'(s1_rd.req_valid) + int'(dd.valid) + int'(stage.start) +
-          int'(stage.done) + int'(events != '0) + int'(faults != '0);
-    end
-    check(busy_ports == 0, $sformatf("%0d port cycles active in reset", busy_ports));
-    rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
+    reset_in_pass(desc, delay);
   endtask
 
 
@@ -1168,24 +1199,10 @@ module tb_chl_sb2
     $display("stale failures in the poison map of every tier slot use");
     for (int k = 1; k <= NUM_TIERS; k++) begin
       for (int u = 1; u < S1_RECENT_BLOCKS - S2_REACH_BLOCKS; u++) begin
-        for (int q = 0; q < TIER_STREAMS; q++) begin
-          @(posedge clk);
-          poison_valid   <= 1'b1;
-          poison_tier    <= TIER_W'(k);
-          poison_part    <= TIER_PART_W'(1);
-          poison_block   <= RECENT_W'(u);
-          poison_coarse  <= $bits(poison_coarse)'(q / NUM_SUBBANDS);
-          poison_subband <= $bits(poison_subband)'(q % NUM_SUBBANDS);
-          poison_failed  <= 1'b1;
-          @(posedge clk);
-          poison_valid <= 1'b0;
-        end
+        for (int q = 0; q < TIER_STREAMS; q++) send_run(k, 1, u, q, 1'b1);
       end
     end
-    @(posedge clk);
-    poison_valid <= 1'b0;
-    poison_tier  <= '0;
-    poison_part  <= '0;
+    end_tier_runs();
   endtask
 
   // Report the pass's stage-1 runs as stage 1 does, with the slot use of the pass, failing the
@@ -1203,23 +1220,11 @@ module tb_chl_sb2
       run_failed = 1'b0;
       foreach (tier_fail_streams[i]) if (tier_fail_streams[i] == q) run_failed = 1'b1;
       failures += int'(run_failed);
-      @(posedge clk);
-      poison_valid   <= 1'b1;
-      poison_tier    <= desc.tier;
-      poison_part    <= desc.s1_part;
-      poison_block   <= RECENT_W'(use_number);
-      poison_coarse  <= $bits(poison_coarse)'(q / NUM_SUBBANDS);
-      poison_subband <= $bits(poison_subband)'(q % NUM_SUBBANDS);
-      poison_failed  <= run_failed;
       if (desc.s1_part == '0) tier_slot_poison[tier-1][desc.s1_block][q] = run_failed;
       else tier_slot_poison[tier-1][desc.s1_block][q] |= run_failed;
-      @(posedge clk);
-      poison_valid <= 1'b0;
+      send_run(tier, int'(desc.s1_part), use_number, q, run_failed);
     end
-    @(posedge clk);
-    poison_valid <= 1'b0;
-    poison_tier  <= '0;
-    poison_part  <= '0;
+    end_tier_runs();
     if (failures > 0) begin
       $display("  %0d stage-1 runs of slot %0d part %0d failed", failures, desc.s1_block,
                desc.s1_part);
@@ -1270,18 +1275,18 @@ module tb_chl_sb2
     int part_sums;
     int factor;
     int outputs;
-    int clamp_before;
     int tier_clamp_before;
-    int faults_before;
-    longint start_cycle;
-    longint issue_before;
+    int error_groups;
+    int poison_groups;
     longint first;
+    longint compute_cycles;
     logic [FAULT_W-1:0] fault_bits;
     bit any_error;
 
     factor = 2 ** tier;
     part_sums = BLOCK_SPECTRA / factor;
     outputs = pass_outputs(tier);
+    compute_cycles = TIER_DMS * outputs / S2_LANES * NUM_SUBBANDS;
     desc = '0;
     desc.tier = TIER_W'(tier);
     desc.index = INDEX_W'(index);
@@ -1306,66 +1311,24 @@ module tb_chl_sb2
     current = desc;
     cfg.mask_frac = 8'(mask_frac);
     build_tier_prefix();
-    mask_flags = 0;
-    low_dm_mask_flags = 0;
-    foreach (got_flag[dm, t]) got_flag[dm][t] = 1'b0;
-    expect_dm = 0;
-    expect_time = 0;
-    mismatches = 0;
-    order_errors = 0;
-    sweep_errors = 0;
-    samples = 0;
-    block_clamp = 1'b0;
+    start_results();
+    tier_clamp_before = tier_clamp_pulses[tier-1];
     $display("tier %0d pass %s: J %0d, history %0d, bank %0d, slot %0d part %0d, flush %0b", tier,
              name, first, history, bank, desc.s1_block, desc.s1_part, flush);
 
-    watchdog_mark = cycle;
-    read_requests = 0;
-    bad_requests = 0;
-    clamp_before = clamp_events;
-    tier_clamp_before = tier_clamp_pulses[tier-1];
-    faults_before = table_faults;
-    issue_before = issue_cycles;
-
-    @(posedge clk);
-    stage.desc  <= desc;
-    stage.avail <= 1'b1;
-    @(posedge clk iff stage.start);
-    stage.avail <= 1'b0;
-    start_cycle = cycle;
-    @(posedge clk iff stage.done);
-    fault_bits = stage.fault;
-    $display("  done after %0d cycles, %0d compute cycles (%0d nominal)", cycle - start_cycle,
-             issue_cycles - issue_before, TIER_DMS * outputs / S2_LANES * NUM_SUBBANDS);
+    drive_pass(desc, compute_cycles, fault_bits);
     repeat (2) @(posedge clk);
 
-    any_error = 1'b0;
-    foreach (group_error[i]) begin
-      any_error |= group_error[i];
-      tier_error_groups += int'(group_error[i]);
-    end
-    foreach (group_poison[i]) tier_poison_groups += int'(group_poison[i]);
-    last_poison = group_poison;
-    foreach (group_poison[i]) group_poison[i] = 1'b0;
+    take_flagged_groups(any_error, error_groups, poison_groups);
+    tier_error_groups += error_groups;
+    tier_poison_groups += poison_groups;
     tier_mask_flags[tier-1] += mask_flags;
     if (mask_flags > 0) $display("  %0d samples flagged by the masked fraction", mask_flags);
-    check(read_requests == TIER_COARSE * NUM_SUBBANDS, $sformatf(
-          "%0d window requests, expected %0d", read_requests, TIER_COARSE * NUM_SUBBANDS));
-    check(bad_requests == 0, "window request fields");
-    check(samples == TIER_DMS * outputs, $sformatf("%0d samples", samples));
-    check(order_errors == 0, $sformatf("%0d samples out of order or with wrong fields", order_errors
-          ));
-    check(mismatches == 0, $sformatf("%0d dedispersed samples differ", mismatches));
-    check(sweep_errors == 0, $sformatf("%0d samples with a wrong sweep", sweep_errors));
-    check(issue_cycles - issue_before == TIER_DMS * outputs / S2_LANES * NUM_SUBBANDS,
-          "compute cycle count");
-    check(fault_bits[FAULT_TABLE] == block_clamp, $sformatf(
-          "table fault %0b, expected %0b", fault_bits[FAULT_TABLE], block_clamp));
-    check(fault_bits[FAULT_RRESP] == any_error, "read error fault");
-    check(clamp_events == clamp_before, "no base clamp event in a tier pass");
+    check_stream(TIER_COARSE * NUM_SUBBANDS, TIER_DMS * outputs, compute_cycles);
+    check_pass_faults(fault_bits, any_error);
+    check(clamp_events == clamp_mark, "no base clamp event in a tier pass");
     check(tier_clamp_pulses[tier-1] - tier_clamp_before == int'(block_clamp),
           "tier clamp event count");
-    check(table_faults - faults_before == int'(block_clamp), "table fault pulse count");
     check(bad_table_reads == 0, "table reads within the tier's tables");
     tier_position[tier-1] = (tier_position[tier-1] + part_sums) %
         (TIER_RING_BLOCKS[tier-1] * BLOCK_SPECTRA);
@@ -1375,7 +1338,6 @@ module tb_chl_sb2
   // Reset in the middle of a tier pass, then check that every port is quiet
   task automatic reset_mid_pass(int tier, int delay);
     blk_desc_t desc;
-    int busy_ports;
     desc = '0;
     desc.tier = TIER_W'(tier);
     desc.index = INDEX_W'(256 * 3000);
@@ -1392,26 +1354,7 @@ module tb_chl_sb2
     expect_dm = 0;
     expect_time = 0;
     $display("reset %0d cycles into a tier %0d pass", delay, tier);
-    watchdog_mark = cycle;
-    @(posedge clk);
-    stage.desc  <= desc;
-    stage.avail <= 1'b1;
-    @(posedge clk iff stage.start);
-    stage.avail <= 1'b0;
-    repeat (delay) @(posedge clk);
-    rst_n <= 1'b0;
-    forget_tiers();
-    forget_blocks();
-    @(posedge clk);
-    busy_ports = 0;
-    repeat (4) begin
-      @(posedge clk);
-      busy_ports += int'(s1_rd.req_valid) + int'(dd.valid) + int'(stage.start) +
-          int'(stage.done) + int'(events != '0) + int'(tier_clamp != '0) + int'(faults != '0);
-    end
-    check(busy_ports == 0, $sformatf("%0d port cycles active in reset", busy_ports));
-    rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
+    reset_in_pass(desc, delay);
   endtask
 
   // A stream of blocks with base and tier passes, every tier starting its stream at the first
