@@ -184,6 +184,7 @@ module chl_sb2_mask
   // Count the window from the first leaving spectrum on
   chl_sb2_window #(
       .COUNT_BELOW(1'b0),
+      .CHECK_LIVE (1'b1),
       .LEAVING_W  (BLOCK_SPECTRA)
   ) u_window (
       .clk(clk),

@@ -212,6 +212,7 @@ module chl_sb2_tier_mask
   // Count the window from the spectrum before the trial's first one
   chl_sb2_window #(
       .COUNT_BELOW(1'b1),
+      .CHECK_LIVE (1'b0),
       .LEAVING_W  (OUTPUTS)
   ) u_window (
       .clk(clk),

@@ -6,6 +6,8 @@ module chl_sb2_window
     // Count the first word below the window start and take it off the base count, rather than
     // count it above the start and add it
     parameter bit COUNT_BELOW = 1'b0,
+    // Zero the words of blocks that lie outside the run of consecutive blocks
+    parameter bit CHECK_LIVE = 1'b1,
     parameter int LEAVING_W = BLOCK_SPECTRA,
     localparam int DELAY_BITS = $clog2(DELAY2_MAX + 1),
     localparam int COUNT_W = DELAY_BITS + 1
@@ -16,8 +18,11 @@ module chl_sb2_window
     input logic trial_start,
     input logic [DELAY_BITS-1:0] trial_delay,
     input logic [BLOCK_W-1:0] trial_offset,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Not read without the live check
     input logic trial_first_live,
     input logic trial_second_live,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [4:1] setup_valid,
     input logic [BLOCK_SPECTRA-1:0] ring_rdata,
     input logic [COUNT_W-1:0] setup_base,
@@ -41,8 +46,11 @@ module chl_sb2_window
   logic [FRAC_W-1:0] frac_1;
   logic [SPAN_W-1:0] span_1;
   logic [BLOCK_W-1:0] offset[1:4];
-  logic first_live[1:4];
-  logic second_live[1:4];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The early stages are not read without the live check.
+  logic [4:1] first_live;
+  logic [4:1] second_live;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [THRESHOLD_W-1:0] partial_high;
   logic [THRESHOLD_W-1:0] partial_low;
   logic [THRESHOLD_W-1:0] setup_threshold;
@@ -63,7 +71,7 @@ module chl_sb2_window
   logic [THRESHOLD_W-1:0] window_threshold;
   logic [BLOCK_SPECTRA-1:0] leaving;
 
-  // Take the trial and carry its offset and live blocks along
+  // Take the trial and carry its offset along
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       setup_valid <= '0;
@@ -75,14 +83,23 @@ module chl_sb2_window
       span_1 <= SPAN_W'(trial_delay) + 1'b1;
       frac_1 <= mask_frac;
       offset[1] <= trial_offset;
-      first_live[1] <= trial_first_live;
-      second_live[1] <= trial_second_live;
     end
-    for (int k = 2; k <= 4; k++) begin
-      offset[k] <= offset[k-1];
-      first_live[k] <= first_live[k-1];
-      second_live[k] <= second_live[k-1];
+    for (int k = 2; k <= 4; k++) offset[k] <= offset[k-1];
+  end
+
+  // Carry the live blocks of the trial along
+  if (CHECK_LIVE) begin : g_live
+    always_ff @(posedge clk) begin
+      if (trial_start) begin
+        first_live[1]  <= trial_first_live;
+        second_live[1] <= trial_second_live;
+      end
+      first_live[4:2]  <= first_live[3:1];
+      second_live[4:2] <= second_live[3:1];
     end
+  end else begin : g_all_live
+    assign first_live  = '1;
+    assign second_live = '1;
   end
 
   // Scale the span by the fraction in two steps
