@@ -540,6 +540,7 @@ module tb;
   `include "chl_tier_tests.svh"
   `include "chl_tier_cases.svh"
   `include "chl_tier_target_tests.svh"
+  `include "chl_tier_storm_tests.svh"
 
   // Run the tier tests from an initial block of their own. The simulator builds each initial block
   // as one function, and with the tier tests inlined the main one took a single compiler process
@@ -555,6 +556,7 @@ module tb;
     run_tier_test(tier_test_name, known);
     if (!known) run_tier_case(tier_test_name, known);
     if (!known) run_tier_target_test(tier_test_name, known);
+    if (!known) run_tier_storm_test(tier_test_name, known);
     tier_test_known = known;
     tier_test_done  = 1'b1;
   end
