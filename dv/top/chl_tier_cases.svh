@@ -823,7 +823,15 @@ task automatic test_tier_live();
   fork
     source.run(0, 15 * BLOCK_SPECTRA);
     begin
-      // Tier 3 enabled from block 4
+      // Tier 3 enabled for block 1 only, then from block 4
+      tier_wait_spectrum(128);
+      tier_write_ctrl(7);
+      tier_wait_spectrum(BLOCK_SPECTRA + 64);
+      tier_expect_active(7, "tier 3 enabled for one block");
+      tier_wait_spectrum(BLOCK_SPECTRA + 128);
+      tier_write_ctrl(3);
+      tier_wait_spectrum(2 * BLOCK_SPECTRA + 64);
+      tier_expect_active(3, "tier 3 cleared after one block");
       tier_wait_spectrum(3 * BLOCK_SPECTRA + 128);
       tier_write_ctrl(7);
       tier_wait_spectrum(4 * BLOCK_SPECTRA + 64);
@@ -855,9 +863,9 @@ task automatic test_tier_live();
     end
   join
 
-  // Tier 1 misses blocks 11 and 12, tier 3 blocks 0 to 3. The carried cluster of the pulse at the end of block 10
+  // Tier 1 misses blocks 11 and 12, tier 3 blocks 0, 2 and 3. The carried cluster of the pulse at the end of block 10
   // is dropped, so that pulse may give a record only within block 10.
-  passes = '{13, 15, 11};
+  passes = '{13, 15, 12};
   tier_pulses[1].absent = 1;
   tier_finish(passes);
   foreach (records_seen[r]) begin
@@ -868,8 +876,9 @@ task automatic test_tier_live();
   check(tier_pass_seen(1, 10 * BLOCK_SPECTRA) && !tier_dd_count[1].exists(11 * BLOCK_SPECTRA
         ) && !tier_dd_count[1].exists(12 * BLOCK_SPECTRA) && tier_pass_seen(1, 13 * BLOCK_SPECTRA),
         "tier 1 passes around its disable");
-  check(!tier_dd_count[3].exists(3 * BLOCK_SPECTRA) && tier_pass_seen(3, 4 * BLOCK_SPECTRA),
-        "tier 3 passes around its enable");
+  check(!tier_dd_count[3].exists(0) && tier_pass_seen(3, BLOCK_SPECTRA) && !tier_dd_count[3].exists(2 * BLOCK_SPECTRA
+        ) && !tier_dd_count[3].exists(3 * BLOCK_SPECTRA) && tier_pass_seen(3, 4 * BLOCK_SPECTRA),
+        "tier 3 passes around its one-block enable and its enable");
 
   // Reset in mid-traffic with every tier on, then a new run without pulses gives no record
   tier_reset_run();
