@@ -727,6 +727,9 @@ task automatic test_tier_dms();
   end
   tier_add_pulse(2, 0, 14 * BLOCK_SPECTRA + 128, TIER_WIDTH, TIER_SNR, 1);
 
+  // Trial 0 of tier 1, the top of the base, after the last tier-1 pulse of the run's first half
+  tier_add_pulse(1, 0, 13 * BLOCK_SPECTRA + 128, TIER_WIDTH, TIER_SNR, 1);
+
   // A base pulse at a block end, carried over the tier passes into the next block
   tier_add_pulse(0, 3 * NUM_DMS / 8, 10 * BLOCK_SPECTRA - 6, 8, TIER_SNR, 0, 1);
 
