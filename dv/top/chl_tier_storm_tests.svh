@@ -10,8 +10,9 @@ localparam real TIER_STORM_FALSE_SNR = 8.0;
 
 // Tell whether a tier hit is a span hit of the base veto of the storm block
 //
-// The base veto sets every enabled tier's span at the last tier sample of the block, and the tier absorbs in its
-// pass of that block and the next one. Hit times count in tier samples from the pass's lead-in.
+// The base veto sets every enabled tier's span at the last tier sample of the block. The tier absorbs in its pass of
+// that block and the next one, and in any later pass in a trial whose sweep is shorter than SPAN_SWEEP tier samples,
+// which holds for every trial of these tables. Hit times count in tier samples from the pass's lead-in.
 function automatic bit tier_storm_span_hit(hit_t hit, longint unsigned storm_index);
   int tier = int'(hit.tier);
   longint span_end = longint'((storm_index + BLOCK_SPECTRA) >> tier) - 1;
@@ -19,7 +20,8 @@ function automatic bit tier_storm_span_hit(hit_t hit, longint unsigned storm_ind
   longint boxcar_first = hit_time - longint'(hit.sweep) - (longint'(1) << hit.width_code) + 1;
   bit absorbing = hit.block_index >= storm_index &&
       hit.block_index < storm_index + TIER_STORM_ABSORBING * BLOCK_SPECTRA;
-  return absorbing && boxcar_first <= span_end;
+  return (absorbing || int'(hit.sweep) < STORM_SPAN_SWEEP) && hit.block_index >= storm_index &&
+      boxcar_first <= span_end;
 endfunction
 
 // Count the span hits on the hit stream, base and tiers, and each tier's hits in the storm block
@@ -49,9 +51,9 @@ endfunction
 
 // Check that a train of impulses in one block is vetoed once, in the base pass, with every tier enabled
 //
-// The base veto sets the span of every tier, whose passes of the storm block and the next absorb the impulses, so
-// neither that block's tier passes nor any later pass is vetoed. The plateau of tier 2 reaches into its third pass
-// after the veto, block 14, which is the last block sent.
+// The base veto sets the span of every tier, whose passes of the storm block and the next absorb the impulses. The
+// plateau of tier 2 reaches into its third pass after the veto, block 14, the last block sent, where the sweep bound
+// keeps absorbing it. No tier pass is vetoed.
 task automatic test_tier_storm();
   int tiles[CASE_TIERS] = '{40, 28, 22};
   int passes[CASE_TIERS];
@@ -133,12 +135,15 @@ task automatic test_tier_storm();
   $display("[%0d] tb: %0d records, %0d vetoes, %0d above S/N %0.1f with no pulse", cycle, records_seen.size(), vetoes,
            unmatched, TIER_STORM_FALSE_SNR);
 
-  // Span hits of the base and of every tier's absorbing passes, against SPAN
+  // Span hits of the base and of the tiers, against SPAN
+  //
+  // The base raises no hit after the storm block at this size, so only the tiers, whose passes of the storm block
+  // follow the base veto, must hold span hits.
   expected_span = tier_storm_span_count(storm_index, storm_hits, span_hits);
   for (int k = 0; k <= CASE_TIERS; k++)
     $display("[%0d] tb: tier %0d: %0d hits in the storm block, %0d span hits", cycle, k, storm_hits[k], span_hits[k]);
   for (int k = 0; k <= TIER_STORM_SEARCHING; k++) begin
-    check(storm_hits[k] > 0 && span_hits[k] > 0, $sformatf(
+    check(storm_hits[k] > 0 && (k == 0 || span_hits[k] > 0), $sformatf(
           "tier %0d: %0d hits in the storm block and %0d span hits, the impulses must reach the search and be absorbed",
           k,
           storm_hits[k],
