@@ -595,8 +595,12 @@ Tier top-level tests below.
      - low
      - In a tier pass the run span is ``224 / D`` tier samples, 7/8 of the
        pass as in the base.
-     - Top ``tier_storm`` (``storm_impulse`` with all tiers on, one veto per
-       pass that holds the impulses). Not yet run.
+     - Top ``tier_storm`` (200 broadband impulses in block 12 with every
+       tier on, bit for bit against the model). The base pass is vetoed once
+       and no tier pass is vetoed, because the base veto's span absorbs
+       every tier hit of the storm block, so a storm counted in a tier pass
+       with its own run span is not reached at the top level. Fails in the
+       simulator on the reference model's tier span (see Known issues).
    * - T11
      - The plan gives the tier stage-2 window as 448 sums and adds deeper
        window buffers. A pass of ``64 + 256 / D`` outputs with a spread of
@@ -930,7 +934,7 @@ numbering and table sizes, tier noise within √2 of the base, the group spread
 of 512 tier trials within 128, no pass that mixes two banks, and the 36-slot
 tier stage-1 rings with the lead-in.
 
-**Tier top-level tests.** Four top-level tests run the tiers at the reduced
+**Tier top-level tests.** Five top-level tests run the tiers at the reduced
 size, bit for bit against the tier checker of the reference model, and
 check every record's tier fields (see the testbench's guide). They stand for
 the top-level tests that the rows name. ``tier_wrap`` covers T1 (the
@@ -943,9 +947,54 @@ T6 and T12. ``tier_slverr`` covers the top-level parts of T4 (SLVERR on one
 tier-3 burst) and T7 (SLVERR on the tier-1 stage-1 write of the second pass
 of a slot). ``tier_dms`` covers T5 and T8 (a pulse in each tier just before
 a restart in mid-block, each released once) and T9 (a base pulse carried
-over the tier passes, one record). T2 is a full-size latency run and T10 a
-storm run, and neither is written yet. All four pass in the simulator, as
-does ``tier_smoke`` (see Known issues).
+over the tier passes, one record). ``tier_storm`` covers T10 and V2. T2 is
+the full-size run ``make target-tier-latency``, which has not been run.
+
+The tier cases that the tests must hold are listed below with the test that
+holds each. The results of the runs are given in Known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Test
+   * - A pulse at the low, middle and top DM of each tier
+     - ``tier_dms``: trials 1, 32 and 62 of every tier, and trial 0 of
+       tiers 1 and 2 as boundary pulses. Trial 63 of tier 1 is trial 0 of
+       tier 2. Trial 63 of tiers 2 and 3 has no pulse of its own: a tier-2
+       pulse there falls in the super-block that forms tier 3's first
+       statistics, and a tier-3 one needs blocks past the end of the run.
+   * - A pulse at a tier boundary
+     - ``tier_dms``: trial 0 of tier 2 (the top of tier 1) in block 14 and
+       trial 0 of tier 1 (the top of the base) in block 13, each found in
+       either tier.
+   * - A pulse straddling a block boundary and a tier ring wrap
+     - ``tier_wrap``: one pulse per tier centred on the block start where
+       its ring wraps. ``tier_dms`` (base pulse across the end of block 9)
+       and ``tier_live`` (tier-1 pulse at the end of block 10) straddle a
+       block boundary without a wrap.
+   * - T1 ``tier_gap``
+     - ``tier_wrap``
+   * - T2 ``make target-tier-latency``
+     - None. It is a full-size run and has not been run.
+   * - T3 ``tier_context`` and ``tier_reset``
+     - ``tier_live``. The random clustering RAM is met in Verilator only.
+   * - T4 ``tier_poison`` and unit ``mem``
+     - ``tier_slverr`` (one failed tier-3 burst). The unit ``mem`` part is
+       not held, because the memory engine keeps no tier poison (see Known
+       issues).
+   * - T5 ``tier_restart``
+     - ``tier_dms``
+   * - A swap of tier tables while running
+     - ``tier_live`` (tier 1 thresholds, tier 2 DMF and tier 3 DMC, block 9)
+   * - A tier enabled and disabled while running
+     - ``tier_live``: tier 3 enabled for block 1 only and again from block 4,
+       tier 2 cleared and set within block 5, tier 1 off for blocks 11 and 12
+   * - SLVERR during a tier stage-2 window load
+     - ``tier_slverr`` (tier 1's coarse-group-0 window read of block 8)
+   * - A broadband impulse storm with every tier on
+     - ``tier_storm``
 
 Veto span
 ---------
@@ -986,8 +1035,13 @@ at full size.
      - high
      - A base storm veto sets the span of every enabled tier, and each tier
        absorbs only in its first two passes after it (Tier clustering).
-     - Not built: the tiers are not yet part of clustering. The top-level
-       storm test with every tier on is to come with them.
+     - Top ``tier_storm``: the base storm veto of block 12 sets the span of
+       tiers 1 and 2, whose passes of blocks 12 and 13 absorb all 23,151 of
+       their hits, tier 2's pass of block 14 absorbs the 3,546 hits of the
+       plateau by the sweep bound, and no tier pass is vetoed. Tier 3 has no
+       valid statistics before block 24 and raises no hit. Fails in the
+       simulator, because the reference model leaves out the sweep bound of
+       a tier span and vetoes tier 2's pass of block 14 (see Known issues).
    * - V3
      - With the whole sweep reach, one veto blinds each trial for about 16
        blocks at full size, and the held boxcar mean never follows the
@@ -1502,3 +1556,41 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   without comments and blank lines: ``chl_bxs.sv`` (818, grown with its tier
   passes), ``chl_ingest.sv`` (717) and ``chl_csr.sv`` (678, grown with the
   tier registers). None was split in this change.
+
+* ``tier_storm`` fails at seed 1 in the simulator (4 of 4,042,782 checks) on
+  the reference model's tier span. Its stimulus is 200 broadband impulses
+  of 3 sigma per channel over block 12, with every tier enabled,
+  ``ALPHA_SHIFT`` 12 and the clip opened. The
+  design gives one record, the storm veto of the base pass of block 12, and
+  ``SPAN`` 26,697. The hit stream holds exactly that many span hits by the
+  rule of Tier clustering: 7,721 and 7,605 in tier 1's passes of blocks 12
+  and 13, 3,729 and 4,096 in tier 2's, and 3,546 in tier 2's pass of block
+  14, where the plateau of the impulses still reaches and every trial's
+  sweep is under ``SPAN_SWEEP`` tier samples. The reference model absorbs
+  tier hits in the two passes after the veto only, so it counts ``SPAN``
+  23,151, takes the hits of tier 2's pass of block 14 as storm events and
+  expects a storm veto of that pass (``TIER2_VETO`` 1, ``TIER2_CANDIDATES``
+  1), which the design does not write. The fix of row V2 states the model's
+  rule, while Tier clustering in the interface specification applies the
+  sweep bound to the tiers as well. The model was left as it is, so the run
+  stays a known failure until the two are brought together. Under the rule
+  of row V2, tier 2's pass of block 14 is vetoed, which is the unprotected
+  tier pass that the row set out to avoid.
+
+* ``tier_storm`` places its storm in block 12, where tiers 1 and 2 search on
+  valid statistics. With the tier test tables tier 3 has none before block
+  24, and a storm there would double the run, so tier 3's span is set but
+  absorbs no hit at the top level.
+
+* The storm measure of a tier pass, with the run span of row T10, is not met
+  at the top level. Broadband impulses always give a base veto first, and
+  its span then absorbs every tier hit of the block, so no tier hit of a
+  storm is counted as an event.
+
+* No top-level test places a pulse at trial 63 of tier 2 or tier 3 (see
+  Tier top-level tests). The top pulses of ``tier_dms`` are at trial 62.
+
+* After the pulse at trial 0 of tier 1 was added to ``tier_dms`` and the
+  one-block enable of tier 3 to ``tier_live``, both pass in the simulator at
+  seed 1, ``tier_dms`` with 7,976,929 checks (the new pulse gives one record
+  in tier 1 and one in the base) and ``tier_live`` with 5,331,427.
