@@ -600,7 +600,8 @@ Tier top-level tests below.
        and no tier pass is vetoed, because the base veto's span absorbs
        every tier hit of the storm block, so a storm counted in a tier pass
        with its own run span is not reached at the top level. Fails in the
-       simulator on the reference model's tier span (see Known issues).
+       simulator and in Verilator on the reference model's tier span (see
+       Known issues).
    * - T11
      - The plan gives the tier stage-2 window as 448 sums and adds deeper
        window buffers. A pass of ``64 + 256 / D`` outputs with a spread of
@@ -1040,8 +1041,9 @@ at full size.
        their hits, tier 2's pass of block 14 absorbs the 3,546 hits of the
        plateau by the sweep bound, and no tier pass is vetoed. Tier 3 has no
        valid statistics before block 24 and raises no hit. Fails in the
-       simulator, because the reference model leaves out the sweep bound of
-       a tier span and vetoes tier 2's pass of block 14 (see Known issues).
+       simulator and in Verilator, because the reference model leaves out
+       the sweep bound of a tier span and vetoes tier 2's pass of block 14
+       (see Known issues).
    * - V3
      - With the whole sweep reach, one veto blinds each trial for about 16
        blocks at full size, and the held boxcar mean never follows the
@@ -1576,6 +1578,20 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   stays a known failure until the two are brought together. Under the rule
   of row V2, tier 2's pass of block 14 is vetoed, which is the unprotected
   tier pass that the row set out to avoid.
+
+* The Verilator run of ``tier_storm`` was made on a build of the test before
+  its span count took the sweep bound and before it stopped requiring span
+  hits of the base, because the top Verilator build took over an hour on the
+  shared machine. Its hit stream is identical to that of the simulator run
+  of the final test, and the design and model figures above are the same in
+  it. It fails 6 of 4,042,782 checks, the 4 above and the 2 of those
+  earlier checks, which the final test's rule clears when it is applied to
+  that hit stream.
+
+* ``tier_storm`` takes 140 processor seconds in the simulator and 232 in
+  Verilator, compile of the simulator included, against a budget of about
+  120 per simulator. The run cannot be shortened without losing tier 2's
+  statistics (valid from block 12) or tier 2's third pass after the storm.
 
 * ``tier_storm`` places its storm in block 12, where tiers 1 and 2 search on
   valid statistics. With the tier test tables tier 3 has none before block
