@@ -1607,6 +1607,8 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   Tier top-level tests). The top pulses of ``tier_dms`` are at trial 62.
 
 * After the pulse at trial 0 of tier 1 was added to ``tier_dms`` and the
-  one-block enable of tier 3 to ``tier_live``, both pass in the simulator at
-  seed 1, ``tier_dms`` with 7,976,929 checks (the new pulse gives one record
-  in tier 1 and one in the base) and ``tier_live`` with 5,331,427.
+  one-block enable of tier 3 to ``tier_live``, both pass at seed 1 in the
+  simulator and in Verilator. ``tier_dms`` gives 7,976,929 checks in both
+  (the new pulse gives one record in tier 1 and one in the base), and
+  ``tier_live`` 5,331,427 in the simulator and 5,332,028 in Verilator, where
+  the run after the reset starts from other memory contents.
