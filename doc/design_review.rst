@@ -1610,5 +1610,5 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   one-block enable of tier 3 to ``tier_live``, both pass at seed 1 in the
   simulator and in Verilator. ``tier_dms`` gives 7,976,929 checks in both
   (the new pulse gives one record in tier 1 and one in the base), and
-  ``tier_live`` 5,331,427 in the simulator and 5,332,028 in Verilator, where
-  the run after the reset starts from other memory contents.
+  ``tier_live`` 5,331,427 in the simulator and 5,332,028 in Verilator. The
+  cause of the difference in ``tier_live``'s count was not looked into.
