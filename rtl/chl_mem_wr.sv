@@ -353,7 +353,7 @@ module chl_mem_wr
 
   assign w_valid = !out_empty;
   assign w_data  = out_head[DATA_W-1:0];
-  assign w_strb  = out_head[DATA_W+:STRB_W];
+  assign w_strb  = w_valid ? out_head[DATA_W+:STRB_W] : '0;
   assign w_last  = out_head[OUT_W-1];
 
   // Accept responses from the first cycle after reset

@@ -438,6 +438,8 @@ module chl_mem_chk
   ));
   a_wstrb :
   assert property (wvalid |-> wstrb == aw_strobes[aw_head]);
+  a_wstrb_idle :
+  assert property (!wvalid |-> wstrb == '0);
 
   // One burst per ID, within the slot counts
   a_arid_range :
