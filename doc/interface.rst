@@ -915,6 +915,7 @@ The engine is the only AXI4 master of the block. Every burst is INCR
 (``AxBURST = 01``) of 32-byte beats (``AxSIZE = 5``), 1 to 8 beats long, at a
 beat-aligned address, and never crosses a 4 KB boundary. ``AxCACHE`` is 0011,
 ``AxPROT`` is 000 and ``WSTRB`` is all ones.
+While ``WVALID`` is low, ``WSTRB`` is 0.
 
 Read bursts use IDs 0 to 15 and write bursts IDs 0 to 7. An ID has at most one
 burst outstanding, so at most 16 reads and 8 writes are outstanding.
