@@ -1435,22 +1435,6 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   other units miss it too, and the miss stays listed with its figure. The
   full-size top, which is the size laid out, meets the clock (above).
 
-* ``make gate-xreset`` fails on the full-size netlist with the tiers wired
-  in. Bits 7 to 0 of ``m_axi_wstrb`` are unknown in every one of the 256
-  cycles after reset, while ``m_axi_wvalid`` is low, and every other control
-  output is known. Since the tier bursts write partial beats, the strobes
-  travel with the data through the write engine's output FIFO
-  (``chl_mem_fifo`` in ``chl_mem_wr``), whose entries have no reset, so the
-  strobes of an empty FIFO are unknown. The testbench counts
-  ``m_axi_wstrb`` as a control because the strobes were constant before the
-  tier writes. AXI reads the strobes only with ``WVALID`` high, so no
-  transfer is affected, but the test fails until the strobe field is reset
-  or the testbench treats the strobes as a payload, and neither was changed.
-  ``make gate-test`` fails on the same strobe bits alone (44,909 checks
-  passed and 2 failed). The strobes stay unknown for 97,793 cycles after
-  reset, until write bursts have filled every FIFO entry, and every
-  register, table, host and memory check of that run passes.
-
 * The unit runs of synthesis, layout and equivalence build the table read
   interface at its default widths (10 address bits, 16 data bits), because
   nothing sets the parameters of an interface port of a unit's top.

@@ -264,7 +264,7 @@ not again, and every other figure was measured on the design as it stands.
 | One candidate for the S/N 100 pulse of `bright` at `ALPHA_SHIFT` 12 | one record | 1.0: not met at full size (25 more records of its sweep); top `bright_alpha12` gives the one record at the reduced size | `make target-bright-alpha12` |
 | Stage 1 compute cycles per block | 262,144 | 262,144 (263,049 from start to done) | `make cycles` |
 | Stage 2 compute cycles per block | 262,144 | 262,144 (263,146 from start to done) | `make cycles` |
-| Synthesis, slow corner | 64 MHz | 670,630 cells (116,272 registers, 221 SRAM macros), 34.39 mm², clock met by 0.08 ns on the layout estimate, on the RTL with the tiers wired into `chl_top`, on ingest's path from `class_index` into `newest_plus`; 559,028 cells (102,234 registers), 28.45 mm² and 0.03 ns before the wiring. The only port-to-port paths are the three from `rst_n` to `s_axis_tready`, `m_axi_rready` and `m_axi_bready` that `syn/port_paths_allowed.txt` allows as the reset qualification, checked from every input port | `make synth` |
+| Synthesis, slow corner | 64 MHz | 671,963 cells (116,278 registers, 221 SRAM macros), 34.40 mm², clock met by 0.08 ns on the layout estimate, on the RTL with the tiers wired into `chl_top` and the write strobes held at 0 while `m_axi_wvalid` is low, on the path from the memory engine's write splitter (`gen_active`) into the output's candidate write data (`cand_wr.data`). Before the strobe change the run gave 670,630 cells (116,272 registers) and 34.39 mm², and before the wiring 559,028 cells (102,234 registers), 28.45 mm² and 0.03 ns. The only port-to-port paths are the three from `rst_n` to `s_axis_tready`, `m_axi_rready` and `m_axi_bready` that `syn/port_paths_allowed.txt` allows as the reset qualification, checked from every input port | `make synth` |
 | Stage 1, worst block with every tier (base pass and tier passes 1 to 3, each from start to done) | within the block time of 536,832 cycles | 396,086 cycles (73.8%): 262,979, 66,226, 33,439 and 33,442 | `make cycles` |
 | Stage 2, worst block with every tier | within the block time of 536,832 cycles | 478,371 cycles (89.1%): 263,146, 99,145, 66,260 and 49,820 | `make cycles` |
 | Full rate over 2,048 spectra with every tier enabled on the default tier tables | no overflow, no dropped spectrum, one pass of every tier per block | not run at full size (known issues); on the design before the tier wiring the reduced-size try ran to the end with `OVERFLOW` 0, `MISSING` 0 and 0 mismatches in 1,402,647 reference-model checks, and failed on `CONFIG.TIERS` 0 and 0 passes of each tier for 8 base blocks | `make target-rate`, `make tier-check-rate` |
@@ -274,7 +274,7 @@ not again, and every other figure was measured on the design as it stands.
 | Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 1.22 ns on the layout estimate (1,213,577 cells, 241,023 registers, 30.16 mm²), on the same RTL as `make synth` above, on ingest's classification path from `hdr_index` into `class_index`, and 17 of the other 19 worst endpoints lie in ingest's drain path (`drain_invalid`) and one in clustering. The normalizer's lane square, where the run before the wiring missed by 2.28 ns (1,113,638 cells, 227,048 registers, 26.79 mm²), has no failing endpoint now (known issues); port-to-port paths as at full size | `make synth-reduced` |
 | Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all twelve units routed with no DRC, worst setup +1.86 ns (`chl_sb2`) and worst hold +0.31 ns (`chl_clu`) over both corners; the tier unit, clustering, the corner turn, stage 1, the boxcar search, stage 2, the memory engine, the register block, the sequencer and the output laid out on their tier changes (stage 1 and the sequencer before their last small fixes, and sb2 and csr with the tier bits of the DMF read address cut off, known issues), ingest on the registered table read and norm at 1.0 | `make pnr` |
 | Equivalence of each routed unit | proved | not met: nine of twelve proved through the synthesized netlist, the tier unit, the corner turn, the memory engine, the sequencer and the output with their tier changes; clustering's synthesized netlist is proved equal to its RTL but its routed netlist was not compared; sb2 and csr with their tier parts gave no answer in the budget of 3,600 s, and only their routed netlists are proved equal to their synthesized ones (known issues) | `make equiv` |
-| Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | not met on the netlist of `make synth` above: bits 7 to 0 of `m_axi_wstrb` are unknown after reset while `m_axi_wvalid` is low, because the tier writes carry their strobes through an unreset FIFO, and every other control output is known (`gate-xreset` 0 passed, 2 failed; `gate-test` 44,909 passed, 2 failed, the two on the strobes). Every register, table, host and memory check of `gate-test` passes, with 512 packets counted and 2,048 time-major beats written (known issues). Both passed before the tier parts (1 passed, and 44,910 passed) | `make gate-xreset`, `make gate-test` |
+| Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | met on the netlist of `make synth` above: every control output is known in the 256 cycles after reset (`gate-xreset` 1 passed, 0 failed), and `gate-test` passes every register, table, host and memory check (44,910 passed, 0 failed), with 512 packets counted and 2,048 time-major beats written. Before the write strobes were held at 0 while idle, bits 7 to 0 of `m_axi_wstrb` were unknown after reset on the netlist with the tiers, and both runs failed on them alone (0 passed and 2 failed, and 44,909 passed and 2 failed) | `make gate-xreset`, `make gate-test` |
 | Line and branch coverage per RTL file | 90% | measured on the tree before the tiers were wired in, not since: every measured RTL file of `chl_top` passes on the data of the 14 unit testbenches and 25 of the 44 top-level coverage runs (the other 19 did not run in time): lines 94.2% (`chl_mem_addr`) to 100%, branches 92.5% (`chl_norm_lane`) to 100%, and every file passes on the unit data alone. The tier files `chl_bxs_tier`, `chl_sb1_pass`, `chl_sb2_tier_mask`, `chl_seq_tier` and `chl_mem_tier` are reached by their unit testbenches only, at 100% of lines and 97.6% to 100% of branches. `chl_tier`, then outside `chl_top`, reaches 100% of both in its own testbench. Interfaces, packages and assignment-only files are excluded for stated reasons | `make coverage COV_REPORT_FLAGS=--no-run` |
 | Cover points of the test plan | every point hit or waived with its reason | not measured in full, on the same tree: of 282 points, 254 are hit and 1 is waived on the same data, and each of the other 27 is listed in the plan as hit only by top-level tests whose runs did not finish. Every tier point is hit by the unit testbenches of the boxcar search and the register block | `make coverage COV_REPORT_FLAGS=--no-run` |
 | Mutants caught | 30, at most two waived | 101 of 101 rows passed on the tree before the last clustering fix and the tier fault cases: 97 killed by their unit tests, `m043` and `m041` proved equivalent (`formal/sb2_clamp`, `formal/seq_gap`), and `m002` and `m028` waived with their reasons. The seven rows added since (`m230`, `m231`, `m235` to `m239`) were killed in runs of their own rows (`dv/mutants/mutants.txt`) | `make mutants` |
