@@ -599,9 +599,8 @@ Tier top-level tests below.
        tier on, bit for bit against the model). The base pass is vetoed once
        and no tier pass is vetoed, because the base veto's span absorbs
        every tier hit of the storm block, so a storm counted in a tier pass
-       with its own run span is not reached at the top level. Fails in the
-       simulator and in Verilator on the reference model's tier span (see
-       Known issues).
+       with its own run span is not reached at the top level (see Known
+       issues). Passes in the simulator.
    * - T11
      - The plan gives the tier stage-2 window as 448 sums and adds deeper
        window buffers. A pass of ``64 + 256 / D`` outputs with a spread of
@@ -1034,16 +1033,19 @@ at full size.
      - A base storm veto leaves the tier passes unprotected, and a tier span
        with the whole sweep reach would blind a tier for 31 to 124 blocks.
      - high
-     - A base storm veto sets the span of every enabled tier, and each tier
-       absorbs only in its first two passes after it (Tier clustering).
+     - A base storm veto sets the span of every enabled tier. Each tier
+       absorbs in its first two passes after it, and later only in trials
+       whose sweep is under ``SPAN_SWEEP`` tier samples, as row V8 gives for
+       the base (Tier clustering).
      - Top ``tier_storm``: the base storm veto of block 12 sets the span of
        tiers 1 and 2, whose passes of blocks 12 and 13 absorb all 23,151 of
        their hits, tier 2's pass of block 14 absorbs the 3,546 hits of the
        plateau by the sweep bound, and no tier pass is vetoed. Tier 3 has no
-       valid statistics before block 24 and raises no hit. Fails in the
-       simulator and in Verilator, because the reference model leaves out
-       the sweep bound of a tier span and vetoes tier 2's pass of block 14
-       (see Known issues).
+       valid statistics before block 24 and raises no hit. The test first
+       failed on the reference model, which left out the sweep bound of a
+       tier span and expected a veto of tier 2's pass of block 14. The model
+       now follows Tier clustering, and the test passes in the simulator
+       (4,042,781 checks).
    * - V3
      - With the whole sweep reach, one veto blinds each trial for about 16
        blocks at full size, and the held boxcar mean never follows the
@@ -1612,34 +1614,15 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   EQ_RUN=unit_csr`` proved the synthesized netlist equal to the RTL in 146 s
   and the routed netlist equal to the synthesized one in 32 s. The RTL before
   the split, synthesized the same way, gives the same 78,343 cells.
-* ``tier_storm`` fails at seed 1 in the simulator (4 of 4,042,782 checks) on
-  the reference model's tier span. Its stimulus is 200 broadband impulses
-  of 3 sigma per channel over block 12, with every tier enabled,
-  ``ALPHA_SHIFT`` 12 and the clip opened. The
-  design gives one record, the storm veto of the base pass of block 12, and
-  ``SPAN`` 26,697. The hit stream holds exactly that many span hits by the
-  rule of Tier clustering: 7,721 and 7,605 in tier 1's passes of blocks 12
-  and 13, 3,729 and 4,096 in tier 2's, and 3,546 in tier 2's pass of block
-  14, where the plateau of the impulses still reaches and every trial's
-  sweep is under ``SPAN_SWEEP`` tier samples. The reference model absorbs
-  tier hits in the two passes after the veto only, so it counts ``SPAN``
-  23,151, takes the hits of tier 2's pass of block 14 as storm events and
-  expects a storm veto of that pass (``TIER2_VETO`` 1, ``TIER2_CANDIDATES``
-  1), which the design does not write. The fix of row V2 states the model's
-  rule, while Tier clustering in the interface specification applies the
-  sweep bound to the tiers as well. The model was left as it is, so the run
-  stays a known failure until the two are brought together. Under the rule
-  of row V2, tier 2's pass of block 14 is vetoed, which is the unprotected
-  tier pass that the row set out to avoid.
-
-* The Verilator run of ``tier_storm`` was made on a build of the test before
-  its span count took the sweep bound and before it stopped requiring span
-  hits of the base, because the top Verilator build took over an hour on the
-  shared machine. Its hit stream is identical to that of the simulator run
-  of the final test, and the design and model figures above are the same in
-  it. It fails 6 of 4,042,782 checks, the 4 above and the 2 of those
-  earlier checks, which the final test's rule clears when it is applied to
-  that hit stream.
+* ``tier_storm`` (200 broadband impulses of 3 sigma per channel over block
+  12, every tier enabled) first failed on the reference model: it absorbed
+  tier hits in the two tier passes after a storm veto only, while Tier
+  clustering also applies the sweep bound to a tier span. It therefore
+  expected a storm veto of tier 2's pass of block 14, whose 3,546 plateau
+  hits the design absorbs. The model now keeps a tier's span for the rest of
+  the stream, as for the base, and the test passes in the simulator with
+  ``SPAN`` 26,697, the count of span hits on the hit stream (4,042,781
+  checks). Its Verilator run was made before this change.
 
 * ``tier_storm`` takes 140 processor seconds in the simulator and 232 in
   Verilator, compile of the simulator included, against a budget of about

@@ -3686,9 +3686,10 @@ package chl_model_pkg;
     bit context_valid;
     longint unsigned context_stamp;
 
-    // Veto span in tier samples and the absorbing passes left
+    // Veto span in tier samples, the absorbing passes left, and whether a span is set in the stream
     longint span_end;
     int span_passes;
+    bit span_valid;
     bit absorbing;
     int span_hits;
 
@@ -3703,6 +3704,7 @@ package chl_model_pkg;
       context_stamp = 0;
       span_end = 0;
       span_passes = 0;
+      span_valid = 0;
       absorbed = 0;
     endfunction
 
@@ -3717,6 +3719,7 @@ package chl_model_pkg;
     function void span_set(longint last);
       span_end = last;
       span_passes = SPAN_BLOCKS;
+      span_valid = 1;
     endfunction
 
     // Restore or drop the context, then reopen or queue the carried clusters
@@ -3735,7 +3738,10 @@ package chl_model_pkg;
       storm = 0;
       vetoed = 0;
       span_hits = 0;
-      if (stream_start) span_passes = 0;
+      if (stream_start) begin
+        span_passes = 0;
+        span_valid  = 0;
+      end
       absorbing = span_passes > 0;
       queue.delete();
       queued_now.delete();
@@ -3795,7 +3801,8 @@ package chl_model_pkg;
       int free_slot;
       bit is_event;
       block_hits++;
-      if (absorbing && hit_time - sweep - (longint'(1) << code) + 1 <= span_end) begin
+      // Past the absorbing passes only a trial with a short sweep absorbs, as in the base
+      if ((absorbing || (span_valid && sweep < SPAN_SWEEP)) && hit_time - sweep - (longint'(1) << code) + 1 <= span_end) begin
         span_hits++;
         void'(storm_event(dm, hit_time, code, 1));
         return;
