@@ -595,8 +595,12 @@ Tier top-level tests below.
      - low
      - In a tier pass the run span is ``224 / D`` tier samples, 7/8 of the
        pass as in the base.
-     - Top ``tier_storm`` (``storm_impulse`` with all tiers on, one veto per
-       pass that holds the impulses). Not yet run.
+     - Top ``tier_storm`` (200 broadband impulses in block 12 with every
+       tier on, bit for bit against the model). The base pass is vetoed once
+       and no tier pass is vetoed, because the base veto's span absorbs
+       every tier hit of the storm block, so a storm counted in a tier pass
+       with its own run span is not reached at the top level (see Known
+       issues). Passes in the simulator.
    * - T11
      - The plan gives the tier stage-2 window as 448 sums and adds deeper
        window buffers. A pass of ``64 + 256 / D`` outputs with a spread of
@@ -930,7 +934,7 @@ numbering and table sizes, tier noise within √2 of the base, the group spread
 of 512 tier trials within 128, no pass that mixes two banks, and the 36-slot
 tier stage-1 rings with the lead-in.
 
-**Tier top-level tests.** Four top-level tests run the tiers at the reduced
+**Tier top-level tests.** Five top-level tests run the tiers at the reduced
 size, bit for bit against the tier checker of the reference model, and
 check every record's tier fields (see the testbench's guide). They stand for
 the top-level tests that the rows name. ``tier_wrap`` covers T1 (the
@@ -943,9 +947,54 @@ T6 and T12. ``tier_slverr`` covers the top-level parts of T4 (SLVERR on one
 tier-3 burst) and T7 (SLVERR on the tier-1 stage-1 write of the second pass
 of a slot). ``tier_dms`` covers T5 and T8 (a pulse in each tier just before
 a restart in mid-block, each released once) and T9 (a base pulse carried
-over the tier passes, one record). T2 is a full-size latency run and T10 a
-storm run, and neither is written yet. All four pass in the simulator, as
-does ``tier_smoke`` (see Known issues).
+over the tier passes, one record). ``tier_storm`` covers T10 and V2. T2 is
+the full-size run ``make target-tier-latency``, which has not been run.
+
+The tier cases that the tests must hold are listed below with the test that
+holds each. The results of the runs are given in Known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Test
+   * - A pulse at the low, middle and top DM of each tier
+     - ``tier_dms``: trials 1, 32 and 62 of every tier, and trial 0 of
+       tiers 1 and 2 as boundary pulses. Trial 63 of tier 1 is trial 0 of
+       tier 2. Trial 63 of tiers 2 and 3 has no pulse of its own: a tier-2
+       pulse there falls in the super-block that forms tier 3's first
+       statistics, and a tier-3 one needs blocks past the end of the run.
+   * - A pulse at a tier boundary
+     - ``tier_dms``: trial 0 of tier 2 (the top of tier 1) in block 14 and
+       trial 0 of tier 1 (the top of the base) in block 13, each found in
+       either tier.
+   * - A pulse straddling a block boundary and a tier ring wrap
+     - ``tier_wrap``: one pulse per tier centred on the block start where
+       its ring wraps. ``tier_dms`` (base pulse across the end of block 9)
+       and ``tier_live`` (tier-1 pulse at the end of block 10) straddle a
+       block boundary without a wrap.
+   * - T1 ``tier_gap``
+     - ``tier_wrap``
+   * - T2 ``make target-tier-latency``
+     - None. It is a full-size run and has not been run.
+   * - T3 ``tier_context`` and ``tier_reset``
+     - ``tier_live``. The random clustering RAM is met in Verilator only.
+   * - T4 ``tier_poison`` and unit ``mem``
+     - ``tier_slverr`` (one failed tier-3 burst). The unit ``mem`` part is
+       not held, because the memory engine keeps no tier poison (see Known
+       issues).
+   * - T5 ``tier_restart``
+     - ``tier_dms``
+   * - A swap of tier tables while running
+     - ``tier_live`` (tier 1 thresholds, tier 2 DMF and tier 3 DMC, block 9)
+   * - A tier enabled and disabled while running
+     - ``tier_live``: tier 3 enabled for block 1 only and again from block 4,
+       tier 2 cleared and set within block 5, tier 1 off for blocks 11 and 12
+   * - SLVERR during a tier stage-2 window load
+     - ``tier_slverr`` (tier 1's coarse-group-0 window read of block 8)
+   * - A broadband impulse storm with every tier on
+     - ``tier_storm``
 
 Veto span
 ---------
@@ -984,10 +1033,19 @@ at full size.
      - A base storm veto leaves the tier passes unprotected, and a tier span
        with the whole sweep reach would blind a tier for 31 to 124 blocks.
      - high
-     - A base storm veto sets the span of every enabled tier, and each tier
-       absorbs only in its first two passes after it (Tier clustering).
-     - Not built: the tiers are not yet part of clustering. The top-level
-       storm test with every tier on is to come with them.
+     - A base storm veto sets the span of every enabled tier. Each tier
+       absorbs in its first two passes after it, and later only in trials
+       whose sweep is under ``SPAN_SWEEP`` tier samples, as row V8 gives for
+       the base (Tier clustering).
+     - Top ``tier_storm``: the base storm veto of block 12 sets the span of
+       tiers 1 and 2, whose passes of blocks 12 and 13 absorb all 23,151 of
+       their hits, tier 2's pass of block 14 absorbs the 3,546 hits of the
+       plateau by the sweep bound, and no tier pass is vetoed. Tier 3 has no
+       valid statistics before block 24 and raises no hit. The test first
+       failed on the reference model, which left out the sweep bound of a
+       tier span and expected a veto of tier 2's pass of block 14. The model
+       now follows Tier clustering, and the test passes in the simulator
+       (4,042,781 checks).
    * - V3
      - With the whole sweep reach, one veto blinds each trial for about 16
        blocks at full size, and the held boxcar mean never follows the
@@ -1202,9 +1260,18 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   and the miss stays listed with the best figure. The reduced-size top is
   not laid out, because its small RAMs become flops.
 
-* ``make synth`` meets 64 MHz with only 0.03 ns to spare on its layout
-  estimate, and runs of nearly the same RTL have moved by about 0.15 ns.
-  Every unit meets the clock after routing, and the top is not laid out as a
+* ``make synth`` with the tiers wired into ``chl_top`` meets 64 MHz with only
+  0.08 ns to spare on its layout estimate (670,630 cells, of which 116,272
+  are registers, 34.39 mm²), on ingest's path from ``class_index`` into
+  ``newest_plus``, and runs of nearly the same RTL have moved by about
+  0.15 ns. The timing of the same netlist with ideal clocks and wire loads by
+  fan-out gives -2.76 ns, from ``rst_n`` into the upper bits of the register
+  block's event counters. A report of every endpoint that fails in that
+  timing, run by hand outside the make targets, gives 1,503: 1,376 in the
+  window registers of clustering's ``u_close`` (worst -1.62 ns, from
+  ``swap_count``), 64 in the register block, 61 in the boxcar search
+  (-0.50 ns) and 2 in stage 1 (-0.66 ns), and none in the normalizer. Every
+  unit meets the clock after routing, and the top is not laid out as a
   whole.
 
 * The floating-point model's detection check on the dump of top
@@ -1397,17 +1464,34 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   blocks of a pulse, so a false record near a pulse is left to the reference
   model, which compares every record.
 
-* ``make synth-reduced`` with the tier parts of stage 2, the memory engine,
-  the register file, the sequencer, the corner turn and the output misses
-  64 MHz by 2.28 ns on its layout estimate (1,113,638 cells, of which 227,048
-  are registers, area 26,787,984), and the synthesis check fails the target
-  for it. The path runs in the normalizer, from its lane state
-  (``u_norm.state_q[1][139]``) into the carry-save square of lane 1
-  (``u_square.sum_word[19]``), and the 20 worst endpoints all lie there. The
-  normalizer is not among the changed units, so no fix was tried. Its RTL is
-  unchanged since earlier runs that missed by 0.26 to 1.02 ns elsewhere, so
-  the worst path at this size still moves between runs. The port-to-port
-  check passes with the three allowed reset paths.
+* ``make synth-reduced`` with the tiers wired into ``chl_top`` misses 64 MHz
+  by 1.22 ns on its layout estimate (1,213,577 cells, of which 241,023 are
+  registers, area 30,163,729), and the synthesis check fails the target for
+  it. The worst path runs in ingest's classifier, from ``hdr_index`` into the
+  upper bits of ``class_index``. At this size synthesis builds the repeated
+  modules apart and takes the slack from a timing of the whole design with
+  ideal clocks, where the estimate of the top module alone meets the clock
+  by 0.05 ns. A timing report of every failing endpoint on this netlist, run
+  by hand outside the make targets, gives 280 endpoints in six units:
+  clustering 178 (worst -0.98 ns, into the window bounds of ``u_close``),
+  ingest 71 (-1.22 ns, the classifier and the drain path from ``newest``
+  into ``drain_invalid``), stage 1 7 (-0.75 ns), the memory engine 4
+  (-0.57 ns), the sequencer 14 (-0.27 ns) and the boxcar search 6
+  (-0.11 ns). None lies in the normalizer. The port-to-port check passes
+  with the three allowed reset paths.
+
+* The run of ``make synth-reduced`` before the tiers were wired in missed by
+  2.28 ns in the normalizer, from its lane state (``u_norm.state_q[1][139]``)
+  into the carry-save square of lane 1 (``u_square.sum_word[19]``). The lane
+  RTL is unchanged since, and the same square now has no failing endpoint, so
+  that path moved with the rest of the netlist and was not a path of the
+  lane that cannot meet the clock. In the lane, built apart, the latest path
+  from a port into a register has 1.6 ns to spare. Both misses are below
+  the 15% of the period at which synthesis gives the clock up and relaxes
+  every path, so no far-missed path relaxes the clock in either run. No RTL
+  change was tried, because no fix in one unit can meet the clock while five
+  other units miss it too, and the miss stays listed with its figure. The
+  full-size top, which is the size laid out, meets the clock (above).
 
 * The unit runs of synthesis, layout and equivalence build the table read
   interface at its default widths (10 address bits, 16 data bits), because
@@ -1502,3 +1586,65 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   without comments and blank lines: ``chl_bxs.sv`` (818, grown with its tier
   passes), ``chl_ingest.sv`` (717) and ``chl_csr.sv`` (678, grown with the
   tier registers). None was split in this change.
+
+* The register block and ingest are now split below the limit of about 600
+  lines of logic. ``chl_csr.sv`` (314 lines of logic) keeps the table
+  address, the swap notes, the status and the read multiplexer, and
+  instantiates the access path ``chl_csr_apb`` (117), the registers
+  ``chl_csr_regs`` (101), the counters and the tables. The register map
+  moved into ``chl_csr_pkg`` (242). ``chl_ingest.sv`` (424) keeps the window
+  and its release and restart control, and instantiates the parser
+  ``chl_ingest_parse`` (180), the classifier ``chl_ingest_class`` (125) and
+  the output stage ``chl_ingest_out`` (87). ``chl_bxs.sv`` is still past the
+  limit.
+
+* The segmented index functions of ingest moved into the package
+  ``chl_ingest_pkg``, because the window control and the classifier both use
+  them, and the function that joins the halves of a ring base moved into
+  ``chl_csr_pkg``. Verilator records no line or branch point in a package, so
+  these bodies are excluded from line and branch coverage and no coverage
+  figure covers them, although every ingest and register test runs them.
+
+* The two items above on the table read widths and on the missing answer of
+  ``make equiv`` no longer hold for the register block. After its split it
+  was synthesized inside its wrapper, which builds the table reads at the
+  widths of ``chl_top`` and sets ``TIERS_BUILT`` as ``chl_top`` does, and
+  ``make pnr PNR_UNITS=csr`` routed it with no DRC and with 1.27 ns of setup
+  and 0.45 ns of hold slack as the worst over both corners. ``make equiv
+  EQ_RUN=unit_csr`` proved the synthesized netlist equal to the RTL in 146 s
+  and the routed netlist equal to the synthesized one in 32 s. The RTL before
+  the split, synthesized the same way, gives the same 78,343 cells.
+* ``tier_storm`` (200 broadband impulses of 3 sigma per channel over block
+  12, every tier enabled) first failed on the reference model: it absorbed
+  tier hits in the two tier passes after a storm veto only, while Tier
+  clustering also applies the sweep bound to a tier span. It therefore
+  expected a storm veto of tier 2's pass of block 14, whose 3,546 plateau
+  hits the design absorbs. The model now keeps a tier's span for the rest of
+  the stream, as for the base, and the test passes in the simulator with
+  ``SPAN`` 26,697, the count of span hits on the hit stream (4,042,781
+  checks). Its Verilator run was made before this change.
+
+* ``tier_storm`` takes 140 processor seconds in the simulator and 232 in
+  Verilator, compile of the simulator included, against a budget of about
+  120 per simulator. The run cannot be shortened without losing tier 2's
+  statistics (valid from block 12) or tier 2's third pass after the storm.
+
+* ``tier_storm`` places its storm in block 12, where tiers 1 and 2 search on
+  valid statistics. With the tier test tables tier 3 has none before block
+  24, and a storm there would double the run, so tier 3's span is set but
+  absorbs no hit at the top level.
+
+* The storm measure of a tier pass, with the run span of row T10, is not met
+  at the top level. Broadband impulses always give a base veto first, and
+  its span then absorbs every tier hit of the block, so no tier hit of a
+  storm is counted as an event.
+
+* No top-level test places a pulse at trial 63 of tier 2 or tier 3 (see
+  Tier top-level tests). The top pulses of ``tier_dms`` are at trial 62.
+
+* After the pulse at trial 0 of tier 1 was added to ``tier_dms`` and the
+  one-block enable of tier 3 to ``tier_live``, both pass at seed 1 in the
+  simulator and in Verilator. ``tier_dms`` gives 7,976,929 checks in both
+  (the new pulse gives one record in tier 1 and one in the base), and
+  ``tier_live`` 5,331,427 in the simulator and 5,332,028 in Verilator. The
+  cause of the difference in ``tier_live``'s count was not looked into.
