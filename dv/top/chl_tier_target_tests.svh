@@ -312,6 +312,15 @@ task automatic target_tier_configure();
     $display("tb: tier %0d rings: time-major at 0x%0h, %0d tiles, stage 1 at 0x%0h, %0d blocks", k + 1,
              target_tier_tm_base[k], target_tier_tm_tiles[k], target_tier_s1_base[k], TARGET_TIER_S1_BLOCKS);
   end
+
+  // Allow the partial beats of the tier time-major rings in the memory model
+  u_mem.partial_ranges.delete();
+  for (int k = 0; k < TARGET_TIERS; k++) begin
+    chl_error_range range = new();
+    range.low  = target_tier_tm_base[k];
+    range.high = target_tier_tm_base[k] + longint'(target_tier_tm_tiles[k]) * NUM_CHANNELS * BEAT_BYTES - 1;
+    u_mem.partial_ranges.push_back(range);
+  end
   host.load_tables(tables);
   target_tier_load_tables();
   host.write_ok(TARGET_TIER_CTRL, (1 << TARGET_TIERS) - 1);
