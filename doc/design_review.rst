@@ -1476,13 +1476,47 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   (``OVERFLOW`` 321 and 384 in ``tier_live`` and ``tier_slverr``), because
   the tier passes of stage 1 are bound by their tile loads at this size.
 
-* The tier targets (``make target-rate`` with every tier enabled, ``make
-  target-tier-detect`` and ``make target-tier-latency``) have not been run
-  at full size. At the speed of the reduced-size runs the two tier runs would
-  take about 17 and 8 hours, and the faults above would fail them. ``make
-  cycles`` gives the worst block with every tier at 73.8% of the block time
-  in stage 1 and 89.1% in stage 2, summed from the passes as the stage
-  testbenches run them one at a time.
+* The tier targets were run at full size on the testbench built with ``make
+  build/targets/vl/top/sim``, seed 1. ``make target-rate`` with every tier
+  enabled ran to its end (2,048 spectra, 5,096,791 cycles, 29.5 minutes of
+  wall time) and fails on the memory model's check of ``WSTRB`` alone.
+  ``OVERFLOW``, ``MISSING`` and the incomplete, duplicate, stale and timeout
+  counters read 0, ``TIER_CTRL.ACTIVE`` reads 111, each tier searched 8 passes
+  for the 8 base blocks with no table clamp, and the reference model and its
+  tier checker gave 0 mismatches in 13,632,565 checks. Stage 1 with every
+  tier, which row T13 expects to be bound by memory, therefore kept up with the
+  full rate in this run. The run made no hit, record or trigger, so it does not
+  load the boxcar search, clustering or the output.
+
+  The memory model flagged every partial beat of the tier time-major rings,
+  65,536 per tier and 196,608 in all, each with the strobe of its tier part
+  (16, 8 or 4 bytes). The specification allows these beats (Tier time-major
+  rings). The tier tests give the memory model the three rings as ranges where
+  a partial ``WSTRB`` is allowed, and the targets' own configuration of the
+  rings does not, so ``make target-rate``, ``make target-tier-detect`` and
+  ``make target-tier-latency`` all print these errors and fail on them. The
+  bytes are still stored by their strobes, and the tier checker compares every
+  tier ring beat with the model, so the other figures of the run stand.
+
+  ``make target-tier-latency`` and ``make target-tier-detect`` were each
+  stopped after 20 minutes of wall time, at cycle 2,800,000 of about 91.3
+  million and at cycle 4,100,000 of about 184.7 million, before any planned
+  pulse. Over their last 10 minutes they ran 1,840 and 2,890 cycles a second
+  with 0.3 and 0.4 of a core on the shared machine, which would give the whole
+  runs about 14 and 18 hours. The detection run made 6,830 cycles a second of
+  processor time over its last 10 minutes, so the two runs would take about
+  3.7 and 7.5 hours on a core of their own. That rate fell as the first blocks
+  filled the pipeline (7,610 over the whole detection run), and no hit or
+  record had yet been made, so the later blocks may run slower still.
+
+  ``perf record`` for one minute on each run put 58% to 59% of the samples in
+  the code that Verilator generates for the design and the testbench's clocked
+  blocks (clustering's cluster table alone 3%), and 6% more in its arithmetic
+  helpers. Its run-time library, which schedules the testbench's timed tasks
+  and holds their class handles, took 27%, the testbench's bus models 4% to 5%
+  and the reference model with its tier checker 3%. The design, not the
+  reference model, therefore sets the speed. Tier detection and tier latency
+  at full size are not measured.
 
 * The full-size ``make target-rate`` figure (0 mismatches in 11,531,287
   checks) was measured with every tier disabled, before the test was changed
