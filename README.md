@@ -267,9 +267,9 @@ not again, and every other figure was measured on the design as it stands.
 | Synthesis, slow corner | 64 MHz | 559,028 cells (102,234 registers), 28.45 mm², clock met by 0.03 ns on the layout estimate, on the RTL with the tier parts of sb2, mem, csr, seq, ctt and out but before the tiers were wired in, clustering's tier part and the corner turn's one-burst runs (540,825 cells and 27.77 mm² before the tier parts); not run since. The only port-to-port paths are the three from `rst_n` to `s_axis_tready`, `m_axi_rready` and `m_axi_bready` that `syn/port_paths_allowed.txt` allows as the reset qualification, checked from every input port | `make synth` |
 | Stage 1, worst block with every tier (base pass and tier passes 1 to 3, each from start to done) | within the block time of 536,832 cycles | 396,086 cycles (73.8%): 262,979, 66,226, 33,439 and 33,442 | `make cycles` |
 | Stage 2, worst block with every tier | within the block time of 536,832 cycles | 478,371 cycles (89.1%): 263,146, 99,145, 66,260 and 49,820 | `make cycles` |
-| Full rate over 2,048 spectra with every tier enabled on the default tier tables | no overflow, no dropped spectrum, one pass of every tier per block | not run at full size (known issues); on the design before the tier wiring the reduced-size try ran to the end with `OVERFLOW` 0, `MISSING` 0 and 0 mismatches in 1,402,647 reference-model checks, and failed on `CONFIG.TIERS` 0 and 0 passes of each tier for 8 base blocks | `make target-rate`, `make tier-check-rate` |
-| Tier detection: 30 pulses of float S/N 10 or more in each tier's DM range, with the impairments of `target-detect` | at least 95% found in each tier, at most 2 unmatched candidates above 8 sigma | not run at full size; the reduced-size try was stopped before its end (known issues) | `make target-tier-detect` |
-| Latency of base and tier records, with a tier pulse at a block start and at a block end in each tier | within 1,280 spectra | not run at full size; the reduced-size try was stopped before its end (known issues) | `make target-tier-latency` |
+| Full rate over 2,048 spectra with every tier enabled on the default tier tables | no overflow, no dropped spectrum, one pass of every tier per block | not met, on the testbench's memory check alone: the run reached its end with `OVERFLOW` 0, `MISSING` 0, no incomplete, duplicate, stale or timed-out spectrum, 8 passes of each tier for 8 base blocks, no table clamp and 0 mismatches in 13,632,565 reference-model checks, but the memory model flagged all 196,608 partial beats of the tier time-major rings, which the target does not give it as allowed (known issues). 5,096,791 cycles in 29.5 minutes of wall time | `make target-rate` |
+| Tier detection: 30 pulses of float S/N 10 or more in each tier's DM range, with the impairments of `target-detect` | at least 95% found in each tier, at most 2 unmatched candidates above 8 sigma | not measured: the full-size run was stopped after 20 minutes, at cycle 4,100,000 of about 184.7 million, before any pulse. At its speed the whole run would take about 18 hours on the shared machine, or 7.5 on a core of its own. The reduced-size try was stopped before its end (known issues) | `make target-tier-detect` |
+| Latency of base and tier records, with a tier pulse at a block start and at a block end in each tier | within 1,280 spectra | not measured: the full-size run was stopped after 20 minutes, at cycle 2,800,000 of about 91.3 million, before any pulse. At its speed the whole run would take about 14 hours on the shared machine, or 3.7 on a core of its own. The reduced-size try was stopped before its end (known issues) | `make target-tier-latency` |
 | Synthesis of clustering with its tier passes, slow corner | 64 MHz | 134,946 cells (20,586 registers), clock met by 0.16 ns on the layout estimate; 114,119 cells and 0.92 ns before the tier passes, and 121,845 cells before the split of clustering | `make synth-unit UNIT=clu` |
 | Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 2.28 ns on the layout estimate (1,113,638 cells, 26.79 mm²), in the normalizer's lane square, whose RTL the tiers do not change, on the same RTL as `make synth` above; before the tier parts 0.33 ns on ingest's drain path (1,143,648 cells), and the best run 0.26 ns on the memory engine's write splitter (known issues); port-to-port paths as at full size | `make synth-reduced` |
 | Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all twelve units routed with no DRC, worst setup +1.86 ns (`chl_sb2`) and worst hold +0.31 ns (`chl_clu`) over both corners; the tier unit, clustering, the corner turn, stage 1, the boxcar search, stage 2, the memory engine, the register block, the sequencer and the output laid out on their tier changes (stage 1 and the sequencer before their last small fixes, and sb2 and csr with the tier bits of the DMF read address cut off, known issues), ingest on the registered table read and norm at 1.0 | `make pnr` |
