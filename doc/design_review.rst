@@ -1496,7 +1496,12 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   rings does not, so ``make target-rate``, ``make target-tier-detect`` and
   ``make target-tier-latency`` all print these errors and fail on them. The
   bytes are still stored by their strobes, and the tier checker compares every
-  tier ring beat with the model, so the other figures of the run stand.
+  tier ring beat with the model, so the other figures of the run stand. In a
+  copy of the testbench that gives the three rings to the memory model in the
+  target's configuration, as the tier tests do, ``make target-rate`` passed
+  with 0 failed of 17,545,048 checks (3,557,136 of them the memory model's),
+  the same cycle count and the same reference-model figures, in 621 s of wall
+  time on a core of its own. That change is not in this tree.
 
   ``make target-tier-latency`` and ``make target-tier-detect`` were each
   stopped after 20 minutes of wall time, at cycle 2,800,000 of about 91.3
