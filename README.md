@@ -267,7 +267,7 @@ not again, and every other figure was measured on the design as it stands.
 | Synthesis, slow corner | 64 MHz | 559,028 cells (102,234 registers), 28.45 mm², clock met by 0.03 ns on the layout estimate, on the RTL with the tier parts of sb2, mem, csr, seq, ctt and out but before the tiers were wired in, clustering's tier part and the corner turn's one-burst runs (540,825 cells and 27.77 mm² before the tier parts); not run since. The only port-to-port paths are the three from `rst_n` to `s_axis_tready`, `m_axi_rready` and `m_axi_bready` that `syn/port_paths_allowed.txt` allows as the reset qualification, checked from every input port | `make synth` |
 | Stage 1, worst block with every tier (base pass and tier passes 1 to 3, each from start to done) | within the block time of 536,832 cycles | 396,086 cycles (73.8%): 262,979, 66,226, 33,439 and 33,442 | `make cycles` |
 | Stage 2, worst block with every tier | within the block time of 536,832 cycles | 478,371 cycles (89.1%): 263,146, 99,145, 66,260 and 49,820 | `make cycles` |
-| Full rate over 2,048 spectra with every tier enabled on the default tier tables | no overflow, no dropped spectrum, one pass of every tier per block | not met, on the testbench's memory check alone: the run reached its end with `OVERFLOW` 0, `MISSING` 0, no incomplete, duplicate, stale or timed-out spectrum, 8 passes of each tier for 8 base blocks, no table clamp and 0 mismatches in 13,632,565 reference-model checks, but the memory model flagged all 196,608 partial beats of the tier time-major rings, which the target does not give it as allowed (known issues). 5,096,791 cycles in 29.5 minutes of wall time | `make target-rate` |
+| Full rate over 2,048 spectra with every tier enabled on the default tier tables | no overflow, no dropped spectrum, one pass of every tier per block | not met, on the testbench's memory check alone: the run reached its end with `OVERFLOW` 0, `MISSING` 0, no incomplete, duplicate, stale or timed-out spectrum, 8 passes of each tier for 8 base blocks, no table clamp and 0 mismatches in 13,632,565 reference-model checks, but the memory model flagged all 196,608 partial beats of the tier time-major rings, which the target does not give it as allowed (known issues). 5,096,791 cycles in 29.5 minutes of wall time. A copy of the testbench that allows them passes (known issues) | `make target-rate` |
 | Tier detection: 30 pulses of float S/N 10 or more in each tier's DM range, with the impairments of `target-detect` | at least 95% found in each tier, at most 2 unmatched candidates above 8 sigma | not measured: the full-size run was stopped after 20 minutes, at cycle 4,100,000 of about 184.7 million, before any pulse. At its speed the whole run would take about 18 hours on the shared machine, or 7.5 on a core of its own. The reduced-size try was stopped before its end (known issues) | `make target-tier-detect` |
 | Latency of base and tier records, with a tier pulse at a block start and at a block end in each tier | within 1,280 spectra | not measured: the full-size run was stopped after 20 minutes, at cycle 2,800,000 of about 91.3 million, before any pulse. At its speed the whole run would take about 14 hours on the shared machine, or 3.7 on a core of its own. The reduced-size try was stopped before its end (known issues) | `make target-tier-latency` |
 | Synthesis of clustering with its tier passes, slow corner | 64 MHz | 134,946 cells (20,586 registers), clock met by 0.16 ns on the layout estimate; 114,119 cells and 0.92 ns before the tier passes, and 121,845 cells before the split of clustering | `make synth-unit UNIT=clu` |
