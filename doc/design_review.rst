@@ -1264,7 +1264,8 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   0.08 ns to spare on its layout estimate (670,630 cells, of which 116,272
   are registers, 34.39 mm²), on ingest's path from ``class_index`` into
   ``newest_plus``, and runs of nearly the same RTL have moved by about
-  0.15 ns. The timing of the same netlist with ideal clocks and wire loads by
+  0.15 ns. The run after the write strobes were held at zero while idle gave
+  671,963 cells and again 0.08 ns, on the memory engine's write splitter. The timing of the same netlist with ideal clocks and wire loads by
   fan-out gives -2.76 ns, from ``rst_n`` into the upper bits of the register
   block's event counters. A report of every endpoint that fails in that
   timing, run by hand outside the make targets, gives 1,503: 1,376 in the
@@ -1493,28 +1494,16 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   other units miss it too, and the miss stays listed with its figure. The
   full-size top, which is the size laid out, meets the clock (above).
 
-* The unit runs of synthesis, layout and equivalence build the table read
-  interface at its default widths (10 address bits, 16 data bits), because
-  nothing sets the parameters of an interface port of a unit's top.
-  ``chl_top`` gives the DMF read 12 address bits, so in the unit runs of
-  ``chl_sb2`` and ``chl_csr`` the tier bits of that address are lost: stage 2
-  drives only its low 10 bits, and the register block reads bits 11 and 10
-  past the end of its port, whose value synthesis picks. The layout and
-  equivalence figures of these two units are therefore of that build, not of
-  the units as ``chl_top`` connects them. ``make synth`` and ``make
-  synth-reduced`` build them at the widths of ``chl_top``.
-
-* ``make equiv`` gives no answer for ``chl_sb2`` and ``chl_csr`` with their
-  tier parts, so neither unit is proved equal to its RTL. The proof of the
-  synthesized netlist against the RTL ran out of its budget of 1,800 s on
-  both, and of 3,600 s on a second run (``EQUIV_BUDGET_S=3600``). On the register
-  block a difference may rest on the tier address bits that it reads past
-  the end of its port in the unit build (above). The
-  routed netlist of each was proved equal to its synthesized one. The same
-  units before their tier parts were proved in under a minute, and the runs
-  here had about a quarter of a core each on a loaded machine. A run that
-  lets unreset registers take any value after reset was not tried, because
-  it proves less and gave no answer on stage 2 before.
+* The unit runs of synthesis, layout and equivalence take a wrapper with
+  flat ports as their top for every unit with table reads (stage 1, stage 2,
+  the boxcar search, the normalizer and the register block, under
+  ``syn/unit``), which builds each table read interface at the widths of
+  ``chl_top`` and passes the unit the parameters ``chl_top`` gives it. Before
+  the wrappers the unit runs built that interface at its default widths (10
+  address bits, 16 data bits), so the tier bits of the DMF read address of
+  stage 2 and the register block were lost, and the equivalence of both gave
+  no answer. Both are now laid out and proved in their wrappers (see the
+  tools guide).
 
 * The tier target runs take the tier checker of the top-level tier tests,
   which compares every tier sample, hit and tier ring beat with the
@@ -1621,21 +1610,25 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
 
 * The top-level tier tests add 10 runs to ``make test``, so the CI run takes
   longer than before the tiers (see the README's run time).
-* Three RTL files are past the split at about 600 lines of logic, counted
-  without comments and blank lines: ``chl_bxs.sv`` (818, grown with its tier
-  passes), ``chl_ingest.sv`` (717) and ``chl_csr.sv`` (678, grown with the
-  tier registers). None was split in this change.
-
-* The register block and ingest are now split below the limit of about 600
-  lines of logic. ``chl_csr.sv`` (314 lines of logic) keeps the table
-  address, the swap notes, the status and the read multiplexer, and
-  instantiates the access path ``chl_csr_apb`` (117), the registers
-  ``chl_csr_regs`` (101), the counters and the tables. The register map
-  moved into ``chl_csr_pkg`` (242). ``chl_ingest.sv`` (424) keeps the window
-  and its release and restart control, and instantiates the parser
-  ``chl_ingest_parse`` (180), the classifier ``chl_ingest_class`` (125) and
-  the output stage ``chl_ingest_out`` (87). ``chl_bxs.sv`` is still past the
-  limit.
+* The register block, ingest and the boxcar search are split below the
+  limit of about 600 lines of logic, with their ports and latency
+  unchanged. ``chl_csr.sv`` (314 lines of logic) keeps the table address,
+  the swap notes, the status and the read multiplexer, and instantiates the
+  access path ``chl_csr_apb`` (117), the registers ``chl_csr_regs`` (101),
+  the counters and the tables. The register map moved into ``chl_csr_pkg``
+  (242). ``chl_ingest.sv`` (424) keeps the window and its release and restart
+  control, and instantiates the parser ``chl_ingest_parse`` (180), the
+  classifier ``chl_ingest_class`` (125) and the output stage
+  ``chl_ingest_out`` (87). ``chl_bxs.sv`` (261) keeps the stream control,
+  block slots, veto span and tier rules, and instantiates the search path
+  ``chl_bxs_search`` (381) and the hit queue ``chl_bxs_queue`` (245). No
+  split is proved equal to the RTL before it: the unit tests give the same
+  check counts (and for the boxcar search the same simulator log, line for
+  line), and side-by-side runs of the old and new RTL on random inputs gave
+  no mismatch for ingest and the register block. An equivalence run of the
+  split boxcar search against the RTL before it gave no answer in 1,500 s,
+  because the register names changed with the hierarchy. Each split unit is
+  laid out and proved equal to its own RTL.
 
 * The segmented index functions of ingest moved into the package
   ``chl_ingest_pkg``, because the window control and the classifier both use
@@ -1643,25 +1636,6 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   ``chl_csr_pkg``. Verilator records no line or branch point in a package, so
   these bodies are excluded from line and branch coverage and no coverage
   figure covers them, although every ingest and register test runs them.
-
-* The two items above on the table read widths and on the missing answer of
-  ``make equiv`` no longer hold for the register block. After its split it
-  was synthesized inside its wrapper, which builds the table reads at the
-  widths of ``chl_top`` and sets ``TIERS_BUILT`` as ``chl_top`` does, and
-  ``make pnr PNR_UNITS=csr`` routed it with no DRC and with 1.27 ns of setup
-  and 0.45 ns of hold slack as the worst over both corners. ``make equiv
-  EQ_RUN=unit_csr`` proved the synthesized netlist equal to the RTL in 146 s
-  and the routed netlist equal to the synthesized one in 32 s. The RTL before
-  the split, synthesized the same way, gives the same 78,343 cells.
-* ``tier_storm`` (200 broadband impulses of 3 sigma per channel over block
-  12, every tier enabled) first failed on the reference model: it absorbed
-  tier hits in the two tier passes after a storm veto only, while Tier
-  clustering also applies the sweep bound to a tier span. It therefore
-  expected a storm veto of tier 2's pass of block 14, whose 3,546 plateau
-  hits the design absorbs. The model now keeps a tier's span for the rest of
-  the stream, as for the base, and the test passes in the simulator with
-  ``SPAN`` 26,697, the count of span hits on the hit stream (4,042,781
-  checks). Its Verilator run was made before this change.
 
 * ``tier_storm`` takes 140 processor seconds in the simulator and 232 in
   Verilator, compile of the simulator included, against a budget of about
