@@ -272,8 +272,8 @@ not again, and every other figure was measured on the design as it stands.
 | Latency of base and tier records, with a tier pulse at a block start and at a block end in each tier | within 1,280 spectra | not measured: the full-size run was stopped after 20 minutes, at cycle 2,800,000 of about 91.3 million, before any pulse. At its speed the whole run would take about 14 hours on the shared machine, or 3.7 on a core of its own. The reduced-size try was stopped before its end (known issues) | `make target-tier-latency` |
 | Synthesis of clustering with its tier passes, slow corner | 64 MHz | 134,946 cells (20,586 registers), clock met by 0.16 ns on the layout estimate; 114,119 cells and 0.92 ns before the tier passes, and 121,845 cells before the split of clustering | `make synth-unit UNIT=clu` |
 | Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 1.22 ns on the layout estimate (1,213,577 cells, 241,023 registers, 30.16 mm²), on the same RTL as `make synth` above, on ingest's classification path from `hdr_index` into `class_index`, and 17 of the other 19 worst endpoints lie in ingest's drain path (`drain_invalid`) and one in clustering. The normalizer's lane square, where the run before the wiring missed by 2.28 ns (1,113,638 cells, 227,048 registers, 26.79 mm²), has no failing endpoint now (known issues); port-to-port paths as at full size | `make synth-reduced` |
-| Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all twelve units routed with no DRC, worst setup +1.86 ns (`chl_sb2`) and worst hold +0.31 ns (`chl_clu`) over both corners; the tier unit, clustering, the corner turn, stage 1, the boxcar search, stage 2, the memory engine, the register block, the sequencer and the output laid out on their tier changes (stage 1 and the sequencer before their last small fixes, and sb2 and csr with the tier bits of the DMF read address cut off, known issues), ingest on the registered table read and norm at 1.0 | `make pnr` |
-| Equivalence of each routed unit | proved | not met: nine of twelve proved through the synthesized netlist, the tier unit, the corner turn, the memory engine, the sequencer and the output with their tier changes; clustering's synthesized netlist is proved equal to its RTL but its routed netlist was not compared; sb2 and csr with their tier parts gave no answer in the budget of 3,600 s, and only their routed netlists are proved equal to their synthesized ones (known issues) | `make equiv` |
+| Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all twelve units routed with no DRC, worst setup +1.27 ns (`chl_csr`) and worst hold +0.32 ns (`chl_ctt`) over both corners, on the RTL as it stands: stage 1, stage 2, the boxcar search, the normalizer and the register block inside wrappers that build their table reads at the widths of `chl_top`, ingest, the register block and the boxcar search after their split, stage 2 and the sequencer after their shared window and descriptor, the memory engine with its idle write strobes at zero, and the tier unit, clustering, the corner turn and the output on their tier changes | `make pnr` |
+| Equivalence of each routed unit | proved | all twelve routed units proved equal to their RTL through the synthesized netlist (both jobs of `make equiv`), on the same RTL as the layout row; stage 2 and the register block, which gave no answer before their wrappers, in 66 s and 146 s, and clustering's routed netlist for the first time | `make equiv` |
 | Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | met on the netlist of `make synth` above: every control output is known in the 256 cycles after reset (`gate-xreset` 1 passed, 0 failed), and `gate-test` passes every register, table, host and memory check (44,910 passed, 0 failed), with 512 packets counted and 2,048 time-major beats written. Before the write strobes were held at 0 while idle, bits 7 to 0 of `m_axi_wstrb` were unknown after reset on the netlist with the tiers, and both runs failed on them alone (0 passed and 2 failed, and 44,909 passed and 2 failed) | `make gate-xreset`, `make gate-test` |
 | Line and branch coverage per RTL file | 90% | measured on the tree before the tiers were wired in, not since: every measured RTL file of `chl_top` passes on the data of the 14 unit testbenches and 25 of the 44 top-level coverage runs (the other 19 did not run in time): lines 94.2% (`chl_mem_addr`) to 100%, branches 92.5% (`chl_norm_lane`) to 100%, and every file passes on the unit data alone. The tier files `chl_bxs_tier`, `chl_sb1_pass`, `chl_sb2_tier_mask`, `chl_seq_tier` and `chl_mem_tier` are reached by their unit testbenches only, at 100% of lines and 97.6% to 100% of branches. `chl_tier`, then outside `chl_top`, reaches 100% of both in its own testbench. Interfaces, packages and assignment-only files are excluded for stated reasons | `make coverage COV_REPORT_FLAGS=--no-run` |
 | Cover points of the test plan | every point hit or waived with its reason | not measured in full, on the same tree: of 282 points, 254 are hit and 1 is waived on the same data, and each of the other 27 is listed in the plan as hit only by top-level tests whose runs did not finish. Every tier point is hit by the unit testbenches of the boxcar search and the register block | `make coverage COV_REPORT_FLAGS=--no-run` |
