@@ -175,7 +175,7 @@ def main():
     builds = {}
     for spec in args.build:
         name, target = spec.split("=", 1)
-        builds[name] = Job(name, target, build=True)
+        builds[name] = Job(name, target, build=True, expected=times.get(name, float("inf")))
     runs = []
     for spec in args.jobs:
         name, target = spec.split("=", 1)
@@ -194,7 +194,8 @@ def main():
 
     server = JobServer(args.parallel)
     lock = threading.Condition()
-    order = list(builds.values()) + runs
+    # The longest build goes first, since the runs of the top-level model wait on it
+    order = sorted(builds.values(), key=lambda job: -job.expected) + runs
     passed = failed = known_failed = 0
     start = time.time()
 
@@ -284,7 +285,7 @@ def main():
     # Times of this run, for the time list and the longest runs
     with open(os.path.join(args.logs, "run_times.txt"), "w") as handle:
         handle.write("# run, wall seconds, processor seconds\n")
-        for job in sorted(runs, key=lambda job: -job.seconds):
+        for job in sorted(list(builds.values()) + runs, key=lambda job: -job.seconds):
             handle.write(f"{job.name} {job.seconds:.0f} {job.cpu:.0f}\n")
     print(f"longest {min(LONGEST, len(runs))} runs (wall and processor seconds):")
     for job in sorted(runs, key=lambda job: -job.seconds)[:LONGEST]:
