@@ -892,3 +892,20 @@ task automatic test_resync();
   check_detections();
   detach_model(1);
 endtask
+
+// Tests of this file by name
+task automatic run_base_test(string name, output bit known);
+  known = 1'b1;
+  case (name)
+    "smoke": test_smoke();
+    "impair": test_impair();
+    "gap": test_gap();
+    "reset": test_reset();
+    "errors": test_errors();
+    "regs": test_regs();
+    "swap": test_swap();
+    "masked": test_masked();
+    "resync": test_resync();
+    default: known = 1'b0;
+  endcase
+endtask

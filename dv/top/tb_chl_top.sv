@@ -541,23 +541,47 @@ module tb;
   `include "chl_tier_cases.svh"
   `include "chl_tier_target_tests.svh"
 
-  // Run the tier tests from an initial block of their own. The simulator builds each initial block
-  // as one function, and with the tier tests inlined the main one took a single compiler process
-  // past the run time limit.
-  string tier_test_name;
-  bit tier_test_go = 1'b0;
-  bit tier_test_done = 1'b0;
-  bit tier_test_known = 1'b0;
+  // Test groups
+  //
+  // Each group runs from an initial block of its own, because Verilator builds an initial block and
+  // every task it calls as one C++ function, and one function with all the tests inlined takes a
+  // single compiler process far longer than the same code split over the groups.
+  localparam int NUM_GROUPS = 12;
+  int group_go = -1;
+  bit group_known[NUM_GROUPS];
+  bit group_done[NUM_GROUPS];
 
-  initial begin
-    bit known;
-    wait (tier_test_go);
-    run_tier_test(tier_test_name, known);
-    if (!known) run_tier_case(tier_test_name, known);
-    if (!known) run_tier_target_test(tier_test_name, known);
-    tier_test_known = known;
-    tier_test_done  = 1'b1;
+`define CHL_TEST_GROUP(INDEX, RUNNER) \
+  initial begin \
+    wait (group_go == INDEX); \
+    RUNNER(test_name, group_known[INDEX]); \
+    group_done[INDEX] = 1'b1; \
   end
+
+  `CHL_TEST_GROUP(0, run_base_test)
+  `CHL_TEST_GROUP(1, run_target_test)
+  `CHL_TEST_GROUP(2, run_corner_test)
+  `CHL_TEST_GROUP(3, run_cover_test)
+  `CHL_TEST_GROUP(4, run_storm_test)
+  `CHL_TEST_GROUP(5, run_span_test)
+  `CHL_TEST_GROUP(6, run_cover2_test)
+  `CHL_TEST_GROUP(7, run_window_test)
+  `CHL_TEST_GROUP(8, run_probe_test)
+  `CHL_TEST_GROUP(9, run_tier_test)
+  `CHL_TEST_GROUP(10, run_tier_case)
+  `CHL_TEST_GROUP(11, run_tier_target_test)
+
+`undef CHL_TEST_GROUP
+
+  // Offer the test to each group in turn until one knows it
+  task automatic run_test_groups(output bit known);
+    known = 1'b0;
+    for (int group = 0; group < NUM_GROUPS && !known; group++) begin
+      group_go = group;
+      wait (group_done[group]);
+      known = group_known[group];
+    end
+  endtask
 
   // Summary
   task automatic report_and_finish();
@@ -612,35 +636,11 @@ module tb;
       forward_triggers();
     join_none
 
-    case (test_name)
-      "smoke": test_smoke();
-      "impair": test_impair();
-      "gap": test_gap();
-      "reset": test_reset();
-      "errors": test_errors();
-      "regs": test_regs();
-      "swap": test_swap();
-      "masked": test_masked();
-      "resync": test_resync();
-      default: begin
-        bit known;
-        run_target_test(test_name, known);
-        if (!known) run_corner_test(test_name, known);
-        if (!known) run_cover_test(test_name, known);
-        if (!known) run_storm_test(test_name, known);
-        if (!known) run_span_test(test_name, known);
-        if (!known) run_cover2_test(test_name, known);
-        if (!known) run_window_test(test_name, known);
-        if (!known) run_probe_test(test_name, known);
-        if (!known) begin
-          tier_test_name = test_name;
-          tier_test_go = 1'b1;
-          wait (tier_test_done);
-          known = tier_test_known;
-        end
-        if (!known) check(0, $sformatf("unknown test %s", test_name));
-      end
-    endcase
+    begin
+      bit known;
+      run_test_groups(known);
+      if (!known) check(0, $sformatf("unknown test %s", test_name));
+    end
 
 `ifndef CHL_NO_MODEL
     if (dump != null) begin
