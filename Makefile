@@ -43,7 +43,10 @@ VL_TEST_FLAGS := $(VL_COMMON_FLAGS) $(COV_FLAGS)
 # compile time without it (10 to 15 times slower) keep -Os.
 VL_UNOPTIMIZED_FLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 VL_OPTIMIZED_UNITS := bxs norm sb2
-VL_UNIT_FLAGS = $(if $(filter $(1),$(VL_OPTIMIZED_UNITS)),,$(VL_UNOPTIMIZED_FLAGS))
+# Compile each unit model as one C++ file. Split into many files, each of them loads a precompiled header of
+# over 100 MB, which costs several times the processor time of the model's own code.
+VL_ONE_FILE_FLAGS := -MAKEFLAGS VM_PARALLEL_BUILDS=0
+VL_UNIT_FLAGS = $(VL_ONE_FILE_FLAGS) $(if $(filter $(1),$(VL_OPTIMIZED_UNITS)),,$(VL_UNOPTIMIZED_FLAGS))
 HDL_SOURCES := $(wildcard rtl/*.sv rtl/chk/*.sv rtl/*.f dv/*/*.sv dv/*/*.svh dv/*/*.f)
 VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
@@ -188,7 +191,7 @@ run-vl-model_tier: | $(BUILD)/vl/model_tier/sim
 $(BUILD)/vl/model_tier/sim: dv/model/files_tier.f $(HDL_SOURCES)
 	@mkdir -p $(@D)
 	@rm -f $@
-	+$(VERILATOR) $(VL_TEST_FLAGS) $(VL_UNOPTIMIZED_FLAGS) -f dv/model/files_tier.f --top-module $(TIER_MODEL_TOP) \
+	+$(VERILATOR) $(VL_TEST_FLAGS) $(VL_ONE_FILE_FLAGS) $(VL_UNOPTIMIZED_FLAGS) -f dv/model/files_tier.f --top-module $(TIER_MODEL_TOP) \
 		-Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 run-sim-top-%:
