@@ -546,7 +546,7 @@ module tb;
   // Each group runs from an initial block of its own, because Verilator builds an initial block and
   // every task it calls as one C++ function, and one function with all the tests inlined takes a
   // single compiler process far longer than the same code split over the groups.
-  localparam int NUM_GROUPS = 12;
+  localparam int NUM_GROUPS = 15;
   int group_go = -1;
   bit group_known[NUM_GROUPS];
   bit group_done[NUM_GROUPS];
@@ -555,6 +555,14 @@ module tb;
   initial begin \
     wait (group_go == INDEX); \
     RUNNER(test_name, group_known[INDEX]); \
+    group_done[INDEX] = 1'b1; \
+  end
+
+`define CHL_TEST_CASE(INDEX, NAME, TEST) \
+  initial begin \
+    wait (group_go == INDEX); \
+    group_known[INDEX] = test_name == NAME; \
+    if (group_known[INDEX]) TEST(); \
     group_done[INDEX] = 1'b1; \
   end
 
@@ -568,10 +576,17 @@ module tb;
   `CHL_TEST_GROUP(7, run_window_test)
   `CHL_TEST_GROUP(8, run_probe_test)
   `CHL_TEST_GROUP(9, run_tier_test)
-  `CHL_TEST_GROUP(10, run_tier_case)
-  `CHL_TEST_GROUP(11, run_tier_target_test)
+
+  // Give each tier case a block of its own, because the four together still made one C++ function
+  // of twice the size of any other
+  `CHL_TEST_CASE(10, "tier_dms", test_tier_dms)
+  `CHL_TEST_CASE(11, "tier_wrap", test_tier_wrap)
+  `CHL_TEST_CASE(12, "tier_live", test_tier_live)
+  `CHL_TEST_CASE(13, "tier_slverr", test_tier_slverr)
+  `CHL_TEST_GROUP(14, run_tier_target_test)
 
 `undef CHL_TEST_GROUP
+`undef CHL_TEST_CASE
 
   // Offer the test to each group in turn until one knows it
   task automatic run_test_groups(output bit known);
