@@ -49,6 +49,9 @@ VL_ONE_FILE_FLAGS := -MAKEFLAGS VM_PARALLEL_BUILDS=0
 VL_UNIT_FLAGS = $(VL_ONE_FILE_FLAGS) $(if $(filter $(1),$(VL_OPTIMIZED_UNITS)),,$(VL_UNOPTIMIZED_FLAGS))
 # Compile the top-level model in 16 groups of its C++ files, each loading the precompiled header once
 VL_TOP_FLAGS := --output-groups 16
+# Build the top-level model with user coverage alone. The unit testbenches give every RTL file its line and
+# branch figures, and line coverage made the top-level runs a quarter slower.
+VL_TOP_COV_FLAGS := --coverage-user
 HDL_SOURCES := $(wildcard rtl/*.sv rtl/chk/*.sv rtl/*.f dv/*/*.sv dv/*/*.svh dv/*/*.f)
 VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
@@ -205,7 +208,7 @@ run-vl-top-%: | $(BUILD)/vl/top/sim
 $(BUILD)/vl/top/sim: $(HDL_SOURCES)
 	@mkdir -p $(@D)
 	@rm -f $@
-	+$(VERILATOR) $(VL_TEST_FLAGS) $(VL_TOP_FLAGS) -f $(SIM_LIST) -f $(TOP_TB_LIST) --top-module tb \
+	+$(VERILATOR) $(VL_COMMON_FLAGS) $(VL_TOP_COV_FLAGS) $(VL_TOP_FLAGS) -f $(SIM_LIST) -f $(TOP_TB_LIST) --top-module tb \
 		$(foreach p,$(SIZE),-G$(p)) -Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 \
 		|| (tail -40 $(@D)/build.log; exit 1)
 
