@@ -160,22 +160,78 @@ The whole of `.ci/run` must finish within 30 minutes on 8 cores and take at
 most 200 processor minutes (user and system time), so that a 2-core machine
 finishes it well inside CI's limit of 120 minutes.
 
-The figures below are those that `bash .ci/run` printed at its end for the
-tree before the downsampling tiers, run in a clean clone with an empty HOME on
-this 8-core machine. A gate-level simulation on two threads shared the
-machine for the first five minutes of the run.
+The last `.ci/run` of this tree before the build changes below took 49:30 of
+wall time and 348 processor minutes, of which `make test` took 42:52 and 321
+processor minutes, so both figures were missed. About 67 of those processor
+minutes went to the Verilator builds: about 35 to the 16 unit and model
+builds and 32 to the top-level build, whose largest C++ file took one compiler
+process about 14 minutes and was the critical path.
 
-The tiers add ten top-level runs, longer unit tests and a larger top-level
-testbench, and no complete CI run of this tree was made. A `.ci/run` of the
-tree just before its last two fixes, beside two full-size target runs, took
-1,876 s of wall time in `make test`, with 92.1 processor minutes in runs and
-66.7 in builds. Its top-level Verilator build stopped at the per-process
-limit of 1,200 processor seconds, because the testbench's main initial block,
-with every tier test inlined, made one C++ file of 10.7 MB, so none of the
-Verilator top-level runs was made. The tier tests now run from an initial
-block of their own, which takes the largest file to 5.8 MB. Both figures of
-the target above are therefore unmeasured for this tree and likely missed,
-and the known issues say so.
+The builds now work as follows. No test was dropped, shortened or moved out of
+`make test`, and both simulators still run every test.
+
+- Every unit and model testbench is compiled as one C++ file. Split over up to
+  136 files, each of which loads a precompiled header of over 100 MB, the same
+  model took up to 4.4 times the processor time.
+- Each test group of the top-level testbench, and each of the four tier cases,
+  runs from an initial block of its own, so that its code is spread over many
+  C++ functions.
+- The C++ files of the top-level model are compiled in 16 groups.
+- The top-level model is built with user coverage alone. On the data of the 14
+  unit testbenches alone, every measured RTL file passes 90% of lines and of
+  branches, with lines from 94.2% (`chl_mem_addr`) and branches from 90.0%
+  (`chl_norm_lane`, 36 of 40), which is exactly the target. The cover points of
+  the test plan are still taken from the top-level runs.
+
+With these changes the top-level build runs 48 compiler processes instead of
+296, and its largest C++ file is 1.6 MB instead of 5.8 MB.
+
+Each figure below is the processor time of one build or run made on its own
+under `/usr/bin/time` on this 8-core machine, while other work kept its load
+between 22 and 44. Before is the tree before the change, or the same tree with
+the split build. Both runs gave the same checks before and after (`smoke`
+ended at cycle 696,012 with 1,367,431 passed and 0 failed).
+
+| Build or run | Make target | Before, s | After, s |
+| --- | --- | --- | --- |
+| Top-level model | `build/vl/top/sim` | 1,949 | 878 |
+| Top-level model, test groups in blocks of their own only | `build/vl/top/sim` | 1,949 | 1,438 |
+| 16 unit and model testbenches | `build/vl/<unit>/sim` | about 2,100 | 1,262 |
+| `env` testbench | `build/vl/env/sim` | 292 | 67 |
+| `clu` testbench | `build/vl/clu/sim` | 204 | 155 |
+| `norm` testbench (optimized) | `build/vl/norm/sim` | 118 | 70 |
+| `smoke` in Verilator | `run-vl-top-smoke` | 110 | 88 |
+| `norm` unit test in Verilator | `run-vl-norm` | 14.9 | 14.0 |
+
+The line coverage figures come from `make coverage COV_REPORT_FLAGS=--no-run
+COV_TOP_TESTS=` on the data of the unit runs. In that report `chl_tier_map`
+is not measured, because it holds only continuous assignments, which line
+coverage does not instrument, and it has no exclusion. It is therefore not
+measured with the top-level data either.
+
+No `make test` and no `.ci/run` of this tree has been made since these
+changes, so the following figures are estimates. They take the last run and
+subtract the measured savings: 17.9 processor minutes in the top-level build,
+14.0 in the unit builds, and 19.6 in the top-level Verilator runs, if each of
+them gains as `smoke` did (a fifth of about 98 minutes). That gives about 270
+processor minutes for `make test`. Adding lint, elab, coverage, formal and
+mutants as they were in the last run (0.4, 0.1, 0.3, 6.2 and 19.9 processor
+minutes) gives about 297 processor minutes for `.ci/run`, so the target of 200
+is still missed by about half. The 30-minute target is missed too, because
+270 processor minutes take at least 34 minutes on 8 cores. Most of what
+remains is in the runs, with the top-level runs taking about 78 processor
+minutes in Verilator and about 56 in the simulator.
+
+Two further savings were measured and not applied. The simulator can keep its
+compiled design between runs, which took a run that stops at once from 5.7 to
+1.2 processor seconds, so about 4 processor minutes over the top-level runs.
+That setting belongs with the simulator's commands in `tools/`. Compiling the
+top-level model with `-O2` instead of `-Os` was not measured.
+
+The per-step figures below are those that `bash .ci/run` printed at its end for
+the tree before the downsampling tiers, run in a clean clone with an empty HOME
+on this 8-core machine. A gate-level simulation on two threads shared the
+machine for the first five minutes of the run.
 
 | Step | Wall time | Processor time | Result |
 | --- | --- | --- | --- |
@@ -187,11 +243,9 @@ and the known issues say so.
 | `make mutants` | 1:26 | 3.1 min | 32 passed, 0 failed |
 | Whole run, target at most 30 min and 200 processor minutes | 25:06 | 145.6 min | 469 passed, 0 failed |
 
-On two cores the same processor time gives about 75 minutes, an estimate
-that was not run. The critical path of `make test` is the build of the
-top-level testbench in Verilator, whose largest C++ file (the testbench
-module with every test task) takes one compiler process about 10 minutes,
-followed by the longest top-level runs.
+On two cores that processor time gave an estimate of about 75 minutes, which
+was not run. The critical path of that `make test` was the build of the
+top-level testbench in Verilator, followed by the longest top-level runs.
 
 Every test runs once in each simulator: the Verilator runs of `make test`
 give `make coverage` its data, where they used to run a second time, and
@@ -206,8 +260,10 @@ change.
 The ten longest runs before and after. Before is the Verilator run in
 `make test JOBS=6` of the tree before this change, on the machine shared with
 other work, with its wall seconds. After is the test step of the `.ci/run`
-on 8 cores that the Run time table names, with wall and processor seconds.
-The five span tests are new.
+on 8 cores that the per-step table names, with wall and processor seconds.
+The five span tests are new. These are the latest figures of single runs in
+`make test`, so the top-level Verilator runs without line coverage have no
+such figures yet.
 
 | Before | Wall s | After | Wall s | Processor s |
 | --- | --- | --- | --- | --- |
@@ -278,6 +334,6 @@ not again, and every other figure was measured on the design as it stands.
 | Line and branch coverage per RTL file | 90% | measured on the tree before the tiers were wired in, not since: every measured RTL file of `chl_top` passes on the data of the 14 unit testbenches and 25 of the 44 top-level coverage runs (the other 19 did not run in time): lines 94.2% (`chl_mem_addr`) to 100%, branches 92.5% (`chl_norm_lane`) to 100%, and every file passes on the unit data alone. The tier files `chl_bxs_tier`, `chl_sb1_pass`, `chl_sb2_tier_mask`, `chl_seq_tier` and `chl_mem_tier` are reached by their unit testbenches only, at 100% of lines and 97.6% to 100% of branches. `chl_tier`, then outside `chl_top`, reaches 100% of both in its own testbench. Interfaces, packages and assignment-only files are excluded for stated reasons | `make coverage COV_REPORT_FLAGS=--no-run` |
 | Cover points of the test plan | every point hit or waived with its reason | not measured in full, on the same tree: of 282 points, 254 are hit and 1 is waived on the same data, and each of the other 27 is listed in the plan as hit only by top-level tests whose runs did not finish. Every tier point is hit by the unit testbenches of the boxcar search and the register block | `make coverage COV_REPORT_FLAGS=--no-run` |
 | Mutants caught | 30, at most two waived | 101 of 101 rows passed on the tree before the last clustering fix and the tier fault cases: 97 killed by their unit tests, `m043` and `m041` proved equivalent (`formal/sb2_clamp`, `formal/seq_gap`), and `m002` and `m028` waived with their reasons. The seven rows added since (`m230`, `m231`, `m235` to `m239`) were killed in runs of their own rows (`dv/mutants/mutants.txt`) | `make mutants` |
-| Whole CI run on 8 cores | at most 30 min and 200 processor minutes | not measured for this tree and likely missed (see Run time); 25:06 wall and 145.6 processor minutes before the tiers | `.ci/run` |
+| Whole CI run on 8 cores | at most 30 min and 200 processor minutes | missed: 49:30 wall and 348 processor minutes in the last run before the build changes; about 297 processor minutes estimated after them, not run (see Run time) | `.ci/run` |
 
 Per-unit synthesis and layout figures are in `tools/README.rst`.
