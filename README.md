@@ -188,9 +188,12 @@ With these changes the top-level build runs 48 compiler processes instead of
 
 Each figure below is the processor time of one build or run made on its own
 under `/usr/bin/time` on this 8-core machine, while other work kept its load
-between 22 and 44. Before is the tree before the change, or the same tree with
-the split build. Both runs gave the same checks before and after (`smoke`
-ended at cycle 696,012 with 1,367,431 passed and 0 failed).
+between 5 and 44. Before is the tree before each change, or the same tree
+without it. Every run gave the same checks before and after, for example
+1,367,431 passed and 0 failed in `smoke` and 7,976,197 passed and 0 failed in
+`tier_dms`. The four tier cases, each in a block of its own, passed in
+Verilator, and `tier_live` passed in the simulator with the same count as in
+Verilator.
 
 | Build or run | Make target | Before, s | After, s |
 | --- | --- | --- | --- |
@@ -201,6 +204,8 @@ ended at cycle 696,012 with 1,367,431 passed and 0 failed).
 | `clu` testbench | `build/vl/clu/sim` | 204 | 155 |
 | `norm` testbench (optimized) | `build/vl/norm/sim` | 118 | 70 |
 | `smoke` in Verilator | `run-vl-top-smoke` | 110 | 88 |
+| `tier_dms` in Verilator | `run-vl-top-tier_dms` | 402 | 340 |
+| `tier_live` in Verilator | `run-vl-top-tier_live` | 297 | 265 |
 | `norm` unit test in Verilator | `run-vl-norm` | 14.9 | 14.0 |
 
 The line coverage figures come from `make coverage COV_REPORT_FLAGS=--no-run
@@ -212,21 +217,25 @@ measured with the top-level data either.
 No `make test` and no `.ci/run` of this tree has been made since these
 changes, so the following figures are estimates. They take the last run and
 subtract the measured savings: 17.9 processor minutes in the top-level build,
-14.0 in the unit builds, and 19.6 in the top-level Verilator runs, if each of
-them gains as `smoke` did (a fifth of about 98 minutes). That gives about 270
-processor minutes for `make test`. Adding lint, elab, coverage, formal and
-mutants as they were in the last run (0.4, 0.1, 0.3, 6.2 and 19.9 processor
-minutes) gives about 297 processor minutes for `.ci/run`, so the target of 200
-is still missed by about half. The 30-minute target is missed too, because
-270 processor minutes take at least 34 minutes on 8 cores. Most of what
-remains is in the runs, with the top-level runs taking about 78 processor
+14.0 in the unit builds, and about 15 in the top-level Verilator runs, if they
+gain as the three runs above did (11% to 20% of about 98 minutes). That gives
+about 274 processor minutes for `make test`. Adding lint, elab, coverage,
+formal and mutants as they were in the last run (0.4, 0.1, 0.3, 6.2 and 19.9
+processor minutes) gives about 301 processor minutes for `.ci/run`, so the
+target of 200 is still missed by half. The 30-minute target is missed too,
+because 274 processor minutes take at least 34 minutes on 8 cores. Most of
+what remains is in the runs, with the top-level runs taking about 83 processor
 minutes in Verilator and about 56 in the simulator.
 
-Two further savings were measured and not applied. The simulator can keep its
+Two further changes were measured and not applied. The simulator can keep its
 compiled design between runs, which took a run that stops at once from 5.7 to
 1.2 processor seconds, so about 4 processor minutes over the top-level runs.
 That setting belongs with the simulator's commands in `tools/`. Compiling the
-top-level model with `-O2` instead of `-Os` was not measured.
+top-level model with `-O2` instead of `-Os` took its C++ compile from 853 to
+1,109 processor seconds and `smoke` from 81 to 73, run side by side. Over
+about 83 minutes of top-level runs that would save about 4 processor minutes
+in all, on a single run's evidence, and it makes the critical path longer, so
+the model keeps `-Os`.
 
 The per-step figures below are those that `bash .ci/run` printed at its end for
 the tree before the downsampling tiers, run in a clean clone with an empty HOME
@@ -334,6 +343,6 @@ not again, and every other figure was measured on the design as it stands.
 | Line and branch coverage per RTL file | 90% | measured on the tree before the tiers were wired in, not since: every measured RTL file of `chl_top` passes on the data of the 14 unit testbenches and 25 of the 44 top-level coverage runs (the other 19 did not run in time): lines 94.2% (`chl_mem_addr`) to 100%, branches 92.5% (`chl_norm_lane`) to 100%, and every file passes on the unit data alone. The tier files `chl_bxs_tier`, `chl_sb1_pass`, `chl_sb2_tier_mask`, `chl_seq_tier` and `chl_mem_tier` are reached by their unit testbenches only, at 100% of lines and 97.6% to 100% of branches. `chl_tier`, then outside `chl_top`, reaches 100% of both in its own testbench. Interfaces, packages and assignment-only files are excluded for stated reasons | `make coverage COV_REPORT_FLAGS=--no-run` |
 | Cover points of the test plan | every point hit or waived with its reason | not measured in full, on the same tree: of 282 points, 254 are hit and 1 is waived on the same data, and each of the other 27 is listed in the plan as hit only by top-level tests whose runs did not finish. Every tier point is hit by the unit testbenches of the boxcar search and the register block | `make coverage COV_REPORT_FLAGS=--no-run` |
 | Mutants caught | 30, at most two waived | 101 of 101 rows passed on the tree before the last clustering fix and the tier fault cases: 97 killed by their unit tests, `m043` and `m041` proved equivalent (`formal/sb2_clamp`, `formal/seq_gap`), and `m002` and `m028` waived with their reasons. The seven rows added since (`m230`, `m231`, `m235` to `m239`) were killed in runs of their own rows (`dv/mutants/mutants.txt`) | `make mutants` |
-| Whole CI run on 8 cores | at most 30 min and 200 processor minutes | missed: 49:30 wall and 348 processor minutes in the last run before the build changes; about 297 processor minutes estimated after them, not run (see Run time) | `.ci/run` |
+| Whole CI run on 8 cores | at most 30 min and 200 processor minutes | missed: 49:30 wall and 348 processor minutes in the last run before the build changes; about 301 processor minutes estimated after them, not run (see Run time) | `.ci/run` |
 
 Per-unit synthesis and layout figures are in `tools/README.rst`.
