@@ -43,7 +43,15 @@ VL_TEST_FLAGS := $(VL_COMMON_FLAGS) $(COV_FLAGS)
 # compile time without it (10 to 15 times slower) keep -Os.
 VL_UNOPTIMIZED_FLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 VL_OPTIMIZED_UNITS := bxs norm sb2
-VL_UNIT_FLAGS = $(if $(filter $(1),$(VL_OPTIMIZED_UNITS)),,$(VL_UNOPTIMIZED_FLAGS))
+# Compile each unit model as one C++ file. Split into many files, each of them loads a precompiled header of
+# over 100 MB, which costs several times the processor time of the model's own code.
+VL_ONE_FILE_FLAGS := -MAKEFLAGS VM_PARALLEL_BUILDS=0
+VL_UNIT_FLAGS = $(VL_ONE_FILE_FLAGS) $(if $(filter $(1),$(VL_OPTIMIZED_UNITS)),,$(VL_UNOPTIMIZED_FLAGS))
+# Compile the top-level model in 16 groups of its C++ files, each loading the precompiled header once
+VL_TOP_FLAGS := --output-groups 16
+# Build the top-level model with user coverage alone. The unit testbenches give every RTL file its line and
+# branch figures, and line coverage made the top-level runs a quarter slower.
+VL_TOP_COV_FLAGS := --coverage-user
 HDL_SOURCES := $(wildcard rtl/*.sv rtl/chk/*.sv rtl/*.f dv/*/*.sv dv/*/*.svh dv/*/*.f)
 VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
@@ -188,7 +196,7 @@ run-vl-model_tier: | $(BUILD)/vl/model_tier/sim
 $(BUILD)/vl/model_tier/sim: dv/model/files_tier.f $(HDL_SOURCES)
 	@mkdir -p $(@D)
 	@rm -f $@
-	+$(VERILATOR) $(VL_TEST_FLAGS) $(VL_UNOPTIMIZED_FLAGS) -f dv/model/files_tier.f --top-module $(TIER_MODEL_TOP) \
+	+$(VERILATOR) $(VL_TEST_FLAGS) $(VL_ONE_FILE_FLAGS) $(VL_UNOPTIMIZED_FLAGS) -f dv/model/files_tier.f --top-module $(TIER_MODEL_TOP) \
 		-Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 run-sim-top-%:
@@ -200,7 +208,7 @@ run-vl-top-%: | $(BUILD)/vl/top/sim
 $(BUILD)/vl/top/sim: $(HDL_SOURCES)
 	@mkdir -p $(@D)
 	@rm -f $@
-	+$(VERILATOR) $(VL_TEST_FLAGS) -f $(SIM_LIST) -f $(TOP_TB_LIST) --top-module tb \
+	+$(VERILATOR) $(VL_COMMON_FLAGS) $(VL_TOP_COV_FLAGS) $(VL_TOP_FLAGS) -f $(SIM_LIST) -f $(TOP_TB_LIST) --top-module tb \
 		$(foreach p,$(SIZE),-G$(p)) -Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 \
 		|| (tail -40 $(@D)/build.log; exit 1)
 
