@@ -49,9 +49,9 @@ VL_ONE_FILE_FLAGS := -MAKEFLAGS VM_PARALLEL_BUILDS=0
 VL_UNIT_FLAGS = $(VL_ONE_FILE_FLAGS) $(if $(filter $(1),$(VL_OPTIMIZED_UNITS)),,$(VL_UNOPTIMIZED_FLAGS))
 # Compile the top-level model in 16 groups of its C++ files, each loading the precompiled header once
 VL_TOP_FLAGS := --output-groups 16
-# Build the top-level model with user coverage alone. The unit testbenches give every RTL file its line and
-# branch figures, and line coverage made the top-level runs a quarter slower.
-VL_TOP_COV_FLAGS := --coverage-user
+# The top-level model keeps line coverage, because the split ingest falls below 90% of its branches on the
+# unit data alone
+VL_TOP_COV_FLAGS := $(COV_FLAGS)
 HDL_SOURCES := $(wildcard rtl/*.sv rtl/chk/*.sv rtl/*.f dv/*/*.sv dv/*/*.svh dv/*/*.f)
 VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 

@@ -177,11 +177,11 @@ The builds now work as follows. No test was dropped, shortened or moved out of
   runs from an initial block of its own, so that its code is spread over many
   C++ functions.
 - The C++ files of the top-level model are compiled in 16 groups.
-- The top-level model is built with user coverage alone. On the data of the 14
-  unit testbenches alone, every measured RTL file passes 90% of lines and of
-  branches, with lines from 94.2% (`chl_mem_addr`) and branches from 90.0%
-  (`chl_norm_lane`, 36 of 40), which is exactly the target. The cover points of
-  the test plan are still taken from the top-level runs.
+- The top-level model keeps its line coverage. Built with user coverage alone
+  it compiled in 878 processor seconds instead of about 1,054, and its runs
+  were a little faster, but on the data of the unit testbenches alone
+  `chl_ingest.sv` reaches only 88.2% of its branches after its split, below
+  the 90% of the coverage target.
 
 With these changes the top-level build runs 48 compiler processes instead of
 296, and its largest C++ file is 1.6 MB instead of 5.8 MB.
