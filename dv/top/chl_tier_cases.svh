@@ -5,7 +5,6 @@ localparam bit [15:0] TIER_REG_RINGS = 16'h090;
 localparam int TIER_REG_STRIDE = 'h18;
 localparam bit [15:0] TIER_REG_COUNT = 16'h174;
 localparam int TIER_CONFIG_BIT = 24;
-localparam int CASE_TIERS = 3;
 localparam int TIER_COUNTERS_EACH = 6;
 localparam int TIER_TRIALS = FINE_PER_COARSE / 2 * NUM_COARSE;
 localparam int TIER_GROUPS = NUM_COARSE / 2;
@@ -26,16 +25,10 @@ localparam real TIER_SNR = 15.0;
 // tier 3's trial 0 raises their sigma, so the float model gives the first tier-3 pulses 9 to 10 at S/N 15
 localparam real TIER3_SNR = 20.0;
 
-// Tier tables, rings and enables of the run
+// Tier tables of the run
 int tier_dmc[CASE_TIERS][TIER_GROUPS];
 int tier_dmf[CASE_TIERS][TIER_TRIALS];
 int tier_thresh[CASE_TIERS][TIER_THRESHOLDS];
-longint unsigned case_tm_base[CASE_TIERS];
-int case_tm_tiles[CASE_TIERS];
-longint unsigned case_s1_base[CASE_TIERS];
-int case_s1_blocks[CASE_TIERS];
-int tier_enables;
-bit tier_attached;
 
 // Pulses of a tier test, with the tier (0 for the base) and the global trial
 typedef struct {
@@ -54,11 +47,6 @@ int tier_dd_count[CASE_TIERS + 1][longint unsigned];
 int tier_dd_flagged[CASE_TIERS + 1][longint unsigned];
 int tier_dd_fault[CASE_TIERS + 1][longint unsigned];
 int tier_group0_flagged[CASE_TIERS + 1][longint unsigned];
-
-`ifndef CHL_NO_MODEL
-chl_tier_mirror  case_mirror;
-chl_tier_checker case_checker;
-`endif
 
 function automatic int tier_factor_of(int tier);
   return 1 << tier;
@@ -216,6 +204,14 @@ endtask
 
 // Attach the reference model with its tier checker, then enable
 task automatic tier_start_stream();
+  tier_attach_checker();
+`ifndef CHL_NO_MODEL
+  if (dump != null) tier_dump_tables();
+`endif
+  start_stream_attached();
+endtask
+
+task automatic tier_attach_checker();
   attach_model();
 `ifndef CHL_NO_MODEL
   case_checker = new(model, case_mirror);
@@ -223,10 +219,8 @@ task automatic tier_start_stream();
   case_checker.rings(k + 1, case_tm_base[k], case_tm_tiles[k], case_s1_base[k], case_s1_blocks[k]);
   case_checker.tier_ctrl(tier_enables, 4'h1);
   model.tiers = case_checker;
-  if (dump != null) tier_dump_tables();
 `endif
   tier_attached = 1;
-  start_stream_attached();
 endtask
 
 // start_stream without building a new model
@@ -617,6 +611,14 @@ endtask
 task automatic tier_finish(int passes[CASE_TIERS]);
   int tier_records[CASE_TIERS + 1];
   stop_stream();
+  tier_check_run(passes);
+  tier_check_records(records_seen, tier_records);
+  tier_preview();
+  tier_close();
+endtask
+
+// Overflow, tier partial beats and the tier counters of a drained run
+task automatic tier_check_run(int passes[CASE_TIERS]);
   expect_counter(EV_OVERFLOW, 0);
   for (int k = 0; k < CASE_TIERS; k++)
     $display(
@@ -633,8 +635,10 @@ task automatic tier_finish(int passes[CASE_TIERS]);
     if (tier_enables != 0 || passes[k] > 0)
       check(passes[k] <= 0 || tier_partial_beats[k] > 0, $sformatf("tier %0d wrote no partial beat", k + 1));
   tier_check_counters(passes);
-  tier_check_records(records_seen, tier_records);
-  tier_preview();
+endtask
+
+// Every trigger against its record, then the model's final check of records and triggers
+task automatic tier_close();
   check(triggers_seen == records_seen.size(), $sformatf(
         "%0d triggers for %0d records", triggers_seen, records_seen.size()));
   detach_model(1);

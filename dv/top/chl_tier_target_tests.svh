@@ -10,8 +10,6 @@ localparam int TARGET_TIER_SELECT_SHIFT = 4;
 localparam int TARGET_CONFIG_TIERS = 24;
 localparam bit [15:0] TARGET_TIER_CTRL = 16'h08C;
 localparam int TARGET_TIER_ACTIVE_SHIFT = 8;
-localparam bit [15:0] TARGET_TIER_RINGS = 16'h090;
-localparam int TARGET_TIER_RING_STRIDE = 'h18;
 localparam int TARGET_TIER_TM_TILES_RESET[TARGET_TIERS] = '{40, 28, 22};
 localparam int TARGET_TIER_S1_BLOCKS = 36;
 localparam int TARGET_TIER_COUNT_FIRST = 29;
@@ -236,11 +234,6 @@ task automatic target_tier_prepare(output bit ready);
   ready = target_tier_load(path);
   check(ready, $sformatf("cannot read the tier tables of every tier from %s", path));
   if (ready) $display("tb: tier tables from %s", path);
-
-  // Follow the tier table writes from the next reset on, for the tier checker
-`ifndef CHL_NO_MODEL
-  tier_mirror = new(NUM_COARSE);
-`endif
 endtask
 
 // Place each tier's rings after the base rings, each tier time-major ring at its reset size or the
@@ -298,32 +291,17 @@ task automatic target_tier_configure();
   host.reset_state();
   host.program_registers(settings);
   for (int k = 0; k < TARGET_TIERS; k++) begin
-    bit [15:0] rings = TARGET_TIER_RINGS + 16'(TARGET_TIER_RING_STRIDE * k);
-    host.write_ok(rings, target_tier_tm_base[k][31:0]);
-    host.write_ok(rings + 16'd4, 32'(target_tier_tm_base[k][39:32]));
-    host.write_ok(rings + 16'd8, target_tier_tm_tiles[k]);
-    host.write_ok(rings + 16'd12, target_tier_s1_base[k][31:0]);
-    host.write_ok(rings + 16'd16, 32'(target_tier_s1_base[k][39:32]));
-    host.write_ok(rings + 16'd20, TARGET_TIER_S1_BLOCKS);
-    tier_tm_base[k] = target_tier_tm_base[k];
-    tier_tm_tiles[k] = target_tier_tm_tiles[k];
-    tier_s1_base[k] = target_tier_s1_base[k];
-    tier_s1_blocks[k] = TARGET_TIER_S1_BLOCKS;
+    case_tm_base[k] = target_tier_tm_base[k];
+    case_tm_tiles[k] = target_tier_tm_tiles[k];
+    case_s1_base[k] = target_tier_s1_base[k];
+    case_s1_blocks[k] = TARGET_TIER_S1_BLOCKS;
     $display("tb: tier %0d rings: time-major at 0x%0h, %0d tiles, stage 1 at 0x%0h, %0d blocks", k + 1,
              target_tier_tm_base[k], target_tier_tm_tiles[k], target_tier_s1_base[k], TARGET_TIER_S1_BLOCKS);
   end
-
-  // Allow the partial beats of the tier time-major rings in the memory model
-  u_mem.partial_ranges.delete();
-  for (int k = 0; k < TARGET_TIERS; k++) begin
-    chl_error_range range = new();
-    range.low  = target_tier_tm_base[k];
-    range.high = target_tier_tm_base[k] + longint'(target_tier_tm_tiles[k]) * NUM_CHANNELS * BEAT_BYTES - 1;
-    u_mem.partial_ranges.push_back(range);
-  end
+  tier_program_rings();
   host.load_tables(tables);
   target_tier_load_tables();
-  host.write_ok(TARGET_TIER_CTRL, (1 << TARGET_TIERS) - 1);
+  tier_write_ctrl((1 << TARGET_TIERS) - 1);
   host.swap_tables();
 
   host.read_ok(REG_CONFIG, config_value);
@@ -345,6 +323,7 @@ task automatic target_tier_check_passes();
   bit [31:0] control;
   bit [31:0] base_blocks;
   bit [31:0] value;
+  int passes[CASE_TIERS];
 
   host.read_ok(TARGET_TIER_CTRL, control);
   check(control[TARGET_TIER_ACTIVE_SHIFT+:TARGET_TIERS] == 3'b111, $sformatf(
@@ -360,8 +339,11 @@ task automatic target_tier_check_passes();
     check(value == 0, $sformatf("tier %0d: TABLE_CLAMP %0d with the default tables", k + 1, value));
   end
 
-  // Every tier sample, hit and ring beat that the tier checker expects
-  finish_tier_checks();
+  // Counters, then every record and trigger, base and tier, against the model
+  check_base_counters();
+  foreach (passes[k]) passes[k] = int'(base_blocks);
+  tier_check_run(passes);
+  tier_close();
 endtask
 
 // Tier of a record, from flag bits 6:5
