@@ -1648,3 +1648,14 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   (the new pulse gives one record in tier 1 and one in the base), and
   ``tier_live`` 5,331,427 in the simulator and 5,332,028 in Verilator. The
   cause of the difference in ``tier_live``'s count was not looked into.
+
+* ``tier_smoke`` and the reduced-size try of ``target_rate`` now compare every
+  candidate ring write, record and trigger with the reference model and its
+  tier checker, and all six counters of each tier. Both pass in the simulator
+  at seed 1: ``tier_smoke`` with 4,239,967 checks (one record and one trigger,
+  both compared) and the ``target_rate`` try (``+reduced_check``, a limit of
+  3,000,000 cycles) with 2,105,687 checks. The rate try sends 8 blocks of
+  noise and no pulse, so its record comparison shows only that no record is
+  written. Neither was run in Verilator, so ``make tier-check-rate`` is still
+  not run. ``target_tier_detect`` and ``target_tier_latency`` take the same
+  checks but were not run.
