@@ -1658,4 +1658,13 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   noise and no pulse, so its record comparison shows only that no record is
   written. Neither was run in Verilator, so ``make tier-check-rate`` is still
   not run. ``target_tier_detect`` and ``target_tier_latency`` take the same
-  checks but were not run.
+  checks. The reduced-size try of ``target_tier_latency`` (``+reduced_check``,
+  a limit of 12,000,000 cycles) passes in the simulator at seed 1 with
+  17,680,265 checks, its 8 records and 8 triggers compared. The try of
+  ``target_tier_detect`` was not run. With a copy of the testbench that
+  flipped one bit of each record and trigger on its way to the model (a
+  deliberate test fault, not kept), ``tier_smoke`` failed with one record and
+  one trigger mismatch. The other tier tests give the same check counts as
+  before the shared code was moved: ``tier_dms`` 7,976,929, ``tier_wrap``
+  6,937,197, ``tier_live`` 5,331,427, ``tier_slverr`` 3,714,605 and
+  ``tier_storm`` 4,042,781, all passing.
