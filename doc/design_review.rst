@@ -1660,11 +1660,15 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   not run. ``target_tier_detect`` and ``target_tier_latency`` take the same
   checks. The reduced-size try of ``target_tier_latency`` (``+reduced_check``,
   a limit of 12,000,000 cycles) passes in the simulator at seed 1 with
-  17,680,265 checks, its 8 records and 8 triggers compared. The try of
-  ``target_tier_detect`` was not run. With a copy of the testbench that
-  flipped one bit of each record and trigger on its way to the model (a
-  deliberate test fault, not kept), ``tier_smoke`` failed with one record and
-  one trigger mismatch. The other tier tests give the same check counts as
-  before the shared code was moved: ``tier_dms`` 7,976,929, ``tier_wrap``
-  6,937,197, ``tier_live`` 5,331,427, ``tier_slverr`` 3,714,605 and
-  ``tier_storm`` 4,042,781, all passing.
+  17,680,265 checks, its 8 records and 8 triggers compared. The reduced-size
+  try of ``target_tier_detect`` (6 pulses per tier in 16 blocks, a limit of
+  14,000,000 cycles, as ``make tier-check-detect`` runs it) passes in the
+  simulator at seed 1 with 21,447,129 checks, its 22 records and 22 triggers
+  compared, and the floating-point model then finds 18 of 18 pulses (10
+  checks, none failed). With a copy of the testbench that flipped one bit of
+  each record and trigger on its way to the model (a deliberate test fault,
+  not kept), ``tier_smoke`` failed with one record and one trigger mismatch.
+  The other tier tests give the same check counts as before the shared code
+  was moved: ``tier_dms`` 7,976,929, ``tier_wrap`` 6,937,197, ``tier_live``
+  5,331,427, ``tier_slverr`` 3,714,605 and ``tier_storm`` 4,042,781, all
+  passing.
