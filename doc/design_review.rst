@@ -1661,3 +1661,27 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   (the new pulse gives one record in tier 1 and one in the base), and
   ``tier_live`` 5,331,427 in the simulator and 5,332,028 in Verilator. The
   cause of the difference in ``tier_live``'s count was not looked into.
+
+* ``tier_smoke`` and the reduced-size try of ``target_rate`` now compare every
+  candidate ring write, record and trigger with the reference model and its
+  tier checker, and all six counters of each tier. Both pass in the simulator
+  at seed 1: ``tier_smoke`` with 4,239,967 checks (one record and one trigger,
+  both compared) and the ``target_rate`` try (``+reduced_check``, a limit of
+  3,000,000 cycles) with 2,105,687 checks. The rate try sends 8 blocks of
+  noise and no pulse, so its record comparison shows only that no record is
+  written. Neither was run in Verilator, so ``make tier-check-rate`` is still
+  not run. ``target_tier_detect`` and ``target_tier_latency`` take the same
+  checks. The reduced-size try of ``target_tier_latency`` (``+reduced_check``,
+  a limit of 12,000,000 cycles) passes in the simulator at seed 1 with
+  17,680,265 checks, its 8 records and 8 triggers compared. The reduced-size
+  try of ``target_tier_detect`` (6 pulses per tier in 16 blocks, a limit of
+  14,000,000 cycles, as ``make tier-check-detect`` runs it) passes in the
+  simulator at seed 1 with 21,447,129 checks, its 22 records and 22 triggers
+  compared, and the floating-point model then finds 18 of 18 pulses (10
+  checks, none failed). With a copy of the testbench that flipped one bit of
+  each record and trigger on its way to the model (a deliberate test fault,
+  not kept), ``tier_smoke`` failed with one record and one trigger mismatch.
+  The other tier tests give the same check counts as before the shared code
+  was moved: ``tier_dms`` 7,976,929, ``tier_wrap`` 6,937,197, ``tier_live``
+  5,331,427, ``tier_slverr`` 3,714,605 and ``tier_storm`` 4,042,781, all
+  passing.
