@@ -1034,14 +1034,3 @@ task automatic test_tier_slverr();
           ));
   end
 endtask
-
-task automatic run_tier_case(string name, output bit known);
-  known = 1;
-  case (name)
-    "tier_dms": test_tier_dms();
-    "tier_wrap": test_tier_wrap();
-    "tier_live": test_tier_live();
-    "tier_slverr": test_tier_slverr();
-    default: known = 0;
-  endcase
-endtask
