@@ -1505,11 +1505,10 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   no answer. Both are now laid out and proved in their wrappers (see the
   tools guide).
 
-* The tier target runs take the tier checker of the top-level tier tests,
-  which compares every tier sample, hit and tier ring beat with the
-  reference model. Records and triggers are not compared with the model in
-  these runs, because that checker leaves them out. Detection is judged by
-  the floating-point model and latency by the testbench.
+* The tier target runs take the routing and checks of the top-level tier
+  tests, which compare every tier sample, hit, tier ring beat, record and
+  trigger with the reference model and its tier checker. Detection is judged
+  by the floating-point model and latency by the testbench.
 
 * The tier targets send every spectrum at 2,097 cycles, because the passes
   of a block with every tier take 89.1% of the block time in stage 2 (``make
