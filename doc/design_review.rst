@@ -635,7 +635,8 @@ Tier top-level tests below.
        subband's base and tier work together, which brings the load to an
        even 0.21 beats per cycle.
      - ``make target-rate`` with all tiers on (no overflow, no dropped
-       spectrum). Not yet run.
+       spectrum): passes at full size, with 8 passes of each tier for 8
+       base blocks, so stage 1 keeps up with every tier at the full rate.
    * - T-bxs1
      - The dedispersed samples of a tier pass carry no restart mark, so the
        boxcar search cannot see a tier's stream start as History start
@@ -1550,8 +1551,8 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
 
 * The tier targets were run at full size on the testbench built with ``make
   build/targets/vl/top/sim``, seed 1. ``make target-rate`` with every tier
-  enabled ran to its end (2,048 spectra, 5,096,791 cycles, 29.5 minutes of
-  wall time) and fails on the memory model's check of ``WSTRB`` alone.
+  enabled first ran to its end (2,048 spectra, 5,096,791 cycles, 29.5 minutes
+  of wall time) and failed on the memory model's check of ``WSTRB`` alone.
   ``OVERFLOW``, ``MISSING`` and the incomplete, duplicate, stale and timeout
   counters read 0, ``TIER_CTRL.ACTIVE`` reads 111, each tier searched 8 passes
   for the 8 base blocks with no table clamp, and the reference model and its
@@ -1565,15 +1566,15 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   (16, 8 or 4 bytes). The specification allows these beats (Tier time-major
   rings). The tier tests give the memory model the three rings as ranges where
   a partial ``WSTRB`` is allowed, and the targets' own configuration of the
-  rings does not, so ``make target-rate``, ``make target-tier-detect`` and
-  ``make target-tier-latency`` all print these errors and fail on them. The
+  rings did not, so ``make target-rate``, ``make target-tier-detect`` and
+  ``make target-tier-latency`` all printed these errors and failed on them. The
   bytes are still stored by their strobes, and the tier checker compares every
-  tier ring beat with the model, so the other figures of the run stand. In a
-  copy of the testbench that gives the three rings to the memory model in the
-  target's configuration, as the tier tests do, ``make target-rate`` passed
-  with 0 failed of 17,545,048 checks (3,557,136 of them the memory model's),
-  the same cycle count and the same reference-model figures, in 621 s of wall
-  time on a core of its own. That change is not in this tree.
+  tier ring beat with the model, so the other figures of the run stand. The
+  target's configuration now gives the three rings to the memory model as the
+  tier tests do, and ``make target-rate`` on the RTL as it stands passes with
+  0 failed of 17,545,048 checks (3,557,136 of them the memory model's), the
+  same cycle count and the same reference-model figures, in 586 s of
+  processor time.
 
   ``make target-tier-latency`` and ``make target-tier-detect`` were each
   stopped after 20 minutes of wall time, at cycle 2,800,000 of about 91.3
@@ -1594,10 +1595,6 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   and the reference model with its tier checker 3%. The design, not the
   reference model, therefore sets the speed. Tier detection and tier latency
   at full size are not measured.
-
-* The full-size ``make target-rate`` figure (0 mismatches in 11,531,287
-  checks) was measured with every tier disabled, before the test was changed
-  to enable them.
 
 * Mutant ``m041`` changes the reset value of the sequencer's gap flag, which
   is loaded at a block's first tile before any descriptor takes it. An eqy

@@ -84,10 +84,11 @@ three tier time-major rings with partial-beat writes, and every block is
 searched in up to four passes (the base, then tiers 1 to 3), each with
 `NUM_COARSE / 2` coarse DMs and `8 NUM_COARSE` DM trials of its own, its own
 tables in the A/B banks, its own clustering context and veto span, and tier
-records with the tier in flag bits 6:5. The five top-level tier tests pass
-at the reduced size, but none of the full-size tier targets has been run, so
-the tiers are not yet shown to meet the requirements' figures (Known issues
-in `doc/design_review.rst`). With every tier disabled, as after reset, the
+records with the tier in flag bits 6:5. The six top-level tier tests pass
+at the reduced size, and `make target-rate` passes at full size with every
+tier enabled. The full-size tier detection and latency targets take hours of
+simulation and have not been run, so those figures are not yet shown (Known
+issues in `doc/design_review.rst`). With every tier disabled, as after reset, the
 block behaves as before the tiers.
 
 ## Documents
@@ -332,7 +333,7 @@ not again, and every other figure was measured on the design as it stands.
 | Synthesis, slow corner | 64 MHz | 671,963 cells (116,278 registers, 221 SRAM macros), 34.40 mm², clock met by 0.08 ns on the layout estimate, on the RTL with the tiers wired into `chl_top` and the write strobes held at 0 while `m_axi_wvalid` is low, on the path from the memory engine's write splitter (`gen_active`) into the output's candidate write data (`cand_wr.data`). Before the strobe change the run gave 670,630 cells (116,272 registers) and 34.39 mm², and before the wiring 559,028 cells (102,234 registers), 28.45 mm² and 0.03 ns. The only port-to-port paths are the three from `rst_n` to `s_axis_tready`, `m_axi_rready` and `m_axi_bready` that `syn/port_paths_allowed.txt` allows as the reset qualification, checked from every input port | `make synth` |
 | Stage 1, worst block with every tier (base pass and tier passes 1 to 3, each from start to done) | within the block time of 536,832 cycles | 396,086 cycles (73.8%): 262,979, 66,226, 33,439 and 33,442 | `make cycles` |
 | Stage 2, worst block with every tier | within the block time of 536,832 cycles | 478,371 cycles (89.1%): 263,146, 99,145, 66,260 and 49,820 | `make cycles` |
-| Full rate over 2,048 spectra with every tier enabled on the default tier tables | no overflow, no dropped spectrum, one pass of every tier per block | not met, on the testbench's memory check alone: the run reached its end with `OVERFLOW` 0, `MISSING` 0, no incomplete, duplicate, stale or timed-out spectrum, 8 passes of each tier for 8 base blocks, no table clamp and 0 mismatches in 13,632,565 reference-model checks, but the memory model flagged all 196,608 partial beats of the tier time-major rings, which the target does not give it as allowed (known issues). 5,096,791 cycles in 29.5 minutes of wall time. A copy of the testbench that allows them passes (known issues) | `make target-rate` |
+| Full rate over 2,048 spectra with every tier enabled on the default tier tables | no overflow, no dropped spectrum, one pass of every tier per block | met on the RTL as it stands, seed 1: 5,096,791 cycles, `OVERFLOW` 0, `MISSING` 0, no incomplete, duplicate, stale or timed-out spectrum, 8 passes of each tier for 8 base blocks, and 17,545,048 checks with 0 failed, of which 13,632,565 are the reference model's and its tier checker's. The run before, which failed only because the target did not give the memory model the tier rings as places for partial beats, is in the known issues | `make target-rate` |
 | Tier detection: 30 pulses of float S/N 10 or more in each tier's DM range, with the impairments of `target-detect` | at least 95% found in each tier, at most 2 unmatched candidates above 8 sigma | not measured: the full-size run was stopped after 20 minutes, at cycle 4,100,000 of about 184.7 million, before any pulse. At its speed the whole run would take about 18 hours on the shared machine, or 7.5 on a core of its own. The reduced-size try of the same test (6 pulses per tier) passes in the simulator, with 18 of 18 tier pulses found by the floating-point model, which gives no target figure (known issues) | `make target-tier-detect` |
 | Latency of base and tier records, with a tier pulse at a block start and at a block end in each tier | within 1,280 spectra | not measured: the full-size run was stopped after 20 minutes, at cycle 2,800,000 of about 91.3 million, before any pulse. At its speed the whole run would take about 14 hours on the shared machine, or 3.7 on a core of its own. The reduced-size try of the same test passes in the simulator, with its worst record 458 spectra after its pulse, which gives no target figure (known issues) | `make target-tier-latency` |
 | Synthesis of clustering with its tier passes, slow corner | 64 MHz | 134,946 cells (20,586 registers), clock met by 0.16 ns on the layout estimate; 114,119 cells and 0.92 ns before the tier passes, and 121,845 cells before the split of clustering | `make synth-unit UNIT=clu` |
