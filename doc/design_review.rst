@@ -1604,27 +1604,17 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   That proof holds for the logic as restated, not for the sequencer's
   netlist.
 
-* The top-level tier tests add 10 runs to ``make test``, so the CI run takes
-  longer than before the tiers (see the README's run time).
-* The register block, ingest and the boxcar search are split below the
-  limit of about 600 lines of logic, with their ports and latency
-  unchanged. ``chl_csr.sv`` (314 lines of logic) keeps the table address,
-  the swap notes, the status and the read multiplexer, and instantiates the
-  access path ``chl_csr_apb`` (117), the registers ``chl_csr_regs`` (101),
-  the counters and the tables. The register map moved into ``chl_csr_pkg``
-  (242). ``chl_ingest.sv`` (424) keeps the window and its release and restart
-  control, and instantiates the parser ``chl_ingest_parse`` (180), the
-  classifier ``chl_ingest_class`` (125) and the output stage
-  ``chl_ingest_out`` (87). ``chl_bxs.sv`` (261) keeps the stream control,
-  block slots, veto span and tier rules, and instantiates the search path
-  ``chl_bxs_search`` (381) and the hit queue ``chl_bxs_queue`` (245). No
-  split is proved equal to the RTL before it: the unit tests give the same
-  check counts (and for the boxcar search the same simulator log, line for
-  line), and side-by-side runs of the old and new RTL on random inputs gave
-  no mismatch for ingest and the register block. An equivalence run of the
-  split boxcar search against the RTL before it gave no answer in 1,500 s,
-  because the register names changed with the hierarchy. Each split unit is
-  laid out and proved equal to its own RTL.
+* ``.ci/run`` misses both figures of its target of 30 minutes on 8 cores and
+  200 processor minutes: 46:27 of wall time and 329.3 processor minutes on
+  this tree (25:06 and 145.6 before the tiers), of which ``make test`` took
+  39:34 and 303.0. The Verilator builds were cut from about 67 to 34
+  processor minutes (one C++ file per unit model, the top-level testbench's
+  tests in initial blocks of their own, its C++ compiled in 16 groups), but
+  the 12 top-level tier runs take about 46 processor minutes, and the
+  top-level runs in Verilator take about 2.5 times as long as in the
+  simulator. This is the second attempt at the target since the tiers, and
+  the miss stays listed with this figure. On two cores the run would take
+  about 165 minutes, past CI's limit of 120.
 
 * The segmented index functions of ingest moved into the package
   ``chl_ingest_pkg``, because the window control and the classifier both use

@@ -215,18 +215,32 @@ is not measured, because it holds only continuous assignments, which line
 coverage does not instrument, and it has no exclusion. It is therefore not
 measured with the top-level data either.
 
-No `make test` and no `.ci/run` of this tree has been made since these
-changes, so the following figures are estimates. They take the last run and
-subtract the measured savings: 17.9 processor minutes in the top-level build,
-14.0 in the unit builds, and about 15 in the top-level Verilator runs, if they
-gain as the three runs above did (11% to 20% of about 98 minutes). That gives
-about 274 processor minutes for `make test`. Adding lint, elab, coverage,
-formal and mutants as they were in the last run (0.4, 0.1, 0.3, 6.2 and 19.9
-processor minutes) gives about 301 processor minutes for `.ci/run`, so the
-target of 200 is still missed by half. The 30-minute target is missed too,
-because 274 processor minutes take at least 34 minutes on 8 cores. Most of
-what remains is in the runs, with the top-level runs taking about 83 processor
-minutes in Verilator and about 56 in the simulator.
+A `.ci/run` of this tree with these changes, in a clean clone with an empty
+HOME on this 8-core machine with a full-size target run beside it, took 46:27
+of wall time and 329.3 processor minutes, and passed (594 passed, 0 failed).
+`make test` took 39:34 and 303.0 processor minutes: 34.4 in the builds, where
+the top-level build took 952 processor seconds, and 268.5 in the runs. The
+other steps took lint 0.3, elab 0.1, coverage 0.4, formal 6.6 and mutants 18.9
+processor minutes. Both figures of the target are missed, and the known
+issues list the miss. The builds are cheaper, but the six top-level tier tests
+take about 46 processor minutes of runs in the two simulators, and the
+Verilator runs took longer than in the run before the changes. On two cores
+the same processor time would take about 165 minutes, over CI's limit.
+
+The ten longest runs of that `make test`, in wall and processor seconds:
+
+| Run | Wall s | Processor s |
+| --- | --- | --- |
+| `vl-top-tier_dms` | 383 | 375 |
+| `vl-top-bright_dm` | 330 | 323 |
+| `vl-top-tier_wrap` | 316 | 309 |
+| `vl-top-tier_live` | 267 | 262 |
+| `vl-top-tables` | 260 | 258 |
+| `vl-top-vetoes` | 244 | 240 |
+| `vl-top-span_reset` | 237 | 237 |
+| `vl-top-swap` | 235 | 235 |
+| `vl-top-reset_pulse` | 234 | 229 |
+| `vl-top-span_restart` | 234 | 233 |
 
 Two further changes were measured and not applied. The simulator can keep its
 compiled design between runs, which took a run that stops at once from 5.7 to
@@ -341,9 +355,9 @@ not again, and every other figure was measured on the design as it stands.
 | Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all twelve units routed with no DRC, worst setup +1.27 ns (`chl_csr`) and worst hold +0.32 ns (`chl_ctt`) over both corners, on the RTL as it stands: stage 1, stage 2, the boxcar search, the normalizer and the register block inside wrappers that build their table reads at the widths of `chl_top`, ingest, the register block and the boxcar search after their split, stage 2 and the sequencer after their shared window and descriptor, the memory engine with its idle write strobes at zero, and the tier unit, clustering, the corner turn and the output on their tier changes | `make pnr` |
 | Equivalence of each routed unit | proved | all twelve routed units proved equal to their RTL through the synthesized netlist (both jobs of `make equiv`), on the same RTL as the layout row; stage 2 and the register block, which gave no answer before their wrappers, in 66 s and 146 s, and clustering's routed netlist for the first time | `make equiv` |
 | Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | met on the netlist of `make synth` above: every control output is known in the 256 cycles after reset (`gate-xreset` 1 passed, 0 failed), and `gate-test` passes every register, table, host and memory check (44,910 passed, 0 failed), with 512 packets counted and 2,048 time-major beats written. Before the write strobes were held at 0 while idle, bits 7 to 0 of `m_axi_wstrb` were unknown after reset on the netlist with the tiers, and both runs failed on them alone (0 passed and 2 failed, and 44,909 passed and 2 failed) | `make gate-xreset`, `make gate-test` |
-| Line and branch coverage per RTL file | 90% | measured on the tree before the tiers were wired in, not since: every measured RTL file of `chl_top` passes on the data of the 14 unit testbenches and 25 of the 44 top-level coverage runs (the other 19 did not run in time): lines 94.2% (`chl_mem_addr`) to 100%, branches 92.5% (`chl_norm_lane`) to 100%, and every file passes on the unit data alone. The tier files `chl_bxs_tier`, `chl_sb1_pass`, `chl_sb2_tier_mask`, `chl_seq_tier` and `chl_mem_tier` are reached by their unit testbenches only, at 100% of lines and 97.6% to 100% of branches. `chl_tier`, then outside `chl_top`, reaches 100% of both in its own testbench. Interfaces, packages and assignment-only files are excluded for stated reasons | `make coverage COV_REPORT_FLAGS=--no-run` |
-| Cover points of the test plan | every point hit or waived with its reason | not measured in full, on the same tree: of 282 points, 254 are hit and 1 is waived on the same data, and each of the other 27 is listed in the plan as hit only by top-level tests whose runs did not finish. Every tier point is hit by the unit testbenches of the boxcar search and the register block | `make coverage COV_REPORT_FLAGS=--no-run` |
-| Mutants caught | 30, at most two waived | 101 of 101 rows passed on the tree before the last clustering fix and the tier fault cases: 97 killed by their unit tests, `m043` and `m041` proved equivalent (`formal/sb2_clamp`, `formal/seq_gap`), and `m002` and `m028` waived with their reasons. The seven rows added since (`m230`, `m231`, `m235` to `m239`) were killed in runs of their own rows (`dv/mutants/mutants.txt`) | `make mutants` |
-| Whole CI run on 8 cores | at most 30 min and 200 processor minutes | missed: 49:30 wall and 348 processor minutes in the last run before the build changes; about 301 processor minutes estimated after them, not run (see Run time) | `.ci/run` |
+| Line and branch coverage per RTL file | 90% | met on the tree as it stands, on the data of the 14 unit testbenches and all 51 top-level Verilator runs of `make test`: every measured RTL file passes, 51 files, lines from 94.2% (`chl_mem_addr`) and branches from 92.5% (`chl_norm_lane`) to 100%. Interfaces, packages and assignment-only files are excluded for stated reasons (`dv/coverage/exclusions.txt`) | `make coverage` |
+| Cover points of the test plan | every point hit or waived with its reason | 282 points, 281 hit and 1 waived with its reason, on the same data | `make coverage` |
+| Mutants caught | 30, at most two waived | 108 of 108 rows passed: 104 killed by their unit tests, `m043` and `m041` proved equivalent (`formal/sb2_clamp`, `formal/seq_gap`), and `m002` and `m028` waived with their reasons (`dv/mutants/mutants.txt`) | `make mutants` |
+| Whole CI run on 8 cores | at most 30 min and 200 processor minutes | not met: 46:27 wall and 329.3 processor minutes, 594 passed and 0 failed, in a clean clone with an empty HOME on this 8-core machine (see Run time); 25:06 and 145.6 before the tiers | `.ci/run` |
 
 Per-unit synthesis and layout figures are in `tools/README.rst`.
