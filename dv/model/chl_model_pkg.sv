@@ -99,6 +99,13 @@ package chl_model_pkg;
     return value >>> shift;
   endfunction
 
+  // Tell whether a hit has a spectrum of the last storm-vetoed block in its boxcar and lies where the
+  // span absorbs: in an absorbing block or pass, or later in a trial with a short sweep
+  function automatic bit span_covers(bit absorbing, bit span_valid, longint span_end, longint hit_time, int code,
+                                     int sweep);
+    return (absorbing || (span_valid && sweep < SPAN_SWEEP)) && hit_time - sweep - (longint'(1) << code) + 1 <= span_end;
+  endfunction
+
   // Step shift of the running mean and variance, shorter during warm-up
   //
   // An ALPHA_SHIFT above ACC_FRAC acts as ACC_FRAC, so every step stays an exact left shift.
@@ -936,7 +943,7 @@ package chl_model_pkg;
     // Tell whether a hit of an absorbing block, or of a later block in a trial with a short sweep, has a vetoed
     // spectrum in its boxcar
     function bit span_hit(longint hit_time, int code, int sweep);
-      return (absorbing || (span_valid && sweep < SPAN_SWEEP)) && hit_time - sweep - (longint'(1) << code) + 1 <= span_end;
+      return span_covers(absorbing, span_valid, span_end, hit_time, code, sweep);
     endfunction
 
     // Count an event unless its hit is absorbed or joins a carried cluster, and every hit that opens a cluster
@@ -3801,8 +3808,7 @@ package chl_model_pkg;
       int free_slot;
       bit is_event;
       block_hits++;
-      // Past the absorbing passes only a trial with a short sweep absorbs, as in the base
-      if ((absorbing || (span_valid && sweep < SPAN_SWEEP)) && hit_time - sweep - (longint'(1) << code) + 1 <= span_end) begin
+      if (span_covers(absorbing, span_valid, span_end, hit_time, code, sweep)) begin
         span_hits++;
         void'(storm_event(dm, hit_time, code, 1));
         return;
