@@ -5,6 +5,19 @@ TARGET_SIM := $(TARGET_BUILD)/vl/top/sim
 TARGET_TABLES := dv/tests/cases/tables_full.txt
 TARGET_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) +tables=$(TARGET_TABLES)
 
+# TARGET_SIMULATOR=vl, the default, runs the Verilator model built below. TARGET_SIMULATOR=sim compiles the same
+# testbench at full size in the simulator and runs it there, about 3.5 times as fast at full size.
+TARGET_SIMULATOR ?= vl
+ifeq ($(TARGET_SIMULATOR),sim)
+TARGET_DEP :=
+TARGET_RUN = $(call sim_run,$(SIM_LIST) -f $(TOP_TB_LIST),tb,$(SEED),$(FULL),+tables=$(TARGET_TABLES))
+else ifeq ($(TARGET_SIMULATOR),vl)
+TARGET_DEP = $(TARGET_SIM)
+TARGET_RUN = $(TARGET_SIM) $(TARGET_RUN_FLAGS)
+else
+$(error TARGET_SIMULATOR must be vl or sim)
+endif
+
 .PHONY: targets target-rate target-detect target-latency target-bright target-bright-alpha12 tier-targets \
 	target-tier-detect target-tier-latency tier-check-rate tier-check-detect tier-check-latency
 
@@ -18,16 +31,17 @@ $(TARGET_SIM): $(HDL_SOURCES)
 		|| (tail -40 $(@D)/build.log; exit 1)
 
 # 2,048 spectra at 2,097 cycles each, with drain, and every tier enabled on the default tier tables
-target-rate: $(TARGET_SIM)
-	set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=target_rate +max_cycles=6000000 | tee $(TARGET_BUILD)/rate.log
+target-rate: $(TARGET_DEP)
+	@mkdir -p $(TARGET_BUILD)
+	set -o pipefail; $(TARGET_RUN) +test=target_rate +max_cycles=6000000 | tee $(TARGET_BUILD)/rate.log
 
 # 64 blocks at 1,100 cycles per spectrum, then the float model on the dump
 #
 # The float model runs even when the simulation fails, so that a reference
 # model mismatch does not hide the detection figures. Either failure fails the target.
-target-detect: $(TARGET_SIM)
+target-detect: $(TARGET_DEP)
 	@rm -rf $(TARGET_BUILD)/detect && mkdir -p $(TARGET_BUILD)/detect
-	set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=target_detect +max_cycles=24000000 \
+	set -o pipefail; $(TARGET_RUN) +test=target_detect +max_cycles=24000000 \
 		+dump=$(TARGET_BUILD)/detect | tee $(TARGET_BUILD)/detect.log; sim_status=$$?; \
 	python3 dv/model/float_model.py $(TARGET_BUILD)/detect --require-strong \
 		| tee $(TARGET_BUILD)/detect_float.log; float_status=$$?; \
@@ -36,8 +50,9 @@ target-detect: $(TARGET_SIM)
 
 # 26 blocks, the last 22 at 2,097 cycles per spectrum, with one candidate and no other record in the sweep of the
 # S/N 100 pulse
-target-latency: $(TARGET_SIM)
-	set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=target_latency +max_cycles=16000000 \
+target-latency: $(TARGET_DEP)
+	@mkdir -p $(TARGET_BUILD)
+	set -o pipefail; $(TARGET_RUN) +test=target_latency +max_cycles=16000000 \
 		| tee $(TARGET_BUILD)/latency.log
 
 # A top-level test at the reduced size, then the float model on its dump
@@ -52,17 +67,19 @@ float-top-%: | $(BUILD)/vl/top/sim
 # Each test sets its own watchdog and runs even when the one before failed. Any failure fails the target.
 BRIGHT_TESTS := bright_dm storm_impulse storm_sigma
 
-target-bright: $(TARGET_SIM)
+target-bright: $(TARGET_DEP)
+	@mkdir -p $(TARGET_BUILD)
 	@status=0; for test in $(BRIGHT_TESTS); do \
 		echo "targets: $$test at full size"; \
-		set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=$$test +period=1100 \
+		set -o pipefail; $(TARGET_RUN) +test=$$test +period=1100 \
 			| tee $(TARGET_BUILD)/$$test.log || status=1; \
 	done; \
 	echo "targets: bright and storm runs ended with status $$status"; exit $$status
 
 # The bright pulse at ALPHA_SHIFT 12, at 1,100 cycles per spectrum, outside the targets
-target-bright-alpha12: $(TARGET_SIM)
-	set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=bright_alpha12 +period=1100 +max_cycles=16000000 \
+target-bright-alpha12: $(TARGET_DEP)
+	@mkdir -p $(TARGET_BUILD)
+	set -o pipefail; $(TARGET_RUN) +test=bright_alpha12 +period=1100 +max_cycles=16000000 \
 		| tee $(TARGET_BUILD)/bright_alpha12.log
 
 # ---------------------------------------------------------------- tier targets
@@ -74,9 +91,9 @@ tier-targets: target-tier-detect target-tier-latency
 # 30 pulses in each tier's DM range with the impairments of target-detect, at 2,097 cycles per spectrum because
 # the tier passes need most of the block time. The run is 344 blocks long: tier 3's top trials need 272 blocks
 # of history before their statistics are valid, then the pulses fill a window of 64 blocks.
-target-tier-detect: $(TARGET_SIM)
+target-tier-detect: $(TARGET_DEP)
 	@rm -rf $(TARGET_BUILD)/tier_detect && mkdir -p $(TARGET_BUILD)/tier_detect
-	set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=target_tier_detect +max_cycles=200000000 \
+	set -o pipefail; $(TARGET_RUN) +test=target_tier_detect +max_cycles=200000000 \
 		+dump=$(TARGET_BUILD)/tier_detect | tee $(TARGET_BUILD)/tier_detect.log; sim_status=$$?; \
 	python3 dv/model/float_model.py $(TARGET_BUILD)/tier_detect --tier-tables $(TARGET_TIER_TABLES) \
 		$(TIER_FLOAT_FLAGS) --min-tier-pulses 30 | tee $(TARGET_BUILD)/tier_detect_float.log; float_status=$$?; \
@@ -85,8 +102,9 @@ target-tier-detect: $(TARGET_SIM)
 
 # A base pulse and two pulses in each tier, at a block start and a block end, all at 2,097 cycles per spectrum,
 # 170 blocks in all
-target-tier-latency: $(TARGET_SIM)
-	set -o pipefail; $(TARGET_SIM) $(TARGET_RUN_FLAGS) +test=target_tier_latency +max_cycles=100000000 \
+target-tier-latency: $(TARGET_DEP)
+	@mkdir -p $(TARGET_BUILD)
+	set -o pipefail; $(TARGET_RUN) +test=target_tier_latency +max_cycles=100000000 \
 		| tee $(TARGET_BUILD)/tier_latency.log
 
 # Reduced-size tries of the three tier tests, to check that each runs and checks what it says. They give no
