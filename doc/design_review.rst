@@ -1671,3 +1671,76 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   was moved: ``tier_dms`` 7,976,929, ``tier_wrap`` 6,937,197, ``tier_live``
   5,331,427, ``tier_slverr`` 3,714,605 and ``tier_storm`` 4,042,781, all
   passing.
+
+* The margin of 1 ns on the 15.625 ns clock that ingest, the memory engine
+  and the sequencer should keep in their own synthesis runs is missed by
+  ingest at both sizes. The memory engine and the sequencer keep it without a
+  change of their RTL. The figures below come from ``make synth-unit`` on the
+  RTL of this tree, at the reduced size (256 channels, 8 coarse DMs) and at
+  full size. The estimated margin is the layout estimate at the end of the
+  synthesis log, and the worst slack is the first line of ``timing_end.rpt``.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Unit
+       - Size
+       - Cells
+       - Estimated margin (ns)
+       - Worst slack (ns)
+     * - ``chl_ingest``
+       - reduced
+       - 17,614
+       - 0.002
+       - 1.43
+     * - ``chl_ingest``
+       - full
+       - 37,671
+       - 0.41
+       - 2.14
+     * - ``chl_mem``
+       - reduced
+       - 34,029
+       - 1.61
+       - 1.80
+     * - ``chl_mem``
+       - full
+       - 33,730
+       - 1.72
+       - 2.00
+     * - ``chl_seq``
+       - reduced
+       - 30,920
+       - 2.05
+       - 2.29
+     * - ``chl_seq``
+       - full
+       - 30,920
+       - 2.05
+       - 2.29
+
+  In ingest, the estimate is set by the subtraction of the head from the
+  newest index on its way to ``block_start`` at the reduced size, and by the
+  class index into the invalid flags of the window slots at full size. Two
+  changes were tried and not kept, because neither raised the margin:
+
+  - Keeping the upper bits of the window base one up and one down in
+    registers, so that the classifier only selects them after its
+    difference, took the ``hdr_index`` paths into ``class_index`` off the 20
+    worst endpoints at both sizes. The estimate then gave 0.06 ns (reduced)
+    and 0.27 ns (full), and the worst slack fell to 1.19 ns and 1.04 ns, on
+    the window base and on ``block_start``.
+  - Registering the window span tests of the head and the jump head, formed
+    for every source of their next values, also took the drain and release
+    paths off the list and passed the ingest unit test with the same 4,968
+    checks. The subtractions then moved in front of the new flags. In the
+    five versions that were synthesized, the flags or the window base missed
+    by 0.2 ns to 1.8 ns in ``timing_end.rpt``, and the estimate stayed
+    between 0.05 ns and 0.37 ns.
+
+  Synthesis builds these 32-bit and 64-bit index subtractions only as fast as
+  the period needs, so the margin will only grow once they are split over
+  register stages or replaced by distances that are kept as the indices step.
+  The misses of the memory engine (-0.57 ns) and the sequencer (-0.27 ns) in
+  ``make synth-reduced`` occur in the whole-design run only, and their
+  burst-limit and tier paths were not changed.
