@@ -1136,7 +1136,9 @@ Known issues
 
 Each line below is a test that fails, a target that is missed, a check that
 could not be run or a weakness found by reasoning, with its reason. Test runs
-that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``make target-latency`` finds the 64-sample pulse of S/N 100 once, at
+that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
+
+* ``make target-latency`` finds the 64-sample pulse of S/N 100 once, at
   S/N 99.1 with its trigger 672 spectra after its lowest-frequency end, but
   three records of S/N 6.1 to 6.9 in lower DM trials of its sweep (trials 287
   to 343), 1,300 to 1,700 spectra ahead of it, are released on their own.

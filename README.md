@@ -145,6 +145,13 @@ are listed in `tools/README.rst`. Test runs that fail on the design as it
 stands are listed in `dv/known_failures.txt`, with the known issues in
 `doc/design_review.rst`.
 
+The full-size targets run the Verilator model of the testbench by default. With
+`TARGET_SIMULATOR=sim` they compile and run the same testbench in the simulator
+instead, which at full size runs about 3.5 times as fast and needs no separate
+build, for example `make target-tier-latency TARGET_SIMULATOR=sim`. The
+simulator starts from its own initial state, where the Verilator model starts
+every run with random memory contents.
+
 ### Parallel runs
 
 Every parallel step takes its width from `JOBS`, which is the core count that
