@@ -29,6 +29,13 @@ module tb_chl_clu;
   localparam int TIER_MERGE_TIME = 20;
   localparam int SWAP_BLOCKS = 2;
   localparam int SWAP_DM = 10;
+  localparam int TIER_DROP_DM = 35;
+  localparam int OVERFLOW_BLOCKS = 3;
+  localparam int OVERFLOW_DM = 20;
+  localparam int OVERFLOW_HITS = 40;
+  localparam int OVERFLOW_DELTA_T = 1;
+  localparam int OVERFLOW_STORM_LIMIT = 100;
+  localparam int OVERFLOW_STORM_ROW = 28;
 
   // Veto expected of a block
   typedef enum int {
@@ -666,6 +673,9 @@ module tb_chl_clu;
     tier_put(2, 2, 10, 1, 3000, 1);
     tier_put(2, 3, 20, 30, 5000, 1);
     tier_put(3, 3, 20, 0, 3000, 1);
+
+    // Carry a tier 1 cluster into the rise of the block enable, which drops it
+    tier_put(2, 1, TIER_DROP_DM, 126, 5000, 1);
     tier_name[0] = "tier contexts carried out, the same hits in the base and tier 1";
     tier_name[1] = "tier 1 reopens its carried cluster, tier 2 disabled";
     tier_name[2] = "tier 2 context stamped for another block";
@@ -767,6 +777,32 @@ module tb_chl_clu;
     build_tier_stream(SWAP_BLOCKS);
   endfunction
 
+  // More narrow hits in one tier 1 trial than there are slots. With DELTA_T at 1 each hit opens
+  // a cluster of its own, and the storm limit lies above the opened count, so the veto is for the
+  // overflow alone. Then a base storm, vetoed for the storm and a full queue, in the block where
+  // tier 2 starts its stream, so the tier 2 pass keeps the span and absorbs its hits.
+  function automatic void build_tier_overflow_stimulus();
+    foreach (tier_grid[b, p, d, t]) tier_grid[b][p][d][t] = 0;
+    for (int b = 0; b < OVERFLOW_BLOCKS; b++) begin
+      tier_index[b] = 64'h0000_00F1_0000_0000 + longint'(b) * BLOCK_SPECTRA;
+      tier_enable[b] = 3'b001;
+      tier_flush[b] = 1'b0;
+    end
+    for (int k = 0; k < OVERFLOW_HITS; k++) tier_put(0, 1, OVERFLOW_DM, 2 + 3 * k, 2000 + k, 0);
+    tier_put(1, 1, OVERFLOW_DM, 40, 4000, 2);
+    tier_put(1, 1, OVERFLOW_DM + 1, 41, 3000, 2);
+    tier_enable[2] = 3'b010;
+    for (int dm = 0; dm < 40; dm += 10) begin
+      for (int k = 0; k < OVERFLOW_STORM_ROW; k++) tier_put(2, 0, dm, 2 + 3 * k, 2000 + k, 0);
+    end
+    tier_put(2, 2, 5, 10, 4000, 0);
+    tier_put(2, 2, 30, 40, 4000, 0);
+    tier_name[0] = "tier 1 overflow alone";
+    tier_name[1] = "tier 1 record after the overflow";
+    tier_name[2] = "base storm as tier 2 starts its stream";
+    build_tier_stream(OVERFLOW_BLOCKS);
+  endfunction
+
   task automatic drive_tier(input int first, input int blocks);
     for (int i = tier_first[first]; i < tier_first[first+blocks]; i++) begin
       for (int b = first; b < first + blocks; b++) begin
@@ -815,6 +851,18 @@ module tb_chl_clu;
     $display("Model: %0d tier storms, %0d base storms setting tier spans, %0d tier span hits",
              tier_model.tier_storms, tier_model.base_span_set, tier_model.tier_span_hits);
   endtask
+
+  // Tier 1 veto records of the model for an overflow without a storm
+  function automatic int tier_overflow_vetoes();
+    int count = 0;
+    foreach (tier_model.released[i]) begin
+      cand_t c = tier_model.released[i];
+      if (c.flags[CAND_FLAG_VETO] && c.flags[CAND_FLAG_OVERFLOW] && !c.flags[CAND_FLAG_STORM] &&
+          c.flags[6:5] == 2'd1)
+        count++;
+    end
+    return count;
+  endfunction
 
   // Expected candidates
   int releases = 0;
@@ -1221,7 +1269,8 @@ module tb_chl_clu;
     run_tier_model(3);
     check(tier_model.tier_carried > 3, "tier stimulus carries clusters in tier passes");
     check(tier_model.tier_reopened > 0, "tier stimulus reopens a carried tier cluster");
-    check(tier_model.dropped_parked >= 2, "tier stimulus drops two contexts with parked clusters");
+    check(tier_model.dropped_parked >= 3,
+          "tier stimulus drops three contexts with parked clusters");
     check(tier_model.restart_queued > 0, "tier stimulus queues a carried tier cluster at a restart");
     check(tier_model.flush_queued > 0, "tier stimulus queues a carried tier cluster at a flush");
     check(tier_model.tier_storms > 0, "tier stimulus vetoes a tier pass for a storm");
@@ -1270,6 +1319,40 @@ module tb_chl_clu;
     check(merge_found[0] == 1 && merge_found[1] == 1, $sformatf(
           "%0d base and %0d tier 1 records for the same hits, expected one each", merge_found[0],
           merge_found[1]));
+
+    // Overflow veto of a tier pass, and span hits of tier 2
+    reset_quietly();
+    cfg.clu_delta_t = 8'(OVERFLOW_DELTA_T);
+    cfg.storm_limit = 16'(OVERFLOW_STORM_LIMIT);
+    cfg.enable = 1'b1;
+    build_tier_overflow_stimulus();
+    run_tier_model(-1, OVERFLOW_BLOCKS);
+    check(tier_overflow_vetoes() == 1, $sformatf(
+          "overflow stimulus gives %0d tier 1 vetoes for overflow alone, expected one",
+          tier_overflow_vetoes()));
+    check(tier_model.records[1] == 2, $sformatf(
+          "overflow stimulus gives %0d tier 1 records with the veto, expected two",
+          tier_model.records[1]));
+    check(tier_model.base_span_set == 1, $sformatf(
+          "overflow stimulus gives %0d base storm vetoes, expected one", tier_model.base_span_set));
+    check(tier_model.pass[2].span_hits == 2, $sformatf(
+          "overflow stimulus gives %0d tier 2 span hits, expected two",
+          tier_model.pass[2].span_hits));
+    clear_counts();
+    foreach (tier_veto_events[p]) begin
+      tier_veto_events[p]   = 0;
+      tier_record_events[p] = 0;
+    end
+    tier_phase = 1;
+    checking = 1;
+    rst_n <= 1'b1;
+    drive_tier(0, OVERFLOW_BLOCKS);
+    $display("[%0d] all overflow records sent", cycle);
+    settle(tier_passes[OVERFLOW_BLOCKS]);
+    check(tier_veto_events[1] == tier_model.vetoes[1] && tier_record_events[1] == tier_model.records[1],
+          $sformatf("tier 1 overflow run: %0d veto and %0d record events, expected %0d and %0d",
+                    tier_veto_events[1], tier_record_events[1], tier_model.vetoes[1],
+                    tier_model.records[1]));
     finish();
   end
 
