@@ -15,5 +15,6 @@ rtl/chl_clu.sv
 rtl/chk/chl_clu_chk.sv
 rtl/chk/chl_clu_span_chk.sv
 rtl/chk/chl_clu_cov.sv
+dv/clu/chl_clu_tier_cov.sv
 +incdir+dv/clu
 dv/clu/tb_chl_clu.sv
