@@ -1413,10 +1413,19 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   design's own decision to keep the tier context. That decision is checked
   only against the unit testbench's model, on the records.
 
-* Clustering has no cover points for its tier cases, because the coverage
-  plan lists every cover point and is kept outside the clustering files. The
-  unit testbench checks that its stimulus reaches each case through the
-  model instead.
+* Clustering's tier cases have 24 cover points of their own
+  (``chl_clu_tier_cov``, listed under Clustering tier passes in the coverage
+  plan). The clustering unit test hits every one of them with seed 1 in
+  Verilator (``make coverage COV_UNITS=clu COV_TOP_TESTS=``), and it passes
+  in both simulators with 1,131 checks and none failed. The top-level
+  testbench does not bind that module, so these points count the unit test
+  alone, and it is not known which top-level tier test reaches them. The two
+  tier veto points are reached in tier 1 only, the overflow veto only with
+  ``DELTA_T`` at 1, and the reopen and queue points are not split by tier. A
+  context dropped in the first pass of a tier after reset is not counted,
+  because the context RAM has no reset. The whole ``make coverage`` has not
+  been run with these points, so the cover point figure in the measured
+  results of the README still counts the 282 points from before them.
 
 * The corner turn's output buffer holds 16 beats of 256 bits in flops,
   because each of its two readers needs a read port of its own. ``make
