@@ -356,7 +356,7 @@ not again, and every other figure was measured on the design as it stands.
 | Stage 2, worst block with every tier | within the block time of 536,832 cycles | 478,371 cycles (89.1%): 263,146, 99,145, 66,260 and 49,820 | `make cycles` |
 | Full rate over 2,048 spectra with every tier enabled on the default tier tables | no overflow, no dropped spectrum, one pass of every tier per block | met on the RTL as it stands, seed 1: 5,096,791 cycles, `OVERFLOW` 0, `MISSING` 0, no incomplete, duplicate, stale or timed-out spectrum, 8 passes of each tier for 8 base blocks, and 17,545,048 checks with 0 failed, of which 13,632,565 are the reference model's and its tier checker's. The run before, which failed only because the target did not give the memory model the tier rings as places for partial beats, is in the known issues | `make target-rate` |
 | Tier detection: 30 pulses of float S/N 10 or more in each tier's DM range, with the impairments of `target-detect` | at least 95% found in each tier, at most 2 unmatched candidates above 8 sigma | not measured: the full-size run was stopped after 20 minutes, at cycle 4,100,000 of about 184.7 million, before any pulse. At its speed the whole run would take about 18 hours on the shared machine, or 7.5 on a core of its own. The reduced-size try of the same test (6 pulses per tier) passes in the simulator, with 18 of 18 tier pulses found by the floating-point model, which gives no target figure (known issues) | `make target-tier-detect` |
-| Latency of base and tier records, with a tier pulse at a block start and at a block end in each tier | within 1,280 spectra | not measured: the full-size run was stopped after 20 minutes, at cycle 2,800,000 of about 91.3 million, before any pulse. At its speed the whole run would take about 14 hours on the shared machine, or 3.7 on a core of its own. The reduced-size try of the same test passes in the simulator, with its worst record 458 spectra after its pulse, which gives no target figure (known issues) | `make target-tier-latency` |
+| Latency of base and tier records, with a tier pulse at a block start and at a block end in each tier | within 1,280 spectra | met on the RTL as it stands, seed 1, in the simulator: worst 678 spectra, for the width-64 pulse of tier 3. The seven pulses (one base, two in each tier) each give one record and one trigger, at 447 to 678 spectra after their lowest-frequency end, in their own tier and at their own DM trial. The run of 170 blocks (92,063,564 cycles) took 51 minutes, with 0 mismatches in 292,847,598 checks of the reference model and its tier checker. One more record, of S/N 6.01 in base trial 814, lies near no pulse | `make target-tier-latency TARGET_SIMULATOR=sim` |
 | Synthesis of clustering with its tier passes, slow corner | 64 MHz | 134,946 cells (20,586 registers), clock met by 0.16 ns on the layout estimate; 114,119 cells and 0.92 ns before the tier passes, and 121,845 cells before the split of clustering | `make synth-unit UNIT=clu` |
 | Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 1.22 ns on the layout estimate (1,213,577 cells, 241,023 registers, 30.16 mm²), on the same RTL as `make synth` above, on ingest's classification path from `hdr_index` into `class_index`, and 17 of the other 19 worst endpoints lie in ingest's drain path (`drain_invalid`) and one in clustering. The normalizer's lane square, where the run before the wiring missed by 2.28 ns (1,113,638 cells, 227,048 registers, 26.79 mm²), has no failing endpoint now (known issues); port-to-port paths as at full size | `make synth-reduced` |
 | Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all twelve units routed with no DRC, worst setup +1.27 ns (`chl_csr`) and worst hold +0.32 ns (`chl_ctt`) over both corners, on the RTL as it stands: stage 1, stage 2, the boxcar search, the normalizer and the register block inside wrappers that build their table reads at the widths of `chl_top`, ingest, the register block and the boxcar search after their split, stage 2 and the sequencer after their shared window and descriptor, the memory engine with its idle write strobes at zero, and the tier unit, clustering, the corner turn and the output on their tier changes | `make pnr` |
