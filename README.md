@@ -343,11 +343,11 @@ not again, and every other figure was measured on the design as it stands.
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
 | Full rate at 32.768 µs over 2,048 spectra, read latency 0.5 to 2 µs, half the AXI ready cycles withheld | no overflow, no dropped spectrum | `OVERFLOW` 0, `MISSING` 0, every check of the reference model met (11,531,287 checks, 0 mismatches), on the RTL of the veto span with its sweep bound, before the tiers were wired in | `make target-rate` |
-| Detection of 100 dispersed pulses of float S/N 10 or more over 64 blocks, with RFI, impulses, loss, duplication and reordering | at least 95 found | 97 of 100 found within one DM trial, one width and 5% of the float S/N, and 0 mismatches in 92,490,042 reference-model checks, on the RTL of the veto span with its sweep bound, before the tiers were wired in | `make target-detect` |
-| Candidates above 8 sigma matching no pulse, same run | at most 2 | 0, and no veto, on the same RTL | `make target-detect` |
-| Candidate and trigger latency from the pulse's lowest-frequency end | within 1,280 spectra | worst 672 spectra over eight pulses, for the 64-sample pulse at S/N 100, on the RTL of the veto span with its sweep bound, before the tiers were wired in (0 mismatches in 37,562,800 reference-model checks) | `make target-latency` |
-| One candidate for a 64-sample pulse at S/N 100, and no other record in its sweep | one record | not met: the pulse is found once at S/N 99.1, and three records of S/N 6.1 to 6.9 lie in its sweep ahead of it (nine at 1.0) | `make target-latency` |
-| One candidate for each of three S/N 100 pulses, and a storm veto for a block of three times the noise and for 200 broadband impulses | one record per pulse, one veto per storm | not met for `bright_dm`, met for both storms: both storms pass on the RTL of the veto span with its sweep bound, before the tiers were wired in. The tripled noise gives one veto, 17 span hits and the pulse at S/N 10.73 (float 10.70), and the impulses give one veto, 234,788 span hits and the S/N 12 pulse at its own DM trial (S/N 13.61, float 13.57), with no unmatched candidate above 8 sigma and 0 mismatches in 59,212,131 and 59,630,290 reference-model checks. `bright_dm` on the same RTL finds each pulse once (S/N 62.4 to 68.0) with five more records of S/N 6.2 to 6.6 and no veto, as before the veto span (14 more at 1.0), with 0 mismatches in 154,599,720 reference-model checks | `make target-bright` |
+| Detection of 100 dispersed pulses of float S/N 10 or more over 64 blocks, with RFI, impulses, loss, duplication and reordering | at least 95 found | 97 of 100 found within one DM trial, one width and 5% of the float S/N, and 0 mismatches in 92,490,042 reference-model checks, on the RTL as it stands with every tier disabled, in the simulator. The Verilator run on the RTL of the veto span, before the tiers were wired in, gave the same figures | `make target-detect TARGET_SIMULATOR=sim` |
+| Candidates above 8 sigma matching no pulse, same run | at most 2 | 0, and no veto, on the same RTL in both runs | `make target-detect TARGET_SIMULATOR=sim` |
+| Candidate and trigger latency from the pulse's lowest-frequency end | within 1,280 spectra | worst 667 spectra over eight pulses, for the 64-sample pulse at S/N 100, on the RTL as it stands with every tier disabled, in the simulator (0 mismatches in 37,562,800 reference-model checks). The Verilator run on the RTL of the veto span, before the tiers were wired in, gave 672 spectra with the same check count | `make target-latency TARGET_SIMULATOR=sim` |
+| One candidate for a 64-sample pulse at S/N 100, and no other record in its sweep | one record | not met: the pulse is found once at S/N 99.1, and three records of S/N 6.1 to 6.9 lie in its sweep ahead of it (nine at 1.0), in both runs | `make target-latency TARGET_SIMULATOR=sim` |
+| One candidate for each of three S/N 100 pulses, and a storm veto for a block of three times the noise and for 200 broadband impulses | one record per pulse, one veto per storm | not met for `bright_dm`, met for both storms: both storms pass on the RTL of the veto span with its sweep bound, before the tiers were wired in. The tripled noise gives one veto, 17 span hits and the pulse at S/N 10.73 (float 10.70), and the impulses give one veto, 234,788 span hits and the S/N 12 pulse at its own DM trial (S/N 13.61, float 13.57), with no unmatched candidate above 8 sigma and 0 mismatches in 59,212,131 and 59,630,290 reference-model checks. `bright_dm` on the same RTL finds each pulse once (S/N 62.4 to 68.0) with five more records of S/N 6.2 to 6.6 and no veto, as before the veto span (14 more at 1.0), with 0 mismatches in 154,599,720 reference-model checks. The three runs on the RTL as it stands with every tier disabled, in the simulator, gave the same records, vetoes, span counts and check counts | `make target-bright`, `make target-bright TARGET_SIMULATOR=sim` |
 | One candidate for the S/N 100 pulse of `bright` at `ALPHA_SHIFT` 12 | one record | 1.0: not met at full size (25 more records of its sweep); top `bright_alpha12` gives the one record at the reduced size | `make target-bright-alpha12` |
 | Stage 1 compute cycles per block | 262,144 | 262,144 (263,049 from start to done) | `make cycles` |
 | Stage 2 compute cycles per block | 262,144 | 262,144 (263,146 from start to done) | `make cycles` |
