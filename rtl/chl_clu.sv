@@ -34,6 +34,9 @@ module chl_clu
   logic [INDEX_W/2:0] next_low;
   logic contiguous;
   logic reopen;
+  logic start_next;
+  logic reopen_next;
+  logic reopen_start;
   logic marker;
   logic scan_start;
 
@@ -155,6 +158,26 @@ module chl_clu
   // Queue the carried clusters instead of opening them again after a stream start or a flush
   assign reopen = contiguous && !scan.hit.flush;
 
+  // Decide the reopen of a starting pass a cycle ahead, from the same terms as the contiguous
+  // flag, so that the reopen of the parked slots starts at a register and not at the state
+  // decode. The record under scan does not move before the start.
+  assign start_next = scan_start && scan.hit.tier == live_tier ||
+      state == ST_LOAD && swap_count == (CLUSTER_W + 1)'(MAX_CLUSTERS);
+
+  always_comb begin
+    reopen_next = contiguous;
+    if (scan_start && scan.hit.tier == '0) begin
+      reopen_next = have_previous && scan.hit.block_index == next_index;
+    end else if (scan_start) begin
+      reopen_next = tier_kept && block_contiguous;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reopen_start <= 1'b0;
+    else reopen_start <= start_next && reopen_next && !scan.hit.flush;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= ST_IDLE;
@@ -216,18 +239,25 @@ module chl_clu
   // cycle: read the incoming slot, then write it over the flops as the outgoing slot is saved
   assign swap_read = state == ST_LOAD && swap_count != (CLUSTER_W + 1)'(MAX_CLUSTERS);
   assign load = state == ST_LOAD && swap_count != '0;
-  assign swap_slot = CLUSTER_W'(swap_count - 1'b1);
-  assign swap_hot = load ? MAX_CLUSTERS'(1) << swap_slot : '0;
 
+  // Register the slot and its one-hot pick beside the count instead of decoding them from it,
+  // because both select a slot of every cluster and short-list entry. They hold what the count
+  // less one would give: slot 31 and no pick outside a swap.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       live_tier  <= '0;
       swap_count <= '0;
+      swap_slot  <= '1;
+      swap_hot   <= '0;
     end else if (state == ST_LOAD) begin
       swap_count <= swap_count + 1'b1;
+      swap_slot  <= swap_count[CLUSTER_W-1:0];
+      swap_hot   <= swap_count == '0 ? MAX_CLUSTERS'(1) : swap_hot << 1;
       if (swap_count == (CLUSTER_W + 1)'(MAX_CLUSTERS)) live_tier <= pass_tier;
     end else begin
       swap_count <= '0;
+      swap_slot  <= '1;
+      swap_hot   <= '0;
     end
   end
 
@@ -318,7 +348,7 @@ module chl_clu
       .rst_n(rst_n),
       .delta_t(cfg.clu_delta_t),
       .pass_length(pass_length),
-      .reopen_start(state == ST_START && reopen),
+      .reopen_start(reopen_start),
       .close_step(close_step),
       .park(park),
       .vetoed_done(block_done && block_vetoed),
@@ -408,8 +438,8 @@ module chl_clu
       .record_sent(record_sent)
   );
 
-  // Pick each slot in turn for the context save
-  assign pick_mask = close_pick_mask | swap_hot;
+  // The context save reads its slot through the load pick of the slots
+  assign pick_mask = close_pick_mask;
   assign release_tier = sent_tier;
 
   // Count absorbed hits, span hits and vetoes a cycle late, so the hit compare stays off the

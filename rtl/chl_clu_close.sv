@@ -90,6 +90,11 @@ module chl_clu_close
   offset_t written_distance;
   entry_t moved_source;
   entry_t list_entry;
+  logic held_write;
+  logic [QUEUE_W-1:0] held_slot;
+  entry_t held_entry;
+  offset_t list_distance;
+  offset_t held_distance;
 
   logic pending_valid;
   logic [QUEUE_W:0] pending_count;
@@ -259,10 +264,13 @@ module chl_clu_close
   // Write the next short list through one port: a queued cluster with its reach, a kept entry,
   // or a dropped cluster of a vetoed block. Each is written one block back, ready for the
   // rotation, and a cluster queued at the start of a flushed block two, because its times are
-  // still those of the block before. The move of the reach is folded into its constant.
+  // still those of the block before. The write is registered with its distance and the entry is
+  // moved as it is stored, so that neither the keep pick nor the close pick meets a subtract or
+  // the slot enables in the same cycle.
   assign list_write = write_valid || keep_write || drop_write;
   assign list_slot = write_valid ? written_slot : keep_slot[QUEUE_W-1:0];
   assign written_distance = written_restart ? WINDOW_W'(pass_length) << 1 : WINDOW_W'(pass_length);
+  assign list_distance = write_valid ? written_distance : WINDOW_W'(pass_length);
 
   always_comb begin
     logic signed [SWEEP_W:0] rise;
@@ -281,16 +289,26 @@ module chl_clu_close
     if (write_valid) begin
       list_entry.dm_low = written.range.dm_low;
       list_entry.dm_high = written.range.dm_high;
-      list_entry.window = shifted(written.window, written_distance);
-      list_entry.time_high = offset_t'(written.range.time_high) - written_distance;
-      list_entry.reach = written.window.peak + WINDOW_W'(rise) +
-          (WINDOW_W'(MAX_WIDTH) - written_distance);
+      list_entry.window = written.window;
+      list_entry.time_high = offset_t'(written.range.time_high);
+      list_entry.reach = written.window.peak + WINDOW_W'(rise) + WINDOW_W'(MAX_WIDTH);
     end else begin
-      list_entry.dm_low = moved_source.dm_low;
-      list_entry.dm_high = moved_source.dm_high;
-      list_entry.window = shifted(moved_source.window, WINDOW_W'(pass_length));
-      list_entry.time_high = moved_source.time_high - WINDOW_W'(pass_length);
-      list_entry.reach = moved_source.reach - WINDOW_W'(pass_length);
+      list_entry = moved_source;
+    end
+  end
+
+  // The list is read by the rotation and the context save only, each at least two cycles after
+  // the last write of a block lands
+  always_ff @(posedge clk) begin
+    if (!rst_n) held_write <= 1'b0;
+    else held_write <= list_write;
+  end
+
+  always_ff @(posedge clk) begin
+    if (list_write) begin
+      held_slot <= list_slot;
+      held_entry <= list_entry;
+      held_distance <= list_distance;
     end
   end
 
@@ -305,12 +323,12 @@ module chl_clu_close
         short_list.entry[k].reach <= next_bounds[k].reach;
       end
     end
-    if (list_write) begin
-      next_window[list_slot] <= list_entry.window;
-      next_bounds[list_slot].dm_low <= list_entry.dm_low;
-      next_bounds[list_slot].dm_high <= list_entry.dm_high;
-      next_bounds[list_slot].time_high <= list_entry.time_high;
-      next_bounds[list_slot].reach <= list_entry.reach;
+    if (held_write) begin
+      next_window[held_slot] <= shifted(held_entry.window, held_distance);
+      next_bounds[held_slot].dm_low <= held_entry.dm_low;
+      next_bounds[held_slot].dm_high <= held_entry.dm_high;
+      next_bounds[held_slot].time_high <= held_entry.time_high - held_distance;
+      next_bounds[held_slot].reach <= held_entry.reach - held_distance;
     end else if (load) begin
       next_window[swap_slot] <= load_window;
       next_bounds[swap_slot] <= load_bounds;

@@ -33,6 +33,7 @@ module chl_clu_match
   offset_t arriving_width;
   offset_t arriving_base;
   offset_t delta_time;
+  offset_t delta_width;
 
   reach_t compare_reach;
   offset_t compare_base_down;
@@ -80,16 +81,19 @@ module chl_clu_match
   assign arriving_base = arriving_time - WINDOW_W'(hit_in.hit.sweep);
   assign delta_time = WINDOW_W'(delta_t);
 
+  // Add the width to DELTA_T beside the time, so that each widened bound takes one add after it
+  assign delta_width = delta_time + arriving_width;
+
   always_ff @(posedge clk) begin
     if (hit_in.valid && hit_in.ready) begin
       pre_hit <= arriving;
       pre_short <= hit_in.hit.sweep < SWEEP_W'(SPAN_SWEEP);
       pre_reach.dm_down <= WIDE_DM_W'(hit_in.hit.dm) - WIDE_DM_W'(delta_dm);
       pre_reach.dm_up <= WIDE_DM_W'(hit_in.hit.dm) + WIDE_DM_W'(delta_dm);
-      pre_reach.sweep.own_late <= arriving_time - delta_time - arriving_width;
-      pre_reach.sweep.own_early <= arriving_time + delta_time + arriving_width;
-      pre_reach.sweep.own_late_base <= arriving_base - delta_time - arriving_width;
-      pre_reach.sweep.own_early_base <= arriving_base + delta_time + arriving_width;
+      pre_reach.sweep.own_late <= arriving_time - delta_width;
+      pre_reach.sweep.own_early <= arriving_time + delta_width;
+      pre_reach.sweep.own_late_base <= arriving_base - delta_width;
+      pre_reach.sweep.own_early_base <= arriving_base + delta_width;
       pre_reach.sweep.late <= arriving_time - delta_time;
       pre_reach.sweep.early <= arriving_time + delta_time;
       pre_reach.sweep.late_base <= arriving_base - delta_time;

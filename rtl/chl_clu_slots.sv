@@ -36,6 +36,7 @@ module chl_clu_slots
   logic [MAX_CLUSTERS-1:0] carried_mask;
   logic signed [WIDE_REL_W-1:0] carry_edge;
   logic [MAX_CLUSTERS-1:0] carry_mask;
+  logic [MAX_CLUSTERS-1:0] select_hot;
 
   assign hit_dm = WIDE_DM_W'(scan.hit.dm);
   assign hit_time = WIDE_REL_W'(scan.hit.time_offset);
@@ -61,6 +62,10 @@ module chl_clu_slots
   // one-hot, so that no encoder and decoder lie on the park decision.
   assign pick_hot = first(pick_mask);
 
+  // Read the loaded slot for the context save beside the pick, not through it, so that the
+  // swap pointer stays off the park decision and the close path
+  assign select_hot = pick_hot | load_hot;
+
   // Find every cluster whose peak lies in the pass and whose time range reaches within DELTA_T
   // of its end, so the park decision needs no compare after the pick
   always_ff @(posedge clk) carry_edge <= WIDE_REL_W'(pass_length) - WIDE_REL_W'(delta_t);
@@ -73,12 +78,12 @@ module chl_clu_slots
   end
 
   assign pick_carries = (pick_hot & carry_mask) != '0;
-  assign pick_parked  = (pick_hot & clusters.parked_mask) != '0;
+  assign pick_parked  = (select_hot & clusters.parked_mask) != '0;
 
   always_comb begin
     picked = '0;
     for (int k = 0; k < MAX_CLUSTERS; k++) begin
-      picked = picked | (clusters.cluster[k] & {$bits(cluster_t) {pick_hot[k]}});
+      picked = picked | (clusters.cluster[k] & {$bits(cluster_t) {select_hot[k]}});
     end
   end
 
@@ -106,6 +111,9 @@ module chl_clu_slots
 
   // Update the clusters field by field. An opened cluster takes each field from the hit, as a
   // joined one does where the hit widens a range or raises the peak, so both share one source.
+  // Every free slot takes the fields of a taken hit, not only the one the hit opens, so that the
+  // open decision, which waits on every compare, stays off the field enables. Nothing reads a
+  // free slot before it opens.
   for (genvar k = 0; k < MAX_CLUSTERS; k++) begin : g_cluster
     logic reopen;
     logic opens;
@@ -113,12 +121,13 @@ module chl_clu_slots
     logic set_peak;
 
     assign reopen = reopen_start && clusters.parked_mask[k];
-    assign opens = scan.opens && open_hot[k];
+    assign opens = scan.take_hit && free_mask[k];
     assign joins = scan.take_hit && join_hot[k];
     assign set_peak = opens || joins && peak_raised[k];
 
+    // The load pick is empty outside a context load, so it alone selects the slot
     always_ff @(posedge clk) begin
-      if (load && load_hot[k]) begin
+      if (load_hot[k]) begin
         clusters.cluster[k] <= load_cluster;
       end else if (reopen) begin
         clusters.cluster[k].carried <= 1'b1;

@@ -61,6 +61,12 @@ module chl_clu_chk
     input logic [BLOCK_W:0] pass_length,
     input logic [TIER_W-1:0] live_tier,
     input logic [CLUSTER_W:0] swap_count,
+    input logic [CLUSTER_W-1:0] swap_slot,
+    input logic [MAX_CLUSTERS-1:0] swap_hot,
+    input logic [MAX_CLUSTERS-1:0] pick_mask,
+    input logic held_write,
+    input logic reopen,
+    input logic reopen_start,
     input logic load_kept,
     input logic [MAX_CLUSTERS-1:0] next_valid,
     input logic [MAX_CLUSTERS-1:0] next_vetoed,
@@ -293,6 +299,26 @@ module chl_clu_chk
       swap_count
   ) + 1'b1);
 
+  // The context save shares the data select of the slots with the close pick
+  swap_without_pick :
+  assert property (state == ST_LOAD |-> pick_mask == '0);
+
+  // The registered slot and pick stay one behind the count
+  swap_slot_of_count :
+  assert property (swap_slot == CLUSTER_W'(swap_count - 1'b1));
+
+  swap_hot_of_count :
+  assert property (swap_hot == (state == ST_LOAD && swap_count != '0 ?
+                                MAX_CLUSTERS'(1) << swap_slot : '0));
+
+  // The registered reopen is the one the state machine takes at the start
+  reopen_of_start :
+  assert property (reopen_start == (state == ST_START && reopen));
+
+  // A short-list write lands before the rotation and the context save read the list
+  list_written_before_read :
+  assert property (held_write |-> state != ST_START && state != ST_LOAD);
+
   live_context_of_pass :
   assert property (state == ST_START |-> live_tier == pass_tier);
 
@@ -385,6 +411,12 @@ bind chl_clu chl_clu_chk u_chk (
     .pass_length(pass_length),
     .live_tier(live_tier),
     .swap_count(swap_count),
+    .swap_slot(swap_slot),
+    .swap_hot(swap_hot),
+    .pick_mask(pick_mask),
+    .held_write(u_close.held_write),
+    .reopen(reopen),
+    .reopen_start(reopen_start),
     .load_kept(load_kept),
     .next_valid(u_close.next_valid),
     .next_vetoed(u_close.next_vetoed),
