@@ -266,6 +266,7 @@ module chl_bxs
       .push_count(trial.count),
       .push_outliers(trial.outliers),
       .push_sum1(trial.sum1),
+      .push_sum1_negated(trial.sum1_negated),
       .push_sum2(trial.sum2),
       .push_use_valid(trial.use_valid),
       .push_use_mu(trial.use_mu),

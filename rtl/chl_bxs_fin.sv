@@ -29,6 +29,10 @@ module chl_bxs_fin
     input logic [COUNT_W-1:0] push_count,
     input logic [COUNT_W-1:0] push_outliers,
     input logic signed [SUM1_W-1:0] push_sum1,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the magnitude bits of the negated sum are read
+    input logic signed [SUM1_W-1:0] push_sum1_negated,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [SUM2_W-1:0] push_sum2,
     input logic push_use_valid,
     input logic signed [MU_W-1:0] push_use_mu,
@@ -161,7 +165,7 @@ module chl_bxs_fin
     push_record.outliers = push_outliers;
     push_record.total = push_count + push_outliers;
     push_record.negative = push_sum1[SUM1_W-1];
-    push_record.sum1_abs = push_sum1[SUM1_W-1] ? ABS1_W'(-push_sum1) : ABS1_W'(push_sum1);
+    push_record.sum1_abs = push_sum1[SUM1_W-1] ? ABS1_W'(push_sum1_negated) : ABS1_W'(push_sum1);
     push_record.sum2 = push_sum2;
     push_record.use_valid = push_use_valid;
     push_record.use_mu = push_use_mu;

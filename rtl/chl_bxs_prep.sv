@@ -193,6 +193,7 @@ module chl_bxs_prep
   logic [3:0] thresh_issue;
   logic [4:1] thresh_valid;
   logic [WIDTH_CODE_W-1:0] thresh_code[1:4];
+  logic signed [TH_W-1:0] scaled_mu;
   logic [SIGMA_W+RT_W-1:0] scaled_sigma;
   logic [DIVISOR_W-1:0] divisor_now;
   logic [THRESH_W+DIVISOR_W-1:0] spread;
@@ -513,6 +514,10 @@ module chl_bxs_prep
     for (int i = 2; i <= 4; i++) thresh_code[i] <= thresh_code[i-1];
   end
 
+  // Scale the mean by the width a stage ahead of the threshold add, so that the shift and the
+  // add do not meet in one cycle. The shadow mean holds from its fetch until the bank is ready.
+  always_ff @(posedge clk) scaled_mu <= TH_W'(shadow_mu) <<< thresh_code[3];
+
   chl_bxs_mul #(
       .A_W(SIGMA_W),
       .B_W(RT_W)
@@ -568,8 +573,7 @@ module chl_bxs_prep
   always_ff @(posedge clk) begin
     if (thresh_valid[2]) bank.divisor[!active_sel][thresh_code[2]] <= divisor_now;
     if (thresh_valid[4]) begin
-      bank.threshold[!active_sel][thresh_code[4]] <=
-          add_threshold(TH_W'(shadow_mu) <<< thresh_code[4], TH_W'(spread >> 8));
+      bank.threshold[!active_sel][thresh_code[4]] <= add_threshold(scaled_mu, TH_W'(spread >> 8));
     end
     if (thresh_valid[4] && thresh_code[4] == '0) begin
       bank.mu[!active_sel]   <= shadow_mu;

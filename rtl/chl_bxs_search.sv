@@ -49,6 +49,8 @@ module chl_bxs_search
   localparam int IRT_W = 17;
   localparam int SCORE_W = EXCESS_W - 1 + IRT_W;
   localparam int DEV_W = MU_W + 1;
+  localparam int SUM1_SEGMENT_W = 9;
+  localparam int SUM1_SEGMENTS = SUM1_W / SUM1_SEGMENT_W;
   localparam int SUM2_SEGMENT_W = 11;
   localparam int SUM2_SEGMENTS = (SUM2_W + SUM2_SEGMENT_W - 1) / SUM2_SEGMENT_W;
   localparam int SUM2_PADDED_W = SUM2_SEGMENTS * SUM2_SEGMENT_W;
@@ -84,6 +86,24 @@ module chl_bxs_search
 
   // Add in segments of 11 bits that form the sum both with and without a carry in, so the
   // carry crosses each segment through one multiplexer
+  // Add S1 in segments of 9 bits, each formed with and without a carry in
+  function automatic logic [SUM1_W-1:0] add_sum1(input logic [SUM1_W-1:0] left,
+                                                 input logic [SUM1_W-1:0] right);
+    logic [SUM1_SEGMENT_W:0] plain;
+    logic [SUM1_SEGMENT_W:0] carried;
+    logic carry;
+    carry = 1'b0;
+    for (int s = 0; s < SUM1_SEGMENTS; s++) begin
+      plain = {1'b0, left[s*SUM1_SEGMENT_W+:SUM1_SEGMENT_W]} +
+          {1'b0, right[s*SUM1_SEGMENT_W+:SUM1_SEGMENT_W]};
+      carried = {1'b0, left[s*SUM1_SEGMENT_W+:SUM1_SEGMENT_W]} +
+          {1'b0, right[s*SUM1_SEGMENT_W+:SUM1_SEGMENT_W]} + (SUM1_SEGMENT_W + 1)'(1);
+      add_sum1[s*SUM1_SEGMENT_W+:SUM1_SEGMENT_W] =
+          carry ? carried[SUM1_SEGMENT_W-1:0] : plain[SUM1_SEGMENT_W-1:0];
+      carry = carry ? carried[SUM1_SEGMENT_W] : plain[SUM1_SEGMENT_W];
+    end
+  endfunction
+
   function automatic logic [SUM2_W-1:0] add_sum2(input logic [SUM2_W-1:0] left,
                                                  input logic [SUM2_W-1:0] right);
     logic [SUM2_PADDED_W-1:0] left_padded;
@@ -206,6 +226,11 @@ module chl_bxs_search
   logic [COUNT_W-1:0] next_count;
   logic [COUNT_W-1:0] next_outliers;
   logic signed [SUM1_W-1:0] next_sum1;
+  logic signed [SUM1_W-1:0] sum1_start;
+  logic signed [SUM1_W-1:0] sum1_step;
+  logic signed [SUM1_W-1:0] next_sum1_negated;
+  logic signed [SUM1_W-1:0] sum1_step_less;
+  logic signed [SUM1_W-1:0] s3_x_less;
   logic [SUM2_W-1:0] next_sum2;
   logic take;
   logic reject;
@@ -321,17 +346,31 @@ module chl_bxs_search
       s3_in_clip <= bank.clip_off[stage_sel[2]] ||
           CLIP_W'({s2_dev[DEV_W-1] ? s2_dev_negated : s2_dev, 4'd0}) <= bank.clip[stage_sel[2]];
       s3_x <= s2_x;
+      s3_x_less <= SUM1_W'(s2_x) - 1'b1;
       s3_flag <= s2_flag;
     end
   end
 
+  // Select the start sums of a trial a stage early, so that the bank select stays off the sums.
+  // The bank of a trial in flight is never written.
+  always_ff @(posedge clk) begin
+    if (advance) start_acc <= bank.acc[stage_sel[2]];
+  end
+
   // Accumulate the statistics, from the sums of the earlier passes in a tier super-block
-  assign start_acc = bank.acc[stage_sel[3]];
   assign take = stage_valid[3] && !s3_flag && s3_in_clip && !stage_lead[3];
   assign reject = stage_valid[3] && !s3_flag && !s3_in_clip && !stage_lead[3];
   assign next_count = (stage_first[3] ? start_acc.count : acc_count) + COUNT_W'(take);
   assign next_outliers = (stage_first[3] ? start_acc.outliers : acc_outliers) + COUNT_W'(reject);
-  assign next_sum1 = (stage_first[3] ? start_acc.sum1 : acc_sum1) + (take ? SUM1_W'(s3_x) : '0);
+  assign sum1_start = stage_first[3] ? start_acc.sum1 : acc_sum1;
+  assign sum1_step = take ? SUM1_W'(s3_x) : '0;
+  assign next_sum1 = add_sum1(sum1_start, sum1_step);
+
+  // Form the negated sum beside the sum, as the complement of the sum less one, from a sample
+  // less one that the stage before registers. The magnitude that finalization queues then takes
+  // one carry chain and a select instead of two chains in a row.
+  assign sum1_step_less = take ? s3_x_less : '1;
+  assign next_sum1_negated = ~add_sum1(sum1_start, sum1_step_less);
   assign next_sum2 = add_sum2(
       stage_first[3] ? start_acc.sum2 : acc_sum2, take ? SUM2_W'(s3_square) : '0
   );
@@ -377,6 +416,7 @@ module chl_bxs_search
   assign trial.count = next_count;
   assign trial.outliers = next_outliers;
   assign trial.sum1 = next_sum1;
+  assign trial.sum1_negated = next_sum1_negated;
   assign trial.sum2 = next_sum2;
   assign trial.use_valid = bank.valid[stage_sel[3]];
   assign trial.use_mu = bank.mu[stage_sel[3]];

@@ -10,6 +10,7 @@ interface chl_bxs_trial_if #(
   logic [COUNT_W-1:0] count;
   logic [COUNT_W-1:0] outliers;
   logic signed [SUM1_W-1:0] sum1;
+  logic signed [SUM1_W-1:0] sum1_negated;
   logic [SUM2_W-1:0] sum2;
 
   // Statistics in use and the veto rule
@@ -24,6 +25,7 @@ interface chl_bxs_trial_if #(
       output count,
       output outliers,
       output sum1,
+      output sum1_negated,
       output sum2,
       output use_valid,
       output use_mu,
@@ -36,6 +38,7 @@ interface chl_bxs_trial_if #(
       input count,
       input outliers,
       input sum1,
+      input sum1_negated,
       input sum2,
       input use_valid,
       input use_mu,

@@ -63,7 +63,14 @@ module chl_bxs_chk
     input logic [TIER_W-1:0] span_tier,
     input logic [INDEX_W-1:0] span_index,
     input logic acc_rd,
-    input logic acc_wr
+    input logic acc_wr,
+    input logic start_acc_first,
+    input logic start_acc_current,
+    input logic thresh_done,
+    input logic signed [MU_W-1:0] shadow_mu,
+    input logic trial_push,
+    input logic signed [chl_bxs_pkg::SUM1_W-1:0] trial_sum1,
+    input logic signed [chl_bxs_pkg::SUM1_W-1:0] trial_sum1_negated
 );
 
   localparam int NUM_DMS = FINE_PER_COARSE * NUM_COARSE;
@@ -439,6 +446,18 @@ module chl_bxs_chk
   seen_settled :
   assert property (state_rd |-> !seen_update);
 
+  // The start sums are selected a stage ahead and must still be those of the trial's bank
+  start_acc_of_bank :
+  assert property (start_acc_first |-> start_acc_current);
+
+  // The mean is scaled a stage ahead of the threshold add, so it must hold across that stage
+  threshold_mean_held :
+  assert property (thresh_done |-> $stable(shadow_mu));
+
+  // The negated sum of a finished trial, formed beside the sum
+  trial_sum1_negated_rule :
+  assert property (trial_push |-> trial_sum1_negated == -trial_sum1);
+
 endmodule
 
 bind chl_bxs chl_bxs_chk #(
@@ -494,5 +513,12 @@ bind chl_bxs chl_bxs_chk #(
     .span_tier(span_tier),
     .span_index(span_index),
     .acc_rd(u_prep.acc_rd_en),
-    .acc_wr(u_prep.acc_wr_en)
+    .acc_wr(u_prep.acc_wr_en),
+    .start_acc_first(u_search.stage_valid[3] && u_search.stage_first[3]),
+    .start_acc_current(u_search.start_acc == bank.acc[u_search.stage_sel[3]]),
+    .thresh_done(u_prep.thresh_valid[4]),
+    .shadow_mu(u_prep.shadow_mu),
+    .trial_push(trial.push),
+    .trial_sum1(trial.sum1),
+    .trial_sum1_negated(trial.sum1_negated)
 );
