@@ -609,6 +609,52 @@ variance divisions of the finalization unit (``chl_bxs_fin``, with a 26-stage
 square root). The output therefore stays in order, and back-pressure from
 clustering stalls the input.
 
+Three paths of the boxcar search are cut for timing without moving any sample,
+hit or statistics write by a cycle. The start sums of a trial are taken from
+its bank into a register as the trial's first sample leaves stage 2, which
+holds because the bank of a trial in flight is never written. S1 is added in
+carry-select segments of 9 bits, and beside it the complement of S1 less one,
+which is its negation, from the sample less one that stage 2 registers. The
+magnitude of S1 that the finalization queue stores is then one select after
+one carry chain. The threshold add takes the mean already shifted by the
+width, from a register loaded one stage earlier while the shadow mean holds.
+The checker asserts the three conditions.
+
+.. list-table:: Unit synthesis of the boxcar search (``make synth-unit UNIT=bxs``)
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Registers
+     - Layout estimate (FLOW-040)
+     - Worst endpoint slack
+   * - Full size, before
+     - 95,051
+     - 18,487
+     - 0.04 ns
+     - 1.89 ns
+   * - Full size, after
+     - 95,488
+     - 18,627
+     - 0.20 ns
+     - 1.91 ns
+   * - Reduced size (``NUM_COARSE=8``), before
+     - 90,087
+     - 17,542
+     - 1.02 ns
+     - 0.45 ns
+   * - Reduced size (``NUM_COARSE=8``), after
+     - 90,866
+     - 17,676
+     - 0.53 ns
+     - 1.82 ns
+
+The worst endpoint slack is that of ``timing_end.rpt``. Before the change the
+latest paths ran from the stage-3 bank select and first flag through S1 and
+its negation into the finalization queue, and from the width code through the
+scaled mean into the thresholds. After it, the layout estimate of the unit
+finds its latest path elsewhere (see Known issues in the design review).
+
 Clustering
 ----------
 
@@ -745,6 +791,50 @@ the macros compared at their pins, in 721 s on one thread. ``make pnr-clu``
 lays the unit out with a worst setup slack of 3.83 ns at the slow corner, a
 worst hold slack of 0.31 ns at the fast one and no router DRC violation. The
 routed netlist has not been proved against the RTL.
+
+Five changes keep the swap, the keep walk and the hit update off each other's
+paths, with the unit's ports and the cycle of every output unchanged. The
+swap slot and its one-hot pick are registers that run beside the swap count,
+and the context save reads its slot through the load pick of the slots, beside
+the close pick, so the swap pointer never reaches the park decision. The
+reopen of a starting pass is registered a cycle ahead from the terms of the
+contiguous flag. Every write of the next short list is registered with its
+slot and its distance, and the entry is moved one block back as it is stored,
+so neither the keep pick nor the close pick meets a subtraction or the enables
+of the 32 entries. The rotation and the context save read the list well after
+the last write of a block, and the checker asserts that no write is pending
+when either of them reads it.
+Every free slot takes the fields of a taken hit, so only the joins wait on the
+compares, and a free slot is read by nothing before it opens. The widened
+bounds of a hit add the width to ``DELTA_T`` first. The window bounds are still
+formed from the peak in the pick stage and the context word keeps its 383
+bits.
+
+.. list-table:: Unit synthesis of clustering (``make synth-unit UNIT=clu``)
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Registers
+     - Layout estimate (FLOW-040)
+     - Worst endpoint slack
+   * - Before
+     - 134,820
+     - 20,586
+     - 0.33 ns
+     - 1.02 ns
+   * - After
+     - 133,902
+     - 20,819
+     - 1.65 ns
+     - 1.40 ns
+
+``chl_clu`` has no size parameter, so the unit run is the same at both sizes.
+Before the change its latest paths ran from ``swap_count`` into the window
+registers of ``u_close`` and into the open mask. After it, the latest path of
+the layout estimate runs from the forwarding of the compare stage into the
+cluster fields, and the worst endpoint slack is that of the hit bounds in
+``u_match`` from the ``hit_in`` port.
 
 A tier context has a valid bit and a 4-bit stamp, the sequence number of the
 next block, both in flops. A base pass start counts the block, and it clears
