@@ -1671,3 +1671,16 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   was moved: ``tier_dms`` 7,976,929, ``tier_wrap`` 6,937,197, ``tier_live``
   5,331,427, ``tier_slverr`` 3,714,605 and ``tier_storm`` 4,042,781, all
   passing.
+
+* The boxcar search misses the 1 ns margin that its unit runs should keep
+  on the layout estimate of ``make synth-unit UNIT=bxs``, at 0.20 ns at full
+  size (from ``fetch_index_2`` of the prefetch into the shadow prefix sums) and
+  0.53 ns at the reduced size (from ``marker_dm_end`` of the hit queue into
+  ``tier_span_limit`` of the block slots). The worst endpoint slack of both
+  runs is over 1.8 ns. These are not the paths that missed in the top-level
+  runs, which went from the stage-3 bank select through S1 into the
+  finalization queue and are now shortened (see Boxcar search in the
+  architecture). Synthesis spends spare time on area, so the latest path of
+  its estimate moves as paths are shortened, and it is not known whether the
+  margin holds once these two paths are shortened too. The top-level
+  syntheses were not run on this change.
