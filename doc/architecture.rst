@@ -654,6 +654,9 @@ latest paths ran from the stage-3 bank select and first flag through S1 and
 its negation into the finalization queue, and from the width code through the
 scaled mean into the thresholds. After it, the layout estimate of the unit
 finds its latest path elsewhere (see Known issues in the design review).
+The unit test (``make run-sim-bxs`` and ``make run-vl-bxs``) passes with the
+same check counts as before the change, 109,740 in the simulator and 109,795
+in Verilator.
 
 Clustering
 ----------
@@ -834,7 +837,12 @@ Before the change its latest paths ran from ``swap_count`` into the window
 registers of ``u_close`` and into the open mask. After it, the latest path of
 the layout estimate runs from the forwarding of the compare stage into the
 cluster fields, and the worst endpoint slack is that of the hit bounds in
-``u_match`` from the ``hit_in`` port.
+``u_match`` from the ``hit_in`` port. The unit test passes with 1,106 checks
+in both simulators, as before. The top-level tests ``smoke``, ``clusters``,
+``span_double``, ``tier_smoke``, ``tier_storm`` and ``tier_dms``
+(``make run-sim-top-<test>``), which compare every record, trigger and counter
+with the reference model, pass in the simulator with the same check counts as
+before the change of both units. They were not run in Verilator.
 
 A tier context has a valid bit and a 4-bit stamp, the sequence number of the
 next block, both in flops. A base pass start counts the block, and it clears

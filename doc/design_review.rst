@@ -1684,3 +1684,11 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   its estimate moves as paths are shortened, and it is not known whether the
   margin holds once these two paths are shortened too. The top-level
   syntheses were not run on this change.
+
+* Mutant m275 to m284 cover the lines of the timing changes of clustering and
+  the boxcar search (deliberate test bugs in copies of the RTL, as every row
+  of the mutation table). Mutant m279, which lowers the reach of a queued
+  cluster's short-list entry by twice the widest boxcar, survives the unit
+  test of clustering, which then gives 1,115 checks, all passing. The test
+  has no entry whose keep at the block end turns on its reach within that
+  distance, so the reach constant is not pinned by any unit check.
