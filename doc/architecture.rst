@@ -838,7 +838,7 @@ registers of ``u_close`` and into the open mask. After it, the latest path of
 the layout estimate runs from the forwarding of the compare stage into the
 cluster fields, and the worst endpoint slack is that of the hit bounds in
 ``u_match`` from the ``hit_in`` port. The unit test passes with 1,106 checks
-in both simulators, as before. The top-level tests ``smoke``, ``clusters``,
+in both simulators, the count that the simulator gave before the change. The top-level tests ``smoke``, ``clusters``,
 ``span_double``, ``tier_smoke``, ``tier_storm`` and ``tier_dms``
 (``make run-sim-top-<test>``), which compare every record, trigger and counter
 with the reference model, pass in the simulator with the same check counts as
