@@ -1755,3 +1755,24 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   The misses of the memory engine (-0.57 ns) and the sequencer (-0.27 ns) in
   ``make synth-reduced`` occur in the whole-design run only, and their
   burst-limit and tier paths were not changed.
+
+* The boxcar search misses the 1 ns margin that its unit runs should keep
+  on the layout estimate of ``make synth-unit UNIT=bxs``, at 0.20 ns at full
+  size (from ``fetch_index_2`` of the prefetch into the shadow prefix sums) and
+  0.53 ns at the reduced size (from ``marker_dm_end`` of the hit queue into
+  ``tier_span_limit`` of the block slots). The worst endpoint slack of both
+  runs is over 1.8 ns. These are not the paths that missed in the top-level
+  runs, which went from the stage-3 bank select through S1 into the
+  finalization queue and are now shortened (see Boxcar search in the
+  architecture). Synthesis spends spare time on area, so the latest path of
+  its estimate moves as paths are shortened, and it is not known whether the
+  margin holds once these two paths are shortened too. The top-level
+  syntheses were not run on this change.
+
+* Mutant m275 to m284 cover the lines of the timing changes of clustering and
+  the boxcar search (deliberate test bugs in copies of the RTL, as every row
+  of the mutation table). Mutant m279, which lowers the reach of a queued
+  cluster's short-list entry by twice the widest boxcar, survives the unit
+  test of clustering, which then gives 1,115 checks, all passing. The test
+  has no entry whose keep at the block end turns on its reach within that
+  distance, so the reach constant is not pinned by any unit check.
