@@ -24,7 +24,7 @@ TIER_MODEL_TOP := tb_tier_selftest
 UNIT_TOP = $(if $(filter model,$(1)),$(MODEL_TOP),tb_chl_$(1))
 
 # Top-level tests
-TIER_TESTS := tier_smoke tier_dms tier_wrap tier_live tier_slverr tier_storm
+TIER_TESTS := tier_smoke tier_dms tier_wrap tier_live tier_slverr tier_storm tier_edge
 TOP_TESTS ?= smoke impair gap reset errors regs swap masked resync topdm straddle wrap bright bright_alpha12 noise_step outage \
 	memfault quarantine timeouts vetoes bright_dm storm_impulse storm_sigma \
 	headers decerr_reads decerr_writes unpaced stale_run overflow reset_read reset_pulse clusters trigger_full tables \
