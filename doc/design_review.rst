@@ -963,9 +963,8 @@ holds each. The results of the runs are given in Known issues.
    * - A pulse at the low, middle and top DM of each tier
      - ``tier_dms``: trials 1, 32 and 62 of every tier, and trial 0 of
        tiers 1 and 2 as boundary pulses. Trial 63 of tier 1 is trial 0 of
-       tier 2. Trial 63 of tiers 2 and 3 has no pulse of its own: a tier-2
-       pulse there falls in the super-block that forms tier 3's first
-       statistics, and a tier-3 one needs blocks past the end of the run.
+       tier 2. ``tier_edge``: trial 63 of tier 2 in block 12, before tier 3
+       forms any statistics, and trial 63 of tier 3 in block 24.
    * - A pulse at a tier boundary
      - ``tier_dms``: trial 0 of tier 2 (the top of tier 1) in block 14 and
        trial 0 of tier 1 (the top of the base) in block 13, each found in
@@ -995,7 +994,10 @@ holds each. The results of the runs are given in Known issues.
    * - SLVERR during a tier stage-2 window load
      - ``tier_slverr`` (tier 1's coarse-group-0 window read of block 8)
    * - A broadband impulse storm with every tier on
-     - ``tier_storm``
+     - ``tier_storm`` (block 12, tiers 1 and 2 absorb) and ``tier_edge``
+       (block 25, tier 3 absorbs on valid statistics)
+   * - A tier pass vetoed for its own storm, its base pass not
+     - ``tier_edge``: six narrow tier-1 pulses in block 9
 
 Veto span
 ---------
@@ -1629,17 +1631,26 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   statistics (valid from block 12) or tier 2's third pass after the storm.
 
 * ``tier_storm`` places its storm in block 12, where tiers 1 and 2 search on
-  valid statistics. With the tier test tables tier 3 has none before block
-  24, and a storm there would double the run, so tier 3's span is set but
-  absorbs no hit at the top level.
+  valid statistics and tier 3 has none. ``tier_edge`` places the same storm
+  in block 25, where tier 3 searches on valid statistics. At seed 1 tier 3
+  raises 1,877 hits in its pass of block 25 and 5,973 span hits in all, and
+  ``SPAN`` (33,509) equals the span hits on the hit stream and the model's
+  count, in the simulator. Only the base pass of block 25 is vetoed.
 
-* The storm measure of a tier pass, with the run span of row T10, is not met
-  at the top level. Broadband impulses always give a base veto first, and
-  its span then absorbs every tier hit of the block, so no tier hit of a
-  storm is counted as an event.
+* ``tier_edge`` vetoes tier 1's pass of block 9 for a storm of its own, with
+  six narrow pulses in tier 1's DM range, while the base pass of that block
+  is not vetoed. A first try in tier 2 gave no veto in the design or the
+  model, because the pulses' hits in the lower trials reached back into the
+  block before, and every hit of the storm block then joined the carried
+  cluster and was no event, as Clustering specifies. The tier-1 pulses lie
+  late enough in their block to avoid that. On the hit stream before
+  clustering, tier 1's pass of block 9 holds 52 narrow events and no run
+  event, and the base pass none, so the run span of row T10 (``224 / D``
+  tier samples) is still not reached by a tier pass at the top level.
 
-* No top-level test places a pulse at trial 63 of tier 2 or tier 3 (see
-  Tier top-level tests). The top pulses of ``tier_dms`` are at trial 62.
+* ``tier_edge`` places a pulse at trial 63 of tier 2 in block 12 and of
+  tier 3 in block 24. Each gives one record in its own tier at trial 63
+  (global trials 255 and 319), at S/N 13.5 and 19.8 at seed 1.
 
 * After the pulse at trial 0 of tier 1 was added to ``tier_dms`` and the
   one-block enable of tier 3 to ``tier_live``, both pass at seed 1 in the
