@@ -1652,6 +1652,19 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   tier 3 in block 24. Each gives one record in its own tier at trial 63
   (global trials 255 and 319), at S/N 13.5 and 19.8 at seed 1.
 
+* ``tier_edge`` passes at seed 1 in the simulator and in Verilator with
+  7,550,497 checks in each, 6,033,340 of them the reference model's. It
+  takes 202 processor seconds in the simulator, compile included, and 340
+  in Verilator, build left out, against the budget of about 120 per
+  simulator. At seed 2 it passes in the simulator with 7,541,174 checks,
+  tier 1's pass of block 9 again the only tier veto. ``tier_storm`` and
+  ``tier_dms``, run again in the simulator on this tree, keep 4,042,781 and
+  7,976,929 checks. In Verilator the record
+  lines that the tier tests print show ``time_high`` with the 16 bits of
+  ``time_low`` above it (4,286,644,249 where the simulator prints 25). The
+  record checks on the same fields pass in both simulators, and the cause was
+  not looked into.
+
 * After the pulse at trial 0 of tier 1 was added to ``tier_dms`` and the
   one-block enable of tier 3 to ``tier_live``, both pass at seed 1 in the
   simulator and in Verilator. ``tier_dms`` gives 7,976,929 checks in both
