@@ -586,8 +586,8 @@ Tier top-level tests below.
        overwritten by the tier passes that follow it.
      - high
      - The base keeps a context of its own across the tier passes.
-     - Top ``tier_carry`` (a base pulse at a block end carried over the tier
-       passes, one record). Not yet run.
+     - Top ``tier_dms`` (a base pulse at a block end carried over the tier
+       passes, one record).
    * - T10
      - The storm measure splits runs at 224 samples, which a tier pass of 32
        to 128 samples never reaches, so a train of broadband impulses in a
@@ -600,7 +600,11 @@ Tier top-level tests below.
        and no tier pass is vetoed, because the base veto's span absorbs
        every tier hit of the storm block, so a storm counted in a tier pass
        with its own run span is not reached at the top level (see Known
-       issues). Passes in the simulator.
+       issues). Passes in the simulator. Top ``tier_edge`` vetoes tier 1's
+       pass of a block for a storm of narrow events while the base and the
+       other tiers are not vetoed, bit for bit against the model. Its events
+       are narrow hits and opened clusters, so the run span of a tier pass is
+       still not reached at the top level.
    * - T11
      - The plan gives the tier stage-2 window as 448 sums and adds deeper
        window buffers. A pass of ``64 + 256 / D`` outputs with a spread of
@@ -948,8 +952,9 @@ T6 and T12. ``tier_slverr`` covers the top-level parts of T4 (SLVERR on one
 tier-3 burst) and T7 (SLVERR on the tier-1 stage-1 write of the second pass
 of a slot). ``tier_dms`` covers T5 and T8 (a pulse in each tier just before
 a restart in mid-block, each released once) and T9 (a base pulse carried
-over the tier passes, one record). ``tier_storm`` covers T10 and V2. T2 is
-the full-size run ``make target-tier-latency``, which has not been run.
+over the tier passes, one record). ``tier_storm`` and ``tier_edge`` cover
+T10 and V2. T2 is the full-size run ``make target-tier-latency``, which
+passes in the simulator (see Known issues).
 
 The tier cases that the tests must hold are listed below with the test that
 holds each. The results of the runs are given in Known issues.
