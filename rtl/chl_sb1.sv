@@ -58,10 +58,11 @@ module chl_sb1
   localparam int CHUNK_BEATS = S1_LANES / SUMS_PER_BEAT;
   localparam int SERIES_BEATS = BLOCK_SPECTRA / SUMS_PER_BEAT;
   localparam int BEAT_IDX_W = $clog2(CHUNK_BEATS);
-  localparam int PIPE_STAGES = 11;
-  localparam int DELAY_STAGE = 4;
-  localparam int READ_STAGE = 6;
-  localparam int ADD_STAGE = 10;
+  localparam int PIPE_STAGES = 12;
+  localparam int DELAY_STAGE = 5;
+  localparam int READ_STAGE = 7;
+  localparam int WORD_STAGE = READ_STAGE + 1;
+  localparam int ADD_STAGE = 11;
 
   // Write queues
   localparam int OUT_DEPTH = 16;
@@ -163,6 +164,8 @@ module chl_sb1
 
   // Delay and address stages
   localparam int DELAY_BITS = $clog2(DELAY1_MAX + 1);
+  logic [FACTOR_W-1:0] factor_q;
+  logic [FACTOR_W-1:0] dm_q;
   logic [FACTOR_W-1:0] delay_raw;
   logic [DELAY_BITS-1:0] delta1;
   logic [POS_W-1:0] position;
@@ -174,9 +177,9 @@ module chl_sb1
   logic [RAM_ADDR_W-1:0] odd_addr;
   logic [2**(WORD_IDX_W+1)+3:0] zero_padded;
   logic [2**TILE_IDX_W-1:0] zero_tiles_padded;
-  logic word_odd[7:8];
-  logic [SHIFT_W-1:0] word_shift[7:8];
-  logic [3:0] word_zero[7:8];
+  logic word_odd[WORD_STAGE:WORD_STAGE+1];
+  logic [SHIFT_W-1:0] word_shift[WORD_STAGE:WORD_STAGE+1];
+  logic [3:0] word_zero[WORD_STAGE:WORD_STAGE+1];
 
   // Tile buffer words, index {bank, half}
   logic [HALF_W-1:0] ram_q[4];
@@ -445,10 +448,17 @@ module chl_sb1
     for (int i = 1; i <= PIPE_STAGES; i++) pipe_busy = pipe_busy | ctrl[i].valid;
   end
 
+  // Take the table words into flops beside the multiplier. The words come from the register
+  // block, and its wires leave too little of the cycle for the product.
+  always_ff @(posedge clk) begin
+    factor_q <= k1_rd.data;
+    dm_q <= dmc_rd.data;
+  end
+
   chl_sb_delay u_delay (
       .clk(clk),
-      .factor(k1_rd.data),
-      .dm(dmc_rd.data),
+      .factor(factor_q),
+      .dm(dm_q),
       .delay(delay_raw)
   );
 
@@ -478,12 +488,12 @@ module chl_sb1
   assign zero_padded = {(2 ** (WORD_IDX_W + 1) + 4 - TILES)'(0), zero_tiles};
 
   always_ff @(posedge clk) begin
-    word_odd[7]   <= word[0];
-    word_shift[7] <= position[SHIFT_W-1:0];
-    word_zero[7]  <= zero_padded[2*word+:4];
-    word_odd[8]   <= word_odd[7];
-    word_shift[8] <= word_shift[7];
-    word_zero[8]  <= word_zero[7];
+    word_odd[WORD_STAGE] <= word[0];
+    word_shift[WORD_STAGE] <= position[SHIFT_W-1:0];
+    word_zero[WORD_STAGE] <= zero_padded[2*word+:4];
+    word_odd[WORD_STAGE+1] <= word_odd[WORD_STAGE];
+    word_shift[WORD_STAGE+1] <= word_shift[WORD_STAGE];
+    word_zero[WORD_STAGE+1] <= word_zero[WORD_STAGE];
   end
 
   // Load one buffer while the other is read
@@ -507,7 +517,7 @@ module chl_sb1
   // Order the two words and clear tiles before the history start
   always_comb begin
     logic [HALF_W-1:0] quarter[4];
-    if (word_odd[8]) begin
+    if (word_odd[WORD_STAGE+1]) begin
       quarter[0] = ram_q[2];
       quarter[1] = ram_q[3];
       quarter[2] = ram_q[0];
@@ -519,7 +529,7 @@ module chl_sb1
       quarter[3] = ram_q[3];
     end
     for (int i = 0; i < 4; i++) begin
-      funnel_in[i*HALF_W+:HALF_W] = word_zero[8][i] ? '0 : quarter[i];
+      funnel_in[i*HALF_W+:HALF_W] = word_zero[WORD_STAGE+1][i] ? '0 : quarter[i];
     end
   end
 
@@ -529,7 +539,7 @@ module chl_sb1
   ) u_funnel (
       .clk(clk),
       .words(funnel_in),
-      .shift(word_shift[8]),
+      .shift(word_shift[WORD_STAGE+1]),
       .window(window)
   );
 
