@@ -46,6 +46,7 @@ module chl_sb1_pass
   localparam int SUMS_PER_BEAT = AXI_DATA_W / S1_SUM_W;
 
   logic [INDEX_W-1:0] pass_index;
+  logic signed [INDEX_W:0] history_distance_q;
   logic signed [GAP_W-1:0] history_gap;
   logic [NUM_PASSES-1:0][RING_POS_W-1:0] pass_ring_tiles;
   logic [HISTORY_TILES-1:0] past_fault[NUM_PASSES];
@@ -87,19 +88,24 @@ module chl_sb1_pass
   assign pass_ring_tiles = {cfg.tier_tm_tiles, cfg.tm_tiles};
   assign ring_tiles = pass_ring_tiles[desc.tier];
 
-  // Clamp the history gap to the reach of the tile buffer
+  // Measure the history gap and place the first tile
   always_ff @(posedge clk) begin
-    logic signed [INDEX_W:0] gap;
     logic signed [RING_POS_W+1:0] pos;
     if (gap_step) begin
-      gap = history_distance(pass_index, desc.history_start);
-      if (gap > (INDEX_W + 1)'(HISTORY_SPAN)) history_gap <= GAP_W'(HISTORY_SPAN);
-      else if (gap < -(INDEX_W + 1)'(BLOCK_SPECTRA)) history_gap <= -GAP_W'(BLOCK_SPECTRA);
-      else history_gap <= GAP_W'(gap);
+      history_distance_q <= history_distance(pass_index, desc.history_start);
       pos = $signed({2'b0, desc.tm_tile}) - (RING_POS_W + 2)'(HISTORY_TILES);
       if (pos < 0) pos = pos + $signed({2'b0, ring_tiles});
       first_pos <= RING_POS_W'(pos);
     end
+  end
+
+  // Clamp the gap to the reach of the tile buffer. The clamp is left to the mask step, because
+  // the 64-bit distance and the clamp together do not fit in one cycle.
+  always_comb begin
+    if (history_distance_q > (INDEX_W + 1)'(HISTORY_SPAN)) history_gap = GAP_W'(HISTORY_SPAN);
+    else if (history_distance_q < -(INDEX_W + 1)'(BLOCK_SPECTRA))
+      history_gap = -GAP_W'(BLOCK_SPECTRA);
+    else history_gap = GAP_W'(history_distance_q);
   end
 
   // Place the pass in its stream slot. A tier pass fills part s1_part of the slot.
