@@ -164,8 +164,18 @@ module chl_sb1
 
   // Delay and address stages
   localparam int DELAY_BITS = $clog2(DELAY1_MAX + 1);
+  localparam int DM_SLICE_W = 4;
+  localparam int DM_SLICES = FACTOR_W / DM_SLICE_W;
+  localparam int SLICE_PRODUCT_W = FACTOR_W + DM_SLICE_W;
+  localparam int PRODUCT_W = 2 * FACTOR_W;
+  localparam logic [PRODUCT_W-1:0] ROUND_HALF = PRODUCT_W'(1) << (DELAY_FRAC - 1);
   logic [FACTOR_W-1:0] factor_q;
   logic [FACTOR_W-1:0] dm_q;
+  logic [SLICE_PRODUCT_W-1:0] slice_product[DM_SLICES];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The fraction bits of the rounded product are dropped.
+  logic [PRODUCT_W-1:0] product;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [FACTOR_W-1:0] delay_raw;
   logic [DELAY_BITS-1:0] delta1;
   logic [POS_W-1:0] position;
@@ -448,19 +458,31 @@ module chl_sb1
     for (int i = 1; i <= PIPE_STAGES; i++) pipe_busy = pipe_busy | ctrl[i].valid;
   end
 
-  // Take the table words into flops beside the multiplier. The words come from the register
-  // block, and its wires leave too little of the cycle for the product.
+  // Multiply the channel factor by 4-bit slices of the DM factor. The table words are taken
+  // into flops first, and the slices are this narrow because a product by half the DM factor
+  // missed the clock in synthesis.
   always_ff @(posedge clk) begin
     factor_q <= k1_rd.data;
     dm_q <= dmc_rd.data;
   end
 
-  chl_sb_delay u_delay (
-      .clk(clk),
-      .factor(factor_q),
-      .dm(dm_q),
-      .delay(delay_raw)
-  );
+  always_ff @(posedge clk) begin
+    for (int slice = 0; slice < DM_SLICES; slice++) begin
+      slice_product[slice] <= factor_q * dm_q[slice*DM_SLICE_W+:DM_SLICE_W];
+    end
+  end
+
+  // Round half up and drop the fraction
+  always_comb begin
+    product = ROUND_HALF;
+    for (int slice = 0; slice < DM_SLICES; slice++) begin
+      product = product + (PRODUCT_W'(slice_product[slice]) << (slice * DM_SLICE_W));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    delay_raw <= product[PRODUCT_W-1:DELAY_FRAC];
+  end
 
   // Clamp the delay
   always_ff @(posedge clk) begin
