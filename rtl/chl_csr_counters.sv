@@ -15,19 +15,27 @@ module chl_csr_counters
   localparam logic [SELECT_W:0] SELECT_LIMIT = (SELECT_W + 1)'(NUM_EVENTS);
 
   logic [31:0] values[NUM_EVENTS];
+  logic reset_q;
+
+  // The counters take their reset from a flop of their own, a cycle late, so that rst_n drives
+  // one flop here and bit 0 of each counter, and never the saturating sum. The late cycle is
+  // hidden: reads return 0 in it, and an event in the first cycle after reset is kept in bit 0.
+  always_ff @(posedge clk) begin
+    reset_q <= !rst_n;
+  end
 
   for (genvar k = 0; k < NUM_EVENTS; k++) begin : g_counter
     logic [31:0] value;
 
     // Clear wins over an increment in the same cycle
     always_ff @(posedge clk) begin
-      if (!rst_n || clear) value <= '0;
+      if (reset_q || clear) value <= {31'b0, rst_n && !clear && events[k]};
       else if (events[k] && value != '1) value <= value + 1'b1;
     end
 
     assign values[k] = value;
   end
 
-  assign rd_value = ({1'b0, rd_index} < SELECT_LIMIT) ? values[rd_index] : '0;
+  assign rd_value = (!reset_q && {1'b0, rd_index} < SELECT_LIMIT) ? values[rd_index] : '0;
 
 endmodule
