@@ -70,9 +70,10 @@ module chl_csr
   chl_csr_reg_if reg_port ();
 
   // Take accesses and answer them
-  logic rw_any;
-  logic count_hit;
-  logic tbl_addr_hit;
+  logic [APB_ADDR_W-1:0] read_addr;
+  logic read_rw;
+  logic read_count;
+  logic read_tbl_addr;
   logic tbl_read_start;
   logic tbl_read_done;
   logic tbl_step;
@@ -99,9 +100,10 @@ module chl_csr
       .tbl_in_range(tbl_in_range),
       .swap_busy(swap_busy_status),
       .ring_writable(status_idle),
-      .rw_any(rw_any),
-      .count_hit(count_hit),
-      .tbl_addr_hit(tbl_addr_hit),
+      .read_addr(read_addr),
+      .read_rw(read_rw),
+      .read_count(read_count),
+      .read_tbl_addr(read_tbl_addr),
       .tbl_read_start(tbl_read_start),
       .tbl_read_done(tbl_read_done),
       .tbl_rd_data(tbl_rd_data),
@@ -296,7 +298,7 @@ module chl_csr
       .rst_n(rst_n),
       .clear(clear_counters),
       .events(events),
-      .rd_index(paddr[2+:COUNT_W]),
+      .rd_index(read_addr[2+:COUNT_W]),
       .rd_value(count_value)
   );
 
@@ -362,11 +364,11 @@ module chl_csr
 
   // Select read data
   always_comb begin
-    if (rw_any) read_word = reg_port.read_data;
-    else if (count_hit) read_word = count_value;
-    else if (tbl_addr_hit) read_word = 32'(tbl_addr);
+    if (read_rw) read_word = reg_port.read_data;
+    else if (read_count) read_word = count_value;
+    else if (read_tbl_addr) read_word = 32'(tbl_addr);
     else begin
-      case (paddr)
+      case (read_addr)
         ADDR_ID: read_word = BLOCK_ID;
         ADDR_CONFIG: read_word = CONFIG_WORD;
         ADDR_STATUS: read_word = status_word;

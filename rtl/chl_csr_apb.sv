@@ -27,10 +27,11 @@ module chl_csr_apb
     input logic swap_busy,
     input logic ring_writable,
 
-    // Decode of the access
-    output logic rw_any,
-    output logic count_hit,
-    output logic tbl_addr_hit,
+    // Read selection, decoded a cycle ahead
+    output logic [APB_ADDR_W-1:0] read_addr,
+    output logic read_rw,
+    output logic read_count,
+    output logic read_tbl_addr,
 
     // Table read and address step
     output logic tbl_read_start,
@@ -42,6 +43,9 @@ module chl_csr_apb
   // Decode the access
   logic access;
   logic start;
+  logic rw_any;
+  logic count_hit;
+  logic tbl_addr_hit;
   logic tbl_data_hit;
   logic tbl_range_error;
   logic tbl_busy_error;
@@ -58,7 +62,6 @@ module chl_csr_apb
     assign rw_hit[i] = paddr == RW_ADDR[i];
   end
 
-  assign regs.select = rw_hit;
   assign rw_any = |rw_hit;
   assign ro_any = paddr inside {ADDR_ID, ADDR_CONFIG, ADDR_STATUS, ADDR_IRQ_STATUS, ADDR_FAULTS,
                                 ADDR_CAND_WRITE_INDEX, ADDR_CAND_SEQUENCE};
@@ -74,6 +77,21 @@ module chl_csr_apb
   assign tbl_busy_error = tbl_data_hit && swap_busy;
   assign ring_refused = pwrite && |(rw_hit & RW_RING) && !ring_writable;
   assign error = !defined || tbl_range_error || tbl_busy_error || ring_refused;
+
+  // Decode the read selection from the address of the previous cycle. The address is held from
+  // the setup phase on, so the selection is ready when the access phase starts and paddr reaches
+  // only these flops on the way to prdata.
+  logic [NUM_RW-1:0] rw_hit_q;
+
+  always_ff @(posedge clk) begin
+    read_addr <= paddr;
+    rw_hit_q <= rw_hit;
+    read_count <= count_hit;
+    read_tbl_addr <= tbl_addr_hit;
+  end
+
+  assign regs.select = rw_hit_q;
+  assign read_rw = |rw_hit_q;
 
   // Take each access in its first access cycle and answer from flops in a later one, so that no
   // path runs from an input port to an output port.

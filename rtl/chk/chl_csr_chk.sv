@@ -21,6 +21,7 @@ module chl_csr_chk
     input logic swap_done,
     input logic active_bank,
     input logic start,
+    input logic [APB_ADDR_W-1:0] read_addr,
     input logic reg_write,
     input logic tbl_write,
     input logic tbl_read_start,
@@ -72,6 +73,10 @@ module chl_csr_chk
   ) && $stable(
       pwdata
   ));
+
+  // Read selection decoded from the address of the cycle before the access phase
+  read_address_held :
+  assert property (start |-> read_addr == paddr);
 
   // Wait states
   int waits;
@@ -227,6 +232,7 @@ bind chl_csr chl_csr_chk u_chk (
     .swap_done(swap_done),
     .active_bank(active_bank),
     .start(u_access.start),
+    .read_addr(u_access.read_addr),
     .reg_write(|reg_port.write),
     .tbl_write(tbl_write),
     .tbl_read_start(tbl_read_start),
