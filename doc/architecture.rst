@@ -328,7 +328,9 @@ therefore holds eight one-port RAMs, one per buffer, bank and half. Tiles
 before the history start are never fetched and read as zero. The same holds
 for a tile whose write failed. Stage 1 keeps the tile bits of the two blocks
 before the current one, so a failed tile is zeroed in all three blocks that
-read it.
+read it. The 64-bit distance to the history start is registered in the gap
+step of a pass and clamped in the mask step that follows, because the
+subtraction and the clamp together do not fit in one cycle.
 
 Each run is written with a tag that indexes a table of 16 open runs. The table
 adds up the acknowledged beats and errors of a run's bursts, and when the
@@ -339,9 +341,15 @@ marks its buffer, and every series summed from that buffer is reported as
 failed, whatever the result of its own write. New runs wait while all 16
 entries are open.
 
-Each cycle one channel's delay comes from a table read and a two-stage
-16 x 16 multiply (``chl_sb_delay``), a pair of words is read, and a two-stage
-funnel shifter (``chl_sb_funnel``) adds 64 samples into 64 lanes of 16 bits.
+Each cycle one channel's delay comes from a table read and a three-stage
+16 x 16 multiply, a pair of words is read, and a two-stage funnel shifter
+(``chl_sb_funnel``) adds 64 samples into 64 lanes of 16 bits. The multiply
+registers the two table words, multiplies the channel factor by each 4-bit
+slice of the DM factor, and then adds and rounds the four products as
+``chl_sb_delay`` does for stage 2. Its first stage and the narrow slices keep
+the product clear of the table read, which left too little of the cycle for
+a product by half the DM factor. The pipeline is therefore a cycle longer than
+one with ``chl_sb_delay``, which only delays every run by a cycle.
 A chunk of 64 sums reserves four slots in a 16-beat write queue before its
 first channel is issued, so the pipeline never stalls mid-chunk, and each
 (d, s) series is written as one 16-beat run. A block takes
@@ -794,8 +802,15 @@ and registers every write for a cycle before its decode, so no path runs from
 an input port to an output port. A ``TBL_DATA`` read takes its table, bank and
 entry into a request register in its first access cycle, and only that
 register reaches the table RAMs and flop arrays. It keeps the read-write
-registers in one table of address, mask and reset value. The 47
-saturating counters are in ``chl_csr_counters``. After a disable the
+registers in one table of address, mask and reset value. The read data is
+selected by a decode of the address of the previous cycle, which APB holds
+from the setup phase on, so ``paddr`` reaches only flops on its way to
+``prdata``. The checker asserts that this address equals ``paddr`` whenever an
+access is taken. The 47 saturating counters are in ``chl_csr_counters``. They
+are reset from a flop of their own a cycle after ``rst_n``, so that ``rst_n``
+reaches only that flop and bit 0 of each counter, never the saturating sum.
+The late cycle cannot be seen: a counter read in it returns 0, and an event in
+the first cycle after reset is kept in bit 0. After a disable the
 register file holds the pipeline enable low until ingest, the memory engine
 and the sequencer are idle, so a quick re-enable waits for the drain. The
 tables are in ``chl_csr_tables``. K1 and DMF use one single-port RAM per bank,
