@@ -1675,6 +1675,6 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
 * Mutant ``m288``, which adds 1 to the clamped history gap of stage 1,
   survives the stage-1 unit test. It changes the zeroed tiles only for a gap
   exactly one sample short of a tile boundary (511 - 32 *t* for buffer tile
-  *t*), and the unit test places no history start that gives such a gap, so
-  that boundary is not checked. The other 13 rows of stage 1 and the 14 of the
+  *t*), and the unit test does not catch it at seed 1, so that boundary is not
+  checked. The other 13 rows of stage 1 and the 14 of the
   register block are killed (``make mutants`` with ``MUTANT_UNITS="sb1 csr"``).
