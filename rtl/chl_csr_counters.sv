@@ -15,11 +15,12 @@ module chl_csr_counters
   localparam logic [SELECT_W:0] SELECT_LIMIT = (SELECT_W + 1)'(NUM_EVENTS);
 
   logic [31:0] values[NUM_EVENTS];
+  logic [31:0] selected_value;
   logic reset_q;
 
-  // The counters take their reset from a flop of their own, a cycle late, so that rst_n drives
-  // one flop here and bit 0 of each counter, and never the saturating sum. The late cycle is
-  // hidden: reads return 0 in it, and an event in the first cycle after reset is kept in bit 0.
+  // Take the counter reset from a flop, a cycle late, so that rst_n drives one flop here and
+  // bit 0 of each counter but never the saturating sum. Reads return 0 in the late cycle, and an
+  // event in the first cycle after reset is kept in bit 0, so the late cycle cannot be seen.
   always_ff @(posedge clk) begin
     reset_q <= !rst_n;
   end
@@ -36,6 +37,7 @@ module chl_csr_counters
     assign values[k] = value;
   end
 
-  assign rd_value = (!reset_q && {1'b0, rd_index} < SELECT_LIMIT) ? values[rd_index] : '0;
+  assign selected_value = ({1'b0, rd_index} < SELECT_LIMIT) ? values[rd_index] : '0;
+  assign rd_value = reset_q ? '0 : selected_value;
 
 endmodule
