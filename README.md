@@ -351,7 +351,7 @@ not again, and every other figure was measured on the design as it stands.
 | Tier detection: 30 pulses of float S/N 10 or more in each tier's DM range, with the impairments of `target-detect` | at least 95% found in each tier, at most 2 unmatched candidates above 8 sigma | not measured: the full-size run was stopped after 20 minutes, at cycle 4,100,000 of about 184.7 million, before any pulse. At its speed the whole run would take about 18 hours on the shared machine, or 7.5 on a core of its own. The reduced-size try of the same test (6 pulses per tier) passes in the simulator, with 18 of 18 tier pulses found by the floating-point model, which gives no target figure (known issues) | `make target-tier-detect` |
 | Latency of base and tier records, with a tier pulse at a block start and at a block end in each tier | within 1,280 spectra | not measured: the full-size run was stopped after 20 minutes, at cycle 2,800,000 of about 91.3 million, before any pulse. At its speed the whole run would take about 14 hours on the shared machine, or 3.7 on a core of its own. The reduced-size try of the same test passes in the simulator, with its worst record 458 spectra after its pulse, which gives no target figure (known issues) | `make target-tier-latency` |
 | Synthesis of clustering with its tier passes, slow corner | 64 MHz | 134,946 cells (20,586 registers), clock met by 0.16 ns on the layout estimate; 114,119 cells and 0.92 ns before the tier passes, and 121,845 cells before the split of clustering | `make synth-unit UNIT=clu` |
-| Synthesis of stage 1 and of the register block, each in its own unit run at both sizes, slow corner | 64 MHz with 1 ns to spare | met. Stage 1 (`chl_sb1_unit`): 1.82 ns on the timing of the netlist and 4.56 ns on the layout estimate at full size (49,209 cells), 2.07 and 4.52 ns at the reduced size (48,943 cells), against -2.36 and 1.04 ns (49,078 cells) and -2.74 and 0.78 ns (48,498 cells) before the delay multiply and the gap clamp were pipelined. Register block (`chl_csr_unit`): 3.20 and 1.80 ns at full size (79,455 cells), 3.44 and 3.12 ns at the reduced size (68,489 cells), against 1.32 and 0.29 ns (78,343 cells) and 2.13 and 1.63 ns (67,994 cells) before the read select and the counter reset were registered. No port-to-port path is reported in either unit. The top-level syntheses were not rerun with this RTL | `make synth-unit UNIT=sb1`, `make synth-unit UNIT=csr`, each also with `SYN_UNIT_PARAMS="NUM_CHANNELS=256 NUM_COARSE=8"` |
+| Synthesis of stage 1 and of the register block, each in its own unit run at both sizes, slow corner | 64 MHz with 1 ns to spare | met. Stage 1 (`chl_sb1_unit`): 1.82 ns on the timing of the netlist and 4.56 ns on the layout estimate at full size (49,209 cells), 2.07 and 4.52 ns at the reduced size (48,943 cells), against -2.36 and 1.04 ns (49,078 cells) and -2.74 and 0.78 ns (48,498 cells) before the delay multiply and the gap clamp were pipelined. Register block (`chl_csr_unit`): 2.96 and 1.20 ns at full size (79,487 cells), 4.12 and 2.48 ns at the reduced size (68,477 cells), against 1.32 and 0.29 ns (78,343 cells) and 2.13 and 1.63 ns (67,994 cells) before the read select and the counter reset were registered. No port-to-port path is reported in either unit. The top-level syntheses were not rerun with this RTL | `make synth-unit UNIT=sb1`, `make synth-unit UNIT=csr`, each also with `SYN_UNIT_PARAMS="NUM_CHANNELS=256 NUM_COARSE=8"` |
 | Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 1.22 ns on the layout estimate (1,213,577 cells, 241,023 registers, 30.16 mm²), on the same RTL as `make synth` above, on ingest's classification path from `hdr_index` into `class_index`, and 17 of the other 19 worst endpoints lie in ingest's drain path (`drain_invalid`) and one in clustering. The normalizer's lane square, where the run before the wiring missed by 2.28 ns (1,113,638 cells, 227,048 registers, 26.79 mm²), has no failing endpoint now (known issues); port-to-port paths as at full size | `make synth-reduced` |
 | Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all twelve units routed with no DRC, worst setup +1.27 ns (`chl_csr`) and worst hold +0.32 ns (`chl_ctt`) over both corners, on the RTL as it stands: stage 1, stage 2, the boxcar search, the normalizer and the register block inside wrappers that build their table reads at the widths of `chl_top`, ingest, the register block and the boxcar search after their split, stage 2 and the sequencer after their shared window and descriptor, the memory engine with its idle write strobes at zero, and the tier unit, clustering, the corner turn and the output on their tier changes | `make pnr` |
 | Equivalence of each routed unit | proved | all twelve routed units proved equal to their RTL through the synthesized netlist (both jobs of `make equiv`), on the same RTL as the layout row; stage 2 and the register block, which gave no answer before their wrappers, in 66 s and 146 s, and clustering's routed netlist for the first time | `make equiv` |
