@@ -58,10 +58,11 @@ module chl_sb1
   localparam int CHUNK_BEATS = S1_LANES / SUMS_PER_BEAT;
   localparam int SERIES_BEATS = BLOCK_SPECTRA / SUMS_PER_BEAT;
   localparam int BEAT_IDX_W = $clog2(CHUNK_BEATS);
-  localparam int PIPE_STAGES = 11;
-  localparam int DELAY_STAGE = 4;
-  localparam int READ_STAGE = 6;
-  localparam int ADD_STAGE = 10;
+  localparam int PIPE_STAGES = 12;
+  localparam int DELAY_STAGE = 5;
+  localparam int READ_STAGE = 7;
+  localparam int WORD_STAGE = READ_STAGE + 1;
+  localparam int ADD_STAGE = 11;
 
   // Write queues
   localparam int OUT_DEPTH = 16;
@@ -163,6 +164,18 @@ module chl_sb1
 
   // Delay and address stages
   localparam int DELAY_BITS = $clog2(DELAY1_MAX + 1);
+  localparam int DM_SLICE_W = 4;
+  localparam int DM_SLICES = FACTOR_W / DM_SLICE_W;
+  localparam int SLICE_PRODUCT_W = FACTOR_W + DM_SLICE_W;
+  localparam int PRODUCT_W = 2 * FACTOR_W;
+  localparam logic [PRODUCT_W-1:0] ROUND_HALF = PRODUCT_W'(1) << (DELAY_FRAC - 1);
+  logic [FACTOR_W-1:0] factor_q;
+  logic [FACTOR_W-1:0] dm_q;
+  logic [SLICE_PRODUCT_W-1:0] slice_product[DM_SLICES];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The fraction bits of the rounded product are dropped.
+  logic [PRODUCT_W-1:0] product;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [FACTOR_W-1:0] delay_raw;
   logic [DELAY_BITS-1:0] delta1;
   logic [POS_W-1:0] position;
@@ -174,9 +187,9 @@ module chl_sb1
   logic [RAM_ADDR_W-1:0] odd_addr;
   logic [2**(WORD_IDX_W+1)+3:0] zero_padded;
   logic [2**TILE_IDX_W-1:0] zero_tiles_padded;
-  logic word_odd[7:8];
-  logic [SHIFT_W-1:0] word_shift[7:8];
-  logic [3:0] word_zero[7:8];
+  logic word_odd[WORD_STAGE:WORD_STAGE+1];
+  logic [SHIFT_W-1:0] word_shift[WORD_STAGE:WORD_STAGE+1];
+  logic [3:0] word_zero[WORD_STAGE:WORD_STAGE+1];
 
   // Tile buffer words, index {bank, half}
   logic [HALF_W-1:0] ram_q[4];
@@ -445,12 +458,31 @@ module chl_sb1
     for (int i = 1; i <= PIPE_STAGES; i++) pipe_busy = pipe_busy | ctrl[i].valid;
   end
 
-  chl_sb_delay u_delay (
-      .clk(clk),
-      .factor(k1_rd.data),
-      .dm(dmc_rd.data),
-      .delay(delay_raw)
-  );
+  // Multiply the channel factor by 4-bit slices of the DM factor. The table words are taken
+  // into flops first, and the slices are this narrow because a product by half the DM factor
+  // missed the clock in synthesis.
+  always_ff @(posedge clk) begin
+    factor_q <= k1_rd.data;
+    dm_q <= dmc_rd.data;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slice = 0; slice < DM_SLICES; slice++) begin
+      slice_product[slice] <= factor_q * dm_q[slice*DM_SLICE_W+:DM_SLICE_W];
+    end
+  end
+
+  // Round half up and drop the fraction
+  always_comb begin
+    product = ROUND_HALF;
+    for (int slice = 0; slice < DM_SLICES; slice++) begin
+      product = product + (PRODUCT_W'(slice_product[slice]) << (slice * DM_SLICE_W));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    delay_raw <= product[PRODUCT_W-1:DELAY_FRAC];
+  end
 
   // Clamp the delay
   always_ff @(posedge clk) begin
@@ -478,12 +510,12 @@ module chl_sb1
   assign zero_padded = {(2 ** (WORD_IDX_W + 1) + 4 - TILES)'(0), zero_tiles};
 
   always_ff @(posedge clk) begin
-    word_odd[7]   <= word[0];
-    word_shift[7] <= position[SHIFT_W-1:0];
-    word_zero[7]  <= zero_padded[2*word+:4];
-    word_odd[8]   <= word_odd[7];
-    word_shift[8] <= word_shift[7];
-    word_zero[8]  <= word_zero[7];
+    word_odd[WORD_STAGE] <= word[0];
+    word_shift[WORD_STAGE] <= position[SHIFT_W-1:0];
+    word_zero[WORD_STAGE] <= zero_padded[2*word+:4];
+    word_odd[WORD_STAGE+1] <= word_odd[WORD_STAGE];
+    word_shift[WORD_STAGE+1] <= word_shift[WORD_STAGE];
+    word_zero[WORD_STAGE+1] <= word_zero[WORD_STAGE];
   end
 
   // Load one buffer while the other is read
@@ -507,7 +539,7 @@ module chl_sb1
   // Order the two words and clear tiles before the history start
   always_comb begin
     logic [HALF_W-1:0] quarter[4];
-    if (word_odd[8]) begin
+    if (word_odd[WORD_STAGE+1]) begin
       quarter[0] = ram_q[2];
       quarter[1] = ram_q[3];
       quarter[2] = ram_q[0];
@@ -519,7 +551,7 @@ module chl_sb1
       quarter[3] = ram_q[3];
     end
     for (int i = 0; i < 4; i++) begin
-      funnel_in[i*HALF_W+:HALF_W] = word_zero[8][i] ? '0 : quarter[i];
+      funnel_in[i*HALF_W+:HALF_W] = word_zero[WORD_STAGE+1][i] ? '0 : quarter[i];
     end
   end
 
@@ -529,7 +561,7 @@ module chl_sb1
   ) u_funnel (
       .clk(clk),
       .words(funnel_in),
-      .shift(word_shift[8]),
+      .shift(word_shift[WORD_STAGE+1]),
       .window(window)
   );
 
