@@ -1805,6 +1805,7 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   test of clustering, which then gives 1,115 checks, all passing. The test
   has no entry whose keep at the block end turns on its reach within that
   distance, so the reach constant is not pinned by any unit check.
+
 * Mutant ``m288``, which adds 1 to the clamped history gap of stage 1,
   survives the stage-1 unit test. It changes the zeroed tiles only for a gap
   exactly one sample short of a tile boundary (511 - 32 *t* for buffer tile
