@@ -349,10 +349,10 @@ not again, and every other figure was measured on the design as it stands.
 | One candidate for a 64-sample pulse at S/N 100, and no other record in its sweep | one record | not met: the pulse is found once at S/N 99.1, and three records of S/N 6.1 to 6.9 lie in its sweep ahead of it (nine at 1.0), in both runs | `make target-latency TARGET_SIMULATOR=sim` |
 | One candidate for each of three S/N 100 pulses, and a storm veto for a block of three times the noise and for 200 broadband impulses | one record per pulse, one veto per storm | not met for `bright_dm`, met for both storms: both storms pass on the RTL of the veto span with its sweep bound, before the tiers were wired in. The tripled noise gives one veto, 17 span hits and the pulse at S/N 10.73 (float 10.70), and the impulses give one veto, 234,788 span hits and the S/N 12 pulse at its own DM trial (S/N 13.61, float 13.57), with no unmatched candidate above 8 sigma and 0 mismatches in 59,212,131 and 59,630,290 reference-model checks. `bright_dm` on the same RTL finds each pulse once (S/N 62.4 to 68.0) with five more records of S/N 6.2 to 6.6 and no veto, as before the veto span (14 more at 1.0), with 0 mismatches in 154,599,720 reference-model checks. The three runs on the RTL as it stands with every tier disabled, in the simulator, gave the same records, vetoes, span counts and check counts | `make target-bright`, `make target-bright TARGET_SIMULATOR=sim` |
 | One candidate for the S/N 100 pulse of `bright` at `ALPHA_SHIFT` 12 | one record | 1.0: not met at full size (25 more records of its sweep); top `bright_alpha12` gives the one record at the reduced size | `make target-bright-alpha12` |
-| Stage 1 compute cycles per block | 262,144 | 262,144 (263,049 from start to done) | `make cycles` |
+| Stage 1 compute cycles per block | 262,144 | 262,144 (263,013 from start to done, with the table words registered beside the delay multiplier) | `make cycles` |
 | Stage 2 compute cycles per block | 262,144 | 262,144 (263,146 from start to done) | `make cycles` |
 | Synthesis, slow corner | 64 MHz | 671,963 cells (116,278 registers, 221 SRAM macros), 34.40 mm², clock met by 0.08 ns on the layout estimate, on the RTL with the tiers wired into `chl_top` and the write strobes held at 0 while `m_axi_wvalid` is low, on the path from the memory engine's write splitter (`gen_active`) into the output's candidate write data (`cand_wr.data`). Before the strobe change the run gave 670,630 cells (116,272 registers) and 34.39 mm², and before the wiring 559,028 cells (102,234 registers), 28.45 mm² and 0.03 ns. The only port-to-port paths are the three from `rst_n` to `s_axis_tready`, `m_axi_rready` and `m_axi_bready` that `syn/port_paths_allowed.txt` allows as the reset qualification, checked from every input port | `make synth` |
-| Stage 1, worst block with every tier (base pass and tier passes 1 to 3, each from start to done) | within the block time of 536,832 cycles | 396,086 cycles (73.8%): 262,979, 66,226, 33,439 and 33,442 | `make cycles` |
+| Stage 1, worst block with every tier (base pass and tier passes 1 to 3, each from start to done) | within the block time of 536,832 cycles | 396,110 cycles (73.8%): 263,013, 66,285, 33,419 and 33,393 | `make cycles` |
 | Stage 2, worst block with every tier | within the block time of 536,832 cycles | 478,371 cycles (89.1%): 263,146, 99,145, 66,260 and 49,820 | `make cycles` |
 | Full rate over 2,048 spectra with every tier enabled on the default tier tables | no overflow, no dropped spectrum, one pass of every tier per block | met on the RTL as it stands, seed 1: 5,096,791 cycles, `OVERFLOW` 0, `MISSING` 0, no incomplete, duplicate, stale or timed-out spectrum, 8 passes of each tier for 8 base blocks, and 17,545,048 checks with 0 failed, of which 13,632,565 are the reference model's and its tier checker's. The run before, which failed only because the target did not give the memory model the tier rings as places for partial beats, is in the known issues | `make target-rate` |
 | Tier detection: 30 pulses of float S/N 10 or more in each tier's DM range, with the impairments of `target-detect` | at least 95% found in each tier, at most 2 unmatched candidates above 8 sigma | not measured: the full-size run was stopped after 20 minutes, at cycle 4,100,000 of about 184.7 million, before any pulse. At its speed the whole run would take about 18 hours on the shared machine, or 7.5 on a core of its own. The reduced-size try of the same test (6 pulses per tier) passes in the simulator, with 18 of 18 tier pulses found by the floating-point model, which gives no target figure (known issues) | `make target-tier-detect` |
