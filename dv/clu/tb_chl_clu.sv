@@ -36,6 +36,12 @@ module tb_chl_clu;
   localparam int OVERFLOW_DELTA_T = 1;
   localparam int OVERFLOW_STORM_LIMIT = 100;
   localparam int OVERFLOW_STORM_ROW = 28;
+  localparam int REACH_FIRST = 41;
+  localparam int REACH_BLOCKS = 4;
+  localparam int REACH_DM = 10;
+  localparam int REACH_SHORT_DM = 60;
+  localparam int REACH_TRIALS = 30;
+  localparam int REACH_OFFSET = 203;
 
   // Veto expected of a block
   typedef enum int {
@@ -570,8 +576,12 @@ module tb_chl_clu;
     block_name[32] = "pulse just after the block start";
 
     build_span_stimulus();
+    build_stream();
+  endtask
 
-    // Build the record stream
+  // Build the record stream
+  function automatic void build_stream();
+    stream.delete();
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       stream_first[b] = stream.size();
       for (int d = 0; d < NUM_DMS; d++) begin
@@ -592,7 +602,42 @@ module tb_chl_clu;
                        fault: block_fault[b], flush: block_flush[b]});
     end
     stream_first[NUM_BLOCKS] = stream.size();
-  endtask
+  endfunction
+
+  // Two clusters queued in the second block, each with its top trial 30 above its peak, whose
+  // reach ends exactly on the first sample of the fourth block and one sample short of it. Only
+  // the first entry stays listed in the fourth block, where each would cover a hit on its first
+  // sample.
+  function automatic void build_reach_stimulus();
+    foreach (grid[b, d, t]) grid[b][d][t] = 0;
+    directed.delete();
+    for (int b = REACH_FIRST; b < REACH_FIRST + REACH_BLOCKS; b++) begin
+      block_index[b] = 64'h0000_00BC_0000_0000 + longint'(b) * BLOCK_SPECTRA;
+      block_fault[b] = 0;
+      block_flush[b] = 0;
+      block_dense[b] = 0;
+      block_name[b]  = "quiet";
+      block_veto[b]  = VETO_NONE;
+    end
+
+    // Lay both clusters, DM trials 3 apart up to the top trial
+    for (int k = 0; k < 2; k++) begin
+      int peak_dm = k == 0 ? REACH_DM : REACH_SHORT_DM;
+      int offset = REACH_OFFSET - k;
+      lay(REACH_FIRST + 1, peak_dm, offset, 6, 9000, clu_model::FATE_OPENED);
+      for (int dm = peak_dm + 3; dm <= peak_dm + REACH_TRIALS; dm += 3) begin
+        lay(REACH_FIRST + 1, dm, offset, 6, 3000, clu_model::FATE_JOINED);
+      end
+    end
+
+    // Put one hit on the first sample of the fourth block in the window of each entry
+    lay(REACH_FIRST + 3, REACH_DM + REACH_TRIALS, 0, 6, 2500, clu_model::FATE_ABSORBED);
+    lay(REACH_FIRST + 3, REACH_SHORT_DM + REACH_TRIALS + 4, 0, 6, 2500, clu_model::FATE_OPENED);
+    block_name[REACH_FIRST+1] = "two clusters queued with reaches one sample apart";
+    block_name[REACH_FIRST+2] = "both entries listed";
+    block_name[REACH_FIRST+3] = "entry kept by its reach absorbs, entry one short dropped";
+    build_stream();
+  endfunction
 
   clu_model model = new();
   int cand_index = 0;
@@ -1353,6 +1398,24 @@ module tb_chl_clu;
           $sformatf("tier 1 overflow run: %0d veto and %0d record events, expected %0d and %0d",
                     tier_veto_events[1], tier_record_events[1], tier_model.vetoes[1],
                     tier_model.records[1]));
+
+    // Short-list entries whose reach ends on the block end and one sample before it
+    reset_quietly();
+    cfg.clu_delta_t = 8'd5;
+    cfg.storm_limit = 16'(STORM_LIMIT);
+    cfg.enable = 1'b0;
+    tier_phase = 0;
+    build_reach_stimulus();
+    run_model(REACH_FIRST, REACH_BLOCKS);
+    check_span_stimulus(REACH_FIRST, REACH_BLOCKS);
+    check(model.kept == 1, $sformatf(
+          "reach stimulus keeps %0d short-list entries, expected one", model.kept));
+    clear_counts();
+    checking = 1;
+    rst_n <= 1'b1;
+    drive(REACH_FIRST, REACH_BLOCKS);
+    $display("[%0d] all reach records sent", cycle);
+    settle(REACH_BLOCKS);
     finish();
   end
 
