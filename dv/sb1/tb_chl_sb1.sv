@@ -466,19 +466,25 @@ module tb_chl_sb1
   typedef enum {
     TABLES_PLAIN,
     TABLES_LIMIT,
-    TABLES_CLAMP
+    TABLES_CLAMP,
+    TABLES_SHORT
   } table_mode_e;
 
-  // A tier pass keeps the shared K1 of a plain table set and draws only its own DMC
+  // A tier pass keeps the shared K1 of a plain table set and draws only its own DMC. Short
+  // tables keep every delay below 32 samples, so the sums read the last history tile only.
   function automatic bit fill_tables(bit bank, table_mode_e mode, int tier = 0);
     bit clamp;
     for (int d = 0; d < coarse_count; d++) begin
-      dmc_table[bank][tier][d] = mode == TABLES_PLAIN ? FACTOR_W'(rnd_range(0, 65535)) : 16'hffff;
+      case (mode)
+        TABLES_PLAIN: dmc_table[bank][tier][d] = FACTOR_W'(rnd_range(0, 65535));
+        TABLES_SHORT: dmc_table[bank][tier][d] = FACTOR_W'(rnd_range(0, 4095));
+        default: dmc_table[bank][tier][d] = 16'hffff;
+      endcase
     end
     if (tier == 0 || mode != TABLES_PLAIN) begin
       for (int c = 0; c < channel_count; c++) begin
         case (mode)
-          TABLES_PLAIN: k1_table[bank][c] = FACTOR_W'(rnd_range(0, 500));
+          TABLES_PLAIN, TABLES_SHORT: k1_table[bank][c] = FACTOR_W'(rnd_range(0, 500));
           TABLES_LIMIT: k1_table[bank][c] = FACTOR_W'(rnd_range(400, 511));
           default: k1_table[bank][c] = FACTOR_W'(rnd_range(0, 1200));
         endcase
@@ -977,6 +983,13 @@ module tb_chl_sb1
       tier_passes();
       check(tier_reports > 0, "tier runs reported against their slot uses");
       run_block("base after tier passes", 256 * 300, 0, 1'b1, 11, 5, TABLES_PLAIN);
+
+      // Start the history one sample into tile 0, then into tile 7. Each such tile is not read,
+      // and the short delays keep every sum clear of it.
+      run_block("history one sample into tile 0", 256 * 310, 256 * 310 - 511, 1'b0, 19, 8,
+                TABLES_SHORT);
+      run_block("history one sample into tile 7", 256 * 311, 256 * 311 - 511 + 32 * 7, 1'b1, 27, 9,
+                TABLES_SHORT);
     end
 
     finish_test("tb_chl_sb1");
