@@ -1801,14 +1801,32 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
 * Mutant m275 to m284 cover the lines of the timing changes of clustering and
   the boxcar search (deliberate test bugs in copies of the RTL, as every row
   of the mutation table). Mutant m279, which lowers the reach of a queued
-  cluster's short-list entry by twice the widest boxcar, survives the unit
-  test of clustering, which then gives 1,115 checks, all passing. The test
-  has no entry whose keep at the block end turns on its reach within that
-  distance, so the reach constant is not pinned by any unit check.
+  cluster's short-list entry by twice the widest boxcar, is killed by the
+  reach case at the end of the clustering unit test. Two clusters are queued
+  with their top trial 30 above the peak, one whose reach ends exactly on the
+  first sample of the block after next and one whose reach ends a sample short
+  of it. Each entry covers a hit on that first sample, and the model of the
+  testbench gives the first hit as absorbed and the second as opened. With the
+  mutant the first entry is dropped, so its hit opens a cluster and the
+  candidates and absorbed events differ from the model. The unit test gives
+  1,172 checks in both simulators (``make run-sim-clu`` and
+  ``make run-vl-clu``), all passing. All 21 clustering rows and all 14
+  stage-1 rows of the mutation table are killed
+  (``python3 dv/mutants/run.py --jobs 2 --work build/mut clu sb1``).
 
 * Mutant ``m288``, which adds 1 to the clamped history gap of stage 1,
-  survives the stage-1 unit test. It changes the zeroed tiles only for a gap
-  exactly one sample short of a tile boundary (511 - 32 *t* for buffer tile
-  *t*), and the unit test does not catch it at seed 1, so that boundary is not
-  checked. The other 13 rows of stage 1 and the 14 of the
-  register block are killed (``make mutants`` with ``MUTANT_UNITS="sb1 csr"``).
+  is killed by the two history cases at the end of the stage-1 unit test. It
+  changes the zeroed tiles only for a gap exactly one sample short of a tile
+  boundary (511 - 32 *t* for buffer tile *t*). The cases start the history one
+  sample into tile 0 and into tile 7, and the testbench expects each such tile
+  not to be read, so the mutant's extra tile requests fail the request count.
+  Short delay tables (below 32 samples) keep every sum clear of those tiles.
+  Note that this gap never occurs in a stream, because the history start is a
+  block index and block indices are multiples of 256, so the mutant changes
+  no tile of a legal stream. The cases drive the history start
+  directly on the descriptor. For a history start inside a tile, the stage
+  leaves out the whole tile, also its samples at or after the start, and the
+  specification does not define that case. The unit test gives 734 checks in
+  both simulators (``make run-sim-sb1`` and ``make run-vl-sb1``), all
+  passing. The other 13 rows of stage 1 and the 14 of the register block are
+  killed (``make mutants`` with ``MUTANT_UNITS="sb1 csr"``).
