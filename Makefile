@@ -16,6 +16,7 @@ TOP_TB_LIST := dv/top/files.f
 
 include tools/flow.mk
 include tools/layout.mk
+include tools/split_equiv.mk
 
 # Unit testbenches: dv/<unit>/files.f with top tb_chl_<unit>; the gate-level testbench has targets of its own
 UNIT_DIRS := $(filter-out top model gate,$(notdir $(patsubst %/,%,$(dir $(wildcard dv/*/files.f)))))
@@ -75,6 +76,7 @@ help:
 	@echo "make synth-reduced  synthesis at the reduced size"
 	@echo "make pnr      unit-by-unit layout at full size, slow and fast corners"
 	@echo "make equiv    routed netlists proved equal to their RTL"
+	@echo "make split-equiv  refactored units proved equal to their RTL before the change (outside CI)"
 	@echo "make gate-test    the synthesized top passes the register and stream test"
 	@echo "make gate-xreset  the synthesized top leaves reset from X with every control output known"
 	@echo "make cycles   cycles of every pass of both dedispersion stages at full size, and the worst block"
@@ -286,6 +288,49 @@ formal:
 
 formal-long:
 	$(call formal_run,$(FORMAL_LONG_JOBS))
+
+# ---------------------------------------------------------------- split equivalence
+# The refactored units against their RTL before the change, outside CI. The equivalence checker
+# runs first, and Yosys with ABC only where the checker gives no answer (SPLIT_ROUTE=checker or
+# open runs one route alone).
+SPLIT_BUILD := $(BUILD)/split_equiv
+SPLIT_UNITS ?= bxs csr ingest seq sb2_mask sb2_tier_mask
+SPLIT_SIZE ?= reduced
+SPLIT_ROUTE ?= both
+SPLIT_OPEN_TIMEOUT ?= 1800
+SPLIT_OPEN = python3 formal/split_equiv/open_equiv.py $(1) $(SPLIT_SIZE) --build $(SPLIT_BUILD) \
+	--timeout $(SPLIT_OPEN_TIMEOUT)
+
+.PHONY: split-equiv split-equiv-probe
+
+split-equiv:
+	@mkdir -p $(SPLIT_BUILD)
+	@passed=0; failed=""; \
+	for unit in $(SPLIT_UNITS); do \
+		python3 formal/split_equiv/extract.py $$unit --build $(SPLIT_BUILD) || { failed="$$failed $$unit"; continue; }; \
+		status=2; \
+		if [ "$(SPLIT_ROUTE)" != open ]; then $(call split_checker_run,$$unit,$(SPLIT_SIZE)); status=$$?; fi; \
+		if [ $$status -eq 2 ] && [ "$(SPLIT_ROUTE)" != checker ]; then $(call SPLIT_OPEN,$$unit); status=$$?; fi; \
+		if [ $$status -eq 0 ]; then passed=$$((passed + 1)); else failed="$$failed $$unit"; fi; \
+	done; \
+	echo "split-equiv: $(SPLIT_SIZE) size$${failed:+, not proved:$$failed}"; \
+	echo "$$passed passed, $$(echo $$failed | wc -w) failed"; \
+	test -z "$$failed"
+
+# Plant one difference per unit in a copy of the new side. Each run must end disproved, which shows
+# that the miter compares the outputs and box pins.
+split-equiv-probe:
+	@mkdir -p $(SPLIT_BUILD)
+	@passed=0; failed=""; \
+	while IFS='|' read -r unit change; do \
+		case "$$unit" in ''|'#'*) continue;; esac; \
+		python3 formal/split_equiv/extract.py $$unit --build $(SPLIT_BUILD) > /dev/null || { failed="$$failed $$unit"; continue; }; \
+		$(call SPLIT_OPEN,$$unit) --probe "$$change"; status=$$?; \
+		if [ $$status -eq 1 ]; then passed=$$((passed + 1)); \
+		else echo "split-equiv: probe of $$unit not disproved (exit $$status)"; failed="$$failed $$unit"; fi; \
+	done < formal/split_equiv/probes.txt; \
+	echo "$$passed passed, $$(echo $$failed | wc -w) failed"; \
+	test -z "$$failed"
 
 clean:
 	rm -rf $(BUILD)
