@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
-# Refactored unit against its RTL before the change, with gatesyn and eqcheck
-#
-# usage: tools/split_equiv.sh UNIT reduced|full
-# Exits 0 when proved, 1 when disproved, 2 without an answer and 3 to 5 when a step could not run.
+# Split equivalence with gatesyn and eqcheck
 set -u
 
+if [ $# -ne 2 ]; then
+  echo "usage: tools/split_equiv.sh UNIT reduced|full"
+  exit 5
+fi
 unit=$1
 size=$2
 build=${SPLIT_BUILD:-build/split_equiv}
@@ -30,8 +31,9 @@ synthesize() {
   local start=$(date +%s)
   SYNTH_THREADS=$threads gatesyn tools/synth.tcl "$top" "$unit_dir/$side/files.f" "$run" $parameters \
     > "$run/synth.log" 2>&1 || { tail -20 "$run/synth.log"; return 1; }
-  echo "split-equiv: $unit $size $side synthesized in $(( $(date +%s) - start )) s," \
-    "$(grep -c 'RM_IHPSG13' "$run/$top.v" 2>/dev/null || echo 0) macro lines"
+  local macros
+  macros=$(grep -c 'RM_IHPSG13' "$run/$top.v")
+  echo "split-equiv: $unit $size $side synthesized in $(( $(date +%s) - start )) s, ${macros:-0} macro instances"
 }
 
 # Prove the netlist of one side against the reference of the other.
