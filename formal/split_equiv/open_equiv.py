@@ -102,10 +102,10 @@ def yosys_script(settings, size, work, old_list, new_list, stubs):
         f"miter -equiv -flatten {old_top} {top} miter",
         "hierarchy -top miter",
         "async2sync",
+        # Leave merging to ABC, because opt on the whole miter of the boxcar search ran for over 25 minutes
         "techmap",
-        "opt -fast",
+        "opt_clean",
         "dffunmap",
-        "techmap",
         "aigmap",
         "setundef -undriven -zero",
         "setundef -zero",
