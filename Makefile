@@ -298,8 +298,9 @@ SPLIT_UNITS ?= bxs csr ingest seq sb2_mask sb2_tier_mask
 SPLIT_SIZE ?= reduced
 SPLIT_ROUTE ?= both
 SPLIT_OPEN_TIMEOUT ?= 1800
+SPLIT_ENGINE ?= dprove
 SPLIT_OPEN = python3 formal/split_equiv/open_equiv.py $(1) $(SPLIT_SIZE) --build $(SPLIT_BUILD) \
-	--timeout $(SPLIT_OPEN_TIMEOUT)
+	--timeout $(SPLIT_OPEN_TIMEOUT) --engine $(SPLIT_ENGINE)
 
 .PHONY: split-equiv split-equiv-probe
 
