@@ -1674,16 +1674,15 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
 
 * The refactored units are proved sequentially equal to their RTL before the
   change (``make split-equiv``, see the formal proofs guide), at the
-  parameters that ``chl_top`` gives them at the reduced size: the register
-  block, ingest, the sequencer's shared descriptor function and both stage-2
-  masked-fraction modules by the equivalence checker on one side's netlist
-  against the other side's RTL, and the boxcar search by a Yosys miter proved
-  with ABC, after the checker gave no answer in 1,800 s either way. At full
+  parameters that ``chl_top`` gives them at the reduced size. The register
+  block, ingest, the sequencer and both stage-2 masked-fraction modules are
+  proved by the equivalence checker on one side's netlist against the other
+  side's RTL. The boxcar search is proved by a Yosys miter with ABC, because
+  the checker gave no answer within its budget of 1,800 s either way. At full
   size ingest and the register block are proved by the checker, and the
-  sequencer and the stage-2 modules have no size parameter that they use. The
-  boxcar search was not run at full size, so its split is proved at 8 coarse
-  DMs alone. The checker's proofs
-  start from two reset cycles and compare SRAM macros at their pins. The
-  miter route starts from all registers at 0 with reset as a free input, so it
-  does not cover other power-up values of the registers that reset leaves
-  unset, and it ties X constants to 0 on both sides.
+  sequencer and the stage-2 modules use no size parameter. The boxcar search
+  was not proved at full size, so its split is proved at 8 coarse DMs alone.
+  The checker's proofs start from two reset cycles and compare SRAM macros at
+  their pins. The miter route starts from all registers at 0 with reset as a
+  free input, so it does not cover other power-up values of the registers
+  that reset leaves unset, and it ties X constants to 0 on both sides.
