@@ -1679,9 +1679,9 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   proved by the equivalence checker on one side's netlist against the other
   side's RTL. The boxcar search is proved by a Yosys miter with ABC, because
   the checker gave no answer within its budget of 1,800 s either way. At full
-  size ingest and the register block are proved by the checker, and the
-  sequencer and the stage-2 modules use no size parameter. The boxcar search
-  was not proved at full size, so its split is proved at 8 coarse DMs alone.
+  size ingest and the register block are proved by the checker and the
+  boxcar search by the miter (the checker was not run on it at that size),
+  and the sequencer and the stage-2 modules use no size parameter.
   The checker's proofs start from two reset cycles and compare SRAM macros at
   their pins. The miter route starts from all registers at 0 with reset as a
   free input, so it does not cover other power-up values of the registers
