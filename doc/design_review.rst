@@ -1159,6 +1159,7 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   twelve records, the worst latency of 672 spectra and 0 mismatches in
   37,562,800 reference-model checks, and fails on the three records in the
   sweep only.
+
 * Top ``storm_impulse`` fails at seed 1 in both simulators, with and without
   the veto span: the S/N 12 pulse of width 8 in DM trial 42, three blocks
   after the storm, is found once at DM trial 40 (S/N 13.05), and the test
@@ -1830,3 +1831,18 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   both simulators (``make run-sim-sb1`` and ``make run-vl-sb1``), all
   passing. The other 13 rows of stage 1 and the 14 of the register block are
   killed (``make mutants`` with ``MUTANT_UNITS="sb1 csr"``).
+
+* The refactored units are proved sequentially equal to their RTL before the
+  change (``make split-equiv``, see the formal proofs guide), at the
+  parameters that ``chl_top`` gives them at the reduced size. The register
+  block, ingest, the sequencer and both stage-2 masked-fraction modules are
+  proved by the equivalence checker on one side's netlist against the other
+  side's RTL. The boxcar search is proved by a Yosys miter with ABC, because
+  the checker gave no answer within its budget of 1,800 s either way. At full
+  size ingest and the register block are proved by the checker and the
+  boxcar search by the miter (the checker was not run on it at that size),
+  and the sequencer and the stage-2 modules use no size parameter.
+  The checker's proofs start from two reset cycles and compare SRAM macros at
+  their pins. The miter route starts from all registers at 0 with reset as a
+  free input, so it does not cover other power-up values of the registers
+  that reset leaves unset, and it ties X constants to 0 on both sides.
