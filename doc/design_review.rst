@@ -1595,25 +1595,46 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   same cycle count and the same reference-model figures, in 586 s of
   processor time.
 
-  ``make target-tier-latency`` and ``make target-tier-detect`` were each
-  stopped after 20 minutes of wall time, at cycle 2,800,000 of about 91.3
-  million and at cycle 4,100,000 of about 184.7 million, before any planned
-  pulse. Over their last 10 minutes they ran 1,840 and 2,890 cycles a second
-  with 0.3 and 0.4 of a core on the shared machine, which would give the whole
-  runs about 14 and 18 hours. The detection run made 6,830 cycles a second of
-  processor time over its last 10 minutes, so the two runs would take about
-  3.7 and 7.5 hours on a core of their own. That rate fell as the first blocks
-  filled the pipeline (7,610 over the whole detection run), and no hit or
-  record had yet been made, so the later blocks may run slower still.
+  Both runs were first tried in Verilator and stopped after 20 minutes of
+  wall time, at cycle 2,800,000 of the latency run and 4,100,000 of the
+  detection run. At the 6,830 cycles a second that Verilator gave, the two
+  runs would have taken about 3.7 and 7.5 hours on a core of their own, and
+  ``perf record`` put most of that time in the code generated for the design
+  and the testbench's clocked blocks, not in the reference model. The
+  simulator ran the same testbench at full size at 23,000 to 40,000 cycles a
+  second on the shared machine, so both targets were measured there, at
+  seed 1, with ``TARGET_SIMULATOR=sim`` (the results below).
 
-  ``perf record`` for one minute on each run put 58% to 59% of the samples in
-  the code that Verilator generates for the design and the testbench's clocked
-  blocks (clustering's cluster table alone 3%), and 6% more in its arithmetic
-  helpers. Its run-time library, which schedules the testbench's timed tasks
-  and holds their class handles, took 27%, the testbench's bus models 4% to 5%
-  and the reference model with its tier checker 3%. The design, not the
-  reference model, therefore sets the speed. Tier detection and tier latency
-  at full size are not measured.
+* ``make target-tier-latency TARGET_SIMULATOR=sim`` passes on the RTL before
+  the timing changes of stage 1, the register block, clustering and the
+  boxcar search (see the architecture), which give the same reference-model
+  check counts in the top-level tests but were not run in this target. The
+  run of 170 blocks (92,063,564 cycles, 51 minutes of wall time) gives each
+  of its seven pulses (one base, and one at a block start and one at a block
+  end in each tier) one record and one trigger at the pulse's own tier and DM
+  trial, 447 to 678 spectra after its lowest-frequency end, against the
+  limit of 1,280. The worst is the width-64 pulse of tier 3. One more record,
+  of S/N 6.01 at base trial 814, lies near no pulse. The reference model and
+  its tier checker agreed on every one of 292,847,598 checks.
+
+* ``make target-tier-detect TARGET_SIMULATOR=sim`` misses its target in tier
+  1, on the same RTL as the latency run. The run of 344 blocks (185,474,877
+  cycles, 95 minutes of wall time) places 30 pulses of float S/N 10 or more
+  in each tier's DM range with the impairments of ``make target-detect``, and
+  the reference model and its tier checker agreed on every one of 592,686,532
+  checks. It wrote 160 records (50 base, 35 tier 1, 43 tier 2 and 32 tier 3)
+  and no veto. The floating-point model then finds 28 of 30 pulses in tier 1,
+  where 29 are needed for 95%, 29 of 30 in tier 2 and 30 of 30 in tier 3,
+  with one unmatched candidate above S/N 8 (global trial 2047, S/N 11.72),
+  where two are allowed. Each of the three misses is a wide pulse found two
+  or three DM trials away from its own, at about the float S/N: the tier-1
+  pulses of 128 spectra at global trials 1119 and 1219 (found at 1121 and
+  1217) and the tier-3 pulse of 256 spectra at trial 2046 (found at 2043).
+  These are the misses of ``make target-detect``, whose width-64 pulses are
+  also found up to six trials away, because neighbouring trials give nearly
+  the same S/N for a wide pulse. This is the first measurement of the target
+  and the third attempt to run it. No change of the search was tried, and
+  the miss stays listed with this figure.
 
 * Mutant ``m041`` changes the reset value of the sequencer's gap flag, which
   is loaded at a block's first tile before any descriptor takes it. An eqy

@@ -84,12 +84,12 @@ three tier time-major rings with partial-beat writes, and every block is
 searched in up to four passes (the base, then tiers 1 to 3), each with
 `NUM_COARSE / 2` coarse DMs and `8 NUM_COARSE` DM trials of its own, its own
 tables in the A/B banks, its own clustering context and veto span, and tier
-records with the tier in flag bits 6:5. The six top-level tier tests pass
-at the reduced size, and `make target-rate` passes at full size with every
-tier enabled. The full-size tier detection and latency targets take hours of
-simulation and have not been run, so those figures are not yet shown (Known
-issues in `doc/design_review.rst`). With every tier disabled, as after reset, the
-block behaves as before the tiers.
+records with the tier in flag bits 6:5. The seven top-level tier tests pass
+at the reduced size. At full size `make target-rate` passes with every tier
+enabled and `make target-tier-latency` passes, while `make target-tier-detect`
+finds 28 of the 30 pulses of tier 1 where 29 are needed, and meets its target in
+tiers 2 and 3 (Measured results, and Known issues in `doc/design_review.rst`).
+With every tier disabled, as after reset, the block behaves as before the tiers.
 
 ## Documents
 
@@ -356,8 +356,8 @@ not again, and every other figure was measured on the design as it stands.
 | Stage 1, worst block with every tier (base pass and tier passes 1 to 3, each from start to done) | within the block time of 536,832 cycles | 396,110 cycles (73.8%): 263,013, 66,285, 33,419 and 33,393 | `make cycles` |
 | Stage 2, worst block with every tier | within the block time of 536,832 cycles | 478,371 cycles (89.1%): 263,146, 99,145, 66,260 and 49,820 | `make cycles` |
 | Full rate over 2,048 spectra with every tier enabled on the default tier tables | no overflow, no dropped spectrum, one pass of every tier per block | met on the RTL as it stands, seed 1: 5,096,791 cycles, `OVERFLOW` 0, `MISSING` 0, no incomplete, duplicate, stale or timed-out spectrum, 8 passes of each tier for 8 base blocks, and 17,545,048 checks with 0 failed, of which 13,632,565 are the reference model's and its tier checker's. The run before, which failed only because the target did not give the memory model the tier rings as places for partial beats, is in the known issues | `make target-rate` |
-| Tier detection: 30 pulses of float S/N 10 or more in each tier's DM range, with the impairments of `target-detect` | at least 95% found in each tier, at most 2 unmatched candidates above 8 sigma | not measured: the full-size run was stopped after 20 minutes, at cycle 4,100,000 of about 184.7 million, before any pulse. At its speed the whole run would take about 18 hours on the shared machine, or 7.5 on a core of its own. The reduced-size try of the same test (6 pulses per tier) passes in the simulator, with 18 of 18 tier pulses found by the floating-point model, which gives no target figure (known issues) | `make target-tier-detect` |
-| Latency of base and tier records, with a tier pulse at a block start and at a block end in each tier | within 1,280 spectra | met on the RTL as it stands, seed 1, in the simulator: worst 678 spectra, for the width-64 pulse of tier 3. The seven pulses (one base, two in each tier) each give one record and one trigger, at 447 to 678 spectra after their lowest-frequency end, in their own tier and at their own DM trial. The run of 170 blocks (92,063,564 cycles) took 51 minutes, with 0 mismatches in 292,847,598 checks of the reference model and its tier checker. One more record, of S/N 6.01 in base trial 814, lies near no pulse | `make target-tier-latency TARGET_SIMULATOR=sim` |
+| Tier detection: 30 pulses of float S/N 10 or more in each tier's DM range, with the impairments of `target-detect` | at least 95% found in each tier, at most 2 unmatched candidates above 8 sigma | not met in tier 1, seed 1, in the simulator: 28 of 30 found in tier 1 (29 needed), 29 of 30 in tier 2 and 30 of 30 in tier 3, within one DM trial, one width and 5% of the float S/N, with 1 unmatched candidate above S/N 8 and no veto. The three misses are wide pulses (128 and 256 spectra) found two or three DM trials away at about their float S/N. The run of 344 blocks (185,474,877 cycles) took 95 minutes, with 0 mismatches in 592,686,532 checks of the reference model and its tier checker, on the RTL before the timing changes of this release (known issues) | `make target-tier-detect TARGET_SIMULATOR=sim` |
+| Latency of base and tier records, with a tier pulse at a block start and at a block end in each tier | within 1,280 spectra | met, seed 1, in the simulator: worst 678 spectra, for the width-64 pulse of tier 3. The seven pulses (one base, two in each tier) each give one record and one trigger, at 447 to 678 spectra after their lowest-frequency end, in their own tier and at their own DM trial. The run of 170 blocks (92,063,564 cycles) took 51 minutes, with 0 mismatches in 292,847,598 checks of the reference model and its tier checker, on the RTL before the timing changes of this release. One more record, of S/N 6.01 in base trial 814, lies near no pulse | `make target-tier-latency TARGET_SIMULATOR=sim` |
 | Synthesis of clustering with its tier passes, slow corner | 64 MHz | 134,946 cells (20,586 registers), clock met by 0.16 ns on the layout estimate; 114,119 cells and 0.92 ns before the tier passes, and 121,845 cells before the split of clustering | `make synth-unit UNIT=clu` |
 | Synthesis of stage 1 and of the register block, each in its own unit run at both sizes, slow corner | 64 MHz with 1 ns to spare | met. Stage 1 (`chl_sb1_unit`): 1.82 ns on the timing of the netlist and 4.56 ns on the layout estimate at full size (49,209 cells), 2.07 and 4.52 ns at the reduced size (48,943 cells), against -2.36 and 1.04 ns (49,078 cells) and -2.74 and 0.78 ns (48,498 cells) before the delay multiply and the gap clamp were pipelined. Register block (`chl_csr_unit`): 2.96 and 1.20 ns at full size (79,487 cells), 4.12 and 2.48 ns at the reduced size (68,477 cells), against 1.32 and 0.29 ns (78,343 cells) and 2.13 and 1.63 ns (67,994 cells) before the read select and the counter reset were registered. No port-to-port path is reported in either unit. The top-level syntheses were not rerun with this RTL | `make synth-unit UNIT=sb1`, `make synth-unit UNIT=csr`, each also with `SYN_UNIT_PARAMS="NUM_CHANNELS=256 NUM_COARSE=8"` |
 | Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 1.22 ns on the layout estimate (1,213,577 cells, 241,023 registers, 30.16 mm²), on the same RTL as `make synth` above, on ingest's classification path from `hdr_index` into `class_index`, and 17 of the other 19 worst endpoints lie in ingest's drain path (`drain_invalid`) and one in clustering. The normalizer's lane square, where the run before the wiring missed by 2.28 ns (1,113,638 cells, 227,048 registers, 26.79 mm²), has no failing endpoint now (known issues); port-to-port paths as at full size | `make synth-reduced` |
