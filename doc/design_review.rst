@@ -1501,6 +1501,25 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   (-0.11 ns). None lies in the normalizer. The port-to-port check passes
   with the three allowed reset paths.
 
+* A third attempt at the reduced-size clock changed the RTL of stage 1, the
+  register block, clustering and the boxcar search for timing (see their
+  sections of the architecture), each with unchanged ports and reference-model
+  check counts, and routed and proved each unit again (tools guide). Ingest
+  was tried five ways and left unchanged (below). ``make synth-reduced`` on
+  the result still misses 64 MHz, by 1.51 ns on its layout estimate
+  (1,213,798 cells, 241,552 registers, area 30,160,180), against 1.55 ns for
+  the tree before the changes, run the same day, and 1.22 ns for the best
+  run above. The total negative slack of its whole-design timing fell from
+  -127.5 ns to -52.6 ns. The worst path now runs from the memory engine's
+  write splitter (``gen_active``) into stage 1's count of pending write
+  acknowledgements (``ack_pending``), a path between two units, and 17 of
+  the next 19 endpoints are ingest's ``drain_invalid`` at about -0.82 ns.
+  ``make synth`` on the same RTL meets the clock by 0.06 ns (666,509 cells,
+  116,780 registers, 34.38 mm²), on the normalizer's lane square, and the
+  timing of its netlist with ideal clocks improved from -2.76 ns to
+  -1.12 ns, the path from ``rst_n`` into the register block's counters being
+  gone. The reduced-size miss stays listed with its best figure of 1.22 ns.
+
 * The run of ``make synth-reduced`` before the tiers were wired in missed by
   2.28 ns in the normalizer, from its lane state (``u_norm.state_q[1][139]``)
   into the carry-save square of lane 1 (``u_square.sum_word[19]``). The lane

@@ -352,7 +352,7 @@ not again, and every other figure was measured on the design as it stands.
 | One candidate for the S/N 100 pulse of `bright` at `ALPHA_SHIFT` 12 | one record | 1.0: not met at full size (25 more records of its sweep); top `bright_alpha12` gives the one record at the reduced size | `make target-bright-alpha12` |
 | Stage 1 compute cycles per block | 262,144 | 262,144 (263,013 from start to done, with the table words registered beside the delay multiplier) | `make cycles` |
 | Stage 2 compute cycles per block | 262,144 | 262,144 (263,146 from start to done) | `make cycles` |
-| Synthesis, slow corner | 64 MHz | 671,963 cells (116,278 registers, 221 SRAM macros), 34.40 mm², clock met by 0.08 ns on the layout estimate, on the RTL with the tiers wired into `chl_top` and the write strobes held at 0 while `m_axi_wvalid` is low, on the path from the memory engine's write splitter (`gen_active`) into the output's candidate write data (`cand_wr.data`). Before the strobe change the run gave 670,630 cells (116,272 registers) and 34.39 mm², and before the wiring 559,028 cells (102,234 registers), 28.45 mm² and 0.03 ns. The only port-to-port paths are the three from `rst_n` to `s_axis_tready`, `m_axi_rready` and `m_axi_bready` that `syn/port_paths_allowed.txt` allows as the reset qualification, checked from every input port | `make synth` |
+| Synthesis, slow corner | 64 MHz | 666,509 cells (116,780 registers), 34.38 mm², clock met by 0.06 ns on the layout estimate, on the RTL as it stands, on the normalizer's lane square. The run before the timing changes of stage 1, the register block, clustering and the boxcar search gave 671,963 cells (116,278 registers, 221 SRAM macros), 34.40 mm² and 0.08 ns. Before the strobe change the run gave 670,630 cells (116,272 registers) and 34.39 mm², and before the wiring 559,028 cells (102,234 registers), 28.45 mm² and 0.03 ns. The only port-to-port paths are the three from `rst_n` to `s_axis_tready`, `m_axi_rready` and `m_axi_bready` that `syn/port_paths_allowed.txt` allows as the reset qualification, checked from every input port | `make synth` |
 | Stage 1, worst block with every tier (base pass and tier passes 1 to 3, each from start to done) | within the block time of 536,832 cycles | 396,110 cycles (73.8%): 263,013, 66,285, 33,419 and 33,393 | `make cycles` |
 | Stage 2, worst block with every tier | within the block time of 536,832 cycles | 478,371 cycles (89.1%): 263,146, 99,145, 66,260 and 49,820 | `make cycles` |
 | Full rate over 2,048 spectra with every tier enabled on the default tier tables | no overflow, no dropped spectrum, one pass of every tier per block | met on the RTL as it stands, seed 1: 5,096,791 cycles, `OVERFLOW` 0, `MISSING` 0, no incomplete, duplicate, stale or timed-out spectrum, 8 passes of each tier for 8 base blocks, and 17,545,048 checks with 0 failed, of which 13,632,565 are the reference model's and its tier checker's. The run before, which failed only because the target did not give the memory model the tier rings as places for partial beats, is in the known issues | `make target-rate` |
@@ -360,7 +360,7 @@ not again, and every other figure was measured on the design as it stands.
 | Latency of base and tier records, with a tier pulse at a block start and at a block end in each tier | within 1,280 spectra | met, seed 1, in the simulator: worst 678 spectra, for the width-64 pulse of tier 3. The seven pulses (one base, two in each tier) each give one record and one trigger, at 447 to 678 spectra after their lowest-frequency end, in their own tier and at their own DM trial. The run of 170 blocks (92,063,564 cycles) took 51 minutes, with 0 mismatches in 292,847,598 checks of the reference model and its tier checker, on the RTL before the timing changes of this release. One more record, of S/N 6.01 in base trial 814, lies near no pulse | `make target-tier-latency TARGET_SIMULATOR=sim` |
 | Synthesis of clustering with its tier passes, slow corner | 64 MHz | 134,946 cells (20,586 registers), clock met by 0.16 ns on the layout estimate; 114,119 cells and 0.92 ns before the tier passes, and 121,845 cells before the split of clustering | `make synth-unit UNIT=clu` |
 | Synthesis of stage 1 and of the register block, each in its own unit run at both sizes, slow corner | 64 MHz with 1 ns to spare | met. Stage 1 (`chl_sb1_unit`): 1.82 ns on the timing of the netlist and 4.56 ns on the layout estimate at full size (49,209 cells), 2.07 and 4.52 ns at the reduced size (48,943 cells), against -2.36 and 1.04 ns (49,078 cells) and -2.74 and 0.78 ns (48,498 cells) before the delay multiply and the gap clamp were pipelined. Register block (`chl_csr_unit`): 2.96 and 1.20 ns at full size (79,487 cells), 4.12 and 2.48 ns at the reduced size (68,477 cells), against 1.32 and 0.29 ns (78,343 cells) and 2.13 and 1.63 ns (67,994 cells) before the read select and the counter reset were registered. No port-to-port path is reported in either unit. The top-level syntheses were not rerun with this RTL | `make synth-unit UNIT=sb1`, `make synth-unit UNIT=csr`, each also with `SYN_UNIT_PARAMS="NUM_CHANNELS=256 NUM_COARSE=8"` |
-| Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 1.22 ns on the layout estimate (1,213,577 cells, 241,023 registers, 30.16 mm²), on the same RTL as `make synth` above, on ingest's classification path from `hdr_index` into `class_index`, and 17 of the other 19 worst endpoints lie in ingest's drain path (`drain_invalid`) and one in clustering. The normalizer's lane square, where the run before the wiring missed by 2.28 ns (1,113,638 cells, 227,048 registers, 26.79 mm²), has no failing endpoint now (known issues); port-to-port paths as at full size | `make synth-reduced` |
+| Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 1.51 ns on the layout estimate (1,213,798 cells, 241,552 registers, 30.16 mm²) on the RTL as it stands, after the timing changes of stage 1, the register block, clustering and the boxcar search, on the path from the memory engine's write splitter into stage 1's pending-acknowledgement count, with ingest's drain path next at about -0.82 ns. The best run, on the RTL before those changes, missed by 1.22 ns on ingest's classification path (known issues); port-to-port paths as at full size | `make synth-reduced` |
 | Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all twelve units routed with no DRC, worst setup +1.27 ns (`chl_csr`) and worst hold +0.32 ns (`chl_ctt`) over both corners, on the RTL as it stands: stage 1, stage 2, the boxcar search, the normalizer and the register block inside wrappers that build their table reads at the widths of `chl_top`, ingest, the register block and the boxcar search after their split, stage 2 and the sequencer after their shared window and descriptor, the memory engine with its idle write strobes at zero, and the tier unit, clustering, the corner turn and the output on their tier changes | `make pnr` |
 | Equivalence of each routed unit | proved | all twelve routed units proved equal to their RTL through the synthesized netlist (both jobs of `make equiv`), on the same RTL as the layout row; stage 2 and the register block, which gave no answer before their wrappers, in 66 s and 146 s, and clustering's routed netlist for the first time | `make equiv` |
 | Equivalence of the refactored units with their RTL before the change | proved | proved at the reduced size for all six units: the register block, ingest, the sequencer and both stage-2 masked-fraction modules by the equivalence checker, the boxcar search by the Yosys miter with ABC (`dprove` 1,331 s, `dsec` 223 s) after the checker gave no answer; at full size ingest (990 s) and the register block (1,168 s) by the checker and the boxcar search by the miter (`dsec` 51 s) | `make split-equiv` |
