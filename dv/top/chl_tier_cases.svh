@@ -492,6 +492,11 @@ function automatic void tier_check_record_fields(cand_record_t record);
   int factor = tier_factor_of(tier);
   int low = tier_global(tier, 0);
   int high = tier_global(tier, (tier == 0) ? NUM_DMS - 1 : TIER_TRIALS - 1);
+
+  // Take the hit times through an int, because Verilator prints a signed field of the record with the field
+  // beside it as its upper bits
+  int time_low = int'($signed(record.time_low));
+  int time_high = int'($signed(record.time_high));
   if (record.flags[CAND_FLAG_VETO]) begin
     tier_expect(
         record.peak_index % BLOCK_SPECTRA == 0, $sformatf(
@@ -519,17 +524,12 @@ function automatic void tier_check_record_fields(cand_record_t record);
       low,
       high
       ));
-  tier_expect(int'($signed(record.time_low)) % factor == 0 && int'($signed(record.time_high)) % factor == 0 && $signed(
-              record.time_low) <= 0 && $signed(record.time_high) >= 0, $sformatf(
+  tier_expect(time_low % factor == 0 && time_high % factor == 0 && time_low <= 0 && time_high >= 0, $sformatf(
               "record %0d of tier %0d: hit times %0d and %0d not in base spectra around the peak",
               record.sequence_number,
               tier,
-              $signed(
-                  record.time_low
-              ),
-              $signed(
-                  record.time_high
-              )
+              time_low,
+              time_high
               ));
 endfunction
 
@@ -541,7 +541,11 @@ task automatic tier_check_records(logic [255:0] records[$], output int tier_reco
   foreach (tier_records[k]) tier_records[k] = 0;
   foreach (records[r]) begin
     bit explained = 0;
+    int time_low;
+    int time_high;
     record = cand_record_t'(records[r]);
+    time_low = int'($signed(record.time_low));
+    time_high = int'($signed(record.time_high));
     tier_check_record_fields(record);
     if (!record.flags[CAND_FLAG_VETO]) tier_records[int'(record.flags[6:TIER_FLAG_LOW])]++;
     foreach (tier_pulses[p]) begin
@@ -560,8 +564,7 @@ task automatic tier_check_records(logic [255:0] records[$], output int tier_reco
     $display(
         "tb: record %0d: tier %0d, peak %0d, trial %0d, width %0d, flags 0x%02h, S/N %0.2f, %0d hits, trials %0d to %0d, times %0d to %0d",
         record.sequence_number, record.flags[6:TIER_FLAG_LOW], record.peak_index, record.dm, record.width,
-        record.flags, real'(record.snr) / 256.0, record.hits, record.dm_low, record.dm_high, $signed(record.time_low),
-        $signed(record.time_high));
+        record.flags, real'(record.snr) / 256.0, record.hits, record.dm_low, record.dm_high, time_low, time_high);
   end
 
   foreach (tier_pulses[p]) begin
