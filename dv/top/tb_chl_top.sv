@@ -458,6 +458,35 @@ module tb;
                cycle, packets_seen, writes_seen, dd_seen, hits_seen, records_seen.size(), triggers_seen);
   end
 
+  // Handshake trace in a window of cycles, so that the runs of two simulators can be compared line by line
+  longint unsigned trace_first;
+  longint unsigned trace_last;
+
+  initial begin
+    trace_first = 0;
+    trace_last  = 0;
+    void'($value$plusargs("trace_first=%d", trace_first));
+    void'($value$plusargs("trace_last=%d", trace_last));
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cycle >= trace_first && cycle <= trace_last) begin
+      if (m_axi_arvalid && m_axi_arready)
+        $display("trace %0d ar %0d 0x%0h %0d", cycle, m_axi_arid, m_axi_araddr, m_axi_arlen);
+      if (m_axi_rvalid && m_axi_rready) $display("trace %0d r %0d %0d", cycle, m_axi_rid, m_axi_rlast);
+      if (m_axi_awvalid && m_axi_awready)
+        $display("trace %0d aw %0d 0x%0h %0d", cycle, m_axi_awid, m_axi_awaddr, m_axi_awlen);
+      if (m_axi_wvalid && m_axi_wready) $display("trace %0d w %0d", cycle, m_axi_wlast);
+      if (m_axi_bvalid && m_axi_bready) $display("trace %0d b %0d", cycle, m_axi_bid);
+      if (u_dut.dd.valid && u_dut.dd.ready)
+        $display(
+            "trace %0d dd %0d %0d %0d", cycle, u_dut.dd.sample.tier, u_dut.dd.sample.dm, u_dut.dd.sample.time_offset
+        );
+      if (u_dut.hit.valid && u_dut.hit.ready)
+        $display("trace %0d hit %0d %0d", cycle, u_dut.hit.hit.kind, u_dut.hit.hit.dm);
+    end
+  end
+
   // Build a model for a run with the current settings and tables
   task automatic attach_model();
 `ifndef CHL_NO_MODEL
