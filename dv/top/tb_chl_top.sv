@@ -451,8 +451,9 @@ module tb;
     reset_sampled = 1;
   end
 
-  // Progress
-  always @(posedge clk) begin
+  // Print progress on the falling edge, because the counts are raised by other blocks on the rising edge and
+  // the order of those blocks differs between simulators
+  always @(negedge clk) begin
     if (cycle % PROGRESS_CYCLES == 0 && cycle > 0)
       $display("[%0d] progress: %0d packets, %0d write bursts, %0d dd samples, %0d hits, %0d records, %0d triggers",
                cycle, packets_seen, writes_seen, dd_seen, hits_seen, records_seen.size(), triggers_seen);
