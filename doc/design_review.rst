@@ -1645,8 +1645,54 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   one-block enable of tier 3 to ``tier_live``, both pass at seed 1 in the
   simulator and in Verilator. ``tier_dms`` gives 7,976,929 checks in both
   (the new pulse gives one record in tier 1 and one in the base), and
-  ``tier_live`` 5,331,427 in the simulator and 5,332,028 in Verilator. The
-  cause of the difference in ``tier_live``'s count was not looked into.
+  ``tier_live`` 5,331,427 in the simulator and 5,332,028 in Verilator.
+
+* The difference in ``tier_live``'s count comes from the testbench and not
+  from the design. With ``+trace_first`` and ``+trace_last`` set (seed 1),
+  the simulator and Verilator print the same AXI handshakes and the same
+  transfers on ``u_dut.dd`` and ``u_dut.hit``, cycle for cycle, from reset to
+  cycle 1,273,224. That span holds the whole first run with its tier-3
+  enable for one block, its drain and the set-up of the next run. The first
+  line that differs is the end of the first run's drain, which the host
+  reaches at cycle 1,245,130 in the simulator and 1,245,126 in Verilator.
+  Four cycles are the length of one APB transfer of the host. The test
+  thread and the background record service of the APB host share the bus
+  through one semaphore, and which of them takes it when both ask in the same
+  time step depends on the simulator's process order. This is the likely
+  cause, but the APB transfers were not traced in Verilator, so the transfer
+  that differs is not known. From there every later event is 4 cycles
+  earlier in Verilator, the memory model's per-cycle ready and
+  latency draws meet the requests at other points, and the reset in
+  mid-traffic falls at another point of the pipeline. The reference model
+  gives 3,122,615 checks in the first run and 841,424 in the last run in
+  both simulators, and 315,454 (simulator) against 316,069 (Verilator) in
+  the run cut by the reset. The host counts 109,634 against 109,599 and the
+  memory model 940,779 against 940,800, which gives the difference of 601.
+  The initial contents of registers and RAMs do not explain it. Verilator
+  started from zeros (``+verilator+rand+reset+0``) gives 5,332,028 again, and
+  the simulator with ``chl_top`` run in two states from random values gives
+  5,331,427 again. The APB host lies outside the testbench files
+  of this change, so its arbitration is not fixed. A fix would let the
+  background service take the bus only at a fixed offset after the clock
+  edge, so that a request of the test thread in the same cycle always goes
+  first.
+
+* The progress lines counted ``u_dut.dd`` transfers in a block that ran on
+  the same clock edge as the counting blocks, so the simulator printed one
+  sample more than Verilator at cycle 200,000 of ``tier_live``. The progress
+  line is now printed on the falling edge. After the change the simulator
+  prints 69,370 samples at cycle 200,000 of ``tier_live``, the count that
+  Verilator printed before. The Verilator model was not rebuilt for this
+  change, so its run with it was not made.
+
+* Verilator 5.052 prints ``$signed`` of a 16-bit field of the 256-bit
+  candidate record with the field beside it as its upper bits (``times -14
+  to 4294049828`` for ``-14`` and ``36``). A small module with the same
+  struct shows this in ``$display`` alone, and comparisons and casts to
+  ``int`` give the right value. The tier record checks now take both hit
+  times through an ``int`` before they compare or print them. The model
+  package prints the same fields with ``$signed`` in its record mismatch
+  message, which is left as it is.
 
 * ``tier_smoke`` and the reduced-size try of ``target_rate`` now compare every
   candidate ring write, record and trigger with the reference model and its
@@ -1655,8 +1701,7 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   both compared) and the ``target_rate`` try (``+reduced_check``, a limit of
   3,000,000 cycles) with 2,105,687 checks. The rate try sends 8 blocks of
   noise and no pulse, so its record comparison shows only that no record is
-  written. Neither was run in Verilator, so ``make tier-check-rate`` is still
-  not run. ``target_tier_detect`` and ``target_tier_latency`` take the same
+  written. ``target_tier_detect`` and ``target_tier_latency`` take the same
   checks. The reduced-size try of ``target_tier_latency`` (``+reduced_check``,
   a limit of 12,000,000 cycles) passes in the simulator at seed 1 with
   17,680,265 checks, its 8 records and 8 triggers compared. The reduced-size
@@ -1671,3 +1716,44 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   was moved: ``tier_dms`` 7,976,929, ``tier_wrap`` 6,937,197, ``tier_live``
   5,331,427, ``tier_slverr`` 3,714,605 and ``tier_storm`` 4,042,781, all
   passing.
+
+* ``make tier-check-rate`` and ``make tier-check-latency`` were run in
+  Verilator at seed 1, on the top-level model of the tree before the
+  testbench changes of the Known issues above. Both pass with the check
+  counts of the simulator.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Make target
+       - Result
+       - Checks
+       - Cycles
+       - Records
+       - Triggers
+       - Worst latency
+     * - ``tier-check-rate``
+       - pass
+       - 2,105,687
+       - 1,157,315
+       - 0
+       - 0
+       - no pulse
+     * - ``tier-check-latency``
+       - pass
+       - 17,680,265
+       - 8,937,725
+       - 8
+       - 8
+       - 458 spectra (limit 1,280)
+
+  In the rate try each tier searched 8 passes for the 8 base blocks. In the
+  latency try each tier searched 66 passes, every one of the 7 pulses gave
+  one record and one trigger, and one record (tier 2, trial 255, S/N 6.41)
+  lies near no pulse, as the test reports it. ``make tier-check-detect`` was
+  not run in Verilator, because the run did not fit in the time left after
+  the model had to be built again.
+
+* The three ``tier-check`` targets run the Verilator model without
+  ``+verilator+coverage+file``, so each run leaves ``coverage.dat`` in the
+  folder that make runs in.
