@@ -1692,7 +1692,10 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   ``int`` give the right value. The tier record checks now take both hit
   times through an ``int`` before they compare or print them. The model
   package prints the same fields with ``$signed`` in its record mismatch
-  message, which is left as it is.
+  message, which is left as it is. With this change and the falling-edge
+  progress line, ``tier_live`` (5,331,427 checks) and ``tier_dms``
+  (7,976,929) pass in the simulator at seed 1 with the counts they gave
+  before (``make run-sim-top-tier_live`` and ``make run-sim-top-tier_dms``).
 
 * ``tier_smoke`` and the reduced-size try of ``target_rate`` now compare every
   candidate ring write, record and trigger with the reference model and its
