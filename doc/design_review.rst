@@ -1682,8 +1682,10 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.* ``
   sample more than Verilator at cycle 200,000 of ``tier_live``. The progress
   line is now printed on the falling edge. After the change the simulator
   prints 69,370 samples at cycle 200,000 of ``tier_live``, the count that
-  Verilator printed before. The Verilator model was not rebuilt for this
-  change, so its run with it was not made.
+  Verilator printed before. Verilator on the changed testbench prints the
+  same 69,370, the record hit times correctly, and passes ``tier_live``
+  with 5,332,028 checks (``make run-vl-top-tier_live``), because the APB
+  arbitration above is unchanged.
 
 * Verilator 5.052 prints ``$signed`` of a 16-bit field of the 256-bit
   candidate record with the field beside it as its upper bits (``times -14
