@@ -110,7 +110,7 @@ target-tier-latency: $(TARGET_DEP)
 # Reduced-size tries of the three tier tests, to check that each runs and checks what it says. They give no
 # target figure. The detection try places 6 pulses per tier in a window of 16 blocks.
 TIER_CHECK_DIR := $(BUILD)/tier_check
-TIER_CHECK_FLAGS = $(VL_RUN_FLAGS) +seed=$(SEED) +reduced_check
+TIER_CHECK_FLAGS = $(VL_RUN_FLAGS) +seed=$(SEED) +reduced_check +verilator+coverage+file+$(TIER_CHECK_DIR)/coverage.dat
 
 tier-check-rate: | $(BUILD)/vl/top/sim
 	@mkdir -p $(TIER_CHECK_DIR)
