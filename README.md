@@ -364,7 +364,7 @@ not again, and every other figure was measured on the design as it stands.
 | Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all twelve units routed with no DRC, worst setup +1.27 ns (`chl_csr`) and worst hold +0.32 ns (`chl_ctt`) over both corners, on the RTL as it stands: stage 1, stage 2, the boxcar search, the normalizer and the register block inside wrappers that build their table reads at the widths of `chl_top`, ingest, the register block and the boxcar search after their split, stage 2 and the sequencer after their shared window and descriptor, the memory engine with its idle write strobes at zero, and the tier unit, clustering, the corner turn and the output on their tier changes | `make pnr` |
 | Equivalence of each routed unit | proved | all twelve routed units proved equal to their RTL through the synthesized netlist (both jobs of `make equiv`), on the same RTL as the layout row; stage 2 and the register block, which gave no answer before their wrappers, in 66 s and 146 s, and clustering's routed netlist for the first time | `make equiv` |
 | Equivalence of the refactored units with their RTL before the change | proved | proved at the reduced size for all six units: the register block, ingest, the sequencer and both stage-2 masked-fraction modules by the equivalence checker, the boxcar search by the Yosys miter with ABC (`dprove` 1,331 s, `dsec` 223 s) after the checker gave no answer; at full size ingest (990 s) and the register block (1,168 s) by the checker and the boxcar search by the miter (`dsec` 51 s) | `make split-equiv` |
-| Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | met on the netlist of `make synth` above: every control output is known in the 256 cycles after reset (`gate-xreset` 1 passed, 0 failed), and `gate-test` passes every register, table, host and memory check (44,910 passed, 0 failed), with 512 packets counted and 2,048 time-major beats written. Before the write strobes were held at 0 while idle, bits 7 to 0 of `m_axi_wstrb` were unknown after reset on the netlist with the tiers, and both runs failed on them alone (0 passed and 2 failed, and 44,909 passed and 2 failed) | `make gate-xreset`, `make gate-test` |
+| Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | met on the netlist of `make synth` above, after the timing changes: every control output is known in the 256 cycles after reset (`gate-xreset` 1 passed, 0 failed), and `gate-test` passes every register, table, host and memory check (44,910 passed, 0 failed), with 512 packets counted and 2,048 time-major beats written. The netlist before the timing changes gave the same figures. Before the write strobes were held at 0 while idle, bits 7 to 0 of `m_axi_wstrb` were unknown after reset on the netlist with the tiers, and both runs failed on them alone (0 passed and 2 failed, and 44,909 passed and 2 failed) | `make gate-xreset`, `make gate-test` |
 | Line and branch coverage per RTL file | 90% | met on the tree as it stands, on the data of the 14 unit testbenches and all 51 top-level Verilator runs of `make test`: every measured RTL file passes, 51 files, lines from 94.2% (`chl_mem_addr`) and branches from 92.5% (`chl_norm_lane`) to 100%. Interfaces, packages and assignment-only files are excluded for stated reasons (`dv/coverage/exclusions.txt`) | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 282 points, 281 hit and 1 waived with its reason, on the same data | `make coverage` |
 | Mutants caught | 30, at most two waived | 108 of 108 rows passed: 104 killed by their unit tests, `m043` and `m041` proved equivalent (`formal/sb2_clamp`, `formal/seq_gap`), and `m002` and `m028` waived with their reasons (`dv/mutants/mutants.txt`) | `make mutants` |
