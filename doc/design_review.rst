@@ -1433,9 +1433,8 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   tier veto points are reached in tier 1 only, the overflow veto only with
   ``DELTA_T`` at 1, and the reopen and queue points are not split by tier. A
   context dropped in the first pass of a tier after reset is not counted,
-  because the context RAM has no reset. The whole ``make coverage`` has not
-  been run with these points, so the cover point figure in the measured
-  results of the README still counts the 282 points from before them.
+  because the context RAM has no reset. The whole ``make coverage`` of the
+  final tree counts 306 points, 305 hit and 1 waived.
 
 * The corner turn's output buffer holds 16 beats of 256 bits in flops,
   because each of its two readers needs a read port of its own. ``make
@@ -1664,9 +1663,10 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   netlist.
 
 * ``.ci/run`` misses both figures of its target of 30 minutes on 8 cores and
-  200 processor minutes: 46:27 of wall time and 329.3 processor minutes on
+  200 processor minutes: 47:56 of wall time and 345.6 processor minutes on
   this tree (25:06 and 145.6 before the tiers), of which ``make test`` took
-  39:34 and 303.0. The Verilator builds were cut from about 67 to 34
+  41:51 and 320.3. The run before ``tier_edge`` and the timing changes took
+  46:27 and 329.3, and ``make test`` 39:34 and 303.0. The Verilator builds were cut from about 67 to 34
   processor minutes (one C++ file per unit model, the top-level testbench's
   tests in initial blocks of their own, its C++ compiled in 16 groups), but
   the 12 top-level tier runs take about 46 processor minutes, and the

@@ -223,17 +223,14 @@ is not measured, because it holds only continuous assignments, which line
 coverage does not instrument, and it has no exclusion. It is therefore not
 measured with the top-level data either.
 
-A `.ci/run` of this tree with these changes, in a clean clone with an empty
-HOME on this 8-core machine with a full-size target run beside it, took 46:27
-of wall time and 329.3 processor minutes, and passed (594 passed, 0 failed).
-`make test` took 39:34 and 303.0 processor minutes: 34.4 in the builds, where
-the top-level build took 952 processor seconds, and 268.5 in the runs. The
-other steps took lint 0.3, elab 0.1, coverage 0.4, formal 6.6 and mutants 18.9
-processor minutes. Both figures of the target are missed, and the known
-issues list the miss. The builds are cheaper, but the six top-level tier tests
-take about 46 processor minutes of runs in the two simulators, and the
-Verilator runs took longer than in the run before the changes. On two cores
-the same processor time would take about 165 minutes, over CI's limit.
+A `.ci/run` of this tree, in a clean clone with an empty HOME on this 8-core
+machine, took 47:56 of wall time and 345.6 processor minutes, and passed (640
+passed, 0 failed). `make test` took 41:51 and 320.3 processor minutes, 39.3 of
+them in the builds. The other steps took lint 0.4, elab 0.0, coverage 0.2,
+formal 5.3 and mutants 19.3 processor minutes. Both figures of the target are
+missed, and the known issues list the miss. The seven top-level tier tests
+take most of the growth since the run before the tiers, and on two cores the
+same processor time would take about 175 minutes, over CI's limit.
 
 The ten longest runs of that `make test`, in wall and processor seconds:
 
@@ -366,8 +363,8 @@ not again, and every other figure was measured on the design as it stands.
 | Equivalence of the refactored units with their RTL before the change | proved | proved at the reduced size for all six units: the register block, ingest, the sequencer and both stage-2 masked-fraction modules by the equivalence checker, the boxcar search by the Yosys miter with ABC (`dprove` 1,331 s, `dsec` 223 s) after the checker gave no answer; at full size ingest (990 s) and the register block (1,168 s) by the checker and the boxcar search by the miter (`dsec` 51 s) | `make split-equiv` |
 | Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | met on the netlist of `make synth` above, after the timing changes: every control output is known in the 256 cycles after reset (`gate-xreset` 1 passed, 0 failed), and `gate-test` passes every register, table, host and memory check (44,910 passed, 0 failed), with 512 packets counted and 2,048 time-major beats written. The netlist before the timing changes gave the same figures. Before the write strobes were held at 0 while idle, bits 7 to 0 of `m_axi_wstrb` were unknown after reset on the netlist with the tiers, and both runs failed on them alone (0 passed and 2 failed, and 44,909 passed and 2 failed) | `make gate-xreset`, `make gate-test` |
 | Line and branch coverage per RTL file | 90% | met on the tree as it stands, on the data of the 14 unit testbenches and all 51 top-level Verilator runs of `make test`: every measured RTL file passes, 51 files, lines from 94.2% (`chl_mem_addr`) and branches from 92.5% (`chl_norm_lane`) to 100%. Interfaces, packages and assignment-only files are excluded for stated reasons (`dv/coverage/exclusions.txt`) | `make coverage` |
-| Cover points of the test plan | every point hit or waived with its reason | 282 points, 281 hit and 1 waived with its reason, on the same data | `make coverage` |
-| Mutants caught | 30, at most two waived | 108 of 108 rows passed: 104 killed by their unit tests, `m043` and `m041` proved equivalent (`formal/sb2_clamp`, `formal/seq_gap`), and `m002` and `m028` waived with their reasons (`dv/mutants/mutants.txt`) | `make mutants` |
-| Whole CI run on 8 cores | at most 30 min and 200 processor minutes | not met: 46:27 wall and 329.3 processor minutes, 594 passed and 0 failed, in a clean clone with an empty HOME on this 8-core machine (see Run time); 25:06 and 145.6 before the tiers | `.ci/run` |
+| Cover points of the test plan | every point hit or waived with its reason | 306 points, 305 hit and 1 waived with its reason, on the same data | `make coverage` |
+| Mutants caught | 30, at most two waived | 128 of 128 rows passed: 124 killed by their unit tests, `m043` and `m041` proved equivalent (`formal/sb2_clamp`, `formal/seq_gap`), and `m002` and `m028` waived with their reasons (`dv/mutants/mutants.txt`) | `make mutants` |
+| Whole CI run on 8 cores | at most 30 min and 200 processor minutes | not met: 47:56 wall and 345.6 processor minutes, 640 passed and 0 failed, in a clean clone with an empty HOME on this 8-core machine (see Run time); 25:06 and 145.6 before the tiers | `.ci/run` |
 
 Per-unit synthesis and layout figures are in `tools/README.rst`.
