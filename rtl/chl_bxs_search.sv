@@ -84,8 +84,6 @@ module chl_bxs_search
     endcase
   endfunction
 
-  // Add in segments of 11 bits that form the sum both with and without a carry in, so the
-  // carry crosses each segment through one multiplexer
   // Add S1 in segments of 9 bits, each formed with and without a carry in
   function automatic logic [SUM1_W-1:0] add_sum1(input logic [SUM1_W-1:0] left,
                                                  input logic [SUM1_W-1:0] right);
@@ -104,6 +102,8 @@ module chl_bxs_search
     end
   endfunction
 
+  // Add S2 in segments of 11 bits that form the sum both with and without a carry in, so the
+  // carry crosses each segment through one multiplexer
   function automatic logic [SUM2_W-1:0] add_sum2(input logic [SUM2_W-1:0] left,
                                                  input logic [SUM2_W-1:0] right);
     logic [SUM2_PADDED_W-1:0] left_padded;
