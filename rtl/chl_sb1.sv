@@ -74,7 +74,6 @@ module chl_sb1
   localparam int ACK_CNT_W = 20;
   localparam int RUN_SLOTS = 16;
   localparam int RUN_SLOT_W = $clog2(RUN_SLOTS);
-  localparam int RUN_CNT_W = RUN_SLOT_W + 1;
   localparam int RUN_BEAT_W = $clog2(SERIES_BEATS) + 1;
 
   typedef enum logic [2:0] {
@@ -218,11 +217,20 @@ module chl_sb1
   series_t run_series[RUN_SLOTS];
   logic [RUN_BEAT_W-1:0] run_acked[RUN_SLOTS];
   logic [RUN_SLOTS-1:0] run_failed;
-  logic [RUN_SLOT_W-1:0] run_next;
-  logic [RUN_CNT_W-1:0] run_open;
-  logic run_room;
+  logic [RUN_SLOTS-1:0] run_busy;
+  logic [RUN_SLOTS-1:0] run_free;
+  logic [RUN_SLOT_W-1:0] run_pick;
+  logic run_pick_valid;
+  logic [RUN_SLOT_W-1:0] ack_slot;
   logic run_close;
   logic block_finished;
+
+  function automatic logic [RUN_SLOT_W-1:0] lowest_slot(input logic [RUN_SLOTS-1:0] slots);
+    lowest_slot = '0;
+    for (int slot = RUN_SLOTS - 1; slot >= 0; slot--) begin
+      if (slots[slot]) lowest_slot = RUN_SLOT_W'(slot);
+    end
+  endfunction
 
   // Block hand-off
   always_ff @(posedge clk) begin
@@ -643,39 +651,54 @@ module chl_sb1
     end
   end
 
-  assign s1_wr.req_valid = req_count != '0 && run_room;
+  assign s1_wr.req_valid = req_count != '0 && run_pick_valid;
   assign s1_wr.req.ring = RING_S1;
   assign s1_wr.req.tier = desc.tier;
   assign s1_wr.req.stream = STREAM_W'(req_fifo[req_rd_ptr].coarse * NUM_SUBBANDS) +
       STREAM_W'(req_fifo[req_rd_ptr].subband);
   assign s1_wr.req.offset = series_offset;
   assign s1_wr.req.beats = RUN_W'(series_beats);
-  assign s1_wr.req.tag = TAG_W'(run_next);
+  assign s1_wr.req.tag = TAG_W'(run_pick);
 
-  // Collect the bursts of a run and report its result for the stage-2 poison map
-  assign run_room = run_open < RUN_CNT_W'(RUN_SLOTS);
-  assign run_close = s1_wr.ack_valid &&
-      run_acked[s1_wr.ack_tag[RUN_SLOT_W-1:0]] + RUN_BEAT_W'(s1_wr.ack_beats) == series_beats;
+  // Pick the next run slot ahead of the request. The slot on offer is left out, so the pick
+  // needs no term of the handshake and a slow run only holds its own slot.
+  always_comb begin
+    run_free = ~run_busy;
+    if (run_pick_valid) run_free[run_pick] = 1'b0;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      run_next   <= '0;
-      run_open   <= '0;
+      run_pick_valid <= 1'b0;
+      run_pick <= '0;
+    end else if (!run_pick_valid || req_pop) begin
+      run_pick_valid <= |run_free;
+      run_pick <= lowest_slot(run_free);
+    end
+  end
+
+  // Collect the bursts of a run and report its result for the stage-2 poison map
+  assign ack_slot = s1_wr.ack_tag[RUN_SLOT_W-1:0];
+  assign run_close = s1_wr.ack_valid &&
+      run_acked[ack_slot] + RUN_BEAT_W'(s1_wr.ack_beats) == series_beats;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_busy   <= '0;
       run_failed <= '0;
       for (int slot = 0; slot < RUN_SLOTS; slot++) run_acked[slot] <= '0;
     end else begin
       if (req_pop) begin
-        run_next <= run_next + 1'b1;
-        run_acked[run_next] <= '0;
-        run_failed[run_next] <= 1'b0;
-        run_series[run_next] <= req_fifo[req_rd_ptr];
+        run_busy[run_pick]   <= 1'b1;
+        run_acked[run_pick]  <= '0;
+        run_failed[run_pick] <= 1'b0;
+        run_series[run_pick] <= req_fifo[req_rd_ptr];
       end
       if (s1_wr.ack_valid) begin
-        run_acked[s1_wr.ack_tag[RUN_SLOT_W-1:0]] <= run_acked[s1_wr.ack_tag[RUN_SLOT_W-1:0]] +
-            RUN_BEAT_W'(s1_wr.ack_beats);
-        if (s1_wr.ack_error) run_failed[s1_wr.ack_tag[RUN_SLOT_W-1:0]] <= 1'b1;
+        run_acked[ack_slot] <= run_acked[ack_slot] + RUN_BEAT_W'(s1_wr.ack_beats);
+        if (s1_wr.ack_error) run_failed[ack_slot] <= 1'b1;
       end
-      run_open <= run_open + RUN_CNT_W'(req_pop) - RUN_CNT_W'(run_close);
+      if (run_close) run_busy[ack_slot] <= 1'b0;
     end
   end
 
@@ -687,10 +710,9 @@ module chl_sb1
       poison_valid <= run_close;
     end
     poison_block <= pass_number - 1'b1;
-    poison_coarse <= run_series[s1_wr.ack_tag[RUN_SLOT_W-1:0]].coarse;
-    poison_subband <= run_series[s1_wr.ack_tag[RUN_SLOT_W-1:0]].subband;
-    poison_failed  <= run_failed[s1_wr.ack_tag[RUN_SLOT_W-1:0]] || s1_wr.ack_error ||
-        run_series[s1_wr.ack_tag[RUN_SLOT_W-1:0]].read_failed;
+    poison_coarse <= run_series[ack_slot].coarse;
+    poison_subband <= run_series[ack_slot].subband;
+    poison_failed <= run_failed[ack_slot] || s1_wr.ack_error || run_series[ack_slot].read_failed;
     poison_tier <= desc.tier;
     poison_slot <= desc.s1_block;
     poison_part <= desc.s1_part;

@@ -19,6 +19,8 @@ module tb_chl_sb1
   // Tier rings of other sizes than the base, so that every modulo differs
   localparam int TIER_TM_TILES[NUM_TIERS] = '{26, 21, 19};
   localparam int TIER_S1_BLOCKS[NUM_TIERS] = '{36, 38, 37};
+  // Runs that stage 1 keeps in flight
+  localparam int RUN_SLOTS = 16;
   localparam longint WATCHDOG_CYCLES = FULL_RUN ? 2_000_000 : 8_000 * NUM_SUBBANDS * NUM_COARSE;
 
   logic clk = 1'b0;
@@ -113,6 +115,8 @@ module tb_chl_sb1
   int read_latency_max = 60;
   int read_timeout_pct = 0;
   int read_timeout = 200;
+  int ack_latency_min = 2;
+  int ack_latency_max = 80;
 
   logic [FACTOR_W-1:0] k1_table[2][NUM_CHANNELS];
   logic [FACTOR_W-1:0] dmc_table[2][NUM_PASSES][MAX_COARSE];
@@ -292,6 +296,7 @@ module tb_chl_sb1
     logic [STREAM_W-1:0] stream;
     logic [OFFSET_W-1:0] offset;
     logic [TAG_W-1:0] tag;
+    int run;
     int beats;
     int received;
     int acked;
@@ -301,9 +306,19 @@ module tb_chl_sb1
   typedef struct {
     longint due;
     logic [TAG_W-1:0] tag;
+    int run;
     logic [3:0] beats;
     bit error;
+    bit held;
   } ack_t;
+
+  // A burst whose acknowledgement is held back, by run number in the pass and burst in the run
+  typedef struct {
+    int run;
+    int burst;
+    int cycles;
+    bit error;
+  } hold_t;
 
   write_req_t write_queue[$];
   ack_t ack_pending[$];
@@ -320,6 +335,16 @@ module tb_chl_sb1
   int slot_uses[NUM_TIERS] = '{0, 0, 0};
   int tier_reports = 0;
   int read_poisoned_runs = 0;
+
+  // Runs of the pass in request order, counted in flight from request to their last acknowledgement
+  hold_t holds[$];
+  int run_stream[$];
+  int stream_run[int];
+  int run_beats_acked[$];
+  longint run_report_cycle[$];
+  int runs_in_flight = 0;
+  int max_in_flight = 0;
+  int held_acks_sent = 0;
 
   // A base run is filed under its block, a tier run under its tier's slot use
   function automatic int expected_report_number();
@@ -338,6 +363,8 @@ module tb_chl_sb1
         slot_uses[pass_tier-1] <= slot_uses[pass_tier-1] + 1;
       end
       if (poison_valid) begin
+        if (stream_run.exists(poison_coarse * NUM_SUBBANDS + poison_subband))
+          run_report_cycle[stream_run[poison_coarse*NUM_SUBBANDS+poison_subband]] = cycle;
         run_reports[error_set][poison_coarse*NUM_SUBBANDS+poison_subband]++;
         run_reported_failed[error_set][poison_coarse*NUM_SUBBANDS+poison_subband] = poison_failed;
         if (poison_block != RECENT_W'(expected_report_number())) run_wrong_block++;
@@ -358,6 +385,12 @@ module tb_chl_sb1
     foreach (read_error_subband[set, s]) read_error_subband[set][s] = 1'b0;
     run_wrong_block = 0;
     bad_reports = 0;
+    run_stream.delete();
+    stream_run.delete();
+    run_beats_acked.delete();
+    run_report_cycle.delete();
+    runs_in_flight = 0;
+    max_in_flight  = 0;
   endtask
 
   // Every run is reported once per block. It fails when one of its bursts failed, or when a tile
@@ -415,11 +448,18 @@ module tb_chl_sb1
         entry.stream = s1_wr.req.stream;
         entry.offset = s1_wr.req.offset;
         entry.tag = s1_wr.req.tag;
+        entry.run = run_stream.size();
         entry.beats = int'(s1_wr.req.beats);
         entry.received = 0;
         entry.acked = 0;
         entry.burst_end = split_bursts ? int'(rnd_range(1, AXI_MAX_BURST)) : AXI_MAX_BURST;
         write_queue.push_back(entry);
+        stream_run[int'(s1_wr.req.stream)] = run_stream.size();
+        run_stream.push_back(int'(s1_wr.req.stream));
+        run_beats_acked.push_back(0);
+        run_report_cycle.push_back(-1);
+        runs_in_flight++;
+        if (runs_in_flight > max_in_flight) max_in_flight = runs_in_flight;
       end
       if (s1_wr.data_valid && s1_wr.data_ready) begin
         longint beat;
@@ -432,10 +472,22 @@ module tb_chl_sb1
         if (write_queue[0].received == write_queue[0].burst_end ||
             write_queue[0].received == write_queue[0].beats) begin
           ack_t ack;
-          ack.due   = cycle + rnd_range(2, 80);
-          ack.tag   = write_queue[0].tag;
+          int   burst;
+          ack.due = cycle + rnd_range(ack_latency_min, ack_latency_max);
+          ack.tag = write_queue[0].tag;
+          ack.run = write_queue[0].run;
           ack.beats = 4'(write_queue[0].received - write_queue[0].acked);
           ack.error = rnd_range(1, 100) <= ack_error_pct;
+          ack.held = 1'b0;
+          // Hold a chosen burst back, and fail it when it stands for a timeout
+          burst = write_queue[0].acked / AXI_MAX_BURST;
+          foreach (holds[h]) begin
+            if (holds[h].run == ack.run && holds[h].burst == burst) begin
+              ack.due   = cycle + holds[h].cycles;
+              ack.error = holds[h].error;
+              ack.held  = 1'b1;
+            end
+          end
           if (ack.error) run_error[error_set][write_queue[0].stream] = 1'b1;
           ack_pending.push_back(ack);
           write_queue[0].acked = write_queue[0].received;
@@ -455,6 +507,9 @@ module tb_chl_sb1
           s1_wr.ack_beats <= ack_pending[pick].beats;
           s1_wr.ack_error <= ack_pending[pick].error;
           if (ack_pending[pick].error) write_errors++;
+          if (ack_pending[pick].held) held_acks_sent++;
+          run_beats_acked[ack_pending[pick].run] += int'(ack_pending[pick].beats);
+          if (run_beats_acked[ack_pending[pick].run] == pass_series_beats) runs_in_flight--;
           ack_pending.delete(pick);
         end
       end
@@ -775,6 +830,59 @@ module tb_chl_sb1
     $display("  %0d passed, %0d failed so far", passed, failed);
   endtask
 
+  // Hold write acknowledgements back while the later runs are acknowledged after two cycles,
+  // then acknowledge every run late so that the run table fills. Each held run is reported once
+  // with its own result, after at least RUN_SLOTS later runs, and the table fills again.
+  task automatic held_acks(string name, longint index, int tm_tile, int s1_block, bit bank);
+    int in_flight_after;
+    ack_latency_min = 2;
+    ack_latency_max = 2;
+    held_acks_sent  = 0;
+    $display("held write acknowledgements: %0d bursts", holds.size());
+    foreach (holds[h]) begin
+      $display("  run %0d burst %0d held %0d cycles, failed %0b", holds[h].run, holds[h].burst,
+               holds[h].cycles, holds[h].error);
+    end
+    fork
+      run_block(name, index, 0, bank, tm_tile, s1_block, TABLES_PLAIN);
+      begin
+        wait (held_acks_sent == holds.size());
+        $display("  held acknowledgements sent at cycle %0d, %0d runs requested, %0d in flight",
+                 cycle, run_stream.size(), runs_in_flight);
+        max_in_flight   = runs_in_flight;
+        ack_latency_min = 2600;
+        ack_latency_max = 2600;
+      end
+    join
+    in_flight_after = max_in_flight;
+    ack_latency_min = 2;
+    ack_latency_max = 80;
+
+    foreach (holds[h]) begin
+      int stream;
+      int passed_by;
+      stream = run_stream[holds[h].run];
+      passed_by = 0;
+      for (int run = holds[h].run + 1; run < run_stream.size(); run++) begin
+        if (run_report_cycle[run] >= 0 && run_report_cycle[run] < run_report_cycle[holds[h].run])
+          passed_by++;
+      end
+      $display("  run %0d (stream %0d) reported at cycle %0d, %0d later runs reported before it",
+               holds[h].run, stream, run_report_cycle[holds[h].run], passed_by);
+      check(run_reports[0][stream] == 1, $sformatf(
+            "held run reported %0d times", run_reports[0][stream]));
+      check(
+          run_reported_failed[0][stream] == (run_error[0][stream] ||
+                                               read_error_subband[0][stream%NUM_SUBBANDS]),
+          "held run reported with its own result");
+      check(passed_by >= RUN_SLOTS, $sformatf("%0d later runs passed the held run", passed_by));
+    end
+    $display("  at most %0d runs in flight after the held acknowledgements", in_flight_after);
+    check(in_flight_after == RUN_SLOTS, $sformatf(
+          "%0d runs in flight after the held ones", in_flight_after));
+    holds.delete();
+  endtask
+
   // Fail one beat of a tile of the first block, which the second block reads again cleanly
   task automatic failed_read_twice(longint index, int tm_tile, int s1_block);
     int channel;
@@ -990,6 +1098,17 @@ module tb_chl_sb1
                 TABLES_SHORT);
       run_block("history one sample into tile 7", 256 * 311, 256 * 311 - 511 + 32 * 7, 1'b1, 27, 9,
                 TABLES_SHORT);
+
+      // A write acknowledged after 3,000 cycles, once in time and once as a timeout, and three
+      // held runs in one pass
+      holds.push_back('{run: 2, burst: 0, cycles: 3000, error: 1'b0});
+      held_acks("held acknowledgement", 256 * 320, 5, 10, 1'b0);
+      holds.push_back('{run: 3, burst: 1, cycles: 3000, error: 1'b1});
+      held_acks("timed-out write", 256 * 321, 13, 11, 1'b1);
+      holds.push_back('{run: 1, burst: 1, cycles: 3600, error: 1'b0});
+      holds.push_back('{run: 2, burst: 0, cycles: 3000, error: 1'b1});
+      holds.push_back('{run: 4, burst: 0, cycles: 4200, error: 1'b0});
+      held_acks("three held runs", 256 * 322, 21, 12, 1'b0);
     end
 
     finish_test("tb_chl_sb1");

@@ -14,7 +14,8 @@ module chl_sb1_chk
     parameter int NUM_COARSE = 64,
     localparam int SUBBAND_IDX_W = $clog2(NUM_SUBBANDS),
     localparam int REPORT_CNT_W = $clog2(NUM_COARSE) + 1,
-    localparam int RUN_CNT_W = $clog2(RUN_SLOTS) + 1,
+    localparam int RUN_SLOT_W = $clog2(RUN_SLOTS),
+    localparam int PASS_RUN_CNT_W = $clog2(NUM_COARSE * NUM_SUBBANDS) + 1,
     localparam int RUN_BEAT_W = $clog2(SERIES_BEATS) + 1,
     localparam int OUT_CNT_W = $clog2(OUT_DEPTH) + 1,
     localparam int REQ_CNT_W = $clog2(REQ_DEPTH) + 1,
@@ -49,6 +50,7 @@ module chl_sb1_chk
     input logic data_ready,
     input logic [AXI_DATA_W-1:0] data,
     input logic ack_valid,
+    input logic [TAG_W-1:0] ack_tag,
     input logic [3:0] ack_beats,
 
     // Internal state
@@ -71,7 +73,9 @@ module chl_sb1_chk
     input logic [ACK_CNT_W-1:0] ack_pending,
 
     // Run results and failed tiles
-    input logic [RUN_CNT_W-1:0] run_open,
+    input logic [RUN_SLOTS-1:0] run_busy,
+    input logic run_pick_valid,
+    input logic [RUN_SLOT_W-1:0] run_pick,
     input logic run_close,
     input logic [RUN_BEAT_W-1:0] ack_run_acked,
     input logic ack_error,
@@ -89,6 +93,9 @@ module chl_sb1_chk
   logic [NUM_SUBBANDS-1:0] subband_read_failed;
   logic [REPORT_CNT_W-1:0] failed_reports[NUM_SUBBANDS];
   logic reports_complete;
+  logic [PASS_RUN_CNT_W-1:0] runs_requested;
+  logic [PASS_RUN_CNT_W-1:0] runs_reported;
+  logic [RUN_SLOTS-1:0] run_reported;
 
   always_ff @(posedge clk) begin
     if (!rst_n) busy <= 1'b0;
@@ -105,6 +112,26 @@ module chl_sb1_chk
       if (rsp_valid && rsp_error) subband_read_failed[load_subband[SUBBAND_IDX_W-1:0]] <= 1'b1;
       if (poison_valid && poison_failed)
         failed_reports[poison_subband] <= failed_reports[poison_subband] + 1'b1;
+    end
+  end
+
+  // Count the runs of the pass and note each slot's report since its allocation
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      runs_requested <= '0;
+      runs_reported  <= '0;
+    end else begin
+      runs_requested <= runs_requested + PASS_RUN_CNT_W'(wr_req_valid && wr_req_ready);
+      runs_reported  <= runs_reported + PASS_RUN_CNT_W'(poison_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_reported <= '0;
+    end else begin
+      if (wr_req_valid && wr_req_ready) run_reported[wr_req.tag[RUN_SLOT_W-1:0]] <= 1'b0;
+      if (run_close) run_reported[ack_tag[RUN_SLOT_W-1:0]] <= 1'b1;
     end
   end
 
@@ -194,13 +221,24 @@ module chl_sb1_chk
   assert property (req_count <= REQ_CNT_W'(REQ_DEPTH));
 
   // Run table
-  run_table_bounded :
-  assert property (run_open <= RUN_CNT_W'(RUN_SLOTS));
-  run_request_with_room :
-  assert property (wr_req_valid && wr_req_ready |-> run_open < RUN_CNT_W'(RUN_SLOTS));
+  run_tag_in_table :
+  assert property (wr_req_valid |-> wr_req.tag < TAG_W'(RUN_SLOTS));
+  run_request_names_pick :
+  assert property (wr_req_valid |-> run_pick_valid && wr_req.tag == TAG_W'(run_pick));
+  run_pick_free :
+  assert property (run_pick_valid |-> !run_busy[run_pick]);
+  run_allocated_free :
+  assert property (wr_req_valid && wr_req_ready |-> !run_busy[wr_req.tag[RUN_SLOT_W-1:0]]);
+  run_pick_when_free :
+  assert property (!run_pick_valid && run_busy != '1 |=> run_pick_valid);
+  run_ack_names_open_run :
+  assert property (ack_valid |-> ack_tag < TAG_W'(RUN_SLOTS) && run_busy[ack_tag[RUN_SLOT_W-1:0]]);
   run_ack_within_run :
-  assert property (ack_valid |-> run_open != '0 &&
-                   ack_run_acked + RUN_BEAT_W'(ack_beats) <= series_beats);
+  assert property (ack_valid |-> ack_run_acked + RUN_BEAT_W'(ack_beats) <= series_beats);
+  run_reported_once :
+  assert property (run_close |-> !run_reported[ack_tag[RUN_SLOT_W-1:0]]);
+  run_free_after_close :
+  assert property (run_close |=> !run_busy[$past(ack_tag[RUN_SLOT_W-1:0])]);
   run_close_reported :
   assert property (run_close |=> poison_valid && poison_failed == $past(
       ack_error || ack_run_failed || ack_run_read_failed
@@ -210,7 +248,10 @@ module chl_sb1_chk
   poison_only_on_close :
   assert property ($past(rst_n) && poison_valid |-> $past(run_close));
   done_with_runs_closed :
-  assert property (done |-> run_open == '0 && !poison_valid);
+  assert property (done |-> run_busy == '0 && !poison_valid);
+  done_with_every_run_reported :
+  assert property (done |-> runs_reported == runs_requested &&
+                   runs_requested == PASS_RUN_CNT_W'(pass_coarse * NUM_SUBBANDS));
 
   // Failed tiles are never read
   failed_tiles_zeroed :
@@ -252,6 +293,7 @@ bind chl_sb1 chl_sb1_chk #(
     .data_ready(s1_wr.data_ready),
     .data(s1_wr.data),
     .ack_valid(s1_wr.ack_valid),
+    .ack_tag(s1_wr.ack_tag),
     .ack_beats(s1_wr.ack_beats),
     .buffer_full(buffer_full),
     .load_active(load_active),
@@ -270,7 +312,9 @@ bind chl_sb1 chl_sb1_chk #(
     .out_reserved(out_reserved),
     .req_count(req_count),
     .ack_pending(ack_pending),
-    .run_open(run_open),
+    .run_busy(run_busy),
+    .run_pick_valid(run_pick_valid),
+    .run_pick(run_pick),
     .run_close(run_close),
     .ack_run_acked(run_acked[s1_wr.ack_tag[RUN_SLOT_W-1:0]]),
     .ack_error(s1_wr.ack_error),
