@@ -37,6 +37,7 @@ module chl_ctt
   localparam int TRACK_COUNT_W = TRACK_PTR_W + 1;
   localparam int MASK_COUNT_W = TILE_W + 1;
   localparam logic [TILE_W-1:0] LAST_SPECTRUM = TILE_W'(TILE_SPECTRA - 1);
+  localparam logic [MASK_COUNT_W-1:0] ALL_MASKED = MASK_COUNT_W'(TILE_SPECTRA);
   localparam logic [BEAT_COUNT_W-1:0] TILE_BEATS = BEAT_COUNT_W'(NUM_CHANNELS);
   localparam logic [OFFSET_W-1:0] TILE_OFFSET_STEP = OFFSET_W'(NUM_CHANNELS);
   localparam logic [OUT_COUNT_W-1:0] OUT_FULL = OUT_COUNT_W'(OUT_DEPTH);
@@ -65,6 +66,7 @@ module chl_ctt
     logic [INDEX_W-1:0] index;
     logic restart;
     logic bank;
+    logic empty;
     logic [MASK_COUNT_W-1:0] masked;
     logic [TILE_SPECTRA-1:0] spectrum_mask;
   } tile_info_t;
@@ -106,7 +108,11 @@ module chl_ctt
   read_state_e read_state;
   logic read_half;
   logic claim;
+  logic claim_empty;
+  logic claim_skip;
   logic half_release;
+  logic read_empty;
+  logic [NUM_TIERS-1:0] tier_held_enable;
   logic [BEAT_COUNT_W-1:0] read_channel;
   logic [BANK_W-1:0] read_rotation;
   logic [CHANNEL_W-1:0] read_address;
@@ -138,6 +144,7 @@ module chl_ctt
   // Base runs and tier beats read the buffer each at their own pace
   run_state_e run_state;
   logic base_fire;
+  logic base_skip;
   logic tier_fire;
   logic [BEAT_COUNT_W-1:0] base_beats;
   logic [BEAT_COUNT_W-1:0] tier_beats;
@@ -308,10 +315,13 @@ module chl_ctt
 
   assign claim = (read_state == READ_IDLE) && half_full[read_half] && tile.space &&
       (track_count < TRACK_FULL);
+  assign claim_empty = masked_count[read_half] == ALL_MASKED;
+  assign claim_skip = claim_empty && claim_tier_enable == '0 && tier_held_enable == '0;
   assign read_issue = (read_state == READ_STREAM) && (read_channel < TILE_BEATS) &&
       (out_used < OUT_FULL);
   assign base_fire = tm_wr.data_valid && tm_wr.data_ready;
   assign tier_fire = tier_beat.valid && tier_beat.ready;
+  assign base_skip = read_empty && valid_b;
   assign base_end = (base_beats == TILE_BEATS) || (base_fire && base_beats == TILE_BEATS - 1'b1);
   assign tier_end = (tier_beats == TILE_BEATS) || (tier_fire && tier_beats == TILE_BEATS - 1'b1);
   assign half_release = (read_state == READ_STREAM) && base_end && tier_end;
@@ -328,6 +338,7 @@ module chl_ctt
       tile_pos <= '0;
       tile_offset <= '0;
       read_tag <= '0;
+      read_empty <= 1'b0;
     end else begin
       case (read_state)
         READ_IDLE: begin
@@ -335,7 +346,8 @@ module chl_ctt
             read_tag <= tile_pos[TAG_W-1:0];
             tile_pos <= tile_pos_wrap ? '0 : tile_pos + 1'b1;
             tile_offset <= tile_pos_wrap ? '0 : tile_offset + TILE_OFFSET_STEP;
-            read_channel <= '0;
+            read_channel <= claim_skip ? TILE_BEATS : '0;
+            read_empty <= claim_empty;
             read_state <= READ_STREAM;
           end
         end
@@ -400,7 +412,7 @@ module chl_ctt
     end else begin
       if (read_issue) out_issue_ptr <= out_issue_ptr + 1'b1;
       if (valid_b) out_wr_ptr <= out_wr_ptr + 1'b1;
-      if (base_fire) base_ptr <= base_ptr + 1'b1;
+      if (base_fire || base_skip) base_ptr <= base_ptr + 1'b1;
       if (tier_fire) tier_ptr <= tier_ptr + 1'b1;
     end
   end
@@ -427,7 +439,7 @@ module chl_ctt
     end else begin
       case (run_state)
         RUN_IDLE: begin
-          if (read_state == READ_STREAM && run_next) begin
+          if (read_state == READ_STREAM && !read_empty && run_next) begin
             tm_wr.req_valid <= 1'b1;
             run_state <= RUN_REQUEST;
           end
@@ -463,11 +475,13 @@ module chl_ctt
       tm_wr.req.beats <= RUN_LENGTH;
       tm_wr.req.tag <= read_tag;
 
+      // An empty tile has no base beats, and a skipped one no tier beats either, so a skipped tile
+      // is released in the cycle after its claim without a read
       if (claim) begin
         run_start  <= '0;
         run_offset <= tile_offset;
-        base_beats <= '0;
-        tier_beats <= '0;
+        base_beats <= claim_empty ? TILE_BEATS : '0;
+        tier_beats <= claim_skip ? TILE_BEATS : '0;
       end else begin
         if (base_fire) base_beats <= base_beats + 1'b1;
         if (tier_fire) tier_beats <= tier_beats + 1'b1;
@@ -498,8 +512,20 @@ module chl_ctt
     end
   end
 
-  // Track acknowledged beats per tile
-  assign track_pop = track_valid[track_head] && (track_acked[track_head] == TILE_BEATS);
+  // Follow the tiers that the tier unit holds for its block. It takes them from the first tile of
+  // a block only, so an empty tile is skipped only while it holds none.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tier_held_enable <= '0;
+    end else if (claim && half_index[read_half][BLOCK_W-1:TILE_W] == '0) begin
+      tier_held_enable <= claim_tier_enable;
+    end
+  end
+
+  // Track acknowledged beats per tile. Empty tiles can finish back to back, so a cycle is left
+  // between two reports to keep done a single-cycle pulse.
+  assign track_pop = track_valid[track_head] && (track_acked[track_head] == TILE_BEATS) &&
+      !tile.done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -523,14 +549,16 @@ module chl_ctt
         end
       end
 
+      // An empty tile writes no run, so it counts as acknowledged from its claim
       if (claim) begin
         track_valid[track_tail] <= 1'b1;
         track_fault[track_tail] <= 1'b0;
-        track_acked[track_tail] <= '0;
+        track_acked[track_tail] <= claim_empty ? TILE_BEATS : '0;
         track_tile_pos[track_tail] <= tile_pos;
         track_info[track_tail].index <= half_index[read_half];
         track_info[track_tail].restart <= half_restart[read_half];
         track_info[track_tail].bank <= half_bank[read_half];
+        track_info[track_tail].empty <= claim_empty;
         track_info[track_tail].masked <= masked_count[read_half];
         track_info[track_tail].spectrum_mask <= spectrum_mask[read_half];
         track_tail <= track_tail + 1'b1;
@@ -554,6 +582,7 @@ module chl_ctt
       tile.restart <= 1'b0;
       tile.bank <= 1'b0;
       tile.fault <= 1'b0;
+      tile.empty <= 1'b0;
       tile.masked <= '0;
       tile.spectrum_mask <= '0;
     end else begin
@@ -564,6 +593,7 @@ module chl_ctt
         tile.restart <= track_info[track_head].restart;
         tile.bank <= track_info[track_head].bank;
         tile.fault <= track_fault[track_head];
+        tile.empty <= track_info[track_head].empty;
         tile.masked <= track_info[track_head].masked;
         tile.spectrum_mask <= track_info[track_head].spectrum_mask;
       end

@@ -190,6 +190,7 @@ package chl_pkg;
     logic restart;
     logic gap;
     logic fault;
+    // Tiles that stage 1 reads as zeros, failed or empty
     logic [TILES_PER_BLOCK-1:0] tile_fault;
     logic flush;
     logic [RING_POS_W-1:0] tm_tile;

@@ -275,9 +275,10 @@ module chl_seq
     next_mask[tile_in_block*TILE_SPECTRA+:TILE_SPECTRA] = tile.spectrum_mask;
   end
 
+  // Mark the tiles that stage 1 reads as zeros. An empty tile is marked but is no fault.
   always_comb begin
     next_tile_fault = form_tile_fault;
-    next_tile_fault[tile_in_block] = tile.fault;
+    next_tile_fault[tile_in_block] = tile.fault || tile.empty;
   end
 
   always_comb begin

@@ -14,6 +14,7 @@ interface chl_tile_if;
   logic restart;
   logic bank;
   logic fault;
+  logic empty;
   logic [TILE_W:0] masked;
   logic [TILE_SPECTRA-1:0] spectrum_mask;
 
@@ -26,6 +27,7 @@ interface chl_tile_if;
       output restart,
       output bank,
       output fault,
+      output empty,
       output masked,
       output spectrum_mask
   );
@@ -38,6 +40,7 @@ interface chl_tile_if;
       input restart,
       input bank,
       input fault,
+      input empty,
       input masked,
       input spectrum_mask
   );
@@ -50,6 +53,7 @@ interface chl_tile_if;
       input restart,
       input bank,
       input fault,
+      input empty,
       input masked,
       input spectrum_mask
   );

@@ -21,6 +21,13 @@ module tb_chl_ctt #(
   localparam int RESTART_TILE = 16;
   localparam int MEET_TILE = 17;
   localparam int RESET_TILE = 20;
+  // Empty tiles after the checked run: behind a written tile, for the rate, and with tiers
+  localparam int FILL_RUN_TILES = 8;
+  localparam int FILL_RATE_TILES = 16;
+  localparam int FILL_TIER_TILES = 8;
+  // About one fill per cycle: at most one stalled cycle per eight fills, and a few per run
+  localparam int FILL_RATE_SLACK = 8;
+  localparam int PHASE_TIMEOUT = 40_000 * (NUM_CHANNELS / 256);
 
   // Expected content of one tile, written from the interface specification
   class tile_record;
@@ -36,6 +43,13 @@ module tb_chl_ctt #(
     int acked;
     logic [NUM_TIERS-1:0] tier_enable;
     logic [RING_POS_W-1:0] tier_pos[NUM_TIERS];
+    bit tier_stream;
+    int tier_choice;
+
+    // A tile of 32 masked spectra is empty and writes no time-major run
+    function bit empty();
+      return spectrum_mask == '1;
+    endfunction
 
     function logic [AXI_DATA_W-1:0] beat(int channel);
       logic [AXI_DATA_W-1:0] value;
@@ -109,6 +123,13 @@ module tb_chl_ctt #(
   int withhold_stretches;
   int withhold_cycles;
   int run_left;
+  bit stray_run;
+  int stray_runs;
+  int empty_flag_errors;
+  int stray_tier_tiles;
+  int fill_only;
+  bit tier_fills_sent;
+  logic [TAG_W-1:0] stray_tag;
   int runs;
   int claim_cycle;
   int readout_tiles;
@@ -132,9 +153,25 @@ module tb_chl_ctt #(
   int reset_meets;
   bit first_write_q;
   bit reset_armed;
+  int ack_delay_min;
+  int ack_delay_max;
+  int tier_enable_mode;
+  int skip_span_max;
+  logic [NUM_TIERS-1:0] tier_unit_enable;
+  int tile_count;
+  int runs_expected;
+  int tier_beats_expected;
+  int empty_claims;
+  int empty_done;
+  int empty_tier_tiles;
+  int fill_stalls;
+  int fill_sent;
+  int fill_cycles;
+  bit fill_timing;
 
-  tile_record fill_queue[$];
   tile_record read_queue[$];
+  tile_record base_queue[$];
+  tile_record release_queue[$];
   tile_record done_queue[$];
   tile_record current;
   int beat_number;
@@ -312,9 +349,10 @@ module tb_chl_ctt #(
       record.spectrum_mask = '0;
       record.tile_mask = '0;
       record.masked = 0;
-      record.tile_pos = tile_number % tm_tiles;
+      record.tile_pos = tile_count % tm_tiles;
       record.fault = 1'b0;
       record.acked = 0;
+      record.tier_choice = tier_enable_mode;
       read_queue.push_back(record);
       send_tile(record, fill_only, aligned);
       if (reset_armed) begin
@@ -325,6 +363,7 @@ module tb_chl_ctt #(
         return;
       end
       tiles_sent++;
+      tile_count++;
       if (tile_number % 8 == 7) begin
         $display("cycle %0d: %0d tiles sent, %0d done, phase %0d", cycle, tiles_sent, tiles_done,
                  phase);
@@ -332,6 +371,59 @@ module tb_chl_ctt #(
       index = index + TILE_SPECTRA;
     end
     norm.valid <= 1'b0;
+  endtask
+
+  // Send a run of tiles from the first tile of a block, fill tiles from fill_from up to fill_to
+  task automatic produce_tiles(int count, int fill_from, int fill_to, int tier_choice);
+    logic [INDEX_W-1:0] index;
+    index = INDEX_W'($urandom_range(1000)) * BLOCK_SPECTRA;
+    for (int tile_number = 0; tile_number < count; tile_number++) begin
+      tile_record record;
+      record = new();
+      record.index = index;
+      record.restart = tile_number == 0;
+      record.bank = 1'b0;
+      record.spectrum_mask = '0;
+      record.tile_mask = '0;
+      record.masked = 0;
+      record.tile_pos = tile_count % tm_tiles;
+      record.fault = 1'b0;
+      record.acked = 0;
+      record.tier_choice = tier_choice;
+      read_queue.push_back(record);
+      send_tile(record, tile_number >= fill_from && tile_number < fill_to, 1'b0);
+      tile_count++;
+      index = index + TILE_SPECTRA;
+    end
+    norm.valid <= 1'b0;
+  endtask
+
+  // Check the runs, tier readouts and done flags of empty tiles since the last check
+  function automatic void check_empty_tiles(string what);
+    check(stray_runs == 0, $sformatf("%s: %0d time-major runs of empty tiles", what, stray_runs));
+    check(stray_tier_tiles == 0, $sformatf(
+          "%s: %0d tiles read out to the tier unit without tiers", what, stray_tier_tiles));
+    check(empty_flag_errors == 0, $sformatf(
+          "%s: %0d tiles done with the wrong empty flag", what, empty_flag_errors));
+    stray_runs = 0;
+    stray_tier_tiles = 0;
+    empty_flag_errors = 0;
+  endfunction
+
+  // Wait until every tile sent since the reset is done, or fail after a bounded time
+  task automatic wait_done(string what);
+    int start;
+    start = cycle;
+    while (tiles_done < tiles_done_before_reset + tile_count && cycle - start < PHASE_TIMEOUT) begin
+      @(posedge clk);
+    end
+    check(tiles_done == tiles_done_before_reset + tile_count, $sformatf(
+          "%s: %0d of %0d tiles done after %0d cycles",
+          what,
+          tiles_done - tiles_done_before_reset,
+          tile_count,
+          cycle - start
+          ));
   endtask
 
   // Count writes of one half in the cycle of the last read of the other
@@ -351,23 +443,51 @@ module tb_chl_ctt #(
   always @(posedge clk) begin
     if (!rst_n) begin
       tile.space <= 1'b0;
+      tier_unit_enable = '0;
       claim_tier_enable <= '0;
       for (int tier = 0; tier < NUM_TIERS; tier++) claim_tier_pos[tier] <= '0;
     end else begin
       tile.space <= $urandom_range(99) < space_percent;
-      claim_tier_enable <= NUM_TIERS'($urandom);
+      case (read_queue.size() != 0 ? read_queue[0].tier_choice : tier_enable_mode)
+        1: claim_tier_enable <= '0;
+        2: claim_tier_enable <= NUM_TIERS'($urandom_range(2 ** NUM_TIERS - 1, 1));
+        default: claim_tier_enable <= NUM_TIERS'($urandom);
+      endcase
       for (int tier = 0; tier < NUM_TIERS; tier++) claim_tier_pos[tier] <= RING_POS_W'($urandom);
       if (tile.claim) begin
         check(read_queue.size() != 0, "claim without a finished tile");
         if (read_queue.size() != 0) begin
-          read_queue[0].tier_enable = claim_tier_enable;
-          read_queue[0].tier_pos = claim_tier_pos;
-          tier_queue.push_back(read_queue[0]);
+          tile_record record;
+          record = read_queue.pop_front();
+          record.tier_enable = claim_tier_enable;
+          record.tier_pos = claim_tier_pos;
+
+          // The tier unit keeps the tiers of the first tile of a block for the whole block, so an
+          // empty tile goes to it unless neither the tile nor its block has a tier
+          record.tier_stream = !record.empty() || claim_tier_enable != '0 || tier_unit_enable != '0;
+          if (record.tier_stream && record.index[BLOCK_W-1:TILE_W] == '0) begin
+            tier_unit_enable = claim_tier_enable;
+          end
+          if (record.tier_stream) begin
+            tier_queue.push_back(record);
+            tier_beats_expected += NUM_CHANNELS;
+          end
+          release_queue.push_back(record);
+          if (record.empty()) begin
+            empty_claims++;
+            if (record.tier_stream) empty_tier_tiles++;
+          end else begin
+            base_queue.push_back(record);
+            runs_expected += NUM_CHANNELS / RUN_BEATS;
+          end
+          done_queue.push_back(record);
         end
         claims++;
         claim_cycle = cycle;
       end
       if (norm.valid && !norm.ready) stalled_cycles++;
+      if (fill_timing && norm.valid && !norm.ready) fill_stalls++;
+      if (fill_timing && norm.valid && norm.ready) fill_sent++;
       if (dut.read_state == 0 && !dut.half_full[dut.read_half]) idle_read_cycles++;
     end
   end
@@ -376,7 +496,11 @@ module tb_chl_ctt #(
   always @(posedge clk) begin
     if (rst_n && dut.half_release) begin
       int span;
+      tile_record record;
       span = cycle - claim_cycle;
+      check(release_queue.size() != 0, "release without a claimed tile");
+      record = release_queue.size() != 0 ? release_queue.pop_front() : null;
+      if (record != null && !record.tier_stream && span > skip_span_max) skip_span_max = span;
       readout_tiles++;
       readout_sum += span;
       if (readout_min == 0 || span < readout_min) readout_min = span;
@@ -395,6 +519,7 @@ module tb_chl_ctt #(
       wr.ack_beats <= '0;
       wr.ack_error <= 1'b0;
       run_left = 0;
+      stray_run = 1'b0;
       tier_burst_left = 0;
       tier_lines = 0;
       tier_withhold = 1'b0;
@@ -406,18 +531,21 @@ module tb_chl_ctt #(
       if (request_fire) begin
         check(run_left == 0, "request while a run is open");
         check(tier_burst_left == 0, "request granted during a tier burst");
+        // A run that no written tile expects is still taken and acknowledged, as memory would
+        stray_run = 1'b0;
         if (current == null || beat_number >= NUM_CHANNELS) begin
-          check(read_queue.size() != 0, "request without a finished tile");
-          if (read_queue.size() != 0) begin
-            current = read_queue.pop_front();
-            done_queue.push_back(current);
+          stray_run = base_queue.size() == 0;
+          if (stray_run) stray_runs++;
+          stray_tag = wr.req.tag;
+          if (base_queue.size() != 0) begin
+            current = base_queue.pop_front();
             beat_number = 0;
-            burst_left  = 0;
+            burst_left = 0;
             burst_beats = 0;
             data_errors = 0;
           end
         end
-        if (current != null) begin
+        if (current != null && !stray_run) begin
           check(
               wr.req.ring == RING_TM && wr.req.stream == '0 &&
                     wr.req.offset == OFFSET_W'(current.tile_pos * NUM_CHANNELS + beat_number) &&
@@ -438,7 +566,20 @@ module tb_chl_ctt #(
 
       // Compare data beats and close bursts of up to eight beats inside the run
       if (wr.data_valid && wr.data_ready) begin
-        if (current == null || beat_number >= NUM_CHANNELS || run_left == 0) begin
+        if (stray_run && run_left != 0) begin
+          base_total++;
+          run_left--;
+          if (run_left == 0) begin
+            ack_entry_t entry;
+            tier_withhold = 1'b0;
+            entry.due = cycle + $urandom_range(ack_delay_max, ack_delay_min);
+            entry.tag = stray_tag;
+            entry.beats = RUN_BEATS;
+            entry.error = 1'b0;
+            entry.record = null;
+            acks.push_back(entry);
+          end
+        end else if (current == null || beat_number >= NUM_CHANNELS || run_left == 0) begin
           check(1'b0, "data beat outside a request");
         end else begin
           ack_entry_t entry;
@@ -460,7 +601,7 @@ module tb_chl_ctt #(
           run_left--;
           if (run_left == 0) tier_withhold = 1'b0;
           if (burst_left == 0) begin
-            entry.due = cycle + $urandom_range(80, 4);
+            entry.due = cycle + $urandom_range(ack_delay_max, ack_delay_min);
             entry.tag = TAG_W'(current.tile_pos);
             entry.beats = burst_beats;
             entry.error = $urandom_range(49) == 0;
@@ -504,8 +645,10 @@ module tb_chl_ctt #(
           wr.ack_tag   <= acks[pick].tag;
           wr.ack_beats <= 4'(acks[pick].beats);
           wr.ack_error <= acks[pick].error;
-          if (acks[pick].error) acks[pick].record.fault = 1'b1;
-          acks[pick].record.acked += acks[pick].beats;
+          if (acks[pick].record != null) begin
+            if (acks[pick].error) acks[pick].record.fault = 1'b1;
+            acks[pick].record.acked += acks[pick].beats;
+          end
           acks.delete(pick);
         end
       end
@@ -526,7 +669,7 @@ module tb_chl_ctt #(
           check(tier_lines <= TIER_QUEUE_LINES, "tier beat into a full tier queue");
         end
         if (tier_beat_number == 0) begin
-          check(tier_queue.size() != 0, "tier beat outside a tile");
+          if (tier_queue.size() == 0) stray_tier_tiles++;
           tier_current = tier_queue.size() != 0 ? tier_queue.pop_front() : null;
           tier_errors  = 0;
         end
@@ -591,8 +734,14 @@ module tb_chl_ctt #(
       check(done_queue.size() != 0, "done without a tile");
       if (done_queue.size() != 0) begin
         record = done_queue.pop_front();
-        check(record.acked == NUM_CHANNELS, $sformatf(
-              "tile %0d done after %0d acknowledged beats", record.tile_pos, record.acked));
+        // Empty flags and empty tiles are counted here and checked once per run of tiles
+        if (record.empty()) begin
+          empty_done++;
+        end else begin
+          check(record.acked == NUM_CHANNELS, $sformatf(
+                "tile %0d done after %0d acknowledged beats", record.tile_pos, record.acked));
+        end
+        if (tile.empty !== record.empty()) empty_flag_errors++;
         check(
             tile.index == record.index && tile.tile_pos == RING_POS_W'(record.tile_pos) &&
                   tile.restart == record.restart && tile.bank == record.bank &&
@@ -639,6 +788,90 @@ module tb_chl_ctt #(
   end
 `endif
 
+  // Runs of fill tiles under a slow memory, checked against the rules for empty tiles
+  task automatic run_fill_tiles();
+    int start;
+
+    // Slow the memory: late acknowledgements and half the data cycles withheld
+    gap_percent = 0;
+    ready_percent = 50;
+    tier_ready_percent = 100;
+    space_percent = 100;
+    withhold_phase = 1'b0;
+    ack_delay_min = 32;
+    ack_delay_max = 128;
+
+    // Run fill tiles right behind a written tile, with every tier disabled
+    $display("cycle %0d: %0d fill tiles behind a written tile, slow memory, no tiers", cycle,
+             FILL_RUN_TILES);
+    produce_tiles(FILL_RUN_TILES + 1, 1, FILL_RUN_TILES + 1, 1);
+    wait_done("fill tiles behind a written tile");
+    check_empty_tiles("fill tiles behind a written tile");
+
+    // Time a run of fill tiles alone, which must pass at about one beat per cycle
+    $display("cycle %0d: %0d fill tiles timed, no tiers", cycle, FILL_RATE_TILES);
+    fill_timing = 1'b1;
+    produce_tiles(FILL_RATE_TILES, 0, FILL_RATE_TILES, 1);
+    fill_timing = 1'b0;
+    wait_done("timed fill tiles");
+    check_empty_tiles("timed fill tiles");
+    check(fill_sent > 0 && fill_stalls <= fill_sent / 8 + FILL_RATE_SLACK, $sformatf(
+          "fill tiles stalled %0d cycles for %0d beats, at most %0d allowed",
+          fill_stalls,
+          fill_sent,
+          fill_sent / 8 + FILL_RATE_SLACK
+          ));
+
+    // Fill tiles with tiers, then a block without, while the memory takes no data beat at all.
+    // Only the tier side can drain the readout of an empty tile.
+    $display("cycle %0d: %0d fill tiles with tiers and %0d without, no data beat taken", cycle,
+             FILL_TIER_TILES, TILES_PER_BLOCK);
+    ready_percent   = 0;
+    tier_fills_sent = 1'b0;
+    fork
+      begin
+        produce_tiles(FILL_TIER_TILES, 0, FILL_TIER_TILES, 2);
+        produce_tiles(TILES_PER_BLOCK, 0, TILES_PER_BLOCK, 1);
+        tier_fills_sent = 1'b1;
+      end
+    join_none
+    start = cycle;
+    while (!tier_fills_sent && cycle - start < PHASE_TIMEOUT) @(posedge clk);
+    check(tier_fills_sent, "fill tiles with tiers not taken while the memory takes no data beat");
+    if (tier_fills_sent) wait_done("fill tiles with tiers");
+
+    // Let the memory take data again, so that a stalled readout can finish, and end on a written
+    // tile
+    ready_percent = 50;
+    wait (tier_fills_sent);
+    produce_tiles(1, 1, 1, 0);
+    wait_done("written tile after the fill tiles");
+    check_empty_tiles("fill tiles with tiers");
+
+    check(empty_claims == FILL_RUN_TILES + FILL_RATE_TILES + FILL_TIER_TILES + TILES_PER_BLOCK,
+          $sformatf("%0d empty tiles claimed", empty_claims));
+    check(empty_done == empty_claims, $sformatf(
+          "%0d empty tiles done for %0d claimed", empty_done, empty_claims));
+    check(empty_tier_tiles == FILL_TIER_TILES + 1, $sformatf(
+          "%0d empty tiles read out to the tier unit, expected %0d",
+          empty_tier_tiles,
+          FILL_TIER_TILES + 1
+          ));
+    check(runs == runs_expected, $sformatf(
+          "%0d write runs, %0d expected for the written tiles", runs, runs_expected));
+    check(tier_beats == tier_beats_expected, $sformatf(
+          "%0d tier beats, %0d expected", tier_beats, tier_beats_expected));
+    check(skip_span_max <= 3, $sformatf(
+          "empty tile without tiers released %0d cycles after its claim", skip_span_max));
+    check(
+        read_queue.size() == 0 && done_queue.size() == 0 && acks.size() == 0 &&
+          tier_queue.size() == 0 && base_queue.size() == 0 && release_queue.size() == 0,
+        "tiles left over after the fill tiles");
+    $display(
+        "fill tiles: %0d empty tiles, %0d read out to the tier unit, %0d beats with %0d stalls",
+        empty_claims, empty_tier_tiles, fill_sent, fill_stalls);
+  endtask
+
   // Reset, run and report
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -675,6 +908,23 @@ module tb_chl_ctt #(
     readout_sum = 0;
     readout_min = 0;
     readout_max = 0;
+    ack_delay_min = 4;
+    ack_delay_max = 80;
+    tier_enable_mode = 0;
+    tile_count = 0;
+    runs_expected = 0;
+    tier_beats_expected = 0;
+    empty_claims = 0;
+    empty_done = 0;
+    empty_tier_tiles = 0;
+    skip_span_max = 0;
+    fill_stalls = 0;
+    fill_sent = 0;
+    fill_timing = 1'b0;
+    stray_runs = 0;
+    stray_tier_tiles = 0;
+    empty_flag_errors = 0;
+    if (!$value$plusargs("fill_only=%d", fill_only)) fill_only = 0;
     tier_ready_percent = 100;
     gap_percent = 0;
     ready_percent = 100;
@@ -690,6 +940,13 @@ module tb_chl_ctt #(
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
+    // Run only the fill tiles from a clean start when asked
+    if (fill_only != 0) begin
+      repeat (5) @(posedge clk);
+      run_fill_tiles();
+      finish_test("corner turn test");
+    end
+
     // Run into a reset in mid-block, with a tile half written and the other half read out
     repeat (5) @(posedge clk);
     produce(RESET_TILE + 1, RESET_TILE);
@@ -698,6 +955,8 @@ module tb_chl_ctt #(
     @(posedge clk);
     tiles_done_before_reset = tiles_done;
     read_queue.delete();
+    base_queue.delete();
+    release_queue.delete();
     done_queue.delete();
     tier_queue.delete();
     acks.delete();
@@ -715,6 +974,13 @@ module tb_chl_ctt #(
     readout_min = 0;
     readout_max = 0;
     tiles_sent = 0;
+    tile_count = 0;
+    runs_expected = 0;
+    tier_beats_expected = 0;
+    empty_claims = 0;
+    empty_done = 0;
+    empty_tier_tiles = 0;
+    skip_span_max = 0;
     rst_n <= 1'b1;
 
     // Run the checked tiles from a clean start
@@ -762,6 +1028,9 @@ module tb_chl_ctt #(
         runs, tier_bursts, tier_full_cycles, withhold_stretches, withhold_cycles);
     $display("readout cycles per tile: min %0d mean %0d max %0d over %0d tiles", readout_min,
              readout_tiles != 0 ? readout_sum / readout_tiles : 0, readout_max, readout_tiles);
+
+    check_empty_tiles("tiles before and after the reset");
+    run_fill_tiles();
     finish_test("corner turn test");
   end
 

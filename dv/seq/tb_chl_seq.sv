@@ -12,6 +12,8 @@ module tb_chl_seq;
   // A failed tier-3 tile in a block with every tier, then a block with no fault of its own
   localparam int TIER_FAULT_BLOCK = 14;
   localparam int CLEAN_AFTER_BLOCK = TIER_FAULT_BLOCK + 1;
+  // A block of fill tiles only, as a restart or an outage leaves it
+  localparam int EMPTY_BLOCK = 9;
 
   // One block as the pipeline models see it
   typedef struct {
@@ -22,6 +24,7 @@ module tb_chl_seq;
     logic [BLOCK_SPECTRA-1:0] spectrum_mask;
     logic fault;
     logic [TILES_PER_BLOCK-1:0] tile_fault;
+    logic [TILES_PER_BLOCK-1:0] tile_empty;
     int tm_tile;
     int tiles_done;
     logic [INDEX_W-1:0] history_start;
@@ -44,6 +47,7 @@ module tb_chl_seq;
     int tile;
     int tile_pos;
     logic fault;
+    logic empty;
     int masked;
     logic [TILE_SPECTRA-1:0] spectrum_mask;
   } tile_t;
@@ -177,6 +181,7 @@ module tb_chl_seq;
   int flush_blocks_seen;
   int fault_blocks_seen;
   int tile_fault_blocks_seen;
+  int empty_blocks_seen[2];
   int table_only_blocks_seen;
   logic [INDEX_W-1:0] model_history_start;
 
@@ -269,6 +274,7 @@ module tb_chl_seq;
       blocks[block].gap = 1'b0;
       blocks[block].fault = 1'b0;
       blocks[block].tile_fault = '0;
+      blocks[block].tile_empty = '0;
       blocks[block].memory_fault = '0;
       blocks[block].tiles_done = 0;
       for (int tier = 0; tier < NUM_TIERS; tier++) begin
@@ -314,11 +320,18 @@ module tb_chl_seq;
           1, 2: entry.spectrum_mask = TILE_SPECTRA'($urandom);
           default: entry.spectrum_mask = '0;
         endcase
+        if (block == EMPTY_BLOCK) entry.spectrum_mask = '1;
         entry.masked = $countones(entry.spectrum_mask);
+
+        // A tile of masked spectra only is empty, never failed, and read by stage 1 as zeros
+        // without faulting its block
+        entry.empty  = entry.masked == TILE_SPECTRA;
+        if (entry.empty) entry.fault = 1'b0;
         blocks[block].spectrum_mask[tile_number*TILE_SPECTRA+:TILE_SPECTRA] = entry.spectrum_mask;
         if (tile_number == 0) blocks[block].tm_tile = entry.tile_pos;
         if (entry.fault) blocks[block].fault = 1'b1;
-        blocks[block].tile_fault[tile_number] = entry.fault;
+        blocks[block].tile_fault[tile_number] = entry.fault || entry.empty;
+        blocks[block].tile_empty[tile_number] = entry.empty;
         if (entry.masked != 0) blocks[block].gap = 1'b1;
         entry.due = cycle + $urandom_range(200, 10);
         if (tiles_in_flight.size() != 0 && entry.due < tiles_in_flight[$].due) begin
@@ -379,6 +392,7 @@ module tb_chl_seq;
         tile.restart <= blocks[entry.block].restart && entry.tile == 0;
         tile.bank <= blocks[entry.block].bank;
         tile.fault <= entry.fault;
+        tile.empty <= entry.empty;
         tile.masked <= (TILE_W + 1)'(entry.masked);
         tile.spectrum_mask <= entry.spectrum_mask;
         blocks[entry.block].tiles_done++;
@@ -539,7 +553,10 @@ module tb_chl_seq;
             previous,
             s2_finished
             ));
-      if (pass.tier == 0 && $countones(blocks[block].tile_fault) > 0) tile_fault_blocks_seen++;
+      if (pass.tier == 0 && blocks[block].fault) tile_fault_blocks_seen++;
+      if (pass.tier == 0 && blocks[block].tile_empty != '0 && !blocks[block].fault) begin
+        empty_blocks_seen[0]++;
+      end
       if (pass.tier != 0 && blocks[block].tier_tile_fault[pass.tier-1] != '0) begin
         tier_fault_passes[pass.tier-1]++;
       end
@@ -637,6 +654,7 @@ module tb_chl_seq;
         if (sb2.desc.flush) flush_blocks_seen++;
         if (blocks[block].memory_fault[0] && !blocks[block].fault) fault_blocks_seen++;
         if (block == 6 && !blocks[block].fault) table_only_blocks_seen++;
+        if (blocks[block].tile_empty != '0 && !blocks[block].fault) empty_blocks_seen[1]++;
       end else if (sb2.desc.flush) begin
         tier_flush_passes[pass.tier-1]++;
       end
@@ -1042,6 +1060,7 @@ module tb_chl_seq;
     flush_blocks_seen = 0;
     fault_blocks_seen = 0;
     tile_fault_blocks_seen = 0;
+    empty_blocks_seen = '{0, 0};
     table_only_blocks_seen = 0;
     model_history_start = '0;
     previous_enable = '0;
@@ -1186,6 +1205,11 @@ module tb_chl_seq;
     check(flush_blocks_seen > 0, "no switch block carried the flush to stage 2");
     check(fault_blocks_seen > 0, "no stage-1 memory fault reached stage 2");
     check(tile_fault_blocks_seen > 0, "no block with a failed tile reached stage 1");
+    check(empty_blocks_seen[0] > 0 && empty_blocks_seen[1] > 0, $sformatf(
+          "blocks with empty tiles and no failed tile: %0d reached stage 1, %0d stage 2",
+          empty_blocks_seen[0],
+          empty_blocks_seen[1]
+          ));
     check(table_only_blocks_seen > 0, "block 6 with only a table fault was not checked");
     check(tier_holds > 0, "no claim waited for a tier slot alone");
     check(spans_seen > 0, "no storm release reached the boxcar search");

@@ -30,6 +30,11 @@ module chl_ctt_chk
     input logic space,
     input logic claim,
     input logic done,
+    input logic [RING_POS_W-1:0] done_tile_pos,
+    input logic done_fault,
+    input logic done_empty,
+    input logic [TILE_W:0] done_masked,
+    input logic [NUM_TIERS-1:0] claim_tier_enable,
 
     // Internal state
     input logic fill_half,
@@ -57,6 +62,10 @@ module chl_ctt_chk
     input logic [RING_POS_W-1:0] track_tile_pos[4],
     input logic [BEAT_COUNT_W-1:0] track_acked[4],
     input logic [RING_POS_W-1:0] tile_pos,
+    input logic claim_empty,
+    input logic [NUM_TIERS-1:0] tier_held_enable,
+    input logic read_empty,
+    input logic half_release,
 
     // Tier beats
     input logic tier_valid,
@@ -193,6 +202,34 @@ module chl_ctt_chk
   done_is_pulse :
   assert property (done |=> !done);
 
+  // Finished tiles in ring order, counted here from the done pulses
+  logic [RING_POS_W-1:0] next_done_pos;
+  logic done_wrap;
+
+  assign done_wrap = (RING_POS_W + 1)'(done_tile_pos) + 1'b1 >= (RING_POS_W + 1)'(cfg.tm_tiles);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) next_done_pos <= '0;
+    else if (done) next_done_pos <= done_wrap ? '0 : done_tile_pos + 1'b1;
+  end
+
+  done_in_ring_order :
+  assert property (done && $stable(cfg.tm_tiles) |-> done_tile_pos == next_done_pos);
+
+  // Empty tiles: no time-major run, zero tier beats, never failed, released at once without tiers
+  empty_writes_no_run :
+  assert property (req_valid || data_valid |-> !read_empty);
+  empty_tier_beats_zero :
+  assert property (tier_valid && read_empty |-> tier_data == '0);
+  empty_done_fields :
+  assert property (done && done_empty |->
+      done_masked == (TILE_W + 1)'(TILE_SPECTRA) && !done_fault);
+  empty_done_masked :
+  assert property (done && done_masked == (TILE_W + 1)'(TILE_SPECTRA) |-> done_empty);
+  empty_without_tiers_released :
+  assert property (claim && claim_empty && claim_tier_enable == '0 && tier_held_enable == '0 |=>
+      half_release && !read_issue);
+
   // Tier beats: held until taken, the same beat as the time-major write at the same entry
   tier_beat_held :
   assert property (tier_valid && !tier_ready |=> tier_valid && $stable(
@@ -223,6 +260,11 @@ bind chl_ctt chl_ctt_chk #(
     .space(tile.space),
     .claim(tile.claim),
     .done(tile.done),
+    .done_tile_pos(tile.tile_pos),
+    .done_fault(tile.fault),
+    .done_empty(tile.empty),
+    .done_masked(tile.masked),
+    .claim_tier_enable(claim_tier_enable),
     .fill_half(fill_half),
     .read_half(read_half),
     .half_full(half_full),
@@ -248,6 +290,10 @@ bind chl_ctt chl_ctt_chk #(
     .track_tile_pos(track_tile_pos),
     .track_acked(track_acked),
     .tile_pos(tile_pos),
+    .claim_empty(claim_empty),
+    .tier_held_enable(tier_held_enable),
+    .read_empty(read_empty),
+    .half_release(half_release),
     .tier_valid(tier_beat.valid),
     .tier_ready(tier_beat.ready),
     .tier_channel(tier_beat.channel),

@@ -14,6 +14,9 @@ module chl_seq_chk
     input logic claim,
     input logic tile_done,
     input logic [INDEX_W-1:0] tile_index,
+    input logic tile_fault,
+    input logic tile_empty,
+    input logic [TILE_W:0] tile_masked,
 
     // Stages
     input logic s1_avail,
@@ -40,6 +43,8 @@ module chl_seq_chk
 
     // Internal state
     input logic [2:0] tile_in_block,
+    input logic form_block,
+    input blk_desc_t new_desc,
     input logic [COUNT_W-1:0] blocks_formed,
     input logic [COUNT_W-1:0] s1_started,
     input logic [COUNT_W-1:0] s1_finished,
@@ -82,8 +87,37 @@ module chl_seq_chk
   assert property (s1_avail && !s1_start |=> s1_avail && $stable(s1_desc));
   s2_avail_held :
   assert property (s2_avail && !s2_start |=> s2_avail && $stable(s2_desc));
-  failed_tiles_in_block_fault :
-  assert property (s1_avail |-> s1_desc.tile_fault == '0 || s1_desc.fault);
+  tier_failed_tiles_in_fault :
+  assert property (s1_avail && s1_desc.tier != '0 |-> s1_desc.tile_fault == '0 || s1_desc.fault);
+
+  // Failed and empty tiles of the block being formed, taken here from the done pulses
+  logic [TILES_PER_BLOCK-1:0] failed_tiles;
+  logic [TILES_PER_BLOCK-1:0] empty_tiles;
+  logic [TILES_PER_BLOCK-1:0] failed_now;
+  logic [TILES_PER_BLOCK-1:0] empty_now;
+
+  assign failed_now = failed_tiles | (TILES_PER_BLOCK'(tile_fault) << tile_in_block);
+  assign empty_now  = empty_tiles | (TILES_PER_BLOCK'(tile_empty) << tile_in_block);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (tile_done && form_block)) begin
+      failed_tiles <= '0;
+      empty_tiles  <= '0;
+    end else if (tile_done) begin
+      failed_tiles <= failed_now;
+      empty_tiles  <= empty_now;
+    end
+  end
+
+  // Stage 1 reads failed and empty tiles as zeros, and only a failed tile faults the block
+  empty_tile_full :
+  assert property (tile_done && tile_empty |->
+      !tile_fault && tile_masked == (TILE_W + 1)'(TILE_SPECTRA));
+  block_zero_tiles :
+  assert property (form_block |-> new_desc.tile_fault == (failed_now | empty_now));
+  block_fault_from_failed_tiles :
+  assert property (form_block |-> new_desc.fault == (failed_now != '0));
+
   // Passes, counted here from the pulses themselves
   logic [COUNT_W-1:0] s1_pass_starts;
   logic [COUNT_W-1:0] s1_pass_dones;
@@ -228,6 +262,9 @@ bind chl_seq chl_seq_chk u_chk (
     .claim(tile.claim),
     .tile_done(tile.done),
     .tile_index(tile.index),
+    .tile_fault(tile.fault),
+    .tile_empty(tile.empty),
+    .tile_masked(tile.masked),
     .s1_avail(sb1_stage.avail),
     .s1_desc(sb1_stage.desc),
     .s1_start(sb1_stage.start),
@@ -248,6 +285,8 @@ bind chl_seq chl_seq_chk u_chk (
     .bxs_span_index(bxs_span_index),
     .bxs_span_tier(bxs_span_tier),
     .tile_in_block(tile_in_block),
+    .form_block(form_block),
+    .new_desc(new_desc),
     .blocks_formed(blocks_formed),
     .s1_started(s1_started),
     .s1_finished(s1_finished),
