@@ -216,7 +216,9 @@ module chl_sb2_load
             rd_req.tier <= tier;
             rd_req.stream <= STREAM_W'(load_group * NUM_SUBBANDS) + STREAM_W'(load_index);
             rd_req.offset <= request_offset(top[load_buffer][load_index[SUBBAND_IDX_W-1:0]]);
-            rd_req.beats <= pass_beats;
+            rd_req.beats <= request_beats(
+                top[load_buffer][load_index[SUBBAND_IDX_W-1:0]][ROUND_W-1:0]
+            );
             rd_req.tag <= TAG_W'({load_buffer, load_index[SUBBAND_W-1:0]});
             load_index <= load_index + 1'b1;
             if (load_index == SUBBAND_CNT_W'(NUM_SUBBANDS - 1)) load_state <= LD_WAIT;
@@ -268,6 +270,12 @@ module chl_sb2_load
     beat = pass_beat - $signed((RING_BEATS_W + 2)'(beats_back));
     if (beat < 0) beat = beat + $signed({2'b0, s1_blocks, ROUND_W'(0)});
     return OFFSET_W'(beat);
+  endfunction
+
+  // Request only the beats that hold window sums, so that an error past the window fails no group.
+  // A window that starts on a beat boundary takes one beat less than pass_beats.
+  function automatic logic [RUN_W-1:0] request_beats(logic [ROUND_W-1:0] top_round);
+    return pass_beats - RUN_W'(top_round == '0);
   endfunction
 
   assign s1_rd.req_valid = rd_req_valid;
@@ -345,7 +353,7 @@ module chl_sb2_load
       load_pending <= '0;
     end else begin
       load_pending <= load_pending +
-          ((rd_req_valid && s1_rd.req_ready) ? LOAD_PENDING_W'(pass_beats) : '0) -
+          ((rd_req_valid && s1_rd.req_ready) ? LOAD_PENDING_W'(rd_req.beats) : '0) -
           LOAD_PENDING_W'(write_valid);
     end
   end

@@ -143,10 +143,9 @@ module tb_chl_sb2
     return tier == 0 ? NUM_DMS : TIER_DMS;
   endfunction
 
-  // A window of 384 sums in the base and 192 + L in a tier pass, which starts on any sum, so it
-  // takes one beat more than it fills
-  function automatic int window_beats(int tier);
-    return (tier == 0 ? S2_WINDOW_SAMPLES : 192 + BLOCK_SPECTRA / (2 ** tier)) / 16 + 1;
+  // A window holds 384 sums in the base and 192 + L in a tier pass
+  function automatic int window_sums(int tier);
+    return tier == 0 ? S2_WINDOW_SAMPLES : 192 + BLOCK_SPECTRA / (2 ** tier);
   endfunction
 
   function automatic int ring_stream_beats(int tier);
@@ -267,9 +266,17 @@ module tb_chl_sb2
     int stream;
     int address;
     bit timed_out;
+    bit planned;
+    bit in_window;
   } read_beat_t;
 
   read_beat_t read_pending[$];
+
+  // Planned error in every request of one stream, on the beat error_from_end from the window's
+  // end (0 the beat after the window, -1 its last beat)
+  int error_stream = -1;
+  int error_from_end = 0;
+  int planned_errors = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -284,14 +291,27 @@ module tb_chl_sb2
         int tier;
         int run;
         int ring_beats;
+        int first_beat;
+        int beats;
         read_requests++;
         tier = int'(s1_rd.req.tier);
-        run = window_beats(tier);
+        run = int'(s1_rd.req.beats);
         ring_beats = ring_stream_beats(tier);
-        if (s1_rd.req.ring != RING_S1 || tier != int'(current.tier) || s1_rd.req.beats != run ||
-            s1_rd.req.offset >= ring_beats ||
-            s1_rd.req.stream >= (tier == 0 ? NUM_STREAMS : TIER_STREAMS))
+        first_beat = -1;
+        beats = 0;
+        if (s1_rd.req.ring != RING_S1 || tier != int'(current.tier) ||
+            s1_rd.req.stream >= (tier == 0 ? NUM_STREAMS : TIER_STREAMS)) begin
           bad_requests++;
+        end else begin
+          window_span(current, int'(s1_rd.req.stream), first_beat, beats);
+          if (int'(s1_rd.req.offset) != first_beat || run != beats) begin
+            if (bad_requests < 5) begin
+              $display("  request of stream %0d: beats %0d from %0d, expected %0d from %0d",
+                       s1_rd.req.stream, run, s1_rd.req.offset, beats, first_beat);
+            end
+            bad_requests++;
+          end
+        end
         due = cycle + rnd_range(read_latency_min, read_latency_max);
         // A timed-out run returns its first beats, and the rest as errors at the timeout
         returned = run;
@@ -302,6 +322,8 @@ module tb_chl_sb2
         for (int k = 0; k < run; k++) begin
           read_beat_t entry;
           entry.timed_out = k >= returned;
+          entry.planned = int'(s1_rd.req.stream) == error_stream && k == beats + error_from_end;
+          entry.in_window = k < beats;
           entry.due = entry.timed_out ? cycle + read_timeout : due + rnd_range(0, 8);
           entry.tag = s1_rd.req.tag;
           entry.beat = RUN_W'(k);
@@ -316,7 +338,9 @@ module tb_chl_sb2
         pick = rnd_range(0, read_pending.size() > 16 ? 15 : read_pending.size() - 1);
         if (read_pending[pick].due <= cycle) begin
           bit error;
-          error = rnd_range(1, 1000) <= read_error_pct || read_pending[pick].timed_out;
+          error = rnd_range(1, 1000) <= read_error_pct || read_pending[pick].timed_out ||
+              read_pending[pick].planned;
+          planned_errors += int'(read_pending[pick].planned);
           s1_rd.rsp_valid <= 1'b1;
           s1_rd.rsp_tag <= read_pending[pick].tag;
           s1_rd.rsp_beat <= read_pending[pick].beat;
@@ -326,7 +350,8 @@ module tb_chl_sb2
           ) : s1_beat(
               read_pending[pick].stream, read_pending[pick].address
           );
-          if (error) begin
+          // Only a beat that holds sums of the window fails its group
+          if (error && read_pending[pick].in_window) begin
             group_error[(read_pending[pick].stream%STREAM_SEED_STEP)/NUM_SUBBANDS] = 1'b1;
           end
           read_pending.delete(pick);
@@ -449,6 +474,32 @@ module tb_chl_sb2
     return s1_sum(stream + STREAM_SEED_STEP * tier, int'(pos / 16), int'(pos % 16));
   endfunction
 
+  // Window of a request by the specification: the ring beat that holds its first sum, I - top in
+  // the base and J - 64 - top in a tier pass, and the number of beats that hold its sums
+  function automatic void window_span(blk_desc_t desc, int stream, output int first_beat,
+                                      output int beats);
+    int tier;
+    int group;
+    int top;
+    longint start;
+    longint ring;
+    tier = int'(desc.tier);
+    group = stream / NUM_SUBBANDS;
+    top = raw_delay(
+        k2_table[desc.bank][stream%NUM_SUBBANDS],
+        dmf_entry(
+            desc.bank, tier, FINE_PER_COARSE * group + FINE_PER_COARSE - 1)
+    );
+    if (top > DELAY2_MAX) top = DELAY2_MAX;
+    start = longint'(desc.s1_block) * BLOCK_SPECTRA - top;
+    if (tier != 0) start += longint'(desc.s1_part) * (BLOCK_SPECTRA >> tier) - TIER_LEAD;
+    ring  = longint'(ring_stream_beats(tier)) * 16;
+    start = start % ring;
+    if (start < 0) start += ring;
+    first_beat = int'(start / 16);
+    beats = int'((start % 16 + window_sums(tier) + 15) / 16);
+  endfunction
+
   // Expected sweep of a DM trial, and the trials seen with each term clamped
   int sweep_delta1_clamps = 0;
   int sweep_delta2_clamps = 0;
@@ -487,6 +538,7 @@ module tb_chl_sb2
   int probe_dm = -1;
   logic probe_flag;
   bit got_flag[NUM_DMS][BLOCK_SPECTRA];
+  bit got_fault[NUM_DMS][BLOCK_SPECTRA];
 
   // Spectrum masks of the blocks presented since reset. Blocks outside the current run of
   // consecutive blocks were never seen by the stage, so their spectra count as not masked.
@@ -612,7 +664,10 @@ module tb_chl_sb2
       end
       if (expect_dm == probe_dm && expect_time == 0) probe_flag = sample.flag;
       if (!sample.flag) unflagged[sample.tier]++;
-      if (expect_dm < NUM_DMS) got_flag[expect_dm][expect_time] = sample.flag;
+      if (expect_dm < NUM_DMS) begin
+        got_flag[expect_dm][expect_time]  = sample.flag;
+        got_fault[expect_dm][expect_time] = sample.fault;
+      end
       samples++;
       expect_time++;
       if (expect_time == outputs) begin
@@ -827,6 +882,7 @@ module tb_chl_sb2
     mask_flags = 0;
     low_dm_mask_flags = 0;
     foreach (got_flag[dm, t]) got_flag[dm][t] = 1'b0;
+    foreach (got_fault[dm, t]) got_fault[dm][t] = 1'b0;
     expect_dm = 0;
     expect_time = 0;
     mismatches = 0;
@@ -1135,6 +1191,50 @@ module tb_chl_sb2
     expect_time = 0;
     $display("reset %0d cycles into a block", delay);
     reset_in_pass(desc, delay);
+  endtask
+
+  // Fail one beat in every subband-0 window of coarse group 1, whose K2 entry of 0 puts the
+  // window on a beat boundary: its last beat, or the beat after it, which holds no sum of the
+  // window. Only the first fails the group, which then carries the fault bit in every sample.
+  task automatic run_window_edge(string name, int tier, longint index, longint history, bit bank,
+                                 bit last_beat);
+    int outputs;
+    int group_faults;
+    int group_flags;
+    error_stream   = NUM_SUBBANDS;
+    error_from_end = last_beat ? -1 : 0;
+    planned_errors = 0;
+    if (tier == 0) begin
+      fill_tables(bank, TABLES_PLAIN, 300);
+      run_block(name, index, history, bank, int'((index / BLOCK_SPECTRA) % S1_BLOCKS), 1'b0,
+                TABLES_PLAIN, 300, 1'b0, '0, 1'b1);
+    end else begin
+      run_tier_pass(name, tier, index, history, bank);
+    end
+    error_stream = -1;
+    outputs = pass_outputs(tier);
+    group_faults = 0;
+    group_flags = 0;
+    for (int dm = FINE_PER_COARSE; dm < 2 * FINE_PER_COARSE; dm++) begin
+      for (int t = 0; t < outputs; t++) begin
+        group_faults += int'(got_fault[dm][t]);
+        group_flags += int'(got_flag[dm][t]);
+      end
+    end
+    $display("  %0d failed beats at the window's end, %0d samples of group 1 with the fault bit",
+             planned_errors, group_faults);
+    check(k2_table[bank][0] == '0, "subband 0 windows start on a beat boundary");
+    check(planned_errors == int'(last_beat), $sformatf(
+          "%0d beats failed %s the window", planned_errors, last_beat ? "inside" : "after"));
+    check(group_faults == (last_beat ? FINE_PER_COARSE * outputs : 0), $sformatf(
+          "%0d samples of group 1 with the fault bit, expected %0d",
+          group_faults,
+          last_beat ? FINE_PER_COARSE * outputs : 0
+          ));
+    if (last_beat) begin
+      check(group_flags == FINE_PER_COARSE * outputs, $sformatf(
+            "%0d samples of group 1 flagged, expected all", group_flags));
+    end
   endtask
 
 
@@ -1451,6 +1551,12 @@ module tb_chl_sb2
           "tier samples flagged by the masked fraction");
     check(tier_poison_groups > 0, "tier groups flagged by poisoned slots");
     check(tier_error_groups > 0, "tier groups flagged by read errors");
+
+    // Two more tier-1 passes, whose subband-0 windows start on a beat boundary
+    run_window_edge("stream 15, error on the beat after the window", 1,
+                    (first_block + 15) * BLOCK_SPECTRA, history[0], bank, 1'b0);
+    run_window_edge("stream 16, error on the last beat of the window", 1,
+                    (first_block + 16) * BLOCK_SPECTRA, history[0], bank, 1'b1);
   endtask
 
   initial begin
@@ -1494,6 +1600,9 @@ module tb_chl_sb2
       run_block("clamps, read errors", 256 * 42, 256 * 10, 1'b0, 35, 1'b0, TABLES_CLAMP, 0);
 
       read_error_pct = 0;
+      run_window_edge("error on the beat after the window", 0, 256 * 600, 0, 1'b0, 1'b0);
+      run_window_edge("error on the last beat of the window", 0, 256 * 601, 0, 1'b0, 1'b1);
+
       reset_mid_block(int'(rnd_range(100, 900)));
       reset_mid_block(int'(rnd_range(2000, 20000)));
       out_ready_pct = 100;

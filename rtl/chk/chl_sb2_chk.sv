@@ -24,8 +24,11 @@ module chl_sb2_chk
     input logic rd_req_valid,
     input logic rd_req_ready,
     input mem_req_t rd_req,
+    input logic [12:0] rd_req_top,
     input logic rsp_valid,
     input logic [TAG_W-1:0] rsp_tag,
+    input logic [RUN_W-1:0] rsp_beat,
+    input logic [12:0] rsp_top,
 
     // Dedispersed samples
     input logic out_valid,
@@ -94,6 +97,8 @@ module chl_sb2_chk
 
   // Ring of block masks
   localparam int MASK_RING = 33;
+  localparam int LOAD_TAGS = 2 * MAX_SUBBANDS;
+  localparam int LOAD_TAG_W = $clog2(LOAD_TAGS);
 
   logic busy;
   logic [DM_W-1:0] next_dm;
@@ -104,7 +109,13 @@ module chl_sb2_chk
   logic [BLOCK_W-1:0] last_time;
   logic [DM_W-1:0] last_dm;
   logic [COARSE_W:0] pass_groups;
-  logic [RUN_W-1:0] window_beats;
+  int window_sums;
+  int request_first;
+  int response_first;
+  logic request_taken;
+  logic [LOAD_TAG_W-1:0] request_tag;
+  logic [LOAD_TAG_W-1:0] response_tag;
+  logic [RUN_W-1:0] tag_pending[LOAD_TAGS];
   logic [RECENT_W-1:0] use_ahead;
   int scan_old;
   int scan_new;
@@ -114,14 +125,30 @@ module chl_sb2_chk
   assign last_dm = pass_tier == '0 ? DM_W'(NUM_DMS - 1) : DM_W'(NUM_DMS / 2 - 1);
   assign pass_groups = pass_tier == '0 ? (COARSE_W + 1)'(NUM_COARSE) :
       (COARSE_W + 1)'(NUM_COARSE / 2);
-  always_comb begin
-    case (rd_req.tier)
-      2'd0: window_beats = RUN_W'(25);
-      2'd1: window_beats = RUN_W'(21);
-      2'd2: window_beats = RUN_W'(17);
-      default: window_beats = RUN_W'(15);
-    endcase
+
+  // Window of a request: 384 sums in the base and 192 + L in a tier pass, from the sum that lies
+  // (-top) mod 16 into its first beat
+  assign window_sums = pass_tier == '0 ? S2_WINDOW_SAMPLES : 192 + (BLOCK_SPECTRA >> pass_tier);
+  assign request_first = (16 - int'(rd_req_top) % 16) % 16;
+  assign response_first = (16 - int'(rsp_top) % 16) % 16;
+
+  // Count the beats still to come for every tag
+  assign request_taken = rd_req_valid && rd_req_ready;
+  assign request_tag = rd_req.tag[LOAD_TAG_W-1:0];
+  assign response_tag = rsp_tag[LOAD_TAG_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_pending <= '{default: '0};
+    end else begin
+      for (int tag = 0; tag < LOAD_TAGS; tag++) begin
+        tag_pending[tag] <= tag_pending[tag] +
+            (request_taken && request_tag == LOAD_TAG_W'(tag) ? rd_req.beats : '0) -
+            RUN_W'(rsp_valid && response_tag == LOAD_TAG_W'(tag));
+      end
+    end
   end
+
   assign use_ahead = poison_tier == '0 ? poison_block - current_block :
       poison_block - current_use[poison_tier];
 
@@ -183,10 +210,20 @@ module chl_sb2_chk
   rd_req_hold :
   assert property (rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(rd_req));
   rd_req_fields :
-  assert property (rd_req_valid |-> rd_req.ring == RING_S1 && rd_req.tier == pass_tier &&
-                   rd_req.beats == window_beats);
+  assert property (rd_req_valid |-> rd_req.ring == RING_S1 && rd_req.tier == pass_tier);
+  rd_req_window_beats :
+  assert property (rd_req_valid |-> int'(rd_req.beats) == (request_first + window_sums + 15) / 16);
   rsp_expected :
   assert property (rsp_valid |-> load_pending != '0);
+  // Every beat returned holds window sums, so an error on it rightly fails the group
+  rsp_in_window :
+  assert property (rsp_valid |-> 16 * int'(rsp_beat) < response_first + window_sums);
+
+  // A tag is reused only after every beat of its last load has returned
+  request_tag_free :
+  assert property (request_taken |-> tag_pending[request_tag] == '0);
+  rsp_tag_pending :
+  assert property (rsp_valid |-> tag_pending[response_tag] != '0);
 
   // Window buffer ownership
   request_for_loading_buffer :
@@ -310,8 +347,11 @@ bind chl_sb2 chl_sb2_chk #(
     .rd_req_valid(s1_rd.req_valid),
     .rd_req_ready(s1_rd.req_ready),
     .rd_req(s1_rd.req),
+    .rd_req_top(13'(top[s1_rd.req.tag[SUBBAND_W]][s1_rd.req.tag[SUBBAND_IDX_W-1:0]])),
     .rsp_valid(s1_rd.rsp_valid),
     .rsp_tag(s1_rd.rsp_tag),
+    .rsp_beat(s1_rd.rsp_beat),
+    .rsp_top(13'(top[s1_rd.rsp_tag[SUBBAND_W]][s1_rd.rsp_tag[SUBBAND_IDX_W-1:0]])),
     .out_valid(dd_out.valid),
     .out_ready(dd_out.ready),
     .out_sample(dd_out.sample),
