@@ -1555,6 +1555,58 @@ module tb_chl_csr;
     end
   endtask
 
+  // Read with PWDATA changed in the setup phase and in every wait state, as APB allows on a read
+  task automatic read_with_changing_wdata(input int addr, input int waits,
+                                          input logic [31:0] expected, input string what);
+    @(posedge clk);
+    paddr <= APB_ADDR_W'(addr);
+    pwrite <= 1'b0;
+    pwdata <= 32'($urandom);
+    pstrb <= 4'h0;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    @(posedge clk);
+    penable <= 1'b1;
+    pwdata  <= 32'($urandom);
+    for (int n = 1; n <= waits; n++) begin
+      @(posedge clk);
+      check(pready === 1'b0, $sformatf("%s: pready high in access cycle %0d", what, n));
+      pwdata <= ~pwdata;
+    end
+    @(posedge clk);
+    check(pready === 1'b1, $sformatf("%s: pready low in access cycle %0d", what, waits + 1));
+    check(pslverr === 1'b0, $sformatf("%s: PSLVERR %b", what, pslverr));
+    check(prdata === expected, $sformatf("%s: read 0x%08h, expected 0x%08h", what, prdata, expected
+          ));
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic test_read_wdata_changes();
+    int host;
+    logic [31:0] data;
+    logic [15:0] entry;
+    $display("test: reads with PWDATA changing in their wait states");
+    read_reg(A_STATUS, data);
+    host = data[2] ? 0 : 1;
+    read_with_changing_wdata(A_ID, ACCESS_WAITS, 32'h43484C31, "ID read");
+
+    // Register written just before, then read while PWDATA carries other values
+    write_reg(A_BEAM_ID, 32'h0000_5a3c);
+    model[A_BEAM_ID] = 32'h5a3c;
+    read_with_changing_wdata(A_BEAM_ID, ACCESS_WAITS, model[A_BEAM_ID], "BEAM_ID read");
+
+    // Table read, three wait states
+    entry = 16'($urandom);
+    write_reg(A_TBL_SEL, 4);
+    write_reg(A_TBL_ADDR, 5);
+    write_reg(A_TBL_DATA, 32'(entry));
+    table_model[host][4][5] = entry;
+    write_reg(A_TBL_ADDR, 5);
+    read_with_changing_wdata(A_TBL_DATA, TABLE_READ_WAITS, 32'(table_model[host][4][5]),
+                             "DMF entry 5 read");
+  endtask
+
   // Table reads following table writes with no idle cycle
   task automatic test_write_then_read();
     int host;
@@ -2274,6 +2326,7 @@ module tb_chl_csr;
     test_swap_crossing();
     test_write_meets_swap();
     test_access_timing();
+    test_read_wdata_changes();
     test_write_then_read();
     test_reset_access();
     test_reset_table_read();

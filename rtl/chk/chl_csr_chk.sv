@@ -64,15 +64,15 @@ module chl_csr_chk
       rst_n
   ));
 
-  // APB requester holds the access until pready
+  // APB requester holds the access until pready, and PWDATA only on a write
   apb_held :
   assert property (rst_n && psel && penable && !pready |=> psel && penable && $stable(
       paddr
   ) && $stable(
       pwrite
-  ) && $stable(
-      pwdata
   ));
+  apb_write_data_held :
+  assert property (rst_n && psel && penable && !pready && pwrite |=> $stable(pwdata));
 
   // Read selection decoded from the address of the cycle before the access phase
   read_address_held :
