@@ -247,10 +247,22 @@ cycles in which the normalizer fills a half at full rate. The acknowledgements
 of all runs of a tile carry its tag and add up to ``NUM_CHANNELS`` beats, and
 an error on any of them marks the tile as failed.
 
+A half whose 32 spectra are all masked is empty, and its claim decides at once
+that no run is requested for it. Its tracker entry starts with all its beats
+acknowledged, so it is done as soon as the tiles ahead of it are. When neither
+the claim nor the block that the tier unit holds has a tier enabled, the read
+counters start at their ends and the half is released in the cycle after the
+claim without a read. Otherwise the half is read out for the tier unit alone,
+and the base pointer of the output buffer follows the writes so that only the
+tier side paces the readout. The tier unit takes its enables from the first
+tile of each block, which is why a block that follows a block with tiers reads
+out its first tile even when it is empty. Done is kept a single-cycle pulse, so
+empty tiles queued behind one another finish a cycle apart.
+
 The tier beat carries the channel, the tile's place in its block and the tiers
 and tier slots that the sequencer offered in the tile's claim cycle. The tier
-unit takes beats of a tile with no tier enabled as well, so the readout never
-depends on the enables. While the tier unit is not in the top level its ready
+unit takes beats of a written tile with no tier enabled as well, so the
+readout of such a tile never depends on the enables. While the tier unit is not in the top level its ready
 is tied high and only the base writes hold the readout.
 
 Sequencer
@@ -271,7 +283,8 @@ history at a flushed block while keeping its statistics, and clustering queues
 the clusters carried into it. Stage-1 memory errors reported with ``done`` set
 the fault bit of the block's descriptor before stage 2 takes it. The
 descriptor also carries one bit per tile of the block, set when the corner
-turn saw a failed write for that tile.
+turn saw a failed write for that tile or reported it empty. Only a failed
+write sets the descriptor's fault bit.
 
 Stage 2 is offered a block only after clustering has released the block that
 stage 2 started before it. A flag is set by stage 2's ``start`` and cleared by
@@ -326,7 +339,8 @@ odd banks, and each bank is split in halves so that every 32-byte read beat
 writes one RAM. The double buffer (``chl_sb_buffer``, shared with stage 2)
 therefore holds eight one-port RAMs, one per buffer, bank and half. Tiles
 before the history start are never fetched and read as zero. The same holds
-for a tile whose write failed. Stage 1 keeps the tile bits of the two blocks
+for a tile whose write failed and for an empty tile, both marked in the
+descriptor's tile bits. Stage 1 keeps the tile bits of the two blocks
 before the current one, so a failed tile is zeroed in all three blocks that
 read it. The 64-bit distance to the history start is registered in the gap
 step of a pass and clamped in the mask step that follows, because the
@@ -338,8 +352,12 @@ run is complete stage 1 reports its block number (modulo 64), coarse DM,
 subband and result to the stage-2 poison map, with the tier, stage-1 slot and
 part of its pass. A tile load with an error beat
 marks its buffer, and every series summed from that buffer is reported as
-failed, whatever the result of its own write. New runs wait while all 16
-entries are open.
+failed, whatever the result of its own write. Each entry has a busy bit,
+set when its run's request is taken and cleared at the run's last
+acknowledgement, and a new run takes the lowest free entry, picked a cycle
+ahead from the busy bits with the entry on offer left out, so the pick adds no
+logic to the request path. A run whose response is slow holds only its own
+entry while later runs pass it. New runs wait while all 16 entries are busy.
 
 Each cycle one channel's delay comes from a table read and a three-stage
 16 x 16 multiply, a pair of words is read, and a two-stage funnel shifter
@@ -391,8 +409,11 @@ Stage 2 caches K2 once per block. For each coarse group its loader
 with a second multiplier, and forms the stage-1 delay of the highest channel
 from DMC through a second table port and the top K1 entry on the same
 multiplier while it is idle. Added to the top subband's stage-2 delay, it is
-the sweep that every sample of the trial carries. The loader then issues 25-beat window requests into one of two
-window buffers of 32 subbands by 400 sums. The compute side adds one subband
+the sweep that every sample of the trial carries. The loader then issues window
+requests of the beats that hold each window, 24 when the window starts on a
+beat and 25 otherwise, into one of two window buffers of 32 subbands by 400
+sums. The pending count of a load follows the beats requested, so a beat past
+the window is never read and its error can fail no group. The compute side adds one subband
 per cycle into 32 lanes of 18 bits through the same double buffer, banks and
 funnel as stage 1. A word holds 32 sums, so each subband takes seven words in
 each bank. Finished chunks go into four output slots, reserved when a chunk
@@ -425,7 +446,8 @@ entry, and the sweep is formed from the tier's tables as in the base. The
 pass's first window beat, ``16 s1_block + s1_part * 16 / D - 4`` for the
 lead-in of 64 sums, is formed once at the pass start. Each request subtracts
 its top delay in beats and wraps once into the tier's ring. Tier requests are
-21, 17 or 15 beats long, so the 400-sum window buffers of the base hold them.
+20, 16 or 14 beats long, one more for a window that does not start on a beat,
+so the 400-sum window buffers of the base hold them.
 The history limit of a tier sample adds the lead-in of 64 to the base limit.
 A tier pass reports a clamp on ``tier_clamp``, for the tier's own
 ``TABLE_CLAMP`` counter, rather than in the event vector. Until the tiers are
