@@ -220,10 +220,12 @@ that applies. Each reason has its own counter.
        on the last payload beat
      - ``LENGTH_ERROR``
 
-A packet with a length error ends at its ``tlast``. When ``tlast`` is missing
-on the expected last beat, every beat up to and including the next ``tlast``
-is discarded. While ``CTRL.ENABLE`` is 0 packets are accepted and discarded
-without being counted.
+A packet that ends on header beat 0 counts as ``LENGTH_ERROR``, because its
+CRC cannot be formed. A packet with a length error ends at its ``tlast``.
+When ``tlast`` is missing on the expected last beat, every beat up to and
+including the next ``tlast`` is discarded. A packet whose first beat is taken
+while ``CTRL.ENABLE`` is 0 is accepted and discarded whole without being
+counted, also when ``CTRL.ENABLE`` rises before it ends.
 
 Reorder window
 --------------
@@ -267,11 +269,36 @@ spectrum with no group present is sent as a one-cycle fill marker and counted
 (``MISSING``).
 
 A packet is dropped as overflow (``OVERFLOW``) when its slot is still held by
-another spectrum that has data and has not been sent on. This happens only
-when a packet jumps 15 or more spectra ahead of the head while older spectra
-still hold data, or when the normalizer is stalled by memory back-pressure.
-Packets are written to the window while the release runs, so a jump over
-empty spectra costs no packet.
+another spectrum that has data and has not been sent on. Spectra are sent on
+one at a time at the pace of the normalizer, and they wait in the window while
+packets arrive faster than that. The table gives the rates at which no packet
+is lost, measured with single-packet spectra and a memory that never stalls
+(``make input-rate``). A burst is sent at one beat per cycle after the window
+and the pipeline have drained. At 256 channels the normalizer sets the
+sustained period. At 1,024 channels the dedispersion stages set it, at
+264,200 cycles per block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Shortest sustained spectrum period
+     - Longest burst
+   * - 256 channels
+     - 130 cycles
+     - 21 spectra
+   * - 1,024 channels
+     - 1,035 cycles
+     - 20 spectra
+
+Within these limits a packet in index order overflows only when memory
+back-pressure stalls the normalizer. A packet that jumps ahead overflows when
+the spectrum 16 before it has not yet been sent on, so the shortest jump that
+overflows grows with the spectrum period. For a packet sent at once after the
+previous one, it was 9 spectra past the previous one at 256 channels and 130
+cycles per spectrum, and 16 at 524 cycles. At 1,024 channels it was 16 at
+1,035 and at 2,097 cycles. Packets are written to the window while the release
+runs, so a jump over empty spectra costs no packet.
 
 A packet's outcome (admitted, stale, duplicate, overflow or restart) and the
 raise of the newest index take effect when the packet ends correctly, so a
@@ -284,18 +311,19 @@ released may count as duplicate or as stale, so only the sum of the two
 counters is exact for it.
 
 **Pacing clock.** When ``SPECTRUM_PERIOD`` is not 0, a cycle counter restarts
-whenever a packet raises the newest index seen, and each time it reaches
-``SPECTRUM_PERIOD`` the newest index seen is raised by one. During an input
-outage the head therefore keeps moving at the programmed spectrum rate,
-trailing by eight spectra, and the pipeline keeps releasing blocks and their
-candidates. Program it slightly longer than the true spectrum time. With 0,
-release waits for packets.
+whenever a packet raises the newest index seen, in the cycle after the one in
+which the packet's ``tlast`` is taken. Each time ``SPECTRUM_PERIOD`` cycles
+have passed since the restart or the last firing, the newest index seen is
+raised by one. During an input outage the head therefore keeps moving at the
+programmed spectrum rate, trailing by eight spectra, and the pipeline keeps
+releasing blocks and their candidates. Program it slightly longer than the
+true spectrum time. With 0, release waits for packets.
 
 **Start and restart.** The first admitted packet after ``CTRL.ENABLE`` rises
-starts the stream at the first spectrum of its block, so the spectra of that
-block before the packet are fills. A restart happens for a packet with
-``diff >= RESYNC_LIMIT`` and after more than ``STALE_LIMIT`` stale packets in
-a row. The block in progress is first completed: its spectra with data are
+starts the stream at the first spectrum of its block, so the spectra before
+the packet are fills unless their packets arrive while they are in the window.
+A restart happens for a packet with ``diff >= RESYNC_LIMIT`` and after more
+than ``STALE_LIMIT`` stale packets in a row. The block in progress is first completed: its spectra with data are
 sent, and the rest, up to the block's end, are fills. The stream then starts
 again at the first spectrum of the new packet's block, as at start, and
 ``RESYNC`` counts the event. A packet that causes a restart by its distance is
@@ -415,6 +443,17 @@ its data beats are offered from the cycle after the request is taken until its
 last beat, with no gap. The tile is done when the acknowledged beats of its
 runs add up to ``NUM_CHANNELS``, and it is failed when any of them failed.
 
+A tile whose 32 spectra are all masked spectra is empty, because every one of
+its samples reads as 0. An empty tile takes its tile slot like any other tile
+but no run of it is written, so the ring keeps whatever the slot held before.
+It is done once the tiles before it are done, and it is never failed. Stage 1
+reads an empty tile as zeros without reading the ring (see Consequences of
+errors under Memory port). When a tier is enabled for the tile, the tile is
+still read out to the tier unit, which writes its tier parts as for any other
+tile (see Tier time-major rings). With every tier disabled an empty tile
+costs the memory port nothing, so the fills of a restart or of a jump over an
+outage pass the corner turn as fast as the normalizer sends them.
+
 Delay tables
 ------------
 
@@ -481,6 +520,13 @@ and its value is 0, when:
   ``256 M > MASK_FRAC (S + 1)`` with *M* the number of masked spectra among
   them. A masked spectrum is a fill or a zero-DM spectrum, and spectra before
   the history start count as not masked.
+
+For each subband of a coarse group, stage 2 reads exactly the beats that hold
+the group's window: 24 beats when ``I - top(s, d)`` is a multiple of 16, and
+25 otherwise. A read error or timeout on a beat therefore always lies in the
+window. Only the sums of the window up to ``I + 255`` count when the window is
+checked for a poisoned slot. The rest lies ahead of stage 1's write position
+and is never used by a sample.
 
 Every sample of trial *D*, flagged or not, carries the sweep of the trial in
 its field ``sweep``. The sweep is the total delay of the highest channel::
@@ -655,7 +701,8 @@ block are not counted. Every hit of a DM trial's scan, whether it joins, opens
 or is absorbed, is also followed to find two more kinds of event:
 
 * Its width is 8 samples or less and it lies more than ``DELTA_T`` after the
-  previous hit of width 8 or less of the trial.
+  previous hit of width 8 or less of the trial. A trial's first hit of width
+  8 or less in a block's scan is no such event.
 * It lies within ``DELTA_T`` of the previous hit of the trial, and 224
   samples (the run span) or more after the first hit of the current run. It
   then starts a new run. A hit more than ``DELTA_T`` after the previous hit
@@ -855,8 +902,9 @@ record. Byte order is little-endian.
    * - 10
      - Width of the peak hit in samples (1 to 64)
    * - 11
-     - Flags: bit 0 veto, bit 1 carried, bit 2 memory fault in the block,
-       bit 3 storm, bit 4 overflow
+     - Flags: bit 0 veto, bit 1 carried (the cluster was carried into the
+       block that releases it), bit 2 memory fault in the block, bit 3 storm,
+       bit 4 overflow
    * - 12 to 13
      - S/N of the peak hit, Q8.8
    * - 14 to 15
@@ -975,9 +1023,9 @@ discarded and counted (``STRAY``, fault ``STRAY``).
 read not yet returned are delivered as zero and flagged, and a write is
 acknowledged as failed. It is counted (``TIMEOUT``) and sets the fault
 ``TIMEOUT``. Its ID is quarantined until the late response arrives, which is
-then discarded. With every ID of a direction quarantined, new requests of that
-direction fail at once and set the fault ``QUARANTINE``. The time of a burst
-is counted from its address handshake, against the value ``MEM_TIMEOUT`` had
+then discarded without being counted as stray. With every ID of a direction
+quarantined, new requests of that direction fail at once and set the fault
+``QUARANTINE``. The time of a burst is counted from its address handshake, against the value ``MEM_TIMEOUT`` had
 at that handshake. A request that fails at once still completes burst by
 burst: each burst of a read is delivered as zero flagged beats, and each burst
 of a write takes its data beats from the client and is acknowledged as failed.
@@ -987,7 +1035,8 @@ both directions in one cycle are counted over the following cycles.
 **Consequences of errors.** A failed time-major write makes stage 1 treat that
 tile's channels as zero: every channel of the tile slot reads as zero, also
 the channels of the tile's bursts that succeeded, in each block whose sums
-reach the tile.
+reach the tile. Stage 1 treats an empty tile the same way, without the fault:
+it is read as zeros and not from the ring.
 
 A stage-1 block slot, the slot of one stream (one coarse DM and subband) for
 one block, is poisoned when its write fails or when its sums were built from a
@@ -1000,7 +1049,7 @@ for subband *s* of block *N* returns an error or times out, the slots of block
 succeed and when no delay of a coarse DM reaches the failed tile. The same tile
 read for block *N* + 1 or *N* + 2 poisons that block's slots only when that
 read fails too. A tile that is not read, because it lies before the history
-start or its write failed, poisons nothing.
+start, its write failed or it is empty, poisons nothing.
 
 Stage 2 flags every sample whose window reads a poisoned slot until the slot
 is rewritten. The window of subband *s* in coarse group *d* for block *N* at
@@ -1291,6 +1340,16 @@ write's access ends or later.
      - 0
      - Saturating 32-bit event counter *k*
 
+The pipeline reads the control registers as they stand, so a write while the
+block runs takes effect as follows. ``SPECTRUM_PERIOD`` and ``IRQ_COAL`` act
+at once. ``BEAM_ID`` applies to the packets whose header beat 1 is taken after
+the write, ``RESYNC_LIMIT`` also to one taken at the edge that ends the write,
+and ``STALE_LIMIT`` to the stale packets whose ``tlast`` is taken at that edge
+or later. ``NORM_CTRL``, ``SEED_VAR``, ``RFI_CTRL``, ``BXS_CTRL``,
+``BXS_CTRL2`` and ``CLU_CTRL`` act at once in each stage, so their effect on
+the blocks in the pipeline is free, and every block that ingest starts after
+the write is processed with the new values only.
+
 Tables
 ------
 
@@ -1304,7 +1363,7 @@ Tables
    * - 0
      - Channel mask
      - ``NUM_CHANNELS``
-     - Bit 0 set masks the channel
+     - One bit, set to mask the channel. Bits 15:1 read 0
    * - 1
      - K1
      - ``NUM_CHANNELS``
@@ -1717,7 +1776,9 @@ The window of subband *s* in coarse group *d* for the pass is the
 ``192 + L`` sums from tier time ``J - 64 - topk(s, d)`` to
 ``J + L + 127 - topk(s, d)`` (320, 256 and 224 sums). It reaches back at most
 8,000 tier samples, which 36 slots hold with the same lead of stage 1 over
-stage 2 as the base ring. Only the sums of the window up to tier time
+stage 2 as the base ring. Stage 2 reads exactly the beats that hold it:
+``12 + L / 16`` beats when its first tier time is a multiple of 16, and one
+more otherwise. Only the sums of the window up to tier time
 ``J + L - 1`` count when the window is checked for a poisoned slot. The rest
 lies ahead of the tier's write position, is never used by a sample, and its
 slot can still carry the poison of a write 36 or more slots earlier.
@@ -1818,7 +1879,8 @@ Each tier keeps a veto span of its own, in tier samples, with the rules of
 Veto span and Boxcar search applied to its passes and its statistics periods.
 A storm veto of a tier pass sets that tier's span. A storm veto of the base
 pass sets the span of every enabled tier as well, with ``E`` at the last tier
-sample of the block, and the tier's next two passes are its absorbing passes.
+sample of the block, and the tier's passes of the vetoed block and of the
+next block are its absorbing passes.
 The sweep bound ``SPAN_SWEEP`` is taken in tier samples. Span hits of every
 pass count in ``SPAN``.
 
