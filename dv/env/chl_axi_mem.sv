@@ -65,6 +65,11 @@ module chl_axi_mem
   int drop_writes = 0;
   longint unsigned drop_after = 0;
   int late_cycles = -1;
+  chl_error_range drop_range;
+  int hold_writes = 0;
+  int hold_cycles = 0;
+  longint unsigned hold_after = 0;
+  chl_error_range hold_range;
   int stray_reads = 0;
   int stray_writes = 0;
   bit errors_expected = 0;
@@ -79,6 +84,7 @@ module chl_axi_mem
   int write_error_bursts;
   int dropped_reads;
   int dropped_writes;
+  int held_writes;
   int strays_sent;
   int max_reads_open;
   int max_writes_open;
@@ -171,6 +177,11 @@ module chl_axi_mem
     return 0;
   endfunction
 
+  // A null range takes every address
+  function automatic bit in_range(chl_error_range range, longint unsigned addr);
+    return range == null || (addr >= range.low && addr <= range.high);
+  endfunction
+
   function automatic bit partial_allowed(longint unsigned addr);
     foreach (partial_ranges[i]) if (addr >= partial_ranges[i].low && addr <= partial_ranges[i].high) return 1;
     return 0;
@@ -241,7 +252,7 @@ module chl_axi_mem
       if (!burst.error[0])
         foreach (burst.data[i]) store.write_bytes(burst.addr + BEAT_BYTES * i, burst.data[i], burst.strobes[i]);
       burst.due = cycle + draw_latency();
-      if (drop_writes > 0 && cycle >= drop_after) begin
+      if (drop_writes > 0 && cycle >= drop_after && in_range(drop_range, burst.addr)) begin
         chl_write_report report = new();
         drop_writes--;
         dropped_writes++;
@@ -254,6 +265,12 @@ module chl_axi_mem
         report.resp = AXI_RESP_SLVERR;
         void'(store.reports.try_put(report));
         $display("[%0d] axi: holding back the response of write ID %0d at 0x%010h", cycle, burst.id, burst.addr);
+      end else if (hold_writes > 0 && cycle >= hold_after && in_range(hold_range, burst.addr)) begin
+        hold_writes--;
+        held_writes++;
+        burst.due = cycle + hold_cycles;
+        $display("[%0d] axi: answering write ID %0d at 0x%010h after %0d cycles", cycle, burst.id, burst.addr,
+                 hold_cycles);
       end
       writes.push_back(burst);
     end

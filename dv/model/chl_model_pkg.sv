@@ -441,6 +441,7 @@ package chl_model_pkg;
     bit seen[];
     int unseen;
     bit failed;
+    bit empty;
     bit spectrum_mask[TILE_SPECTRA];
 
     function new(longint unsigned number, longint unsigned index, int num_channels);
@@ -450,6 +451,7 @@ package chl_model_pkg;
       seen = new[num_channels];
       unseen = num_channels;
       failed = 0;
+      empty = 0;
     endfunction
   endclass
 
@@ -1097,6 +1099,7 @@ package chl_model_pkg;
     longint unsigned item[];  // tile number * channels + channel, or coarse group
     int tier[];  // tier of a tier ring beat, else 0
     bit tier_stage1[];
+    bit outside[];  // stage-1 ring beat that holds no sample of its window
 
     function new(longint unsigned addr, int beats, longint unsigned start, int timeout);
       this.addr = addr;
@@ -1110,6 +1113,7 @@ package chl_model_pkg;
       item = new[beats];
       tier = new[beats];
       tier_stage1 = new[beats];
+      outside = new[beats];
       foreach (ring[k]) ring[k] = RING_CAND;
       foreach (tier[k]) tier[k] = 0;
     endfunction
@@ -1684,6 +1688,8 @@ package chl_model_pkg;
       tile = new(tiles_made, tile_index, channels);
       tiles_made++;
       tile.spectrum_mask = tile_spectrum_mask;
+      tile.empty = 1;
+      foreach (tile_spectrum_mask[s]) if (!tile_spectrum_mask[s]) tile.empty = 0;
 
       for (int c = 0; c < channels; c++) begin
         bit channel_masked;
@@ -1708,7 +1714,10 @@ package chl_model_pkg;
           bump("RESEED");
         end
       end
-      tm_pending.push_back(tile);
+
+      // Expect no write of an empty tile, because its samples all read as 0 and the ring keeps what the slot held
+      if (tile.empty) bump("EMPTY_TILES");
+      else tm_pending.push_back(tile);
 
       // Collect tiles into blocks
       if (tile_index % BLOCK_SPECTRA == 0) begin
@@ -1779,7 +1788,7 @@ package chl_model_pkg;
         for (int k = 0; k < TILES_PER_BLOCK; k++) begin
           chl_tile tile;
           tile = source.tiles[k];
-          if (tile.failed) continue;
+          if (tile.failed || tile.empty) continue;
           for (int c = 0; c < channels; c++) begin
             if (block.tm_read_failed.exists(tile.number * channels + c)) continue;
             for (int s = 0; s < TILE_SPECTRA; s++) begin
@@ -2443,10 +2452,13 @@ package chl_model_pkg;
       end else if (addr >= cfg.s1_base && addr < cfg.s1_base + s1_size) begin
         longint unsigned stream_size;
         longint unsigned number;
+        longint first;
+        longint position;
         int stream;
         int slot;
         int coarse;
         int back;
+        int beat;
         stream_size = longint'(cfg.s1_blocks) * 512;
         stream = int'((addr - cfg.s1_base) / stream_size);
         slot = int'(((addr - cfg.s1_base) % stream_size) / 512);
@@ -2466,7 +2478,17 @@ package chl_model_pkg;
         burst.ring[k] = RING_S1;
         burst.block_number[k] = number;
         burst.item[k] = coarse;
-        s2_read_beats[s2_beat_key(number, stream, slot, int'(((addr - cfg.s1_base) % 512) / BEAT_BYTES))] = 1;
+        beat = int'(((addr - cfg.s1_base) % 512) / BEAT_BYTES);
+        s2_read_beats[s2_beat_key(number, stream, slot, beat)] = 1;
+
+        // Note a beat that holds none of the 384 samples of its subband's window, such as the beat after a
+        // window that starts on a beat boundary
+        first = longint'(blocks[number].index) -
+            blocks[number].tables.delta2(stream % cfg.num_subbands(), coarse * FINE_PER_COARSE + FINE_PER_COARSE - 1);
+        if (back == cfg.s1_blocks - 1) position = longint'(blocks[number].index) + BLOCK_SPECTRA;
+        else position = longint'(blocks[number].index) - longint'(back) * BLOCK_SPECTRA;
+        position += 16 * beat;
+        burst.outside[k] = position + 15 < first || position >= first + S2_WINDOW_SAMPLES;
       end else begin
         reject("read address", $sformatf("0x%0h outside the rings that the block reads", addr));
       end
@@ -2539,6 +2561,10 @@ package chl_model_pkg;
       block = blocks[burst.block_number[k]];
       if (burst.ring[k] == RING_TM) begin
         tm_read_lost(block, burst.item[k]);
+      end else if (burst.outside[k]) begin
+        bump("S1_READ_FAILED_OUTSIDE");
+        $display("model: stage-1 ring beat outside the window of block %0d, coarse group %0d failed, nothing flagged",
+                 block.index, burst.item[k]);
       end else begin
         bump("S1_READ_FAILED");
         if (!block.group_error.exists(int'(burst.item[k])))
@@ -2561,8 +2587,8 @@ package chl_model_pkg;
 
     // Stage-1 reads in order: subband by subband, each channel of the tiles of blocks N-2 to N from the oldest
     //
-    // Tiles before the history start are not read. A tile whose write failed reads as zero, so its beats may be
-    // skipped.
+    // Tiles before the history start and empty tiles are not read. A tile whose write failed reads as zero, so
+    // its beats may be skipped.
     function bit build_tm_order(longint unsigned number, bit settle, output longint unsigned order[$],
                                 output bit optional[$], output int subband_end[]);
       chl_block block;
@@ -2579,7 +2605,7 @@ package chl_model_pkg;
           source = window_source(block, b);
           if (source == null) continue;
           foreach (source.tiles[k]) begin
-            if (source.tiles[k] == null) continue;
+            if (source.tiles[k] == null || source.tiles[k].empty) continue;
             for (int j = 0; j < SUBBAND_CHANNELS; j++) begin
               order.push_back(source.tiles[k].number * cfg.num_channels + s * SUBBAND_CHANNELS + j);
               optional.push_back(source.tiles[k].failed);

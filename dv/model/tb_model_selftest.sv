@@ -1200,6 +1200,16 @@ module tb_model_selftest;
     model.read_request(2, S1_BASE, 1, 3300);
     expect_equal("ID free after the late beat", model.errors, errors_before + 1);
 
+    // Every delay is 0, so the window of subband 0 is slot 0 and the first half of slot 1. An error on the beat
+    // after it flags nothing, and one on its last beat fails the group.
+    model.read_request(4, S1_BASE + (longint'(3 * subbands) * cfg.s1_blocks + 1) * 512 + 8 * BEAT_BYTES, 1, 3400);
+    model.read_beat(4, 2'b10);
+    expect_true("beat after the window flags nothing", !block.group_error.exists(3));
+    expect_equal("beat after the window counted", model.counter("S1_READ_FAILED_OUTSIDE"), 1);
+    model.read_request(5, S1_BASE + (longint'(3 * subbands) * cfg.s1_blocks + 1) * 512 + 7 * BEAT_BYTES, 1, 3500);
+    model.read_beat(5, 2'b10);
+    expect_true("last beat of the window fails the group", block.group_error.exists(3));
+
     // A fault on any hit sets the flag of its cluster and of the whole release
     clu = new(8, 16, 16384);
     seq_number = 0;
@@ -1495,6 +1505,65 @@ module tb_model_selftest;
     expect_equal("failed record caught", model.errors, errors_before + 1);
   endtask
 
+  // Tiles of fills only are neither written nor read, and stage 1 sums them as zeros
+  task automatic test_empty_tiles();
+    chl_model_cfg cfg;
+    chl_ref_model model;
+    chl_block block;
+    int errors_before;
+    int differ;
+
+    cfg = new(CHANNELS, COARSE);
+    cfg.tm_base = TM_BASE;
+    cfg.s1_base = S1_BASE;
+    cfg.cand_base = CAND_BASE;
+    foreach (cfg.k1[c]) cfg.k1[c] = 16'(c % 32 * 256);
+    foreach (cfg.dmc[d]) cfg.dmc[d] = 16'(d * 256);
+    model = new(cfg);
+    model.enable();
+
+    // Data in spectra 0 to 19, then a jump that leaves the rest of block 0 to fills
+    for (int s = 0; s < 20; s++) begin
+      send(model, s, 0);
+      send(model, s, 1);
+    end
+    send(model, 300, 0);
+    expect_equal("empty tile blocks", model.blocks_made, 1);
+    expect_equal("empty tiles of block 0 and the first of block 1", model.counter("EMPTY_TILES"), 8);
+    expect_equal("tiles to write", model.tm_pending.size(), 1);
+    block = model.blocks[0];
+    expect_true("tile 0 holds data", !block.tiles[0].empty);
+    expect_true("tile 1 empty", block.tiles[1].empty && !block.tiles[1].failed);
+
+    // A write or a stage-1 read of an empty tile is reported
+    errors_before = model.errors;
+    $display("selftest: a write of an empty tile follows and must be reported");
+    model.axi_write(TM_BASE + (CHANNELS + 3) * BEAT_BYTES, '0, 0);
+    expect_equal("empty tile write caught", model.errors, errors_before + 1);
+    model.read_request(0, TM_BASE + 5 * BEAT_BYTES, 1, 10);
+    model.read_beat(0, 2'b00);
+    expect_equal("tile 0 read", model.errors, errors_before + 1);
+    $display("selftest: a read of an empty tile follows and must be reported");
+    model.read_request(1, TM_BASE + (2 * CHANNELS + 5) * BEAT_BYTES, 1, 20);
+    model.read_beat(1, 2'b00);
+    expect_equal("empty tile read caught", model.errors, errors_before + 2);
+
+    // Sums of subband 1 at coarse DM 3 from tile 0 alone
+    model.stage1(block);
+    differ = 0;
+    for (int t = 0; t < 256; t++) begin
+      int expected;
+      expected = 0;
+      for (int c = 32; c < 64; c++) begin
+        int i;
+        i = t - cfg.delta1(c, 3);
+        if (i >= 0 && i < 32) expected += $signed(block.tiles[0].data[c*32+i]);
+      end
+      if (block.s1[(3 * CHANNELS / 32 + 1) * 256 + t] != shortint'(expected)) differ++;
+    end
+    expect_equal("sums with empty tiles as zeros", differ, 0);
+  endtask
+
   // Pacing releases during an outage, ring-full and trigger drops
   task automatic test_pacing_and_rings();
     chl_model_cfg cfg;
@@ -1508,15 +1577,18 @@ module tb_model_selftest;
     cfg.spectrum_period = 2100;
     model = new(cfg);
     model.enable();
-    for (int s = 0; s < 20; s++) begin
+
+    // Send too few spectra for the tile statistic, so every channel of tile 0 is masked and its beats are 0
+    for (int s = 0; s < 12; s++) begin
       send(model, s, 0);
       send(model, s, 1);
     end
-    expect_equal("released before outage", model.released, 20);
-    model.axi_write(TM_BASE + (CHANNELS + 3) * BEAT_BYTES, '0, 0);
+    expect_equal("released before outage", model.released, 12);
+    model.axi_write(TM_BASE + 3 * BEAT_BYTES, '0, 0);
     expect_equal("paced tile checked", model.errors, 0);
-    expect_equal("paced release", model.released, 64);
-    expect_equal("paced fills", model.counter("MISSING"), 44);
+    expect_equal("paced release", model.released, 32);
+    expect_equal("paced fills", model.counter("MISSING"), 20);
+    expect_equal("masked tile is not empty", model.counter("EMPTY_TILES"), 0);
 
     // Six records, a ring of four and a host that has read nothing
     for (int k = 0; k < 6; k++)
@@ -1575,6 +1647,7 @@ module tb_model_selftest;
     test_pacing_steps();
     if (CHANNELS == 256 && COARSE == 8) test_generated_tables();
     test_pacing_and_rings();
+    test_empty_tiles();
     test_read_errors();
     test_quarantine();
     test_failed_slot();
