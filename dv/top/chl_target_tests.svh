@@ -223,6 +223,30 @@ task automatic target_rate();
   detach_model(1);
 endtask
 
+// Full rate with every tier disabled, as after reset
+task automatic target_rate_base();
+  bit ready;
+
+  target_prepare(ready);
+  if (!ready) return;
+  apply_reset(8);
+  configure();
+  $display("[%0d] tb: rate run without tiers, %0d spectra at %0d cycles each, TM_TILES %0d, read latency %0d to %0d cycles",
+           cycle, TARGET_RATE_SPECTRA, source_period, settings.tm_tiles, u_mem.latency_min, u_mem.latency_max);
+
+  start_stream();
+  target_send(0, TARGET_RATE_SPECTRA);
+  stop_stream();
+
+  check_delivery(0);
+  expect_counter(EV_MISSING, 0);
+  expect_counter(EV_INCOMPLETE, 0);
+  expect_counter(EV_DUPLICATE, 0);
+  expect_counter(EV_STALE, 0);
+  expect_counter(EV_TIMEOUT, 0);
+  detach_model(1);
+endtask
+
 task automatic target_detect();
   int last_block = TARGET_DETECT_BLOCKS - 2;
   int min_snr_x10 = 130;
@@ -401,6 +425,7 @@ task automatic run_target_test(string name, output bit known);
   known = 1'b1;
   case (name)
     "target_rate": target_rate();
+    "target_rate_base": target_rate_base();
     "target_detect": target_detect();
     "target_latency": target_latency();
     default: known = 1'b0;

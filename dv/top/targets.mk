@@ -18,10 +18,10 @@ else
 $(error TARGET_SIMULATOR must be vl or sim)
 endif
 
-.PHONY: targets target-rate target-detect target-latency target-bright target-bright-alpha12 tier-targets \
-	target-tier-detect target-tier-latency tier-check-rate tier-check-detect tier-check-latency
+.PHONY: targets target-rate target-rate-base target-detect target-latency target-bright target-bright-alpha12 tier-targets \
+	target-tier-detect target-tier-latency tier-check-rate tier-check-detect tier-check-latency input-rate target-restart
 
-targets: target-rate target-detect target-latency target-bright
+targets: target-rate target-rate-base target-detect target-latency target-bright
 
 $(TARGET_SIM): $(HDL_SOURCES)
 	@mkdir -p $(@D)
@@ -34,6 +34,11 @@ $(TARGET_SIM): $(HDL_SOURCES)
 target-rate: $(TARGET_DEP)
 	@mkdir -p $(TARGET_BUILD)
 	set -o pipefail; $(TARGET_RUN) +test=target_rate +max_cycles=6000000 | tee $(TARGET_BUILD)/rate.log
+
+# The same 2,048 spectra with every tier disabled, as after reset
+target-rate-base: $(TARGET_DEP)
+	@mkdir -p $(TARGET_BUILD)
+	set -o pipefail; $(TARGET_RUN) +test=target_rate_base +max_cycles=6000000 | tee $(TARGET_BUILD)/rate_base.log
 
 # 64 blocks at 1,100 cycles per spectrum, then the float model on the dump
 #
@@ -130,3 +135,32 @@ tier-check-latency: | $(BUILD)/vl/top/sim
 	@mkdir -p $(TIER_CHECK_DIR)
 	set -o pipefail; $(BUILD)/vl/top/sim $(TIER_CHECK_FLAGS) +test=target_tier_latency +max_cycles=12000000 \
 		| tee $(TIER_CHECK_DIR)/latency.log
+
+# ---------------------------------------------------------------- input rate
+# Shortest sustained spectrum period, longest burst at the port's beat rate and the shortest jump that
+# overflows, with single-packet spectra and a memory that never stalls, at both sizes in the simulator
+INPUT_RATE_DIR := $(BUILD)/input_rate
+
+input-rate:
+	@mkdir -p $(INPUT_RATE_DIR)
+	set -o pipefail; $(call sim_run,$(SIM_LIST) -f $(TOP_TB_LIST),tb,$(SEED),$(REDUCED),+test=input_rate \
+		+max_cycles=40000000) | tee $(INPUT_RATE_DIR)/reduced.log
+	set -o pipefail; $(call sim_run,$(SIM_LIST) -f $(TOP_TB_LIST),tb,$(SEED),$(FULL),+test=input_rate \
+		+tables=$(TARGET_TABLES) +max_cycles=200000000) | tee $(INPUT_RATE_DIR)/full.log
+
+# ---------------------------------------------------------------- restart fills
+# A restart near a block end with SPECTRUM_PERIOD 0 and 2,306, then an input outage of 770 spectra with the
+# resume at the live index, each with single-packet spectra every 2,097 cycles and no packet lost to overflow
+RESTART_PACING := 0 2306
+
+target-restart: $(TARGET_DEP)
+	@mkdir -p $(TARGET_BUILD)
+	@status=0; for pacing in $(RESTART_PACING); do \
+		echo "targets: restart_fill at full size, SPECTRUM_PERIOD $$pacing"; \
+		set -o pipefail; $(TARGET_RUN) +test=restart_fill +spectrum_period=$$pacing +max_cycles=6000000 \
+			| tee $(TARGET_BUILD)/restart_$$pacing.log || status=1; \
+	done; \
+	echo "targets: outage_fill at full size"; \
+	set -o pipefail; $(TARGET_RUN) +test=outage_fill +max_cycles=8000000 \
+		| tee $(TARGET_BUILD)/outage_fill.log || status=1; \
+	echo "targets: restart and outage runs ended with status $$status"; exit $$status

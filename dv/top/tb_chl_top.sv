@@ -572,13 +572,15 @@ module tb;
   `include "chl_tier_target_tests.svh"
   `include "chl_tier_storm_tests.svh"
   `include "chl_tier_edge_tests.svh"
+  `include "chl_rate_tests.svh"
+  `include "chl_fault_tests.svh"
 
   // Test groups
   //
   // Each group runs from an initial block of its own, because Verilator builds an initial block and
   // every task it calls as one C++ function, and one function with all the tests inlined takes a
   // single compiler process far longer than the same code split over the groups.
-  localparam int NUM_GROUPS = 17;
+  localparam int NUM_GROUPS = 19;
   int group_go = -1;
   bit group_known[NUM_GROUPS];
   bit group_done[NUM_GROUPS];
@@ -618,6 +620,8 @@ module tb;
   `CHL_TEST_GROUP(14, run_tier_target_test)
   `CHL_TEST_GROUP(15, run_tier_storm_test)
   `CHL_TEST_GROUP(16, run_tier_edge_test)
+  `CHL_TEST_GROUP(17, run_rate_test)
+  `CHL_TEST_GROUP(18, run_fault_test)
 
 `undef CHL_TEST_GROUP
 `undef CHL_TEST_CASE
