@@ -460,6 +460,56 @@ Findings
        of the top fails on any path not in the list of allowed port-to-port
        paths, which holds the three reset qualifications with their reason.
      - ``make synth``, ``make synth-reduced``.
+   * - After a restart, or when the input resumed after an outage without the
+       pacing clock, the corner turn wrote every tile of fills to memory
+       before it took the next. Under the loaded memory of the full-rate
+       target a tile took about 4,096 cycles, while the reorder window holds
+       about 15 spectra. At full size a restart dropped 16 packets and a
+       770-spectrum outage 24, and at the reduced size a stream start at
+       block offset 232 at one spectrum per 154 cycles dropped 77.
+     - high
+     - A tile whose 32 spectra are all masked is empty. It takes its tile
+       slot but is not written, and stage 1 reads it as zeros without reading
+       the ring, as it does a failed tile but without the fault. With no tier
+       held it is released in the cycle after its claim.
+     - Unit ``ctt`` (fill tiles behind a written tile under a slow memory,
+       timed fill tiles, fill tiles with tiers while memory takes no data);
+       unit ``seq`` (blocks of fills); tops ``restart_fill``,
+       ``outage_fill``; ``make target-restart``.
+   * - A stage-1 write response that came after 16 later runs was credited
+       to a new run, because run slots were reused in turn. The late run was
+       never reported, so its slot was not poisoned after a failure, a bound
+       assertion failed, and after 15 such responses stage 1 kept one run in
+       flight.
+     - high
+     - Each run slot has a busy bit, and a new run takes the lowest free
+       slot. The corner turn, the output, the tier unit, the stage-2 loads
+       and the memory engine were read for the same cause, and none reuses a
+       tag while a response for it can still arrive. Stage 2's checker now
+       asserts that no tag is reused while a beat of its load is due.
+     - Unit ``sb1`` (a response held 3,000 cycles, a burst failed after
+       3,000 cycles, three held responses in one pass); tops
+       ``s1_late_write``, ``s1_write_timeout``.
+   * - Stage 2 read 25 beats for every window, so a window that starts on a
+       beat boundary read one beat past its end, and an error on that beat
+       flagged all 16 trials of the coarse group.
+     - medium
+     - Stage 2 requests exactly the beats that hold the window, in the base
+       and the tier passes.
+     - Unit ``sb2`` (errors after and at the end of aligned windows, base and
+       tier 1); top ``s2_window_edge``.
+   * - The register block's checker required a stable ``PWDATA`` during the
+       wait states of a read, which APB does not ask.
+     - low
+     - Only writes must hold ``PWDATA``.
+     - Unit ``csr`` (reads with ``PWDATA`` changing in every access cycle);
+       top ``apb_read_wait``.
+   * - The specification stated no input rate, and its overflow rule did not
+       hold for single-packet spectra at 40% of the port's beat rate.
+     - medium
+     - The reorder window states the measured sustained spectrum period and
+       the longest burst at each size, and the overflow rule within them.
+     - ``make input-rate``.
 
 Downsampling tiers
 ------------------
@@ -1322,8 +1372,10 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   block, so ``tail_port_shared`` restates it. ``tail_write_apart`` checks the
   timing that makes it unneeded.
 
-* Stage 2 reads stage-1 beats that its windows do not use (the slot one block
-  ahead for low-delay groups). An error on such a beat still flags the group.
+* In a subband whose top delay is below 128, the window of 384 sums reaches
+  past ``I + 255`` into the slot of the next block, whose sums no sample
+  uses. Stage 2 reads them as part of the window, so an error on such a beat
+  still flags the group, while a poisoned slot there does not.
 
 * At full size with the narrow tables that the stream tests generate, pulses
   in neighbouring DM trials merge into one cluster. The full-size targets use
@@ -1359,8 +1411,9 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   the same slot, which needs a write response held back for a whole pass, the
   later part's failure is lost.
 
-* As in the base, stage 2 reads beats of a tier window that no sample uses,
-  and an error on such a beat flags the group.
+* As in the base, a tier window reaches past ``J + L - 1`` by ``128 - topk``
+  sums in a subband whose top delay is below 128. No sample uses them, but an
+  error on their beats flags the group.
 
 * The tier mask rings of stage 2 (99 words of 272 bits) fill six 256 x 48
   macros, about a third of their bits.

@@ -31,7 +31,9 @@ SystemVerilog for one 64 MHz clock, with IHP SG13G2 as the reference flow.
   static channel mask, a kurtosis-type tile statistic, a zero-DM impulse test
   and reseeding, with signed 8-bit output.
 - A corner turn through 32 skewed banks, double-buffered 1,024 x 32 tiles, with
-  tile and spectrum masks applied at readout.
+  tile and spectrum masks applied at readout. A tile whose spectra are all
+  masked is passed on without a memory write, so the fills of a restart or an
+  outage never hold up the input.
 - An AXI4 master (256 bits, 40-bit addresses, 16 reads and 8 writes
   outstanding, bursts of up to 8 beats) serving three rings, with priority
   arbitration and a starvation bound, ID tracking and reordering, error
@@ -129,7 +131,9 @@ runs the same steps without the installation and the summary.
 | `make coverage` | Line and branch coverage per RTL file in Verilator against 90%, and every cover point of the test plan hit or waived with its reason, from the data of `make test` (runs that are missing are run), report in `build/coverage/` |
 | `make mutants` | The mutation table (`dv/mutants/mutants.txt`) against each unit test |
 | `make cycles` | Compute cycles per block of both dedispersion stages at full size |
-| `make target-rate`, `make target-detect`, `make target-latency` | The customer's targets at full size (long runs, outside CI) |
+| `make target-rate`, `make target-rate-base`, `make target-detect`, `make target-latency` | The customer's targets at full size (long runs, outside CI) |
+| `make target-restart` | A restart near a block end, with and without the pacing clock, and an outage of 770 spectra, at the full rate and full size, with no packet lost to overflow (long run, outside CI) |
+| `make input-rate` | The shortest sustained spectrum period, the longest burst and the shortest overflowing jump at both sizes, with a memory that never stalls (long run, outside CI) |
 | `make target-tier-detect`, `make target-tier-latency` | The tier targets at full size: 30 pulses in each tier's DM range with the impairments of `target-detect`, judged by the floating-point model per tier, and the latency of base and tier records; `make target-rate` runs with every tier enabled (long runs, outside CI) |
 | `make tier-check-rate`, `make tier-check-detect`, `make tier-check-latency` | Reduced-size tries of the three tier target tests, which show that each runs and checks what it says and give no target figure |
 | `make target-bright` | S/N 100 pulses at three DMs and the two storm tests at full size (long run, outside CI) |
@@ -340,28 +344,30 @@ not again, and every other figure was measured on the design as it stands.
 
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
-| Full rate at 32.768 µs over 2,048 spectra, read latency 0.5 to 2 µs, half the AXI ready cycles withheld | no overflow, no dropped spectrum | `OVERFLOW` 0, `MISSING` 0, every check of the reference model met (11,531,287 checks, 0 mismatches), on the RTL of the veto span with its sweep bound, before the tiers were wired in | `make target-rate` |
-| Detection of 100 dispersed pulses of float S/N 10 or more over 64 blocks, with RFI, impulses, loss, duplication and reordering | at least 95 found | 97 of 100 found within one DM trial, one width and 5% of the float S/N, and 0 mismatches in 92,490,042 reference-model checks, on the RTL as it stands with every tier disabled, in the simulator. The Verilator run on the RTL of the veto span, before the tiers were wired in, gave the same figures | `make target-detect TARGET_SIMULATOR=sim` |
-| Candidates above 8 sigma matching no pulse, same run | at most 2 | 0, and no veto, on the same RTL in both runs | `make target-detect TARGET_SIMULATOR=sim` |
-| Candidate and trigger latency from the pulse's lowest-frequency end | within 1,280 spectra | worst 667 spectra over eight pulses, for the 64-sample pulse at S/N 100, on the RTL as it stands with every tier disabled, in the simulator (0 mismatches in 37,562,800 reference-model checks). The Verilator run on the RTL of the veto span, before the tiers were wired in, gave 672 spectra with the same check count | `make target-latency TARGET_SIMULATOR=sim` |
-| One candidate for a 64-sample pulse at S/N 100, and no other record in its sweep | one record | not met: the pulse is found once at S/N 99.1, and three records of S/N 6.1 to 6.9 lie in its sweep ahead of it (nine at 1.0), in both runs | `make target-latency TARGET_SIMULATOR=sim` |
-| One candidate for each of three S/N 100 pulses, and a storm veto for a block of three times the noise and for 200 broadband impulses | one record per pulse, one veto per storm | not met for `bright_dm`, met for both storms: both storms pass on the RTL of the veto span with its sweep bound, before the tiers were wired in. The tripled noise gives one veto, 17 span hits and the pulse at S/N 10.73 (float 10.70), and the impulses give one veto, 234,788 span hits and the S/N 12 pulse at its own DM trial (S/N 13.61, float 13.57), with no unmatched candidate above 8 sigma and 0 mismatches in 59,212,131 and 59,630,290 reference-model checks. `bright_dm` on the same RTL finds each pulse once (S/N 62.4 to 68.0) with five more records of S/N 6.2 to 6.6 and no veto, as before the veto span (14 more at 1.0), with 0 mismatches in 154,599,720 reference-model checks. The three runs on the RTL as it stands with every tier disabled, in the simulator, gave the same records, vetoes, span counts and check counts | `make target-bright`, `make target-bright TARGET_SIMULATOR=sim` |
+| Full rate at 32.768 µs over 2,048 spectra, read latency 0.5 to 2 µs, half the AXI ready cycles withheld | no overflow, no dropped spectrum | met with every tier disabled, seed 1, in the simulator: `OVERFLOW` 0, `MISSING` 0, no incomplete, duplicate, stale or timed-out spectrum, and 0 mismatches in 11,528,494 reference-model checks (13,426,938 checks in all) | `make target-rate-base TARGET_SIMULATOR=sim` |
+| A restart near a block end, with `SPECTRUM_PERIOD` 0 and 2,306, and an outage of 770 spectra without the pacing clock, each at the full rate with the memory of the full-rate target | no packet lost to overflow | met, seed 1, in the simulator: `OVERFLOW` 0 in all three runs, with 0 mismatches in 7,094,724, 7,094,724 and 9,945,742 reference-model checks | `make target-restart TARGET_SIMULATOR=sim` |
+| Input rate with single-packet spectra and a memory that never stalls | stated in the specification | shortest sustained period 130 cycles per spectrum and longest burst 21 spectra at 256 channels, 1,035 cycles and 20 spectra at 1,024 channels, seed 1 | `make input-rate` |
+| Detection of 100 dispersed pulses of float S/N 10 or more over 64 blocks, with RFI, impulses, loss, duplication and reordering | at least 95 found | met: 97 of 100 found within one DM trial, one width and 5% of the float S/N, seed 1, in the simulator, with 0 mismatches in 92,467,611 reference-model checks. The three misses are width-64 pulses, each with a record two to six DM trials away | `make target-detect TARGET_SIMULATOR=sim` |
+| Candidates above 8 sigma matching no pulse, same run | at most 2 | met: 0, and no veto | `make target-detect TARGET_SIMULATOR=sim` |
+| Candidate and trigger latency from the pulse's lowest-frequency end | within 1,280 spectra | met: worst 667 spectra over eight pulses, for the 64-sample pulse at S/N 100, seed 1, in the simulator, with 0 mismatches in 37,553,700 reference-model checks | `make target-latency TARGET_SIMULATOR=sim` |
+| One candidate for a 64-sample pulse at S/N 100, and no other record in its sweep | one record | not met: the pulse is found once at S/N 99.1, and three records of S/N 6.1 to 6.9 lie in its sweep ahead of it (nine at 1.0), in the same run, which therefore fails | `make target-latency TARGET_SIMULATOR=sim` |
+| One candidate for each of three S/N 100 pulses, and a storm veto for a block of three times the noise and for 200 broadband impulses | one record per pulse, one veto per storm | not met for `bright_dm`, met for both storms, seed 1, in the simulator. `bright_dm` finds each pulse once (S/N 67.97, 64.54 and 62.42) with five more records of S/N 6.19 to 6.55 in their sweeps and no veto (14 more at 1.0), with 0 mismatches in 154,562,192 reference-model checks. `storm_sigma` gives one veto, 17 span hits and the S/N 12 pulse at its own DM trial at S/N 10.73 (0 mismatches in 59,197,763 checks), and `storm_impulse` one veto, 234,788 span hits and the pulse at S/N 13.61 (0 mismatches in 59,615,922 checks), neither with an unmatched candidate above S/N 8 | `make target-bright TARGET_SIMULATOR=sim` |
 | One candidate for the S/N 100 pulse of `bright` at `ALPHA_SHIFT` 12 | one record | 1.0: not met at full size (25 more records of its sweep); top `bright_alpha12` gives the one record at the reduced size | `make target-bright-alpha12` |
 | Stage 1 compute cycles per block | 262,144 | 262,144 (263,013 from start to done, with the table words registered beside the delay multiplier) | `make cycles` |
-| Stage 2 compute cycles per block | 262,144 | 262,144 (263,146 from start to done) | `make cycles` |
-| Synthesis, slow corner | 64 MHz | 666,509 cells (116,780 registers), 34.38 mm², clock met by 0.06 ns on the layout estimate, on the RTL as it stands, on the normalizer's lane square. The run before the timing changes of stage 1, the register block, clustering and the boxcar search gave 671,963 cells (116,278 registers, 221 SRAM macros), 34.40 mm² and 0.08 ns. Before the strobe change the run gave 670,630 cells (116,272 registers) and 34.39 mm², and before the wiring 559,028 cells (102,234 registers), 28.45 mm² and 0.03 ns. The only port-to-port paths are the three from `rst_n` to `s_axis_tready`, `m_axi_rready` and `m_axi_bready` that `syn/port_paths_allowed.txt` allows as the reset qualification, checked from every input port | `make synth` |
+| Stage 2 compute cycles per block | 262,144 | 262,144 (263,145 from start to done) | `make cycles` |
+| Synthesis, slow corner | 64 MHz | met: 665,375 cells (116,821 registers), 34.37 mm², clock met by 0.02 ns on the layout estimate, on ingest's classifier path. The only port-to-port paths are the three from `rst_n` to `s_axis_tready`, `m_axi_rready` and `m_axi_bready` that `syn/port_paths_allowed.txt` allows as the reset qualification, checked from every input port | `make synth` |
 | Stage 1, worst block with every tier (base pass and tier passes 1 to 3, each from start to done) | within the block time of 536,832 cycles | 396,110 cycles (73.8%): 263,013, 66,285, 33,419 and 33,393 | `make cycles` |
-| Stage 2, worst block with every tier | within the block time of 536,832 cycles | 478,371 cycles (89.1%): 263,146, 99,145, 66,260 and 49,820 | `make cycles` |
-| Full rate over 2,048 spectra with every tier enabled on the default tier tables | no overflow, no dropped spectrum, one pass of every tier per block | met on the RTL as it stands, seed 1: 5,096,791 cycles, `OVERFLOW` 0, `MISSING` 0, no incomplete, duplicate, stale or timed-out spectrum, 8 passes of each tier for 8 base blocks, and 17,545,048 checks with 0 failed, of which 13,632,565 are the reference model's and its tier checker's. The run before, which failed only because the target did not give the memory model the tier rings as places for partial beats, is in the known issues | `make target-rate` |
+| Stage 2, worst block with every tier | within the block time of 536,832 cycles | 478,383 cycles (89.1%): 263,145, 99,146, 66,268 and 49,824 | `make cycles` |
+| Full rate over 2,048 spectra with every tier enabled on the default tier tables | no overflow, no dropped spectrum, one pass of every tier per block | met, seed 1, in the simulator: `OVERFLOW` 0, `MISSING` 0, no incomplete, duplicate, stale or timed-out spectrum, 8 passes of each tier for 8 base blocks, and 17,532,055 checks with 0 failed, of which 13,725,555 are the reference model's and its tier checker's | `make target-rate TARGET_SIMULATOR=sim` |
 | Tier detection: 30 pulses of float S/N 10 or more in each tier's DM range, with the impairments of `target-detect` | at least 95% found in each tier, at most 2 unmatched candidates above 8 sigma | not met in tier 1, seed 1, in the simulator: 28 of 30 found in tier 1 (29 needed), 29 of 30 in tier 2 and 30 of 30 in tier 3, within one DM trial, one width and 5% of the float S/N, with 1 unmatched candidate above S/N 8 and no veto. The three misses are wide pulses (128 and 256 spectra) found two or three DM trials away at about their float S/N. The run of 344 blocks (185,474,877 cycles) took 95 minutes, with 0 mismatches in 592,686,532 checks of the reference model and its tier checker, on the RTL before the timing changes of this release (known issues) | `make target-tier-detect TARGET_SIMULATOR=sim` |
 | Latency of base and tier records, with a tier pulse at a block start and at a block end in each tier | within 1,280 spectra | met, seed 1, in the simulator: worst 678 spectra, for the width-64 pulse of tier 3. The seven pulses (one base, two in each tier) each give one record and one trigger, at 447 to 678 spectra after their lowest-frequency end, in their own tier and at their own DM trial. The run of 170 blocks (92,063,564 cycles) took 51 minutes, with 0 mismatches in 292,847,598 checks of the reference model and its tier checker, on the RTL before the timing changes of this release. One more record, of S/N 6.01 in base trial 814, lies near no pulse | `make target-tier-latency TARGET_SIMULATOR=sim` |
-| Synthesis of clustering with its tier passes, slow corner | 64 MHz | 134,946 cells (20,586 registers), clock met by 0.16 ns on the layout estimate; 114,119 cells and 0.92 ns before the tier passes, and 121,845 cells before the split of clustering | `make synth-unit UNIT=clu` |
-| Synthesis of stage 1 and of the register block, each in its own unit run at both sizes, slow corner | 64 MHz with 1 ns to spare | met. Stage 1 (`chl_sb1_unit`): 1.82 ns on the timing of the netlist and 4.56 ns on the layout estimate at full size (49,209 cells), 2.07 and 4.52 ns at the reduced size (48,943 cells), against -2.36 and 1.04 ns (49,078 cells) and -2.74 and 0.78 ns (48,498 cells) before the delay multiply and the gap clamp were pipelined. Register block (`chl_csr_unit`): 2.96 and 1.20 ns at full size (79,487 cells), 4.12 and 2.48 ns at the reduced size (68,477 cells), against 1.32 and 0.29 ns (78,343 cells) and 2.13 and 1.63 ns (67,994 cells) before the read select and the counter reset were registered. No port-to-port path is reported in either unit. The top-level syntheses were not rerun with this RTL | `make synth-unit UNIT=sb1`, `make synth-unit UNIT=csr`, each also with `SYN_UNIT_PARAMS="NUM_CHANNELS=256 NUM_COARSE=8"` |
-| Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 1.51 ns on the layout estimate (1,213,798 cells, 241,552 registers, 30.16 mm²) on the RTL as it stands, after the timing changes of stage 1, the register block, clustering and the boxcar search, on the path from the memory engine's write splitter into stage 1's pending-acknowledgement count, with ingest's drain path next at about -0.82 ns. The best run, on the RTL before those changes, missed by 1.22 ns on ingest's classification path (known issues); port-to-port paths as at full size | `make synth-reduced` |
-| Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | all twelve units routed with no DRC, worst setup +1.27 ns (`chl_csr`) and worst hold +0.32 ns (`chl_ctt`) over both corners, on the RTL as it stands: stage 1, stage 2, the boxcar search, the normalizer and the register block inside wrappers that build their table reads at the widths of `chl_top`, ingest, the register block and the boxcar search after their split, stage 2 and the sequencer after their shared window and descriptor, the memory engine with its idle write strobes at zero, and the tier unit, clustering, the corner turn and the output on their tier changes | `make pnr` |
-| Equivalence of each routed unit | proved | all twelve routed units proved equal to their RTL through the synthesized netlist (both jobs of `make equiv`), on the same RTL as the layout row; stage 2 and the register block, which gave no answer before their wrappers, in 66 s and 146 s, and clustering's routed netlist for the first time | `make equiv` |
+| Synthesis of clustering with its tier passes, slow corner | 64 MHz | met: 133,902 cells, clock met by 1.65 ns on the layout estimate | `make synth-unit UNIT=clu` |
+| Synthesis of stage 1 and of the register block, each in its own unit run, slow corner | 64 MHz with 1 ns to spare | met at full size. Stage 1 (`chl_sb1_unit`): 4.01 ns on the layout estimate (49,363 cells) with its free run slots, whose reduced-size unit run was not repeated. Register block (`chl_csr_unit`): 2.96 ns on the timing of the netlist and 1.20 ns on the layout estimate at full size (79,487 cells), 4.12 and 2.48 ns at the reduced size (68,477 cells) | `make synth-unit UNIT=sb1`, `make synth-unit UNIT=csr`, each also with `SYN_UNIT_PARAMS="NUM_CHANNELS=256 NUM_COARSE=8"` |
+| Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 0.85 ns on the layout estimate (1,211,747 cells, 241,592 registers, 30.16 mm²), on ingest's drain path from `newest` into `drain_invalid`; port-to-port paths as at full size (known issues) | `make synth-reduced` |
+| Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | met: all twelve units routed with no DRC, worst setup +0.98 ns (`chl_sb2`) and worst hold +0.30 ns (`chl_ctt`) over both corners. The corner turn, the sequencer, stage 1 and stage 2 were laid out again on their latest fixes, and the other eight units have not changed since their layout | `make pnr` |
+| Equivalence of each routed unit | proved | all twelve routed units proved equal to their RTL through the synthesized netlist (both jobs of `make equiv`), on the same RTL as the layout row | `make equiv` |
 | Equivalence of the refactored units with their RTL before the change | proved | proved at the reduced size for all six units: the register block, ingest, the sequencer and both stage-2 masked-fraction modules by the equivalence checker, the boxcar search by the Yosys miter with ABC (`dprove` 1,331 s, `dsec` 223 s) after the checker gave no answer; at full size ingest (990 s) and the register block (1,168 s) by the checker and the boxcar search by the miter (`dsec` 51 s) | `make split-equiv` |
-| Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | met on the netlist of `make synth` above, after the timing changes: every control output is known in the 256 cycles after reset (`gate-xreset` 1 passed, 0 failed), and `gate-test` passes every register, table, host and memory check (44,910 passed, 0 failed), with 512 packets counted and 2,048 time-major beats written. The netlist before the timing changes gave the same figures. Before the write strobes were held at 0 while idle, bits 7 to 0 of `m_axi_wstrb` were unknown after reset on the netlist with the tiers, and both runs failed on them alone (0 passed and 2 failed, and 44,909 passed and 2 failed) | `make gate-xreset`, `make gate-test` |
+| Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | met on the netlist of `make synth` above: every control output is known in the 256 cycles after reset (`gate-xreset` 1 passed, 0 failed), and `gate-test` passes every register, table, host and memory check (44,910 passed, 0 failed) | `make gate-xreset`, `make gate-test` |
 | Line and branch coverage per RTL file | 90% | met on the tree as it stands, on the data of the 14 unit testbenches and all 51 top-level Verilator runs of `make test`: every measured RTL file passes, 51 files, lines from 94.2% (`chl_mem_addr`) and branches from 92.5% (`chl_norm_lane`) to 100%. Interfaces, packages and assignment-only files are excluded for stated reasons (`dv/coverage/exclusions.txt`) | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 306 points, 305 hit and 1 waived with its reason, on the same data | `make coverage` |
 | Mutants caught | 30, at most two waived | 128 of 128 rows passed: 124 killed by their unit tests, `m043` and `m041` proved equivalent (`formal/sb2_clamp`, `formal/seq_gap`), and `m002` and `m028` waived with their reasons (`dv/mutants/mutants.txt`) | `make mutants` |
