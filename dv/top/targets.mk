@@ -19,7 +19,7 @@ $(error TARGET_SIMULATOR must be vl or sim)
 endif
 
 .PHONY: targets target-rate target-rate-base target-detect target-latency target-bright target-bright-alpha12 tier-targets \
-	target-tier-detect target-tier-latency tier-check-rate tier-check-detect tier-check-latency input-rate target-restart
+	target-tier-detect target-tier-latency tier-check-rate tier-check-detect tier-check-latency input-rate target-restart restart-rate
 
 targets: target-rate target-rate-base target-detect target-latency target-bright
 
@@ -164,3 +164,29 @@ target-restart: $(TARGET_DEP)
 	set -o pipefail; $(TARGET_RUN) +test=outage_fill +max_cycles=8000000 \
 		| tee $(TARGET_BUILD)/outage_fill.log || status=1; \
 	echo "targets: restart and outage runs ended with status $$status"; exit $$status
+
+# The shortest spectrum periods at which restart_fill and outage_fill lose no packet, at both sizes. Override a
+# period to try another, for example RESTART_PERIOD_REDUCED=240.
+RESTART_PERIOD_REDUCED ?= 246
+OUTAGE_PERIOD_REDUCED ?= 350
+RESTART_PERIOD_FULL ?= 1134
+OUTAGE_PERIOD_FULL ?= 1566
+RESTART_RATE_DIR := $(BUILD)/restart_rate
+
+restart-rate:
+	@mkdir -p $(RESTART_RATE_DIR)
+	@status=0; \
+	for run in restart_fill:$(RESTART_PERIOD_REDUCED) outage_fill:$(OUTAGE_PERIOD_REDUCED); do \
+		test=$${run%%:*}; period=$${run##*:}; \
+		echo "restart rate: $$test at 256 channels, $$period cycles per spectrum"; \
+		set -o pipefail; $(call sim_run,$(SIM_LIST) -f $(TOP_TB_LIST),tb,$(SEED),$(REDUCED),+test=$$test \
+			+period=$$period) | tee $(RESTART_RATE_DIR)/$${test}_reduced.log || status=1; \
+	done; \
+	for run in restart_fill:$(RESTART_PERIOD_FULL) outage_fill:$(OUTAGE_PERIOD_FULL); do \
+		test=$${run%%:*}; period=$${run##*:}; \
+		echo "restart rate: $$test at 1,024 channels, $$period cycles per spectrum"; \
+		set -o pipefail; $(call sim_run,$(SIM_LIST) -f $(TOP_TB_LIST),tb,$(SEED),$(FULL),+test=$$test \
+			+period=$$period +tables=$(TARGET_TABLES) +max_cycles=8000000) | tee $(RESTART_RATE_DIR)/$${test}_full.log \
+			|| status=1; \
+	done; \
+	echo "restart rate: runs ended with status $$status"; exit $$status
