@@ -475,7 +475,9 @@ Findings
      - Unit ``ctt`` (fill tiles behind a written tile under a slow memory,
        timed fill tiles, fill tiles with tiers while memory takes no data);
        unit ``seq`` (blocks of fills); tops ``restart_fill``,
-       ``outage_fill``; ``make target-restart``.
+       ``outage_fill``; ``make target-restart``; ``make restart-rate``
+       (the shortest periods at which a restart or an outage loses no
+       packet, known issues).
    * - A stage-1 write response that came after 16 later runs was credited
        to a new run, because run slots were reused in turn. The late run was
        never reported, so its slot was not poisoned after a failure, a bound
@@ -1277,6 +1279,20 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   records (1 of 15 at 6). The reference model and the floating-point model
   give the same records, and pulse-free runs of 60 blocks give no record
   (``probe_smoke``). Smoke runs at seed 1 in ``make test``, where it passes.
+
+* A restart near a block end, or an outage without the pacing clock, still
+  overflows at spectrum periods between the sustained limit and the periods
+  that the Reorder window gives for restarts and outages (246 and 350 cycles
+  at 256 channels, 1,134 and 1,566 at 1,024 channels, ``make restart-rate``).
+  ``restart_fill`` at 154 cycles per spectrum loses 16 packets. The empty
+  tiles no longer wait for memory, but the normalizer runs a pass over every
+  channel at the end of each tile of fills (about 188 cycles a tile at 256
+  channels) and issues its ``KURTOSIS`` counts one per cycle, so once its
+  event queue has filled a tile of fills takes ``NUM_CHANNELS`` cycles. A
+  tile of data being written out when the fills arrive also holds both
+  corner-turn halves for about 900 cycles at 256 channels. Skipping the
+  tile-end pass for tiles of fills with a bulk ``KURTOSIS`` count, or a third
+  corner-turn half, would shorten these periods. Neither is done.
 
 * A cluster carried for many blocks can start further back than the 16-bit
   earliest hit time of its record, which then saturates.

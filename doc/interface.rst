@@ -291,6 +291,28 @@ sustained period. At 1,024 channels the dedispersion stages set it, at
      - 1,035 cycles
      - 20 spectra
 
+A restart near a block end, or the jump at the end of an outage without the
+pacing clock, sends up to two blocks of fills ahead of the new stream. The
+normalizer runs a pass over every channel at the end of each tile of fills to
+form its tile decisions, and issues the ``KURTOSIS`` counts of the tile one
+per cycle, so the window absorbs these fills only at longer spectrum periods.
+The second table gives the shortest periods at which no packet was lost,
+measured with the memory of the full-rate target (``make restart-rate``). At
+6 to 34 cycles less, one packet overflowed in each case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Restart near a block end
+     - Outage of 770 spectra
+   * - 256 channels
+     - 246 cycles
+     - 350 cycles
+   * - 1,024 channels
+     - 1,134 cycles
+     - 1,566 cycles
+
 Within these limits a packet in index order overflows only when memory
 back-pressure stalls the normalizer. A packet that jumps ahead overflows when
 the spectrum 16 before it has not yet been sent on, so the shortest jump that
