@@ -134,6 +134,7 @@ runs the same steps without the installation and the summary.
 | `make target-rate`, `make target-rate-base`, `make target-detect`, `make target-latency` | The customer's targets at full size (long runs, outside CI) |
 | `make target-restart` | A restart near a block end, with and without the pacing clock, and an outage of 770 spectra, at the full rate and full size, with no packet lost to overflow (long run, outside CI) |
 | `make input-rate` | The shortest sustained spectrum period, the longest burst and the shortest overflowing jump at both sizes, with a memory that never stalls (long run, outside CI) |
+| `make restart-rate` | `restart_fill` and `outage_fill` at the shortest spectrum periods that lost no packet, at both sizes (long run, outside CI) |
 | `make target-tier-detect`, `make target-tier-latency` | The tier targets at full size: 30 pulses in each tier's DM range with the impairments of `target-detect`, judged by the floating-point model per tier, and the latency of base and tier records; `make target-rate` runs with every tier enabled (long runs, outside CI) |
 | `make tier-check-rate`, `make tier-check-detect`, `make tier-check-latency` | Reduced-size tries of the three tier target tests, which show that each runs and checks what it says and give no target figure |
 | `make target-bright` | S/N 100 pulses at three DMs and the two storm tests at full size (long run, outside CI) |
@@ -347,6 +348,7 @@ not again, and every other figure was measured on the design as it stands.
 | Full rate at 32.768 µs over 2,048 spectra, read latency 0.5 to 2 µs, half the AXI ready cycles withheld | no overflow, no dropped spectrum | met with every tier disabled, seed 1, in the simulator: `OVERFLOW` 0, `MISSING` 0, no incomplete, duplicate, stale or timed-out spectrum, and 0 mismatches in 11,528,494 reference-model checks (13,426,938 checks in all) | `make target-rate-base TARGET_SIMULATOR=sim` |
 | A restart near a block end, with `SPECTRUM_PERIOD` 0 and 2,306, and an outage of 770 spectra without the pacing clock, each at the full rate with the memory of the full-rate target | no packet lost to overflow | met, seed 1, in the simulator: `OVERFLOW` 0 in all three runs, with 0 mismatches in 7,094,724, 7,094,724 and 9,945,742 reference-model checks | `make target-restart TARGET_SIMULATOR=sim` |
 | Input rate with single-packet spectra and a memory that never stalls | stated in the specification | shortest sustained period 130 cycles per spectrum and longest burst 21 spectra at 256 channels, 1,035 cycles and 20 spectra at 1,024 channels, seed 1 | `make input-rate` |
+| Shortest spectrum period at which a restart near a block end, or an outage of 770 spectra, loses no packet, with the memory of the full-rate target | stated in the specification | 246 and 350 cycles at 256 channels, 1,134 and 1,566 cycles at 1,024 channels, seed 1; 6 to 34 cycles less lost one packet in each case. Shorter than these, down to the sustained period, a restart still overflows (known issues) | `make restart-rate` |
 | Detection of 100 dispersed pulses of float S/N 10 or more over 64 blocks, with RFI, impulses, loss, duplication and reordering | at least 95 found | met: 97 of 100 found within one DM trial, one width and 5% of the float S/N, seed 1, in the simulator, with 0 mismatches in 92,467,611 reference-model checks. The three misses are width-64 pulses, each with a record two to six DM trials away | `make target-detect TARGET_SIMULATOR=sim` |
 | Candidates above 8 sigma matching no pulse, same run | at most 2 | met: 0, and no veto | `make target-detect TARGET_SIMULATOR=sim` |
 | Candidate and trigger latency from the pulse's lowest-frequency end | within 1,280 spectra | met: worst 667 spectra over eight pulses, for the 64-sample pulse at S/N 100, seed 1, in the simulator, with 0 mismatches in 37,553,700 reference-model checks | `make target-latency TARGET_SIMULATOR=sim` |
