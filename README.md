@@ -329,9 +329,10 @@ Version 1.0 of Chilwa-SPS was released with every feature of the
 requirements. This tree adds to it: APB accesses answered from registers, a
 failed time-major read flagged in stage 2, clustering that follows the
 dispersion sweep, a boxcar mean held near zero, the veto span of a storm veto
-in clustering with its sweep bound, and the downsampling tiers, which are
-built, wired in and tested at the reduced size, but not yet measured at full
-size. It is not a new release.
+in clustering with its sweep bound, the downsampling tiers, and fixes to the
+corner turn (tiles of fills pass without a memory write), stage 1 (a slow
+write response holds only its own run slot) and stage 2 (only the beats of a
+window are read). It is not a new release.
 The layout and equivalence figures of each unit, and the RTL they were run
 on, are in `tools/README.rst`. Misses and open faults are listed under Known
 issues in `doc/design_review.rst`.
