@@ -1197,20 +1197,16 @@ Each line below is a test that fails, a target that is missed, a check that
 could not be run or a weakness found by reasoning, with its reason. Test runs
 that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
 
-* ``make target-latency`` finds the 64-sample pulse of S/N 100 once, at
-  S/N 99.1 with its trigger 672 spectra after its lowest-frequency end, but
-  three records of S/N 6.1 to 6.9 in lower DM trials of its sweep (trials 287
-  to 343), 1,300 to 1,700 spectra ahead of it, are released on their own.
-  Version 1.0 released nine. Two attempts were made in this change (the sweep
-  window, then the sweep window with the time range), and the miss stays
-  listed with this best figure. A rerun with the veto span gave the same
-  records and no veto, and the reference model agreed on every one of
-  37,562,800 checks. No storm veto occurs in this run, so the sweep bound of
-  the veto span (row V8) cannot change it. The run on the RTL of the veto
-  span with its sweep bound, before the tiers were wired in, gives the same
-  twelve records, the worst latency of 672 spectra and 0 mismatches in
-  37,562,800 reference-model checks, and fails on the three records in the
-  sweep only.
+* ``make target-latency TARGET_SIMULATOR=sim``, run on the RTL as it stands,
+  finds the 64-sample pulse of S/N 100 once, at S/N 99.1, and its worst
+  latency is 667 spectra, but three records of S/N 6.1 to 6.9 in lower DM
+  trials of its sweep, 1,300 to 1,700 spectra ahead of it, are released on
+  their own, so the run fails on them alone. The reference model agreed on
+  every one of 37,553,700 checks. Version 1.0 released nine such records.
+  Two attempts were made (the sweep window, then the sweep window with the
+  time range), and the miss stays listed with this figure. No storm veto
+  occurs in this run, so the sweep bound of the veto span (row V8) cannot
+  change it.
 
 * Top ``storm_impulse`` fails at seed 1 in both simulators, with and without
   the veto span: the S/N 12 pulse of width 8 in DM trial 42, three blocks
@@ -1227,27 +1223,19 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   the clip, so the second raises no hit. ``span_double`` therefore puts a
   noise step before the impulses.
 
-* ``make target-bright`` at full size was run on the RTL of the veto span
-  with its sweep bound, before the tiers were wired in, with its tests in
-  separate runs and a dump for the floating-point model. ``storm_impulse``
-  passes. Its storm block is the only veto (183,482 hits), the blocks after
-  it absorb 234,788 span hits (``SPAN``, equal to the count on the hit
-  stream), and the third block after the storm (17,168 hits) gives one
-  candidate at DM trial 341, width 8, S/N 13.61 for the pulse in trial 341,
-  against a float S/N of 13.57. ``storm_sigma``
-  passes with one veto (197 hits), 17 span hits in the next block and the
-  pulse at DM trial 341, S/N 10.73 (float 10.70). Neither run gives a
-  candidate above S/N 8 that matches no pulse, and the reference model
-  agreed with the design on every one of 59,630,290 and 59,212,131 checks.
-  The figures of ``storm_impulse`` are those that the cluster replay had
-  predicted for the bound. The floating-point model takes the storm vetoes
-  from the reference model's list, so it does not decide the veto itself.
-  ``bright_dm``, run to its end on the same RTL, finds each S/N 100 pulse
-  once (S/N 67.97, 64.54 and 62.42) with five more records of S/N 6.19 to
-  6.55 in their sweeps and no veto, the same five as before the veto span,
-  and the reference model agreed on every one of 154,599,720 checks. The
-  test therefore fails on its count of 3 records, so the target stays missed
-  for the three S/N 100 pulses, with this figure.
+* ``make target-bright TARGET_SIMULATOR=sim``, run on the RTL as it stands
+  with each test in a run of its own, misses its target for ``bright_dm``
+  only. ``bright_dm`` finds each S/N 100 pulse once (S/N 67.97, 64.54 and
+  62.42) with five more records of S/N 6.19 to 6.55 in their sweeps and no
+  veto, and the reference model agreed on every one of 154,562,192 checks.
+  The test therefore fails on its count of 3 records. ``storm_impulse``
+  passes with one veto, 234,788 span hits (``SPAN``, equal to the count on
+  the hit stream) and the S/N 12 pulse found at its own DM trial 341 at
+  S/N 13.61, and ``storm_sigma`` with one veto (197 hits), 17 span hits and
+  the pulse at S/N 10.73. Neither gives a candidate above S/N 8 that matches
+  no pulse, and the reference model agreed on every one of 59,615,922 and
+  59,197,763 checks. The floating-point model takes the storm vetoes from
+  the reference model's list, so it does not decide the veto itself.
 
 * The sweep bound of the veto span, 2,560 samples, is set from the plateau
   of ``storm_impulse`` at full size, whose hits after the absorbing blocks
@@ -1397,17 +1385,13 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   in neighbouring DM trials merge into one cluster. The full-size targets use
   the default tables.
 
-* In ``make target-detect``, three of 100 width-64 pulses were found more than
-  one DM trial away from their true trial, because neighbouring trials give
-  nearly the same S/N for wide pulses. The run with the veto span found 97
-  of 100 (95 needed), with no unmatched candidate above S/N 8 and no veto,
-  and the reference model agreed on every one of 92,490,042 checks. Its
-  misses are the pulses in DM trial 991 (found at 997 and 993) and in trial
-  136 (found at 132). A rerun on the RTL of the veto span with its sweep
-  bound, before the tiers were wired in, gave the same figures (97 of 100,
-  no unmatched candidate above S/N 8, no veto, 0 mismatches in 92,490,042
-  checks). ``make target-rate`` passes on it with ``OVERFLOW`` and
-  ``MISSING`` 0 and 0 mismatches in 11,531,287 reference-model checks.
+* In ``make target-detect TARGET_SIMULATOR=sim``, run on the RTL as it
+  stands, three of 100 width-64 pulses are found more than one DM trial away
+  from their true trial, because neighbouring trials give nearly the same
+  S/N for wide pulses: the pulses in DM trial 991 (records at 997 and 993)
+  and in trial 136 (record at 132). The run finds 97 of 100 (95 needed), with
+  no unmatched candidate above S/N 8 and no veto, and the reference model
+  agreed on every one of 92,467,611 checks.
 
 * A full-size top-level test needs a cycle limit of about 12 million
   (``+max_cycles``), three times the default.
@@ -1586,7 +1570,12 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   116,780 registers, 34.38 mm²), on the normalizer's lane square, and the
   timing of its netlist with ideal clocks improved from -2.76 ns to
   -1.12 ns, the path from ``rst_n`` into the register block's counters being
-  gone. The reduced-size miss stays listed with its best figure of 1.22 ns.
+  gone. On the RTL as it stands, after the fixes of the corner turn, the
+  sequencer, stage 1 and stage 2, ``make synth-reduced`` misses by 0.85 ns
+  (1,211,747 cells, 241,592 registers) on ingest's drain path from
+  ``newest`` into ``drain_invalid``, and ``make synth`` meets the clock by
+  0.02 ns. The reduced-size miss stays listed with this best figure of
+  0.85 ns.
 
 * The run of ``make synth-reduced`` before the tiers were wired in missed by
   2.28 ns in the normalizer, from its lane state (``u_norm.state_q[1][139]``)
@@ -1692,36 +1681,28 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   second on the shared machine, so both targets were measured there, at
   seed 1, with ``TARGET_SIMULATOR=sim`` (the results below).
 
-* ``make target-tier-latency TARGET_SIMULATOR=sim`` passes on the RTL before
-  the timing changes of stage 1, the register block, clustering and the
-  boxcar search (see the architecture), which give the same reference-model
-  check counts in the top-level tests but were not run in this target. The
-  run of 170 blocks (92,063,564 cycles, 51 minutes of wall time) gives each
-  of its seven pulses (one base, and one at a block start and one at a block
-  end in each tier) one record and one trigger at the pulse's own tier and DM
-  trial, 447 to 678 spectra after its lowest-frequency end, against the
-  limit of 1,280. The worst is the width-64 pulse of tier 3. One more record,
-  of S/N 6.01 at base trial 814, lies near no pulse. The reference model and
-  its tier checker agreed on every one of 292,847,598 checks.
+* ``make target-tier-latency TARGET_SIMULATOR=sim`` passes on the RTL as it
+  stands. Each of its seven pulses (one base, and one at a block start and
+  one at a block end in each tier) gives one record and one trigger at its
+  own tier and DM trial, 447 to 678 spectra after its lowest-frequency end,
+  against the limit of 1,280. One more record, of S/N 6.01 at base trial
+  814, lies near no pulse. The reference model and its tier checker agreed
+  on every one of 292,772,198 checks.
 
-* ``make target-tier-detect TARGET_SIMULATOR=sim`` misses its target in tier
-  1, on the same RTL as the latency run. The run of 344 blocks (185,474,877
-  cycles, 95 minutes of wall time) places 30 pulses of float S/N 10 or more
-  in each tier's DM range with the impairments of ``make target-detect``, and
-  the reference model and its tier checker agreed on every one of 592,686,532
-  checks. It wrote 160 records (50 base, 35 tier 1, 43 tier 2 and 32 tier 3)
-  and no veto. The floating-point model then finds 28 of 30 pulses in tier 1,
-  where 29 are needed for 95%, 29 of 30 in tier 2 and 30 of 30 in tier 3,
-  with one unmatched candidate above S/N 8 (global trial 2047, S/N 11.72),
-  where two are allowed. Each of the three misses is a wide pulse found two
-  or three DM trials away from its own, at about the float S/N: the tier-1
-  pulses of 128 spectra at global trials 1119 and 1219 (found at 1121 and
-  1217) and the tier-3 pulse of 256 spectra at trial 2046 (found at 2043).
-  These are the misses of ``make target-detect``, whose width-64 pulses are
-  also found up to six trials away, because neighbouring trials give nearly
-  the same S/N for a wide pulse. This is the first measurement of the target
-  and the third attempt to run it. No change of the search was tried, and
-  the miss stays listed with this figure.
+* ``make target-tier-detect TARGET_SIMULATOR=sim``, run on the RTL as it
+  stands, misses its target in tier 1. The run of 344 blocks places 30
+  pulses of float S/N 10 or more in each tier's DM range with the impairments
+  of ``make target-detect``, and the reference model and its tier checker
+  agreed on every one of 592,533,914 checks. The floating-point model finds
+  28 of 30 pulses in tier 1, where 29 are needed for 95%, 29 of 30 in tier 2
+  and 30 of 30 in tier 3, with one unmatched candidate above S/N 8 (global
+  trial 2047, S/N 11.72), where two are allowed, and no veto. Each of the
+  three misses is a wide pulse found two or three DM trials away from its
+  own, at about the float S/N: the tier-1 pulses of 128 spectra at global
+  trials 1119 and 1219 (found at 1121 and 1217) and the tier-3 pulse of 256
+  spectra at trial 2046 (found at 2043 and 2049). These are the misses of
+  ``make target-detect``. No change of the search was tried after the
+  earlier attempts, and the miss stays listed with this figure.
 
 * Mutant ``m041`` changes the reset value of the sequencer's gap flag, which
   is loaded at a block's first tile before any descriptor takes it. An eqy

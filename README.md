@@ -362,7 +362,7 @@ not again, and every other figure was measured on the design as it stands.
 | Stage 1, worst block with every tier (base pass and tier passes 1 to 3, each from start to done) | within the block time of 536,832 cycles | 396,110 cycles (73.8%): 263,013, 66,285, 33,419 and 33,393 | `make cycles` |
 | Stage 2, worst block with every tier | within the block time of 536,832 cycles | 478,383 cycles (89.1%): 263,145, 99,146, 66,268 and 49,824 | `make cycles` |
 | Full rate over 2,048 spectra with every tier enabled on the default tier tables | no overflow, no dropped spectrum, one pass of every tier per block | met, seed 1, in the simulator: `OVERFLOW` 0, `MISSING` 0, no incomplete, duplicate, stale or timed-out spectrum, 8 passes of each tier for 8 base blocks, and 17,532,055 checks with 0 failed, of which 13,725,555 are the reference model's and its tier checker's | `make target-rate TARGET_SIMULATOR=sim` |
-| Tier detection: 30 pulses of float S/N 10 or more in each tier's DM range, with the impairments of `target-detect` | at least 95% found in each tier, at most 2 unmatched candidates above 8 sigma | not met in tier 1, seed 1, in the simulator: 28 of 30 found in tier 1 (29 needed), 29 of 30 in tier 2 and 30 of 30 in tier 3, within one DM trial, one width and 5% of the float S/N, with 1 unmatched candidate above S/N 8 and no veto. The three misses are wide pulses (128 and 256 spectra) found two or three DM trials away at about their float S/N. The run of 344 blocks (185,474,877 cycles) took 95 minutes, with 0 mismatches in 592,686,532 checks of the reference model and its tier checker, on the RTL before the timing changes of this release (known issues) | `make target-tier-detect TARGET_SIMULATOR=sim` |
+| Tier detection: 30 pulses of float S/N 10 or more in each tier's DM range, with the impairments of `target-detect` | at least 95% found in each tier, at most 2 unmatched candidates above 8 sigma | not met in tier 1, seed 1, in the simulator: 28 of 30 found in tier 1 (29 needed), 29 of 30 in tier 2 and 30 of 30 in tier 3, within one DM trial, one width and 5% of the float S/N, with 1 unmatched candidate above S/N 8 and no veto. The three misses are wide pulses (128 and 256 spectra) found two or three DM trials away at about their float S/N. The run of 344 blocks (185,474,940 cycles) gave 0 mismatches in 592,533,914 checks of the reference model and its tier checker (known issues) | `make target-tier-detect TARGET_SIMULATOR=sim` |
 | Latency of base and tier records, with a tier pulse at a block start and at a block end in each tier | within 1,280 spectra | met, seed 1, in the simulator: worst 678 spectra, for the width-64 pulse of tier 3. The seven pulses (one base, two in each tier) each give one record and one trigger, at 447 to 678 spectra after their lowest-frequency end, in their own tier and at their own DM trial, with 0 mismatches in 292,772,198 checks of the reference model and its tier checker. One more record, of S/N 6.01 in base trial 814, lies near no pulse | `make target-tier-latency TARGET_SIMULATOR=sim` |
 | Synthesis of clustering with its tier passes, slow corner | 64 MHz | met: 133,902 cells, clock met by 1.65 ns on the layout estimate | `make synth-unit UNIT=clu` |
 | Synthesis of stage 1 and of the register block, each in its own unit run, slow corner | 64 MHz with 1 ns to spare | met at full size. Stage 1 (`chl_sb1_unit`): 4.01 ns on the layout estimate (49,363 cells) with its free run slots, whose reduced-size unit run was not repeated. Register block (`chl_csr_unit`): 2.96 ns on the timing of the netlist and 1.20 ns on the layout estimate at full size (79,487 cells), 4.12 and 2.48 ns at the reduced size (68,477 cells) | `make synth-unit UNIT=sb1`, `make synth-unit UNIT=csr`, each also with `SYN_UNIT_PARAMS="NUM_CHANNELS=256 NUM_COARSE=8"` |
