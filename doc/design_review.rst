@@ -1713,17 +1713,16 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   netlist.
 
 * ``.ci/run`` misses both figures of its target of 30 minutes on 8 cores and
-  200 processor minutes: 47:56 of wall time and 345.6 processor minutes on
+  200 processor minutes: 31:48 of wall time and 229.5 processor minutes on
   this tree (25:06 and 145.6 before the tiers), of which ``make test`` took
-  41:51 and 320.3. The run before ``tier_edge`` and the timing changes took
-  46:27 and 329.3, and ``make test`` 39:34 and 303.0. The Verilator builds were cut from about 67 to 34
+  28:40 and 216.6. The Verilator builds were cut from about 67 to 34
   processor minutes (one C++ file per unit model, the top-level testbench's
   tests in initial blocks of their own, its C++ compiled in 16 groups), but
   the 12 top-level tier runs take about 46 processor minutes, and the
   top-level runs in Verilator take about 2.5 times as long as in the
-  simulator. This is the second attempt at the target since the tiers, and
-  the miss stays listed with this figure. On two cores the run would take
-  about 165 minutes, past CI's limit of 120.
+  simulator. The target was attempted twice since the tiers, and the miss
+  stays listed with this figure. On two cores the run would take about 115
+  minutes, close to CI's limit of 120.
 
 * The segmented index functions of ingest moved into the package
   ``chl_ingest_pkg``, because the window control and the classifier both use
