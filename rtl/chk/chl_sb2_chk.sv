@@ -9,7 +9,9 @@ module chl_sb2_chk
     localparam int SLOT_CNT_W = $clog2(OUT_SLOTS) + 1,
     localparam int LOAD_PENDING_W = $clog2(S2_WINDOW_BEATS * MAX_SUBBANDS) + 1,
     localparam int RAMS = 8,
-    localparam int NUM_COARSE = NUM_DMS / FINE_PER_COARSE
+    localparam int NUM_COARSE = NUM_DMS / FINE_PER_COARSE,
+    localparam int DELAY_BITS = $clog2(DELAY2_MAX + 1),
+    localparam int SUMS_PER_BEAT = AXI_DATA_W / S1_SUM_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,11 +26,11 @@ module chl_sb2_chk
     input logic rd_req_valid,
     input logic rd_req_ready,
     input mem_req_t rd_req,
-    input logic [12:0] rd_req_top,
+    input logic [DELAY_BITS-1:0] rd_req_top,
     input logic rsp_valid,
     input logic [TAG_W-1:0] rsp_tag,
     input logic [RUN_W-1:0] rsp_beat,
-    input logic [12:0] rsp_top,
+    input logic [DELAY_BITS-1:0] rsp_top,
 
     // Dedispersed samples
     input logic out_valid,
@@ -129,8 +131,8 @@ module chl_sb2_chk
   // Window of a request: 384 sums in the base and 192 + L in a tier pass, from the sum that lies
   // (-top) mod 16 into its first beat
   assign window_sums = pass_tier == '0 ? S2_WINDOW_SAMPLES : 192 + (BLOCK_SPECTRA >> pass_tier);
-  assign request_first = (16 - int'(rd_req_top) % 16) % 16;
-  assign response_first = (16 - int'(rsp_top) % 16) % 16;
+  assign request_first = (SUMS_PER_BEAT - int'(rd_req_top) % SUMS_PER_BEAT) % SUMS_PER_BEAT;
+  assign response_first = (SUMS_PER_BEAT - int'(rsp_top) % SUMS_PER_BEAT) % SUMS_PER_BEAT;
 
   // Count the beats still to come for every tag
   assign request_taken = rd_req_valid && rd_req_ready;
@@ -212,12 +214,13 @@ module chl_sb2_chk
   rd_req_fields :
   assert property (rd_req_valid |-> rd_req.ring == RING_S1 && rd_req.tier == pass_tier);
   rd_req_window_beats :
-  assert property (rd_req_valid |-> int'(rd_req.beats) == (request_first + window_sums + 15) / 16);
+  assert property (rd_req_valid |->
+      int'(rd_req.beats) == (request_first + window_sums + SUMS_PER_BEAT - 1) / SUMS_PER_BEAT);
   rsp_expected :
   assert property (rsp_valid |-> load_pending != '0);
   // Every beat returned holds window sums, so an error on it rightly fails the group
   rsp_in_window :
-  assert property (rsp_valid |-> 16 * int'(rsp_beat) < response_first + window_sums);
+  assert property (rsp_valid |-> SUMS_PER_BEAT * int'(rsp_beat) < response_first + window_sums);
 
   // A tag is reused only after every beat of its last load has returned
   request_tag_free :
@@ -347,11 +350,11 @@ bind chl_sb2 chl_sb2_chk #(
     .rd_req_valid(s1_rd.req_valid),
     .rd_req_ready(s1_rd.req_ready),
     .rd_req(s1_rd.req),
-    .rd_req_top(13'(top[s1_rd.req.tag[SUBBAND_W]][s1_rd.req.tag[SUBBAND_IDX_W-1:0]])),
+    .rd_req_top(DELAY_BITS'(top[s1_rd.req.tag[SUBBAND_W]][s1_rd.req.tag[SUBBAND_IDX_W-1:0]])),
     .rsp_valid(s1_rd.rsp_valid),
     .rsp_tag(s1_rd.rsp_tag),
     .rsp_beat(s1_rd.rsp_beat),
-    .rsp_top(13'(top[s1_rd.rsp_tag[SUBBAND_W]][s1_rd.rsp_tag[SUBBAND_IDX_W-1:0]])),
+    .rsp_top(DELAY_BITS'(top[s1_rd.rsp_tag[SUBBAND_W]][s1_rd.rsp_tag[SUBBAND_IDX_W-1:0]])),
     .out_valid(dd_out.valid),
     .out_ready(dd_out.ready),
     .out_sample(dd_out.sample),
