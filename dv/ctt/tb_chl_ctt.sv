@@ -342,18 +342,8 @@ module tb_chl_ctt #(
         space_percent = 100;
         withhold_phase = 1'b0;
       end
-      record = new();
-      record.index = index;
-      record.restart = restart && tile_number % TILES_PER_BLOCK == 0;
-      record.bank = bank;
-      record.spectrum_mask = '0;
-      record.tile_mask = '0;
-      record.masked = 0;
-      record.tile_pos = tile_count % tm_tiles;
-      record.fault = 1'b0;
-      record.acked = 0;
-      record.tier_choice = tier_enable_mode;
-      read_queue.push_back(record);
+      record = queue_record(index, restart && tile_number % TILES_PER_BLOCK == 0, bank,
+                            tier_enable_mode);
       send_tile(record, fill_only, aligned);
       if (reset_armed) begin
         rst_n <= 1'b0;
@@ -373,24 +363,32 @@ module tb_chl_ctt #(
     norm.valid <= 1'b0;
   endtask
 
+  // Queue the record of the next tile, with its ring slot and no mask yet
+  function automatic tile_record queue_record(logic [INDEX_W-1:0] index, logic restart, logic bank,
+                                              int tier_choice);
+    tile_record record;
+    record = new();
+    record.index = index;
+    record.restart = restart;
+    record.bank = bank;
+    record.spectrum_mask = '0;
+    record.tile_mask = '0;
+    record.masked = 0;
+    record.tile_pos = tile_count % tm_tiles;
+    record.fault = 1'b0;
+    record.acked = 0;
+    record.tier_choice = tier_choice;
+    read_queue.push_back(record);
+    return record;
+  endfunction
+
   // Send a run of tiles from the first tile of a block, fill tiles from fill_from up to fill_to
   task automatic produce_tiles(int count, int fill_from, int fill_to, int tier_choice);
     logic [INDEX_W-1:0] index;
     index = INDEX_W'($urandom_range(1000)) * BLOCK_SPECTRA;
     for (int tile_number = 0; tile_number < count; tile_number++) begin
       tile_record record;
-      record = new();
-      record.index = index;
-      record.restart = tile_number == 0;
-      record.bank = 1'b0;
-      record.spectrum_mask = '0;
-      record.tile_mask = '0;
-      record.masked = 0;
-      record.tile_pos = tile_count % tm_tiles;
-      record.fault = 1'b0;
-      record.acked = 0;
-      record.tier_choice = tier_choice;
-      read_queue.push_back(record);
+      record = queue_record(index, tile_number == 0, 1'b0, tier_choice);
       send_tile(record, tile_number >= fill_from && tile_number < fill_to, 1'b0);
       tile_count++;
       index = index + TILE_SPECTRA;
