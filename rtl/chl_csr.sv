@@ -27,6 +27,7 @@ module chl_csr
     // Configuration and status
     output cfg_t cfg,
     input logic [NUM_EVENTS-1:0] events,
+    input logic fill_tile,
     input logic [FAULT_W-1:0] faults,
     input logic ingest_idle,
     input logic mem_idle,
@@ -293,11 +294,14 @@ module chl_csr
   // Count events
   logic [31:0] count_value;
 
-  chl_csr_counters u_counters (
+  chl_csr_counters #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_counters (
       .clk(clk),
       .rst_n(rst_n),
       .clear(clear_counters),
       .events(events),
+      .fill_tile(fill_tile),
       .rd_index(read_addr[2+:COUNT_W]),
       .rd_value(count_value)
   );

@@ -14,7 +14,8 @@ module chl_norm
     chl_spec_if.sink spec_in,
     chl_norm_if.source norm_out,
     chl_tbl_rd_if.reader chmask_rd,
-    output logic [NUM_EVENTS-1:0] events
+    output logic [NUM_EVENTS-1:0] events,
+    output logic fill_tile
 );
 
   localparam int NUM_GROUPS = NUM_CHANNELS / GROUP_CHANNELS;
@@ -87,6 +88,7 @@ module chl_norm
   logic [GROUP_BITS-1:0] fill_group;
   logic fill_pass;
   logic tile_started;
+  logic tile_data;
   token_t issue;
   logic issue_alloc;
   logic issue_final;
@@ -186,9 +188,15 @@ module chl_norm
       (!issue_alloc || alloc_count < OUT_COUNT_W'(OUT_DEPTH));
   assign spec_in.ready = !held_valid || (issue_fire && issue_final);
 
+  // Take the tile as started by an end token issued in the cycle that takes the next beat
+  assign tile_data = tile_started || (issue_fire && issue.kind == TOKEN_END);
+
   // Step through pairs, groups of a tile-end fill, and the end token. The tile sums start
   // from zero with the first spectrum of a tile that runs through the channels, which is
-  // not always the one at tile position 0, because that one can be a fill.
+  // not always the one at tile position 0, because that one can be a fill. A tile-end fill
+  // makes a pass only when such a spectrum ran. Over a tile of fills the pass would only zero
+  // the sums and mask every channel, so the fill leaves as a plain one and fill_tile stands
+  // for the masks.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held <= '0;
@@ -222,7 +230,8 @@ module chl_norm
         pair <= '0;
         at_end <= 1'b0;
         fill_group <= '0;
-        fill_pass <= spec_in.beat.kind == SPEC_FILL && spec_in.beat.index[TILE_W-1:0] == TILE_LAST;
+        fill_pass <= spec_in.beat.kind == SPEC_FILL &&
+            spec_in.beat.index[TILE_W-1:0] == TILE_LAST && tile_data;
         if (spec_in.beat.index[TILE_W-1:0] == '0) tile_started <= 1'b0;
       end
     end
@@ -461,6 +470,7 @@ module chl_norm
     if (!rst_n) begin
       for (int kind = 0; kind < NUM_COUNTED; kind++) pending[kind] <= '0;
       events <= '0;
+      fill_tile <= 1'b0;
       pending_full <= 1'b0;
     end else begin
       pending_full <= 1'b0;
@@ -475,6 +485,9 @@ module chl_norm
       events[int'(EV_RESEED)] <= pending[COUNT_RESEED] != '0;
       events[int'(EV_KURTOSIS)] <= pending[COUNT_KURTOSIS] != '0;
       events[int'(EV_ZERO_DM)] <= pending[COUNT_ZERO_DM] != '0;
+
+      // Flag the last fill of a tile of fills
+      fill_tile <= issue_fire && issue.kind == TOKEN_FILL && issue.tile_last;
     end
   end
 

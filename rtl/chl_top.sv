@@ -140,6 +140,7 @@ module chl_top
   // Events and faults
   logic [NUM_EVENTS-1:0] ingest_events;
   logic [NUM_EVENTS-1:0] norm_events;
+  logic norm_fill_tile;
   logic [NUM_EVENTS-1:0] ctt_events;
   logic [NUM_EVENTS-1:0] mem_events;
   logic [NUM_EVENTS-1:0] sb1_events;
@@ -243,7 +244,8 @@ module chl_top
       .spec_in(spec),
       .norm_out(norm),
       .chmask_rd(chmask_rd),
-      .events(norm_events)
+      .events(norm_events),
+      .fill_tile(norm_fill_tile)
   );
 
   chl_ctt #(
@@ -485,6 +487,7 @@ module chl_top
       .irq(irq),
       .cfg(cfg),
       .events(events),
+      .fill_tile(norm_fill_tile),
       .faults(faults),
       .ingest_idle(ingest_idle),
       .mem_idle(mem_idle),

@@ -14,6 +14,8 @@ module tb_chl_csr;
   localparam int NUM_COUNTERS = 29 + 6 * NUM_TIERS;
   localparam int WATCHDOG_CYCLES = 200_000;
   localparam int MAX_WAITS = 5;
+  localparam int KURTOSIS = int'(EV_KURTOSIS);
+  localparam longint COUNT_LIMIT = (64'd1 << 32) - 1;
 
   // Access timing, from the specification
   localparam int ACCESS_WAITS = 1;
@@ -165,6 +167,7 @@ module tb_chl_csr;
   logic irq;
   cfg_t cfg;
   logic [NUM_EVENTS-1:0] events = '0;
+  logic fill_tile = 1'b0;
   logic [FAULT_W-1:0] faults = '0;
   logic ingest_idle = 1'b1;
   logic mem_idle = 1'b1;
@@ -230,6 +233,7 @@ module tb_chl_csr;
       .irq(irq),
       .cfg(cfg),
       .events(events),
+      .fill_tile(fill_tile),
       .faults(faults),
       .ingest_idle(ingest_idle),
       .mem_idle(mem_idle),
@@ -326,6 +330,7 @@ module tb_chl_csr;
       .irq(plain_irq),
       .cfg(plain_cfg),
       .events(events),
+      .fill_tile(fill_tile),
       .faults(faults),
       .ingest_idle(ingest_idle),
       .mem_idle(mem_idle),
@@ -390,6 +395,7 @@ module tb_chl_csr;
 
   // Pulses driven in the access cycle of the next APB transfer
   logic [NUM_EVENTS-1:0] access_events = '0;
+  bit access_fill_tile = 1'b0;
   logic [FAULT_W-1:0] access_faults = '0;
   bit access_cand_irq = 1'b0;
   int access_stage_cycles = 0;
@@ -405,8 +411,9 @@ module tb_chl_csr;
   bit back_to_back = 1'b0;
 
   task automatic drive_pulses(input int stage_left);
-    events   <= access_events;
-    faults   <= access_faults;
+    events <= access_events;
+    fill_tile <= access_fill_tile;
+    faults <= access_faults;
     cand_irq <= access_cand_irq;
     if (stage_left > 0 && access_stage_table == 1) begin
       k1_rd.en   <= 1'b1;
@@ -445,8 +452,9 @@ module tb_chl_csr;
       if (access_pulse_cycle == last_waits + 1) begin
         drive_pulses(stage_left);
       end else begin
-        events   <= '0;
-        faults   <= '0;
+        events <= '0;
+        fill_tile <= 1'b0;
+        faults <= '0;
         cand_irq <= 1'b0;
       end
       if (stage_left > 0) begin
@@ -468,6 +476,7 @@ module tb_chl_csr;
     psel <= 1'b0;
     penable <= 1'b0;
     access_events = '0;
+    access_fill_tile = 1'b0;
     access_faults = '0;
     access_cand_irq = 1'b0;
     access_stage_cycles = 0;
@@ -846,6 +855,112 @@ module tb_chl_csr;
     read_reg(A_COUNT, data);
     write_reg(A_IRQ_STATUS, 32'hF);
     expect_reg(A_IRQ_STATUS, 32'h0, "IRQ_STATUS clear after the counter test");
+  endtask
+
+  // Kurtosis count after one cycle: a tile of fills adds one per channel, and the sum stops at
+  // the limit
+  function automatic longint kurtosis_after(input longint count, input bit tile, input bit single);
+    longint sum;
+    sum = count + (tile ? longint'(NUM_CHANNELS) : 0) + longint'(single);
+    return sum > COUNT_LIMIT ? COUNT_LIMIT : sum;
+  endfunction
+
+  // Drive the tile flag and the single kurtosis event for one cycle
+  task automatic pulse_kurtosis(input bit tile, input bit single);
+    fill_tile <= tile;
+    events[KURTOSIS] <= single;
+    @(posedge clk);
+    fill_tile <= 1'b0;
+    events[KURTOSIS] <= 1'b0;
+  endtask
+
+  // Set the kurtosis counter near the limit
+  task automatic force_kurtosis(input logic [31:0] value);
+    force dut.u_counters.g_counter[KURTOSIS].value = value;
+    @(posedge clk);
+    release dut.u_counters.g_counter[KURTOSIS].value;
+  endtask
+
+  task automatic test_fill_tile();
+    longint want;
+    bit tile;
+    bit single;
+    $display("test: kurtosis counter with tiles of fills");
+    clear_counters();
+
+    // A tile of fills alone, with the single event of its cycle, and between single events
+    want = kurtosis_after(0, 1'b1, 1'b0);
+    pulse_kurtosis(1'b1, 1'b0);
+    expected_count[KURTOSIS] = int'(want);
+    read_counters("one tile of fills");
+    want = kurtosis_after(want, 1'b1, 1'b1);
+    pulse_kurtosis(1'b1, 1'b1);
+    expect_reg(A_COUNT + 4 * KURTOSIS, 32'(want), "tile of fills with a single event");
+    for (int n = 0; n < 6; n++) begin
+      tile   = n % 3 != 0;
+      single = n % 2 == 0;
+      want   = kurtosis_after(want, tile, single);
+      fill_tile <= tile;
+      events[KURTOSIS] <= single;
+      @(posedge clk);
+    end
+    fill_tile <= 1'b0;
+    events[KURTOSIS] <= 1'b0;
+    expect_reg(A_COUNT + 4 * KURTOSIS, 32'(want), "tiles of fills back to back with single events");
+    expected_count[KURTOSIS] = int'(want);
+    read_counters("tiles of fills, other counters");
+
+    // Near the limit
+    want = COUNT_LIMIT - NUM_CHANNELS - 1;
+    force_kurtosis(32'(want));
+    want = kurtosis_after(want, 1'b1, 1'b0);
+    pulse_kurtosis(1'b1, 1'b0);
+    expect_reg(A_COUNT + 4 * KURTOSIS, 32'(want), "tile of fills one below the limit");
+    want = kurtosis_after(want, 1'b1, 1'b1);
+    pulse_kurtosis(1'b1, 1'b1);
+    expect_reg(A_COUNT + 4 * KURTOSIS, 32'(want), "tile of fills saturates");
+    want = COUNT_LIMIT - NUM_CHANNELS;
+    force_kurtosis(32'(want));
+    want = kurtosis_after(want, 1'b1, 1'b0);
+    pulse_kurtosis(1'b1, 1'b0);
+    expect_reg(A_COUNT + 4 * KURTOSIS, 32'(want), "tile of fills reaches the limit exactly");
+    want = COUNT_LIMIT - NUM_CHANNELS;
+    force_kurtosis(32'(want));
+    want = kurtosis_after(want, 1'b1, 1'b1);
+    pulse_kurtosis(1'b1, 1'b1);
+    expect_reg(A_COUNT + 4 * KURTOSIS, 32'(want), "single event one past the limit saturates");
+    want = COUNT_LIMIT - NUM_CHANNELS / 2;
+    force_kurtosis(32'(want));
+    want = kurtosis_after(want, 1'b1, 1'b0);
+    pulse_kurtosis(1'b1, 1'b0);
+    expect_reg(A_COUNT + 4 * KURTOSIS, 32'(want), "tile of fills far past the limit saturates");
+    want = kurtosis_after(want, 1'b1, 1'b1);
+    pulse_kurtosis(1'b1, 1'b1);
+    expect_reg(A_COUNT + 4 * KURTOSIS, 32'(want), "saturated counter holds");
+
+    // Clear wins in the completing cycle and in the first access cycle
+    access_fill_tile = 1'b1;
+    access_events = NUM_EVENTS'(1) << KURTOSIS;
+    access_pulse_cycle = ACCESS_WAITS;
+    write_reg(A_CTRL, 32'h4);
+    expect_reg(A_COUNT + 4 * KURTOSIS, 0, "clear wins over a tile of fills in the same cycle");
+    force_kurtosis(32'(COUNT_LIMIT));
+    access_fill_tile = 1'b1;
+    write_reg(A_CTRL, 32'h4);
+    expect_reg(A_COUNT + 4 * KURTOSIS, 0, "tile of fills in the first access cycle of a clear");
+
+    // Counting starts again, and a read returns the count before the add of its cycle
+    want = kurtosis_after(0, 1'b1, 1'b0);
+    pulse_kurtosis(1'b1, 1'b0);
+    access_fill_tile = 1'b1;
+    expect_reg(A_COUNT + 4 * KURTOSIS, 32'(want), "read before a tile of fills in its cycle");
+    want = kurtosis_after(want, 1'b1, 1'b0);
+    expect_reg(A_COUNT + 4 * KURTOSIS, 32'(want), "tile of fills in the read cycle kept");
+    foreach (expected_count[k]) expected_count[k] = 0;
+    expected_count[KURTOSIS] = int'(want);
+    read_counters("after the tiles of fills");
+    clear_counters();
+    read_counters("after clearing the tiles of fills");
   endtask
 
   // Tables
@@ -2319,6 +2434,7 @@ module tb_chl_csr;
     check(plain_mismatches == 0 && plain_compared > 1000, $sformatf(
           "block without tiers: %0d of %0d cycles differ", plain_mismatches, plain_compared));
     test_counters();
+    test_fill_tile();
     test_tables();
     test_swap_flush();
     test_enable_hold();

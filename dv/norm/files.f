@@ -8,5 +8,6 @@ rtl/chl_bxs_mul.sv
 rtl/chl_norm_lane.sv
 rtl/chl_norm.sv
 rtl/chk/chl_norm_chk.sv
+rtl/chk/chl_norm_cov.sv
 dv/norm/norm_model_pkg.sv
 dv/norm/tb_chl_norm.sv

@@ -97,11 +97,14 @@ package norm_model_pkg;
     longint tile_s4[];
     int tile_unflagged[];
     int tile_clipped[];
+    bit tile_data;
 
-    // Results
+    // Results, with one entry per tile end that tells whether the tile held only fills
     norm_beat_t expected[$];
     state_entry_t states[$];
     int unsigned counts[NUM_EVENTS];
+    bit tile_ends[$];
+    int unsigned fill_tiles;
 
     function new(int num_channels);
       this.num_channels = num_channels;
@@ -119,6 +122,8 @@ package norm_model_pkg;
       chmask[0] = new[num_channels];
       chmask[1] = new[num_channels];
       foreach (counts[k]) counts[k] = 0;
+      fill_tiles = 0;
+      tile_data  = 1'b0;
       enable();
     endfunction
 
@@ -134,6 +139,7 @@ package norm_model_pkg;
         tile_unflagged[c] = 0;
         tile_clipped[c] = 0;
       end
+      tile_data = 1'b0;
     endfunction
 
     // Normalize one sample, returning n; counted tells whether it enters the zero-DM k
@@ -210,8 +216,12 @@ package norm_model_pkg;
       bit zero_dm_mask;
 
       if (spec.index % 32 == 0) start_tile();
+      if (!spec.fill) tile_data = 1'b1;
+      if (tile_last) tile_ends.push_back(!tile_data);
 
-      if (spec.fill && !tile_last) begin
+      // Pass over the channels at a tile end only if a spectrum of the tile ran through them
+      if (spec.fill && (!tile_last || !tile_data)) begin
+        if (tile_last) fill_tiles++;
         beat = '0;
         beat.kind = NORM_FILL;
         beat.index = spec.index;

@@ -28,16 +28,36 @@ module tb_chl_norm;
   localparam int SLOW_PATTERN[4] = '{100, 101, 101, 101};
   localparam int SLOW_TRUE_MEAN = 25792;
 
+  // Tiles of fills. Each output entry is allocated at issue and freed PIPELINE + 2 cycles later,
+  // after its commit at the end of the pipeline and its pop, so OUT_DEPTH fills leave per such
+  // round. The fills of a tile, behind at most a full buffer, leave within one round more than
+  // the tile needs, the last of them PIPELINE + 1 cycles after its issue.
+  localparam int TILE_SPECTRA = 1 << TILE_W;
+  localparam int OUT_DEPTH = 8;
+  localparam int PIPELINE = 13;
+  localparam int FILL_TILE_LIMIT = (TILE_SPECTRA / OUT_DEPTH + 1) * (PIPELINE + 2) + PIPELINE + 1;
+  localparam int EVENT_DRAIN = NUM_CHANNELS + 4 * PIPELINE;
+
   typedef enum int {
     PHASE_RANDOM,
     PHASE_CLAMP,
-    PHASE_SLOW
+    PHASE_SLOW,
+    PHASE_FILL
   } phase_e;
+
+  typedef enum int {
+    TILE_DATA,
+    TILE_FILLS,
+    TILE_LAST_FILL,
+    TILE_LATE_DATA,
+    TILE_EARLY_DATA
+  } tile_kind_e;
 
   logic clk;
   logic rst_n;
   cfg_t cfg;
   logic [NUM_EVENTS-1:0] events;
+  logic fill_tile;
 
   chl_spec_if spec ();
   chl_norm_if norm ();
@@ -55,7 +75,8 @@ module tb_chl_norm;
       .spec_in(spec),
       .norm_out(norm),
       .chmask_rd(chmask_rd),
-      .events(events)
+      .events(events),
+      .fill_tile(fill_tile)
   );
 
   norm_model model;
@@ -79,6 +100,15 @@ module tb_chl_norm;
   bit zero_var_reached;
   int slow_checked;
   int slow_worst;
+  tile_kind_e tile_kind;
+  int fill_tile_pulses;
+  int tile_flags;
+  int tiles_ended;
+  int fill_tiles_timed;
+  int fill_tile_worst;
+  bit fill_timing;
+  int phase_first;
+  longint unsigned tile_taken[longint unsigned];
 
   initial begin
     clk = 1'b0;
@@ -114,6 +144,23 @@ module tb_chl_norm;
     if (rst_n) for (int k = 0; k < NUM_EVENTS; k++) if (events[k]) dut_counts[k]++;
   end
 
+  // Count the tile-of-fills flags since the last tile end
+  always @(posedge clk) begin
+    if (rst_n && fill_tile) begin
+      fill_tile_pulses++;
+      tile_flags++;
+    end
+  end
+
+  // Note the cycle at which the first beat of each tile is taken
+  always @(posedge clk) begin
+    longint unsigned tile;
+    tile = spec.beat.index >> TILE_W;
+    if (rst_n && spec.valid && spec.ready && spec.beat.index[TILE_W-1:0] == '0) begin
+      if (!tile_taken.exists(tile)) tile_taken[tile] = cycle;
+    end
+  end
+
   // Back-pressure from the corner turn
   always @(negedge clk) norm.ready <= $urandom_range(99, 0) < ready_percent;
 
@@ -125,6 +172,8 @@ module tb_chl_norm;
         check(0, $sformatf("unexpected beat kind %0d index %0h", norm.beat.kind, norm.beat.index));
       end else begin
         want = model.expected.pop_front();
+        if (norm.beat.kind != NORM_GROUP && norm.beat.index[TILE_W-1:0] == '1)
+          end_tile(norm.beat.index);
         check(norm.beat == want, $sformatf(
               "beat kind %0d index %0h group %0d data %h tile %b mask %0d, expected kind %0d index %0h group %0d data %h tile %b mask %0d",
               norm.beat.kind,
@@ -144,6 +193,39 @@ module tb_chl_norm;
       received++;
     end
   end
+
+  // At the last beat of a tile, check the flag of a tile of fills and the time its fills took
+  task automatic end_tile(longint unsigned index);
+    bit fills_only;
+    longint unsigned taken;
+    int span;
+    if (model.tile_ends.size() == 0) begin
+      check(0, $sformatf("tile end at index %0h with no tile end in the model", index));
+      return;
+    end
+    fills_only = model.tile_ends.pop_front();
+    tiles_ended++;
+    check(tile_flags == int'(fills_only), $sformatf(
+          "tile ending at index %0h: %0d fill_tile pulses, expected %0d",
+          index,
+          tile_flags,
+          int'(fills_only)
+          ));
+    tile_flags = 0;
+    if (fills_only && fill_timing && tile_taken.exists(index >> TILE_W)) begin
+      taken = tile_taken[index>>TILE_W];
+      span  = int'(cycle - taken);
+      fill_tiles_timed++;
+      if (span > fill_tile_worst) fill_tile_worst = span;
+      check(span <= FILL_TILE_LIMIT, $sformatf(
+            "tile of fills ending at index %0h took %0d cycles, limit %0d",
+            index,
+            span,
+            FILL_TILE_LIMIT
+            ));
+    end
+    tile_taken.delete(index >> TILE_W);
+  endtask
 
   // Compare the state one lane writes back with the model's state after that sample. The state
   // of a channel that was never seeded is whatever the RAM held, so only its seeded bit counts.
@@ -236,6 +318,17 @@ module tb_chl_norm;
     return value;
   endfunction
 
+  // Whether a spectrum at a tile position is a fill in a tile of the given kind
+  function automatic bit planned_fill(tile_kind_e kind, int position);
+    case (kind)
+      TILE_DATA: return 1'b0;
+      TILE_FILLS: return 1'b1;
+      TILE_LAST_FILL: return position == TILE_SPECTRA - 1 || position % 7 == 3;
+      TILE_LATE_DATA: return position != TILE_SPECTRA - 2;
+      default: return position != 0;
+    endcase
+  endfunction
+
   // Spectrum of the phase's own number, indexed after every spectrum sent before it
   function automatic spectrum_in make_spectrum(int number);
     spectrum_in spectrum = new();
@@ -247,6 +340,7 @@ module tb_chl_norm;
     spectrum.fill = (phase == PHASE_RANDOM &&
                      (number == 31 || number == 70 || number == 191 || number == 192)) ||
         ($urandom_range(99, 0) < 2 && spectra_sent % 32 != 0 && phase != PHASE_SLOW);
+    if (phase == PHASE_FILL) spectrum.fill = planned_fill(tile_kind, spectra_sent % TILE_SPECTRA);
     for (int g = 0; g < NUM_GROUPS; g++) begin
       spectrum.present[g] = $urandom_range(99, 0) >= 2 || g == STEADY_GROUP;
       spectrum.invalid[g] = $urandom_range(99, 0) < 1 && g != STEADY_GROUP;
@@ -340,6 +434,85 @@ module tb_chl_norm;
     ready_percent = 100;
   endtask
 
+  // Send a whole tile of the given kind, timing it only without back-pressure
+  task automatic send_tile(tile_kind_e kind);
+    spectrum_in spectrum;
+    tile_kind   = kind;
+    fill_timing = ready_percent == 100;
+    $display("[%0d] tile %0h: %s, %0d%% ready", cycle,
+             (FIRST_INDEX + longint'(spectra_sent)) >> TILE_W, kind.name(), ready_percent);
+    for (int position = 0; position < TILE_SPECTRA; position++) begin
+      spectrum = make_spectrum(spectra_sent - phase_first);
+      model.process(spectrum);
+      send(spectrum);
+      spectra_sent++;
+    end
+  endtask
+
+  // Wait until every beat has left and the paced events are out
+  task automatic drain();
+    while (model.expected.size() != 0) @(negedge clk);
+    repeat (EVENT_DRAIN) @(negedge clk);
+  endtask
+
+  // Tiles of fills after data tiles, several in a row, and tiles with data that end in a fill
+  task automatic run_fill_phase();
+    int unsigned kurtosis_before;
+    int pulses_before;
+    phase = PHASE_FILL;
+    phase_first = spectra_sent;
+    $display("[%0d] phase %s", cycle, phase.name());
+    if (spectra_sent % TILE_SPECTRA != 0) $fatal(1, "fill phase starts inside a tile");
+    send_tile(TILE_DATA);
+    send_tile(TILE_LAST_FILL);
+    drain();
+
+    // A run of tiles of fills brings no kurtosis event and one flag per tile
+    kurtosis_before = dut_counts[int'(EV_KURTOSIS)];
+    pulses_before   = fill_tile_pulses;
+    repeat (3) send_tile(TILE_FILLS);
+    drain();
+    check(dut_counts[int'(EV_KURTOSIS)] == kurtosis_before, $sformatf(
+          "%0d kurtosis events over three tiles of fills, expected none",
+          dut_counts[int'(EV_KURTOSIS)] - kurtosis_before
+          ));
+    check(fill_tile_pulses - pulses_before == 3, $sformatf(
+          "%0d fill_tile pulses over three tiles of fills, expected 3",
+          fill_tile_pulses - pulses_before
+          ));
+
+    // Tiles of fills straight after data, and tiles whose only data is at one end
+    send_tile(TILE_DATA);
+    send_tile(TILE_FILLS);
+    send_tile(TILE_LATE_DATA);
+    send_tile(TILE_EARLY_DATA);
+    send_tile(TILE_FILLS);
+    send_tile(TILE_DATA);
+
+    // The same under back-pressure, untimed
+    ready_percent = 60;
+    send_tile(TILE_FILLS);
+    send_tile(TILE_LAST_FILL);
+    send_tile(TILE_FILLS);
+    send_tile(TILE_FILLS);
+    send_tile(TILE_LATE_DATA);
+    drain();
+    ready_percent = 100;
+    $display("  %0d tile ends, %0d tiles of fills timed, worst %0d cycles, limit %0d", tiles_ended,
+             fill_tiles_timed, fill_tile_worst, FILL_TILE_LIMIT);
+    check(fill_tiles_timed == 5, $sformatf("%0d tiles of fills timed, not 5", fill_tiles_timed));
+    for (int k = 0; k < NUM_EVENTS; k++) begin
+      event_e name;
+      name = event_e'(k);
+      check(dut_counts[k] == model.counts[k], $sformatf(
+            "after the fill phase, counter %s: %0d, expected %0d",
+            name.name(),
+            dut_counts[k],
+            model.counts[k]
+            ));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -357,6 +530,14 @@ module tb_chl_norm;
     slow_checked = 0;
     slow_worst = 0;
     slow_settled_index = '1;
+    tile_kind = TILE_DATA;
+    fill_tile_pulses = 0;
+    tile_flags = 0;
+    tiles_ended = 0;
+    fill_tiles_timed = 0;
+    fill_tile_worst = 0;
+    fill_timing = 1'b0;
+    phase_first = 0;
     phase = PHASE_RANDOM;
     foreach (dut_counts[k]) dut_counts[k] = 0;
     foreach (warm_seen[w]) warm_seen[w] = 1'b0;
@@ -422,10 +603,15 @@ module tb_chl_norm;
              slow_worst);
     check(slow_checked > 0, "slow channel mean never checked");
 
+    run_fill_phase();
+
     // Drain and compare
     repeat (2000) @(negedge clk);
     check(model.expected.size() == 0, $sformatf("%0d beats not received", model.expected.size()));
     check(model.states.size() == 0, $sformatf("%0d states not written back", model.states.size()));
+    check(model.tile_ends.size() == 0, $sformatf("%0d tile ends not seen", model.tile_ends.size()));
+    check(fill_tile_pulses == int'(model.fill_tiles), $sformatf(
+          "%0d fill_tile pulses, expected %0d", fill_tile_pulses, model.fill_tiles));
     for (int k = 0; k < NUM_EVENTS; k++) begin
       event_e name;
       name = event_e'(k);

@@ -2,7 +2,9 @@
 
 module chl_csr_chk
   import chl_pkg::*;
-(
+#(
+    parameter int NUM_CHANNELS = 1024
+) (
     input logic clk,
     input logic rst_n,
     input logic psel,
@@ -49,7 +51,14 @@ module chl_csr_chk
     input logic [1:0] k1_host_write,
     input logic [1:0] dmf_stage,
     input logic [1:0] dmf_host_read,
-    input logic [1:0] dmf_host_write
+    input logic [1:0] dmf_host_write,
+
+    // Kurtosis counter
+    input logic fill_tile,
+    input logic kurtosis_event,
+    input logic clear_counters,
+    input logic counter_reset,
+    input logic [31:0] kurtosis_count
 );
 
   localparam int MAX_WAITS = 5;
@@ -207,13 +216,30 @@ module chl_csr_chk
   dmf_host_alone :
   assert property ((dmf_host_read & dmf_host_write) == '0);
 
+  // Kurtosis counter: a tile of fills adds one mask per channel with the single event of the
+  // same cycle, up to the limit, and never meets the late counter reset
+  logic [32:0] bulk_sum;
+  logic [31:0] bulk_count;
+
+  assign bulk_sum   = {1'b0, kurtosis_count} + 33'(NUM_CHANNELS) + 33'(kurtosis_event);
+  assign bulk_count = bulk_sum[32] ? '1 : bulk_sum[31:0];
+
+  kurtosis_bulk_add :
+  assert property (fill_tile && !clear_counters && !counter_reset |=> kurtosis_count == $past(
+      bulk_count
+  ));
+  fill_tile_after_counter_reset :
+  assert property (counter_reset |-> !fill_tile);
+
   // No transfer accepted from the first edge in reset
   pready_reset :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !pready && !pslverr);
 
 endmodule
 
-bind chl_csr chl_csr_chk u_chk (
+bind chl_csr chl_csr_chk #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_chk (
     .clk(clk),
     .rst_n(rst_n),
     .psel(psel),
@@ -258,5 +284,10 @@ bind chl_csr chl_csr_chk u_chk (
     .k1_host_write(u_tables.k1_host_write),
     .dmf_stage(u_tables.dmf_stage),
     .dmf_host_read(u_tables.dmf_host_read),
-    .dmf_host_write(u_tables.dmf_host_write)
+    .dmf_host_write(u_tables.dmf_host_write),
+    .fill_tile(fill_tile),
+    .kurtosis_event(events[int'(chl_pkg::EV_KURTOSIS)]),
+    .clear_counters(clear_counters),
+    .counter_reset(u_counters.reset_q),
+    .kurtosis_count(u_counters.values[int'(chl_pkg::EV_KURTOSIS)])
 );

@@ -6,6 +6,7 @@ module chl_csr_cov
     input logic clk,
     input logic rst_n,
     input logic [NUM_EVENTS-1:0] events,
+    input logic fill_tile,
     input logic [FAULT_W-1:0] faults,
     input logic swap_req,
     input logic swap_history,
@@ -69,6 +70,8 @@ module chl_csr_cov
   cover property (events[int'(EV_RESEED)]);
   event_kurtosis :
   cover property (events[int'(EV_KURTOSIS)]);
+  event_kurtosis_tile :
+  cover property (fill_tile);
   event_zero_dm :
   cover property (events[int'(EV_ZERO_DM)]);
 
@@ -150,6 +153,7 @@ bind chl_csr chl_csr_cov u_cov (
     .clk(clk),
     .rst_n(rst_n),
     .events(events),
+    .fill_tile(fill_tile),
     .faults(faults),
     .swap_req(swap_req),
     .swap_history(swap_history),

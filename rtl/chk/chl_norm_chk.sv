@@ -33,6 +33,14 @@ module chl_norm_chk
     input logic out_commit,
     input logic [PENDING_W-1:0] pending[NUM_COUNTED],
 
+    // Issue of a tile-end fill
+    input logic issue_fire,
+    input logic issue_fill,
+    input logic issue_pass,
+    input logic issue_tile_last,
+    input logic held_fill,
+    input logic fill_tile,
+
     // Lane updates
     input logic [LANES-1:0] variance_update,
     input logic [LANES-1:0] variance_overflow,
@@ -50,8 +58,25 @@ module chl_norm_chk
   logic [PIPELINE-1:0] read_history;
   logic norm_fire;
   logic [GROUP_W-1:0] next_group;
+  logic spec_fire;
+  logic tile_data;
+  logic empty_tile_end;
 
   assign norm_fire = norm_valid && norm_ready;
+  assign spec_fire = spec_valid && spec_ready;
+
+  // Note whether a group beat of the current tile was taken
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tile_data <= 1'b0;
+    end else if (spec_fire && spec_beat.index[TILE_W-1:0] == '0) begin
+      tile_data <= spec_beat.kind == SPEC_GROUP;
+    end else if (spec_fire && spec_beat.kind == SPEC_GROUP) begin
+      tile_data <= 1'b1;
+    end
+  end
+
+  assign empty_tile_end = held_fill && issue_tile_last && !tile_data;
 
   // Follow the group order on the output
   always_ff @(posedge clk) begin
@@ -103,6 +128,19 @@ module chl_norm_chk
   tile_mask_on_tile_end :
   assert property (norm_valid && norm_beat.tile_mask != '0 |->
                    norm_beat.kind == NORM_GROUP && norm_beat.index[TILE_W-1:0] == '1);
+
+  // Tile-end fills. A tile of fills makes no pass and flags its last fill, and a tile with a
+  // group beat keeps its pass.
+  empty_tile_plain_fill :
+  assert property (issue_fire && empty_tile_end |-> issue_fill);
+  empty_tile_no_pass :
+  assert property (issue_fire && issue_pass |-> tile_data);
+  data_tile_keeps_pass :
+  assert property (issue_fire && held_fill && issue_tile_last && tile_data |-> !issue_fill);
+  fill_tile_on_empty_tile :
+  assert property (issue_fire && issue_fill && empty_tile_end |=> fill_tile);
+  fill_tile_only_on_empty_tile :
+  assert property ($past(rst_n) && fill_tile |-> $past(issue_fire && issue_fill && empty_tile_end));
 
   // State RAM
   no_read_after_write_hazard :
@@ -156,6 +194,12 @@ bind chl_norm chl_norm_chk #(
     .out_pop(out_pop),
     .out_commit(out_commit),
     .pending(pending),
+    .issue_fire(issue_fire),
+    .issue_fill(issue.kind == TOKEN_FILL),
+    .issue_pass(issue.fill_pass),
+    .issue_tile_last(issue.tile_last),
+    .held_fill(held.kind == SPEC_FILL),
+    .fill_tile(fill_tile),
     .variance_update({
       g_lane[1].u_lane.carry[6].valid && g_lane[1].u_lane.carry[6].counted && !g_lane[1].u_lane.clipped6,
       g_lane[0].u_lane.carry[6].valid && g_lane[0].u_lane.carry[6].counted && !g_lane[0].u_lane.clipped6

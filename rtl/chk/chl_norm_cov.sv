@@ -3,21 +3,24 @@
 module chl_norm_cov
   import chl_pkg::*;
 #(
+    parameter int LANES  = 2,
     parameter int WARM_W = 7
 ) (
     input logic clk,
     input logic rst_n,
     input logic [3:0] alpha_shift,
-    input logic counted,
-    input logic [WARM_W-1:0] warm
+    input logic [LANES-1:0] counted,
+    input logic [WARM_W-1:0] warm[LANES],
+    input logic fill_tile
 );
 
   localparam logic [WARM_W-1:0] WARM_FULL = WARM_W'(64);
   localparam int STEP_LIMIT = 12;
 
-  int   warm_length;
-  int   step_limit;
-  logic warming;
+  int step_limit;
+  logic [LANES-1:0] step_follows_count;
+  logic [LANES-1:0] step_at_alpha;
+  logic [LANES-1:0] warm_up_ending;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -26,27 +29,43 @@ module chl_norm_cov
       rst_n
   ));
 
-  // Take the bit length of the warm-up count and the settled step shift
-  assign warm_length = $clog2(int'(warm) + 1);
+  // Take the bit length of each warm-up count against the settled step shift
   assign step_limit = (int'(alpha_shift) > STEP_LIMIT) ? STEP_LIMIT : int'(alpha_shift);
-  assign warming = counted && warm < WARM_FULL;
 
-  // Warm-up
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      int   warm_length;
+      logic warming;
+      warm_length = $clog2(int'(warm[lane]) + 1);
+      warming = counted[lane] && warm[lane] < WARM_FULL;
+      step_follows_count[lane] = warming && warm_length < step_limit;
+      step_at_alpha[lane] = warming && warm_length >= step_limit;
+      warm_up_ending[lane] = counted[lane] && warm[lane] == WARM_FULL - 1'b1;
+    end
+  end
+
+  // Warm-up in either lane
   warm_up_step_follows_count :
-  cover property (warming && warm_length < step_limit);
+  cover property (step_follows_count != '0);
   warm_up_step_at_alpha :
-  cover property (warming && warm_length >= step_limit);
+  cover property (step_at_alpha != '0);
   warm_up_done :
-  cover property (counted && warm == WARM_FULL - 1'b1);
+  cover property (warm_up_ending != '0);
+
+  // Tile of fills without a pass
+  fill_tile_without_pass :
+  cover property (fill_tile);
 
 endmodule
 
-bind chl_norm_lane chl_norm_cov #(
+bind chl_norm chl_norm_cov #(
+    .LANES (LANES),
     .WARM_W(WARM_W)
 ) u_cov (
     .clk(clk),
     .rst_n(rst_n),
-    .alpha_shift(alpha_shift),
-    .counted(carry[4].counted),
-    .warm(carry[4].warm)
+    .alpha_shift(cfg.norm_alpha_shift),
+    .counted({g_lane[1].u_lane.carry[4].counted, g_lane[0].u_lane.carry[4].counted}),
+    .warm('{g_lane[0].u_lane.carry[4].warm, g_lane[1].u_lane.carry[4].warm}),
+    .fill_tile(fill_tile)
 );

@@ -34,6 +34,7 @@ module chl_csr_unit
     // Configuration and status
     output cfg_t cfg,
     input logic [NUM_EVENTS-1:0] events,
+    input logic fill_tile,
     input logic [FAULT_W-1:0] faults,
     input logic ingest_idle,
     input logic mem_idle,
@@ -182,6 +183,7 @@ module chl_csr_unit
       .irq(irq),
       .cfg(cfg),
       .events(events),
+      .fill_tile(fill_tile),
       .faults(faults),
       .ingest_idle(ingest_idle),
       .mem_idle(mem_idle),

@@ -19,7 +19,8 @@ module chl_norm_unit
     output logic [CHMASK_ADDR_W-1:0] chmask_rd_addr,
     input logic [CHMASK_DATA_W-1:0] chmask_rd_data,
 
-    output logic [NUM_EVENTS-1:0] events
+    output logic [NUM_EVENTS-1:0] events,
+    output logic fill_tile
 );
 
   // Table read interface
@@ -43,7 +44,8 @@ module chl_norm_unit
       .spec_in(spec_in),
       .norm_out(norm_out),
       .chmask_rd(chmask_rd),
-      .events(events)
+      .events(events),
+      .fill_tile(fill_tile)
   );
 
 endmodule
