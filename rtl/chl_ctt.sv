@@ -112,6 +112,7 @@ module chl_ctt
   logic claim_skip;
   logic half_release;
   logic read_empty;
+  logic empty_beat;
   logic [NUM_TIERS-1:0] tier_held_enable;
   logic [BEAT_COUNT_W-1:0] read_channel;
   logic [BANK_W-1:0] read_rotation;
@@ -144,7 +145,6 @@ module chl_ctt
   // Base runs and tier beats read the buffer each at their own pace
   run_state_e run_state;
   logic base_fire;
-  logic base_skip;
   logic tier_fire;
   logic [BEAT_COUNT_W-1:0] base_beats;
   logic [BEAT_COUNT_W-1:0] tier_beats;
@@ -321,9 +321,9 @@ module chl_ctt
       (out_used < OUT_FULL);
   assign base_fire = tm_wr.data_valid && tm_wr.data_ready;
   assign tier_fire = tier_beat.valid && tier_beat.ready;
-  assign base_skip = read_empty && valid_b;
   assign base_end = (base_beats == TILE_BEATS) || (base_fire && base_beats == TILE_BEATS - 1'b1);
-  assign tier_end = (tier_beats == TILE_BEATS) || (tier_fire && tier_beats == TILE_BEATS - 1'b1);
+  assign tier_end = (tier_beats == TILE_BEATS) ||
+      (tier_fire && (empty_beat || tier_beats == TILE_BEATS - 1'b1));
   assign half_release = (read_state == READ_STREAM) && base_end && tier_end;
   assign tile_pos_wrap = (RING_POS_W + 1)'(tile_pos) + 1'b1 >= (RING_POS_W + 1)'(cfg.tm_tiles);
 
@@ -346,7 +346,7 @@ module chl_ctt
             read_tag <= tile_pos[TAG_W-1:0];
             tile_pos <= tile_pos_wrap ? '0 : tile_pos + 1'b1;
             tile_offset <= tile_pos_wrap ? '0 : tile_offset + TILE_OFFSET_STEP;
-            read_channel <= claim_skip ? TILE_BEATS : '0;
+            read_channel <= claim_empty ? TILE_BEATS : '0;
             read_empty <= claim_empty;
             read_state <= READ_STREAM;
           end
@@ -412,8 +412,8 @@ module chl_ctt
     end else begin
       if (read_issue) out_issue_ptr <= out_issue_ptr + 1'b1;
       if (valid_b) out_wr_ptr <= out_wr_ptr + 1'b1;
-      if (base_fire || base_skip) base_ptr <= base_ptr + 1'b1;
-      if (tier_fire) tier_ptr <= tier_ptr + 1'b1;
+      if (base_fire) base_ptr <= base_ptr + 1'b1;
+      if (tier_fire && !empty_beat) tier_ptr <= tier_ptr + 1'b1;
     end
   end
 
@@ -476,7 +476,7 @@ module chl_ctt
       tm_wr.req.tag <= read_tag;
 
       // An empty tile has no base beats, and a skipped one no tier beats either, so a skipped tile
-      // is released in the cycle after its claim without a read
+      // is released in the cycle after its claim. Neither is read from the banks.
       if (claim) begin
         run_start  <= '0;
         run_offset <= tile_offset;
@@ -489,11 +489,19 @@ module chl_ctt
     end
   end
 
+  // Hand an empty tile with tiers to the tier unit as one beat, which takes no buffer entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) empty_beat <= 1'b0;
+    else if (claim) empty_beat <= claim_empty && !claim_skip;
+    else if (tier_fire) empty_beat <= 1'b0;
+  end
+
   // Hand buffered beats to the run and to the tier unit
   assign tm_wr.data_valid = run_state == RUN_DATA;
   assign tm_wr.data = out_buffer[base_ptr[OUT_PTR_W-1:0]];
-  assign tier_beat.valid = (read_state == READ_STREAM) && (tier_count != '0);
-  assign tier_beat.data = out_buffer[tier_ptr[OUT_PTR_W-1:0]];
+  assign tier_beat.valid = ((read_state == READ_STREAM) && (tier_count != '0)) || empty_beat;
+  assign tier_beat.data = empty_beat ? '0 : out_buffer[tier_ptr[OUT_PTR_W-1:0]];
+  assign tier_beat.empty = empty_beat;
   assign tier_beat.channel = CHAN_W'(tier_beats[CHANNEL_W-1:0]);
   assign tier_beat.place = read_place;
   assign tier_beat.enable = read_tier_enable;

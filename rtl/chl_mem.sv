@@ -350,6 +350,7 @@ module chl_mem
       .TIER(0)
   ) u_tier1_req (
       .offset(tier1_wr.req_offset),
+      .first(tier1_wr.req_first),
       .part(tier1_wr.req_part),
       .tag(tier1_wr.req_tag),
       .req(wr_reqs[WR_TIER1]),
@@ -360,6 +361,7 @@ module chl_mem
       .TIER(1)
   ) u_tier2_req (
       .offset(tier2_wr.req_offset),
+      .first(tier2_wr.req_first),
       .part(tier2_wr.req_part),
       .tag(tier2_wr.req_tag),
       .req(wr_reqs[WR_TIER2]),
@@ -370,6 +372,7 @@ module chl_mem
       .TIER(2)
   ) u_tier3_req (
       .offset(tier3_wr.req_offset),
+      .first(tier3_wr.req_first),
       .part(tier3_wr.req_part),
       .tag(tier3_wr.req_tag),
       .req(wr_reqs[WR_TIER3]),

@@ -9,7 +9,8 @@ module chl_mem_tier
 ) (
     input logic [OFFSET_W-1:0] offset,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Tiers 1 and 2 have fewer parts than the field can name.
+    // Tiers 1 and 2 have fewer parts than the fields can name.
+    input logic [PLACE_W-1:0] first,
     input logic [PLACE_W-1:0] part,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [TAG_W-1:0] tag,
@@ -29,10 +30,11 @@ module chl_mem_tier
   assign req.beats = RUN_W'(TIER_BURST);
   assign req.tag = tag;
 
-  // Set the byte lanes of the part
+  // Set the byte lanes of parts first to part
   always_comb begin
     for (int lane = 0; lane < AXI_STRB_W; lane++) begin
-      strobe[lane] = PART_W'(lane / PART_BYTES) == part[PART_W-1:0];
+      strobe[lane] = PART_W'(lane / PART_BYTES) >= first[PART_W-1:0] &&
+          PART_W'(lane / PART_BYTES) <= part[PART_W-1:0];
     end
   end
 

@@ -367,6 +367,7 @@ module chl_seq
         .tile_pos(claim_tier_pos[tier]),
         .report_done(tier_done.done[tier]),
         .report_fault(tier_done.fault[tier]),
+        .report_empty(tier_done.empty[tier]),
         .form(form_block),
         .form_slot(form_slot),
         .form_enable(block_enable[form_slot][tier]),

@@ -25,6 +25,7 @@ module chl_seq_tier
     // Written tier tiles
     input logic report_done,
     input logic report_fault,
+    input logic report_empty,
 
     // Block forming
     input logic form,
@@ -97,6 +98,7 @@ module chl_seq_tier
   logic [DESC_DEPTH-1:0] complete;
   logic [DESC_DEPTH-1:0] read_fault;
   logic [TILES_PER_BLOCK-1:0] tile_fault[DESC_DEPTH];
+  logic [TILES_PER_BLOCK-1:0] tile_zero[DESC_DEPTH];
   logic [RING_POS_W-1:0] block_tm_tile[DESC_DEPTH];
   logic [RING_POS_W-1:0] block_s1_block[DESC_DEPTH];
   logic [TIER_PART_W-1:0] block_s1_part[DESC_DEPTH];
@@ -168,12 +170,17 @@ module chl_seq_tier
     end
   end
 
+  // Zero failed and empty tier tiles at stage 1, and fault the pass for failed ones only
   always_ff @(posedge clk) begin
     if (claim && claim_tile == '0) begin
       tile_fault[claim_slot] <= '0;
+      tile_zero[claim_slot] <= '0;
       block_tm_tile[claim_slot] <= tile_pos;
     end
-    if (report_done) tile_fault[report_slot][report_tile] <= report_fault;
+    if (report_done) begin
+      tile_fault[report_slot][report_tile] <= report_fault;
+      tile_zero[report_slot][report_tile]  <= report_fault || report_empty;
+    end
   end
 
   // Start the tier's stream at a restart, after a block without the tier, or at a switch block
@@ -233,7 +240,7 @@ module chl_seq_tier
     s1_fields.s1_part = block_s1_part[s1_slot];
     s1_fields.history_start = s1_pass_history;
     s1_fields.fault = tile_fault[s1_slot] != '0 || read_fault[s1_slot];
-    s1_fields.tile_fault = tile_fault[s1_slot];
+    s1_fields.tile_fault = tile_zero[s1_slot];
     s1_fields.flush = block_flush[s1_slot];
     s1_fields.tm_tile = block_tm_tile[s1_slot];
     s1_fields.s1_block = block_s1_block[s1_slot];
@@ -245,7 +252,7 @@ module chl_seq_tier
     s2_fields.s1_part = block_s1_part[s2_slot];
     s2_fields.history_start = s2_pass_history;
     s2_fields.fault = tile_fault[s2_slot] != '0 || read_fault[s2_slot];
-    s2_fields.tile_fault = tile_fault[s2_slot];
+    s2_fields.tile_fault = tile_zero[s2_slot];
     s2_fields.flush = block_flush[s2_slot];
     s2_fields.tm_tile = block_tm_tile[s2_slot];
     s2_fields.s1_block = block_s1_block[s2_slot];

@@ -47,15 +47,28 @@ module chl_tier
   logic block_start;
   logic [NUM_TIERS-1:0] block_enable;
   logic [NUM_TIERS-1:0] beat_enable;
+  logic [NUM_TIERS-1:0] start_write;
+  logic [NUM_TIERS-1:0] beat_write;
+  logic [NUM_TIERS-1:0][PLACE_W-1:0] first_part;
+  logic [NUM_TIERS-1:0][PLACE_W-1:0] next_first;
+  logic [NUM_TIERS-1:0][PLACE_W-1:0] start_first;
+  logic [NUM_TIERS-1:0][PLACE_W-1:0] tile_first;
+  logic [NUM_TIERS-1:0][PLACE_W-1:0] beat_first;
   logic [TRACK_PTR_W-1:0] tile_entry;
   logic [TRACK_PTR_W-1:0] beat_entry;
   logic queue_room;
+
+  // Zero sweep of the parts after the last one with data
+  logic sweep_start;
+  logic sweep_active;
+  logic sweep_step;
 
   // Sum stage
   logic s1_valid;
   logic [AXI_DATA_W-1:0] s1_data;
   logic [CHANNEL_W-1:0] s1_channel;
-  logic [NUM_TIERS-1:0] s1_enable;
+  logic [NUM_TIERS-1:0] s1_write;
+  logic [NUM_TIERS-1:0][PLACE_W-1:0] s1_first;
   logic [PLACE_W-1:0] s1_place;
   logic [RING_POS_W-1:0] s1_tier_pos[NUM_TIERS];
   logic [TRACK_PTR_W-1:0] s1_entry;
@@ -66,7 +79,7 @@ module chl_tier
   // Queue stage
   logic s2_valid;
   logic [BURST_W-1:0] s2_beat;
-  logic [NUM_TIERS-1:0] s2_enable;
+  logic [NUM_TIERS-1:0] s2_write;
   logic [TRACK_PTR_W-1:0] s2_entry;
   logic s2_burst_end;
 
@@ -75,6 +88,7 @@ module chl_tier
   logic [NUM_TIERS-1:0] wr_req_ready;
   logic [NUM_TIERS-1:0][OFFSET_W-1:0] wr_req_offset;
   logic [NUM_TIERS-1:0][PLACE_W-1:0] wr_req_part;
+  logic [NUM_TIERS-1:0][PLACE_W-1:0] wr_req_first;
   logic [NUM_TIERS-1:0][TAG_W-1:0] wr_req_tag;
   logic [NUM_TIERS-1:0] wr_data_valid;
   logic [NUM_TIERS-1:0] wr_data_ready;
@@ -89,6 +103,7 @@ module chl_tier
   // Acknowledgement tracking
   logic [TRACK_DEPTH-1:0] track_valid;
   logic [NUM_TIERS-1:0] track_enable[TRACK_DEPTH];
+  logic [NUM_TIERS-1:0] track_write[TRACK_DEPTH];
   logic [PLACE_W-1:0] track_place[TRACK_DEPTH];
   logic [RING_POS_W-1:0] track_tier_pos[TRACK_DEPTH][NUM_TIERS];
   logic [BEAT_COUNT_W-1:0] track_acked[TRACK_DEPTH][NUM_TIERS];
@@ -107,6 +122,7 @@ module chl_tier
   assign tier1_wr.req_valid = wr_req_valid[0];
   assign tier1_wr.req_offset = wr_req_offset[0];
   assign tier1_wr.req_part = wr_req_part[0];
+  assign tier1_wr.req_first = wr_req_first[0];
   assign tier1_wr.req_tag = wr_req_tag[0];
   assign tier1_wr.data_valid = wr_data_valid[0];
   assign tier1_wr.data = wr_data[0];
@@ -121,6 +137,7 @@ module chl_tier
   assign tier2_wr.req_valid = wr_req_valid[1];
   assign tier2_wr.req_offset = wr_req_offset[1];
   assign tier2_wr.req_part = wr_req_part[1];
+  assign tier2_wr.req_first = wr_req_first[1];
   assign tier2_wr.req_tag = wr_req_tag[1];
   assign tier2_wr.data_valid = wr_data_valid[1];
   assign tier2_wr.data = wr_data[1];
@@ -135,6 +152,7 @@ module chl_tier
   assign tier3_wr.req_valid = wr_req_valid[2];
   assign tier3_wr.req_offset = wr_req_offset[2];
   assign tier3_wr.req_part = wr_req_part[2];
+  assign tier3_wr.req_first = wr_req_first[2];
   assign tier3_wr.req_tag = wr_req_tag[2];
   assign tier3_wr.data_valid = wr_data_valid[2];
   assign tier3_wr.data = wr_data[2];
@@ -146,7 +164,7 @@ module chl_tier
   assign wr_ack_beats[2] = tier3_wr.ack_beats;
   assign wr_ack_error[2] = tier3_wr.ack_error;
 
-  // Take a beat while every tier queue has room, and a new tile only with a free tracker entry
+  // Find room in every tier queue
   always_comb begin
     queue_room = 1'b1;
     for (int tier = 0; tier < NUM_TIERS; tier++) begin
@@ -154,23 +172,43 @@ module chl_tier
     end
   end
 
+  // Take a beat while every tier queue has room, a new tile only with a free tracker entry, and
+  // no beat during a sweep
   assign tile_start = beat_in.channel[CHANNEL_W-1:0] == '0;
   assign block_start = tile_start && beat_in.place == '0;
-  assign beat_in.ready = queue_room && (!tile_start || track_count < TRACK_FULL);
+  assign beat_in.ready = !sweep_active && queue_room && (!tile_start || track_count < TRACK_FULL);
   assign in_fire = beat_in.valid && beat_in.ready;
   assign track_alloc = in_fire && tile_start;
 
   // Enables change only at a block start, so that no tier tile is written in part
   assign beat_enable = block_start ? beat_in.enable : block_enable;
+  assign beat_write = tile_start ? start_write : beat_enable;
+  assign beat_first = tile_start ? start_first : tile_first;
   assign beat_entry = tile_start ? track_tail : tile_entry;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       block_enable <= '0;
+      tile_first   <= '0;
       tile_entry   <= '0;
     end else if (in_fire) begin
       if (block_start) block_enable <= beat_in.enable;
+      tile_first <= beat_first;
       tile_entry <= beat_entry;
+    end
+  end
+
+  // Start a sweep at an empty beat that writes, and end it at the tile's last channel
+  assign sweep_start = in_fire && beat_in.empty && beat_write != '0;
+  assign sweep_step  = sweep_active && queue_room;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_active <= 1'b0;
+    end else if (sweep_start) begin
+      sweep_active <= 1'b1;
+    end else if (sweep_step && s1_channel == CHANNEL_W'(NUM_CHANNELS - 2)) begin
+      sweep_active <= 1'b0;
     end
   end
 
@@ -179,18 +217,22 @@ module chl_tier
     if (!rst_n) begin
       s1_valid <= 1'b0;
     end else begin
-      s1_valid <= in_fire;
+      s1_valid <= in_fire || sweep_step;
     end
   end
 
+  // The empty beat's zero data and fields stay in place for the sweep, which steps the channel
   always_ff @(posedge clk) begin
     if (in_fire) begin
       s1_data <= beat_in.data;
       s1_channel <= beat_in.channel[CHANNEL_W-1:0];
-      s1_enable <= beat_enable;
+      s1_write <= beat_write;
+      s1_first <= beat_first;
       s1_place <= beat_in.place;
       s1_tier_pos <= beat_in.tier_pos;
       s1_entry <= beat_entry;
+    end else if (sweep_step) begin
+      s1_channel <= s1_channel + 1'b1;
     end
   end
 
@@ -218,9 +260,9 @@ module chl_tier
 
   always_ff @(posedge clk) begin
     if (s1_valid) begin
-      s2_beat   <= s1_channel[BURST_W-1:0];
-      s2_enable <= s1_enable;
-      s2_entry  <= s1_entry;
+      s2_beat  <= s1_channel[BURST_W-1:0];
+      s2_write <= s1_write;
+      s2_entry <= s1_entry;
     end
   end
 
@@ -232,7 +274,8 @@ module chl_tier
     localparam int SHIFT = tier_shift(tier);
     localparam int SAMPLE_BITS = SAMPLES * NORM_W;
     localparam int SUM_W = NORM_W + tier + 1;
-    localparam int ENTRY_W = PLACE_W + SAMPLE_BITS;
+    localparam int ENTRY_W = 2 * PLACE_W + SAMPLE_BITS;
+    localparam logic [PLACE_W-1:0] LAST_PART = PLACE_W'(tier_factor(tier) - 1);
     localparam logic signed [SUM_W-1:0] HALF = SUM_W'(1 << (SHIFT - 1));
     localparam logic signed [SUM_W-1:0] SAMPLE_MAX = SUM_W'(SAMPLE_LIMIT);
     localparam logic signed [SUM_W-1:0] SAMPLE_MIN = SUM_W'(-SAMPLE_LIMIT);
@@ -242,15 +285,16 @@ module chl_tier
     logic signed [SUM_W-1:0] rounded[SAMPLES];
     logic [SAMPLE_BITS-1:0] samples;
     logic [SAMPLE_BITS-1:0] s2_samples;
+    logic [PLACE_W-1:0] beat_part;
+    logic beat_last;
     logic [PLACE_W-1:0] part;
     logic [PLACE_W-1:0] s2_part;
+    logic [PLACE_W-1:0] s2_first;
     logic [OFFSET_W-1:0] beat_offset;
     logic [OFFSET_W-1:0] s2_offset;
     /* verilator lint_off UNUSEDSIGNAL */
-    // Each map instance is used for one of its outputs
+    // The strobe of a whole run of parts is formed at the queue head
     logic [AXI_STRB_W-1:0] burst_strobe;
-    logic [PLACE_W-1:0] lane_part;
-    logic [OFFSET_W-1:0] lane_offset;
     /* verilator lint_on UNUSEDSIGNAL */
     logic push;
     logic request_push;
@@ -262,14 +306,34 @@ module chl_tier
     logic [QUEUE_COUNT_W-1:0] granted;
     logic [OFFSET_W-1:0] request_offset[REQUEST_DEPTH];
     logic [PLACE_W-1:0] request_part[REQUEST_DEPTH];
+    logic [PLACE_W-1:0] request_first[REQUEST_DEPTH];
     logic [TAG_W-1:0] request_tag[REQUEST_DEPTH];
     logic [REQUEST_PTR_W-1:0] request_wr_ptr;
     logic [REQUEST_PTR_W-1:0] request_rd_ptr;
     logic [REQUEST_COUNT_W-1:0] request_count;
     logic [ENTRY_W-1:0] head;
     logic [PLACE_W-1:0] head_part;
+    logic [PLACE_W-1:0] head_first;
     logic [SAMPLE_BITS-1:0] head_samples;
     logic [AXI_STRB_W-1:0] head_strobe;
+
+    // Follow the first unwritten part of the tier tile. A data part writes from it to its own
+    // part, an empty part writes nothing, and an empty last part sweeps zeros from it to the end
+    // of the tile when an earlier part held data.
+    assign beat_part = beat_in.place & LAST_PART;
+    assign beat_last = beat_part == LAST_PART;
+    assign start_first[tier] = (beat_part == '0) ? '0 : first_part[tier];
+    assign start_write[tier] = beat_enable[tier] &&
+        (!beat_in.empty || (beat_last && start_first[tier] != '0));
+    assign next_first[tier] = beat_last ? '0 : beat_in.empty ? start_first[tier] : beat_part + 1'b1;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        first_part[tier] <= '0;
+      end else if (track_alloc) begin
+        first_part[tier] <= next_first[tier];
+      end
+    end
 
     // Take the sums of this tier's factor
     if (tier == 0) begin : g_pairs
@@ -317,11 +381,12 @@ module chl_tier
       if (s1_valid) begin
         s2_samples <= samples;
         s2_part <= part;
+        s2_first <= s1_first[tier];
         s2_offset <= beat_offset;
       end
     end
 
-    assign push = s2_valid && s2_enable[tier];
+    assign push = s2_valid && s2_write[tier];
     assign request_push = push && s2_burst_end;
     assign request_pop = wr_req_valid[tier] && wr_req_ready[tier];
     assign pop = wr_data_valid[tier] && wr_data_ready[tier];
@@ -336,14 +401,14 @@ module chl_tier
       end else begin
         if (push) queue_wr_ptr <= queue_wr_ptr + 1'b1;
         if (pop) queue_rd_ptr <= queue_rd_ptr + 1'b1;
-        credit[tier] <= credit[tier] + QUEUE_COUNT_W'(in_fire && beat_enable[tier]) -
-            QUEUE_COUNT_W'(pop);
+        credit[tier] <= credit[tier] + QUEUE_COUNT_W'((in_fire && beat_write[tier]) ||
+            (sweep_step && s1_write[tier])) - QUEUE_COUNT_W'(pop);
         granted <= granted + (request_pop ? BURST_BEATS : '0) - QUEUE_COUNT_W'(pop);
       end
     end
 
     always_ff @(posedge clk) begin
-      if (push) queue[queue_wr_ptr] <= {s2_part, s2_samples};
+      if (push) queue[queue_wr_ptr] <= {s2_first, s2_part, s2_samples};
     end
 
     // Requests of complete bursts
@@ -364,6 +429,7 @@ module chl_tier
       if (request_push) begin
         request_offset[request_wr_ptr] <= s2_offset;
         request_part[request_wr_ptr] <= s2_part;
+        request_first[request_wr_ptr] <= s2_first;
         request_tag[request_wr_ptr] <= TAG_W'(s2_entry);
       end
     end
@@ -371,24 +437,22 @@ module chl_tier
     assign wr_req_valid[tier] = request_count != '0;
     assign wr_req_offset[tier] = request_offset[request_rd_ptr];
     assign wr_req_part[tier] = request_part[request_rd_ptr];
+    assign wr_req_first[tier] = request_first[request_rd_ptr];
     assign wr_req_tag[tier] = request_tag[request_rd_ptr];
 
     // Send the beats of accepted requests at their byte lanes
     assign head = queue[queue_rd_ptr];
+    assign head_first = head[SAMPLE_BITS+PLACE_W+:PLACE_W];
     assign head_part = head[SAMPLE_BITS+:PLACE_W];
     assign head_samples = head[SAMPLE_BITS-1:0];
 
-    chl_tier_map #(
-        .NUM_CHANNELS(NUM_CHANNELS),
-        .TIER(tier)
-    ) u_lane_map (
-        .place(head_part),
-        .channel('0),
-        .tile_pos('0),
-        .part(lane_part),
-        .offset(lane_offset),
-        .strobe(head_strobe)
-    );
+    // Set the lanes of the parts from the first unwritten one to the beat's own
+    always_comb begin
+      for (int lane = 0; lane < AXI_STRB_W; lane++) begin
+        head_strobe[lane] = PLACE_W'(lane / SAMPLES) >= head_first &&
+            PLACE_W'(lane / SAMPLES) <= head_part;
+      end
+    end
 
     assign wr_data_valid[tier] = granted != '0;
     assign wr_strb[tier] = head_strobe;
@@ -396,13 +460,9 @@ module chl_tier
         (DATA_SHIFT_W'(head_part) * DATA_SHIFT_W'(SAMPLE_BITS));
 
     // Completion of the head tile
-    assign head_complete[tier] = !track_enable[track_head][tier] ||
+    assign head_complete[tier] = !track_write[track_head][tier] ||
         track_acked[track_head][tier] == TILE_BEATS;
-    assign head_last_part[tier] = (track_place[track_head] & PLACE_W'(tier_factor(
-        tier
-    ) - 1)) == PLACE_W'(tier_factor(
-        tier
-    ) - 1);
+    assign head_last_part[tier] = (track_place[track_head] & LAST_PART) == LAST_PART;
   end
 
   // Count acknowledged beats per tile and tier
@@ -416,6 +476,7 @@ module chl_tier
       track_count <= '0;
       for (int entry = 0; entry < TRACK_DEPTH; entry++) begin
         track_enable[entry] <= '0;
+        track_write[entry]  <= '0;
         track_fault[entry]  <= '0;
         for (int tier = 0; tier < NUM_TIERS; tier++) track_acked[entry][tier] <= '0;
       end
@@ -435,6 +496,7 @@ module chl_tier
       if (track_alloc) begin
         track_valid[track_tail]  <= 1'b1;
         track_enable[track_tail] <= beat_enable;
+        track_write[track_tail]  <= beat_write;
         track_fault[track_tail]  <= '0;
         for (int tier = 0; tier < NUM_TIERS; tier++) track_acked[track_tail][tier] <= '0;
         track_tail <= track_tail + 1'b1;
@@ -456,7 +518,8 @@ module chl_tier
     end
   end
 
-  // Report each tier tile once its last part is acknowledged, failed if any part failed
+  // Report each tier tile once its last part is acknowledged, failed if any part failed. The
+  // last part writes unless no part held data, so its write bit tells an empty tier tile.
   assign tile_fault = fault_so_far | track_fault[track_head];
 
   always_ff @(posedge clk) begin
@@ -464,6 +527,7 @@ module chl_tier
       fault_so_far   <= '0;
       done_out.done  <= '0;
       done_out.fault <= '0;
+      done_out.empty <= '0;
       for (int tier = 0; tier < NUM_TIERS; tier++) done_out.tile_pos[tier] <= '0;
     end else begin
       done_out.done <= '0;
@@ -474,6 +538,7 @@ module chl_tier
               fault_so_far[tier] <= 1'b0;
               done_out.done[tier] <= 1'b1;
               done_out.fault[tier] <= tile_fault[tier];
+              done_out.empty[tier] <= !track_write[track_head][tier];
               done_out.tile_pos[tier] <= track_tier_pos[track_head][tier];
             end else begin
               fault_so_far[tier] <= tile_fault[tier];

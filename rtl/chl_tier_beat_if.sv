@@ -11,6 +11,8 @@ interface chl_tier_beat_if;
   logic [NUM_TIERS-1:0] enable;
   logic [RING_POS_W-1:0] tier_pos[NUM_TIERS];
   logic [AXI_DATA_W-1:0] data;
+  // The tile is empty: this one beat, at channel 0 with zero data, stands for all its channels
+  logic empty;
 
   modport ctt(
       output valid,
@@ -19,6 +21,7 @@ interface chl_tier_beat_if;
       output enable,
       output tier_pos,
       output data,
+      output empty,
       input ready
   );
   modport tier(
@@ -28,6 +31,7 @@ interface chl_tier_beat_if;
       input enable,
       input tier_pos,
       input data,
+      input empty,
       output ready
   );
   modport monitor(
@@ -37,6 +41,7 @@ interface chl_tier_beat_if;
       input enable,
       input tier_pos,
       input data,
+      input empty,
       input ready
   );
 endinterface

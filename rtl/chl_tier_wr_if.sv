@@ -9,6 +9,8 @@ interface chl_tier_wr_if;
   logic req_ready;
   logic [OFFSET_W-1:0] req_offset;
   logic [PLACE_W-1:0] req_part;
+  // Lowest part of the strobe, which runs from req_first to req_part
+  logic [PLACE_W-1:0] req_first;
   logic [TAG_W-1:0] req_tag;
 
   // Partial data beats in request order
@@ -27,6 +29,7 @@ interface chl_tier_wr_if;
       output req_valid,
       output req_offset,
       output req_part,
+      output req_first,
       output req_tag,
       input req_ready,
       output data_valid,
@@ -42,6 +45,7 @@ interface chl_tier_wr_if;
       input req_valid,
       input req_offset,
       input req_part,
+      input req_first,
       input req_tag,
       output req_ready,
       input data_valid,
@@ -57,6 +61,7 @@ interface chl_tier_wr_if;
       input req_valid,
       input req_offset,
       input req_part,
+      input req_first,
       input req_tag,
       input req_ready,
       input data_valid,

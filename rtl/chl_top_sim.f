@@ -17,6 +17,7 @@ rtl/chk/chl_seq_tier_chk.sv
 rtl/chk/chl_tier_chk.sv
 rtl/chk/chl_bxs_cov.sv
 rtl/chk/chl_clu_cov.sv
+rtl/chk/chl_ctt_cov.sv
 rtl/chk/chl_csr_cov.sv
 rtl/chk/chl_ingest_cov.sv
 rtl/chk/chl_mem_rd_cov.sv

@@ -9,4 +9,5 @@ rtl/chl_ram_1p.sv
 rtl/chl_ctt_map.sv
 rtl/chl_ctt.sv
 rtl/chk/chl_ctt_chk.sv
+rtl/chk/chl_ctt_cov.sv
 dv/ctt/tb_chl_ctt.sv

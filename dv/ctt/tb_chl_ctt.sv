@@ -27,6 +27,18 @@ module tb_chl_ctt #(
   localparam int FILL_TIER_TILES = 8;
   // About one fill per cycle: at most one stalled cycle per eight fills, and a few per run
   localparam int FILL_RATE_SLACK = 8;
+  // The claim of an empty tile with tiers starts the readout, which offers the empty beat from a
+  // register in the next cycle, and the half is released in the cycle the beat is taken. The
+  // claim-to-release span is therefore one cycle plus the cycles the tier unit holds the beat.
+  localparam int EMPTY_RELEASE_CYCLES = 1;
+  // Blocks of mixed empty and written tiles (a set bit is an empty tile), and whole empty blocks
+  localparam logic [TILES_PER_BLOCK-1:0] MIXED_FILLS = 8'b1101_0110;
+  localparam logic [TILES_PER_BLOCK-1:0] MIXED_FILLS_LEAD = 8'b0110_1011;
+  localparam logic [TILES_PER_BLOCK-1:0] ALL_FILLS = '1;
+  // Tier choices of a tile: random tiers, none, at least one
+  localparam int TIERS_ANY = 0;
+  localparam int TIERS_NONE = 1;
+  localparam int TIERS_SOME = 2;
   localparam int PHASE_TIMEOUT = 40_000 * (NUM_CHANNELS / 256);
 
   // Expected content of one tile, written from the interface specification
@@ -132,6 +144,7 @@ module tb_chl_ctt #(
   logic [TAG_W-1:0] stray_tag;
   int runs;
   int claim_cycle;
+  int claim_gap;
   int readout_tiles;
   int readout_sum;
   int readout_min;
@@ -164,6 +177,12 @@ module tb_chl_ctt #(
   int empty_claims;
   int empty_done;
   int empty_tier_tiles;
+  int empty_beats;
+  int empty_beat_waits;
+  int empty_zero_beats;
+  int empty_release_errors;
+  int empty_release_max;
+  int empty_held_beats;
   int fill_stalls;
   int fill_sent;
   int fill_cycles;
@@ -396,9 +415,34 @@ module tb_chl_ctt #(
     norm.valid <= 1'b0;
   endtask
 
+  // Send one block of tiles, empty where fills has a bit set. The first tile takes the tiers of
+  // first_choice and the others those of rest_choice.
+  task automatic produce_block(logic [TILES_PER_BLOCK-1:0] fills, int first_choice,
+                               int rest_choice);
+    logic [INDEX_W-1:0] index;
+    index = INDEX_W'($urandom_range(1000)) * BLOCK_SPECTRA;
+    for (int tile_number = 0; tile_number < TILES_PER_BLOCK; tile_number++) begin
+      tile_record record;
+      record = queue_record(index, tile_number == 0, 1'b0,
+                            tile_number == 0 ? first_choice : rest_choice);
+      send_tile(record, fills[tile_number], 1'b0);
+      tile_count++;
+      index = index + TILE_SPECTRA;
+    end
+    norm.valid <= 1'b0;
+  endtask
+
   // Check the runs, tier readouts and done flags of empty tiles since the last check
   function automatic void check_empty_tiles(string what);
     check(stray_runs == 0, $sformatf("%s: %0d time-major runs of empty tiles", what, stray_runs));
+    check(empty_zero_beats == 0, $sformatf(
+          "%s: %0d zero beats of empty tiles to the tier unit", what, empty_zero_beats));
+    check(empty_release_errors == 0, $sformatf(
+          "%s: %0d empty tiles with tiers released over %0d cycle after the claim, beside the cycles held",
+          what,
+          empty_release_errors,
+          EMPTY_RELEASE_CYCLES
+          ));
     check(stray_tier_tiles == 0, $sformatf(
           "%s: %0d tiles read out to the tier unit without tiers", what, stray_tier_tiles));
     check(empty_flag_errors == 0, $sformatf(
@@ -406,20 +450,26 @@ module tb_chl_ctt #(
     stray_runs = 0;
     stray_tier_tiles = 0;
     empty_flag_errors = 0;
+    empty_zero_beats = 0;
+    empty_release_errors = 0;
   endfunction
 
-  // Wait until every tile sent since the reset is done, or fail after a bounded time
+  // Wait until every tile sent since the reset is done and its half released, or fail after a
+  // bounded time. An empty tile is done before the tier unit takes its beat.
   task automatic wait_done(string what);
     int start;
     start = cycle;
-    while (tiles_done < tiles_done_before_reset + tile_count && cycle - start < PHASE_TIMEOUT) begin
+    while ((tiles_done < tiles_done_before_reset + tile_count || release_queue.size() != 0) &&
+           cycle - start < PHASE_TIMEOUT) begin
       @(posedge clk);
     end
-    check(tiles_done == tiles_done_before_reset + tile_count, $sformatf(
-          "%s: %0d of %0d tiles done after %0d cycles",
+    check(tiles_done == tiles_done_before_reset + tile_count && release_queue.size() == 0,
+          $sformatf(
+          "%s: %0d of %0d tiles done and %0d not released after %0d cycles",
           what,
           tiles_done - tiles_done_before_reset,
           tile_count,
+          release_queue.size(),
           cycle - start
           ));
   endtask
@@ -447,8 +497,8 @@ module tb_chl_ctt #(
     end else begin
       tile.space <= $urandom_range(99) < space_percent;
       case (read_queue.size() != 0 ? read_queue[0].tier_choice : tier_enable_mode)
-        1: claim_tier_enable <= '0;
-        2: claim_tier_enable <= NUM_TIERS'($urandom_range(2 ** NUM_TIERS - 1, 1));
+        TIERS_NONE: claim_tier_enable <= '0;
+        TIERS_SOME: claim_tier_enable <= NUM_TIERS'($urandom_range(2 ** NUM_TIERS - 1, 1));
         default: claim_tier_enable <= NUM_TIERS'($urandom);
       endcase
       for (int tier = 0; tier < NUM_TIERS; tier++) claim_tier_pos[tier] <= RING_POS_W'($urandom);
@@ -468,7 +518,7 @@ module tb_chl_ctt #(
           end
           if (record.tier_stream) begin
             tier_queue.push_back(record);
-            tier_beats_expected += NUM_CHANNELS;
+            tier_beats_expected += record.empty() ? 1 : NUM_CHANNELS;
           end
           release_queue.push_back(record);
           if (record.empty()) begin
@@ -481,7 +531,9 @@ module tb_chl_ctt #(
           done_queue.push_back(record);
         end
         claims++;
+        claim_gap = cycle - claim_cycle;
         claim_cycle = cycle;
+        empty_beat_waits = 0;
       end
       if (norm.valid && !norm.ready) stalled_cycles++;
       if (fill_timing && norm.valid && !norm.ready) fill_stalls++;
@@ -499,6 +551,18 @@ module tb_chl_ctt #(
       check(release_queue.size() != 0, "release without a claimed tile");
       record = release_queue.size() != 0 ? release_queue.pop_front() : null;
       if (record != null && !record.tier_stream && span > skip_span_max) skip_span_max = span;
+      if (record != null && record.tier_stream && record.empty()) begin
+        if (span - empty_beat_waits > empty_release_max) begin
+          empty_release_max = span - empty_beat_waits;
+        end
+        if (span - empty_beat_waits > EMPTY_RELEASE_CYCLES) begin
+          empty_release_errors++;
+          if (empty_release_errors <= 4) begin
+            $display("  empty tile %0d released %0d cycles after its claim, %0d of them held",
+                     record.tile_pos, span, empty_beat_waits);
+          end
+        end
+      end
       readout_tiles++;
       readout_sum += span;
       if (readout_min == 0 || span < readout_min) readout_min = span;
@@ -658,32 +722,70 @@ module tb_chl_ctt #(
     if (!rst_n) begin
       tier_beat.ready <= 1'b0;
     end else begin
-      if (tier_beat.valid && !tier_beat.ready) tier_stalls++;
+      if (tier_beat.valid && !tier_beat.ready) begin
+        tier_stalls++;
+        if (tier_beat.empty === 1'b1) begin
+          empty_beat_waits++;
+          empty_held_beats++;
+        end
+      end
       if (tier_beat.valid && tier_beat.ready) begin
-        if (tier_total >= base_total) tier_first++;
-        tier_total++;
-        if (tier_model != 0) begin
-          tier_lines++;
-          check(tier_lines <= TIER_QUEUE_LINES, "tier beat into a full tier queue");
+        bit empty_beat;
+        empty_beat = tier_beat.empty === 1'b1;
+
+        // Count data beats only, because an empty beat takes no buffer entry and no queue line
+        if (!empty_beat) begin
+          if (tier_total >= base_total) tier_first++;
+          tier_total++;
+          if (tier_model != 0) begin
+            tier_lines++;
+            check(tier_lines <= TIER_QUEUE_LINES, "tier beat into a full tier queue");
+          end
         end
         if (tier_beat_number == 0) begin
           if (tier_queue.size() == 0) stray_tier_tiles++;
           tier_current = tier_queue.size() != 0 ? tier_queue.pop_front() : null;
           tier_errors  = 0;
         end
-        if (tier_current != null) begin
+
+        // Check an empty beat, which stands for the whole of an empty tile
+        if (empty_beat) begin
+          int place;
+          empty_beats++;
+          place = tier_current != null ? int'(tier_current.index[BLOCK_W-1:TILE_W]) : -1;
+          check(
+              tier_current != null && tier_current.empty() && tier_beat_number == 0 &&
+                tier_beat.channel == '0 && tier_beat.data == '0 && tier_beat.place == 3'(place) &&
+                tier_beat.enable == tier_current.tier_enable &&
+                tier_beat.tier_pos == tier_current.tier_pos,
+              $sformatf(
+              "empty beat of tile %0d: channel %0d of %0d, place %0d/%0d, tiers %b, data %0s zero",
+              tier_current != null ? tier_current.tile_pos : -1,
+              tier_beat.channel,
+              tier_beat_number,
+              tier_beat.place,
+              place,
+              tier_beat.enable,
+              tier_beat.data == '0 ? "" : "not"
+              ));
+          tier_beat_number = 0;
+        end
+
+        // Check a data beat against the tile's base beat
+        if (!empty_beat && tier_current != null) begin
           int place;
           bit fields_ok;
+          if (tier_current.empty()) empty_zero_beats++;
           place = int'(tier_current.index[BLOCK_W-1:TILE_W]);
           fields_ok = tier_beat.channel == CHAN_W'(tier_beat_number) &&
               tier_beat.place == 3'(place) && tier_beat.enable == tier_current.tier_enable &&
-              tier_beat.tier_pos == tier_current.tier_pos &&
+              tier_beat.tier_pos == tier_current.tier_pos && tier_beat.empty === 1'b0 &&
               tier_beat.data == tier_current.beat(tier_beat_number);
           if (!fields_ok) begin
             if (tier_errors < 4) begin
-              $display("  tier beat of tile %0d channel %0d/%0d place %0d/%0d tiers %b/%b",
+              $display("  tier beat of tile %0d channel %0d/%0d place %0d/%0d tiers %b/%b empty %b",
                        tier_current.tile_pos, tier_beat.channel, tier_beat_number, tier_beat.place,
-                       place, tier_beat.enable, tier_current.tier_enable);
+                       place, tier_beat.enable, tier_current.tier_enable, tier_beat.empty);
             end
             tier_errors++;
           end
@@ -697,11 +799,11 @@ module tb_chl_ctt #(
           end
         end
         tier_beats++;
-        tier_beat_number = (tier_beat_number + 1) % NUM_CHANNELS;
+        if (!empty_beat) tier_beat_number = (tier_beat_number + 1) % NUM_CHANNELS;
 
         // Withhold ready until a base burst is written, only where the corner turn can write one
         // without the tier side
-        if (tier_model != 0 && withhold_phase && !tier_withhold && $urandom_range(
+        if (tier_model != 0 && withhold_phase && !tier_withhold && !empty_beat && $urandom_range(
                 15
             ) == 0 && (run_left != 0 || (current == tier_current && beat_number + RUN_BEATS <=
                                          NUM_CHANNELS && beat_number <= tier_beat_number))) begin
@@ -802,14 +904,14 @@ module tb_chl_ctt #(
     // Run fill tiles right behind a written tile, with every tier disabled
     $display("cycle %0d: %0d fill tiles behind a written tile, slow memory, no tiers", cycle,
              FILL_RUN_TILES);
-    produce_tiles(FILL_RUN_TILES + 1, 1, FILL_RUN_TILES + 1, 1);
+    produce_tiles(FILL_RUN_TILES + 1, 1, FILL_RUN_TILES + 1, TIERS_NONE);
     wait_done("fill tiles behind a written tile");
     check_empty_tiles("fill tiles behind a written tile");
 
     // Time a run of fill tiles alone, which must pass at about one beat per cycle
     $display("cycle %0d: %0d fill tiles timed, no tiers", cycle, FILL_RATE_TILES);
     fill_timing = 1'b1;
-    produce_tiles(FILL_RATE_TILES, 0, FILL_RATE_TILES, 1);
+    produce_tiles(FILL_RATE_TILES, 0, FILL_RATE_TILES, TIERS_NONE);
     fill_timing = 1'b0;
     wait_done("timed fill tiles");
     check_empty_tiles("timed fill tiles");
@@ -821,15 +923,15 @@ module tb_chl_ctt #(
           ));
 
     // Fill tiles with tiers, then a block without, while the memory takes no data beat at all.
-    // Only the tier side can drain the readout of an empty tile.
+    // Neither needs the memory, because no empty tile is read from the banks.
     $display("cycle %0d: %0d fill tiles with tiers and %0d without, no data beat taken", cycle,
              FILL_TIER_TILES, TILES_PER_BLOCK);
     ready_percent   = 0;
     tier_fills_sent = 1'b0;
     fork
       begin
-        produce_tiles(FILL_TIER_TILES, 0, FILL_TIER_TILES, 2);
-        produce_tiles(TILES_PER_BLOCK, 0, TILES_PER_BLOCK, 1);
+        produce_tiles(FILL_TIER_TILES, 0, FILL_TIER_TILES, TIERS_SOME);
+        produce_tiles(TILES_PER_BLOCK, 0, TILES_PER_BLOCK, TIERS_NONE);
         tier_fills_sent = 1'b1;
       end
     join_none
@@ -842,7 +944,7 @@ module tb_chl_ctt #(
     // tile
     ready_percent = 50;
     wait (tier_fills_sent);
-    produce_tiles(1, 1, 1, 0);
+    produce_tiles(1, 1, 1, TIERS_ANY);
     wait_done("written tile after the fill tiles");
     check_empty_tiles("fill tiles with tiers");
 
@@ -859,6 +961,8 @@ module tb_chl_ctt #(
           "%0d write runs, %0d expected for the written tiles", runs, runs_expected));
     check(tier_beats == tier_beats_expected, $sformatf(
           "%0d tier beats, %0d expected", tier_beats, tier_beats_expected));
+    check(empty_beats == empty_tier_tiles, $sformatf(
+          "%0d empty beats for %0d empty tiles with tiers", empty_beats, empty_tier_tiles));
     check(skip_span_max <= 3, $sformatf(
           "empty tile without tiers released %0d cycles after its claim", skip_span_max));
     check(
@@ -868,6 +972,131 @@ module tb_chl_ctt #(
     $display(
         "fill tiles: %0d empty tiles, %0d read out to the tier unit, %0d beats with %0d stalls",
         empty_claims, empty_tier_tiles, fill_sent, fill_stalls);
+  endtask
+
+  // Empty tiles between written ones and in whole blocks, with the tiers enabled in the block, held
+  // from the block's first tile, and none. The tier side must see one empty beat per empty tile
+  // with tiers and no zero beat, and the written tiles as before.
+  task automatic run_empty_tiles();
+    int start;
+    bit block_sent;
+    int claims_held;
+    int beats_before;
+    int tiers_before;
+    int claims_before;
+    int expected;
+
+    // Pace producer, memory and tier unit at random
+    gap_percent = 5;
+    ready_percent = 60;
+    tier_ready_percent = 50;
+    space_percent = 80;
+    withhold_phase = 1'b0;
+    ack_delay_min = 4;
+    ack_delay_max = 80;
+    beats_before = empty_beats;
+    tiers_before = empty_tier_tiles;
+    claims_before = empty_claims;
+    // The empty first tile of the block without tiers goes to the tier unit as well, because the
+    // tier unit holds the tiers of the block before until it sees the first tile of the next
+    expected = 2 * $countones(MIXED_FILLS) + $countones(MIXED_FILLS_LEAD) + 1;
+    $display("cycle %0d: empty tiles between written ones, tiers enabled, held and none", cycle);
+    produce_block(MIXED_FILLS, TIERS_SOME, TIERS_SOME);
+    produce_block(MIXED_FILLS, TIERS_SOME, TIERS_NONE);
+    produce_block(MIXED_FILLS_LEAD, TIERS_SOME, TIERS_NONE);
+    produce_block(MIXED_FILLS_LEAD, TIERS_NONE, TIERS_NONE);
+    wait_done("empty tiles between written ones");
+    check_empty_tiles("empty tiles between written ones");
+    check(empty_beats - beats_before == expected && empty_tier_tiles - tiers_before == expected,
+          $sformatf(
+          "%0d empty beats and %0d empty tiles with tiers between written ones, expected %0d",
+          empty_beats - beats_before,
+          empty_tier_tiles - tiers_before,
+          expected
+          ));
+    check(empty_claims - claims_before == expected - 1 + $countones(MIXED_FILLS_LEAD), $sformatf(
+          "%0d empty tiles claimed between written ones", empty_claims - claims_before));
+
+    // Send whole blocks of empty tiles back to back at the full rate, which must pass at about one
+    // fill per cycle with tiers as without
+    gap_percent = 0;
+    ready_percent = 100;
+    tier_ready_percent = 100;
+    space_percent = 100;
+    beats_before = empty_beats;
+    fill_stalls = 0;
+    fill_sent = 0;
+    expected = 3 * TILES_PER_BLOCK + 1;
+    $display("cycle %0d: whole blocks of empty tiles timed, tiers enabled, held and none", cycle);
+    fill_timing = 1'b1;
+    produce_block(ALL_FILLS, TIERS_SOME, TIERS_SOME);
+    produce_block(ALL_FILLS, TIERS_SOME, TIERS_NONE);
+    produce_block(ALL_FILLS, TIERS_NONE, TIERS_NONE);
+    produce_block(ALL_FILLS, TIERS_SOME, TIERS_SOME);
+    fill_timing = 1'b0;
+    wait_done("whole blocks of empty tiles");
+    check_empty_tiles("whole blocks of empty tiles");
+    check(empty_beats - beats_before == expected, $sformatf(
+          "%0d empty beats for whole blocks of empty tiles, expected %0d",
+          empty_beats - beats_before,
+          expected
+          ));
+    check(fill_sent > 0 && fill_stalls <= fill_sent / 8 + FILL_RATE_SLACK, $sformatf(
+          "empty blocks stalled %0d cycles for %0d beats, at most %0d allowed",
+          fill_stalls,
+          fill_sent,
+          fill_sent / 8 + FILL_RATE_SLACK
+          ));
+
+    // Hold the claims until both halves hold an empty tile with tiers. Once let go, the second
+    // claim must follow the first after the release cycle and the cycle back in idle.
+    $display("cycle %0d: two empty tiles with tiers claimed back to back", cycle);
+    space_percent = 0;
+    block_sent = 1'b0;
+    fork
+      begin
+        produce_block(ALL_FILLS, TIERS_SOME, TIERS_SOME);
+        block_sent = 1'b1;
+      end
+    join_none
+    start = cycle;
+    while (dut.half_full != 2'b11 && cycle - start < PHASE_TIMEOUT) @(posedge clk);
+    check(dut.half_full == 2'b11, "both halves never held an empty tile");
+    claims_held   = claims;
+    space_percent = 100;
+    while (claims < claims_held + 2 && cycle - start < PHASE_TIMEOUT) @(posedge clk);
+    check(claims == claims_held + 2 && claim_gap == EMPTY_RELEASE_CYCLES + 1, $sformatf(
+          "second of two waiting empty tiles claimed %0d cycles after the first, expected %0d",
+          claim_gap,
+          EMPTY_RELEASE_CYCLES + 1
+          ));
+    wait (block_sent);
+    wait_done("empty tiles claimed back to back");
+    check_empty_tiles("empty tiles claimed back to back");
+
+    // End on a written tile after the empty ones
+    produce_tiles(1, 1, 1, TIERS_SOME);
+    wait_done("written tile after the empty blocks");
+    check_empty_tiles("written tile after the empty blocks");
+    check(runs == runs_expected, $sformatf(
+          "%0d write runs, %0d expected for the written tiles", runs, runs_expected));
+    check(tier_beats == tier_beats_expected, $sformatf(
+          "%0d tier beats, %0d expected", tier_beats, tier_beats_expected));
+    check(empty_beats == empty_tier_tiles, $sformatf(
+          "%0d empty beats for %0d empty tiles with tiers", empty_beats, empty_tier_tiles));
+    check(empty_beats - beats_before == expected + TILES_PER_BLOCK, $sformatf(
+          "%0d empty beats after the whole blocks, expected %0d",
+          empty_beats - beats_before,
+          expected + TILES_PER_BLOCK
+          ));
+    check(empty_held_beats > 0, "the tier unit never held an empty beat");
+    check(
+        read_queue.size() == 0 && done_queue.size() == 0 && acks.size() == 0 &&
+          tier_queue.size() == 0 && base_queue.size() == 0 && release_queue.size() == 0,
+        "tiles left over after the empty tiles");
+    $display(
+        "empty tiles: %0d empty beats, %0d of them held, release at most %0d cycle after the claim beside those held, %0d beats with %0d stalls",
+        empty_beats, empty_held_beats, empty_release_max, fill_sent, fill_stalls);
   endtask
 
   // Reset, run and report
@@ -902,13 +1131,14 @@ module tb_chl_ctt #(
     withhold_cycles = 0;
     runs = 0;
     claim_cycle = 0;
+    claim_gap = 0;
     readout_tiles = 0;
     readout_sum = 0;
     readout_min = 0;
     readout_max = 0;
     ack_delay_min = 4;
     ack_delay_max = 80;
-    tier_enable_mode = 0;
+    tier_enable_mode = TIERS_ANY;
     tile_count = 0;
     runs_expected = 0;
     tier_beats_expected = 0;
@@ -916,6 +1146,12 @@ module tb_chl_ctt #(
     empty_done = 0;
     empty_tier_tiles = 0;
     skip_span_max = 0;
+    empty_beats = 0;
+    empty_beat_waits = 0;
+    empty_zero_beats = 0;
+    empty_release_errors = 0;
+    empty_release_max = 0;
+    empty_held_beats = 0;
     fill_stalls = 0;
     fill_sent = 0;
     fill_timing = 1'b0;
@@ -942,6 +1178,7 @@ module tb_chl_ctt #(
     if (fill_only != 0) begin
       repeat (5) @(posedge clk);
       run_fill_tiles();
+      run_empty_tiles();
       finish_test("corner turn test");
     end
 
@@ -979,6 +1216,7 @@ module tb_chl_ctt #(
     empty_done = 0;
     empty_tier_tiles = 0;
     skip_span_max = 0;
+    empty_beats = 0;
     rst_n <= 1'b1;
 
     // Run the checked tiles from a clean start
@@ -994,8 +1232,9 @@ module tb_chl_ctt #(
         read_queue.size() == 0 && done_queue.size() == 0 && acks.size() == 0 &&
           tier_queue.size() == 0,
         "tiles left over at the end");
-    check(tier_beats == NUM_TILES * NUM_CHANNELS, $sformatf(
-          "%0d tier beats for %0d tiles", tier_beats, NUM_TILES));
+    check(tier_beats == tier_beats_expected, $sformatf(
+          "%0d tier beats for %0d tiles, %0d expected", tier_beats, NUM_TILES, tier_beats_expected
+          ));
     check(tier_stalls > 0, "the tier unit never held a beat");
     check(tier_first > 0 && base_first > 0, "no beat was taken by one side before the other");
     check(stalled_cycles > 0, "input never stalled with both halves full");
@@ -1029,6 +1268,7 @@ module tb_chl_ctt #(
 
     check_empty_tiles("tiles before and after the reset");
     run_fill_tiles();
+    run_empty_tiles();
     finish_test("corner turn test");
   end
 

@@ -178,12 +178,13 @@ module tb_chl_mem;
     return base + BEAT_BYTES * position;
   endfunction
 
-  // Byte lanes of part p of a tier tile: bytes p * 32 / D to (p + 1) * 32 / D - 1
-  function automatic logic [AXI_STRB_W-1:0] part_strobe(input int tier, input int part);
+  // Byte lanes of parts f to p of a tier tile: bytes f * 32 / D to (p + 1) * 32 / D - 1
+  function automatic logic [AXI_STRB_W-1:0] part_strobe(input int tier, input int first,
+                                                        input int part);
     int width;
     width = AXI_STRB_W >> tier;
     part_strobe = '0;
-    for (int b = 0; b < width; b++) part_strobe[part*width+b] = 1'b1;
+    for (int b = first * width; b < (part + 1) * width; b++) part_strobe[b] = 1'b1;
   endfunction
 
   function automatic logic [AXI_DATA_W-1:0] lane_mask(input logic [AXI_STRB_W-1:0] strobe);
@@ -712,6 +713,7 @@ module tb_chl_mem;
   int error_acks = 0;
   int tier_error_acks = 0;
   int tier_acks = 0;
+  int ranged_tier_bursts = 0;
 
   // Beats of the tier burst in progress, taken back when a reset cuts it short
   longint tier_staged_addr[NUM_TIERS][$];
@@ -805,14 +807,15 @@ module tb_chl_mem;
   endtask
 
   // Tier client k offers one burst: 8 lines from an 8-aligned beat offset of its ring, with the
-  // bytes of one part
-  task automatic tier_request(input int tier, input int offset, input int part,
+  // bytes of parts first to part
+  task automatic tier_request(input int tier, input int offset, input int first, input int part,
                               input logic [TAG_W-1:0] tag);
     @(posedge clk);
     #1;
     case (tier)
       1: begin
         tier1_wr.req_offset = OFFSET_W'(offset);
+        tier1_wr.req_first = PLACE_W'(first);
         tier1_wr.req_part = PLACE_W'(part);
         tier1_wr.req_tag = tag;
         tier1_wr.req_valid = 1'b1;
@@ -821,6 +824,7 @@ module tb_chl_mem;
       end
       2: begin
         tier2_wr.req_offset = OFFSET_W'(offset);
+        tier2_wr.req_first = PLACE_W'(first);
         tier2_wr.req_part = PLACE_W'(part);
         tier2_wr.req_tag = tag;
         tier2_wr.req_valid = 1'b1;
@@ -829,6 +833,7 @@ module tb_chl_mem;
       end
       default: begin
         tier3_wr.req_offset = OFFSET_W'(offset);
+        tier3_wr.req_first = PLACE_W'(first);
         tier3_wr.req_part = PLACE_W'(part);
         tier3_wr.req_tag = tag;
         tier3_wr.req_valid = 1'b1;
@@ -865,15 +870,16 @@ module tb_chl_mem;
     endcase
   endtask
 
-  task automatic tier_write(input int tier, input int offset, input int part,
+  task automatic tier_write(input int tier, input int offset, input int first, input int part,
                             input logic [TAG_W-1:0] tag, input int gap);
     int client;
     logic [AXI_DATA_W-1:0] value;
     logic [AXI_STRB_W-1:0] strobe;
     longint addr;
     client = TIER_CLIENT + tier - 1;
-    strobe = part_strobe(tier, part);
-    addr = beat_addr(RING_TM, tier, 0, offset, 0);
+    strobe = part_strobe(tier, first, part);
+    addr   = beat_addr(RING_TM, tier, 0, offset, 0);
+    if (first != part && !expect_refusal) ranged_tier_bursts++;
     wr_runs[client][tag].active = 1'b1;
     wr_runs[client][tag].beats = TIER_BURST;
     wr_runs[client][tag].acked = 0;
@@ -884,9 +890,9 @@ module tb_chl_mem;
     note_run(RING_TM, tier, 0, offset, TIER_BURST);
     tier_staged_addr[tier-1].delete();
     tier_staged_beat[tier-1].delete();
-    tier_request(tier, offset, part, tag);
+    tier_request(tier, offset, first, part, tag);
 
-    // Send the lines with the part's bytes set and the other bytes 0
+    // Send the lines with the bytes of the parts set and the other bytes 0
     for (int k = 0; k < TIER_BURST; k++) begin
       value = write_data(client, k) & lane_mask(strobe);
       addr  = beat_addr(RING_TM, tier, 0, offset, k);
@@ -933,11 +939,13 @@ module tb_chl_mem;
     return 1'b0;
   endfunction
 
-  // Random tier bursts: a random slot and group, a quarter of them at the ring's end
+  // Random tier bursts: a random slot and group, a quarter of them at the ring's end, and half of
+  // them with a run of parts
   task automatic tier_client(input int tier, input int bursts, input int gap);
     logic [TAG_W-1:0] tag;
     int client;
     int offset;
+    int first;
     int part;
     client = TIER_CLIENT + tier - 1;
     tag = TAG_W'($urandom);
@@ -948,29 +956,42 @@ module tb_chl_mem;
       offset = int'($urandom_range(int'(stream_beats(RING_TM, tier)) / TIER_BURST - 1)) *
           TIER_BURST;
       if ($urandom_range(3) == 0) offset = int'(stream_beats(RING_TM, tier)) - TIER_BURST;
-      part = $urandom_range(tier_factor(tier - 1) - 1);
+      part  = $urandom_range(tier_factor(tier - 1) - 1);
+      first = ($urandom_range(1) == 0) ? part : $urandom_range(part);
       while (tier_addr_busy(client, beat_addr(RING_TM, tier, 0, offset, 0))) @(posedge clk);
-      tier_write(tier, offset, part, tag, gap);
+      tier_write(tier, offset, first, part, tag, gap);
       tag++;
       repeat ($urandom_range(gap)) @(posedge clk);
     end
   endtask
 
-  // Whole tier tiles: every part of every group of channels, the parts in order as the corner
-  // turn sends them
+  // Whole tier tiles as the tier unit writes them: the parts in order, some of them empty. Each
+  // part with data writes from the first unwritten part to its own, and an empty last part
+  // writes the rest when an earlier part held data.
   task automatic tier_tile(input int tier, input int slot, input int gap);
     logic [TAG_W-1:0] tag;
     int client;
+    int parts;
+    int first;
+    bit [7:0] data_parts;
     client = TIER_CLIENT + tier - 1;
+    parts = tier_factor(tier - 1);
     tag = TAG_W'($urandom);
-    for (int part = 0; part < tier_factor(tier - 1); part++) begin
+    data_parts = 8'($urandom) & 8'((1 << parts) - 1);
+    if (data_parts == '0) data_parts[$urandom_range(parts-1)] = 1'b1;
+    $display("[%0d] tier %0d tile at slot %0d, parts with data %08b", cycle, tier, slot,
+             data_parts);
+    first = 0;
+    for (int part = 0; part < parts; part++) begin
+      if (!data_parts[part] && part != parts - 1) continue;
       for (int group = 0; group < NUM_CHANNELS / TIER_BURST; group++) begin
         while (wr_open[client] >= MAX_OUTSTANDING_RUNS || wr_runs[client][tag].active) begin
           @(posedge clk);
         end
-        tier_write(tier, slot * NUM_CHANNELS + group * TIER_BURST, part, tag, gap);
+        tier_write(tier, slot * NUM_CHANNELS + group * TIER_BURST, first, part, tag, gap);
         tag++;
       end
+      first = part + 1;
     end
   endtask
 
@@ -1471,7 +1492,7 @@ module tb_chl_mem;
       fork
         read_request(1, RING_S1, 0, 5, 570, 20, 8'd201);
         write_run(0, RING_CAND, 0, 0, 11, 3, 8'd201, 0);
-        tier_write(2, 3 * TIER_BURST, 1, 8'd201, 0);
+        tier_write(2, 3 * TIER_BURST, 0, 1, 8'd201, 0);
       join
       repeat (100) @(posedge clk);
       expect_refusal = 1'b0;
@@ -1490,7 +1511,7 @@ module tb_chl_mem;
       read_request(0, RING_TM, 0, 0, 200, 64, 8'd90);
       read_request(1, RING_S1, 0, 3, 10, 40, 8'd91);
       write_run(1, RING_TM, 0, 0, 900, 32, 8'd92, 0);
-      tier_write(3, 5 * TIER_BURST, 3, 8'd92, 0);
+      tier_write(3, 5 * TIER_BURST, 1, 3, 8'd92, 0);
     join
     while (aw_queue.size() != 0 || b_queue.size() == 0 || rd_bursts.size() == 0) @(posedge clk);
     reset_engine();
@@ -1509,9 +1530,10 @@ module tb_chl_mem;
 
     $display("[%0d] phase 6: reset in the middle of a tier burst", cycle);
     aw_before_cut = aw_count;
-    tier_request(1, 11 * TIER_BURST, 1, 8'd94);
+    tier_request(1, 11 * TIER_BURST, 1, 1, 8'd94);
     for (int k = 0; k < 3; k++) begin
-      tier_beat(1, write_data(TIER_CLIENT, k) & lane_mask(part_strobe(1, 1)), part_strobe(1, 1));
+      tier_beat(1, write_data(TIER_CLIENT, k) & lane_mask(part_strobe(1, 1, 1)), part_strobe(1, 1, 1
+                ));
     end
     reset_engine();
     clear_clients();
@@ -1559,6 +1581,8 @@ module tb_chl_mem;
             "tier %0d rings exercised", t));
     end
     check(tier_wrapping_runs > 0, $sformatf("%0d tier runs past a stream end", tier_wrapping_runs));
+    $display("[%0d] %0d tier bursts with a run of parts", cycle, ranged_tier_bursts);
+    check(ranged_tier_bursts > 0, "tier bursts with a run of parts written");
     finish_test("tb_chl_mem");
   end
 

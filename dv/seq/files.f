@@ -8,4 +8,5 @@ rtl/chl_seq.sv
 rtl/chl_seq_tier.sv
 rtl/chk/chl_seq_chk.sv
 rtl/chk/chl_seq_tier_chk.sv
+rtl/chk/chl_seq_cov.sv
 dv/seq/tb_chl_seq.sv

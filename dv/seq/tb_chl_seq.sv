@@ -14,6 +14,9 @@ module tb_chl_seq;
   localparam int CLEAN_AFTER_BLOCK = TIER_FAULT_BLOCK + 1;
   // A block of fill tiles only, as a restart or an outage leaves it
   localparam int EMPTY_BLOCK = 9;
+  // Blocks with every tier: every tier tile empty, then empty, failed and written tier tiles mixed
+  localparam int EMPTY_TIER_BLOCK = 16;
+  localparam int MIXED_TIER_BLOCK = EMPTY_TIER_BLOCK + 1;
 
   // One block as the pipeline models see it
   typedef struct {
@@ -38,6 +41,7 @@ module tb_chl_seq;
     int tier_position[NUM_TIERS];
     logic [INDEX_W-1:0] tier_history[NUM_TIERS];
     logic [TILES_PER_BLOCK-1:0] tier_tile_fault[NUM_TIERS];
+    logic [TILES_PER_BLOCK-1:0] tier_tile_empty[NUM_TIERS];
     int tier_reports[NUM_TIERS];
   } block_t;
 
@@ -58,6 +62,7 @@ module tb_chl_seq;
     int   block;
     int   tile_pos;
     logic fault;
+    logic empty;
   } tier_tile_t;
 
   // One pass, in the order the stages take them
@@ -196,6 +201,9 @@ module tb_chl_seq;
   int tier_switch_starts[NUM_TIERS];
   int tier_flush_passes[NUM_TIERS];
   int tier_fault_passes[NUM_TIERS];
+  int tier_empty_passes[NUM_TIERS];
+  int empty_tier_block_passes[2];
+  int mixed_tier_block_passes[2];
   int tier_slot_wraps[NUM_TIERS];
   int tier_position_wraps[NUM_TIERS];
   int tier_holds;
@@ -234,6 +242,16 @@ module tb_chl_seq;
 
   function automatic int tier_length(int tier);
     return BLOCK_SPECTRA / tier_factor(tier);
+  endfunction
+
+  // Tier tiles of the mixed block: tier 1 empty, failed, empty and written, tier 2 empty and
+  // written, tier 3 failed
+  function automatic bit mixed_failed(int tier, int tier_tile);
+    return (tier == 1 && tier_tile == 1) || tier == 3;
+  endfunction
+
+  function automatic bit mixed_empty(int tier, int tier_tile);
+    return (tier == 1 && (tier_tile == 0 || tier_tile == 2)) || (tier == 2 && tier_tile == 0);
   endfunction
 
   // Choose the tiers of the next block: long runs of every tier, of none, and mixes
@@ -279,6 +297,7 @@ module tb_chl_seq;
       blocks[block].tiles_done = 0;
       for (int tier = 0; tier < NUM_TIERS; tier++) begin
         blocks[block].tier_tile_fault[tier] = '0;
+        blocks[block].tier_tile_empty[tier] = '0;
         blocks[block].tier_reports[tier] = 0;
       end
 
@@ -312,7 +331,8 @@ module tb_chl_seq;
         entry.tile = tile_number;
         entry.tile_pos = claims % tm_tiles;
         entry.fault = !(block inside {[5 : 7]}) && $urandom_range(29) == 0;
-        if (block == CLEAN_AFTER_BLOCK) entry.fault = 1'b0;
+        if (block inside {CLEAN_AFTER_BLOCK, EMPTY_TIER_BLOCK, MIXED_TIER_BLOCK})
+          entry.fault = 1'b0;
         case ($urandom_range(
             19
         ))
@@ -357,8 +377,20 @@ module tb_chl_seq;
               report.block = block;
               report.tile_pos = (tier_claims[tier-1] - 1) % tier_tm_tiles[tier-1];
               report.fault = $urandom_range(15) == 0;
+              // Scatter empty tier tiles without a draw from the random stream, so that the
+              // pacing of the other models stays as it was
+              report.empty = !report.fault && (block * 13 + tile_number * 5 + tier * 3) % 6 == 0;
               if (tier == NUM_TIERS && block == TIER_FAULT_BLOCK) report.fault = 1'b1;
               if (tier == NUM_TIERS && block == CLEAN_AFTER_BLOCK) report.fault = 1'b0;
+              if (block inside {TIER_FAULT_BLOCK, CLEAN_AFTER_BLOCK}) report.empty = 1'b0;
+              if (block == EMPTY_TIER_BLOCK) begin
+                report.fault = 1'b0;
+                report.empty = 1'b1;
+              end
+              if (block == MIXED_TIER_BLOCK) begin
+                report.fault = mixed_failed(tier, tile_number / tier_factor(tier));
+                report.empty = mixed_empty(tier, tile_number / tier_factor(tier));
+              end
               report.due = cycle + $urandom_range(300, 3);
               if (tier_tiles_in_flight[tier-1].size() != 0 &&
                   report.due <= tier_tiles_in_flight[tier-1][$].due) begin
@@ -413,6 +445,7 @@ module tb_chl_seq;
     if (!rst_n) begin
       tier_done.done  <= '0;
       tier_done.fault <= '0;
+      tier_done.empty <= '0;
       for (int tier = 0; tier < NUM_TIERS; tier++) tier_done.tile_pos[tier] <= '0;
     end else begin
       tier_done.done <= '0;
@@ -424,8 +457,10 @@ module tb_chl_seq;
           part   = blocks[report.block].tier_reports[tier];
           tier_done.done[tier] <= 1'b1;
           tier_done.fault[tier] <= report.fault;
+          tier_done.empty[tier] <= report.empty;
           tier_done.tile_pos[tier] <= RING_POS_W'(report.tile_pos);
           blocks[report.block].tier_tile_fault[tier][part] = report.fault;
+          blocks[report.block].tier_tile_empty[tier][part] = report.empty;
           blocks[report.block].tier_reports[tier]++;
           if (blocks[report.block].tiles_done < TILES_PER_BLOCK) reports_before_tiles++;
         end
@@ -474,8 +509,9 @@ module tb_chl_seq;
       int position;
       position = blocks[block].tier_position[tier-1];
       desc.history_start = blocks[block].tier_history[tier-1];
-      desc.tile_fault = blocks[block].tier_tile_fault[tier-1];
-      if (desc.tile_fault != '0) desc.fault = 1'b1;
+      // Stage 1 reads failed and empty tier tiles as zeros, and only a failed one faults the pass
+      desc.tile_fault = blocks[block].tier_tile_fault[tier-1] | blocks[block].tier_tile_empty[tier-1];
+      if (blocks[block].tier_tile_fault[tier-1] != '0) desc.fault = 1'b1;
       desc.flush = blocks[block].tier_flush[tier-1];
       desc.tm_tile = RING_POS_W'(blocks[block].tier_tm_tile[tier-1]);
       desc.s1_block = RING_POS_W'((position / BLOCK_SPECTRA) % tier_s1_blocks[tier-1]);
@@ -523,6 +559,37 @@ module tb_chl_seq;
     end
   endfunction
 
+  // Check the tier passes of the blocks with empty tier tiles: every empty or failed tier tile is
+  // read as zeros, and only a failed one faults the pass
+  function automatic void check_empty_tier_tiles(int block, int tier, blk_desc_t desc, int stage);
+    logic [TILES_PER_BLOCK-1:0] zeros;
+    bit fault;
+    if (block != EMPTY_TIER_BLOCK && block != MIXED_TIER_BLOCK) return;
+    zeros = '0;
+    fault = 1'b0;
+    for (int tier_tile = 0; tier_tile < tier_tiles(tier); tier_tile++) begin
+      bit failed;
+      bit empty;
+      failed = block == MIXED_TIER_BLOCK && mixed_failed(tier, tier_tile);
+      empty = block == EMPTY_TIER_BLOCK ||
+          (block == MIXED_TIER_BLOCK && mixed_empty(tier, tier_tile));
+      zeros[tier_tile] = failed || empty;
+      if (failed) fault = 1'b1;
+    end
+    check(desc.tile_fault == zeros && desc.fault == fault, $sformatf(
+          "stage %0d tier-%0d pass of block %0d: fault %0b tiles %b, expected fault %0b tiles %b",
+          stage + 1,
+          tier,
+          block,
+          desc.fault,
+          desc.tile_fault,
+          fault,
+          zeros
+          ));
+    if (block == EMPTY_TIER_BLOCK) empty_tier_block_passes[stage]++;
+    else mixed_tier_block_passes[stage]++;
+  endfunction
+
   // Stage 1 model
   task automatic stage1_model();
     forever begin
@@ -560,6 +627,9 @@ module tb_chl_seq;
       if (pass.tier != 0 && blocks[block].tier_tile_fault[pass.tier-1] != '0) begin
         tier_fault_passes[pass.tier-1]++;
       end
+      if (pass.tier != 0 && blocks[block].tier_tile_empty[pass.tier-1] != '0) begin
+        tier_empty_passes[pass.tier-1]++;
+      end
       check(sb1.desc == expected_desc(block, pass.tier, 1'b0), $sformatf(
             "stage 1 block %0d tier %0d descriptor: %s, expected %s",
             block,
@@ -572,6 +642,7 @@ module tb_chl_seq;
             )
             ));
       if (pass.tier == NUM_TIERS) check_tier_fault_attribution(block, sb1.desc, 0);
+      if (pass.tier != 0) check_empty_tier_tiles(block, pass.tier, sb1.desc, 0);
       sb1.start <= 1'b1;
       s1_passes_started++;
       if (pass.tier == 0) s1_slot_owner[block%S1_BLOCKS] = block;
@@ -594,7 +665,8 @@ module tb_chl_seq;
           end
         endcase
         // Keep the tier-3 pass after the failed tier tile free of its own memory errors
-        if (block == CLEAN_AFTER_BLOCK && pass.tier == NUM_TIERS) begin
+        if ((block == CLEAN_AFTER_BLOCK && pass.tier == NUM_TIERS) ||
+            (block inside {EMPTY_TIER_BLOCK, MIXED_TIER_BLOCK} && pass.tier != 0)) begin
           fault[FAULT_RRESP] = 1'b0;
           fault[FAULT_BRESP] = 1'b0;
         end
@@ -650,6 +722,7 @@ module tb_chl_seq;
             ));
       tier_passes_seen[pass.tier]++;
       if (pass.tier == NUM_TIERS) check_tier_fault_attribution(block, sb2.desc, 1);
+      if (pass.tier != 0) check_empty_tier_tiles(block, pass.tier, sb2.desc, 1);
       if (pass.tier == 0) begin
         if (sb2.desc.flush) flush_blocks_seen++;
         if (blocks[block].memory_fault[0] && !blocks[block].fault) fault_blocks_seen++;
@@ -1024,6 +1097,8 @@ module tb_chl_seq;
     passes_listed = 0;
     tier_fault_block_passes = '{0, 0};
     clean_after_block_passes = '{0, 0};
+    empty_tier_block_passes = '{0, 0};
+    mixed_tier_block_passes = '{0, 0};
     blocks_started = 0;
     claims = 0;
     tiles_done = 0;
@@ -1082,6 +1157,7 @@ module tb_chl_seq;
       tier_switch_starts[tier-1] = 0;
       tier_flush_passes[tier-1] = 0;
       tier_fault_passes[tier-1] = 0;
+      tier_empty_passes[tier-1] = 0;
       tier_slot_wraps[tier-1] = 0;
       tier_position_wraps[tier-1] = 0;
       model_tier_history[tier-1] = '0;
@@ -1227,6 +1303,20 @@ module tb_chl_seq;
             clean_after_block_passes[stage]
             ));
     end
+    for (int stage = 0; stage < 2; stage++) begin
+      check(
+          empty_tier_block_passes[stage] == NUM_TIERS &&
+                mixed_tier_block_passes[stage] == NUM_TIERS,
+          $sformatf(
+          "stage %0d: tier passes of blocks %0d and %0d seen %0d and %0d times, expected %0d each",
+          stage + 1,
+          EMPTY_TIER_BLOCK,
+          MIXED_TIER_BLOCK,
+          empty_tier_block_passes[stage],
+          mixed_tier_block_passes[stage],
+          NUM_TIERS
+          ));
+    end
     for (int set = 0; set < 8; set++) begin
       check(enable_sets_seen[set] > 0, $sformatf("no block with tiers %b", NUM_TIERS'(set)));
     end
@@ -1239,13 +1329,15 @@ module tb_chl_seq;
       check(tier_flush_passes[tier-1] > 0, $sformatf("no flushed pass of tier %0d", tier));
       check(tier_fault_passes[tier-1] > 0, $sformatf(
             "no pass of tier %0d with a failed tier tile", tier));
+      check(tier_empty_passes[tier-1] > 0, $sformatf(
+            "no pass of tier %0d with an empty tier tile", tier));
       check(tier_slot_wraps[tier-1] > 0, $sformatf("tier %0d slots did not wrap", tier));
       check(tier_position_wraps[tier-1] > 0, $sformatf(
             "tier %0d stage-1 positions did not wrap", tier));
       $display(
-          "tier %0d: %0d passes, %0d stream starts, %0d at a switch block, %0d flushed, %0d with failed tiles",
+          "tier %0d: %0d passes, %0d stream starts, %0d at a switch block, %0d flushed, %0d with failed tiles, %0d with empty tiles",
           tier, tier_passes_seen[tier], tier_stream_starts[tier-1], tier_switch_starts[tier-1],
-          tier_flush_passes[tier-1], tier_fault_passes[tier-1]);
+          tier_flush_passes[tier-1], tier_fault_passes[tier-1], tier_empty_passes[tier-1]);
     end
     $display("%0d flushed switch blocks, %0d blocks faulted by stage 1", flush_blocks_seen,
              fault_blocks_seen);

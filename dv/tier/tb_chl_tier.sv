@@ -2,7 +2,7 @@
 
 module tb_chl_tier #(
     parameter int NUM_CHANNELS = 256,
-    parameter int NUM_BLOCKS   = 14
+    parameter int NUM_BLOCKS   = 35
 );
   import chl_pkg::*;
   import chl_tier_pkg::*;
@@ -21,6 +21,16 @@ module tb_chl_tier #(
   localparam int ACK_DELAY_MAX = 40;
   // The first tier-3 burst of this block fails, in a block with every tier and no random errors
   localparam int FORCED_ERROR_BLOCK = 6;
+  // Blocks from here on carry empty tiles, in the patterns of empty_places
+  localparam int EMPTY_FIRST_BLOCK = 14;
+  // The first burst of each tier's zero sweep fails in this block, whose last tile is empty
+  localparam int SWEEP_ERROR_BLOCK = 21;
+  // An empty tile that needs no sweep waits only for a tracker entry, and the oldest of the 4
+  // entries is freed once its tile's last burst is acknowledged. At full rate that burst leaves
+  // the beat pipeline 2 cycles after its last beat and the queue within two bursts, and its
+  // acknowledgement comes at most 4 cycles later and takes 4 more cycles to free the entry.
+  localparam int FULL_RATE_ACK_DELAY = 4;
+  localparam int EMPTY_WAIT_LIMIT = 2 + 2 * GROUP_CHANNELS + FULL_RATE_ACK_DELAY + 4;
 
   // One tier tile as the reference expects it
   class tier_tile;
@@ -29,6 +39,10 @@ module tb_chl_tier #(
     int parts_sent;
     bit fault;
     bit forced;
+    bit has_data;
+    bit gap_before_data;
+    bit last_empty;
+    bit sweep_forced;
     bit [7:0] value[TILE_BYTES];
   endclass
 
@@ -39,6 +53,7 @@ module tb_chl_tier #(
     int beat;
     bit error;
     bit forced;
+    bit sweep_forced;
   } burst_t;
 
   typedef struct {
@@ -48,6 +63,9 @@ module tb_chl_tier #(
     logic [TIERS-1:0] tiers;
     int tier_pos[TIERS];
     logic [AXI_DATA_W-1:0] data;
+    bit empty;
+    bit sweep;
+    bit full_rate;
   } beat_t;
 
   typedef struct {
@@ -106,6 +124,20 @@ module tb_chl_tier #(
   int errors_injected;
   bit forced_error_armed;
   int forced_error_reports;
+  bit [TIERS-1:0] sweep_error_armed;
+  int sweep_error_reports[TIERS];
+  int empty_tiles_checked[TIERS];
+  int sweep_tiles_checked[TIERS];
+  int gap_tiles_checked[TIERS];
+  bit block_full_rate;
+  longint unsigned offered_at;
+  int empty_beats_timed;
+  int empty_wait_max;
+  int empty_wait_zero;
+  int sweep_beats;
+  bit after_sweep;
+  int after_sweep_timed;
+  int after_sweep_wait_max;
   int saturated_high;
   int saturated_low;
   int masked_samples;
@@ -164,19 +196,23 @@ module tb_chl_tier #(
     endcase
   endfunction
 
-  // Build one base tile, record its parts in the reference, and send its beats
+  // Build one base tile, record its parts in the reference, and send its beats. An empty tile
+  // has every spectrum masked and goes out as one beat.
   task automatic send_tile(int place, logic [TIERS-1:0] block_tiers, logic [TIERS-1:0] sent_tiers,
-                           int reset_channel);
+                           int reset_channel, bit empty);
     int sample[TILE_SPECTRA][NUM_CHANNELS];
     bit [TILE_SPECTRA-1:0] spectrum_mask;
     bit [NUM_CHANNELS-1:0] channel_mask;
     int style;
     int tier_pos[TIERS];
+    bit sweep;
 
     // Samples and masks, zeroed as the corner turn reads them out
     style = $urandom_range(4);
     spectrum_mask = '0;
-    if ($urandom_range(2) == 0) begin
+    if (empty) begin
+      spectrum_mask = '1;
+    end else if ($urandom_range(2) == 0) begin
       for (int spectrum = 0; spectrum < TILE_SPECTRA; spectrum++) begin
         spectrum_mask[spectrum] = $urandom_range(7) == 0;
       end
@@ -194,7 +230,9 @@ module tb_chl_tier #(
       end
     end
 
-    // Expected tier samples of this part
+    // Expected tier samples of this part. An empty part leaves its bytes 0, and an empty last
+    // part after a part with data makes the unit sweep zeros.
+    sweep = 1'b0;
     for (int tier = 0; tier < TIERS; tier++) begin
       int factor;
       int part;
@@ -211,10 +249,26 @@ module tb_chl_tier #(
         open_tile[tier].parts_sent = 0;
         open_tile[tier].fault = 1'b0;
         open_tile[tier].forced = 1'b0;
+        open_tile[tier].has_data = 1'b0;
+        open_tile[tier].gap_before_data = 1'b0;
+        open_tile[tier].last_empty = 1'b0;
+        open_tile[tier].sweep_forced = 1'b0;
         pending[tier].push_back(open_tile[tier]);
         next_slot[tier] = (next_slot[tier] + 1) % ring_tiles[tier];
       end
       tier_pos[tier] = open_tile[tier].slot;
+      if (empty) begin
+        if (part == factor - 1) begin
+          open_tile[tier].last_empty = 1'b1;
+          if (open_tile[tier].has_data) sweep = 1'b1;
+        end
+        open_tile[tier].parts_sent++;
+        continue;
+      end
+      if (part != 0 && open_tile[tier].parts_sent != 0 && !open_tile[tier].has_data) begin
+        open_tile[tier].gap_before_data = 1'b1;
+      end
+      open_tile[tier].has_data = 1'b1;
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         for (int index = 0; index < width; index++) begin
           int covered[];
@@ -236,19 +290,22 @@ module tb_chl_tier #(
       open_tile[tier].parts_sent++;
     end
 
-    // Queue the beats in channel order, up to the reset point
+    // Queue the beats in channel order, up to the reset point, or the one beat of an empty tile
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       beat_t next;
-      next.block   = current_block;
+      next.block = current_block;
       next.channel = channel;
-      next.place   = place;
-      next.tiers   = sent_tiers;
+      next.place = place;
+      next.tiers = sent_tiers;
+      next.empty = empty;
+      next.sweep = sweep;
+      next.full_rate = block_full_rate;
       for (int tier = 0; tier < TIERS; tier++) next.tier_pos[tier] = tier_pos[tier];
       for (int spectrum = 0; spectrum < TILE_SPECTRA; spectrum++) begin
         next.data[spectrum*NORM_W+:NORM_W] = NORM_W'(sample[spectrum][channel]);
       end
       source.push_back(next);
-      if (channel == reset_channel) break;
+      if (channel == reset_channel || empty) break;
     end
 
     // Keep the source a tile ahead at most
@@ -285,6 +342,36 @@ module tb_chl_tier #(
       taken = beat.valid && beat.ready;
       if (taken) begin
         beats_taken++;
+        // Time the empty beats that need no sweep at full rate. One that follows a sweep also
+        // waits for the sweep's NUM_CHANNELS beats.
+        if (offered.empty && !offered.sweep && offered.full_rate) begin
+          int waited;
+          waited = int'(cycle - offered_at);
+          if (after_sweep) begin
+            after_sweep_timed++;
+            if (waited > after_sweep_wait_max) after_sweep_wait_max = waited;
+            check(waited <= NUM_CHANNELS + EMPTY_WAIT_LIMIT, $sformatf(
+                  "empty beat of block %0d tile %0d after a sweep taken after %0d cycles, limit %0d",
+                  offered.block,
+                  offered.place,
+                  waited,
+                  NUM_CHANNELS + EMPTY_WAIT_LIMIT
+                  ));
+          end else begin
+            empty_beats_timed++;
+            if (waited == 0) empty_wait_zero++;
+            if (waited > empty_wait_max) empty_wait_max = waited;
+            check(waited <= EMPTY_WAIT_LIMIT, $sformatf(
+                  "empty beat of block %0d tile %0d taken after %0d cycles, limit %0d",
+                  offered.block,
+                  offered.place,
+                  waited,
+                  EMPTY_WAIT_LIMIT
+                  ));
+          end
+        end
+        if (offered.empty && offered.sweep) sweep_beats++;
+        after_sweep = offered.empty && offered.sweep;
         if (offered.block == FULL_RATE_BLOCK && offered.place == 0 && offered.channel == 0) begin
           full_rate_first = cycle;
         end
@@ -298,6 +385,7 @@ module tb_chl_tier #(
           beat_t next;
           next = source.pop_front();
           offered = next;
+          offered_at = cycle + 1;
           beat.valid   <= 1'b1;
           beat.channel <= CHAN_W'(next.channel);
           beat.place   <= PLACE_W'(next.place);
@@ -305,7 +393,8 @@ module tb_chl_tier #(
           for (int tier = 0; tier < TIERS; tier++) begin
             beat.tier_pos[tier] <= RING_POS_W'(next.tier_pos[tier]);
           end
-          beat.data <= next.data;
+          beat.data  <= next.data;
+          beat.empty <= next.empty;
         end else begin
           beat.valid <= 1'b0;
         end
@@ -336,10 +425,24 @@ module tb_chl_tier #(
           burst.beat = 0;
           burst.error = $urandom_range(99) < ack_error_percent;
           burst.forced = 1'b0;
+          burst.sweep_forced = 1'b0;
           if (tier == TIERS - 1 && forced_error_armed) begin
             burst.error = 1'b1;
             burst.forced = 1'b1;
             forced_error_armed = 1'b0;
+          end
+
+          // Fail the first sweep burst of each tier: a burst of the last part of a tile with data
+          // whose last part was sent empty
+          if (sweep_error_armed[tier] && burst.part == factor_of(tier) - 1) begin
+            for (int i = 0; i < pending[tier].size(); i++) begin
+              if (pending[tier][i].slot == burst.offset / NUM_CHANNELS && pending[tier][i].last_empty &&
+                  pending[tier][i].has_data) begin
+                burst.error = 1'b1;
+                burst.sweep_forced = 1'b1;
+                sweep_error_armed[tier] = 1'b0;
+              end
+            end
           end
           check(burst.offset % GROUP_CHANNELS == 0, "burst at a multiple of 8 channels");
           bursts[tier].push_back(burst);
@@ -370,6 +473,7 @@ module tb_chl_tier #(
             end
             if (target != null && bursts[tier][0].error) target.fault = 1'b1;
             if (target != null && bursts[tier][0].forced) target.forced = 1'b1;
+            if (target != null && bursts[tier][0].sweep_forced) target.sweep_forced = 1'b1;
             bursts[tier][0].beat++;
             if (bursts[tier][0].beat == GROUP_CHANNELS) begin
               ack_t ack;
@@ -435,6 +539,26 @@ module tb_chl_tier #(
                   done.fault[tier],
                   tile.fault
                   ));
+            check(done.empty[tier] == !tile.has_data, $sformatf(
+                  "tier %0d tile at slot %0d empty %0b, expected %0b",
+                  tier + 1,
+                  tile.slot,
+                  done.empty[tier],
+                  !tile.has_data
+                  ));
+            if (tile.sweep_forced) begin
+              check(done.fault[tier] && !done.empty[tier], $sformatf(
+                    "tier %0d tile at slot %0d with a failed sweep burst reported fault %0b, empty %0b",
+                    tier + 1,
+                    tile.slot,
+                    done.fault[tier],
+                    done.empty[tier]
+                    ));
+              sweep_error_reports[tier]++;
+            end
+            if (!tile.has_data) empty_tiles_checked[tier]++;
+            else if (tile.last_empty) sweep_tiles_checked[tier]++;
+            if (tile.gap_before_data) gap_tiles_checked[tier]++;
             if (done.fault[tier]) faults_reported[tier]++;
             if (tile.forced) begin
               check(done.fault[tier], $sformatf(
@@ -443,13 +567,16 @@ module tb_chl_tier #(
                     ));
               forced_error_reports++;
             end
+            // A tile with data has every byte written once, an empty tile none
             wrong = 0;
             for (int offset = 0; offset < TILE_BYTES; offset++) begin
               int address;
               bit good;
+              int writes;
               address = tile.slot * TILE_BYTES + offset;
-              good = write_count[tier].exists(address) && write_count[tier][address] == 1 &&
-                  memory[tier][address] == tile.value[offset];
+              writes = write_count[tier].exists(address) ? write_count[tier][address] : 0;
+              good = tile.has_data ? writes == 1 && memory[tier][address] == tile.value[offset] :
+                  writes == 0;
               if (!good && wrong < 4) begin
                 $display("tier %0d slot %0d line %0d byte %0d: %0d writes, %0d, expected %0d",
                          tier + 1, tile.slot, offset / LINE_BYTES, offset % LINE_BYTES,
@@ -458,7 +585,9 @@ module tb_chl_tier #(
                          $signed(tile.value[offset]));
               end
               if (!good) wrong++;
-              check(good, "tier byte written once with its reference value");
+              check(good,
+                    tile.has_data ? "tier byte written once with its reference value" :
+                    "byte of an empty tier tile left alone");
               write_count[tier][address] = 0;
               memory[tier][address] = 8'($urandom);
             end
@@ -469,10 +598,10 @@ module tb_chl_tier #(
     end
   end
 
-  // Run blocks with the given tiers, an enable field that may change inside a block, and an
-  // optional reset in mid-tile
-  task automatic run_block(int block, logic [TIERS-1:0] block_tiers, bit wobble_enable,
-                           bit with_reset);
+  // Run blocks with the given tiers and empty tiles, an enable field that may change inside a
+  // block, and an optional reset in mid-tile
+  task automatic run_block(int block, logic [TIERS-1:0] block_tiers,
+                           bit [TILES_PER_BLOCK-1:0] empty, bit wobble_enable, bit with_reset);
     for (int place = 0; place < TILES_PER_BLOCK; place++) begin
       logic [TIERS-1:0] sent_tiers;
       int reset_channel;
@@ -482,7 +611,7 @@ module tb_chl_tier #(
         if (sent_tiers != block_tiers) enable_changes++;
       end
       reset_channel = (with_reset && place == RESET_PLACE) ? NUM_CHANNELS / 2 + 3 : -1;
-      send_tile(place, block_tiers, sent_tiers, reset_channel);
+      send_tile(place, block_tiers, sent_tiers, reset_channel, empty[place]);
       if (reset_channel >= 0) begin
         $display("block %0d: reset in mid-tile at tile %0d, channel %0d", block, place,
                  reset_channel);
@@ -492,8 +621,54 @@ module tb_chl_tier #(
     end
   endtask
 
+  // Empty places of the blocks from EMPTY_FIRST_BLOCK on: leading empty tiles as at a stream
+  // start, a gap, trailing empty tiles, leading ones again, three empty blocks, the last tile
+  // alone, data only at the block's ends, then each place alone, then random places
+  localparam int EMPTY_STEPS = 17;
+
+  function automatic bit [TILES_PER_BLOCK-1:0] empty_places(int block);
+    int step;
+    step = block - EMPTY_FIRST_BLOCK;
+    if (step < 0) return '0;
+    case (step)
+      0: return 8'b0000_0111;
+      1: return 8'b0010_0100;
+      2: return 8'b1110_0000;
+      3: return 8'b0000_1111;
+      4, 5, 6: return 8'b1111_1111;
+      7: return 8'b1000_0000;
+      8: return 8'b0111_1110;
+      default: begin
+        if (step < EMPTY_STEPS) return 8'(1 << (step - 9));
+        return 8'($urandom_range(255));
+      end
+    endcase
+  endfunction
+
+  // Full-rate blocks: the throughput block, then empty tiles between sweeps, after a block that
+  // ends with data and after empty tiles
+  function automatic bit is_full_rate(int block);
+    int step;
+    step = block - EMPTY_FIRST_BLOCK;
+    return block == FULL_RATE_BLOCK || (step >= 2 && step <= 6) || step == 8;
+  endfunction
+
+  // Let every beat be taken, and every tier tile sent so far be reported
+  task automatic drain_readout();
+    wait (source.size() == 0);
+    @(posedge clk);
+    while (beat.valid) @(posedge clk);
+  endtask
+
+  task automatic drain_reports();
+    for (int tier = 0; tier < TIERS; tier++) begin
+      while (pending[tier].size() != 0) @(posedge clk);
+    end
+  endtask
+
   initial begin
     logic [TIERS-1:0] block_tiers;
+    bit [TILES_PER_BLOCK-1:0] block_empty;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     ring_tiles[0] = RING_TIER1;
@@ -507,6 +682,22 @@ module tb_chl_tier #(
     errors_injected = 0;
     forced_error_armed = 1'b0;
     forced_error_reports = 0;
+    sweep_error_armed = '0;
+    block_full_rate = 1'b0;
+    offered_at = 0;
+    empty_beats_timed = 0;
+    empty_wait_max = 0;
+    empty_wait_zero = 0;
+    sweep_beats = 0;
+    after_sweep = 1'b0;
+    after_sweep_timed = 0;
+    after_sweep_wait_max = 0;
+    for (int tier = 0; tier < TIERS; tier++) begin
+      sweep_error_reports[tier] = 0;
+      empty_tiles_checked[tier] = 0;
+      sweep_tiles_checked[tier] = 0;
+      gap_tiles_checked[tier]   = 0;
+    end
     saturated_high = 0;
     saturated_low = 0;
     masked_samples = 0;
@@ -523,6 +714,7 @@ module tb_chl_tier #(
     beat.place = '0;
     beat.enable = '0;
     beat.data = '0;
+    beat.empty = 1'b0;
     for (int tier = 0; tier < TIERS; tier++) beat.tier_pos[tier] = '0;
     $display("tier test: seed %0d, %0d channels, %0d blocks", seed, NUM_CHANNELS, NUM_BLOCKS);
     rst_n = 1'b0;
@@ -533,36 +725,47 @@ module tb_chl_tier #(
     for (int block = 0; block < NUM_BLOCKS; block++) begin
       bit wobble;
       bit full_rate;
-      full_rate = block == FULL_RATE_BLOCK;
-      // Keep the settings of the full-rate block to its own beats
-      if (full_rate) wait (source.size() == 0);
-      if (block == FULL_RATE_BLOCK + 1) wait (full_rate_last != 0);
+      full_rate = is_full_rate(block);
+      // Keep the settings of full-rate blocks to their own beats, and start them with every tile
+      // before them reported
+      if (full_rate && !is_full_rate(block - 1)) begin
+        drain_readout();
+        drain_reports();
+      end
+      if (!full_rate && is_full_rate(block - 1)) drain_readout();
       gap_percent = full_rate ? 0 : $urandom_range(30);
       req_ready_percent = full_rate ? 100 : 30 + $urandom_range(70);
       data_ready_percent = full_rate ? 100 : 20 + $urandom_range(80);
-      ack_delay_max = full_rate ? 4 : $urandom_range(ACK_DELAY_MAX);
+      ack_delay_max = full_rate ? FULL_RATE_ACK_DELAY : $urandom_range(ACK_DELAY_MAX);
       ack_error_percent = full_rate ? 0 : (block % 3 == 1 ? 20 : 0);
       case (block)
         0, 1, 2, 6: block_tiers = '1;
         3: block_tiers = '0;
-        default: block_tiers = TIERS'($urandom_range(7));
+        default: begin
+          if (block >= EMPTY_FIRST_BLOCK && block < EMPTY_FIRST_BLOCK + EMPTY_STEPS)
+            block_tiers = '1;
+          else block_tiers = TIERS'($urandom_range(7));
+        end
       endcase
+      block_empty = empty_places(block);
       wobble = block >= 7 && block % 2 == 1;
       $display(
-          "block %0d: tiers %03b, gaps %0d%%, request ready %0d%%, data ready %0d%%, errors %0d%%%s",
-          block, block_tiers, gap_percent, req_ready_percent, data_ready_percent,
+          "block %0d: tiers %03b, empty tiles %08b, gaps %0d%%, request ready %0d%%, data ready %0d%%, errors %0d%%%s",
+          block, block_tiers, block_empty, gap_percent, req_ready_percent, data_ready_percent,
           ack_error_percent, wobble ? ", enable field changing" : "");
-      current_block = block;
+      current_block   = block;
+      block_full_rate = full_rate;
       if (block == FORCED_ERROR_BLOCK) forced_error_armed = 1'b1;
-      run_block(block, block_tiers, wobble, block == RESET_BLOCK);
+      if (block == SWEEP_ERROR_BLOCK) sweep_error_armed = '1;
+      run_block(block, block_tiers, block_empty, wobble, block == RESET_BLOCK);
     end
 
-    // Let every tier tile be acknowledged and reported
+    // Let every tier tile be acknowledged and reported, after a last sweep too
     wait (source.size() == 0);
     req_ready_percent = 100;
     data_ready_percent = 100;
     ack_delay_max = 4;
-    repeat (200) @(posedge clk);
+    repeat (200 + NUM_CHANNELS) @(posedge clk);
 
     for (int tier = 0; tier < TIERS; tier++) begin
       check(pending[tier].size() == 0, $sformatf(
@@ -573,7 +776,31 @@ module tb_chl_tier #(
       check(faults_reported[tier] > 0, $sformatf("tier %0d: no failed tile reported", tier + 1));
       $display("tier %0d: %0d tiles checked, %0d reported failed", tier + 1, tiles_checked[tier],
                faults_reported[tier]);
+      $display(
+          "tier %0d: %0d empty tiles, %0d tiles with a sweep, %0d with empty parts before data",
+          tier + 1, empty_tiles_checked[tier], sweep_tiles_checked[tier], gap_tiles_checked[tier]);
+      check(
+          empty_tiles_checked[tier] > 0 && sweep_tiles_checked[tier] > 0 &&
+                gap_tiles_checked[tier] > 0,
+          $sformatf(
+          "tier %0d: empty tiles, sweeps and empty parts before data all checked", tier + 1));
+      check(sweep_error_reports[tier] == 1, $sformatf(
+            "tier %0d: tile with the failed sweep burst of block %0d reported %0d times, expected once",
+            tier + 1,
+            SWEEP_ERROR_BLOCK,
+            sweep_error_reports[tier]
+            ));
     end
+    check(sweep_error_armed == '0, $sformatf(
+          "every sweep of block %0d had its failed burst", SWEEP_ERROR_BLOCK));
+    $display(
+        "empty beats without a sweep at full rate: %0d, %0d taken at once, the longest wait %0d cycles (limit %0d)",
+        empty_beats_timed, empty_wait_zero, empty_wait_max, EMPTY_WAIT_LIMIT);
+    $display(
+        "empty beats without a sweep at full rate after one with a sweep: %0d, the longest wait %0d cycles (limit %0d)",
+        after_sweep_timed, after_sweep_wait_max, NUM_CHANNELS + EMPTY_WAIT_LIMIT);
+    check(empty_beats_timed > 0 && after_sweep_timed > 0, "empty beats timed at full rate");
+    check(sweep_beats > 0, "empty beats that start a sweep");
     // One beat per cycle when memory takes everything at once
     check(full_rate_last - full_rate_first < longint'(TILES_PER_BLOCK * NUM_CHANNELS + 16),
           $sformatf(

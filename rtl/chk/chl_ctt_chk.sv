@@ -73,7 +73,8 @@ module chl_ctt_chk
     input logic [CHAN_W-1:0] tier_channel,
     input logic [2:0] tier_place,
     input logic [NUM_TIERS-1:0] tier_enable,
-    input logic [AXI_DATA_W-1:0] tier_data
+    input logic [AXI_DATA_W-1:0] tier_data,
+    input logic tier_empty
 );
 
   localparam int OUT_DEPTH = 16;
@@ -176,7 +177,7 @@ module chl_ctt_chk
   base_no_underflow :
   assert property (data_valid |-> base_count != '0);
   tier_no_underflow :
-  assert property (tier_valid |-> tier_count != '0);
+  assert property (tier_valid && !tier_empty |-> tier_count != '0);
 
   // Runs with their data in hand: every beat buffered at the request, then offered without a gap
   run_one_burst :
@@ -216,7 +217,7 @@ module chl_ctt_chk
   done_in_ring_order :
   assert property (done && $stable(cfg.tm_tiles) |-> done_tile_pos == next_done_pos);
 
-  // Empty tiles: no time-major run, zero tier beats, never failed, released at once without tiers
+  // Empty tiles: no time-major run, a zero tier beat, never failed, released at once without tiers
   empty_writes_no_run :
   assert property (req_valid || data_valid |-> !read_empty);
   empty_tier_beats_zero :
@@ -233,10 +234,90 @@ module chl_ctt_chk
   // Tier beats: held until taken, the same beat as the time-major write at the same entry
   tier_beat_held :
   assert property (tier_valid && !tier_ready |=> tier_valid && $stable(
-      {tier_channel, tier_place, tier_enable, tier_data}
+      {tier_channel, tier_place, tier_enable, tier_data, tier_empty}
   ));
   tier_beat_is_base_beat :
   assert property (tier_valid && data_valid && tier_ptr == base_ptr |-> tier_data == data);
+
+  // Masked spectra and place of each half, counted here from the normalizer stream
+  localparam logic [TILE_W:0] ALL_MASKED = (TILE_W + 1)'(TILE_SPECTRA);
+
+  logic [TILE_W:0] half_masked[2];
+  logic [BLOCK_W-TILE_W-1:0] half_place[2];
+  logic norm_fire;
+  logic norm_end;
+  logic claim_masked;
+  logic claim_empty_beat;
+  logic [NUM_TIERS-1:0] held_model;
+  logic read_masked;
+  logic empty_due;
+  logic empty_taken;
+  logic empty_fire;
+
+  assign norm_fire = norm_valid && norm_ready;
+  assign norm_end = norm_fire && (norm_beat.kind == NORM_END || norm_beat.kind == NORM_FILL);
+  assign claim_masked = half_masked[read_half] == ALL_MASKED;
+  assign claim_empty_beat = claim && claim_masked && (claim_tier_enable != '0 || held_model != '0);
+  assign empty_fire = tier_valid && tier_ready && tier_empty;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      half_masked <= '{default: '0};
+      half_place  <= '{default: '0};
+    end else begin
+      if (norm_fire && norm_beat.index[TILE_W-1:0] == '0) begin
+        half_place[fill_half] <= norm_beat.index[BLOCK_W-1:TILE_W];
+      end
+      if (norm_end && (norm_beat.kind == NORM_FILL || norm_beat.spectrum_mask)) begin
+        half_masked[fill_half] <= half_masked[fill_half] + 1'b1;
+      end
+      if (half_release) half_masked[read_half] <= '0;
+    end
+  end
+
+  // Tiers held from the first tile of a block, and the one empty beat of the tile being read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_model  <= '0;
+      read_masked <= 1'b0;
+      empty_due   <= 1'b0;
+      empty_taken <= 1'b0;
+    end else begin
+      if (claim && half_place[read_half] == '0) held_model <= claim_tier_enable;
+      if (claim) begin
+        read_masked <= claim_masked;
+        empty_due   <= claim_empty_beat;
+        empty_taken <= 1'b0;
+      end else if (empty_fire) begin
+        empty_taken <= 1'b1;
+      end
+    end
+  end
+
+  // Masked tiles: one empty beat at channel 0 with zero data while a tier is enabled or held,
+  // no bank read and no beat from the buffer
+  empty_claim_is_masked :
+  assert property (claim |-> claim_empty == claim_masked);
+  empty_no_bank_read :
+  assert property (read_issue |-> !read_masked);
+  empty_beat_fields :
+  assert property (tier_valid && tier_empty |-> tier_channel == '0 && tier_data == '0);
+  empty_beat_only_when_due :
+  assert property (tier_valid && tier_empty |-> read_masked && empty_due);
+  empty_beat_once :
+  assert property (tier_valid && tier_empty |-> !empty_taken);
+  masked_tile_no_data_beat :
+  assert property (tier_valid && read_masked |-> tier_empty);
+  empty_beat_offered :
+  assert property (claim_empty_beat |=> tier_valid && tier_empty);
+  empty_beat_releases :
+  assert property (empty_fire |-> half_release);
+  empty_beat_before_release :
+  assert property (half_release && empty_due |-> empty_taken || empty_fire);
+  empty_beat_no_entry :
+  assert property (tier_valid && tier_empty |-> tier_count == '0 && base_count == '0);
+  empty_beat_keeps_pointer :
+  assert property ($past(rst_n) && $past(empty_fire) |-> tier_ptr == $past(tier_ptr));
 
 endmodule
 
@@ -299,5 +380,6 @@ bind chl_ctt chl_ctt_chk #(
     .tier_channel(tier_beat.channel),
     .tier_place(tier_beat.place),
     .tier_enable(tier_beat.enable),
-    .tier_data(tier_beat.data)
+    .tier_data(tier_beat.data),
+    .tier_empty(tier_beat.empty)
 );

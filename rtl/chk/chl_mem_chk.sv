@@ -58,6 +58,7 @@ module chl_mem_chk
 
     // Tier clients
     input logic [NUM_TIERS-1:0][OFFSET_W-1:0] tier_offset,
+    input logic [NUM_TIERS-1:0][PLACE_W-1:0] tier_first,
     input logic [NUM_TIERS-1:0][PLACE_W-1:0] tier_part,
     input logic [NUM_TIERS-1:0][AXI_STRB_W-1:0] tier_strb,
 
@@ -604,12 +605,23 @@ module chl_mem_chk
     endcase
   end
 
-  // Byte lanes of part p of a tier tile with D parts: bytes 32 p / D to 32 (p + 1) / D - 1
-  function automatic logic [AXI_STRB_W-1:0] part_lanes(input int tier, input int part);
+  // Byte lanes of parts f to p of a tier tile with D parts: bytes 32 f / D to 32 (p + 1) / D - 1
+  function automatic logic [AXI_STRB_W-1:0] part_lanes(input int tier, input int first,
+                                                       input int part);
     int width;
     width = AXI_STRB_W / tier_factor(tier);
     for (int lane = 0; lane < AXI_STRB_W; lane++) begin
-      part_lanes[lane] = lane >= part * width && lane < (part + 1) * width;
+      part_lanes[lane] = lane >= first * width && lane < (part + 1) * width;
+    end
+  endfunction
+
+  // True when the lanes are a run of whole parts of a tier tile
+  function automatic bit whole_parts(input int tier, input logic [AXI_STRB_W-1:0] lanes);
+    whole_parts = 1'b0;
+    for (int first = 0; first < tier_factor(tier); first++) begin
+      for (int part = first; part < tier_factor(tier); part++) begin
+        if (lanes == part_lanes(tier, first, part)) whole_parts = 1'b1;
+      end
     end
   endfunction
 
@@ -621,7 +633,7 @@ module chl_mem_chk
     new_run_tier   = '0;
     for (int t = 0; t < NUM_TIERS; t++) begin
       if (int'(run_client) == WR_TIER_FIRST + t) begin
-        new_run_strobe = part_lanes(t, int'(tier_part[t]));
+        new_run_strobe = part_lanes(t, int'(tier_first[t]), int'(tier_part[t]));
         new_run_tier   = TIER_W'(t + 1);
       end
     end
@@ -689,16 +701,16 @@ module chl_mem_chk
                    burst_tag == run_tag_queue[run_head] &&
                    burst_client == run_client_queue[run_head]);
 
-  // Tier writes: each request is one 8-line group inside the tier's ring, with a part of its
-  // tier, and each burst writes the lanes of its part alone, so the parts of a tier tile cover
-  // each of its bytes once
+  // Tier writes: each request is one 8-line group inside the tier's ring, with a run of parts of
+  // its tier, and each burst writes the lanes of those parts alone
   for (genvar t = 0; t < NUM_TIERS; t++) begin : g_tier
     localparam int CLIENT = 2 + WR_TIER_FIRST + t;
     localparam int WR_CLIENT = WR_TIER_FIRST + t;
 
     a_tier_request :
     assert property (req_valid[CLIENT] |->
-                     tier_offset[t][2:0] == '0 && int'(tier_part[t]) < tier_factor(
+                     tier_offset[t][2:0] == '0 && tier_first[t] <= tier_part[t] &&
+                     int'(tier_part[t]) < tier_factor(
         t
     ) && longint'(tier_offset[t]) + longint'(TIER_BURST) <=
         longint'(cfg.tier_tm_tiles[t]) * NUM_CHANNELS);
@@ -720,10 +732,8 @@ module chl_mem_chk
       burst_queue_tier[burst_head]
   )) * AXI_ADDR_W'(NUM_CHANNELS * BEAT_BYTES));
   a_tier_lanes :
-  assert property (awvalid && burst_queue_tier[burst_head] != '0 |-> $countones(
-      burst_queue_strobe[burst_head]
-  ) == AXI_STRB_W / tier_factor(
-      int'(burst_queue_tier[burst_head]) - 1
+  assert property (awvalid && burst_queue_tier[burst_head] != '0 |-> whole_parts(
+      int'(burst_queue_tier[burst_head]) - 1, burst_queue_strobe[burst_head]
   ));
   a_base_lanes :
   assert property (awvalid && burst_queue_tier[burst_head] == '0 |->
@@ -775,6 +785,7 @@ bind chl_mem chl_mem_chk #(
     .ack_valid(wr_ack_valid),
     .ack_beats(wr_ack_beats),
     .tier_offset({tier3_wr.req_offset, tier2_wr.req_offset, tier1_wr.req_offset}),
+    .tier_first({tier3_wr.req_first, tier2_wr.req_first, tier1_wr.req_first}),
     .tier_part({tier3_wr.req_part, tier2_wr.req_part, tier1_wr.req_part}),
     .tier_strb({tier3_wr.strb, tier2_wr.strb, tier1_wr.strb}),
     .rsp_valid({sb1_rd.rsp_valid, sb2_rd.rsp_valid}),

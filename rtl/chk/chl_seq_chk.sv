@@ -18,6 +18,11 @@ module chl_seq_chk
     input logic tile_empty,
     input logic [TILE_W:0] tile_masked,
 
+    // Written tier tiles
+    input logic [NUM_TIERS-1:0] tier_done,
+    input logic [NUM_TIERS-1:0] tier_fault,
+    input logic [NUM_TIERS-1:0] tier_empty,
+
     // Stages
     input logic s1_avail,
     input blk_desc_t s1_desc,
@@ -87,8 +92,9 @@ module chl_seq_chk
   assert property (s1_avail && !s1_start |=> s1_avail && $stable(s1_desc));
   s2_avail_held :
   assert property (s2_avail && !s2_start |=> s2_avail && $stable(s2_desc));
-  tier_failed_tiles_in_fault :
-  assert property (s1_avail && s1_desc.tier != '0 |-> s1_desc.tile_fault == '0 || s1_desc.fault);
+  // An empty tier tile is read as zeros but is never failed, so its pass takes no fault from it
+  tier_empty_report_no_fault :
+  assert property ((tier_done & tier_empty & tier_fault) == '0);
 
   // Failed and empty tiles of the block being formed, taken here from the done pulses
   logic [TILES_PER_BLOCK-1:0] failed_tiles;
@@ -265,6 +271,9 @@ bind chl_seq chl_seq_chk u_chk (
     .tile_fault(tile.fault),
     .tile_empty(tile.empty),
     .tile_masked(tile.masked),
+    .tier_done(tier_done.done),
+    .tier_fault(tier_done.fault),
+    .tier_empty(tier_done.empty),
     .s1_avail(sb1_stage.avail),
     .s1_desc(sb1_stage.desc),
     .s1_start(sb1_stage.start),

@@ -71,6 +71,12 @@ module chl_seq_cov
   block_with_fault :
   cover property (sb2_start && sb2_desc.fault);
 
+  // Tier passes that read an empty tier tile as zeros without a fault
+  empty_tier_tile_stage1 :
+  cover property (sb1_start && sb1_desc.tier != '0 && sb1_desc.tile_fault != '0 && !sb1_desc.fault);
+  empty_tier_tile_stage2 :
+  cover property (sb2_start && sb2_desc.tier != '0 && sb2_desc.tile_fault != '0 && !sb2_desc.fault);
+
   // End of a swap
   swap_done_at_search :
   cover property ($past(rst_n) && $fell(swap_busy) && $past(bxs_block_start));

@@ -20,11 +20,13 @@ module chl_tier_chk
     input logic [NUM_TIERS-1:0] beat_tiers,
     input logic [RING_POS_W-1:0] beat_tier_pos[NUM_TIERS],
     input logic [AXI_DATA_W-1:0] beat_data,
+    input logic beat_empty,
 
     // Tier writes
     input logic [NUM_TIERS-1:0] req_valid,
     input logic [NUM_TIERS-1:0] req_ready,
     input logic [NUM_TIERS-1:0][OFFSET_W-1:0] req_offset,
+    input logic [NUM_TIERS-1:0][PLACE_W-1:0] req_first,
     input logic [NUM_TIERS-1:0][PLACE_W-1:0] req_part,
     input logic [NUM_TIERS-1:0][TAG_W-1:0] req_tag,
     input logic [NUM_TIERS-1:0] data_valid,
@@ -34,6 +36,11 @@ module chl_tier_chk
     input logic [NUM_TIERS-1:0] ack_valid,
     input logic [NUM_TIERS-1:0][TAG_W-1:0] ack_tag,
     input logic [NUM_TIERS-1:0][ACK_BEATS_W-1:0] ack_beats,
+
+    // Written tier tiles
+    input logic [NUM_TIERS-1:0] done,
+    input logic [NUM_TIERS-1:0] done_fault,
+    input logic [NUM_TIERS-1:0] done_empty,
 
     // Internal state
     input logic [NUM_TIERS-1:0] beat_enable,
@@ -49,7 +56,7 @@ module chl_tier_chk
   logic [NUM_TIERS-1:0] req_fire;
   logic [NUM_TIERS-1:0] data_fire;
   logic [NUM_TIERS-1:0] ack_known;
-  logic [NUM_TIERS-1:0][OFFSET_W+PLACE_W+TAG_W-1:0] request_fields;
+  logic [NUM_TIERS-1:0][OFFSET_W+2*PLACE_W+TAG_W-1:0] request_fields;
   logic [NUM_TIERS-1:0][AXI_DATA_W+AXI_STRB_W-1:0] write_fields;
 
   // Readout order
@@ -59,11 +66,16 @@ module chl_tier_chk
   logic [NUM_TIERS*RING_POS_W-1:0] beat_positions;
   logic [NUM_TIERS*RING_POS_W-1:0] tile_positions;
   logic in_tile;
-  logic [CHAN_W+PLACE_W+NUM_TIERS*(RING_POS_W+1)+AXI_DATA_W-1:0] beat_fields;
+  logic [CHAN_W+PLACE_W+NUM_TIERS*(RING_POS_W+1)+AXI_DATA_W:0] beat_fields;
 
   // Tier tile ledger, per tier
+  logic [NUM_TIERS-1:0] tile_has_data;
+  logic [NUM_TIERS-1:0] tile_part_last;
+  logic [NUM_TIERS-1:0] tile_data_after;
   logic [OFFSET_W-1:0] expected_base[NUM_TIERS][$];
+  logic expected_empty[NUM_TIERS][$];
   logic [OFFSET_W-1:0] burst_offset[NUM_TIERS][$];
+  logic [PLACE_W-1:0] burst_first[NUM_TIERS][$];
   logic [PLACE_W-1:0] burst_part[NUM_TIERS][$];
   logic [2:0] burst_beat[NUM_TIERS];
   logic [NUM_TIERS-1:0] tile_open;
@@ -73,6 +85,7 @@ module chl_tier_chk
 
   // Checks of the write at hand
   logic [OFFSET_W-1:0] write_offset[NUM_TIERS];
+  logic [PLACE_W-1:0] write_first[NUM_TIERS];
   logic [PLACE_W-1:0] write_part[NUM_TIERS];
   logic [OFFSET_W-1:0] write_line[NUM_TIERS];
   logic [TILE_BYTE_W-1:0] write_bytes[NUM_TIERS];
@@ -85,6 +98,17 @@ module chl_tier_chk
   logic [NUM_TIERS-1:0] open_at_base;
   logic [NUM_TIERS-1:0] close_at_end;
   logic [NUM_TIERS-1:0] lanes_clear;
+  logic [NUM_TIERS-1:0] report_known;
+  logic [NUM_TIERS-1:0] report_empty;
+
+  // Byte lanes of parts first to part of a tier tile
+  function automatic logic [AXI_STRB_W-1:0] part_lanes(input int tier, input int first,
+                                                       input int part);
+    for (int lane = 0; lane < AXI_STRB_W; lane++) begin
+      part_lanes[lane] = lane >= first * tier_samples(tier) &&
+          lane < (part + 1) * tier_samples(tier);
+    end
+  endfunction
 
   assign beat_fire = beat_valid && beat_ready;
   assign req_fire  = req_valid & req_ready;
@@ -98,12 +122,14 @@ module chl_tier_chk
 
   always_comb begin
     for (int tier = 0; tier < NUM_TIERS; tier++) begin
-      request_fields[tier] = {req_offset[tier], req_part[tier], req_tag[tier]};
+      request_fields[tier] = {req_offset[tier], req_first[tier], req_part[tier], req_tag[tier]};
       write_fields[tier]   = {data[tier], strb[tier]};
     end
   end
 
-  assign beat_fields = {beat_channel, beat_place, beat_tiers, beat_positions, beat_data};
+  assign beat_fields = {
+    beat_channel, beat_place, beat_tiers, beat_positions, beat_data, beat_empty
+  };
 
   always_comb begin
     for (int tier = 0; tier < NUM_TIERS; tier++) begin
@@ -112,7 +138,7 @@ module chl_tier_chk
     end
   end
 
-  // Follow the readout within a tile
+  // Follow the readout within a tile. An empty beat is a whole tile.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_tile <= 1'b0;
@@ -122,7 +148,7 @@ module chl_tier_chk
       tile_positions <= '0;
     end else if (beat_fire) begin
       next_channel <= beat_channel[CHANNEL_W-1:0] + 1'b1;
-      in_tile <= beat_channel[CHANNEL_W-1:0] != CHANNEL_W'(NUM_CHANNELS - 1);
+      in_tile <= !beat_empty && beat_channel[CHANNEL_W-1:0] != CHANNEL_W'(NUM_CHANNELS - 1);
       tile_place <= beat_place;
       tile_tiers <= beat_tiers;
       tile_positions <= beat_positions;
@@ -135,13 +161,14 @@ module chl_tier_chk
       write_known[tier] = burst_offset[tier].size() != 0;
       write_offset[tier] = write_known[tier] ?
           burst_offset[tier][0] + OFFSET_W'(burst_beat[tier]) : '0;
+      write_first[tier] = write_known[tier] ? burst_first[tier][0] : '0;
       write_part[tier] = write_known[tier] ? burst_part[tier][0] : '0;
       write_line[tier] = tile_open[tier] ? write_offset[tier] - tile_base[tier] : '0;
       write_bytes[tier] = TILE_BYTE_W'($countones(strb[tier]));
-      write_strobe[tier] = strb[tier] == AXI_STRB_W
-          '(((1 << tier_samples(tier)) - 1) << (int'(write_part[tier]) * tier_samples(tier)));
+      write_strobe[tier] = strb[tier] ==
+          part_lanes(tier, int'(write_first[tier]), int'(write_part[tier]));
       write_opens[tier] = !tile_open[tier];
-      open_at_base[tier] = expected_base[tier].size() != 0 && write_part[tier] == '0 &&
+      open_at_base[tier] = expected_base[tier].size() != 0 && write_first[tier] == '0 &&
           write_offset[tier] == expected_base[tier][0];
       write_in_tile[tier] = write_opens[tier] || write_line[tier] < OFFSET_W'(NUM_CHANNELS);
       write_fresh[tier] = write_opens[tier] ||
@@ -153,16 +180,28 @@ module chl_tier_chk
       lanes_clear[tier] = 1'b1;
       for (int lane = 0; lane < BEAT_BYTES; lane++) begin
         if (!strb[tier][lane] && data[tier][lane*8+:8] != '0) lanes_clear[tier] = 1'b0;
+        if (lane < int'(write_part[tier]) * tier_samples(tier) && data[tier][lane*8+:8] != '0) begin
+          lanes_clear[tier] = 1'b0;
+        end
       end
+      report_known[tier] = expected_empty[tier].size() != 0;
+      report_empty[tier] = report_known[tier] ? expected_empty[tier][0] : 1'b0;
+      tile_part_last[tier] = (beat_place & PLACE_W'(tier_factor(tier) - 1)) ==
+          PLACE_W'(tier_factor(tier) - 1);
+      tile_data_after[tier] = tile_has_data[tier] || !beat_empty;
     end
   end
 
-  // Keep the ledger of bursts and tier tiles
+  // Keep the ledger of bursts and tier tiles. A tier tile whose parts all come empty takes no
+  // slot write, so its base leaves the ledger at its last part.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      tile_has_data <= '0;
       for (int tier = 0; tier < NUM_TIERS; tier++) begin
         expected_base[tier].delete();
+        expected_empty[tier].delete();
         burst_offset[tier].delete();
+        burst_first[tier].delete();
         burst_part[tier].delete();
         burst_beat[tier] <= '0;
         tile_open[tier]  <= 1'b0;
@@ -171,15 +210,26 @@ module chl_tier_chk
       end
     end else begin
       for (int tier = 0; tier < NUM_TIERS; tier++) begin
-        if (beat_fire && beat_channel == '0 && beat_enable[tier] &&
-            (beat_place & PLACE_W'(tier_factor(
-                tier
-            ) - 1)) == '0) begin
-          expected_base[tier].push_back(OFFSET_W'(beat_tier_pos[tier]) * OFFSET_W'(NUM_CHANNELS));
+        if (beat_fire && beat_channel == '0 && beat_enable[tier]) begin
+          if ((beat_place & PLACE_W'(tier_factor(tier) - 1)) == '0) begin
+            expected_base[tier].push_back(OFFSET_W'(beat_tier_pos[tier]) * OFFSET_W'(NUM_CHANNELS));
+            tile_has_data[tier] <= !beat_empty;
+          end else if (!beat_empty) begin
+            tile_has_data[tier] <= 1'b1;
+          end
+          if (tile_part_last[tier]) begin
+            expected_empty[tier].push_back(!tile_data_after[tier]);
+            if (!tile_data_after[tier] && expected_base[tier].size() != 0) begin
+              void'(expected_base[tier].pop_back());
+            end
+          end
         end
+
+        if (done[tier] && report_known[tier]) void'(expected_empty[tier].pop_front());
 
         if (req_fire[tier]) begin
           burst_offset[tier].push_back(req_offset[tier]);
+          burst_first[tier].push_back(req_first[tier]);
           burst_part[tier].push_back(req_part[tier]);
         end
 
@@ -187,6 +237,7 @@ module chl_tier_chk
           burst_beat[tier] <= burst_beat[tier] + 1'b1;
           if (burst_beat[tier] == 3'(TIER_BURST - 1)) begin
             void'(burst_offset[tier].pop_front());
+            void'(burst_first[tier].pop_front());
             void'(burst_part[tier].pop_front());
           end
 
@@ -226,6 +277,10 @@ module chl_tier_chk
       beat_place == tile_place && beat_tiers == tile_tiers && beat_positions == tile_positions);
   beat_tile_from_start :
   assert property (beat_fire && !in_tile |-> beat_channel == '0);
+  beat_empty_alone :
+  assert property (beat_fire && beat_empty |-> !in_tile);
+  beat_empty_at_channel_0 :
+  assert property (beat_valid && beat_empty |-> beat_channel == '0 && beat_data == '0);
   tracker_no_overflow :
   assert property (track_count <= 3'(TRACK_DEPTH));
 
@@ -243,15 +298,21 @@ module chl_tier_chk
     assert property (data_valid[tier] |-> write_known[tier]);
     burst_aligned :
     assert property (req_valid[tier] |-> req_offset[tier][2:0] == '0);
+    request_parts :
+    assert property (req_valid[tier] |-> req_first[tier] <= req_part[tier] &&
+        int'(req_part[tier]) < tier_factor(
+        tier
+    ));
     ack_answers_tile :
     assert property (ack_valid[tier] |-> ack_known[tier] && ack_beats[tier] == 4'(TIER_BURST));
     queue_no_overflow :
     assert property (credit[tier] <= 5'(QUEUE_DEPTH));
 
-    // Every byte of a tier tile once, in its own slot, and no byte of another tile
-    write_strobe_of_part :
+    // Every byte of a tier tile with data once, in its own slot, by a run of whole parts that
+    // ends at the part being written, and no byte of another tile or of an empty tier tile
+    write_strobe_of_parts :
     assert property (data_fire[tier] |-> write_strobe[tier]);
-    write_zero_outside_strobe :
+    write_zero_outside_part :
     assert property (data_fire[tier] |-> lanes_clear[tier]);
     tile_opens_at_slot :
     assert property (data_fire[tier] && write_opens[tier] |-> open_at_base[tier]);
@@ -263,6 +324,14 @@ module chl_tier_chk
     assert property (data_fire[tier] && write_closes[tier] |-> close_at_end[tier]);
     tile_complete_at_end :
     assert property (data_fire[tier] && close_at_end[tier] |-> write_closes[tier]);
+
+    // An empty tier tile is reported empty and not failed, every other one not empty
+    done_after_last_part :
+    assert property (done[tier] |-> report_known[tier]);
+    done_empty_as_read_out :
+    assert property (done[tier] && report_known[tier] |-> done_empty[tier] == report_empty[tier]);
+    done_empty_not_failed :
+    assert property (done[tier] && done_empty[tier] |-> !done_fault[tier]);
   end
 
 endmodule
@@ -279,9 +348,11 @@ bind chl_tier chl_tier_chk #(
     .beat_tiers(beat_in.enable),
     .beat_tier_pos(beat_in.tier_pos),
     .beat_data(beat_in.data),
+    .beat_empty(beat_in.empty),
     .req_valid(wr_req_valid),
     .req_ready(wr_req_ready),
     .req_offset(wr_req_offset),
+    .req_first(wr_req_first),
     .req_part(wr_req_part),
     .req_tag(wr_req_tag),
     .data_valid(wr_data_valid),
@@ -291,6 +362,9 @@ bind chl_tier chl_tier_chk #(
     .ack_valid(wr_ack_valid),
     .ack_tag(wr_ack_tag),
     .ack_beats(wr_ack_beats),
+    .done(done_out.done),
+    .done_fault(done_out.fault),
+    .done_empty(done_out.empty),
     .beat_enable(beat_enable),
     .credit(credit),
     .track_count(track_count),
