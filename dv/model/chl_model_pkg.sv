@@ -2430,6 +2430,7 @@ package chl_model_pkg;
         burst.tier[k] = tiers.ring_of(addr, tier_stage1);
         burst.tier_stage1[k] = tier_stage1;
         burst.item[k] = addr;
+        if (!tier_stage1) tiers.tm_read(burst.tier[k], addr);
         return;
       end
       if (addr >= cfg.tm_base && addr < cfg.tm_base + tm_size) begin
@@ -3472,6 +3473,7 @@ package chl_model_pkg;
     int hit_count;
     int absorbed;
     int span_hits;
+    int empty_tiles;
 
     function new(int tier, longint unsigned number, longint unsigned index);
       this.tier = tier;
@@ -3484,6 +3486,7 @@ package chl_model_pkg;
       hit_count = 0;
       absorbed = 0;
       span_hits = 0;
+      empty_tiles = 0;
     endfunction
 
     function int length();
@@ -3983,9 +3986,11 @@ package chl_model_pkg;
     // Tier time-major ring
     //
     // Tier tiles are kept by number, so the model does not depend on how far the corner turn runs
-    // ahead. The poison of a slot is that of the tile in it, because part 0 of the next tile clears it.
+    // ahead. The poison of a slot is that of the tile in it, because claiming the block of the next
+    // tile in the slot clears it.
     byte unsigned tile_data[longint][];  // tile number, channel * 32 + sample
     bit tile_poison[longint];
+    bit tile_empty[longint];  // no part held data, so nothing was written
     longint unsigned tiles_made;
     longint tile_of_time[longint];
 
@@ -4079,7 +4084,17 @@ package chl_model_pkg;
       return tier_sample(sum, tier);
     endfunction
 
+    // A base tile whose 32 spectra are all masked, which gives its part of the tier tile only zeros
+    function bit base_tile_empty(chl_tier_block block, int base_tile);
+      for (int s = 0; s < TILE_SPECTRA; s++) if (!block.spectrum_mask[base_tile*TILE_SPECTRA+s]) return 0;
+      return 1;
+    endfunction
+
     // Tier samples, tier spectrum masks and the partial beats of the block's tier tiles
+    //
+    // The part of an empty base tile is not written on its own. Its zeros go out with the next data
+    // part, or with the last part when that is empty, so each write strobes the parts from the first
+    // unwritten one up to its own. A tier tile with no data part writes nothing and is empty.
     function void write_tiles(chl_tier_block block, chl_tier_pass pass);
       int part_bytes;
       longint unsigned first_tile;
@@ -4095,33 +4110,55 @@ package chl_model_pkg;
         longint unsigned number;
         longint tile_key;
         int slot;
+        int unwritten;
         number = first_tile + m;
         slot = int'(number % tm_tiles);
         tile_data[number] = new[num_channels * TIER_TILE_SAMPLES];
         tile_poison[number] = 0;
         tile_key = (pass.first + m * TIER_TILE_SAMPLES) / TIER_TILE_SAMPLES;
         tile_of_time[tile_key] = longint'(number);
+
+        // Form the tier samples of the tile
+        for (int c = 0; c < num_channels; c++) begin
+          for (int s = 0; s < TIER_TILE_SAMPLES; s++) begin
+            longint j;
+            j = pass.first + m * TIER_TILE_SAMPLES + s;
+            tile_data[number][c*TIER_TILE_SAMPLES+s] = byte'(sample_of(block, c, j));
+          end
+        end
+
+        // Write each data part, and an empty last part after data, from the first unwritten part
+        unwritten = 0;
         for (int part = 0; part < factor; part++) begin
           int base_tile;
+          bit empty_part;
           base_tile = m * factor + part;
+          empty_part = base_tile_empty(block, base_tile);
+          if (empty_part && (part < factor - 1 || unwritten == 0)) begin
+            if (block.tm_write_failed[base_tile])
+              model_error($sformatf("failed write given for base tile %0d of block %0d, which writes nothing",
+                                    base_tile, block.index));
+            continue;
+          end
           for (int c = 0; c < num_channels; c++) begin
             tier_beat_t beat;
             beat.addr = tm_base + 32 * (longint'(slot) * num_channels + c);
             beat.data = '0;
             beat.strobe = '0;
             beat.number = longint'(number);
-            for (int u = 0; u < part_bytes; u++) begin
-              int s;
-              int value;
-              s = part * part_bytes + u;
-              value = sample_of(block, c, pass.first + m * TIER_TILE_SAMPLES + s);
-              tile_data[number][c*TIER_TILE_SAMPLES+s] = byte'(value);
-              beat.data[8*s+:8] = 8'(value);
-              beat.strobe[s] = 1'b1;
-            end
+            for (int s = unwritten * part_bytes; s < (part + 1) * part_bytes; s++) beat.strobe[s] = 1'b1;
+            if (!empty_part)
+              for (int s = part * part_bytes; s < (part + 1) * part_bytes; s++)
+                beat.data[8*s+:8] = tile_data[number][c*TIER_TILE_SAMPLES+s];
             pass.tm_beats.push_back(beat);
           end
           if (block.tm_write_failed[base_tile]) tile_poison[number] = 1;
+          unwritten = part + 1;
+        end
+        tile_empty[number] = unwritten == 0;
+        if (unwritten == 0) begin
+          pass.empty_tiles++;
+          bump("EMPTY_TIER_TILES");
         end
       end
       tiles_made = first_tile + TILES_PER_BLOCK / factor;
@@ -4135,6 +4172,7 @@ package chl_model_pkg;
           old.push_back(key);
           tile_data.delete(tile_of_time[key]);
           tile_poison.delete(tile_of_time[key]);
+          tile_empty.delete(tile_of_time[key]);
         end
       end
       foreach (old[k]) tile_of_time.delete(old[k]);
@@ -4169,9 +4207,10 @@ package chl_model_pkg;
 
       // Read the 512 + L tier samples before and in the block, zero before Hk
       //
-      // A poisoned tier tile reads as 0 in every pass whose window reaches it, but faults only the pass
-      // of its own block. A failed read of a channel faults the pass and poisons the pass's slots of its
-      // subband, whether or not a delay reaches the tile.
+      // An empty tier tile reads as 0 without a read or a fault. A poisoned tier tile reads as 0 in
+      // every pass whose window reaches it, but faults only the pass of its own block. A failed read
+      // of a channel faults the pass and poisons the pass's slots of its subband, whether or not a
+      // delay reaches the tile.
       span = TIER_S1_REACH + length;
       window = new[num_channels * span];
       for (int k = 0; k < span; k += TIER_TILE_SAMPLES) begin
@@ -4186,6 +4225,12 @@ package chl_model_pkg;
           continue;
         end
         number = tile_of_time[key];
+        if (tile_empty[number]) begin
+          for (int c = 0; c < num_channels; c++)
+            if (block.tm_read_failed.exists(longint'(number) * num_channels + c))
+              model_error($sformatf("failed read given for empty tier tile %0d", number));
+          continue;
+        end
         if (tile_poison[number]) begin
           if (key * TIER_TILE_SAMPLES >= pass.first) pass.fault = 1;
           continue;
@@ -4475,6 +4520,7 @@ package chl_model_pkg;
     // Passes waiting for stage 1, for stage 2 and for their samples and hits, per tier
     chl_tier_block stage1_blocks[NUM_TIERS][$];
     chl_tier_pass stage1_passes[NUM_TIERS][$];
+    bit reading_empty[NUM_TIERS][int];  // slots read by the pass whose stage 1 the model started last
     chl_tier_block stage2_blocks[NUM_TIERS][$];
     chl_tier_pass stage2_passes[NUM_TIERS][$];
     chl_tier_pass dd_passes[NUM_TIERS][$];
@@ -4553,7 +4599,6 @@ package chl_model_pkg;
       end else begin
         longint unsigned beat;
         longint number;
-        longint first;
         int slot;
         int channel;
         beat = (addr - model.tm_base) / 32;
@@ -4565,25 +4610,87 @@ package chl_model_pkg;
           return;
         end
 
-        // The newest tier tile of the pass's read window that sits in the slot
-        first = longint'(stage1_blocks[k][0].index >> tier) - TIER_S1_REACH;
-        number = -1;
-        for (longint key = (first + TIER_S1_REACH + tier_length(tier) - 1) / TIER_TILE_SAMPLES;
-             key >= 0 && key * TIER_TILE_SAMPLES + TIER_TILE_SAMPLES > first; key--) begin
-          if (model.tile_of_time.exists(key) && model.tile_of_time[key] % model.tm_tiles == slot) begin
-            number = model.tile_of_time[key];
-            break;
-          end
-        end
+        number = tile_in_window(k, stage1_blocks[k][0], slot);
         if (number < 0) begin
           ref_model.reject($sformatf("tier %0d time-major read", tier),
                            $sformatf("slot %0d outside the window of the pass at %0d", slot, stage1_blocks[k][0].index));
+          return;
+        end
+        if (model.tile_empty[number]) begin
+          ref_model.reject($sformatf("tier %0d time-major read", tier),
+                           $sformatf("failed at 0x%0h, channel %0d of empty tier tile %0d", addr, channel, number));
           return;
         end
         $display("model: tier %0d time-major read failed for block %0d, tier tile %0d channel %0d", tier,
                  stage1_blocks[k][0].index, number, channel);
         stage1_blocks[k][0].tm_read_failed[longint'(number) * model.num_channels + channel] = 1;
       end
+    endfunction
+
+    // Newest tier tile in a slot within the stage-1 read window of a block, or -1
+    function longint tile_in_window(int k, chl_tier_block block, int slot);
+      chl_tier_model model;
+      longint first;
+      model = tiers[k];
+      first = longint'(block.index >> (k + 1)) - TIER_S1_REACH;
+      for (longint key = (first + TIER_S1_REACH + tier_length(k + 1) - 1) / TIER_TILE_SAMPLES;
+           key >= 0 && key * TIER_TILE_SAMPLES + TIER_TILE_SAMPLES > first; key--) begin
+        if (model.tile_of_time.exists(key) && model.tile_of_time[key] % model.tm_tiles == slot)
+          return model.tile_of_time[key];
+      end
+      return -1;
+    endfunction
+
+    // Note the slots of a block's stage-1 read window that hold empty tier tiles, before stage 1 drops the oldest
+    function void note_window(int k, chl_tier_block block);
+      chl_tier_model model;
+      longint first;
+      longint last;
+      model = tiers[k];
+      first = longint'(block.index >> (k + 1)) - TIER_S1_REACH;
+      last = first + TIER_S1_REACH + tier_length(k + 1) - 1;
+      reading_empty[k].delete();
+      for (longint key = first / TIER_TILE_SAMPLES; key <= last / TIER_TILE_SAMPLES; key++) begin
+        longint number;
+        if (!model.tile_of_time.exists(key)) continue;
+        number = model.tile_of_time[key];
+        reading_empty[k][int'(number % model.tm_tiles)] = model.tile_empty[number];
+      end
+    endfunction
+
+    // A tier time-major read request, which must not be of an empty tier tile
+    //
+    // The model cannot tell whether a read belongs to the pass whose stage 1 it started last or to
+    // the oldest pass still waiting. A read is reported only when its slot holds an empty tier tile
+    // in the window of one of them and a tile with data in neither.
+    function void tm_read(int tier, longint unsigned addr);
+      chl_tier_model model;
+      longint unsigned beat;
+      longint number;
+      bit empty;
+      bit data;
+      int k;
+      int slot;
+      int channel;
+      k = tier - 1;
+      model = tiers[k];
+      beat = (addr - model.tm_base) / 32;
+      slot = int'(beat / model.num_channels);
+      channel = int'(beat % model.num_channels);
+      empty = 0;
+      data = 0;
+      if (reading_empty[k].exists(slot)) begin
+        if (reading_empty[k][slot]) empty = 1;
+        else data = 1;
+      end
+      if (stage1_blocks[k].size() > 0) begin
+        number = tile_in_window(k, stage1_blocks[k][0], slot);
+        if (number >= 0 && model.tile_empty[number]) empty = 1;
+        if (number >= 0 && !model.tile_empty[number]) data = 1;
+      end
+      if (!ref_model.pass(data || !empty))
+        ref_model.fail($sformatf("tier %0d time-major read", tier),
+                       $sformatf("at 0x%0h, channel %0d of the empty tier tile in slot %0d", addr, channel, slot));
     endfunction
 
     // TIER_CTRL write and the rise of CTRL.ENABLE
@@ -4639,6 +4746,7 @@ package chl_model_pkg;
         end
         pass = tiers[k].open_pass(input_block);
         if (pass == null) continue;
+        ref_model.bump("EMPTY_TIER_TILES", pass.empty_tiles);
         foreach (pass.tm_beats[b]) tm_expected[k][{pass.tm_beats[b].addr[31:0], pass.tm_beats[b].strobe}].push_back(
               pass.tm_beats[b]);
         stage1_blocks[k].push_back(input_block);
@@ -4718,6 +4826,7 @@ package chl_model_pkg;
       chl_tier_block input_block;
       pass = stage1_passes[k].pop_front();
       input_block = stage1_blocks[k].pop_front();
+      note_window(k, input_block);
       tiers[k].run_stage1(input_block, pass);
       foreach (pass.s1_beats[b]) s1_expected[k][pass.s1_beats[b].addr] = pass.s1_beats[b].data;
       stage2_blocks[k].push_back(input_block);

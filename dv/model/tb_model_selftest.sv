@@ -1505,13 +1505,14 @@ module tb_model_selftest;
     expect_equal("failed record caught", model.errors, errors_before + 1);
   endtask
 
-  // Tiles of fills only are neither written nor read, and stage 1 sums them as zeros
+  // Tiles of fills only are neither written nor read, stage 1 sums them as zeros and every channel is masked
   task automatic test_empty_tiles();
     chl_model_cfg cfg;
     chl_ref_model model;
     chl_block block;
     int errors_before;
     int differ;
+    longint unsigned kurtosis;
 
     cfg = new(CHANNELS, COARSE);
     cfg.tm_base = TM_BASE;
@@ -1562,6 +1563,18 @@ module tb_model_selftest;
       if (block.s1[(3 * CHANNELS / 32 + 1) * 256 + t] != shortint'(expected)) differ++;
     end
     expect_equal("sums with empty tiles as zeros", differ, 0);
+
+    // A full tile of data, then a jump that leaves tiles 1 and 2 to fills and releases spectrum 96
+    model = new(cfg);
+    model.enable();
+    for (int s = 0; s < 32; s++) begin
+      send(model, s, 0);
+      send(model, s, 1);
+    end
+    kurtosis = model.counter("KURTOSIS");
+    send(model, 96 + REORDER_DEPTH, 0);
+    expect_equal("fill tiles", model.counter("EMPTY_TILES"), 2);
+    expect_equal("every channel of a fill tile masked", model.counter("KURTOSIS") - kurtosis, 2 * CHANNELS);
   endtask
 
   // Pacing releases during an outage, ring-full and trigger drops

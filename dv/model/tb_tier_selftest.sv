@@ -88,6 +88,8 @@ module tb_tier_selftest;
     logic [31:0] strobe;
     logic [255:0] bytes;
     int lines;
+    int beats;
+    int empty_tiles;
     logic [AXI_DATA_W-1:0] seen[longint unsigned];
     foreach (pass.tm_beats[k]) seen[{pass.tm_beats[k].addr[31:0], pass.tm_beats[k].strobe}] = pass.tm_beats[k].data;
     lines = 0;
@@ -113,6 +115,16 @@ module tb_tier_selftest;
     if (lines > 0) check(lines == pass.tm_beats.size(),
                          $sformatf("tier %0d block %0d: %0d ring beats, expected %0d", pass.tier, number,
                                    pass.tm_beats.size(), lines));
+
+    // Compare the beat count and the empty tier tiles of every pass, listed or not
+    if (!next_line("tmcount", pass.tier, number, line)) begin
+      check(0, $sformatf("tier %0d block %0d: no ring beat count in the vectors", pass.tier, number));
+      return;
+    end
+    void'($sscanf(line, "%s %d %d %d %d", word, tier, block, beats, empty_tiles));
+    check(beats == pass.tm_beats.size() && empty_tiles == pass.empty_tiles,
+          $sformatf("tier %0d block %0d: %0d ring beats and %0d empty tier tiles, expected %0d and %0d", tier, block,
+                    pass.tm_beats.size(), pass.empty_tiles, beats, empty_tiles));
   endfunction
 
   // Stage-1 sums and their ring beats, stream by stream
@@ -348,6 +360,8 @@ module tb_tier_selftest;
     localparam int TIER_TRIAL = 40;
     localparam int PULSE_WIDTH = 8;
     localparam longint unsigned PULSE_INDEX = 14 * 256 + 100;
+    localparam longint unsigned GAP_INDEX = 2 * 256;
+    localparam int GAP_SPECTRA = 128;
     chl_model_cfg cfg;
     chl_ref_model model;
     chl_tier_mirror mirror;
@@ -358,6 +372,8 @@ module tb_tier_selftest;
     int errors_before;
     bit found;
     int tier_records;
+    longint unsigned empty_addr;
+    longint unsigned data_addr;
 
     cfg = new(256, 8);
     cfg.load_tables("dv/tests/cases/tables_reduced.txt");
@@ -384,8 +400,10 @@ module tb_tier_selftest;
       delays[c] = 2 * (tier_tables[0].delta1(cfg, c, TIER_TRIAL / 16) + tier_tables[0].delta2(cfg, c / 32, TIER_TRIAL));
     $display("selftest: checker stream, %0d blocks, pulse at %0d in tier 1 trial %0d (global %0d), sweep %0d",
              BLOCKS, PULSE_INDEX, TIER_TRIAL, tier_first_dm(8, 1) + TIER_TRIAL, delays[channels-1]);
+    $display("selftest: spectra %0d to %0d left out, so they become fills", GAP_INDEX, GAP_INDEX + GAP_SPECTRA - 1);
 
     for (longint unsigned index = 0; index < BLOCKS * 256; index++) begin
+      if (index >= GAP_INDEX && index < GAP_INDEX + GAP_SPECTRA) continue;
       for (int half = 0; half < 2; half++) begin
         logic [63:0] beats[$];
         logic [63:0] beat0;
@@ -415,6 +433,13 @@ module tb_tier_selftest;
     model.disable_stream();
     check(model.blocks_made == BLOCKS, $sformatf("%0d blocks made", model.blocks_made));
 
+    // Four empty base tiles give two empty tier tiles in tier 1, one in tier 2 and none in tier 3
+    check(model.counter("EMPTY_TILES") == GAP_SPECTRA / 32 && model.counter("EMPTY_TIER_TILES") == 3 &&
+              tier_part.tiers[0].count["EMPTY_TIER_TILES"] == 2 && tier_part.tiers[1].count["EMPTY_TIER_TILES"] == 1 &&
+              !tier_part.tiers[2].count.exists("EMPTY_TIER_TILES"),
+          $sformatf("%0d empty tiles and %0d empty tier tiles", model.counter("EMPTY_TILES"),
+                    model.counter("EMPTY_TIER_TILES")));
+
     // Tier ring beats back, as written, after a burst check that passes and one that must fail
     errors_before = model.errors;
     tier_part.tm_burst(2, tier_part.tiers[1].tm_base + 256 * 5, 8);
@@ -440,12 +465,14 @@ module tb_tier_selftest;
     for (int n = 0; n < BLOCKS; n++) begin
       chl_block block;
       block = model.blocks[n];
-      foreach (block.tiles[t])
+      foreach (block.tiles[t]) begin
+        if (block.tiles[t].empty) continue;
         for (int c = 0; c < channels; c++) begin
           logic [255:0] beat;
           for (int s = 0; s < 32; s++) beat[8*s+:8] = block.tiles[t].data[c*32+s];
           model.axi_write(cfg.tm_base + ((block.tiles[t].number % cfg.tm_tiles) * channels + c) * 32, beat, 0);
         end
+      end
       model.stage1(block);
       for (int q = 0; q < cfg.num_coarse * cfg.num_subbands(); q++)
         for (int b = 0; b < 16; b++) begin
@@ -473,6 +500,23 @@ module tb_tier_selftest;
           model.dd_sample(sample);
         end
       foreach (block.hits[k]) model.hit(block.hits[k]);
+
+      // Read tier 1's first tier tile of the gap block, which is empty, and the first one after the gap
+      if (block.index == GAP_INDEX) begin
+        chl_tier_model tier1;
+        tier1 = tier_part.tiers[0];
+        empty_addr = tier1.tm_base + 32 * ((tier1.tile_of_time[GAP_INDEX / 2 / 32] % tier1.tm_tiles) * channels + 7);
+        data_addr = tier1.tm_base + 32 * ((tier1.tile_of_time[GAP_INDEX / 2 / 32 + 2] % tier1.tm_tiles) * channels + 7);
+        errors_before = model.errors;
+        model.read_request(0, data_addr, 1, 0);
+        model.read_beat(0, 2'b00);
+        check(model.errors == errors_before, "a tier read of a tier tile with data is accepted");
+        $display("selftest: a tier read of an empty tier tile follows and must be reported");
+        model.read_request(0, empty_addr, 1, 0);
+        model.read_beat(0, 2'b00);
+        check(model.errors == errors_before + 1, "a tier read of an empty tier tile is reported");
+        model.errors = errors_before;
+      end
 
       for (int k = 0; k < NUM_TIERS; k++) begin
         chl_tier_pass pass;
@@ -670,6 +714,12 @@ module tb_tier_selftest;
     check(blocks >= 80 && passes > 0 && unflagged > 100000,
           $sformatf("%0d blocks, %0d passes and %0d unflagged samples compared", blocks, passes, unflagged));
     foreach (tiers[k]) check(tiers[k].errors == 0, $sformatf("tier %0d model errors %0d", k + 1, tiers[k].errors));
+    foreach (tiers[k]) begin
+      longint unsigned empty_tiles;
+      empty_tiles = tiers[k].count.exists("EMPTY_TIER_TILES") ? tiers[k].count["EMPTY_TIER_TILES"] : 0;
+      $display("selftest: tier %0d: %0d empty tier tiles", k + 1, empty_tiles);
+      check(empty_tiles > 0, $sformatf("tier %0d met an empty tier tile", k + 1));
+    end
     $display("selftest: %0d blocks, %0d passes, %0d unflagged samples compared", blocks, passes, unflagged);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tier self-test failed");

@@ -30,12 +30,37 @@ MASK_FRAC = 128
 TM_BASE = {1: 0x10_0000_0000, 2: 0x20_0000_0000, 3: 0x30_0000_0000}
 S1_BASE = {1: 0x40_0000_0000, 2: 0x50_0000_0000, 3: 0x60_0000_0000}
 # Beats are written out for these blocks only, to keep the files small
-BEAT_BLOCKS = set(range(0, 8)) | set(range(16, 22))
+BEAT_BLOCKS = set(range(0, 8)) | set(range(16, 22)) | set(range(36, 40))
 
 
 def tier_tiles(tier):
     """The smallest TIERk_TM_TILES the specification allows with TM_TILES = 24."""
     return 16 + (8 >> tier) * (TM_TILES // 8 - 2)
+
+
+def tier_writes(data_parts, factor):
+    """Part runs (low, high) that one tier tile writes, given the parts that hold data.
+
+    A run ends at each data part and starts after the data part before it. An empty last part after
+    a data part closes the tile with a run of zeros. A tile without data writes nothing.
+    """
+    runs = []
+    low = 0
+    for part in sorted(data_parts):
+        runs.append((low, part))
+        low = part + 1
+    if data_parts and low < factor:
+        runs.append((low, factor - 1))
+    return runs
+
+
+def run_kind(low, high, data_parts):
+    """Name the empty parts that a run covers, for the coverage summary."""
+    if high not in data_parts:
+        return "trailing"
+    if low == high:
+        return "plain"
+    return "leading" if low == 0 else "gap"
 
 
 def mix(value):
@@ -152,6 +177,21 @@ def schedule(num_blocks):
         if n == 38:
             b["masks"].append((0, 99))
             b["masks"].append((131, 3))
+        if n == 39:
+            # Base tiles 1, 5, 6 and 7 empty: inner gaps and trailing zeros in tiers 2 and 3
+            b["masks"].append((32, 32))
+            b["masks"].append((160, 96))
+        if n == 32:
+            # Block 37 takes the slot of this tier tile with an empty one
+            b["fails"].append(("tm", 1, 0))
+        if n == 36:
+            # The trailing zero write of tier 1's first tier tile
+            b["fails"].append(("tm", 1, 1))
+        if n == 38:
+            # A write whose strobe covers the three empty parts before it
+            b["fails"].append(("tm", 2, 3))
+        if n == 39:
+            b["fails"].append(("tm", 3, 7))
         if n == 24:
             b["fails"].append(("tm", 2, 5))
         if n == 42:
@@ -187,7 +227,10 @@ class Tier:
         self.samples = {}  # tier time -> tier samples of every channel
         self.tile_number = {}  # tier time / 32 -> tier tile number
         self.poisoned_tiles = set()
+        self.empty_tiles = set()  # tier time / 32 of tier tiles with no data part
+        self.kinds = {"plain": 0, "leading": 0, "gap": 0, "trailing": 0}
         self.tiles_made = 0
+        self.empty_made = 0
         span = (FIRST_INDEX + (1 << 16) * BLOCK) >> tier
         self.s1 = np.zeros((self.groups * self.subbands, span), dtype=np.int64)  # stream, tier time
         self.formed = np.zeros((self.groups * self.subbands, span), dtype=bool)
@@ -285,33 +328,53 @@ def run(args):
             failed_groups = {g for kind, k, g in b["fails"] if kind == "group" and k == tier}
             failed_channels = {c for kind, k, c in b["fails"] if kind == "read" and k == tier}
 
-            # Ring beats of the block's tier tiles: one per channel and base tile, the part's bytes strobed
+            # Ring writes of the block's tier tiles: a beat per channel for each run of parts, data in its last part
             part_bytes = TILE // D
+            empty_base = spectrum_mask.reshape(TILES_PER_BLOCK, TILE).all(axis=1)
+            beats = 0
+            empty_count = 0
             for m in range(TILES_PER_BLOCK // D):
                 number = state.tiles_made + m
                 slot = number % state.tiles
                 key = (J + TILE * m) // TILE
                 state.tile_number[key] = number
                 state.poisoned_tiles.discard(key)
-                for part in range(D):
-                    base_tile = m * D + part
-                    if base_tile in failed_parts:
+                state.empty_tiles.discard(key)
+                data_parts = [part for part in range(D) if not empty_base[m * D + part]]
+                runs = tier_writes(data_parts, D)
+                if not runs:
+                    state.empty_tiles.add(key)
+                    state.empty_made += 1
+                    empty_count += 1
+                run_ends = {m * D + high for _, high in runs}
+                for base_tile in sorted(failed_parts):
+                    if base_tile // D == m and base_tile not in run_ends:
+                        sys.exit(f"tier_check: ERROR tier {tier} block {n}: base tile {base_tile} writes nothing, "
+                                 "so its write cannot fail")
+                    if base_tile // D == m:
                         state.poisoned_tiles.add(key)
                         stimulus.write(f"fail tm {tier} {base_tile}\n")
+                for low, high in runs:
+                    state.kinds[run_kind(low, high, data_parts)] += 1
+                    beats += num_channels
                     if n not in BEAT_BLOCKS:
                         continue
-                    first_byte = part * part_bytes
-                    strobe = ((1 << part_bytes) - 1) << first_byte
+                    first_byte = low * part_bytes
+                    end_byte = (high + 1) * part_bytes
+                    strobe = ((1 << (end_byte - first_byte)) - 1) << first_byte
                     for c in range(num_channels):
                         addr = TM_BASE[tier] + 32 * (slot * num_channels + c)
-                        data = tier_samples[c, TILE * m + first_byte:TILE * m + first_byte + part_bytes]
+                        data = np.zeros(end_byte - first_byte, dtype=np.int64)
+                        if high in data_parts:
+                            data[-part_bytes:] = tier_samples[c, TILE * m + high * part_bytes:TILE * m + end_byte]
                         text = "".join(f"{int(v) & 0xFF:02x}" for v in data[::-1])
                         expect.write(f"tm {tier} {n} {addr:x} {strobe:08x} {text}\n")
                         counts["beats"] += 1
+            expect.write(f"tmcount {tier} {n} {beats} {empty_count}\n")
             state.tiles_made += TILES_PER_BLOCK // D
 
-            # Stage 1: the tier samples J - 512 ... J + L - 1, zero before Hk, in a poisoned tile and in a
-            # failed read. Only a poisoned tile of the block's own faults the pass.
+            # Stage 1: the tier samples J - 512 ... J + L - 1, zero before Hk, in an empty or poisoned tile and
+            # in a failed read. Only a poisoned tile of the block's own faults the pass.
             fault = bool(failed_streams)
             span = np.arange(J - S1_REACH, J + L)
             window = np.zeros((num_channels, len(span)), dtype=np.int64)
@@ -320,6 +383,8 @@ def run(args):
                 if x < H:
                     continue
                 key = x // TILE
+                if key in state.empty_tiles:
+                    continue
                 if key in state.poisoned_tiles:
                     if x >= J:
                         fault = True
@@ -328,6 +393,8 @@ def run(args):
             for c in failed_channels:
                 # The failed read is of the block's first tier tile, channel c
                 key = J // TILE
+                if key in state.empty_tiles:
+                    sys.exit(f"tier_check: ERROR tier {tier} block {n}: a failed read of an empty tier tile")
                 if key not in state.poisoned_tiles:
                     stimulus.write(f"fail read {tier} {state.tile_number[key]} {c}\n")
                     window[c, (key * TILE - (J - S1_REACH)):(key * TILE - (J - S1_REACH)) + TILE] = 0
@@ -413,10 +480,21 @@ def run(args):
     print(f"tier_check: {len(blocks)} blocks, {counts['passes']} passes, {counts['beats']} ring beats, "
           f"{counts['unflagged']} unflagged and {counts['flagged']} flagged samples, "
           f"{counts['faults']} faulted trials")
+    missing = []
     for tier in TIERS:
         state = tiers[tier]
+        kinds = ", ".join(f"{count} {kind}" for kind, count in state.kinds.items())
         print(f"tier_check: tier {tier}: {state.tiles_made} tier tiles in {state.tiles} slots, "
-              f"stage-1 position {state.position} of {state.ring}")
+              f"{state.empty_made} of them empty, stage-1 position {state.position} of {state.ring}")
+        print(f"tier_check: tier {tier}: ring writes {kinds}")
+        # An inner gap needs a data part on both sides, so tier 1 cannot have one
+        needed = ("leading", "trailing") + (("gap",) if state.factor > 2 else ())
+        missing += [f"tier {tier} {kind}" for kind in needed if state.kinds[kind] == 0]
+        if state.empty_made == 0:
+            missing.append(f"tier {tier} empty tier tile")
+    if missing:
+        print(f"tier_check: ERROR the stimulus makes no {', '.join(missing)} case")
+        return 1
     return 0
 
 
