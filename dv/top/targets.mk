@@ -19,7 +19,8 @@ $(error TARGET_SIMULATOR must be vl or sim)
 endif
 
 .PHONY: targets target-rate target-rate-base target-detect target-latency target-bright target-bright-alpha12 tier-targets \
-	target-tier-detect target-tier-latency tier-check-rate tier-check-detect tier-check-latency input-rate target-restart restart-rate
+	target-tier-detect target-tier-latency tier-check-rate tier-check-detect tier-check-latency input-rate target-restart restart-rate \
+	fill-bound
 
 targets: target-rate target-rate-base target-detect target-latency target-bright
 
@@ -150,8 +151,11 @@ input-rate:
 
 # ---------------------------------------------------------------- restart fills
 # A restart near a block end with SPECTRUM_PERIOD 0 and 2,306, then an input outage of 770 spectra with the
-# resume at the live index, each with single-packet spectra every 2,097 cycles and no packet lost to overflow
+# resume at the live index, then a restart followed by a jump over an outage, a stream start near a block end
+# with every tier on and the restart and jump again with every tier on, each with single-packet spectra every
+# 2,097 cycles and no packet lost to overflow
 RESTART_PACING := 0 2306
+RESTART_FILL_TESTS := fill_jump tier_fill_start tier_fill_jump
 
 target-restart: $(TARGET_DEP)
 	@mkdir -p $(TARGET_BUILD)
@@ -163,6 +167,10 @@ target-restart: $(TARGET_DEP)
 	echo "targets: outage_fill at full size"; \
 	set -o pipefail; $(TARGET_RUN) +test=outage_fill +max_cycles=8000000 \
 		| tee $(TARGET_BUILD)/outage_fill.log || status=1; \
+	for test in $(RESTART_FILL_TESTS); do \
+		echo "targets: $$test at full size"; \
+		set -o pipefail; $(TARGET_RUN) +test=$$test | tee $(TARGET_BUILD)/$$test.log || status=1; \
+	done; \
 	echo "targets: restart and outage runs ended with status $$status"; exit $$status
 
 # The shortest spectrum periods at which restart_fill and outage_fill lose no packet, at both sizes. Override a
@@ -190,3 +198,26 @@ restart-rate:
 			|| status=1; \
 	done; \
 	echo "restart rate: runs ended with status $$status"; exit $$status
+
+# ---------------------------------------------------------------- fill bound
+# Jumps over an outage at the bound on the fills that the time-major ring's lead over stage 1 absorbs,
+# 256 (TM_TILES / 8 - 4) + 250 - S spectra with S = 126 spectrum periods at full size: 124 at TM_TILES 32,
+# 1,148 at 64 and 4,476 at 168. Each run is test:TM_TILES:RESYNC_LIMIT:jump. The runs within the bound must
+# pass. The run beyond it counts its overflows without the reference model and does not fail the target.
+FILL_BOUND_INSIDE ?= lead_jump:32:132:124 lead_jump:64:1156:1148 resync_jump:168:4221:4213
+FILL_BOUND_OUTSIDE ?= lead_jump:32:148:140
+
+fill-bound: $(TARGET_DEP)
+	@mkdir -p $(TARGET_BUILD)
+	@status=0; \
+	for run in $(FILL_BOUND_INSIDE) $(FILL_BOUND_OUTSIDE); do \
+		set -- $$(echo $$run | tr : ' '); \
+		log=$(TARGET_BUILD)/bound_$$1_$$2_$$4.log; \
+		case " $(FILL_BOUND_OUTSIDE) " in *" $$run "*) outside=+count_overflow;; *) outside=;; esac; \
+		echo "targets: $$1 at full size, TM_TILES $$2, RESYNC_LIMIT $$3, jump of $$4 spectra$${outside:+, beyond the bound}"; \
+		set -o pipefail; $(TARGET_RUN) +test=$$1 +tm_tiles=$$2 +resync_limit=$$3 +jump=$$4 $$outside | tee $$log; \
+		run_status=$$?; \
+		echo "targets: TM_TILES $$2, jump of $$4: $$(grep -o 'OVERFLOW [0-9][0-9]*' $$log | head -1), status $$run_status"; \
+		if [ -z "$$outside" ] && [ $$run_status -ne 0 ]; then status=1; fi; \
+	done; \
+	echo "targets: runs within the bound ended with status $$status"; exit $$status

@@ -574,13 +574,14 @@ module tb;
   `include "chl_tier_edge_tests.svh"
   `include "chl_rate_tests.svh"
   `include "chl_fault_tests.svh"
+  `include "chl_fill_tests.svh"
 
   // Test groups
   //
   // Each group runs from an initial block of its own, because Verilator builds an initial block and
   // every task it calls as one C++ function, and one function with all the tests inlined takes a
   // single compiler process far longer than the same code split over the groups.
-  localparam int NUM_GROUPS = 19;
+  localparam int NUM_GROUPS = 20;
   int group_go = -1;
   bit group_known[NUM_GROUPS];
   bit group_done[NUM_GROUPS];
@@ -622,6 +623,7 @@ module tb;
   `CHL_TEST_GROUP(16, run_tier_edge_test)
   `CHL_TEST_GROUP(17, run_rate_test)
   `CHL_TEST_GROUP(18, run_fault_test)
+  `CHL_TEST_GROUP(19, run_fill_test)
 
 `undef CHL_TEST_GROUP
 `undef CHL_TEST_CASE
