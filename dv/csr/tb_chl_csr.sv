@@ -874,9 +874,12 @@ module tb_chl_csr;
     events[KURTOSIS] <= 1'b0;
   endtask
 
-  // Set the kurtosis counter near the limit
+  // Set the kurtosis counter near the limit. The force reads a static copy of the value,
+  // because a force cannot refer to an automatic variable.
   task automatic force_kurtosis(input logic [31:0] value);
-    force dut.u_counters.g_counter[KURTOSIS].value = value;
+    static logic [31:0] preset;
+    preset = value;
+    force dut.u_counters.g_counter[KURTOSIS].value = preset;
     @(posedge clk);
     release dut.u_counters.g_counter[KURTOSIS].value;
   endtask
