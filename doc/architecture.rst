@@ -137,11 +137,16 @@ selection gives.
      - ``chl_ram_1w1r``
      - 8 of 64x32
      - Bursts are staged while earlier ones go out on W
-   * - K1 and DMF, per bank
+   * - K1, per bank
      - 1,024 x 16
      - ``chl_ram_1p``
      - 1 of 1024x16
      -
+   * - DMF, per bank
+     - 2,560 x 16
+     - ``chl_ram_1p``
+     - 5 of 512x16
+     - The base entries and 512 per tier
 
 Ingest
 ------
@@ -198,9 +203,20 @@ neither limit can be reached.
 The gain ``G(v)`` comes from generated constant tables (``rtl/gen``): a
 256-entry table for small variances and two 128-entry mantissa tables for even
 and odd exponents. An end token per spectrum carries the zero-DM sum. A fill at
-the last spectrum of a tile runs through all channels as flagged, so the tile
-decisions still reach the corner turn. Events from both lanes pass through
-pending counters that emit one pulse per cycle, so no count is lost.
+the last spectrum of a tile runs through all channels as flagged when a
+spectrum of the tile has run through them, so the tile decisions still reach
+the corner turn. Events from both lanes pass through pending counters that
+emit one pulse per cycle, so no count is lost.
+
+When every spectrum of a tile is a fill, no such pass is made. The pass would
+only zero the tile sums and mask every channel, and the next data spectrum
+starts the sums and clip counts anew, so no later tile reads its result. The
+last fill leaves as a plain fill in one cycle, and ``fill_tile`` is set for one
+cycle so that the register block adds ``NUM_CHANNELS`` to ``KURTOSIS``, the
+count that the pass would have paced out. The corner turn sees 32 masked
+spectra and treats the tile as empty. The fills of such a tile leave at up to
+eight per 15 cycles, a rate set by the eight output-buffer entries and the
+13-stage pipeline.
 
 Corner turn
 -----------
@@ -247,23 +263,27 @@ cycles in which the normalizer fills a half at full rate. The acknowledgements
 of all runs of a tile carry its tag and add up to ``NUM_CHANNELS`` beats, and
 an error on any of them marks the tile as failed.
 
-A half whose 32 spectra are all masked is empty, and its claim decides at once
-that no run is requested for it. Its tracker entry starts with all its beats
-acknowledged, so it is done as soon as the tiles ahead of it are. When neither
-the claim nor the block that the tier unit holds has a tier enabled, the read
-counters start at their ends and the half is released in the cycle after the
-claim without a read. Otherwise the half is read out for the tier unit alone,
-and the base pointer of the output buffer follows the writes so that only the
-tier side paces the readout. The tier unit takes its enables from the first
-tile of each block, which is why a block that follows a block with tiers reads
-out its first tile even when it is empty. Done is kept a single-cycle pulse, so
-empty tiles queued behind one another finish a cycle apart.
+A half whose 32 spectra are all masked is empty. Its claim decides at once
+that the half is not read from the banks and that no run is requested for it,
+and its tracker entry starts with all its beats acknowledged, so it is done as
+soon as the tiles ahead of it are. When neither the claim nor the block that
+the tier unit holds has a tier enabled, the half is released in the cycle after
+the claim. Otherwise a flop set by the claim offers the tier unit a single
+beat with ``empty`` set, at channel 0 with zero data and with the tile's place,
+tiers and tier slots. The beat takes no entry of the output buffer and moves
+neither pointer, and the half is released in the cycle in which the tier unit
+takes it, so a run of empty tiles passes at one tile every two cycles while
+the tier unit takes each beat at once. The tier unit takes its enables from
+the first tile of each block, which is why the first tile of a block that
+follows a block with tiers is handed over even when it is empty and has no
+tier. Done is kept a single-cycle pulse, so empty tiles queued behind one
+another finish a cycle apart.
 
 The tier beat carries the channel, the tile's place in its block and the tiers
-and tier slots that the sequencer offered in the tile's claim cycle. The tier
-unit takes beats of a written tile with no tier enabled as well, so the
-readout of such a tile never depends on the enables. While the tier unit is not in the top level its ready
-is tied high and only the base writes hold the readout.
+and tier slots that the sequencer offered in the tile's claim cycle.
+``empty`` is low on every beat of a tile that is read out. The tier unit takes
+beats of a written tile with no tier enabled as well, so the readout of such a
+tile never depends on the enables.
 
 Sequencer
 ---------
@@ -307,9 +327,14 @@ descriptor slot for the tier fields of the pass. Each entry holds a bit that
 marks a block starting the tier's stream, and each stage keeps the history
 start of its last pass of the tier, which a marked block replaces with
 ``I / D``. This keeps two 64-bit starts per tier instead of one per block. Reports of
-written tier tiles arrive in tier tile order, so a queue of the slots of the
-blocks that enable the tier, filled at their first claim, tells which block a
-report belongs to and which bit of its ``tile_fault`` it sets. A block is
+tier tiles arrive in tier tile order, so a queue of the slots of the blocks
+that enable the tier, filled at their first claim, tells which block a report
+belongs to and which tier tile it covers. Each entry keeps two bits per tier
+tile. The zero bit is set by a failed or an empty tier tile and forms the
+pass's ``tile_fault``, so stage 1 reads the tile as zeros without reading the
+ring. The fault bit is set by a failed tier tile only and, with the stage-1
+memory errors of the tier's pass, forms the pass's fault bit, as the base tiles
+do. A block is
 complete for stage 1 when its base tiles are formed and the last tier tile of
 every enabled tier has been reported.
 
@@ -450,9 +475,7 @@ its top delay in beats and wraps once into the tier's ring. Tier requests are
 so the 400-sum window buffers of the base hold them.
 The history limit of a tier sample adds the lead-in of 64 to the base limit.
 A tier pass reports a clamp on ``tier_clamp``, for the tier's own
-``TABLE_CLAMP`` counter, rather than in the event vector. Until the tiers are
-wired in, ``chl_top`` leaves that output open and ties the tier fields of the
-poison report to 0.
+``TABLE_CLAMP`` counter, rather than in the event vector.
 
 A tier-3 trial has only three chunks, so a tier-3 pass uses three of the four
 output slots. A trial's first chunk then issues only after the first chunk of
@@ -930,7 +953,10 @@ access is taken. The 47 saturating counters are in ``chl_csr_counters``. They
 are reset from a flop of their own a cycle after ``rst_n``, so that ``rst_n``
 reaches only that flop and bit 0 of each counter, never the saturating sum.
 The late cycle cannot be seen: a counter read in it returns 0, and an event in
-the first cycle after reset is kept in bit 0. After a disable the
+the first cycle after reset is kept in bit 0. The ``KURTOSIS`` counter also
+adds ``NUM_CHANNELS``, and one more for an event of the same cycle, when the
+normalizer sets ``fill_tile``, and saturates at ``2^32 - 1``. The normalizer
+never sets ``fill_tile`` in the late cycle. After a disable the
 register file holds the pipeline enable low until ingest, the memory engine
 and the sequencer are idle, so a quick re-enable waits for the drain. The
 tables are in ``chl_csr_tables``. K1 and DMF use one single-port RAM per bank,
@@ -953,8 +979,7 @@ register block: it is read from the input ``tier_active``, which the sequencer
 drives with the tiers it latched at the latest block start. The parameter
 ``TIERS_BUILT`` sets ``CONFIG.TIERS`` and gates the tier enables in ``cfg``,
 so a top without the tiers keeps every register and table but never enables a
-tier. ``chl_top`` leaves it at 0 and ties ``tier_active`` to 0 until every unit
-takes tier passes.
+tier. ``chl_top`` sets it to 1.
 
 ``TBL_SEL.TIER`` goes with the table into the range check, the write and the
 registered read request. Each tier has a DMC table of ``NUM_COARSE / 2``
@@ -1009,12 +1034,12 @@ the others of the round. Each tier client (``tier1_wr`` to ``tier3_wr``,
 its tier's time-major ring. ``chl_mem_tier`` turns the request into an
 ordinary run of 8 beats on ring ``RING_TM`` with the client's tier, so it
 passes the same splitter, tracker, timeout and acknowledgement as the base
-writes. It also forms the byte lanes of the request's part, bytes ``part * 32
-/ D`` to ``(part + 1) * 32 / D - 1``. The lanes are registered with the run
+writes. It also forms the byte lanes of the request's parts, bytes ``first * 32
+/ D`` to ``(part + 1) * 32 / D - 1`` for ``req_first`` and ``req_part``. The lanes are registered with the run
 when it is granted, are kept per write slot as the burst is staged, and leave
 with each W beat through the output FIFO. Base runs carry all ones. The engine
 does not use the client's ``strb``, and the checker asserts that it equals the
-lanes of the part.
+lanes of the parts.
 
 Each request carries its tier (``mem_req_t.tier``) into the splitter. The
 splitter selects the tier's ``S1_BLOCKS`` and ``TM_TILES`` as it captures the
@@ -1048,55 +1073,76 @@ unit keeps no ring position and no state from one tile to the next.
      - Function
    * - ``beat_in``
      - ``chl_tier_beat_if.tier``
-     - Readout beat with ``channel``, ``place``, ``enable`` and ``tier_pos``
+     - Readout beat with ``channel``, ``place``, ``enable``, ``tier_pos`` and ``empty``
    * - ``tier1_wr``, ``tier2_wr``, ``tier3_wr``
      - ``chl_tier_wr_if.client``
      - One write client per tier: 8-beat bursts with ``WSTRB``
    * - ``done_out``
      - ``chl_tier_done_if.tier``
-     - Per tier, a written tier tile with its slot and fault bit
+     - Per tier, a tier tile with its slot and its ``fault`` and ``empty`` bits
 
 The enables are taken from the first beat of a block (place 0, channel 0) and
-held for the block, so a tier tile is always written in all *D* of its parts
-or not at all. After reset every tier is off until the next block starts.
+held for the block, so a tier tile's *D* parts all see the same enables. After
+reset every tier is off until the next block starts.
 
 The beat is registered, and one adder tree sums pairs, quads and octets of
 samples. Each tier adds ``2^(r - 1)`` for its shift *r*, shifts
-arithmetically and limits to -127 ... 127, and its ``32 / D`` bytes go into a queue of 16 lines (two
-bursts), with the part number ``t mod D``. When the eighth line of a group of
-8 channels is queued, a request is issued for the burst at beat offset
-``tier_pos * NUM_CHANNELS + c``, with the part and a tag. After the request
-is accepted, the lines are sent with their bytes shifted to
-``(t mod D) * 32 / D`` and ``strb`` set for those bytes only. The other bytes
-are 0. ``chl_tier_map`` computes both the offset and the strobe.
+arithmetically and limits to -127 ... 127, and its ``32 / D`` bytes go into a
+queue of 16 lines (two bursts), with the part number ``t mod D`` and the first
+part of the tier tile that is not yet written. When the eighth line of a group
+of 8 channels is queued, a request is issued for the burst at beat offset
+``tier_pos * NUM_CHANNELS + c``, with that first part (``req_first``), the
+part (``req_part``) and a tag. After the request is accepted, the lines are
+sent with their bytes shifted to ``(t mod D) * 32 / D`` and ``strb`` set for
+the bytes of parts ``req_first`` to ``req_part``. The other bytes are 0, so
+the empty parts before the part are written as zeros. ``chl_tier_map``
+computes the offset and the part.
+
+The unit keeps the first unwritten part of each tier. It is 0 at the start of
+a tier tile and after its last part, and a part with data moves it to the next
+part. An empty tile comes as one beat with ``empty`` set. Its part is not
+written on its own, because its zeros go out with the next part of the tier
+tile that holds data. When the empty part is the last part of a tier tile and
+an earlier part held data, the unit holds ``ready`` low and sends
+``NUM_CHANNELS`` zero beats of its own through the adder tree and the queues,
+with the strobe from the first unwritten part to the last part. This zero
+sweep follows the burst, order and acknowledgement rules of any other write. A
+tier tile in which no part holds data is not written at all.
 
 A beat is taken only while every tier queue has room for it, and the first
-beat of a tile also needs a free entry in a table of 4 tiles that wait for
-acknowledgements. Two bursts per queue let the unit take one beat per cycle
-while memory accepts each tier's beats at that rate. The
-acknowledgements of each tier are counted per tile by tag. Tiles leave the
-table in order once every enabled tier has all ``NUM_CHANNELS`` beats
-acknowledged. At the last part of a tier tile the unit reports the tile's slot
-on ``done_out``, with ``fault`` set when any partial write of any part failed.
+beat of a tile, an empty one included, also needs a free entry in a table of 4
+tiles that wait for acknowledgements. No beat is taken during a zero sweep.
+Two bursts per queue let the unit take one beat per cycle while memory accepts
+each tier's beats at that rate. Each entry notes the tiers that its tile
+writes, and the acknowledgements of each tier are counted per tile by tag.
+Tiles leave the table in order once every tier that the tile writes has all
+``NUM_CHANNELS`` beats acknowledged, so a tile that writes nothing leaves as
+soon as it is the oldest. At the last part of a tier tile the unit reports
+the tile's slot on ``done_out``, with ``fault`` set when any write of any part
+failed and ``empty`` set when no part held data. An empty tier tile is never
+reported failed.
 
 The three write ports follow the rules of ``chl_mem_wr_if``: each request is
 one burst of 8 beats at an 8-aligned offset in the tier's ring, data beats
-follow in request order, and one acknowledgement comes per burst. ``req_part``
-lets the memory engine clear the tier tile's poison at part 0.
+follow in request order, and one acknowledgement comes per burst. ``req_first``
+and ``req_part`` give the memory engine the byte lanes of the burst.
 
 Your unit test is ``make run-sim-tier`` or ``make run-vl-tier``. The checker
 ``chl_tier_chk`` asserts the handshakes, the readout order and the write map:
-every byte of a tier tile is written once, by the parts in order, inside the
-tile's slot, and no other byte is written. The proofs in ``formal/tier_map``
-show the same map. The ``tierK_map_N`` jobs prove ``chl_tier_map`` for each
-tier at 1,024 and 768 channels, complete: the bytes of one tier tile's *D*
-parts are distinct, lie inside the tile, and cover all of it. The
-``tier_write`` job runs ``chl_tier`` at 8 channels with a slot ring of 3 and
-a free memory engine, and is bounded at 30 cycles. Each write lands in its
-tile's slot, in channel order with the strobe of its part, and a watched byte
-is written exactly once when the tile closes. The bound covers the whole of
-the first tier-1 tile, which can close in cycle 27, but only the first parts
-of a tier-2 or tier-3 tile.
+every byte of a tier tile with data is written exactly once, in a burst whose
+strobe is a run of whole parts ending at the part being written, inside the
+tile's slot, an empty tier tile is not written, and no other byte is written.
+The proofs in ``formal/tier_map`` show the same map. The ``tierK_map_N`` jobs
+prove ``chl_tier_map`` for each tier at 1,024 and 768 channels, complete: the
+bytes of one tier tile's *D* parts are distinct, lie inside the tile, and
+cover all of it. The ``tier_write`` job runs ``chl_tier`` at 8 channels with a
+slot ring of 3, free empty beats and a free memory engine, and is bounded at
+30 cycles. Each write is one that the beats sent call for and lands in its
+tile's slot, in channel order with the strobe of its run of parts, a watched
+byte is written exactly once when the tile closes, and each report is empty
+exactly when no part held data. Within the bound a tier-1 tile closes by a
+zero sweep and tier-2 tiles close with leading empty parts, but no tier-3 tile
+with data closes.
 
 Verification
 ------------
@@ -1115,11 +1161,11 @@ computes each block with the bank it was started with. A floating-point model
 (``dv/model/float_model.py``) repeats the search on the raw spectra and sets
 the S/N and detection expectations.
 
-Formal proofs in ``formal/`` cover the corner-turn map at full size (a
-bijection within a tile half with no bank conflict on either side) and the read tracker of the
-memory engine at four slots, bounded to depth 18 (no beat lost or delivered
-twice, none beyond its burst). The same properties run as concurrent
-assertions in the bound checkers.
+Formal proofs in ``formal/`` cover the corner-turn map, the memory engine's
+read tracker, write path, run splitter and tier requests, the tier write map,
+stage 2's clamp and the sequencer's gap handling. ``formal/README.rst`` lists
+each job with its depth and what it proves. The same properties run as
+concurrent assertions in the bound checkers.
 
 Downsampling tiers
 ------------------
@@ -1134,11 +1180,10 @@ write. For each readout beat (one channel's 32 samples of base tile *t*) it
 forms ``32 / D`` tier samples of every enabled tier with one adder tree per
 tier, rounds, shifts and saturates them, and places them as part
 ``t mod D`` of the channel's line. It collects the parts of 8 consecutive
-channels and issues one 8-beat partial burst per tier as a fourth write
-client of the memory engine, after the corner turn. It holds no state across
-tiles, and its buffer is 8 lines per tier. The tier tile slots and their
-poison bits are kept per tier in the sequencer, which claims the base slot and
-every tier slot before a readout starts.
+channels and issues one 8-beat partial burst per tier through a write client
+of its own, served after the corner turn. Its queue holds 16 lines per tier.
+The tier tile slots and their poison bits are kept per tier in the sequencer,
+which claims the base slot and every tier slot before a readout starts.
 
 The sequencer issues up to four passes per block to every stage, each as a
 descriptor with its tier, the block's first index, bank and flags. A block's
@@ -1152,14 +1197,9 @@ tier windows of at most 21 beats fit the 400-sum window buffers. Each tier
 has its own stage-1 poison map of 64 slots per coarse group, indexed by slot
 use, because a tier window reaches back up to 250 blocks.
 
-The boxcar state RAM grows to 2,560 trials. Tier trials need no tail RAM,
-because the lead-in of each pass refills the boxcar history. Clustering
-swaps the carried clusters and the short list of the pass that ran last for
-those of the starting pass, through a one-write one-read RAM of four contexts
-(the base and three tiers, 49 Kbit), with the valid bits and resume stamps of
-the tier contexts in flops (see Clustering). The tier DMF tables extend
-the DMF RAM of each bank by 512 entries per tier, and the 32 DMC and 7
-threshold entries of each tier are flops (see Registers).
+Tier trials need no tail RAM, because the lead-in of each pass refills the
+boxcar history. The boxcar search, clustering and the register block hold
+the tier state described in their own sections.
 
 **Budgets.** At 32.768 µs and full size with all tiers enabled, per block of
 536,871 cycles:
@@ -1215,17 +1255,11 @@ spectra and the 7 spectra by which a tier-3 sample can end after the pulse,
 the estimate for the worst tier candidate is about 780 spectra, within the
 limit of 1,280. The latency target with a pulse in each tier must measure it.
 
-The tiers add about 0.5 Mbit of SRAM: the boxcar statistics and sums of 1,536
-tier trials (219 Kbit), the tier stage-1 poison maps (192 Kbit), the tier tables in both
-banks (52 Kbit) and the clustering contexts (29 Kbit). The window buffers stay
-The tiers add about 0.8 Mbit of SRAM: the boxcar state of 1,536 tier trials
-(480 Kbit), the tier stage-1 poison maps (192 Kbit), the tier tables in both
-banks (52 Kbit), the clustering contexts (29 Kbit) and stage 2's tier mask
-rings (26 Kbit). The window buffers stay
-The tiers add about 0.77 Mbit of SRAM: the boxcar state of 1,536 tier trials
-(480 Kbit), the tier stage-1 poison maps (192 Kbit), the tier DMF tables in
-both banks (48 Kbit) and the clustering contexts (29 Kbit). The tier DMC and
-threshold tables add 3.7 Kbit of flops. The window buffers stay
-as they are. In external memory the minimum tier time-major rings take 1.25,
-0.88 and 0.69 MB beside the base ring's 2 MB, and each tier stage-1 ring of
-36 slots takes 18 MB.
+The tiers add about 0.54 Mbit of SRAM: the statistics and sums of the 1,536
+tier trials in the boxcar search (220 Kbit), the tier stage-1 poison maps
+(197 Kbit), the tier DMF tables in both banks (49 Kbit), the clustering
+contexts (49 Kbit) and stage 2's tier mask rings (27 Kbit). The tier DMC and
+threshold tables add 3.7 Kbit of flops. The window buffers stay as they are.
+In external memory the minimum tier time-major rings take 1.25, 0.88 and
+0.69 MB beside the base ring's 2 MB, and each tier stage-1 ring of 36 slots
+takes 18 MB.
