@@ -11,41 +11,40 @@ localparam int FILL_JUMP_LOW = 976;
 localparam int FILL_JUMP_HIGH = 1003;
 localparam int FILL_TIER_JUMP_LOW = 600;
 localparam int FILL_TIER_JUMP_HIGH = 974;
-localparam int FILL_LEAD_TILES = 32;
-localparam int FILL_RAISED_LIMIT = 4221;
 localparam int FILL_WINDOW_LAG = 7;
-localparam int FILL_JUMP_SPREAD = 8;
-localparam int FILL_LIMIT_MARGIN = 6;
-localparam int FILL_BOUND_SPARE = 250;
-localparam int FILL_BOUND_HELD_BLOCKS = 4;
+localparam int FILL_HISTORY_BLOCKS = 2;
 localparam longint FILL_WATCHDOG_SPARE = 1_000_000;
 
-// Stage-1 time of one block without tiers at the full rate. The Reorder window of the specification gives 264,200
-// cycles at full size. The reduced figure was taken from the stage-1 reads and writes of restart_fill (8,570 to
-// 8,830 cycles per block) and is scaled with the stage-1 work for other sizes.
-localparam longint FILL_STAGE1_FULL_CYCLES = 264_200;
-localparam longint FILL_STAGE1_REDUCED_CYCLES = 8_900;
-localparam int FILL_REDUCED_CHANNELS = 256;
-localparam int FILL_REDUCED_COARSE = 8;
-localparam longint FILL_STAGE1_CYCLES = NUM_CHANNELS == MAX_CHANNELS ? FILL_STAGE1_FULL_CYCLES :
-    FILL_STAGE1_REDUCED_CYCLES * NUM_CHANNELS * NUM_COARSE / (FILL_REDUCED_CHANNELS * FILL_REDUCED_COARSE);
+// Longest jumps over an outage that cost no packet with SPECTRUM_PERIOD 0, per TM_TILES with every tier off and for
+// TM_TILES 64 with every tier on, as the Reorder window of the specification gives them
+localparam int FILL_BOUND_RINGS = 3;
+localparam int FILL_BOUND_TM_TILES[FILL_BOUND_RINGS] = '{32, 64, 128};
+localparam int FILL_LONGEST_JUMP_FULL[FILL_BOUND_RINGS] = '{216, 1239, 1668};
+localparam int FILL_LONGEST_JUMP_REDUCED[FILL_BOUND_RINGS] = '{571, 1592, 1820};
+localparam int FILL_TIER_BOUND_TM_TILES = 64;
+localparam int FILL_LONGEST_TIER_JUMP_FULL = 1167;
+localparam int FILL_LONGEST_TIER_JUMP_REDUCED = 1584;
+localparam int FILL_LEAD_TILES = 32;
+localparam int FILL_RAISED_TILES = 128;
 
 chl_rng fill_rng;
 bit fill_counting;
+bit [31:0] fill_overflows;
 
 function automatic longint unsigned fill_block_end(longint unsigned index);
   return (index + BLOCK_SPECTRA - 1) / BLOCK_SPECTRA * BLOCK_SPECTRA;
 endfunction
 
-// Stage-1 time of a block in spectrum periods of the source
-function automatic int fill_stage1_periods();
-  return int'((FILL_STAGE1_CYCLES + source.period - 1) / source.period);
-endfunction
-
-// Longest jump whose fills fit in the time-major ring's lead over stage 1
-function automatic int fill_jump_bound(int tm_tiles);
-  return BLOCK_SPECTRA * (tm_tiles / TILES_PER_BLOCK - FILL_BOUND_HELD_BLOCKS) + FILL_BOUND_SPARE -
-      fill_stage1_periods();
+// Longest jump of the specification for a ring, 0 for a ring that it does not give
+function automatic int fill_longest_jump(int tm_tiles, bit tiers);
+  bit full = NUM_CHANNELS == MAX_CHANNELS;
+  if (tiers) begin
+    if (tm_tiles != FILL_TIER_BOUND_TM_TILES) return 0;
+    return full ? FILL_LONGEST_TIER_JUMP_FULL : FILL_LONGEST_TIER_JUMP_REDUCED;
+  end
+  foreach (FILL_BOUND_TM_TILES[i])
+  if (FILL_BOUND_TM_TILES[i] == tm_tiles) return full ? FILL_LONGEST_JUMP_FULL[i] : FILL_LONGEST_JUMP_REDUCED[i];
+  return 0;
 endfunction
 
 task automatic fill_hold(int cycles);
@@ -64,7 +63,7 @@ task automatic fill_prepare(bit tiers);
   end
   source.packet_channels = NUM_CHANNELS;
   fill_rng = new(longint'(seed) * 23 + 8);
-  fill_counting = !tiers && $test$plusargs("count_overflow");
+  fill_counting = $test$plusargs("count_overflow");
   check(source.period > 0, "the fill tests need a spectrum period");
   if (source.period <= 0) source.period = FULL_RATE_PERIOD * NUM_CHANNELS / MAX_CHANNELS;
 
@@ -97,16 +96,14 @@ function automatic void fill_watchdog(longint unsigned first, longint unsigned r
 endfunction
 
 task automatic fill_start(bit tiers);
-  if (tiers) begin
-    target_tier_start();
-    return;
-  end
   if (!fill_counting) begin
-    start_stream();
+    if (tiers) target_tier_start();
+    else start_stream();
     return;
   end
 
-  // Count overflows without the reference model, which admits every packet
+  // Count overflows without the reference model, which admits every packet. The tiers stay enabled from their
+  // configuration.
   host.stop = 0;
   fork
     host.run_service();
@@ -126,6 +123,7 @@ task automatic fill_finish(int fills, int restarts, bit tiers);
   host.read_counter(EV_PACKETS, admitted);
   host.read_counter(EV_MISSING, missing);
   host.read_counter(EV_RESYNC, resyncs);
+  fill_overflows = overflows;
   $display("[%0d] tb: OVERFLOW %0d, PACKETS %0d of %0d delivered, MISSING %0d for %0d fills, RESYNC %0d", cycle,
            overflows, admitted, source.delivered.num(), missing, fills, resyncs);
 
@@ -219,35 +217,69 @@ task automatic fill_restart_and_jump(bit tiers, int jump_low, int jump_high);
   fill_finish(fills, 1, tiers);
 endtask
 
-// Send from a block start, then an outage ended by a jump below RESYNC_LIMIT
-task automatic fill_outage_jump(int tm_tiles, int resync_limit);
-  int bound = fill_jump_bound(tm_tiles);
-  int jump;
-  longint unsigned first = BLOCK_SPECTRA;
+// Send from an offset into block 1 up to a block end, then an outage ended by a jump that stays below RESYNC_LIMIT
+//
+// Send whole blocks ahead of the outage, because right after the start the ring holds no history and takes longer
+// jumps. A jump also costs most when the last spectrum sent ends its block. That spectrum is complete and released
+// by the end of the silence, so the jump is measured from the head and may equal RESYNC_LIMIT.
+task automatic fill_outage_jump(int tm_tiles, int resync_limit, int jump, bit tiers);
+  int live = FILL_LIVE_SPECTRA + FILL_HISTORY_BLOCKS * BLOCK_SPECTRA;
+  int start_offset;
+  longint unsigned first;
   longint unsigned resume;
   longint unsigned run_end;
 
-  // Take the jump just below the limit, also when its distance is taken from newest - 7
-  jump = fill_rng.range(resync_limit - FILL_WINDOW_LAG - FILL_JUMP_SPREAD, resync_limit - FILL_WINDOW_LAG - 1);
-  void'($value$plusargs("jump=%d", jump));
-  $display(
-      "tb: TM_TILES %0d, RESYNC_LIMIT %0d, stage 1 takes %0d spectrum periods, bound %0d, jump of %0d spectra %s it",
-      tm_tiles, resync_limit, fill_stage1_periods(), bound, jump, jump <= bound ? "within" : "beyond");
-  check(jump + FILL_WINDOW_LAG < resync_limit, $sformatf("a jump of %0d spectra restarts the stream", jump));
-  fill_configure(tm_tiles, resync_limit, 0);
-
-  resume  = first + FILL_LIVE_SPECTRA - 1 + jump;
+  void'($value$plusargs("live=%d", live));
+  start_offset = (BLOCK_SPECTRA - live % BLOCK_SPECTRA) % BLOCK_SPECTRA;
+  void'($value$plusargs("start_offset=%d", start_offset));
+  first   = BLOCK_SPECTRA + start_offset;
+  resume  = first + live - 1 + jump;
   run_end = fill_block_end(resume + FILL_AFTER_SPECTRA);
+  $display("tb: TM_TILES %0d, every tier %s, RESYNC_LIMIT %0d, %0d spectra from offset %0d, then a jump of %0d spectra",
+           tm_tiles, tiers ? "on" : "off", resync_limit, live, start_offset, jump);
+  check(jump <= resync_limit, $sformatf("a jump of %0d spectra restarts the stream", jump));
+  fill_configure(tm_tiles, resync_limit, tiers);
+
   fill_watchdog(first, run_end);
-  fill_start(0);
-  source.run(first, FILL_LIVE_SPECTRA);
+  fill_start(tiers);
+  source.run(first, live);
   fill_hold(FILL_QUIET_CYCLES);
   $display("[%0d] tb: input silent for %0d cycles, resuming at %0d, %0d spectra past %0d", cycle, FILL_QUIET_CYCLES,
            resume, jump, resume - jump);
   source.run(resume, int'(run_end - resume));
   stop_stream();
 
-  fill_finish(jump - 1, 0, 0);
+  fill_finish(start_offset + jump - 1, 0, tiers);
+endtask
+
+// Jump at the longest jump of the ring, or beyond it by +beyond=N to see packets lost
+//
+// +tm_tiles, +tiers, +jump and +resync_limit set the run, RESYNC_LIMIT by default equal to the jump.
+task automatic fill_bound_run(int tm_tiles);
+  bit tiers = $test$plusargs("tiers");
+  int longest;
+  int beyond = 0;
+  int jump;
+  int limit;
+  bit given;
+
+  fill_prepare(tiers);
+  void'($value$plusargs("tm_tiles=%d", tm_tiles));
+  void'($value$plusargs("beyond=%d", beyond));
+  longest = fill_longest_jump(tm_tiles, tiers);
+  jump = longest + beyond;
+  given = $value$plusargs("jump=%d", jump);
+  $display("tb: longest jump %0d for TM_TILES %0d with every tier %s", longest, tm_tiles, tiers ? "on" : "off");
+  check(given || longest > 0, $sformatf(
+        "no longest jump for TM_TILES %0d at %0d channels, give +jump", tm_tiles, NUM_CHANNELS));
+  check(beyond == 0 || fill_counting, "a jump beyond the longest needs +count_overflow");
+  if (!given && longest <= 0) return;
+  limit = jump;
+  void'($value$plusargs("resync_limit=%d", limit));
+  fill_outage_jump(tm_tiles, limit, jump, tiers);
+
+  // Beyond the longest jump the bound must show
+  if (beyond > 0) check(fill_overflows > 0, $sformatf("no packet lost %0d spectra beyond the longest jump", beyond));
 endtask
 
 task automatic test_fill_jump();
@@ -279,29 +311,14 @@ task automatic test_tier_fill_start();
   fill_finish(start_offset, 0, 1);
 endtask
 
-// The smallest ring that sustains the full rate, with RESYNC_LIMIT lowered to keep every jump within the bound
+// The smallest ring that sustains the full rate, with RESYNC_LIMIT and the jump at its longest jump
 task automatic test_lead_jump();
-  int tm_tiles = FILL_LEAD_TILES;
-  int limit;
-
-  fill_prepare(0);
-  void'($value$plusargs("tm_tiles=%d", tm_tiles));
-  limit = fill_jump_bound(tm_tiles) - FILL_LIMIT_MARGIN;
-  void'($value$plusargs("resync_limit=%d", limit));
-  fill_outage_jump(tm_tiles, limit);
+  fill_bound_run(FILL_LEAD_TILES);
 endtask
 
-// A raised RESYNC_LIMIT, with the smallest ring from the reset size on whose bound keeps every jump
+// RESYNC_LIMIT raised to the longest jump of a large ring, and a jump at it
 task automatic test_resync_jump();
-  chl_settings reset_values = new();
-  int tm_tiles = reset_values.tm_tiles;
-  int limit = FILL_RAISED_LIMIT;
-
-  fill_prepare(0);
-  void'($value$plusargs("resync_limit=%d", limit));
-  while (limit + FILL_LIMIT_MARGIN > fill_jump_bound(tm_tiles)) tm_tiles += TILES_PER_BLOCK;
-  void'($value$plusargs("tm_tiles=%d", tm_tiles));
-  fill_outage_jump(tm_tiles, limit);
+  fill_bound_run(FILL_RAISED_TILES);
 endtask
 
 task automatic run_fill_test(string name, output bit known);

@@ -175,10 +175,10 @@ target-restart: $(TARGET_DEP)
 
 # The shortest spectrum periods at which restart_fill and outage_fill lose no packet, at both sizes. Override a
 # period to try another, for example RESTART_PERIOD_REDUCED=240.
-RESTART_PERIOD_REDUCED ?= 246
-OUTAGE_PERIOD_REDUCED ?= 350
-RESTART_PERIOD_FULL ?= 1134
-OUTAGE_PERIOD_FULL ?= 1566
+RESTART_PERIOD_REDUCED ?= 151
+OUTAGE_PERIOD_REDUCED ?= 138
+RESTART_PERIOD_FULL ?= 551
+OUTAGE_PERIOD_FULL ?= 509
 RESTART_RATE_DIR := $(BUILD)/restart_rate
 
 restart-rate:
@@ -200,24 +200,30 @@ restart-rate:
 	echo "restart rate: runs ended with status $$status"; exit $$status
 
 # ---------------------------------------------------------------- fill bound
-# Jumps over an outage at the bound on the fills that the time-major ring's lead over stage 1 absorbs,
-# 256 (TM_TILES / 8 - 4) + 250 - S spectra with S = 126 spectrum periods at full size: 124 at TM_TILES 32,
-# 1,148 at 64 and 4,476 at 168. Each run is test:TM_TILES:RESYNC_LIMIT:jump. The runs within the bound must
-# pass. The run beyond it counts its overflows without the reference model and does not fail the target.
-FILL_BOUND_INSIDE ?= lead_jump:32:132:124 lead_jump:64:1156:1148 resync_jump:168:4221:4213
-FILL_BOUND_OUTSIDE ?= lead_jump:32:148:140
+# lead_jump at the longest jump over an outage that the specification gives for each ring, and the same run
+# 32 spectra beyond it. Each entry of FILL_BOUND_RINGS is a TM_TILES, with :tiers for every tier on. The run at
+# the longest jump must pass with the reference model. The run beyond it counts its overflows without the model
+# and must lose a packet.
+FILL_BOUND_RINGS ?= 32 64 128 64:tiers
+FILL_BOUND_BEYOND ?= 32
 
 fill-bound: $(TARGET_DEP)
 	@mkdir -p $(TARGET_BUILD)
 	@status=0; \
-	for run in $(FILL_BOUND_INSIDE) $(FILL_BOUND_OUTSIDE); do \
-		set -- $$(echo $$run | tr : ' '); \
-		log=$(TARGET_BUILD)/bound_$$1_$$2_$$4.log; \
-		case " $(FILL_BOUND_OUTSIDE) " in *" $$run "*) outside=+count_overflow;; *) outside=;; esac; \
-		echo "targets: $$1 at full size, TM_TILES $$2, RESYNC_LIMIT $$3, jump of $$4 spectra$${outside:+, beyond the bound}"; \
-		set -o pipefail; $(TARGET_RUN) +test=$$1 +tm_tiles=$$2 +resync_limit=$$3 +jump=$$4 $$outside | tee $$log; \
-		run_status=$$?; \
-		echo "targets: TM_TILES $$2, jump of $$4: $$(grep -o 'OVERFLOW [0-9][0-9]*' $$log | head -1), status $$run_status"; \
-		if [ -z "$$outside" ] && [ $$run_status -ne 0 ]; then status=1; fi; \
+	for ring in $(FILL_BOUND_RINGS); do \
+		tiles=$${ring%%:*}; tiers=; \
+		case $$ring in *:tiers) tiers=+tiers;; esac; \
+		for beyond in 0 $(FILL_BOUND_BEYOND); do \
+			if [ $$beyond -eq 0 ]; then counting=; else counting="+beyond=$$beyond +count_overflow"; fi; \
+			log=$(TARGET_BUILD)/bound_$${tiles}$${tiers:+_tiers}_$$beyond.log; \
+			echo "targets: lead_jump at full size, TM_TILES $$tiles$${tiers:+ with every tier on}," \
+				"$$beyond spectra beyond the longest jump"; \
+			start=$$(date +%s); \
+			set -o pipefail; $(TARGET_RUN) +test=lead_jump +tm_tiles=$$tiles $$tiers $$counting | tee $$log; \
+			run_status=$$?; \
+			echo "targets: TM_TILES $$tiles$${tiers:+ with tiers}, $$beyond beyond:" \
+				"$$(grep -o 'OVERFLOW [0-9][0-9]*' $$log | head -1), status $$run_status, $$(($$(date +%s) - start)) s"; \
+			test $$run_status -eq 0 || status=1; \
+		done; \
 	done; \
-	echo "targets: runs within the bound ended with status $$status"; exit $$status
+	echo "targets: fill bound runs ended with status $$status"; exit $$status
