@@ -512,6 +512,58 @@ Findings
      - The reorder window states the measured sustained spectrum period and
        the longest burst at each size, and the overflow rule within them.
      - ``make input-rate``.
+   * - A tile of fills still cost the normalizer a pass over every channel,
+       and its ``NUM_CHANNELS`` ``KURTOSIS`` counts were paced out one per
+       cycle, so a jump over about 1,000 spectra took some 15 spectrum times
+       to drain at full size. With a restart near a block end and an outage
+       ended by a jump of 976 to 1,003 spectra at the reset register values,
+       one packet overflowed at the full rate.
+     - high
+     - A tile whose spectra are all fills leaves the normalizer without a
+       pass, as fills of one cycle each, and the register block adds its
+       ``NUM_CHANNELS`` ``KURTOSIS`` counts in one step.
+     - Unit ``norm`` (tiles of fills in a row, after data and under
+       back-pressure, timed against the pipeline's bound); unit ``csr`` (the
+       bulk count with an event, at saturation and with the clear); top
+       ``fill_jump``; ``make target-restart`` (``fill_jump`` at full size).
+   * - With a tier enabled, an empty tile was still read out whole to the
+       tier unit, which wrote every tier part of it. At full size a stream
+       start near a block end with every tier on lost 1 to 5 packets at the
+       full rate, and at the reduced size an outage ended by a jump of 600
+       to 974 spectra lost 4 to 6.
+     - high
+     - The corner turn hands the tier unit one beat for an empty tile. The
+       zeros of an empty part go out with the next part of its tier tile
+       that holds data, an empty last part after data writes zeros over the
+       rest in one sweep, and a tier tile without data is not written and is
+       read by stage 1 as zeros without a fault.
+     - Unit ``ctt`` (empty tiles with tiers enabled, held and off, whole
+       blocks of them, timed); unit ``tier`` (leading, inner, trailing and
+       whole empty tier tiles, a failed sweep, the timing of an empty beat);
+       unit ``seq`` (empty tier tiles without a fault); unit ``mem``
+       (ranged strobes); the ``tier_write`` and ``mem_tier`` proofs; tops
+       ``tier_fill_start``, ``tier_fill_jump``; ``make target-restart``.
+   * - The specification said that a restart or the jump at the end of an
+       outage sends up to two blocks of fills, which is false for a jump
+       over more than 512 spectra, and that 32 tile slots sustain the full
+       rate, which did not hold for jumps. Every block of fills takes tile
+       slots until stage 1 has finished it and a descriptor until stage 2
+       has, so at full size with ``TM_TILES`` 32 a jump of about 1,000
+       spectra lost 64 of the next 120 packets, and with ``RESYNC_LIMIT``
+       raised to 4,221 to 7,972 a jump below it lost 105 of 120 at any ring
+       size.
+     - medium
+     - The Reorder window gives the fills of a restart and of a jump, and the
+       longest jump that costs no packet at the full rate for ``TM_TILES``
+       32, 64 and 128, measured on the RTL. ``RESYNC_LIMIT`` must not exceed
+       it with ``SPECTRUM_PERIOD`` 0, which the register table and Sequencing
+       repeat, and the reset values lie within it. The RTL is not changed for
+       this, because the eight descriptors bound the absorbed fills whatever
+       the ring size.
+     - Tops ``lead_jump`` (32 tile slots, a jump at the stated figure) and
+       ``resync_jump`` (128 tile slots, ``RESYNC_LIMIT`` raised to the
+       stated figure, a jump at it); ``make fill-bound`` (every figure of
+       the table and a jump above each, which overflows).
 
 Downsampling tiers
 ------------------
@@ -1268,19 +1320,18 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   give the same records, and pulse-free runs of 60 blocks give no record
   (``probe_smoke``). Smoke runs at seed 1 in ``make test``, where it passes.
 
-* A restart near a block end, or an outage without the pacing clock, still
-  overflows at spectrum periods between the sustained limit and the periods
-  that the Reorder window gives for restarts and outages (246 and 350 cycles
-  at 256 channels, 1,134 and 1,566 at 1,024 channels, ``make restart-rate``).
-  ``restart_fill`` at 154 cycles per spectrum loses 16 packets. The empty
-  tiles no longer wait for memory, but the normalizer runs a pass over every
-  channel at the end of each tile of fills (about 188 cycles a tile at 256
-  channels) and issues its ``KURTOSIS`` counts one per cycle, so once its
-  event queue has filled a tile of fills takes ``NUM_CHANNELS`` cycles. A
-  tile of data being written out when the fills arrive also holds both
-  corner-turn halves for about 900 cycles at 256 channels. Skipping the
-  tile-end pass for tiles of fills with a bulk ``KURTOSIS`` count, or a third
-  corner-turn half, would shorten these periods. Neither is done.
+* At 256 channels a restart near a block end still overflows at spectrum
+  periods between the sustained 130 cycles and 151 cycles, and an outage of
+  770 spectra between 130 and 138 cycles (``make restart-rate``). At 1,024
+  channels both limits lie below the sustained period.
+
+* Without the pacing clock, a jump longer than the figure that the Reorder
+  window gives for the ring in use loses live packets, whatever
+  ``RESYNC_LIMIT`` allows. The eight sequencer descriptors hold the absorbed
+  fills to about 1,670 spectra at full size even with 128 tile slots, so a
+  ``RESYNC_LIMIT`` of several thousand spectra is not usable without the
+  pacing clock. Skipping blocks of fills in the stages, or more descriptors,
+  would lift this. Neither is done.
 
 * A cluster carried for many blocks can start further back than the 16-bit
   earliest hit time of its record, which then saturates.
@@ -1462,8 +1513,7 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   stage.
 
 * The clustering contexts take 49 Kbit (128 words of 383 bits) in a
-  one-write one-read RAM, against the 29 Kbit of the tier budget in the
-  architecture. Each word keeps the sweep windows of the cluster and of the
+  one-write one-read RAM. Each word keeps the sweep windows of the cluster and of the
   short-list entry, which could be formed again from their peaks after a
   swap. Synthesis maps the 128 words to twelve two-port macros of 256 words,
   so half of each macro is unused.

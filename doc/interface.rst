@@ -291,14 +291,16 @@ sustained period. At 1,024 channels the dedispersion stages set it, at
      - 1,035 cycles
      - 20 spectra
 
-A restart near a block end, or the jump at the end of an outage without the
-pacing clock, sends up to two blocks of fills ahead of the new stream. The
-normalizer runs a pass over every channel at the end of each tile of fills to
-form its tile decisions, and issues the ``KURTOSIS`` counts of the tile one
-per cycle, so the window absorbs these fills only at longer spectrum periods.
-The second table gives the shortest periods at which no packet was lost,
-measured with the memory of the full-rate target (``make restart-rate``). At
-6 to 34 cycles less, one packet overflowed in each case.
+A restart sends up to two blocks of fills ahead of the new stream: the rest
+of the block in progress and the spectra of the new packet's block before it.
+The jump at the end of an outage without the pacing clock sends a fill for
+every spectrum that it passes, fewer than ``RESYNC_LIMIT`` of them. Fills leave the
+window at one per cycle, and a tile of fills passes the normalizer and the
+corner turn at up to eight spectra per 15 cycles. The second table gives the
+shortest periods at which no packet was lost in a restart near a block end
+and in an outage of 770 spectra, measured with the memory of the full-rate
+target (``make restart-rate``). At 1,024 channels both lie below the sustained
+period, so neither costs a packet at a rate that the block sustains.
 
 .. list-table::
    :header-rows: 1
@@ -307,11 +309,48 @@ measured with the memory of the full-rate target (``make restart-rate``). At
      - Restart near a block end
      - Outage of 770 spectra
    * - 256 channels
-     - 246 cycles
-     - 350 cycles
+     - 151 cycles
+     - 138 cycles
    * - 1,024 channels
-     - 1,134 cycles
-     - 1,566 cycles
+     - 551 cycles
+     - 509 cycles
+
+Every block of fills still takes its time-major tile slots until stage 1 has
+finished it and a sequencer descriptor until stage 2 has (see Sequencing), so
+the fills of a jump are absorbed only while they fit beside the blocks in
+flight. Beyond that the corner turn waits for the stages, about 126 spectrum
+times a block at full size, and live packets overflow. The third table gives
+the longest jump, from the last spectrum sent to the resumed one, that lost no
+packet at the full rate (2,097 cycles per spectrum scaled by
+``NUM_CHANNELS / 1024``), with ``SPECTRUM_PERIOD`` 0 and the memory of the
+full-rate target. Of the places tried, an outage that starts at a block end
+after two whole blocks of stream was the worst, and ``make fill-bound`` runs
+that case at full size at each figure and 32 spectra above it, where it
+overflows. A jump 8 to 16 spectra longer lost packets in each case, and right
+after a stream start the ring takes longer jumps. With ``SPECTRUM_PERIOD`` 0,
+``RESYNC_LIMIT`` must not exceed the figure for the ``TM_TILES`` in use, and
+the reset values lie within it. A larger ``TM_TILES`` gains little above 64, because the sequencer holds at
+most eight blocks from the corner turn to stage 2. With the pacing clock the
+head moves on during an outage, and the input resumes without a jump.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``TM_TILES``
+     - 1,024 channels
+     - 256 channels
+   * - 32
+     - 216 spectra
+     - 571 spectra
+   * - 64 (reset value)
+     - 1,239 spectra
+     - 1,592 spectra
+   * - 64, every tier enabled
+     - 1,167 spectra
+     - 1,584 spectra
+   * - 128
+     - 1,668 spectra
+     - 1,820 spectra
 
 Within these limits a packet in index order overflows only when memory
 back-pressure stalls the normalizer. A packet that jumps ahead overflows when
@@ -440,7 +479,9 @@ the clip sets *n* to 0): the count *k*, ``S2 = sum r^2`` and
 tile when ``k < 16``, when ``KURT_HIGH != 0`` and
 ``16 k S4 > KURT_HIGH * S2^2``, or when ``16 k S4 < KURT_LOW * S2^2``.
 ``KURT_HIGH`` and ``KURT_LOW`` are unsigned Q4.4. Each masked channel-tile is
-counted (``KURTOSIS``).
+counted (``KURTOSIS``). A tile whose 32 spectra are all fills has ``k = 0``
+in every channel, so ``KURTOSIS`` rises by ``NUM_CHANNELS`` at once when its
+last fill leaves the normalizer, and no pass over its channels is made.
 
 **Zero-DM test.** Per spectrum, ``Z`` is the sum of the output values *n* and
 *k* the number of unflagged samples of seeded channels. The spectrum is
@@ -470,11 +511,12 @@ its samples reads as 0. An empty tile takes its tile slot like any other tile
 but no run of it is written, so the ring keeps whatever the slot held before.
 It is done once the tiles before it are done, and it is never failed. Stage 1
 reads an empty tile as zeros without reading the ring (see Consequences of
-errors under Memory port). When a tier is enabled for the tile, the tile is
-still read out to the tier unit, which writes its tier parts as for any other
-tile (see Tier time-major rings). With every tier disabled an empty tile
-costs the memory port nothing, so the fills of a restart or of a jump over an
-outage pass the corner turn as fast as the normalizer sends them.
+errors under Memory port). When a tier is enabled for the tile, the corner
+turn hands the tier unit one beat that stands for the whole tile, and the
+tier unit writes no part of it on its own (see Tier time-major rings). An
+empty tile therefore costs the memory port nothing, so the fills of a restart
+or of a jump over an outage pass the corner turn as fast as the normalizer
+sends them.
 
 Delay tables
 ------------
@@ -1097,7 +1139,10 @@ blocks, so ``S1_BLOCKS`` must be at least 36. ``TM_TILES`` must be a multiple
 of 8 and at least 24, and ``TM_TILES * NUM_CHANNELS`` must be below 2^24. With
 24 tile slots the corner turn waits while stage 1 computes, so at least 32 are
 needed to sustain the full rate at full size (stage 1 holds three blocks while
-the fourth is written).
+the fourth is written). This covers a stream without jumps. Every block of
+fills of a jump also takes tile slots and one of the eight descriptors, so
+with 32 tile slots and ``SPECTRUM_PERIOD`` 0 ``RESYNC_LIMIT`` must be at most
+216 at full size (Reorder window).
 
 **History start.** ``H`` is the first index of the block that started the
 stream after enable or a restart, and of the block at which a table swap
@@ -1236,7 +1281,8 @@ write's access ends or later.
      - ``RESYNC_LIMIT``
      - RW
      - 1024
-     - 15:0, spectra
+     - 15:0, spectra. With ``SPECTRUM_PERIOD`` 0, at most the longest jump
+       that Reorder window gives for the ``TM_TILES`` in use
    * - 0x024
      - ``STALE_LIMIT``
      - RW
@@ -1631,8 +1677,20 @@ The line of channel *c* in tier tile slot *p* is the 32 bytes at
 Base tile *t* of a block fills part ``t mod D`` of its tier tile, that is
 bytes ``(t mod D) * 32 / D`` to ``(t mod D + 1) * 32 / D - 1`` of each line
 (16, 8 or 4 bytes). The part is written with a partial beat in which
-``WSTRB`` is set for those bytes only. With tiers enabled, the rule of the
-memory port that ``WSTRB`` is all ones holds for every other write. The beats
+``WSTRB`` is set for those bytes, and for the bytes of the parts before it in
+the same tier tile that are not yet written. With tiers enabled, the rule of
+the memory port that ``WSTRB`` is all ones holds for every other write.
+
+The part of an empty base tile holds only zeros and is not written on its
+own. Its zero bytes go out with the write of the next part of the tier tile
+that holds data, whose strobe then starts at the first unwritten part. When
+the last part of a tier tile is empty and an earlier part held data, the
+last part writes zeros over every part after the last one with data, in one
+write of ``NUM_CHANNELS`` beats. A tier tile with no part that holds data is
+empty. It takes its slot but is not written, and stage 1 reads it as zeros
+without reading the ring and without a fault. Every byte of a tier tile that
+is written is written once, in a write whose strobe covers a run of whole
+parts that ends at the part being written. The beats
 of 8 consecutive channels, starting at a multiple of 8, form one burst of
 8 beats per tier, so every tier write burst is 256 bytes at a 256-byte
 aligned address.
@@ -1942,9 +2000,9 @@ Tier memory errors
 ~~~~~~~~~~~~~~~~~~
 
 A tier write burst that fails poisons its tier tile. The poison is kept per
-tier tile: a failed write of any part sets it, and only the first partial
-write (part 0) of the tier tile that next takes the slot clears it, before
-that write's own result is known. Stage 1 reads every channel of a poisoned
+tier tile: a failed write of any part sets it, and it is cleared when the
+block of the tier tile that next takes the slot is claimed, before any write
+of that tier tile. An empty tier tile carries no poison. Stage 1 reads every channel of a poisoned
 tier tile as 0 in every pass whose window reaches the tile. Only the pass of
 the block that holds the tile carries the memory fault, as the base does for
 a failed base tile. The memory
@@ -2096,8 +2154,8 @@ Tier requests that meet
        starts
      - The tier stays enabled. Its stream does not start again and its
        context stays valid.
-   * - A tier's write of part 0 of a tier tile and a failed write of its
-       previous tile in the same slot
+   * - A tier's first write of a tier tile and a failed write of the
+       previous tier tile in the same slot
      - Never happens: the previous tile's parts are acknowledged before the
        block that holds them is read by stage 1, and the slot is reused only
        after that.
