@@ -1620,12 +1620,15 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   116,780 registers, 34.38 mm²), on the normalizer's lane square, and the
   timing of its netlist with ideal clocks improved from -2.76 ns to
   -1.12 ns, the path from ``rst_n`` into the register block's counters being
-  gone. On the RTL as it stands, after the fixes of the corner turn, the
-  sequencer, stage 1 and stage 2, ``make synth-reduced`` misses by 0.85 ns
-  (1,211,747 cells, 241,592 registers) on ingest's drain path from
-  ``newest`` into ``drain_invalid``, and ``make synth`` meets the clock by
-  0.02 ns. The reduced-size miss stays listed with this best figure of
-  0.85 ns.
+  gone. After the fixes of the corner turn, the sequencer, stage 1 and
+  stage 2, ``make synth-reduced`` missed by 0.85 ns (1,211,747 cells,
+  241,592 registers) on ingest's drain path from ``newest`` into
+  ``drain_invalid``. On the RTL as it stands, with a tile of fills passing
+  the normalizer without a pass and no tier part of an empty tile written,
+  it misses by 1.00 ns (1,214,619 cells, 241,782 registers) from ingest's
+  ``head`` into the sequencer's ``switch_index``, a path that neither change
+  touches, and ``make synth`` meets the clock by 0.09 ns. The reduced-size
+  miss stays listed with its best figure of 0.85 ns.
 
 * The run of ``make synth-reduced`` before the tiers were wired in missed by
   2.28 ns in the normalizer, from its lane state (``u_norm.state_q[1][139]``)

@@ -127,12 +127,13 @@ runs the same steps without the installation and the summary.
 | `make test` | Unit and top-level tests at the reduced size (256 channels, 8 coarse DMs), in the simulator and in Verilator, each run once; the Verilator runs leave their coverage data |
 | `make elab` | Synthesis reads the whole design and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs of the corner-turn map and the tier write map (complete), the memory engine's read and write trackers (bounded at 18 cycles) and its run splitter (bounded at 12 cycles), side by side |
-| `make formal-long` | The bounded proof of the whole tier unit (30 cycles, several minutes, outside CI) |
+| `make formal-long` | The bounded proof of the whole tier unit with empty tiles (30 cycles, about 44 minutes, outside CI) |
 | `make coverage` | Line and branch coverage per RTL file in Verilator against 90%, and every cover point of the test plan hit or waived with its reason, from the data of `make test` (runs that are missing are run), report in `build/coverage/` |
 | `make mutants` | The mutation table (`dv/mutants/mutants.txt`) against each unit test |
 | `make cycles` | Compute cycles per block of both dedispersion stages at full size |
 | `make target-rate`, `make target-rate-base`, `make target-detect`, `make target-latency` | The customer's targets at full size (long runs, outside CI) |
-| `make target-restart` | A restart near a block end, with and without the pacing clock, and an outage of 770 spectra, at the full rate and full size, with no packet lost to overflow (long run, outside CI) |
+| `make target-restart` | A restart near a block end, with and without the pacing clock, an outage of 770 spectra, a restart followed by a jump over an outage, with and without every tier, and a stream start near a block end with every tier, at the full rate and full size, with no packet lost to overflow (long run, outside CI) |
+| `make fill-bound` | The longest jump over an outage that the specification gives for each ring, at full size, and a jump 32 spectra longer, which must overflow (long run, outside CI) |
 | `make input-rate` | The shortest sustained spectrum period, the longest burst and the shortest overflowing jump at both sizes, with a memory that never stalls (long run, outside CI) |
 | `make restart-rate` | `restart_fill` and `outage_fill` at the shortest spectrum periods that lost no packet, at both sizes (long run, outside CI) |
 | `make target-tier-detect`, `make target-tier-latency` | The tier targets at full size: 30 pulses in each tier's DM range with the impairments of `target-detect`, judged by the floating-point model per tier, and the latency of base and tier records; `make target-rate` runs with every tier enabled (long runs, outside CI) |
@@ -332,8 +333,10 @@ failed time-major read flagged in stage 2, clustering that follows the
 dispersion sweep, a boxcar mean held near zero, the veto span of a storm veto
 in clustering with its sweep bound, the downsampling tiers, and fixes to the
 corner turn (tiles of fills pass without a memory write), stage 1 (a slow
-write response holds only its own run slot) and stage 2 (only the beats of a
-window are read). It is not a new release.
+write response holds only its own run slot), stage 2 (only the beats of a
+window are read), the normalizer (a tile of fills passes without a pass over
+its channels) and the corner turn and tier unit (an empty tile writes no tier
+part of its own). It is not a new release.
 The layout and equivalence figures of each unit, and the RTL they were run
 on, are in `tools/README.rst`. Misses and open faults are listed under Known
 issues in `doc/design_review.rst`.
@@ -348,9 +351,10 @@ not again, and every other figure was measured on the design as it stands.
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
 | Full rate at 32.768 µs over 2,048 spectra, read latency 0.5 to 2 µs, half the AXI ready cycles withheld | no overflow, no dropped spectrum | met with every tier disabled, seed 1, in the simulator: `OVERFLOW` 0, `MISSING` 0, no incomplete, duplicate, stale or timed-out spectrum, and 0 mismatches in 11,528,494 reference-model checks (13,426,938 checks in all) | `make target-rate-base TARGET_SIMULATOR=sim` |
-| A restart near a block end, with `SPECTRUM_PERIOD` 0 and 2,306, and an outage of 770 spectra without the pacing clock, each at the full rate with the memory of the full-rate target | no packet lost to overflow | met, seed 1, in the simulator: `OVERFLOW` 0 in all three runs, with 0 mismatches in 7,094,724, 7,094,724 and 9,945,742 reference-model checks | `make target-restart TARGET_SIMULATOR=sim` |
+| A restart near a block end, with `SPECTRUM_PERIOD` 0 and 2,306, an outage of 770 spectra without the pacing clock, a restart followed by an outage ended by a jump of 976 to 1,003 spectra, the same with every tier and a jump of 600 to 974, and a stream start near a block end with every tier, each at the full rate with the memory of the full-rate target | no packet lost to overflow | met, seed 1, in the simulator: `OVERFLOW` 0 in all six runs (`restart_fill` twice, `outage_fill`, `fill_jump`, `tier_fill_jump`, `tier_fill_start`), each with 0 failed checks | `make target-restart TARGET_SIMULATOR=sim` |
+| Longest jump over an outage without the pacing clock that loses no packet, at the full rate | stated in the specification | 216, 1,239 and 1,668 spectra for `TM_TILES` 32, 64 and 128, and 1,167 for 64 with every tier, at full size, seed 1, in the simulator; a jump 32 spectra longer lost 32 to 76 packets | `make fill-bound TARGET_SIMULATOR=sim` |
 | Input rate with single-packet spectra and a memory that never stalls | stated in the specification | shortest sustained period 130 cycles per spectrum and longest burst 21 spectra at 256 channels, 1,035 cycles and 20 spectra at 1,024 channels, seed 1 | `make input-rate` |
-| Shortest spectrum period at which a restart near a block end, or an outage of 770 spectra, loses no packet, with the memory of the full-rate target | stated in the specification | 246 and 350 cycles at 256 channels, 1,134 and 1,566 cycles at 1,024 channels, seed 1; 6 to 34 cycles less lost one packet in each case. Shorter than these, down to the sustained period, a restart still overflows (known issues) | `make restart-rate` |
+| Shortest spectrum period at which a restart near a block end, or an outage of 770 spectra, loses no packet, with the memory of the full-rate target | stated in the specification | 151 and 138 cycles at 256 channels, 551 and 509 cycles at 1,024 channels, seed 1. At 256 channels a restart still overflows between the sustained 130 cycles and these (known issues) | `make restart-rate` |
 | Detection of 100 dispersed pulses of float S/N 10 or more over 64 blocks, with RFI, impulses, loss, duplication and reordering | at least 95 found | met: 97 of 100 found within one DM trial, one width and 5% of the float S/N, seed 1, in the simulator, with 0 mismatches in 92,467,611 reference-model checks. The three misses are width-64 pulses, each with a record two to six DM trials away | `make target-detect TARGET_SIMULATOR=sim` |
 | Candidates above 8 sigma matching no pulse, same run | at most 2 | met: 0, and no veto | `make target-detect TARGET_SIMULATOR=sim` |
 | Candidate and trigger latency from the pulse's lowest-frequency end | within 1,280 spectra | met: worst 667 spectra over eight pulses, for the 64-sample pulse at S/N 100, seed 1, in the simulator, with 0 mismatches in 37,553,700 reference-model checks | `make target-latency TARGET_SIMULATOR=sim` |
@@ -359,7 +363,7 @@ not again, and every other figure was measured on the design as it stands.
 | One candidate for the S/N 100 pulse of `bright` at `ALPHA_SHIFT` 12 | one record | 1.0: not met at full size (25 more records of its sweep); top `bright_alpha12` gives the one record at the reduced size | `make target-bright-alpha12` |
 | Stage 1 compute cycles per block | 262,144 | 262,144 (263,013 from start to done, with the table words registered beside the delay multiplier) | `make cycles` |
 | Stage 2 compute cycles per block | 262,144 | 262,144 (263,145 from start to done) | `make cycles` |
-| Synthesis, slow corner | 64 MHz | met: 665,375 cells (116,821 registers), 34.37 mm², clock met by 0.02 ns on the layout estimate, on ingest's classifier path. The only port-to-port paths are the three from `rst_n` to `s_axis_tready`, `m_axi_rready` and `m_axi_bready` that `syn/port_paths_allowed.txt` allows as the reset qualification, checked from every input port | `make synth` |
+| Synthesis, slow corner | 64 MHz | met: 667,045 cells (117,011 registers), 34.40 mm², clock met by 0.09 ns on the layout estimate, on the normalizer's lane square. The only port-to-port paths are the three from `rst_n` to `s_axis_tready`, `m_axi_rready` and `m_axi_bready` that `syn/port_paths_allowed.txt` allows as the reset qualification, checked from every input port | `make synth` |
 | Stage 1, worst block with every tier (base pass and tier passes 1 to 3, each from start to done) | within the block time of 536,832 cycles | 396,110 cycles (73.8%): 263,013, 66,285, 33,419 and 33,393 | `make cycles` |
 | Stage 2, worst block with every tier | within the block time of 536,832 cycles | 478,383 cycles (89.1%): 263,145, 99,146, 66,268 and 49,824 | `make cycles` |
 | Full rate over 2,048 spectra with every tier enabled on the default tier tables | no overflow, no dropped spectrum, one pass of every tier per block | met, seed 1, in the simulator: `OVERFLOW` 0, `MISSING` 0, no incomplete, duplicate, stale or timed-out spectrum, 8 passes of each tier for 8 base blocks, and 17,532,055 checks with 0 failed, of which 13,725,555 are the reference model's and its tier checker's | `make target-rate TARGET_SIMULATOR=sim` |
@@ -367,8 +371,8 @@ not again, and every other figure was measured on the design as it stands.
 | Latency of base and tier records, with a tier pulse at a block start and at a block end in each tier | within 1,280 spectra | met, seed 1, in the simulator: worst 678 spectra, for the width-64 pulse of tier 3. The seven pulses (one base, two in each tier) each give one record and one trigger, at 447 to 678 spectra after their lowest-frequency end, in their own tier and at their own DM trial, with 0 mismatches in 292,772,198 checks of the reference model and its tier checker. One more record, of S/N 6.01 in base trial 814, lies near no pulse | `make target-tier-latency TARGET_SIMULATOR=sim` |
 | Synthesis of clustering with its tier passes, slow corner | 64 MHz | met: 133,902 cells, clock met by 1.65 ns on the layout estimate | `make synth-unit UNIT=clu` |
 | Synthesis of stage 1 and of the register block, each in its own unit run, slow corner | 64 MHz with 1 ns to spare | met at full size. Stage 1 (`chl_sb1_unit`): 4.01 ns on the layout estimate (49,363 cells) with its free run slots, whose reduced-size unit run was not repeated. Register block (`chl_csr_unit`): 2.96 ns on the timing of the netlist and 1.20 ns on the layout estimate at full size (79,487 cells), 4.12 and 2.48 ns at the reduced size (68,477 cells) | `make synth-unit UNIT=sb1`, `make synth-unit UNIT=csr`, each also with `SYN_UNIT_PARAMS="NUM_CHANNELS=256 NUM_COARSE=8"` |
-| Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 0.85 ns on the layout estimate (1,211,747 cells, 241,592 registers, 30.16 mm²), on ingest's drain path from `newest` into `drain_invalid`; port-to-port paths as at full size (known issues) | `make synth-reduced` |
-| Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | met: all twelve units routed with no DRC, worst setup +0.98 ns (`chl_sb2`) and worst hold +0.30 ns (`chl_ctt`) over both corners. The corner turn, the sequencer, stage 1 and stage 2 were laid out again on their latest fixes, and the other eight units have not changed since their layout | `make pnr` |
+| Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 1.00 ns on the layout estimate (1,214,619 cells, 241,782 registers, 30.19 mm²), from ingest's `head` into the sequencer's `switch_index`; the best run, on the RTL before the tile-of-fills and empty-tier-part changes, missed by 0.85 ns; port-to-port paths as at full size (known issues) | `make synth-reduced` |
+| Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | met: all twelve units routed with no DRC, worst setup +0.98 ns (`chl_sb2`) and worst hold +0.32 ns (`chl_mem`) over both corners. The normalizer, the register block, the corner turn, the tier unit, the memory engine and the sequencer were laid out again on the RTL as it stands, stage 1 and stage 2 on their latest fixes, and the other four units have not changed since their layout | `make pnr` |
 | Equivalence of each routed unit | proved | all twelve routed units proved equal to their RTL through the synthesized netlist (both jobs of `make equiv`), on the same RTL as the layout row | `make equiv` |
 | Equivalence of the refactored units with their RTL before the change | proved | proved at the reduced size for all six units: the register block, ingest, the sequencer and both stage-2 masked-fraction modules by the equivalence checker, the boxcar search by the Yosys miter with ABC (`dprove` 1,331 s, `dsec` 223 s) after the checker gave no answer; at full size ingest (990 s) and the register block (1,168 s) by the checker and the boxcar search by the miter (`dsec` 51 s) | `make split-equiv` |
 | Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | met on the netlist of `make synth` above: every control output is known in the 256 cycles after reset (`gate-xreset` 1 passed, 0 failed), and `gate-test` passes every register, table, host and memory check (44,910 passed, 0 failed) | `make gate-xreset`, `make gate-test` |
