@@ -1537,7 +1537,7 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   ``DELTA_T`` at 1, and the reopen and queue points are not split by tier. A
   context dropped in the first pass of a tier after reset is not counted,
   because the context RAM has no reset. The whole ``make coverage`` of the
-  final tree counts 306 points, 305 hit and 1 waived.
+  final tree counts 314 points, 313 hit and 1 waived.
 
 * The corner turn's output buffer holds 16 beats of 256 bits in flops,
   because each of its two readers needs a read port of its own. ``make
@@ -1766,9 +1766,9 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   netlist.
 
 * ``.ci/run`` misses both figures of its target of 30 minutes on 8 cores and
-  200 processor minutes: 31:48 of wall time and 229.5 processor minutes on
-  this tree (25:06 and 145.6 before the tiers), of which ``make test`` took
-  28:40 and 216.6. The Verilator builds were cut from about 67 to 34
+  200 processor minutes: 34:59 of wall time and 237.7 processor minutes on
+  this tree, with full-size runs beside it on two to three cores (25:06 and
+  145.6 before the tiers), of which ``make test`` took 31:51 and 225.5. The Verilator builds were cut from about 67 to 34
   processor minutes (one C++ file per unit model, the top-level testbench's
   tests in initial blocks of their own, its C++ compiled in 16 groups), but
   the 12 top-level tier runs take about 46 processor minutes, and the

@@ -230,29 +230,29 @@ coverage does not instrument, and it has no exclusion. It is therefore not
 measured with the top-level data either.
 
 A `.ci/run` of this tree, in a clean clone with an empty HOME on this 8-core
-machine, took 31:48 of wall time and 229.5 processor minutes, and passed (656
-passed, 0 failed). `make test` took 28:40 and 216.6 processor minutes, with
-146 runs and the two known failures of `storm_impulse`. The other steps took
-lint 0.2, elab 0.0, coverage 0.2, formal 2.5 and mutants 9.9 processor
-minutes. For its first 15 minutes a full-size target ran beside it on one
-core. Both figures of the target are missed, and the known issues list the
-miss. On two cores the same processor time would take about 115 minutes,
-close to CI's limit.
+machine, took 34:59 of wall time and 237.7 processor minutes, and passed (691
+passed, 0 failed). `make test` took 31:51 and 225.5 processor minutes, with
+156 runs and the two known failures of `storm_impulse`. The other steps took
+lint 0.2, elab 0.0, coverage 0.2, formal 2.6 and mutants 9.2 processor
+minutes. Full-size target runs shared the machine with it on two to three
+cores for its whole length. Both figures of the target are missed, and the
+known issues list the miss. On two cores the same processor time would take
+about 119 minutes, at CI's limit.
 
 The ten longest runs of that `make test`, in wall and processor seconds:
 
 | Run | Wall s | Processor s |
 | --- | --- | --- |
-| `vl-top-tier_dms` | 383 | 375 |
-| `vl-top-bright_dm` | 330 | 323 |
-| `vl-top-tier_wrap` | 316 | 309 |
-| `vl-top-tier_live` | 267 | 262 |
-| `vl-top-tables` | 260 | 258 |
-| `vl-top-vetoes` | 244 | 240 |
-| `vl-top-span_reset` | 237 | 237 |
-| `vl-top-swap` | 235 | 235 |
-| `vl-top-reset_pulse` | 234 | 229 |
-| `vl-top-span_restart` | 234 | 233 |
+| `vl-top-tier_dms` | 337 | 301 |
+| `vl-top-tier_edge` | 331 | 294 |
+| `vl-top-bright_dm` | 321 | 286 |
+| `vl-top-tier_wrap` | 290 | 259 |
+| `vl-top-tables` | 263 | 232 |
+| `vl-top-tier_live` | 256 | 230 |
+| `vl-top-resync` | 252 | 224 |
+| `vl-top-span_reset` | 251 | 223 |
+| `vl-top-span_restart` | 250 | 222 |
+| `vl-top-swap` | 237 | 212 |
 
 Two further changes were measured and not applied. The simulator can keep its
 compiled design between runs, which took a run that stops at once from 5.7 to
@@ -376,9 +376,9 @@ not again, and every other figure was measured on the design as it stands.
 | Equivalence of each routed unit | proved | all twelve routed units proved equal to their RTL through the synthesized netlist (both jobs of `make equiv`), on the same RTL as the layout row | `make equiv` |
 | Equivalence of the refactored units with their RTL before the change | proved | proved at the reduced size for all six units: the register block, ingest, the sequencer and both stage-2 masked-fraction modules by the equivalence checker, the boxcar search by the Yosys miter with ABC (`dprove` 1,331 s, `dsec` 223 s) after the checker gave no answer; at full size ingest (990 s) and the register block (1,168 s) by the checker and the boxcar search by the miter (`dsec` 51 s) | `make split-equiv` |
 | Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | met on the netlist of `make synth` above: every control output is known in the 256 cycles after reset (`gate-xreset` 1 passed, 0 failed), and `gate-test` passes every register, table, host and memory check (44,910 passed, 0 failed) | `make gate-xreset`, `make gate-test` |
-| Line and branch coverage per RTL file | 90% | met on the tree as it stands, on the data of the unit testbenches and all top-level Verilator runs of `make test`: every one of the 48 measured RTL files passes, lines from 94.2% (`chl_mem_addr`) and branches from 92.5% (`chl_norm_lane`) to 100%. Interfaces, packages and assignment-only files are excluded for stated reasons (`dv/coverage/exclusions.txt`) | `make coverage` |
-| Cover points of the test plan | every point hit or waived with its reason | 306 points, 305 hit and 1 waived with its reason, on the same data | `make coverage` |
-| Mutants caught | 30, at most two waived | 132 of 132 rows passed: 128 killed by their unit tests, `m043` and `m041` proved equivalent (`formal/sb2_clamp`, `formal/seq_gap`), and `m002` and `m028` waived with their reasons (`dv/mutants/mutants.txt`) | `make mutants` |
-| Whole CI run on 8 cores | at most 30 min and 200 processor minutes | not met: 31:48 wall and 229.5 processor minutes, 656 passed and 0 failed, in a clean clone with an empty HOME on this 8-core machine (see Run time); 25:06 and 145.6 before the tiers | `.ci/run` |
+| Line and branch coverage per RTL file | 90% | met on the tree as it stands, on the data of the unit testbenches and all top-level Verilator runs of `make test`: every one of the 51 measured RTL files passes, lines from 94.2% (`chl_mem_addr`) and branches from 92.5% (`chl_norm_lane`) to 100%. Interfaces, packages and assignment-only files are excluded for stated reasons (`dv/coverage/exclusions.txt`) | `make coverage` |
+| Cover points of the test plan | every point hit or waived with its reason | 314 points, 313 hit and 1 waived with its reason, on the same data | `make coverage` |
+| Mutants caught | 30, at most two waived | 149 of 149 rows passed: 145 killed by their unit tests, `m043` and `m041` proved equivalent (`formal/sb2_clamp`, `formal/seq_gap`), and `m002` and `m028` waived with their reasons (`dv/mutants/mutants.txt`) | `make mutants` |
+| Whole CI run on 8 cores | at most 30 min and 200 processor minutes | not met: 34:59 wall and 237.7 processor minutes, 691 passed and 0 failed, in a clean clone with an empty HOME on this 8-core machine (see Run time); 25:06 and 145.6 before the tiers | `.ci/run` |
 
 Per-unit synthesis and layout figures are in `tools/README.rst`.
