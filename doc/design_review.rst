@@ -1740,13 +1740,13 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   own tier and DM trial, 447 to 678 spectra after its lowest-frequency end,
   against the limit of 1,280. One more record, of S/N 6.01 at base trial
   814, lies near no pulse. The reference model and its tier checker agreed
-  on every one of 292,772,198 checks.
+  on every one of 302,092,646 checks.
 
 * ``make target-tier-detect TARGET_SIMULATOR=sim``, run on the RTL as it
   stands, misses its target in tier 1. The run of 344 blocks places 30
   pulses of float S/N 10 or more in each tier's DM range with the impairments
   of ``make target-detect``, and the reference model and its tier checker
-  agreed on every one of 592,533,914 checks. The floating-point model finds
+  agreed on every one of 611,654,042 checks. The floating-point model finds
   28 of 30 pulses in tier 1, where 29 are needed for 95%, 29 of 30 in tier 2
   and 30 of 30 in tier 3, with one unmatched candidate above S/N 8 (global
   trial 2047, S/N 11.72), where two are allowed, and no veto. Each of the

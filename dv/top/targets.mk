@@ -174,7 +174,7 @@ target-restart: $(TARGET_DEP)
 	echo "targets: restart and outage runs ended with status $$status"; exit $$status
 
 # The shortest spectrum periods at which restart_fill and outage_fill lose no packet, at both sizes. Override a
-# period to try another, for example RESTART_PERIOD_REDUCED=240.
+# period to try another, for example RESTART_PERIOD_REDUCED=140.
 RESTART_PERIOD_REDUCED ?= 151
 OUTAGE_PERIOD_REDUCED ?= 138
 RESTART_PERIOD_FULL ?= 551

@@ -354,7 +354,7 @@ not again, and every other figure was measured on the design as it stands.
 | A restart near a block end, with `SPECTRUM_PERIOD` 0 and 2,306, an outage of 770 spectra without the pacing clock, a restart followed by an outage ended by a jump of 976 to 1,003 spectra, the same with every tier and a jump of 600 to 974, and a stream start near a block end with every tier, each at the full rate with the memory of the full-rate target | no packet lost to overflow | met, seed 1, in the simulator: `OVERFLOW` 0 in all six runs (`restart_fill` twice, `outage_fill`, `fill_jump`, `tier_fill_jump`, `tier_fill_start`), each with 0 failed checks | `make target-restart TARGET_SIMULATOR=sim` |
 | Longest jump over an outage without the pacing clock that loses no packet, at the full rate | stated in the specification | 216, 1,239 and 1,668 spectra for `TM_TILES` 32, 64 and 128, and 1,167 for 64 with every tier, at full size, seed 1, in the simulator; a jump 32 spectra longer lost 32 to 76 packets | `make fill-bound TARGET_SIMULATOR=sim` |
 | Input rate with single-packet spectra and a memory that never stalls | stated in the specification | shortest sustained period 130 cycles per spectrum and longest burst 21 spectra at 256 channels, 1,035 cycles and 20 spectra at 1,024 channels, seed 1 | `make input-rate` |
-| Shortest spectrum period at which a restart near a block end, or an outage of 770 spectra, loses no packet, with the memory of the full-rate target | stated in the specification | 151 and 138 cycles at 256 channels, 551 and 509 cycles at 1,024 channels, seed 1. At 256 channels a restart still overflows between the sustained 130 cycles and these (known issues) | `make restart-rate` |
+| Shortest spectrum period at which a restart near a block end, or an outage of 770 spectra, loses no packet, with the memory of the full-rate target | stated in the specification | 151 and 138 cycles at 256 channels, 551 and 509 cycles at 1,024 channels, seed 1; one cycle less lost 1 to 16 packets. At 1,024 channels both lie below the sustained period of 1,035 cycles, so restarts and outages add no limit there (the runs are a few blocks long). At 256 channels a restart still overflows between the sustained 130 cycles and these (known issues) | `make restart-rate` |
 | Detection of 100 dispersed pulses of float S/N 10 or more over 64 blocks, with RFI, impulses, loss, duplication and reordering | at least 95 found | met: 97 of 100 found within one DM trial, one width and 5% of the float S/N, seed 1, in the simulator, with 0 mismatches in 92,467,611 reference-model checks. The three misses are width-64 pulses, each with a record two to six DM trials away | `make target-detect TARGET_SIMULATOR=sim` |
 | Candidates above 8 sigma matching no pulse, same run | at most 2 | met: 0, and no veto | `make target-detect TARGET_SIMULATOR=sim` |
 | Candidate and trigger latency from the pulse's lowest-frequency end | within 1,280 spectra | met: worst 667 spectra over eight pulses, for the 64-sample pulse at S/N 100, seed 1, in the simulator, with 0 mismatches in 37,553,700 reference-model checks | `make target-latency TARGET_SIMULATOR=sim` |
@@ -366,9 +366,9 @@ not again, and every other figure was measured on the design as it stands.
 | Synthesis, slow corner | 64 MHz | met: 667,045 cells (117,011 registers), 34.40 mm², clock met by 0.09 ns on the layout estimate, on the normalizer's lane square. The only port-to-port paths are the three from `rst_n` to `s_axis_tready`, `m_axi_rready` and `m_axi_bready` that `syn/port_paths_allowed.txt` allows as the reset qualification, checked from every input port | `make synth` |
 | Stage 1, worst block with every tier (base pass and tier passes 1 to 3, each from start to done) | within the block time of 536,832 cycles | 396,110 cycles (73.8%): 263,013, 66,285, 33,419 and 33,393 | `make cycles` |
 | Stage 2, worst block with every tier | within the block time of 536,832 cycles | 478,383 cycles (89.1%): 263,145, 99,146, 66,268 and 49,824 | `make cycles` |
-| Full rate over 2,048 spectra with every tier enabled on the default tier tables | no overflow, no dropped spectrum, one pass of every tier per block | met, seed 1, in the simulator: `OVERFLOW` 0, `MISSING` 0, no incomplete, duplicate, stale or timed-out spectrum, 8 passes of each tier for 8 base blocks, and 17,532,055 checks with 0 failed, of which 13,725,555 are the reference model's and its tier checker's | `make target-rate TARGET_SIMULATOR=sim` |
-| Tier detection: 30 pulses of float S/N 10 or more in each tier's DM range, with the impairments of `target-detect` | at least 95% found in each tier, at most 2 unmatched candidates above 8 sigma | not met in tier 1, seed 1, in the simulator: 28 of 30 found in tier 1 (29 needed), 29 of 30 in tier 2 and 30 of 30 in tier 3, within one DM trial, one width and 5% of the float S/N, with 1 unmatched candidate above S/N 8 and no veto. The three misses are wide pulses (128 and 256 spectra) found two or three DM trials away at about their float S/N. The run of 344 blocks (185,474,940 cycles) gave 0 mismatches in 592,533,914 checks of the reference model and its tier checker (known issues) | `make target-tier-detect TARGET_SIMULATOR=sim` |
-| Latency of base and tier records, with a tier pulse at a block start and at a block end in each tier | within 1,280 spectra | met, seed 1, in the simulator: worst 678 spectra, for the width-64 pulse of tier 3. The seven pulses (one base, two in each tier) each give one record and one trigger, at 447 to 678 spectra after their lowest-frequency end, in their own tier and at their own DM trial, with 0 mismatches in 292,772,198 checks of the reference model and its tier checker. One more record, of S/N 6.01 in base trial 814, lies near no pulse | `make target-tier-latency TARGET_SIMULATOR=sim` |
+| Full rate over 2,048 spectra with every tier enabled on the default tier tables | no overflow, no dropped spectrum, one pass of every tier per block | met, seed 1, in the simulator: `OVERFLOW` 0, `MISSING` 0, no incomplete, duplicate, stale or timed-out spectrum, 8 passes of each tier for 8 base blocks, and 17,765,527 checks with 0 failed, of which 13,959,027 are the reference model's and its tier checker's | `make target-rate TARGET_SIMULATOR=sim` |
+| Tier detection: 30 pulses of float S/N 10 or more in each tier's DM range, with the impairments of `target-detect` | at least 95% found in each tier, at most 2 unmatched candidates above 8 sigma | not met in tier 1, seed 1, in the simulator: 28 of 30 found in tier 1 (29 needed), 29 of 30 in tier 2 and 30 of 30 in tier 3, within one DM trial, one width and 5% of the float S/N, with 1 unmatched candidate above S/N 8 and no veto. The three misses are wide pulses (128 and 256 spectra) found two or three DM trials away at about their float S/N. The run of 344 blocks (185,474,940 cycles) gave 0 mismatches in 611,654,042 checks of the reference model and its tier checker (known issues) | `make target-tier-detect TARGET_SIMULATOR=sim` |
+| Latency of base and tier records, with a tier pulse at a block start and at a block end in each tier | within 1,280 spectra | met, seed 1, in the simulator: worst 678 spectra, for the width-64 pulse of tier 3. The seven pulses (one base, two in each tier) each give one record and one trigger, at 447 to 678 spectra after their lowest-frequency end, in their own tier and at their own DM trial, with 0 mismatches in 302,092,646 checks of the reference model and its tier checker. One more record, of S/N 6.01 in base trial 814, lies near no pulse | `make target-tier-latency TARGET_SIMULATOR=sim` |
 | Synthesis of clustering with its tier passes, slow corner | 64 MHz | met: 133,902 cells, clock met by 1.65 ns on the layout estimate | `make synth-unit UNIT=clu` |
 | Synthesis of stage 1 and of the register block, each in its own unit run, slow corner | 64 MHz with 1 ns to spare | met at full size. Stage 1 (`chl_sb1_unit`): 4.01 ns on the layout estimate (49,363 cells) with its free run slots, whose reduced-size unit run was not repeated. Register block (`chl_csr_unit`): 2.96 ns on the timing of the netlist and 1.20 ns on the layout estimate at full size (79,487 cells), 4.12 and 2.48 ns at the reduced size (68,477 cells) | `make synth-unit UNIT=sb1`, `make synth-unit UNIT=csr`, each also with `SYN_UNIT_PARAMS="NUM_CHANNELS=256 NUM_COARSE=8"` |
 | Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 1.00 ns on the layout estimate (1,214,619 cells, 241,782 registers, 30.19 mm²), from ingest's `head` into the sequencer's `switch_index`; the best run, on the RTL before the tile-of-fills and empty-tier-part changes, missed by 0.85 ns; port-to-port paths as at full size (known issues) | `make synth-reduced` |
