@@ -447,12 +447,7 @@ module chl_tier
     assign head_samples = head[SAMPLE_BITS-1:0];
 
     // Set the lanes of the parts from the first unwritten one to the beat's own
-    always_comb begin
-      for (int lane = 0; lane < AXI_STRB_W; lane++) begin
-        head_strobe[lane] = PLACE_W'(lane / SAMPLES) >= head_first &&
-            PLACE_W'(lane / SAMPLES) <= head_part;
-      end
-    end
+    assign head_strobe = part_strobe(tier, head_first, head_part);
 
     assign wr_data_valid[tier] = granted != '0;
     assign wr_strb[tier] = head_strobe;

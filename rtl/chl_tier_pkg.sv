@@ -22,4 +22,17 @@ package chl_tier_pkg;
     return (tier == NUM_TIERS - 1) ? 2 : 1;
   endfunction
 
+  // Byte lanes of the parts first to part of a tier line, part numbers taken modulo the factor
+  function automatic logic [AXI_STRB_W-1:0] part_strobe(
+      input int tier, input logic [PLACE_W-1:0] first, input logic [PLACE_W-1:0] part);
+    logic [PLACE_W-1:0] mask;
+    logic [PLACE_W-1:0] lane_part;
+
+    mask = PLACE_W'(tier_factor(tier) - 1);
+    for (int lane = 0; lane < AXI_STRB_W; lane++) begin
+      lane_part = PLACE_W'(lane / tier_samples(tier));
+      part_strobe[lane] = lane_part >= (first & mask) && lane_part <= (part & mask);
+    end
+  endfunction
+
 endpackage
