@@ -295,35 +295,23 @@ module tb_chl_ctt #(
     end
   endtask
 
+  // Set the producer's gaps and the ready and space rates, in percent of cycles
+  task automatic set_pacing(int gap, int ready, int tier_ready, int space);
+    gap_percent = gap;
+    ready_percent = ready;
+    tier_ready_percent = tier_ready;
+    space_percent = space;
+  endtask
+
   // Pick the pacing of producer, memory and tile space
   task automatic set_phase(int tile_number);
     phase = (tile_number / 6) % 4;
     withhold_phase = phase == 1 || phase == 3;
     case (phase)
-      0: begin
-        gap_percent = 0;
-        ready_percent = 15;
-        tier_ready_percent = 100;
-        space_percent = 100;
-      end
-      1: begin
-        gap_percent = 60;
-        ready_percent = 100;
-        tier_ready_percent = 20;
-        space_percent = 100;
-      end
-      2: begin
-        gap_percent = 5;
-        ready_percent = 60;
-        tier_ready_percent = 60;
-        space_percent = 40;
-      end
-      default: begin
-        gap_percent = 20;
-        ready_percent = 80;
-        tier_ready_percent = 90;
-        space_percent = 90;
-      end
+      0: set_pacing(0, 15, 100, 100);
+      1: set_pacing(60, 100, 20, 100);
+      2: set_pacing(5, 60, 60, 40);
+      default: set_pacing(20, 80, 90, 90);
     endcase
     if (full_rate != 0) begin
       ready_percent = 100;
@@ -355,10 +343,7 @@ module tb_chl_ctt #(
       aligned = reset_at >= 0 && (tile_number == MEET_TILE || tile_number == reset_at);
       reset_armed = tile_number == reset_at;
       if (aligned) begin
-        gap_percent = 0;
-        ready_percent = 100;
-        tier_ready_percent = 100;
-        space_percent = 100;
+        set_pacing(0, 100, 100, 100);
         withhold_phase = 1'b0;
       end
       record = queue_record(index, restart && tile_number % TILES_PER_BLOCK == 0, bank,
@@ -893,10 +878,7 @@ module tb_chl_ctt #(
     int start;
 
     // Slow the memory: late acknowledgements and half the data cycles withheld
-    gap_percent = 0;
-    ready_percent = 50;
-    tier_ready_percent = 100;
-    space_percent = 100;
+    set_pacing(0, 50, 100, 100);
     withhold_phase = 1'b0;
     ack_delay_min = 32;
     ack_delay_max = 128;
@@ -987,10 +969,7 @@ module tb_chl_ctt #(
     int expected;
 
     // Pace producer, memory and tier unit at random
-    gap_percent = 5;
-    ready_percent = 60;
-    tier_ready_percent = 50;
-    space_percent = 80;
+    set_pacing(5, 60, 50, 80);
     withhold_phase = 1'b0;
     ack_delay_min = 4;
     ack_delay_max = 80;
@@ -1019,10 +998,7 @@ module tb_chl_ctt #(
 
     // Send whole blocks of empty tiles back to back at the full rate, which must pass at about one
     // fill per cycle with tiers as without
-    gap_percent = 0;
-    ready_percent = 100;
-    tier_ready_percent = 100;
-    space_percent = 100;
+    set_pacing(0, 100, 100, 100);
     beats_before = empty_beats;
     fill_stalls = 0;
     fill_sent = 0;
@@ -1159,10 +1135,7 @@ module tb_chl_ctt #(
     stray_tier_tiles = 0;
     empty_flag_errors = 0;
     if (!$value$plusargs("fill_only=%d", fill_only)) fill_only = 0;
-    tier_ready_percent = 100;
-    gap_percent = 0;
-    ready_percent = 100;
-    space_percent = 100;
+    set_pacing(0, 100, 100, 100);
     tm_tiles = 24 + 8 * $urandom_range(2);
     cfg = '0;
     cfg.tm_tiles = RING_POS_W'(tm_tiles);
