@@ -1782,7 +1782,11 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   them, and the function that joins the halves of a ring base moved into
   ``chl_csr_pkg``. Verilator records no line or branch point in a package, so
   these bodies are excluded from line and branch coverage and no coverage
-  figure covers them, although every ingest and register test runs them.
+  figure covers them, although every ingest and register test runs them. The
+  same holds for ``part_strobe`` in ``chl_tier_pkg``, the byte lanes of a run
+  of tier parts that the tier unit and the memory engine share, which the
+  tier and memory unit tests, the tier top-level tests, the checkers and
+  mutants m318 and m319 reach.
 
 * ``tier_storm`` takes 140 processor seconds in the simulator and 232 in
   Verilator, compile of the simulator included, against a budget of about
