@@ -239,6 +239,16 @@ cores for its whole length. Both figures of the target are missed, and the
 known issues list the miss. On two cores the same processor time would take
 about 119 minutes, at CI's limit.
 
+After that run the tier strobe was moved into a function of `chl_tier_pkg`,
+which left `chl_mem_tier.sv` with continuous assignments only. The next
+`.ci/run`, in a clean clone of that tree with an empty HOME on the same
+machine, took 35:45 and 271.0 processor minutes and failed in one check: the
+coverage step found `chl_mem_tier.sv` not measured (690 passed, 1 failed).
+Every other step passed, `make test` with 156 runs in 31:48. The file is now
+excluded as the other assignment-only maps are, and `make coverage
+COV_REPORT_FLAGS=--no-run` on the data of that run passes (364 passed, 0
+failed).
+
 The ten longest runs of that `make test`, in wall and processor seconds:
 
 | Run | Wall s | Processor s |
@@ -376,7 +386,7 @@ not again, and every other figure was measured on the design as it stands.
 | Equivalence of each routed unit | proved | all twelve routed units proved equal to their RTL through the synthesized netlist (both jobs of `make equiv`), on the same RTL as the layout row | `make equiv` |
 | Equivalence of the refactored units with their RTL before the change | proved | proved at the reduced size for all six units: the register block, ingest, the sequencer and both stage-2 masked-fraction modules by the equivalence checker, the boxcar search by the Yosys miter with ABC (`dprove` 1,331 s, `dsec` 223 s) after the checker gave no answer; at full size ingest (990 s) and the register block (1,168 s) by the checker and the boxcar search by the miter (`dsec` 51 s) | `make split-equiv` |
 | Synthesized top from unknown state, and one top-level test on it | every control output known after reset, test passes | met on the netlist of `make synth` above: every control output is known in the 256 cycles after reset (`gate-xreset` 1 passed, 0 failed), and `gate-test` passes every register, table, host and memory check (44,910 passed, 0 failed) | `make gate-xreset`, `make gate-test` |
-| Line and branch coverage per RTL file | 90% | met on the tree as it stands, on the data of the unit testbenches and all top-level Verilator runs of `make test`: every one of the 51 measured RTL files passes, lines from 94.2% (`chl_mem_addr`) and branches from 92.5% (`chl_norm_lane`) to 100%. Interfaces, packages and assignment-only files are excluded for stated reasons (`dv/coverage/exclusions.txt`) | `make coverage` |
+| Line and branch coverage per RTL file | 90% | met on the tree as it stands, on the data of the unit testbenches and all top-level Verilator runs of `make test`: every one of the 50 measured RTL files passes, lines from 94.2% (`chl_mem_addr`) and branches from 92.5% (`chl_norm_lane`) to 100%. Interfaces, packages and assignment-only files are excluded for stated reasons (`dv/coverage/exclusions.txt`) | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 314 points, 313 hit and 1 waived with its reason, on the same data | `make coverage` |
 | Mutants caught | 30, at most two waived | 149 of 149 rows passed: 145 killed by their unit tests, `m043` and `m041` proved equivalent (`formal/sb2_clamp`, `formal/seq_gap`), and `m002` and `m028` waived with their reasons (`dv/mutants/mutants.txt`) | `make mutants` |
 | Whole CI run on 8 cores | at most 30 min and 200 processor minutes | not met: 34:59 wall and 237.7 processor minutes, 691 passed and 0 failed, in a clean clone with an empty HOME on this 8-core machine (see Run time); 25:06 and 145.6 before the tiers | `.ci/run` |
