@@ -1766,9 +1766,9 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   netlist.
 
 * ``.ci/run`` misses both figures of its target of 30 minutes on 8 cores and
-  200 processor minutes: 34:59 of wall time and 237.7 processor minutes on
-  this tree, with full-size runs beside it on two to three cores (25:06 and
-  145.6 before the tiers), of which ``make test`` took 31:51 and 225.5. The Verilator builds were cut from about 67 to 34
+  200 processor minutes: 36:10 of wall time and 274.5 processor minutes on
+  this tree (25:06 and 145.6 before the tiers), of which ``make test`` took
+  32:38 and 259.7. The Verilator builds were cut from about 67 to 34
   processor minutes (one C++ file per unit model, the top-level testbench's
   tests in initial blocks of their own, its C++ compiled in 16 groups), but
   the 12 top-level tier runs take about 46 processor minutes, and the

@@ -245,9 +245,11 @@ which left `chl_mem_tier.sv` with continuous assignments only. The next
 machine, took 35:45 and 271.0 processor minutes and failed in one check: the
 coverage step found `chl_mem_tier.sv` not measured (690 passed, 1 failed).
 Every other step passed, `make test` with 156 runs in 31:48. The file is now
-excluded as the other assignment-only maps are, and `make coverage
-COV_REPORT_FLAGS=--no-run` on the data of that run passes (364 passed, 0
-failed).
+excluded as the other assignment-only maps are. A third `.ci/run` of the
+tree with that exclusion, in a clean clone with an empty HOME on the same
+machine and nothing else running, passed: 690 passed, 0 failed, in 36:10 of
+wall time and 274.5 processor minutes (`make test` 32:38 and 259.7, coverage
+364 passed, formal 19, mutants 149).
 
 The ten longest runs of that `make test`, in wall and processor seconds:
 
@@ -389,6 +391,6 @@ not again, and every other figure was measured on the design as it stands.
 | Line and branch coverage per RTL file | 90% | met on the tree as it stands, on the data of the unit testbenches and all top-level Verilator runs of `make test`: every one of the 50 measured RTL files passes, lines from 94.2% (`chl_mem_addr`) and branches from 92.5% (`chl_norm_lane`) to 100%. Interfaces, packages and assignment-only files are excluded for stated reasons (`dv/coverage/exclusions.txt`) | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 314 points, 313 hit and 1 waived with its reason, on the same data | `make coverage` |
 | Mutants caught | 30, at most two waived | 149 of 149 rows passed: 145 killed by their unit tests, `m043` and `m041` proved equivalent (`formal/sb2_clamp`, `formal/seq_gap`), and `m002` and `m028` waived with their reasons (`dv/mutants/mutants.txt`) | `make mutants` |
-| Whole CI run on 8 cores | at most 30 min and 200 processor minutes | not met: 34:59 wall and 237.7 processor minutes, 691 passed and 0 failed, in a clean clone with an empty HOME on this 8-core machine (see Run time); 25:06 and 145.6 before the tiers | `.ci/run` |
+| Whole CI run on 8 cores | at most 30 min and 200 processor minutes | not met: 36:10 wall and 274.5 processor minutes, 690 passed and 0 failed, in a clean clone with an empty HOME on this 8-core machine (see Run time); 25:06 and 145.6 before the tiers | `.ci/run` |
 
 Per-unit synthesis and layout figures are in `tools/README.rst`.
