@@ -321,6 +321,100 @@ task automatic test_resync_jump();
   fill_bound_run(FILL_RAISED_TILES);
 endtask
 
+// One outage or restart at a chosen place, optionally followed by a second outage, for the measurements of the
+// longest jump over outage places (make fill-places) and of jumps close together (make fill-pairs)
+//
+// +live=N spectra are sent from block offset +start_offset=S of block 1. The source is then silent for
+// +silence=C cycles and resumes +jump=J spectra past the last one sent, or, with +restart_offset=R, restarts at
+// offset R of a block more than RESYNC_LIMIT ahead. With +second_jump=J2, +second_live=N2 spectra follow the
+// resume, then a silence of +second_silence=C2 cycles and a resume J2 past the last one sent. +after=A spectra
+// follow the last resume, up to a block end. +resync_limit sets RESYNC_LIMIT, by default the reset value for a
+// restart and the larger jump otherwise. With +count_overflow the run counts overflows without the reference
+// model and leaves without draining; without it every packet must be admitted and the model must agree.
+task automatic test_fill_place();
+  chl_settings reset_values = new();
+  bit tiers = $test$plusargs("tiers");
+  bit restart = 0;
+  int tm_tiles = reset_values.tm_tiles;
+  int limit;
+  int live = FILL_LIVE_SPECTRA + FILL_HISTORY_BLOCKS * BLOCK_SPECTRA;
+  int start_offset = 0;
+  int silence = FILL_QUIET_CYCLES;
+  int jump = 0;
+  int restart_offset = 0;
+  int second_live = 0;
+  int second_jump = 0;
+  int second_silence = FILL_QUIET_CYCLES;
+  int after = FILL_AFTER_SPECTRA;
+  int fills;
+  int restarts = 0;
+  longint unsigned first;
+  longint unsigned last;
+  longint unsigned resume;
+  longint unsigned run_end;
+
+  fill_prepare(tiers);
+  void'($value$plusargs("tm_tiles=%d", tm_tiles));
+  void'($value$plusargs("live=%d", live));
+  void'($value$plusargs("start_offset=%d", start_offset));
+  void'($value$plusargs("silence=%d", silence));
+  void'($value$plusargs("jump=%d", jump));
+  restart = $value$plusargs("restart_offset=%d", restart_offset);
+  void'($value$plusargs("second_live=%d", second_live));
+  void'($value$plusargs("second_jump=%d", second_jump));
+  void'($value$plusargs("second_silence=%d", second_silence));
+  void'($value$plusargs("after=%d", after));
+  limit = restart ? reset_values.resync_limit : (jump > second_jump ? jump : second_jump);
+  void'($value$plusargs("resync_limit=%d", limit));
+  check(live > 0 && start_offset >= 0 && start_offset < BLOCK_SPECTRA, $sformatf(
+        "live %0d and start offset %0d do not make a stream", live, start_offset));
+  check(restart || jump > 0, "give +jump or +restart_offset");
+  check(restart_offset >= 0 && restart_offset < BLOCK_SPECTRA, $sformatf("restart offset %0d", restart_offset));
+  check(jump <= limit && second_jump <= limit, $sformatf(
+        "jumps of %0d and %0d spectra restart the stream with RESYNC_LIMIT %0d", jump, second_jump, limit));
+  check(second_jump == 0 || second_live > 0, "a second jump needs +second_live");
+
+  first = BLOCK_SPECTRA + start_offset;
+  last  = first + live - 1;
+  fills = start_offset;
+  if (restart) begin
+    // The rest of the block in progress and the new block's spectra before the restart packet are fills
+    resume = ((last + limit + BLOCK_SPECTRA) / BLOCK_SPECTRA + 1) * BLOCK_SPECTRA + restart_offset;
+    fills += int'((BLOCK_SPECTRA - (last + 1) % BLOCK_SPECTRA) % BLOCK_SPECTRA) + restart_offset;
+    restarts = 1;
+  end else begin
+    resume = last + jump;
+    fills += jump - 1;
+  end
+  $display({"tb: TM_TILES %0d, every tier %s, RESYNC_LIMIT %0d, %0d spectra from offset %0d, outage at offset %0d, ",
+            "silence %0d cycles, %s %0d"}, tm_tiles, tiers ? "on" : "off", limit, live, start_offset,
+             (last + 1) % BLOCK_SPECTRA, silence, restart ? "restart at offset" : "jump of",
+             restart ? restart_offset : jump);
+  fill_configure(tm_tiles, limit, tiers);
+
+  run_end = fill_block_end(resume + (second_jump > 0 ? second_live + second_jump : 0) + after);
+  fill_watchdog(first, run_end + (longint'(silence) + second_silence) / source.period);
+  fill_start(tiers);
+  source.run(first, live);
+  fill_hold(silence);
+  $display("[%0d] tb: input silent for %0d cycles, resuming at %0d, %0d spectra past %0d", cycle, silence, resume,
+           resume - last, last);
+  if (second_jump > 0) begin
+    source.run(resume, second_live);
+    last   = resume + second_live - 1;
+    resume = last + second_jump;
+    fills += second_jump - 1;
+    fill_hold(second_silence);
+    $display("[%0d] tb: input silent for %0d cycles, resuming at %0d, %0d spectra past %0d", cycle, second_silence,
+             resume, second_jump, last);
+  end
+  source.run(resume, int'(run_end - resume));
+  if (fill_counting) fill_hold(4 * source.period);
+  else stop_stream();
+
+  fill_finish(fills, restarts, tiers);
+endtask
+
 task automatic run_fill_test(string name, output bit known);
   known = 1;
   case (name)
@@ -329,6 +423,7 @@ task automatic run_fill_test(string name, output bit known);
     "tier_fill_jump": test_tier_fill_jump();
     "lead_jump": test_lead_jump();
     "resync_jump": test_resync_jump();
+    "fill_place": test_fill_place();
     default: known = 0;
   endcase
 endtask
