@@ -1364,17 +1364,20 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   20 minutes, and k-induction of the read tracker fails its step from an
   unreachable state.
 
-* ``make synth-reduced`` missed 64 MHz on its layout estimate, by 0.33 ns on
-  the RTL before the tier parts, on ingest's drain path from ``newest`` into
-  ``drain_invalid``, and the synthesis check failed the target for it. The
-  ``TBL_DATA`` read path that missed by 0.39 ns is gone with the registered
-  read request. The best run, on the registered read request, missed by
-  0.26 ns on the burst-limit recurrence of the memory engine's write
-  splitter. A second attempt split that step at its low bits, and the run
-  then missed by 0.33 ns on the same drain path of ingest, so the worst path
-  at this size moves between units from run to run. Two attempts were made,
-  and the miss stays listed with the best figure. The reduced-size top is
-  not laid out, because its small RAMs become flops.
+* ``make synth-reduced`` misses 64 MHz by 1.00 ns on its layout estimate
+  (1,214,619 cells, of which 241,782 are registers, 30.19 mm²), and the
+  synthesis check fails the target for it. The latest path runs from
+  ingest's ``head`` into the sequencer's ``switch_index``. At this size
+  synthesis builds the repeated modules apart and takes the slack from a
+  timing of the whole design with ideal clocks, and the failing endpoints lie
+  in several units (ingest, clustering, stage 1, the memory engine and the
+  sequencer), so the worst path moves between units as the netlist changes.
+  Timing changes to ingest, stage 1, the register block, clustering, the
+  boxcar search and the memory engine's write splitter did not bring this
+  size to the clock. The port-to-port check passes with the three allowed
+  reset paths. The reduced-size top is not laid out, because its small RAMs
+  become flops, and the full-size top, which is the size laid out, meets the
+  clock by 0.09 ns (``make synth``).
 
 * ``make synth`` with the tiers wired into ``chl_top`` meets 64 MHz with only
   0.08 ns to spare on its layout estimate (670,630 cells, of which 116,272
@@ -1586,62 +1589,6 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
 * The tier record checks of the testbench accept any record within two
   blocks of a pulse, so a false record near a pulse is left to the reference
   model, which compares every record.
-
-* ``make synth-reduced`` with the tiers wired into ``chl_top`` misses 64 MHz
-  by 1.22 ns on its layout estimate (1,213,577 cells, of which 241,023 are
-  registers, area 30,163,729), and the synthesis check fails the target for
-  it. The worst path runs in ingest's classifier, from ``hdr_index`` into the
-  upper bits of ``class_index``. At this size synthesis builds the repeated
-  modules apart and takes the slack from a timing of the whole design with
-  ideal clocks, where the estimate of the top module alone meets the clock
-  by 0.05 ns. A timing report of every failing endpoint on this netlist, run
-  by hand outside the make targets, gives 280 endpoints in six units:
-  clustering 178 (worst -0.98 ns, into the window bounds of ``u_close``),
-  ingest 71 (-1.22 ns, the classifier and the drain path from ``newest``
-  into ``drain_invalid``), stage 1 7 (-0.75 ns), the memory engine 4
-  (-0.57 ns), the sequencer 14 (-0.27 ns) and the boxcar search 6
-  (-0.11 ns). None lies in the normalizer. The port-to-port check passes
-  with the three allowed reset paths.
-
-* A third attempt at the reduced-size clock changed the RTL of stage 1, the
-  register block, clustering and the boxcar search for timing (see their
-  sections of the architecture), each with unchanged ports and reference-model
-  check counts, and routed and proved each unit again (tools guide). Ingest
-  was tried five ways and left unchanged (below). ``make synth-reduced`` on
-  the result still misses 64 MHz, by 1.51 ns on its layout estimate
-  (1,213,798 cells, 241,552 registers, area 30,160,180), against 1.55 ns for
-  the tree before the changes, run the same day, and 1.22 ns for the best
-  run above. The total negative slack of its whole-design timing fell from
-  -127.5 ns to -52.6 ns. The worst path now runs from the memory engine's
-  write splitter (``gen_active``) into stage 1's count of pending write
-  acknowledgements (``ack_pending``), a path between two units, and 17 of
-  the next 19 endpoints are ingest's ``drain_invalid`` at about -0.82 ns.
-  ``make synth`` on the same RTL meets the clock by 0.06 ns (666,509 cells,
-  116,780 registers, 34.38 mm²), on the normalizer's lane square, and the
-  timing of its netlist with ideal clocks improved from -2.76 ns to
-  -1.12 ns, the path from ``rst_n`` into the register block's counters being
-  gone. After the fixes of the corner turn, the sequencer, stage 1 and
-  stage 2, ``make synth-reduced`` missed by 0.85 ns (1,211,747 cells,
-  241,592 registers) on ingest's drain path from ``newest`` into
-  ``drain_invalid``. On the RTL as it stands, with a tile of fills passing
-  the normalizer without a pass and no tier part of an empty tile written,
-  it misses by 1.00 ns (1,214,619 cells, 241,782 registers) from ingest's
-  ``head`` into the sequencer's ``switch_index``, a path that neither change
-  touches, and ``make synth`` meets the clock by 0.09 ns. The reduced-size
-  miss stays listed with its best figure of 0.85 ns.
-
-* The run of ``make synth-reduced`` before the tiers were wired in missed by
-  2.28 ns in the normalizer, from its lane state (``u_norm.state_q[1][139]``)
-  into the carry-save square of lane 1 (``u_square.sum_word[19]``). The lane
-  RTL is unchanged since, and the same square now has no failing endpoint, so
-  that path moved with the rest of the netlist and was not a path of the
-  lane that cannot meet the clock. In the lane, built apart, the latest path
-  from a port into a register has 1.6 ns to spare. Both misses are below
-  the 15% of the period at which synthesis gives the clock up and relaxes
-  every path, so no far-missed path relaxes the clock in either run. No RTL
-  change was tried, because no fix in one unit can meet the clock while five
-  other units miss it too, and the miss stays listed with its figure. The
-  full-size top, which is the size laid out, meets the clock (above).
 
 * The unit runs of synthesis, layout and equivalence take a wrapper with
   flat ports as their top for every unit with table reads (stage 1, stage 2,
@@ -1978,9 +1925,6 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   Synthesis builds these 32-bit and 64-bit index subtractions only as fast as
   the period needs, so the margin will only grow once they are split over
   register stages or replaced by distances that are kept as the indices step.
-  The misses of the memory engine (-0.57 ns) and the sequencer (-0.27 ns) in
-  ``make synth-reduced`` occur in the whole-design run only, and their
-  burst-limit and tier paths were not changed.
 
 * The boxcar search misses the 1 ns margin that its unit runs should keep
   on the layout estimate of ``make synth-unit UNIT=bxs``, at 0.20 ns at full

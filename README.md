@@ -383,7 +383,7 @@ not again, and every other figure was measured on the design as it stands.
 | Latency of base and tier records, with a tier pulse at a block start and at a block end in each tier | within 1,280 spectra | met, seed 1, in the simulator: worst 678 spectra, for the width-64 pulse of tier 3. The seven pulses (one base, two in each tier) each give one record and one trigger, at 447 to 678 spectra after their lowest-frequency end, in their own tier and at their own DM trial, with 0 mismatches in 302,092,646 checks of the reference model and its tier checker. One more record, of S/N 6.01 in base trial 814, lies near no pulse | `make target-tier-latency TARGET_SIMULATOR=sim` |
 | Synthesis of clustering with its tier passes, slow corner | 64 MHz | met: 133,902 cells, clock met by 1.65 ns on the layout estimate | `make synth-unit UNIT=clu` |
 | Synthesis of stage 1 and of the register block, each in its own unit run, slow corner | 64 MHz with 1 ns to spare | met at full size. Stage 1 (`chl_sb1_unit`): 4.01 ns on the layout estimate (49,363 cells) with its free run slots, whose reduced-size unit run was not repeated. Register block (`chl_csr_unit`): 2.96 ns on the timing of the netlist and 1.20 ns on the layout estimate at full size (79,487 cells), 4.12 and 2.48 ns at the reduced size (68,477 cells) | `make synth-unit UNIT=sb1`, `make synth-unit UNIT=csr`, each also with `SYN_UNIT_PARAMS="NUM_CHANNELS=256 NUM_COARSE=8"` |
-| Synthesis at the reduced size, slow corner | 64 MHz | not met: missed by 1.00 ns on the layout estimate (1,214,619 cells, 241,782 registers, 30.19 mm²), from ingest's `head` into the sequencer's `switch_index`; the best run, on the RTL before the tile-of-fills and empty-tier-part changes, missed by 0.85 ns; port-to-port paths as at full size (known issues) | `make synth-reduced` |
+| Synthesis at the reduced size, slow corner | 64 MHz | not met: misses by 1.00 ns on the layout estimate (1,214,619 cells, 241,782 registers, 30.19 mm²), from ingest's `head` into the sequencer's `switch_index`; port-to-port paths as at full size (known issues) | `make synth-reduced` |
 | Layout of each unit at full size, slow and fast corners | routed, no DRC, no negative slack, hold slack 0.2 ns | met: all twelve units routed with no DRC, worst setup +0.98 ns (`chl_sb2`) and worst hold +0.32 ns (`chl_mem`) over both corners. The normalizer, the register block, the corner turn, the tier unit, the memory engine and the sequencer were laid out again on the RTL as it stands, stage 1 and stage 2 on their latest fixes, and the other four units have not changed since their layout | `make pnr` |
 | Equivalence of each routed unit | proved | all twelve routed units proved equal to their RTL through the synthesized netlist (both jobs of `make equiv`), on the same RTL as the layout row | `make equiv` |
 | Equivalence of the refactored units with their RTL before the change | proved | proved at the reduced size for all six units: the register block, ingest, the sequencer and both stage-2 masked-fraction modules by the equivalence checker, the boxcar search by the Yosys miter with ABC (`dprove` 1,331 s, `dsec` 223 s) after the checker gave no answer; at full size ingest (990 s) and the register block (1,168 s) by the checker and the boxcar search by the miter (`dsec` 51 s) | `make split-equiv` |
