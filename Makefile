@@ -31,7 +31,8 @@ TOP_TESTS ?= smoke impair gap reset errors regs swap masked resync topdm straddl
 	headers decerr_reads decerr_writes unpaced stale_run overflow reset_read reset_pulse clusters trigger_full tables \
 	restart_start restart_start_other paced_release alpha_limit s1_read_error sweep_ahead \
 	span_double span_pulse span_overflow span_restart span_reset restart_fill outage_fill s1_late_write s1_write_timeout \
-	s2_window_edge apb_read_wait fill_jump lead_jump resync_jump tier_fill_start tier_fill_jump $(TIER_TESTS)
+	s2_window_edge apb_read_wait fill_jump lead_jump resync_jump jump_place restart_ring jump_pair tier_fill_start \
+	tier_fill_jump $(TIER_TESTS)
 
 VERILATOR := verilator
 VL_COMMON_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \

@@ -15,17 +15,35 @@ localparam int FILL_WINDOW_LAG = 7;
 localparam int FILL_HISTORY_BLOCKS = 2;
 localparam longint FILL_WATCHDOG_SPARE = 1_000_000;
 
-// Longest jumps over an outage that cost no packet with SPECTRUM_PERIOD 0, per TM_TILES with every tier off and for
-// TM_TILES 64 with every tier on, as the Reorder window of the specification gives them
-localparam int FILL_BOUND_RINGS = 3;
-localparam int FILL_BOUND_TM_TILES[FILL_BOUND_RINGS] = '{32, 64, 128};
-localparam int FILL_LONGEST_JUMP_FULL[FILL_BOUND_RINGS] = '{216, 1239, 1668};
-localparam int FILL_LONGEST_JUMP_REDUCED[FILL_BOUND_RINGS] = '{571, 1592, 1820};
+// Longest jumps over an outage that cost no packet at any outage place with SPECTRUM_PERIOD 0, per TM_TILES with every
+// tier off and for TM_TILES 64 with every tier on, as the Reorder window of the specification gives them, and the
+// place of least margin: spectra sent before the outage and the block offset of its first missing spectrum
+localparam int FILL_BOUND_RINGS = 4;
+localparam int FILL_BOUND_TM_TILES[FILL_BOUND_RINGS] = '{32, 48, 64, 128};
+localparam int FILL_LONGEST_JUMP_FULL[FILL_BOUND_RINGS] = '{177, 689, 1201, 1586};
+localparam int FILL_LONGEST_JUMP_REDUCED[FILL_BOUND_RINGS] = '{286, 798, 1310, 1756};
+localparam int FILL_WORST_LIVE_FULL[FILL_BOUND_RINGS] = '{1023, 1023, 1023, 1023};
+localparam int FILL_WORST_OFFSET_FULL[FILL_BOUND_RINGS] = '{255, 255, 255, 255};
+localparam int FILL_WORST_LIVE_REDUCED[FILL_BOUND_RINGS] = '{1023, 1023, 1023, 1023};
+localparam int FILL_WORST_OFFSET_REDUCED[FILL_BOUND_RINGS] = '{255, 255, 255, 255};
 localparam int FILL_TIER_BOUND_TM_TILES = 64;
-localparam int FILL_LONGEST_TIER_JUMP_FULL = 1167;
-localparam int FILL_LONGEST_TIER_JUMP_REDUCED = 1584;
+localparam int FILL_LONGEST_TIER_JUMP_FULL = 1071;
+localparam int FILL_LONGEST_TIER_JUMP_REDUCED = 1271;
+localparam int FILL_WORST_TIER_LIVE_FULL = 2092;
+localparam int FILL_WORST_TIER_OFFSET_FULL = 255;
+localparam int FILL_WORST_TIER_LIVE_REDUCED = 2092;
+localparam int FILL_WORST_TIER_OFFSET_REDUCED = 255;
 localparam int FILL_LEAD_TILES = 32;
 localparam int FILL_RAISED_TILES = 128;
+
+// Places drawn at random for the runs at a stated figure
+localparam int FILL_PLACE_LIVE_LOW = 300;
+localparam int FILL_PLACE_LIVE_HIGH = 1200;
+
+// Fewest tile slots for which a restart near a block end costs no packet, and the restart offsets tried near a block
+// end
+localparam int FILL_RESTART_TILES = 48;
+localparam int FILL_RESTART_OFFSET_LOW = 224;
 
 chl_rng fill_rng;
 bit fill_counting;
@@ -35,16 +53,26 @@ function automatic longint unsigned fill_block_end(longint unsigned index);
   return (index + BLOCK_SPECTRA - 1) / BLOCK_SPECTRA * BLOCK_SPECTRA;
 endfunction
 
-// Longest jump of the specification for a ring, 0 for a ring that it does not give
-function automatic int fill_longest_jump(int tm_tiles, bit tiers);
+// Longest jump of the specification for a ring and the place of its least margin, a jump of 0 for a ring that it
+// does not give
+function automatic void fill_longest_jump(int tm_tiles, bit tiers, output int jump, output int live, output int offset);
   bit full = NUM_CHANNELS == MAX_CHANNELS;
+  jump   = 0;
+  live   = FILL_PLACE_LIVE_LOW;
+  offset = 0;
   if (tiers) begin
-    if (tm_tiles != FILL_TIER_BOUND_TM_TILES) return 0;
-    return full ? FILL_LONGEST_TIER_JUMP_FULL : FILL_LONGEST_TIER_JUMP_REDUCED;
+    if (tm_tiles != FILL_TIER_BOUND_TM_TILES) return;
+    jump   = full ? FILL_LONGEST_TIER_JUMP_FULL : FILL_LONGEST_TIER_JUMP_REDUCED;
+    live   = full ? FILL_WORST_TIER_LIVE_FULL : FILL_WORST_TIER_LIVE_REDUCED;
+    offset = full ? FILL_WORST_TIER_OFFSET_FULL : FILL_WORST_TIER_OFFSET_REDUCED;
+    return;
   end
   foreach (FILL_BOUND_TM_TILES[i])
-  if (FILL_BOUND_TM_TILES[i] == tm_tiles) return full ? FILL_LONGEST_JUMP_FULL[i] : FILL_LONGEST_JUMP_REDUCED[i];
-  return 0;
+  if (FILL_BOUND_TM_TILES[i] == tm_tiles) begin
+    jump   = full ? FILL_LONGEST_JUMP_FULL[i] : FILL_LONGEST_JUMP_REDUCED[i];
+    live   = full ? FILL_WORST_LIVE_FULL[i] : FILL_WORST_LIVE_REDUCED[i];
+    offset = full ? FILL_WORST_OFFSET_FULL[i] : FILL_WORST_OFFSET_REDUCED[i];
+  end
 endfunction
 
 task automatic fill_hold(int cycles);
@@ -217,66 +245,159 @@ task automatic fill_restart_and_jump(bit tiers, int jump_low, int jump_high);
   fill_finish(fills, 1, tiers);
 endtask
 
-// Send from an offset into block 1 up to a block end, then an outage ended by a jump that stays below RESYNC_LIMIT
-//
-// Send whole blocks ahead of the outage, because right after the start the ring holds no history and takes longer
-// jumps. A jump also costs most when the last spectrum sent ends its block. That spectrum is complete and released
-// by the end of the silence, so the jump is measured from the head and may equal RESYNC_LIMIT.
-task automatic fill_outage_jump(int tm_tiles, int resync_limit, int jump, bit tiers);
-  int live = FILL_LIVE_SPECTRA + FILL_HISTORY_BLOCKS * BLOCK_SPECTRA;
+// Stimulus of one outage or restart, optionally followed by a second outage
+typedef struct {
+  int tm_tiles;
+  bit tiers;
+  int limit;
+  int live;
   int start_offset;
+  int silence;
+  int jump;
+  bit restart;
+  int restart_offset;
+  int second_live;
+  int second_jump;
+  int second_silence;
+  int after;
+} fill_place_t;
+
+function automatic fill_place_t fill_place_default();
+  chl_settings reset_values = new();
+  fill_place_t place;
+  place.tm_tiles = reset_values.tm_tiles;
+  place.tiers = 0;
+  place.limit = reset_values.resync_limit;
+  place.live = FILL_LIVE_SPECTRA + FILL_HISTORY_BLOCKS * BLOCK_SPECTRA;
+  place.start_offset = 0;
+  place.silence = FILL_QUIET_CYCLES;
+  place.jump = 0;
+  place.restart = 0;
+  place.restart_offset = 0;
+  place.second_live = 0;
+  place.second_jump = 0;
+  place.second_silence = FILL_QUIET_CYCLES;
+  place.after = FILL_AFTER_SPECTRA;
+  return place;
+endfunction
+
+// Start offset in block 1 that puts the first missing spectrum at a block offset after live spectra
+function automatic int fill_start_for(int live, int outage_offset);
+  return ((outage_offset - live) % BLOCK_SPECTRA + BLOCK_SPECTRA) % BLOCK_SPECTRA;
+endfunction
+
+// Send live spectra from an offset of block 1, stay silent, then resume with a jump or a restart, and optionally stop
+// and jump once more
+//
+// A jump is the resumed index minus the last one sent, and the last one sent is complete and released by the end of
+// the silence, so a jump may equal RESYNC_LIMIT. A restart resumes at an offset of a block more than RESYNC_LIMIT
+// ahead, and its fills are the rest of the block in progress and the new block's spectra before the restart packet.
+task automatic fill_place_run(fill_place_t place);
+  int fills = place.start_offset;
+  int restarts = 0;
   longint unsigned first;
+  longint unsigned last;
   longint unsigned resume;
   longint unsigned run_end;
 
-  void'($value$plusargs("live=%d", live));
-  start_offset = (BLOCK_SPECTRA - live % BLOCK_SPECTRA) % BLOCK_SPECTRA;
-  void'($value$plusargs("start_offset=%d", start_offset));
-  first   = BLOCK_SPECTRA + start_offset;
-  resume  = first + live - 1 + jump;
-  run_end = fill_block_end(resume + FILL_AFTER_SPECTRA);
-  $display("tb: TM_TILES %0d, every tier %s, RESYNC_LIMIT %0d, %0d spectra from offset %0d, then a jump of %0d spectra",
-           tm_tiles, tiers ? "on" : "off", resync_limit, live, start_offset, jump);
-  check(jump <= resync_limit, $sformatf("a jump of %0d spectra restarts the stream", jump));
-  fill_configure(tm_tiles, resync_limit, tiers);
+  check(place.live > 0 && place.start_offset >= 0 && place.start_offset < BLOCK_SPECTRA, $sformatf(
+        "live %0d and start offset %0d do not make a stream", place.live, place.start_offset));
+  check(place.restart || place.jump > 0, "no jump and no restart");
+  check(place.restart_offset >= 0 && place.restart_offset < BLOCK_SPECTRA, $sformatf(
+        "restart offset %0d", place.restart_offset));
+  check(place.jump <= place.limit && place.second_jump <= place.limit, $sformatf(
+        "jumps of %0d and %0d spectra restart the stream with RESYNC_LIMIT %0d",
+        place.jump,
+        place.second_jump,
+        place.limit
+        ));
+  check(place.second_jump == 0 || place.second_live > 0, "a second jump needs spectra before it");
 
-  fill_watchdog(first, run_end);
-  fill_start(tiers);
-  source.run(first, live);
-  fill_hold(FILL_QUIET_CYCLES);
-  $display("[%0d] tb: input silent for %0d cycles, resuming at %0d, %0d spectra past %0d", cycle, FILL_QUIET_CYCLES,
-           resume, jump, resume - jump);
+  first = BLOCK_SPECTRA + place.start_offset;
+  last  = first + place.live - 1;
+  if (place.restart) begin
+    resume = ((last + place.limit + BLOCK_SPECTRA) / BLOCK_SPECTRA + 1) * BLOCK_SPECTRA + place.restart_offset;
+    fills += int'((BLOCK_SPECTRA - (last + 1) % BLOCK_SPECTRA) % BLOCK_SPECTRA) + place.restart_offset;
+    restarts = 1;
+  end else begin
+    resume = last + place.jump;
+    fills += place.jump - 1;
+  end
+  $display("tb: TM_TILES %0d, every tier %s, RESYNC_LIMIT %0d, %0d spectra from offset %0d, outage at offset %0d",
+           place.tm_tiles, place.tiers ? "on" : "off", place.limit, place.live, place.start_offset,
+           (last + 1) % BLOCK_SPECTRA);
+  $display("tb: silence of %0d cycles, then %s %0d", place.silence,
+           place.restart ? "a restart at offset" : "a jump of", place.restart ? place.restart_offset : place.jump);
+  fill_configure(place.tm_tiles, place.limit, place.tiers);
+
+  run_end = fill_block_end(resume + (place.second_jump > 0 ? place.second_live + place.second_jump : 0) + place.after);
+  fill_watchdog(first, run_end + (longint'(place.silence) + place.second_silence) / source.period);
+  fill_start(place.tiers);
+  source.run(first, place.live);
+  fill_hold(place.silence);
+  $display("[%0d] tb: input silent for %0d cycles, resuming at %0d, %0d spectra past %0d", cycle, place.silence,
+           resume, resume - last, last);
+
+  // Second outage
+  if (place.second_jump > 0) begin
+    source.run(resume, place.second_live);
+    last   = resume + place.second_live - 1;
+    resume = last + place.second_jump;
+    fills += place.second_jump - 1;
+    fill_hold(place.second_silence);
+    $display("[%0d] tb: input silent for %0d cycles, resuming at %0d, %0d spectra past %0d", cycle,
+             place.second_silence, resume, place.second_jump, last);
+  end
+
+  // Leave without draining when only the overflows count
   source.run(resume, int'(run_end - resume));
-  stop_stream();
+  if (fill_counting) fill_hold(4 * source.period);
+  else stop_stream();
 
-  fill_finish(start_offset + jump - 1, 0, tiers);
+  fill_finish(fills, restarts, place.tiers);
 endtask
 
-// Jump at the longest jump of the ring, or beyond it by +beyond=N to see packets lost
+// Random place across a block after 300 to 1,200 spectra
+function automatic void fill_random_place(ref fill_place_t place);
+  int outage_offset = fill_rng.range(0, BLOCK_SPECTRA - 1);
+  place.live = fill_rng.range(FILL_PLACE_LIVE_LOW, FILL_PLACE_LIVE_HIGH);
+  place.start_offset = fill_start_for(place.live, outage_offset);
+endfunction
+
+// Jump at the longest jump of the ring, at the place of its least margin or at a random place, or beyond it by
+// +beyond=N to see packets lost, or by +margin=N without that check
 //
-// +tm_tiles, +tiers, +jump and +resync_limit set the run, RESYNC_LIMIT by default equal to the jump.
-task automatic fill_bound_run(int tm_tiles);
-  bit tiers = $test$plusargs("tiers");
+// +tm_tiles, +tiers, +jump, +resync_limit, +live and +start_offset set the run, RESYNC_LIMIT by default equal to the
+// jump.
+task automatic fill_bound_run(int tm_tiles, bit random_place);
+  fill_place_t place = fill_place_default();
   int longest;
   int beyond = 0;
-  int jump;
-  int limit;
+  int margin = 0;
+  int outage_offset;
   bit given;
 
-  fill_prepare(tiers);
+  place.tiers = $test$plusargs("tiers");
+  fill_prepare(place.tiers);
   void'($value$plusargs("tm_tiles=%d", tm_tiles));
   void'($value$plusargs("beyond=%d", beyond));
-  longest = fill_longest_jump(tm_tiles, tiers);
-  jump = longest + beyond;
-  given = $value$plusargs("jump=%d", jump);
-  $display("tb: longest jump %0d for TM_TILES %0d with every tier %s", longest, tm_tiles, tiers ? "on" : "off");
+  place.tm_tiles = tm_tiles;
+  fill_longest_jump(tm_tiles, place.tiers, longest, place.live, outage_offset);
+  place.start_offset = fill_start_for(place.live, outage_offset);
+  if (random_place || $test$plusargs("random_place")) fill_random_place(place);
+  void'($value$plusargs("margin=%d", margin));
+  place.jump = longest + beyond + margin;
+  given = $value$plusargs("jump=%d", place.jump);
+  $display("tb: longest jump %0d for TM_TILES %0d with every tier %s", longest, tm_tiles, place.tiers ? "on" : "off");
   check(given || longest > 0, $sformatf(
         "no longest jump for TM_TILES %0d at %0d channels, give +jump", tm_tiles, NUM_CHANNELS));
   check(beyond == 0 || fill_counting, "a jump beyond the longest needs +count_overflow");
   if (!given && longest <= 0) return;
-  limit = jump;
-  void'($value$plusargs("resync_limit=%d", limit));
-  fill_outage_jump(tm_tiles, limit, jump, tiers);
+  place.limit = place.jump;
+  void'($value$plusargs("resync_limit=%d", place.limit));
+  void'($value$plusargs("live=%d", place.live));
+  void'($value$plusargs("start_offset=%d", place.start_offset));
+  fill_place_run(place);
 
   // Beyond the longest jump the bound must show
   if (beyond > 0) check(fill_overflows > 0, $sformatf("no packet lost %0d spectra beyond the longest jump", beyond));
@@ -311,18 +432,62 @@ task automatic test_tier_fill_start();
   fill_finish(start_offset, 0, 1);
 endtask
 
-// The smallest ring that sustains the full rate, with RESYNC_LIMIT and the jump at its longest jump
+// The smallest ring that sustains the full rate, with RESYNC_LIMIT and the jump at its longest jump, at the place of
+// its least margin
 task automatic test_lead_jump();
-  fill_bound_run(FILL_LEAD_TILES);
+  fill_bound_run(FILL_LEAD_TILES, 0);
 endtask
 
-// RESYNC_LIMIT raised to the longest jump of a large ring, and a jump at it
+// RESYNC_LIMIT raised to the longest jump of a large ring, and a jump at it at the place of its least margin
 task automatic test_resync_jump();
-  fill_bound_run(FILL_RAISED_TILES);
+  fill_bound_run(FILL_RAISED_TILES, 0);
 endtask
 
-// One outage or restart at a chosen place, optionally followed by a second outage, for the measurements of the
-// longest jump over outage places (make fill-places) and of jumps close together (make fill-pairs)
+// The reset ring with RESYNC_LIMIT and the jump at its longest jump, at a random place
+task automatic test_jump_place();
+  chl_settings reset_values = new();
+  fill_bound_run(reset_values.tm_tiles, 1);
+endtask
+
+// Longest jump of a ring given by +tm_tiles and +tiers, at the place of its least margin or at the place given by
+// +live and +start_offset, for the runs over outage places (fill_places.py --stated)
+task automatic test_jump_bound();
+  chl_settings reset_values = new();
+  fill_bound_run(reset_values.tm_tiles, 0);
+endtask
+
+// A restart near a block end with the fewest tile slots that the specification gives for restarts, at a random place
+task automatic test_restart_ring();
+  fill_place_t place = fill_place_default();
+  int outage_offset;
+
+  fill_prepare(0);
+  place.tm_tiles = FILL_RESTART_TILES;
+  place.restart = 1;
+  place.restart_offset = fill_rng.range(FILL_RESTART_OFFSET_LOW, BLOCK_SPECTRA - 1);
+  fill_random_place(place);
+  fill_place_run(place);
+endtask
+
+// Two jumps at the reset values, the second as soon after the first as the specification allows
+task automatic test_jump_pair();
+  fill_place_t place = fill_place_default();
+  int longest;
+  int live;
+  int outage_offset;
+
+  fill_prepare(0);
+  fill_longest_jump(place.tm_tiles, 0, longest, live, outage_offset);
+  if (longest > place.limit) longest = place.limit;
+  fill_random_place(place);
+  place.jump = fill_rng.range(longest / 2, longest);
+  place.second_jump = longest;
+  place.second_live = place.jump;
+  fill_place_run(place);
+endtask
+
+// One outage or restart at a chosen place, optionally followed by a second outage, for the runs over outage places
+// (fill_places.py)
 //
 // +live=N spectra are sent from block offset +start_offset=S of block 1. The source is then silent for
 // +silence=C cycles and resumes +jump=J spectra past the last one sent, or, with +restart_offset=R, restarts at
@@ -332,87 +497,23 @@ endtask
 // restart and the larger jump otherwise. With +count_overflow the run counts overflows without the reference
 // model and leaves without draining; without it every packet must be admitted and the model must agree.
 task automatic test_fill_place();
-  chl_settings reset_values = new();
-  bit tiers = $test$plusargs("tiers");
-  bit restart = 0;
-  int tm_tiles = reset_values.tm_tiles;
-  int limit;
-  int live = FILL_LIVE_SPECTRA + FILL_HISTORY_BLOCKS * BLOCK_SPECTRA;
-  int start_offset = 0;
-  int silence = FILL_QUIET_CYCLES;
-  int jump = 0;
-  int restart_offset = 0;
-  int second_live = 0;
-  int second_jump = 0;
-  int second_silence = FILL_QUIET_CYCLES;
-  int after = FILL_AFTER_SPECTRA;
-  int fills;
-  int restarts = 0;
-  longint unsigned first;
-  longint unsigned last;
-  longint unsigned resume;
-  longint unsigned run_end;
+  fill_place_t place = fill_place_default();
 
-  fill_prepare(tiers);
-  void'($value$plusargs("tm_tiles=%d", tm_tiles));
-  void'($value$plusargs("live=%d", live));
-  void'($value$plusargs("start_offset=%d", start_offset));
-  void'($value$plusargs("silence=%d", silence));
-  void'($value$plusargs("jump=%d", jump));
-  restart = $value$plusargs("restart_offset=%d", restart_offset);
-  void'($value$plusargs("second_live=%d", second_live));
-  void'($value$plusargs("second_jump=%d", second_jump));
-  void'($value$plusargs("second_silence=%d", second_silence));
-  void'($value$plusargs("after=%d", after));
-  limit = restart ? reset_values.resync_limit : (jump > second_jump ? jump : second_jump);
-  void'($value$plusargs("resync_limit=%d", limit));
-  check(live > 0 && start_offset >= 0 && start_offset < BLOCK_SPECTRA, $sformatf(
-        "live %0d and start offset %0d do not make a stream", live, start_offset));
-  check(restart || jump > 0, "give +jump or +restart_offset");
-  check(restart_offset >= 0 && restart_offset < BLOCK_SPECTRA, $sformatf("restart offset %0d", restart_offset));
-  check(jump <= limit && second_jump <= limit, $sformatf(
-        "jumps of %0d and %0d spectra restart the stream with RESYNC_LIMIT %0d", jump, second_jump, limit));
-  check(second_jump == 0 || second_live > 0, "a second jump needs +second_live");
-
-  first = BLOCK_SPECTRA + start_offset;
-  last  = first + live - 1;
-  fills = start_offset;
-  if (restart) begin
-    // The rest of the block in progress and the new block's spectra before the restart packet are fills
-    resume = ((last + limit + BLOCK_SPECTRA) / BLOCK_SPECTRA + 1) * BLOCK_SPECTRA + restart_offset;
-    fills += int'((BLOCK_SPECTRA - (last + 1) % BLOCK_SPECTRA) % BLOCK_SPECTRA) + restart_offset;
-    restarts = 1;
-  end else begin
-    resume = last + jump;
-    fills += jump - 1;
-  end
-  $display({"tb: TM_TILES %0d, every tier %s, RESYNC_LIMIT %0d, %0d spectra from offset %0d, outage at offset %0d, ",
-            "silence %0d cycles, %s %0d"}, tm_tiles, tiers ? "on" : "off", limit, live, start_offset,
-             (last + 1) % BLOCK_SPECTRA, silence, restart ? "restart at offset" : "jump of",
-             restart ? restart_offset : jump);
-  fill_configure(tm_tiles, limit, tiers);
-
-  run_end = fill_block_end(resume + (second_jump > 0 ? second_live + second_jump : 0) + after);
-  fill_watchdog(first, run_end + (longint'(silence) + second_silence) / source.period);
-  fill_start(tiers);
-  source.run(first, live);
-  fill_hold(silence);
-  $display("[%0d] tb: input silent for %0d cycles, resuming at %0d, %0d spectra past %0d", cycle, silence, resume,
-           resume - last, last);
-  if (second_jump > 0) begin
-    source.run(resume, second_live);
-    last   = resume + second_live - 1;
-    resume = last + second_jump;
-    fills += second_jump - 1;
-    fill_hold(second_silence);
-    $display("[%0d] tb: input silent for %0d cycles, resuming at %0d, %0d spectra past %0d", cycle, second_silence,
-             resume, second_jump, last);
-  end
-  source.run(resume, int'(run_end - resume));
-  if (fill_counting) fill_hold(4 * source.period);
-  else stop_stream();
-
-  fill_finish(fills, restarts, tiers);
+  place.tiers = $test$plusargs("tiers");
+  fill_prepare(place.tiers);
+  void'($value$plusargs("tm_tiles=%d", place.tm_tiles));
+  void'($value$plusargs("live=%d", place.live));
+  void'($value$plusargs("start_offset=%d", place.start_offset));
+  void'($value$plusargs("silence=%d", place.silence));
+  void'($value$plusargs("jump=%d", place.jump));
+  place.restart = $value$plusargs("restart_offset=%d", place.restart_offset);
+  void'($value$plusargs("second_live=%d", place.second_live));
+  void'($value$plusargs("second_jump=%d", place.second_jump));
+  void'($value$plusargs("second_silence=%d", place.second_silence));
+  void'($value$plusargs("after=%d", place.after));
+  if (!place.restart) place.limit = place.jump > place.second_jump ? place.jump : place.second_jump;
+  void'($value$plusargs("resync_limit=%d", place.limit));
+  fill_place_run(place);
 endtask
 
 task automatic run_fill_test(string name, output bit known);
@@ -423,6 +524,10 @@ task automatic run_fill_test(string name, output bit known);
     "tier_fill_jump": test_tier_fill_jump();
     "lead_jump": test_lead_jump();
     "resync_jump": test_resync_jump();
+    "jump_place": test_jump_place();
+    "jump_bound": test_jump_bound();
+    "restart_ring": test_restart_ring();
+    "jump_pair": test_jump_pair();
     "fill_place": test_fill_place();
     default: known = 0;
   endcase

@@ -12,6 +12,8 @@ Modes:
   restart  a restart at every place of the grid and every restart offset given, which must lose no packet
   pairs    two jumps at every place of the grid, the second after the given spacing, which must lose no packet
 
+With --expect-loss, check, restart and pairs pass only if some run lost a packet, to show a stated limit.
+
 A place is the number of spectra sent before the outage (--lives) and the block offset of the first missing
 spectrum (--offsets). A run that does not end with its counters printed, or exits non-zero, fails the mode: it is
 never read as a pass or as a loss.
@@ -55,9 +57,12 @@ def parse_list(text):
 class Runner:
     def __init__(self, args):
         self.command = shlex.split(args.run)
-        self.common = ["+test=fill_place", "+count_overflow", f"+tm_tiles={args.tiles}", f"+after={args.after}"]
+        test = "jump_bound" if args.stated else "fill_place"
+        self.common = [f"+test={test}", "+count_overflow", f"+tm_tiles={args.tiles}", f"+after={args.after}"]
+        self.stated = args.stated
         if args.tiers:
             self.common.append("+tiers")
+        self.common.extend(args.plusargs.split())
         self.logs = Path(args.logs)
         self.logs.mkdir(parents=True, exist_ok=True)
         self.record = open(self.logs / "runs.txt", "a", encoding="utf-8")
@@ -67,8 +72,11 @@ class Runner:
         """Runs one test and returns its overflow count."""
         log = self.logs / f"{name}.log"
         start = time.time()
-        result = subprocess.run(self.command + self.common + plusargs, stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT, text=True, check=False)
+        try:
+            result = subprocess.run(self.command + self.common + plusargs, stdout=subprocess.PIPE,
+                                    stderr=subprocess.STDOUT, text=True, check=False)
+        except OSError as error:
+            raise RunError(f"{name}: cannot run the testbench: {error}") from error
         log.write_text(result.stdout, encoding="utf-8")
         self.count += 1
         counters = COUNTERS.search(result.stdout)
@@ -89,6 +97,8 @@ def place_args(live, offset):
 
 
 def jump_run(runner, live, offset, jump, silence):
+    if runner.stated:
+        return runner.run(f"stated_l{live}_o{offset}", place_args(live, offset) + [f"+silence={silence}"])
     name = f"jump_l{live}_o{offset}_j{jump}"
     return runner.run(name, place_args(live, offset) + [f"+jump={jump}", f"+silence={silence}"])
 
@@ -134,6 +144,15 @@ def bisect_place(pool, runner, args, place, good, bad):
     return good
 
 
+def outcome(args, losing):
+    """Exit status: no loss is a pass, unless a loss is expected, as beyond a stated limit."""
+    if args.expect_loss:
+        if not losing:
+            print("fill places: no run lost a packet, but a loss was expected", flush=True)
+        return 0 if losing else 1
+    return 1 if losing else 0
+
+
 def mode_search(pool, runner, args):
     places = grid(args)
     smallest = args.jump
@@ -162,11 +181,12 @@ def mode_check(pool, runner, args):
                              for place in places])
     losing = sorted(p for p in places if results[p] > 0)
     for live, offset in losing:
-        print(f"check: jump {args.jump} lost {results[(live, offset)]} packets at {live} spectra, "
+        print(f"check: jump {'stated' if args.stated else args.jump} lost {results[(live, offset)]} packets at {live} spectra, "
               f"outage offset {offset}", flush=True)
-    print(f"check result: TM_TILES {args.tiles}, tiers {'on' if args.tiers else 'off'}, jump {args.jump}: "
+    jump = "stated" if args.stated else args.jump
+    print(f"check result: TM_TILES {args.tiles}, tiers {'on' if args.tiers else 'off'}, jump {jump}: "
           f"{len(places) - len(losing)} of {len(places)} places lost no packet", flush=True)
-    return 1 if losing else 0
+    return outcome(args, losing)
 
 
 def mode_restart(pool, runner, args):
@@ -183,7 +203,7 @@ def mode_restart(pool, runner, args):
               f"{offset}, restart offset {restart_offset}", flush=True)
     print(f"restart result: TM_TILES {args.tiles}, tiers {'on' if args.tiers else 'off'}: {len(results) - len(losing)} "
           f"of {len(results)} restarts lost no packet", flush=True)
-    return 1 if losing else 0
+    return outcome(args, losing)
 
 
 def mode_pairs(pool, runner, args):
@@ -203,7 +223,7 @@ def mode_pairs(pool, runner, args):
               f"second jump {spacing} spectra later", flush=True)
     print(f"pairs result: TM_TILES {args.tiles}, tiers {'on' if args.tiers else 'off'}, jumps {args.jump} and "
           f"{args.second_jump}: {len(results) - len(losing)} of {len(results)} runs lost no packet", flush=True)
-    return 1 if losing else 0
+    return outcome(args, losing)
 
 
 def main():
@@ -224,8 +244,15 @@ def main():
     parser.add_argument("--spacings", default="0", help="pairs: spectra between the two outages")
     parser.add_argument("--second-jump", type=int, default=0)
     parser.add_argument("--second-silence", type=int, default=20000)
+    parser.add_argument("--plusargs", default="", help="more plusargs for every run, such as +margin=32")
+    parser.add_argument("--stated", action="store_true",
+                        help="check: the longest jump that the testbench holds for the ring, instead of --jump")
+    parser.add_argument("--expect-loss", action="store_true",
+                        help="check, restart and pairs: pass only if some run lost a packet")
     args = parser.parse_args()
-    if args.mode in ("search", "check", "pairs") and args.jump <= 0:
+    if args.stated and args.mode != "check":
+        parser.error("--stated is for check")
+    if args.mode in ("search", "pairs") and args.jump <= 0 or args.mode == "check" and args.jump <= 0 and not args.stated:
         parser.error("give --jump")
     if args.mode == "pairs" and args.second_jump <= 0:
         parser.error("give --second-jump")

@@ -20,7 +20,7 @@ endif
 
 .PHONY: targets target-rate target-rate-base target-detect target-latency target-bright target-bright-alpha12 tier-targets \
 	target-tier-detect target-tier-latency tier-check-rate tier-check-detect tier-check-latency input-rate target-restart restart-rate \
-	fill-bound
+	fill-bound fill-places fill-worst fill-search restart-ring fill-pairs
 
 targets: target-rate target-rate-base target-detect target-latency target-bright
 
@@ -200,12 +200,12 @@ restart-rate:
 	echo "restart rate: runs ended with status $$status"; exit $$status
 
 # ---------------------------------------------------------------- fill bound
-# lead_jump at the longest jump over an outage that the specification gives for each ring, and the same run
-# 32 spectra beyond it. Each entry of FILL_BOUND_RINGS is a TM_TILES, with :tiers for every tier on. The run at
-# the longest jump must pass with the reference model. The run beyond it counts its overflows without the model
-# and must lose a packet.
-FILL_BOUND_RINGS ?= 32 64 128 64:tiers
-FILL_BOUND_BEYOND ?= 32
+# The longest jump over an outage that the specification gives for each ring, at the place of least margin (an
+# outage at block offset 255), with the reference model, and the same run 40 spectra beyond it, which counts its
+# overflows without the model and must lose a packet. Each entry of FILL_BOUND_RINGS is a TM_TILES, with :tiers for
+# every tier on.
+FILL_BOUND_RINGS ?= 32 48 64 128 64:tiers
+FILL_BOUND_BEYOND ?= 40
 
 fill-bound: $(TARGET_DEP)
 	@mkdir -p $(TARGET_BUILD)
@@ -216,10 +216,10 @@ fill-bound: $(TARGET_DEP)
 		for beyond in 0 $(FILL_BOUND_BEYOND); do \
 			if [ $$beyond -eq 0 ]; then counting=; else counting="+beyond=$$beyond +count_overflow"; fi; \
 			log=$(TARGET_BUILD)/bound_$${tiles}$${tiers:+_tiers}_$$beyond.log; \
-			echo "targets: lead_jump at full size, TM_TILES $$tiles$${tiers:+ with every tier on}," \
+			echo "targets: jump_bound at full size, TM_TILES $$tiles$${tiers:+ with every tier on}," \
 				"$$beyond spectra beyond the longest jump"; \
 			start=$$(date +%s); \
-			set -o pipefail; $(TARGET_RUN) +test=lead_jump +tm_tiles=$$tiles $$tiers $$counting | tee $$log; \
+			set -o pipefail; $(TARGET_RUN) +test=jump_bound +tm_tiles=$$tiles $$tiers $$counting | tee $$log; \
 			run_status=$$?; \
 			echo "targets: TM_TILES $$tiles$${tiers:+ with tiers}, $$beyond beyond:" \
 				"$$(grep -o 'OVERFLOW [0-9][0-9]*' $$log | head -1), status $$run_status, $$(($$(date +%s) - start)) s"; \
@@ -227,3 +227,108 @@ fill-bound: $(TARGET_DEP)
 		done; \
 	done; \
 	echo "targets: fill bound runs ended with status $$status"; exit $$status
+
+# ---------------------------------------------------------------- fills over outage places
+# Runs of fill_places.py, in the simulator, at full size unless FILL_SIZE=reduced. Each run counts overflows without
+# the reference model. FILL_JOBS runs go at once, each on about two processor cores.
+#   fill-places   the stated longest jump of every ring in FILL_BOUND_RINGS at every place of the grid (must lose
+#                 nothing)
+#   fill-worst    FILL_MARGIN spectra above the stated longest jump of every ring in FILL_WORST_RINGS at block offset
+#                 255, the place of least margin, after FILL_WORST_LIVES spectra (must lose nothing), and one spectrum
+#                 more (must lose). With every tier on at full size the longest jump was not searched, so that ring
+#                 is left out there.
+#   fill-search   the smallest longest jump over the grid for every ring
+#   restart-ring  a restart at every place of the grid with FILL_RESTART_TILES (must lose nothing) and with 8 tile
+#                 slots fewer (must lose)
+#   fill-pairs    two jumps of FILL_PAIR_JUMP at the reset values, the second FILL_PAIR_JUMP spectra after the first
+#                 resume (must lose nothing), half as far (must lose), and 100 spectra after it with silences as long
+#                 as the jump at the full rate (must lose nothing)
+# The grid is every FILL_OFFSET_STEP-th block offset of the first missing spectrum, and offset 255, after each of
+# FILL_LIVES spectra, and FILL_TIER_LIVES with every tier on, whose passes repeat every eight blocks.
+FILL_SIZE ?= full
+FILL_JOBS ?= 4
+FILL_LIVES ?= 300,600,900,1200
+FILL_WORST_LIVES ?= 600,1200
+FILL_WORST_RINGS ?= $(if $(filter reduced,$(FILL_SIZE)),32 48 64 128 64:tiers,32 48 64 128)
+FILL_MARGIN ?= 32
+FILL_TIER_LIVES ?= 300,556,812,1068,1324,1580,1836,2092
+FILL_OFFSET_STEP ?= 16
+FILL_RESTART_TILES ?= 48
+FILL_RESTART_OFFSETS ?= 0,128,224,255
+FILL_PAIR_JUMP ?= 1000
+FILL_PAIR_PERIOD = $(if $(filter reduced,$(FILL_SIZE)),524,2097)
+FILL_PAIR_SILENCE = $(shell echo $$(($(FILL_PAIR_JUMP) * $(FILL_PAIR_PERIOD))))
+FILL_SEARCH_START ?= 1600
+FILL_PLACES_DIR := $(BUILD)/fill_places/$(FILL_SIZE)
+ifeq ($(FILL_SIZE),full)
+FILL_RUN = $(call sim_run,$(SIM_LIST) -f $(TOP_TB_LIST),tb,$(SEED),$(FULL),+tables=$(TARGET_TABLES))
+else ifeq ($(FILL_SIZE),reduced)
+FILL_RUN = $(call sim_run,$(SIM_LIST) -f $(TOP_TB_LIST),tb,$(SEED),$(REDUCED),)
+else
+$(error FILL_SIZE must be full or reduced)
+endif
+FILL_PLACES_AT = python3 dv/top/fill_places.py --run '$(FILL_RUN)' --jobs $(FILL_JOBS)
+FILL_PLACES = $(FILL_PLACES_AT) --offsets 0:255:$(FILL_OFFSET_STEP),255
+
+# Lives and options of one FILL_BOUND_RINGS entry in $$ring, into $$tiles and $$grid, with the lives $(1) without tiers
+define fill_ring_grid
+tiles=$${ring%%:*}; grid="--tiles $$tiles --lives $(1)"; \
+case $$ring in *:tiers) grid="--tiles $$tiles --tiers --lives $(FILL_TIER_LIVES)";; esac
+endef
+
+fill-places:
+	@status=0; \
+	for ring in $(FILL_BOUND_RINGS); do \
+		$(call fill_ring_grid,$(FILL_LIVES)); \
+		echo "fill places: stated longest jump, $(FILL_SIZE) size, TM_TILES $$ring"; \
+		$(FILL_PLACES) check --stated $$grid --logs $(FILL_PLACES_DIR)/check_$${ring/:/_} || status=1; \
+	done; \
+	echo "fill places: runs ended with status $$status"; exit $$status
+
+fill-worst:
+	@status=0; \
+	for ring in $(FILL_WORST_RINGS); do \
+		$(call fill_ring_grid,$(FILL_WORST_LIVES)); \
+		echo "fill places: $(FILL_MARGIN) spectra above the stated jump at offset 255, $(FILL_SIZE) size, TM_TILES $$ring"; \
+		$(FILL_PLACES_AT) check --stated --plusargs +margin=$(FILL_MARGIN) --offsets 255 $$grid \
+			--logs $(FILL_PLACES_DIR)/worst_$${ring/:/_} || status=1; \
+		echo "fill places: one spectrum more, which must lose packets"; \
+		$(FILL_PLACES_AT) check --expect-loss --stated --plusargs +margin=$$(($(FILL_MARGIN) + 1)) --offsets 255 $$grid \
+			--logs $(FILL_PLACES_DIR)/worst_more_$${ring/:/_} || status=1; \
+	done; \
+	echo "fill places: runs ended with status $$status"; exit $$status
+
+fill-search:
+	@status=0; \
+	for ring in $(FILL_BOUND_RINGS); do \
+		$(call fill_ring_grid,$(FILL_LIVES)); \
+		echo "fill places: search, $(FILL_SIZE) size, TM_TILES $$ring, from a jump of $(FILL_SEARCH_START)"; \
+		$(FILL_PLACES) search --jump $(FILL_SEARCH_START) $$grid --logs $(FILL_PLACES_DIR)/search_$${ring/:/_} \
+			|| status=1; \
+	done; \
+	echo "fill places: runs ended with status $$status"; exit $$status
+
+restart-ring:
+	@status=0; \
+	echo "fill places: restarts with $(FILL_RESTART_TILES) tile slots, $(FILL_SIZE) size"; \
+	$(FILL_PLACES) restart --tiles $(FILL_RESTART_TILES) --lives $(FILL_LIVES) \
+		--restart-offsets $(FILL_RESTART_OFFSETS) --logs $(FILL_PLACES_DIR)/restart_$(FILL_RESTART_TILES) || status=1; \
+	echo "fill places: restarts with $$(($(FILL_RESTART_TILES) - 8)) tile slots, which must lose packets"; \
+	$(FILL_PLACES) restart --expect-loss --tiles $$(($(FILL_RESTART_TILES) - 8)) --lives $(FILL_LIVES) \
+		--restart-offsets $(FILL_RESTART_OFFSETS) --logs $(FILL_PLACES_DIR)/restart_fewer || status=1; \
+	echo "fill places: runs ended with status $$status"; exit $$status
+
+fill-pairs:
+	@status=0; \
+	echo "fill places: jumps of $(FILL_PAIR_JUMP), the second $(FILL_PAIR_JUMP) spectra after the first, $(FILL_SIZE) size"; \
+	$(FILL_PLACES) pairs --tiles 64 --lives $(FILL_LIVES) --jump $(FILL_PAIR_JUMP) --second-jump $(FILL_PAIR_JUMP) \
+		--spacings $(FILL_PAIR_JUMP) --logs $(FILL_PLACES_DIR)/pairs || status=1; \
+	echo "fill places: the same with the second jump half as far, which must lose packets"; \
+	$(FILL_PLACES) pairs --expect-loss --tiles 64 --lives $(FILL_LIVES) --jump $(FILL_PAIR_JUMP) \
+		--second-jump $(FILL_PAIR_JUMP) --spacings $$(($(FILL_PAIR_JUMP) / 2)) --logs $(FILL_PLACES_DIR)/pairs_sooner \
+		|| status=1; \
+	echo "fill places: the same with silences as long as the first jump at the full rate, the second 100 spectra later"; \
+	$(FILL_PLACES) pairs --tiles 64 --lives $(FILL_LIVES) --jump $(FILL_PAIR_JUMP) --second-jump $(FILL_PAIR_JUMP) \
+		--spacings 100 --silence $(FILL_PAIR_SILENCE) --second-silence $(FILL_PAIR_SILENCE) \
+		--logs $(FILL_PLACES_DIR)/pairs_silent || status=1; \
+	echo "fill places: runs ended with status $$status"; exit $$status
