@@ -298,8 +298,8 @@ every spectrum that it passes, fewer than ``RESYNC_LIMIT`` of them. Fills leave 
 window at one per cycle, and a tile of fills passes the normalizer and the
 corner turn at up to eight spectra per 15 cycles. The second table gives the
 shortest periods at which no packet was lost in a restart near a block end
-and in an outage of 770 spectra, measured with the memory of the full-rate
-target (``make restart-rate``). At 1,024 channels both lie below the sustained
+and in an outage of 770 spectra, measured with the reset ring of 64 tile
+slots and the memory of the full-rate target (``make restart-rate``). At 1,024 channels both lie below the sustained
 period, so neither costs a packet at a rate that the block sustains.
 
 .. list-table::
@@ -318,20 +318,36 @@ period, so neither costs a packet at a rate that the block sustains.
 Every block of fills still takes its time-major tile slots until stage 1 has
 finished it and a sequencer descriptor until stage 2 has (see Sequencing), so
 the fills of a jump are absorbed only while they fit beside the blocks in
-flight. Beyond that the corner turn waits for the stages, about 126 spectrum
-times a block at full size, and live packets overflow. The third table gives
-the longest jump, from the last spectrum sent to the resumed one, that lost no
-packet at the full rate (2,097 cycles per spectrum scaled by
-``NUM_CHANNELS / 1024``), with ``SPECTRUM_PERIOD`` 0 and the memory of the
-full-rate target. Of the places tried, an outage that starts at a block end
-after two whole blocks of stream was the worst, and ``make fill-bound`` runs
-that case at full size at each figure and 32 spectra above it, where it
-overflows. A jump 8 to 16 spectra longer lost packets in each case, and right
-after a stream start the ring takes longer jumps. With ``SPECTRUM_PERIOD`` 0,
-``RESYNC_LIMIT`` must not exceed the figure for the ``TM_TILES`` in use, and
-the reset values lie within it. A larger ``TM_TILES`` gains little above 64, because the sequencer holds at
-most eight blocks from the corner turn to stage 2. With the pacing clock the
-head moves on during an outage, and the input resumes without a jump.
+flight. The tiles of block *m* can be claimed only once stage 1 has finished
+block *m* + 2 - ``TM_TILES`` / 8, and only once stage 2 has finished block
+*m* - 8, and an empty tile needs its claim too. Beyond that the corner turn
+waits for the stages, about 126 spectrum times a block at full size, and a
+live packet overflows once it has waited about 15 spectrum times in the
+window. The slot rule binds up to about 72 tile slots and the descriptor rule
+above. Where the outage starts matters: the longest jump without loss falls
+by one spectrum for each spectrum later in its block that the outage starts,
+once stage 1 is free (from offset 102 at full size, at every offset at 256
+channels), so the worst place is an outage whose first missing spectrum lies
+at offset 255. There the longest jump is about 32 ``TM_TILES`` - 815 spectra
+at full size and 32 ``TM_TILES`` - 706 at 256 channels, and at most about
+1,618 and 1,788 spectra. Streams shorter than three whole blocks take longer
+jumps, because the first two blocks that stage 1 finishes free no slots.
+
+The third table gives, for each ring, the longest jump (from the last
+spectrum sent to the resumed one) that the ring takes at every outage place,
+at the full rate (2,097 cycles per spectrum scaled by ``NUM_CHANNELS /
+1024``), with ``SPECTRUM_PERIOD`` 0, the memory of the full-rate target and a
+silence of 20,000 cycles. Each figure lies 32 spectra below a jump that lost
+no packet at offset 255, to cover other seeds of the memory and the places
+that were not run. Without tiers that jump is the longest at offset 255, and
+one spectrum more lost packets (``make fill-worst``). The runs behind the
+figures were made at offset 255 after 600 and 1,200 spectra and at every 16th
+offset after 600 to 1,200 spectra, and with every tier on at offset 255 after
+300 to 2,092 spectra in steps of 256, because the tier passes repeat every
+eight blocks (``make fill-places``, ``make fill-bound``). The last column
+gives whether a restart near a block end lost a packet at the full rate. A
+larger ring only loosens the slot rule, so restarts were not run with 128
+tile slots.
 
 .. list-table::
    :header-rows: 1
@@ -339,23 +355,53 @@ head moves on during an outage, and the input resumes without a jump.
    * - ``TM_TILES``
      - 1,024 channels
      - 256 channels
+     - Restart at 1,024 channels
    * - 32
-     - 216 spectra
-     - 571 spectra
+     - 177 spectra
+     - 286 spectra
+     - loses packets
+   * - 48
+     - 689 spectra
+     - 798 spectra
+     - no loss
    * - 64 (reset value)
-     - 1,239 spectra
-     - 1,592 spectra
+     - 1,201 spectra
+     - 1,310 spectra
+     - no loss
    * - 64, every tier enabled
-     - 1,167 spectra
-     - 1,584 spectra
+     - 1,071 spectra
+     - 1,271 spectra
+     - no loss
    * - 128
-     - 1,668 spectra
-     - 1,820 spectra
+     - 1,586 spectra
+     - 1,756 spectra
+     - no loss
 
-Within these limits a packet in index order overflows only when memory
-back-pressure stalls the normalizer. A packet that jumps ahead overflows when
-the spectrum 16 before it has not yet been sent on, so the shortest jump that
-overflows grows with the spectrum period. For a packet sent at once after the
+With ``SPECTRUM_PERIOD`` 0, ``RESYNC_LIMIT`` must not exceed the figure for
+the ``TM_TILES`` in use, and at full size ``TM_TILES`` must be at least 48 for
+a restart to cost no packet at the full rate. A restart acts as a jump of up
+to 512 spectra, so with 32 tile slots it loses packets at most places, and
+with 40 where the outage starts early in its block and the restart packet
+lies late in its block. At 256 channels no restart lost a packet with 32 tile
+slots. The reset values lie within both limits. With the pacing clock the head
+moves on during an outage, and the input resumes without a jump.
+
+The figures hold for one jump at a time. The fills of a jump keep the stages
+behind the live stream until about as many live spectra have arrived as the
+jump passed, and a second jump in that time meets them in flight. The figures
+therefore hold for a jump or restart that comes at least as many spectra
+after the previous resume as the previous jump passed, or whose silence lasted
+as long as the spectra that it passes take at the full rate, as an outage at
+the full rate gives. A jump sooner than that can lose live packets. At the
+reset values and full size, two jumps of 1,000 spectra lost up to 192 packets with
+the second 500 spectra after the first resume and up to 32 with 700, and none
+with 1,000, nor with silences as long as the spectra passed and the second 16
+to 300 spectra after the first (``make fill-pairs``).
+
+Within these limits, and with jumps spaced as above, a packet in index order
+overflows only when memory back-pressure stalls the normalizer. A packet that
+jumps ahead overflows when the spectrum 16 before it has not yet been sent on,
+so the shortest jump that overflows grows with the spectrum period. For a packet sent at once after the
 previous one, it was 9 spectra past the previous one at 256 channels and 130
 cycles per spectrum, and 16 at 524 cycles. At 1,024 channels it was 16 at
 1,035 and at 2,097 cycles. Packets are written to the window while the release
@@ -1139,10 +1185,11 @@ blocks, so ``S1_BLOCKS`` must be at least 36. ``TM_TILES`` must be a multiple
 of 8 and at least 24, and ``TM_TILES * NUM_CHANNELS`` must be below 2^24. With
 24 tile slots the corner turn waits while stage 1 computes, so at least 32 are
 needed to sustain the full rate at full size (stage 1 holds three blocks while
-the fourth is written). This covers a stream without jumps. Every block of
-fills of a jump also takes tile slots and one of the eight descriptors, so
-with 32 tile slots and ``SPECTRUM_PERIOD`` 0 ``RESYNC_LIMIT`` must be at most
-216 at full size (Reorder window).
+the fourth is written). This covers a stream without jumps or restarts. Every
+block of fills also takes tile slots and one of the eight descriptors, so with
+``SPECTRUM_PERIOD`` 0 a restart at full size needs at least 48 tile slots, and
+``RESYNC_LIMIT`` must not exceed the longest jump that Reorder window gives for
+the ring, 177 spectra at full size with 32 tile slots.
 
 **History start.** ``H`` is the first index of the block that started the
 stream after enable or a restart, and of the block at which a table swap
@@ -1282,7 +1329,8 @@ write's access ends or later.
      - RW
      - 1024
      - 15:0, spectra. With ``SPECTRUM_PERIOD`` 0, at most the longest jump
-       that Reorder window gives for the ``TM_TILES`` in use
+       that Reorder window gives for the ``TM_TILES`` in use, one jump at a
+       time
    * - 0x024
      - ``STALE_LIMIT``
      - RW
@@ -1319,7 +1367,8 @@ write's access ends or later.
      - ``TM_TILES``
      - RW
      - 64
-     - 15:0
+     - 15:0. With ``SPECTRUM_PERIOD`` 0, at least 48 at full size for a
+       restart to cost no packet (Reorder window)
    * - 0x044, 0x048
      - ``S1_BASE_LO``, ``S1_BASE_HI``
      - RW
