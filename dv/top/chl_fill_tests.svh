@@ -6,6 +6,7 @@ localparam int FILL_CUT_LOW = 12;
 localparam int FILL_CUT_HIGH = 19;
 localparam int FILL_LIVE_SPECTRA = 40;
 localparam int FILL_AFTER_SPECTRA = 120;
+localparam int FILL_PLACE_AFTER_SPECTRA = 600;
 localparam int FILL_QUIET_CYCLES = 20_000;
 localparam int FILL_JUMP_LOW = 976;
 localparam int FILL_JUMP_HIGH = 1003;
@@ -22,9 +23,9 @@ localparam int FILL_BOUND_RINGS = 4;
 localparam int FILL_BOUND_TM_TILES[FILL_BOUND_RINGS] = '{32, 48, 64, 128};
 localparam int FILL_LONGEST_JUMP_FULL[FILL_BOUND_RINGS] = '{177, 689, 1201, 1586};
 localparam int FILL_LONGEST_JUMP_REDUCED[FILL_BOUND_RINGS] = '{286, 798, 1310, 1756};
-localparam int FILL_WORST_LIVE_FULL[FILL_BOUND_RINGS] = '{1023, 1023, 1023, 1023};
+localparam int FILL_WORST_LIVE_FULL[FILL_BOUND_RINGS] = '{1200, 1200, 1200, 1200};
 localparam int FILL_WORST_OFFSET_FULL[FILL_BOUND_RINGS] = '{255, 255, 255, 255};
-localparam int FILL_WORST_LIVE_REDUCED[FILL_BOUND_RINGS] = '{1023, 1023, 1023, 1023};
+localparam int FILL_WORST_LIVE_REDUCED[FILL_BOUND_RINGS] = '{1200, 1200, 1200, 1200};
 localparam int FILL_WORST_OFFSET_REDUCED[FILL_BOUND_RINGS] = '{255, 255, 255, 255};
 localparam int FILL_TIER_BOUND_TM_TILES = 64;
 localparam int FILL_LONGEST_TIER_JUMP_FULL = 1071;
@@ -36,7 +37,8 @@ localparam int FILL_WORST_TIER_OFFSET_REDUCED = 255;
 localparam int FILL_LEAD_TILES = 32;
 localparam int FILL_RAISED_TILES = 128;
 
-// Places drawn at random for the runs at a stated figure
+// Places drawn at random for the runs at a stated figure. With 128 tile slots the descriptors lose the first packet
+// more than 120 spectra after the resume, so the place runs go on for 600.
 localparam int FILL_PLACE_LIVE_LOW = 300;
 localparam int FILL_PLACE_LIVE_HIGH = 1200;
 
@@ -277,7 +279,7 @@ function automatic fill_place_t fill_place_default();
   place.second_live = 0;
   place.second_jump = 0;
   place.second_silence = FILL_QUIET_CYCLES;
-  place.after = FILL_AFTER_SPECTRA;
+  place.after = FILL_PLACE_AFTER_SPECTRA;
   return place;
 endfunction
 

@@ -203,7 +203,8 @@ restart-rate:
 # The longest jump over an outage that the specification gives for each ring, at the place of least margin (an
 # outage at block offset 255), with the reference model, and the same run 40 spectra beyond it, which counts its
 # overflows without the model and must lose a packet. Each entry of FILL_BOUND_RINGS is a TM_TILES, with :tiers for
-# every tier on.
+# every tier on. With every tier on the figure lies below a jump that lost nothing, not below the longest, so the run
+# beyond it is left out.
 FILL_BOUND_RINGS ?= 32 48 64 128 64:tiers
 FILL_BOUND_BEYOND ?= 40
 
@@ -213,7 +214,12 @@ fill-bound: $(TARGET_DEP)
 	for ring in $(FILL_BOUND_RINGS); do \
 		tiles=$${ring%%:*}; tiers=; \
 		case $$ring in *:tiers) tiers=+tiers;; esac; \
-		for beyond in 0 $(FILL_BOUND_BEYOND); do \
+		beyonds="0 $(FILL_BOUND_BEYOND)"; \
+		if [ -n "$$tiers" ]; then \
+			beyonds=0; \
+			echo "targets: no run beyond the longest jump with every tier on, whose longest jump was not searched"; \
+		fi; \
+		for beyond in $$beyonds; do \
 			if [ $$beyond -eq 0 ]; then counting=; else counting="+beyond=$$beyond +count_overflow"; fi; \
 			log=$(TARGET_BUILD)/bound_$${tiles}$${tiers:+_tiers}_$$beyond.log; \
 			echo "targets: jump_bound at full size, TM_TILES $$tiles$${tiers:+ with every tier on}," \
