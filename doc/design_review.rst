@@ -554,16 +554,60 @@ Findings
        size.
      - medium
      - The Reorder window gives the fills of a restart and of a jump, and the
-       longest jump that costs no packet at the full rate for ``TM_TILES``
-       32, 64 and 128, measured on the RTL. ``RESYNC_LIMIT`` must not exceed
-       it with ``SPECTRUM_PERIOD`` 0, which the register table and Sequencing
-       repeat, and the reset values lie within it. The RTL is not changed for
-       this, because the eight descriptors bound the absorbed fills whatever
-       the ring size.
-     - Tops ``lead_jump`` (32 tile slots, a jump at the stated figure) and
-       ``resync_jump`` (128 tile slots, ``RESYNC_LIMIT`` raised to the
-       stated figure, a jump at it); ``make fill-bound`` (every figure of
-       the table and a jump above each, which overflows).
+       longest jump that costs no packet at the full rate for each ring (see
+       the next row). ``RESYNC_LIMIT`` must not exceed it with
+       ``SPECTRUM_PERIOD`` 0, which the register table and Sequencing repeat,
+       and the reset values lie within it. The RTL is not changed for this,
+       because the eight descriptors bound the absorbed fills whatever the
+       ring size.
+     - Tops ``lead_jump`` (32 tile slots) and ``resync_jump`` (128 tile
+       slots, ``RESYNC_LIMIT`` raised to the stated figure), each a jump at
+       the stated figure; ``make fill-bound`` (every figure of the table and
+       a jump 40 spectra above each, which overflows).
+   * - The longest-jump figures of the Reorder window were measured at one
+       outage place, at a block end after two whole blocks. An outage that
+       starts later in its block meets a busier stage 1, and the longest jump
+       falls by one for each spectrum later. At 256 channels with 64 tile
+       slots, 700 spectra and an outage at offset 188, a jump of the stated
+       1,592 lost 6 packets, and at full size with 128 tile slots a jump of
+       the stated 1,668 lost 44 at the measured place itself.
+     - medium
+     - The Reorder window gives the tile-slot and descriptor rules that bound
+       a jump, the worst place (an outage at block offset 255), and per ring a
+       figure 32 spectra below the longest jump without loss at that place,
+       run also at every 16th offset after 300 to 1,200 spectra. The RTL is
+       not changed.
+     - Tops ``lead_jump`` and ``resync_jump`` (32 and 128 tile slots, the
+       stated jump at offset 255) and ``jump_place`` (the reset ring, the
+       stated jump at a place drawn from the seed); ``make fill-bound``,
+       ``make fill-places``, ``make fill-search``.
+   * - With 32 tile slots and ``SPECTRUM_PERIOD`` 0 a restart lost live
+       packets at full size: 589 spectra from block offset 139 and a restart
+       packet at offset 240 of a block far ahead lost 24 packets, because a
+       restart's up to two blocks of fills do not fit beside the blocks in
+       flight.
+     - medium
+     - The Reorder window, Sequencing and the ``TM_TILES`` row give 48 tile
+       slots as the fewest for which a restart costs nothing at full size
+       with ``SPECTRUM_PERIOD`` 0, and say that 32 tile slots sustain the full
+       rate only for a stream without jumps or restarts. The RTL is not
+       changed.
+     - Top ``restart_ring`` (48 tile slots, a restart near a block end at a
+       place drawn from the seed); ``make restart-ring`` (48 tile slots at
+       every place, and 40, which loses).
+   * - The longest-jump figures did not say that they hold for one jump at a
+       time. At the reset values and full size, two jumps of about 1,020
+       spectra with 270 to 500 spectra between them lost 102 to 104 of the
+       120 packets after the second, because the fills of the first still
+       held the stages.
+     - low
+     - The Reorder window states the spacing that the figures need: the next
+       jump or restart at least as many spectra after the previous resume as
+       the previous jump passed, or after a silence as long as the spectra
+       that it passes take at the full rate.
+     - Top ``jump_pair`` (two jumps at the reset values, the second at the
+       stated spacing); ``make fill-pairs`` (the stated spacing at every
+       place, which loses nothing, and half of it, which loses).
 
 Downsampling tiers
 ------------------
@@ -1327,11 +1371,22 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
 
 * Without the pacing clock, a jump longer than the figure that the Reorder
   window gives for the ring in use loses live packets, whatever
-  ``RESYNC_LIMIT`` allows. The eight sequencer descriptors hold the absorbed
-  fills to about 1,670 spectra at full size even with 128 tile slots, so a
-  ``RESYNC_LIMIT`` of several thousand spectra is not usable without the
-  pacing clock. Skipping blocks of fills in the stages, or more descriptors,
-  would lift this. Neither is done.
+  ``RESYNC_LIMIT`` allows, and so do a restart with fewer than 48 tile slots
+  at full size and a jump that follows the previous one sooner than the
+  spacing that the Reorder window gives. The eight sequencer descriptors hold
+  the absorbed fills to 1,618 spectra at full size at the worst place, even
+  with 128 tile slots, so a ``RESYNC_LIMIT`` of several thousand spectra is
+  not usable without the pacing clock. Skipping blocks of fills in the
+  stages, or more descriptors, would lift this. Neither is done.
+
+* The longest-jump figures were measured at seed 1 only, at offset 255 and on
+  grids of every 16th offset, and a restart after a jump was not run. The
+  32-spectrum margin of each figure is meant to cover other seeds of the
+  memory, whose latency can move a boundary by a spectrum, and the places
+  that were not run. With every tier on at full size the longest jump was
+  not searched: the figure of 1,071 lies 32 below a jump of 1,103 that lost
+  nothing at offset 255, a jump of 1,111 also lost nothing there, and
+  ``make fill-bound`` leaves out its run beyond the figure.
 
 * A cluster carried for many blocks can start further back than the 16-bit
   earliest hit time of its record, which then saturates.

@@ -133,7 +133,10 @@ runs the same steps without the installation and the summary.
 | `make cycles` | Compute cycles per block of both dedispersion stages at full size |
 | `make target-rate`, `make target-rate-base`, `make target-detect`, `make target-latency` | The customer's targets at full size (long runs, outside CI) |
 | `make target-restart` | A restart near a block end, with and without the pacing clock, an outage of 770 spectra, a restart followed by a jump over an outage, with and without every tier, and a stream start near a block end with every tier, at the full rate and full size, with no packet lost to overflow (long run, outside CI) |
-| `make fill-bound` | The longest jump over an outage that the specification gives for each ring, at full size, and a jump 32 spectra longer, which must overflow (long run, outside CI) |
+| `make fill-bound` | The longest jump over an outage that the specification gives for each ring, at full size at its place of least margin with the reference model, and a jump 40 spectra longer, which must overflow (long run, outside CI) |
+| `make fill-worst` | 32 spectra above each stated longest jump at the place of least margin, which must lose nothing, and one spectrum more, which must lose (long run, outside CI; `FILL_SIZE=reduced` for 256 channels) |
+| `make fill-places`, `make fill-search` | Each stated longest jump at every 16th outage offset and offset 255 after 300 to 1,200 spectra, which must lose nothing, and the search for the smallest longest jump over the same places (runs of several hours, outside CI) |
+| `make restart-ring`, `make fill-pairs` | Restarts at every place with the fewest tile slots that the specification gives, and with 8 fewer, which must lose; two jumps at the reset values with the spacing that the specification gives, and half of it, which must lose (long runs, outside CI) |
 | `make input-rate` | The shortest sustained spectrum period, the longest burst and the shortest overflowing jump at both sizes, with a memory that never stalls (long run, outside CI) |
 | `make restart-rate` | `restart_fill` and `outage_fill` at the shortest spectrum periods that lost no packet, at both sizes (long run, outside CI) |
 | `make target-tier-detect`, `make target-tier-latency` | The tier targets at full size: 30 pulses in each tier's DM range with the impairments of `target-detect`, judged by the floating-point model per tier, and the latency of base and tier records; `make target-rate` runs with every tier enabled (long runs, outside CI) |
@@ -364,7 +367,9 @@ not again, and every other figure was measured on the design as it stands.
 | --- | --- | --- | --- |
 | Full rate at 32.768 µs over 2,048 spectra, read latency 0.5 to 2 µs, half the AXI ready cycles withheld | no overflow, no dropped spectrum | met with every tier disabled, seed 1, in the simulator: `OVERFLOW` 0, `MISSING` 0, no incomplete, duplicate, stale or timed-out spectrum, and 0 mismatches in 11,528,494 reference-model checks (13,426,938 checks in all) | `make target-rate-base TARGET_SIMULATOR=sim` |
 | A restart near a block end, with `SPECTRUM_PERIOD` 0 and 2,306, an outage of 770 spectra without the pacing clock, a restart followed by an outage ended by a jump of 976 to 1,003 spectra, the same with every tier and a jump of 600 to 974, and a stream start near a block end with every tier, each at the full rate with the memory of the full-rate target | no packet lost to overflow | met, seed 1, in the simulator: `OVERFLOW` 0 in all six runs (`restart_fill` twice, `outage_fill`, `fill_jump`, `tier_fill_jump`, `tier_fill_start`), each with 0 failed checks | `make target-restart TARGET_SIMULATOR=sim` |
-| Longest jump over an outage without the pacing clock that loses no packet, at the full rate | stated in the specification | 216, 1,239 and 1,668 spectra for `TM_TILES` 32, 64 and 128, and 1,167 for 64 with every tier, at full size, seed 1, in the simulator; a jump 32 spectra longer lost 32 to 76 packets | `make fill-bound TARGET_SIMULATOR=sim` |
+| Longest jump over an outage without the pacing clock that loses no packet at any outage place, at the full rate | stated in the specification | 177, 689, 1,201 and 1,586 spectra for `TM_TILES` 32, 48, 64 and 128, and 1,071 for 64 with every tier, at full size, seed 1, in the simulator. Each lies 32 spectra below a jump that lost no packet at block offset 255, the place of least margin, after 600 and 1,200 spectra: 209, 721, 1,233 and 1,618, where one spectrum more lost a packet, and 1,103 with every tier, which is not the longest there. At each stated jump and place the run with the reference model passed, and a jump 40 spectra longer lost 10 or 11 packets; with every tier on the run at the figure passed and the run beyond is left out (known issues). | `make fill-worst`, `make fill-bound TARGET_SIMULATOR=sim` |
+| Restart near a block end without the pacing clock, at the full rate | no packet lost with the fewest tile slots that the specification gives (48 at full size) | met, seed 1, in the simulator: with 48 tile slots none of 36 restarts lost a packet; with 40, 2 of 64 lost 8 packets, and with 32, 37 of 61 lost up to 186. These are runs of the script behind `make restart-ring` on the grids that `dv/top/README.rst` gives, not the target's own grid | `make restart-ring` |
+| Two jumps over outages at the reset values, the second as many spectra after the first resume as the first passed | no packet lost | met, seed 1, in the simulator: two jumps of 1,000 lost nothing at 16 places, and the second 500 spectra after the first lost up to 192 packets. Runs of the script behind `make fill-pairs` on the grids that `dv/top/README.rst` gives | `make fill-pairs` |
 | Input rate with single-packet spectra and a memory that never stalls | stated in the specification | shortest sustained period 130 cycles per spectrum and longest burst 21 spectra at 256 channels, 1,035 cycles and 20 spectra at 1,024 channels, seed 1 | `make input-rate` |
 | Shortest spectrum period at which a restart near a block end, or an outage of 770 spectra, loses no packet, with the memory of the full-rate target | stated in the specification | 151 and 138 cycles at 256 channels, 551 and 509 cycles at 1,024 channels, seed 1; one cycle less lost 1 to 16 packets. At 1,024 channels both lie below the sustained period of 1,035 cycles, so restarts and outages add no limit there (the runs are a few blocks long). At 256 channels a restart still overflows between the sustained 130 cycles and these (known issues) | `make restart-rate` |
 | Detection of 100 dispersed pulses of float S/N 10 or more over 64 blocks, with RFI, impulses, loss, duplication and reordering | at least 95 found | met: 97 of 100 found within one DM trial, one width and 5% of the float S/N, seed 1, in the simulator, with 0 mismatches in 92,467,611 reference-model checks. The three misses are width-64 pulses, each with a record two to six DM trials away | `make target-detect TARGET_SIMULATOR=sim` |
