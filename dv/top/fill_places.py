@@ -112,7 +112,13 @@ def run_all(pool, tasks):
     futures = {pool.submit(call): key for key, call in tasks}
     results = {}
     for future in concurrent.futures.as_completed(futures):
-        results[futures[future]] = future.result()
+        try:
+            results[futures[future]] = future.result()
+        except RunError:
+            # Drop the queued runs, so the mode ends once the running ones finish
+            for other in futures:
+                other.cancel()
+            raise
     return results
 
 
