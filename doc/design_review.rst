@@ -1388,6 +1388,23 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   nothing at offset 255, a jump of 1,111 also lost nothing there, and
   ``make fill-bound`` leaves out its run beyond the figure.
 
+* With every tier on, the longest jump at offset 255 falls as the stream
+  goes on, although the tier passes repeat every eight blocks. At 256
+  channels a jump of 1,303 lost nothing after 300 to 2,092 spectra, and lost
+  5 and 7 packets after 3,628 and 4,140. The stated 1,271 lost nothing after
+  4,140, 6,188 and 8,236 spectra. Longer streams were not run, whether the
+  fall stops was not determined, and at full size no stream longer than
+  2,092 spectra was run with every tier on.
+
+* With every tier on, two jumps of 1,000 spectra at 64 tile slots, the
+  second 200 to 700 spectra after the first resume (sooner than the stated
+  spacing), lost 586 to 742 packets at full size, and the count check of
+  ``fill_place +count_overflow`` failed: ``MISSING`` was 167 to 422 below
+  the fills plus ``OVERFLOW`` (``+tiers +live=600 +start_offset=168
+  +jump=1000 +second_live=200 +second_jump=1000 +resync_limit=1024``). The
+  cause was not looked into, and a single jump of 1,000 at that place with
+  every tier on was not run.
+
 * A cluster carried for many blocks can start further back than the 16-bit
   earliest hit time of its record, which then saturates.
 

@@ -344,7 +344,10 @@ one spectrum more lost packets (``make fill-worst``). The runs behind the
 figures were made at offset 255 after 600 and 1,200 spectra and at every 16th
 offset after 600 to 1,200 spectra, and with every tier on at offset 255 after
 300 to 2,092 spectra in steps of 256, because the tier passes repeat every
-eight blocks (``make fill-places``, ``make fill-bound``). The last column
+eight blocks (``make fill-places``, ``make fill-bound``). With every tier on
+the margin still falls over longer streams: at 256 channels a jump of 1,303
+lost nothing after up to 2,092 spectra and lost packets after 3,628, while the
+figure of 1,271 lost nothing after up to 8,236 spectra. The last column
 gives whether a restart near a block end lost a packet at the full rate. A
 larger ring only loosens the slot rule, so restarts were not run with 128
 tile slots.
