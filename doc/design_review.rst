@@ -1785,16 +1785,16 @@ that fail stay in ``make test`` and are listed in ``dv/known_failures.txt``.
   netlist.
 
 * ``.ci/run`` misses both figures of its target of 30 minutes on 8 cores and
-  200 processor minutes: 36:10 of wall time and 274.5 processor minutes on
+  200 processor minutes: 33:38 of wall time and 251.3 processor minutes on
   this tree (25:06 and 145.6 before the tiers), of which ``make test`` took
-  32:38 and 259.7. The Verilator builds were cut from about 67 to 34
+  29:34 and 234.9. The Verilator builds were cut from about 67 to 34
   processor minutes (one C++ file per unit model, the top-level testbench's
   tests in initial blocks of their own, its C++ compiled in 16 groups), but
   the 12 top-level tier runs take about 46 processor minutes, and the
   top-level runs in Verilator take about 2.5 times as long as in the
   simulator. The target was attempted twice since the tiers, and the miss
-  stays listed with this figure. On two cores the run would take about 115
-  minutes, close to CI's limit of 120.
+  stays listed with this figure. On two cores the run would take about 126
+  minutes, over CI's limit of 120.
 
 * The segmented index functions of ingest moved into the package
   ``chl_ingest_pkg``, because the window control and the classifier both use

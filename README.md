@@ -233,41 +233,32 @@ coverage does not instrument, and it has no exclusion. It is therefore not
 measured with the top-level data either.
 
 A `.ci/run` of this tree, in a clean clone with an empty HOME on this 8-core
-machine, took 34:59 of wall time and 237.7 processor minutes, and passed (691
-passed, 0 failed). `make test` took 31:51 and 225.5 processor minutes, with
-156 runs and the two known failures of `storm_impulse`. The other steps took
-lint 0.2, elab 0.0, coverage 0.2, formal 2.6 and mutants 9.2 processor
-minutes. Full-size target runs shared the machine with it on two to three
-cores for its whole length. Both figures of the target are missed, and the
-known issues list the miss. On two cores the same processor time would take
-about 119 minutes, at CI's limit.
-
-After that run the tier strobe was moved into a function of `chl_tier_pkg`,
-which left `chl_mem_tier.sv` with continuous assignments only. The next
-`.ci/run`, in a clean clone of that tree with an empty HOME on the same
-machine, took 35:45 and 271.0 processor minutes and failed in one check: the
-coverage step found `chl_mem_tier.sv` not measured (690 passed, 1 failed).
-Every other step passed, `make test` with 156 runs in 31:48. The file is now
-excluded as the other assignment-only maps are. A third `.ci/run` of the
-tree with that exclusion, in a clean clone with an empty HOME on the same
-machine and nothing else running, passed: 690 passed, 0 failed, in 36:10 of
-wall time and 274.5 processor minutes (`make test` 32:38 and 259.7, coverage
-364 passed, formal 19, mutants 149).
+machine, passed: 696 passed, 0 failed, in 33:38 of wall time and 251.3
+processor minutes. `make test` took 29:34 and 234.9 processor minutes, with
+162 runs and the two known failures of `storm_impulse`. The other steps took
+lint 0.3, elab 0.0, coverage 0.2 (364 passed, 314 cover points, 313 hit and 1
+waived), formal 3.7 (19 passed) and mutants 12.1 (149 passed) processor
+minutes. Reduced-size simulator runs shared the machine with it for its first
+ten minutes. Only documents, the run-time list that orders the runs and
+`dv/top/fill_places.py`, which CI does not run, changed after that run. Both
+figures of the target are missed, and the known issues list the miss. On two
+cores the same processor time would take about 126 minutes, over CI's limit
+of 120.
 
 The ten longest runs of that `make test`, in wall and processor seconds:
 
 | Run | Wall s | Processor s |
 | --- | --- | --- |
-| `vl-top-tier_dms` | 337 | 301 |
-| `vl-top-tier_edge` | 331 | 294 |
-| `vl-top-bright_dm` | 321 | 286 |
-| `vl-top-tier_wrap` | 290 | 259 |
-| `vl-top-tables` | 263 | 232 |
-| `vl-top-tier_live` | 256 | 230 |
-| `vl-top-resync` | 252 | 224 |
-| `vl-top-span_reset` | 251 | 223 |
-| `vl-top-span_restart` | 250 | 222 |
-| `vl-top-swap` | 237 | 212 |
+| `build-top` | 362 | 538 |
+| `vl-top-tier_dms` | 286 | 285 |
+| `vl-top-tier_edge` | 280 | 279 |
+| `vl-top-bright_dm` | 276 | 276 |
+| `vl-top-tier_wrap` | 247 | 246 |
+| `vl-top-tables` | 229 | 229 |
+| `vl-top-tier_live` | 215 | 214 |
+| `vl-top-span_restart` | 213 | 212 |
+| `vl-top-span_reset` | 213 | 213 |
+| `vl-top-resync` | 204 | 204 |
 
 Two further changes were measured and not applied. The simulator can keep its
 compiled design between runs, which took a run that stops at once from 5.7 to
@@ -396,6 +387,6 @@ not again, and every other figure was measured on the design as it stands.
 | Line and branch coverage per RTL file | 90% | met on the tree as it stands, on the data of the unit testbenches and all top-level Verilator runs of `make test`: every one of the 50 measured RTL files passes, lines from 94.2% (`chl_mem_addr`) and branches from 92.5% (`chl_norm_lane`) to 100%. Interfaces, packages and assignment-only files are excluded for stated reasons (`dv/coverage/exclusions.txt`) | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 314 points, 313 hit and 1 waived with its reason, on the same data | `make coverage` |
 | Mutants caught | 30, at most two waived | 149 of 149 rows passed: 145 killed by their unit tests, `m043` and `m041` proved equivalent (`formal/sb2_clamp`, `formal/seq_gap`), and `m002` and `m028` waived with their reasons (`dv/mutants/mutants.txt`) | `make mutants` |
-| Whole CI run on 8 cores | at most 30 min and 200 processor minutes | not met: 36:10 wall and 274.5 processor minutes, 690 passed and 0 failed, in a clean clone with an empty HOME on this 8-core machine (see Run time); 25:06 and 145.6 before the tiers | `.ci/run` |
+| Whole CI run on 8 cores | at most 30 min and 200 processor minutes | not met: 33:38 wall and 251.3 processor minutes, 696 passed and 0 failed, in a clean clone with an empty HOME on this 8-core machine (see Run time); 25:06 and 145.6 before the tiers | `.ci/run` |
 
 Per-unit synthesis and layout figures are in `tools/README.rst`.
