@@ -6,6 +6,8 @@ localparam int FILL_CUT_LOW = 12;
 localparam int FILL_CUT_HIGH = 19;
 localparam int FILL_LIVE_SPECTRA = 40;
 localparam int FILL_AFTER_SPECTRA = 120;
+// With 128 tile slots the descriptors lose the first packet more than 120 spectra after the resume, so the place runs
+// go on for 600
 localparam int FILL_PLACE_AFTER_SPECTRA = 600;
 localparam int FILL_QUIET_CYCLES = 20_000;
 localparam int FILL_JUMP_LOW = 976;
@@ -37,8 +39,7 @@ localparam int FILL_WORST_TIER_OFFSET_REDUCED = 255;
 localparam int FILL_LEAD_TILES = 32;
 localparam int FILL_RAISED_TILES = 128;
 
-// Places drawn at random for the runs at a stated figure. With 128 tile slots the descriptors lose the first packet
-// more than 120 spectra after the resume, so the place runs go on for 600.
+// Places drawn at random for the runs at a stated figure
 localparam int FILL_PLACE_LIVE_LOW = 300;
 localparam int FILL_PLACE_LIVE_HIGH = 1200;
 
@@ -461,7 +462,6 @@ endtask
 // A restart near a block end with the fewest tile slots that the specification gives for restarts, at a random place
 task automatic test_restart_ring();
   fill_place_t place = fill_place_default();
-  int outage_offset;
 
   fill_prepare(0);
   place.tm_tiles = FILL_RESTART_TILES;

@@ -186,10 +186,10 @@ def mode_check(pool, runner, args):
     results = run_all(pool, [(place, lambda place=place: jump_run(runner, *place, args.jump, args.silence))
                              for place in places])
     losing = sorted(p for p in places if results[p] > 0)
-    for live, offset in losing:
-        print(f"check: jump {'stated' if args.stated else args.jump} lost {results[(live, offset)]} packets at {live} spectra, "
-              f"outage offset {offset}", flush=True)
     jump = "stated" if args.stated else args.jump
+    for live, offset in losing:
+        print(f"check: jump {jump} lost {results[(live, offset)]} packets at {live} spectra, outage offset {offset}",
+              flush=True)
     print(f"check result: TM_TILES {args.tiles}, tiers {'on' if args.tiers else 'off'}, jump {jump}: "
           f"{len(places) - len(losing)} of {len(places)} places lost no packet", flush=True)
     return outcome(args, losing)
@@ -258,7 +258,7 @@ def main():
     args = parser.parse_args()
     if args.stated and args.mode != "check":
         parser.error("--stated is for check")
-    if args.mode in ("search", "pairs") and args.jump <= 0 or args.mode == "check" and args.jump <= 0 and not args.stated:
+    if args.mode != "restart" and not args.stated and args.jump <= 0:
         parser.error("give --jump")
     if args.mode == "pairs" and args.second_jump <= 0:
         parser.error("give --second-jump")
